@@ -1,0 +1,656 @@
+==========================================
+Haworth-PSN Interface Specification
+==========================================
+
+1. Design
+=========
+
+Haworth-PSN is a packetized scan and memory-repair fabric. A mesh of
+virtual-channel routers connects one tile per cluster with a hub at router
+(0,0). The hub holds the host interfaces (JTAG and APB), the test scheduler,
+the pattern DMA and the spare allocator. Each tile holds the cluster's network
+interface (NI), scan host, MBIST controller, redundancy analyser (BIRA) and
+local repair cache (LRC). The clusters' SRAMs, SRAM wrappers and scan chains
+lie outside the block in each cluster's switched power domain and are reached
+over per-cluster pins.
+
+This document specifies what is seen at the ports and registers of hw_top and
+at the interfaces between units. The mailbox between the LRCs and the
+allocator is specified in the Mailbox Protocol document (doc/mailbox.rst).
+Unit documents add the internal design of each unit.
+
+2. Builds
+=========
+
+The two builds come from the same RTL and are chosen by parameters of hw_top.
+The following table lists them.
+
+============================  ==============  ==============
+Parameter                     Large           Small
+============================  ==============  ==============
+``MeshX`` x ``MeshY``         4 x 4           2 x 2
+Clusters                      16              4
+``Srams`` per cluster         64              16
+``FuseRecords`` (32 bits)     128 (4,096 b)   32 (1,024 b)
+============================  ==============  ==============
+
+Every struct in ``hw_pkg`` is sized for the large build. Fields that the small
+build does not use are driven to zero and ignored on input. Cluster ``c`` sits
+at router ``(x, y)`` with ``c = y * MeshX + x``.
+
+3. Top-level ports
+==================
+
+All ports except the JTAG pins are synchronous to ``clk_i``. Per-cluster ports
+are packed arrays indexed by cluster. The ports of hw_top are listed below.
+
+==================  ====  ========================  ===============================================
+Port                Dir   Type                      Description
+==================  ====  ========================  ===============================================
+``clk_i``           in    logic                     Fabric clock, 360 MHz
+``rst_ni``          in    logic                     Fabric reset, asynchronous assert
+``test_mode_i``     in    logic                     Scan test mode, bypasses reset synchronizers
+``tck_i``           in    logic                     JTAG clock, up to 50 MHz
+``trst_ni``         in    logic                     JTAG reset, asynchronous assert
+``tms_i``           in    logic                     JTAG mode select
+``tdi_i``           in    logic                     JTAG data in
+``tdo_o``           out   logic                     JTAG data out, changes on falling TCK
+``tdo_oe_o``        out   logic                     TDO drive enable (Shift-DR or Shift-IR)
+``psel_i``          in    logic                     APB4 select
+``penable_i``       in    logic                     APB4 enable
+``pwrite_i``        in    logic                     APB4 write
+``paddr_i``         in    logic [11:0]              APB4 byte address
+``pwdata_i``        in    logic [31:0]              APB4 write data
+``pstrb_i``         in    logic [3:0]               APB4 strobes (a write needs all four)
+``pprot_i``         in    logic [2:0]               APB4 protection (ignored)
+``prdata_o``        out   logic [31:0]              APB4 read data
+``pready_o``        out   logic                     APB4 ready
+``pslverr_o``       out   logic                     APB4 error
+``axi_req_o``       out   ``axi_req_t``             AXI4 master requests, 128-bit data
+``axi_rsp_i``       in    ``axi_rsp_t``             AXI4 master responses
+``irq_o``           out   logic                     Level interrupt
+``fuse_req_o``      out   ``fuse_req_t``            Fuse macro request
+``fuse_rsp_i``      in    ``fuse_rsp_t``            Fuse macro response
+``pwr_ok_i``        in    logic [C-1:0]             Cluster power good, asynchronous
+``scan_req_o``      out   ``scan_req_t`` [C-1:0]    Scan port to the cluster's 16 chains
+``scan_rsp_i``      in    ``scan_rsp_t`` [C-1:0]    Scan port from the chains
+``sram_req_o``      out   ``sram_req_t`` [C-1:0]    SRAM test bus
+``sram_rdata_i``    in    logic [C-1:0][31:0]       SRAM test bus read data
+``repair_req_o``    out   ``repair_req_t`` [C-1:0]  Repair chain shift, data and update
+``repair_data_i``   in    logic [C-1:0]             Repair chain return
+==================  ====  ========================  ===============================================
+
+``C`` is the number of clusters. While ``pwr_ok_i[c]`` is low, or while the
+fabric is in reset, every output of cluster ``c`` is driven to zero.
+
+3.1 Scan port
+-------------
+
+A shift takes place at a rising edge of ``clk_i`` where ``scan_req_o.shift``
+and ``scan_rsp_i.ready`` are both high. At that edge chain ``k`` loads
+``scan_req_o.data[k]`` into its first cell and every cell moves one place
+towards the last. ``scan_rsp_i.data[k]`` shows the last cell of chain ``k``
+before the shift and is sampled at the same edge. A capture takes place at an
+edge where ``scan_req_o.capture`` and ``scan_rsp_i.ready`` are both high.
+``shift`` and ``capture`` are never high together. The cluster may hold
+``ready`` low for any number of cycles.
+
+3.2 SRAM test bus
+-----------------
+
+One operation is issued at each edge where ``sram_req_o.req`` is high. Word
+``(row, col)`` of SRAM ``sram`` is written with ``wdata`` when ``write`` is
+high, and read otherwise. The read data of a read sampled at edge ``n`` is
+sampled by the block from ``sram_rdata_i`` at edge ``n + L``, where ``L`` is
+the read latency of 1 to 4 cycles given in the MBIST run command and matched
+to the cluster's SRAMs. ``test_en`` is high for the whole of an MBIST run.
+SRAM words are 32 bits. A physical column is the pair (bit, column address),
+numbered ``{bit[4:0], col[2:0]}``.
+
+3.3 Repair chain
+----------------
+
+The repair chain passes through every SRAM wrapper of the cluster in SRAM
+order, 40 bits per wrapper, laid out as ``repair_word_t``. At each edge where
+``repair_req_o.shift`` is high, ``repair_req_o.data`` enters the chain. A
+pulse of ``repair_req_o.update`` copies every wrapper's shift register into
+its active repair register. The word of the last SRAM is shifted first, most
+significant bit first.
+
+3.4 Fuse macro
+--------------
+
+The digital interface of the fuse macro takes one request at a time. A
+request is held until ``fuse_rsp_i.ack`` is seen high for one cycle. A read
+(``write`` low) returns the 32-bit record ``record`` in ``fuse_rsp_i.rdata``
+with the ack. A write request (``write`` high) blows bit ``bit_index`` of record ``record``
+and acks when the pulse is over. A blown bit reads as one.
+
+4. Clocks and resets
+====================
+
+``clk_i`` clocks all logic except the TAP. APB uses ``clk_i`` as PCLK.
+``tck_i`` clocks the TAP and its data registers only. The only crossing
+between them is the TAP's fabric-access request (section 9.3).
+``pwr_ok_i`` bits are synchronized with two flops before use.
+
+The effect of each reset alone is listed below.
+
+===========  ================================================================
+Reset        Effect
+===========  ================================================================
+``rst_ni``   Resets all ``clk_i`` logic through a synchronizer in hw_top. APB
+             holds ``pready_o`` low and the AXI master, fuse interface and
+             cluster outputs are idle while it is asserted. The TAP is not
+             reset. A JTAG access in flight is answered ABORTED and never
+             executed. The ownership lock is freed and all staging cleared.
+``trst_ni``  Resets the TAP controller, its instruction register (to
+             IDCODE) and the TAP's sticky status. It never clears the
+             request register or the request level of an access in flight.
+             The fabric is not affected.
+``pwr_ok_i``  A low bit holds its cluster's outputs idle and fences the
+             cluster's scan and MBIST traffic. It resets nothing in the
+             block.
+===========  ================================================================
+
+5. Network
+==========
+
+5.1 Flits
+---------
+
+A flit has 72 bits, laid out as ``flit_t``: 8 bits of link control
+(``flit_ctrl_t``) and a 64-bit payload. The link control holds the flit type,
+the virtual network, the VC within the virtual network and an error bit. A
+packet has 1 to 9 flits. Its first flit is a head (or head-tail for a
+one-flit packet), its last a tail.
+
+The head payload is laid out as ``head_t``, as follows.
+
+=========  ==========  ========================================================
+Bits       Field       Meaning
+=========  ==========  ========================================================
+[63:58]    ``dst``     Destination endpoint ``{x, y, port}``
+[57:52]    ``src``     Source endpoint
+[51:47]    ``mtype``   Message type (``msg_type_e``)
+[46:43]    ``len``     Packet length in flits, 1 to 9
+[42:35]    ``tag``     Tag, echoed by the answer (sequence number on REQ and RSP)
+[34:32]    ``la_port`` Lookahead output port at the next router, zero until used
+[31:0]     ``fields``  Message fields
+=========  ==========  ========================================================
+
+5.2 Endpoints and virtual networks
+----------------------------------
+
+An endpoint is ``(x, y, port)``. Port ``EP_CLUSTER`` selects the tile NI of
+router ``(x, y)``. At ``(0,0)`` port ``EP_CTRL`` selects the controller NI,
+on the router's west port, and ``EP_ALLOC`` the allocator NI, on its south
+port. The four virtual networks and their traffic are given below.
+
+==========  =====================  ===============================================
+VNET        Direction              Messages
+==========  =====================  ===============================================
+CTRL (0)    controller to cluster  ``REG_WR``, ``REG_RD``, ``MBIST_RUN``, ``LRC_CMD``
+CTRL (0)    cluster to controller  ``COMPL``, ``RD_DATA``, ``CREDIT``, ``HEARTBEAT``,
+                                   ``MBIST_FAIL``, ``SCAN_RESULT``
+SCAN (1)    controller to cluster  ``SCAN_SETUP``, ``SCAN_DATA``
+REQ (2)     LRC to allocator       ``SPARE_REQ``
+RSP (3)     allocator to LRC       ``SPARE_GRANT``, ``SPARE_REFUSE``, ``BOOT_RECORD``,
+                                   ``BOOT_END``
+==========  =====================  ===============================================
+
+5.3 Links
+---------
+
+Each direction of a link carries ``link_flit_t`` downstream and
+``link_credit_t`` upstream. Both are driven from flops, and nothing on a link
+input reaches a link output of the same unit in the same cycle. Every input
+VC buffer holds 4 flits. The upstream side keeps one credit counter per
+downstream VC, starting at 4 after reset, and sends a flit only with a
+credit. A credit names the VC (``{vnet, vc}``) whose buffer entry was freed.
+The downstream side sets the credit flop in the cycle the flit leaves its
+buffer (its switch grant), so the credit is on the wire the next cycle, and
+the upstream side may spend it in the cycle it arrives.
+
+A downstream VC is given to a new packet only after the previous packet's
+tail has been sent and all 4 credits of that VC are back. Packets therefore
+never share a VC buffer, and flits of two packets never interleave within a
+VC. An input that is not connected has ``valid`` and credit ``valid`` tied
+low.
+
+5.4 Routing and order
+---------------------
+
+Routing is XY: a packet first moves east or west until its ``x`` matches,
+then north (``y`` increasing) or south, and at its router leaves by the
+local port for ``EP_CLUSTER``, the west port for ``EP_CTRL`` and the south
+port for ``EP_ALLOC``.
+
+Packets of one source, destination and virtual network are delivered in the
+order in which they were sent. XY routing fixes their path, but a later
+packet on the other VC could otherwise pass an earlier one that waits for a
+downstream VC. Two rules keep the order:
+
+* In a router, a head may take a downstream VC only when no older head of the
+  same virtual network in the same input port, bound for the same output
+  port, is still waiting for one. Age is the order of arrival of the heads
+  at the input.
+* An NI delivers inbound packets of one virtual network to its clients in the
+  order in which their heads arrived, and injects packets of one virtual
+  network in queue order.
+
+The router test checks the order per source, destination and virtual network.
+
+5.5 Router pipeline
+-------------------
+
+The router follows the plain virtual-channel pipeline of On-Chip Networks
+(router pipeline): buffer write, route computation, VC allocation, switch
+allocation, switch traversal, then link traversal. A head spends 6 cycles per
+hop and a body flit 4 at zero load. The lookahead routing, VC selection,
+speculative switch allocation and lookahead bypass of the second release are
+added to this pipeline and keep its buffered path. The router document
+(doc/rtr.rst) gives its internals.
+
+6. Messages
+===========
+
+6.1 Message types
+-----------------
+
+The message types, their lengths and the fields of their heads are listed
+below. Structs are in ``hw_pkg``.
+
+==================  =====  ======  ========================  =====================================
+Type                Code   Flits   Head fields               Body
+==================  =====  ======  ========================  =====================================
+``REG_WR``          01     2       ``reg_cmd_fields_t``      Tail bits [31:0]: write data
+``REG_RD``          02     1       ``reg_cmd_fields_t``      none
+``MBIST_RUN``       03     1       ``mbist_run_fields_t``    none
+``LRC_CMD``         04     1       LRC document              none
+``SCAN_SETUP``      08     1       ``scan_setup_fields_t``   none
+``SCAN_DATA``       09     2-9     zero                      one ``scan_slice_t`` a flit
+``SPARE_REQ``       10-14  1       Mailbox Protocol          none
+``COMPL``           18     1       ``compl_fields_t``        none
+``RD_DATA``         19     1       read data                 none
+``CREDIT``          1A     1       ``credit_fields_t``       none
+``HEARTBEAT``       1B     1       bits [1:0]: ``unit_e``    none
+``MBIST_FAIL``      1C     2       ``mbist_fail_fields_t``   Tail bits [31:0]: failing bits
+``SCAN_RESULT``     1D     1       ``scan_result_fields_t``  none
+==================  =====  ======  ========================  =====================================
+
+A CTRL packet to a cluster has at most 2 flits. Messages from a cluster to
+the controller carry ``dst = (0,0,EP_CTRL)``, ``src`` the cluster's endpoint
+and the tag of the command they answer. ``HEARTBEAT`` and ``CREDIT`` carry
+tag zero.
+
+6.2 Commands and their answers
+------------------------------
+
+Each CTRL command to a cluster goes to one unit, which answers it with
+exactly one final message. The unit of a command, its final answer and the
+number of answers it can cause are given below.
+
+==================  ========  =========================  ===============
+Command             Unit      Final answer               Answers at most
+==================  ========  =========================  ===============
+``REG_WR``          REGS      ``COMPL``                  1
+``REG_RD``          REGS      ``RD_DATA`` or ``COMPL``   1
+``MBIST_RUN``       MBIST     ``COMPL``                  9
+``LRC_CMD``         LRC       ``COMPL``                  1
+other code          REGS      ``COMPL`` status ERROR     1
+==================  ========  =========================  ===============
+
+An ``MBIST_RUN`` sends one ``MBIST_FAIL`` for each of the first 8 failing
+words of the run, then its ``COMPL``. A ``REG_RD`` of an unmapped or refused
+address is answered by ``COMPL`` with status ERROR instead of ``RD_DATA``.
+The ``info`` field of a ``COMPL`` carries the MBIST failing-word count
+(saturating at 65,535) or zero.
+
+A ``SCAN_SETUP`` causes at most one answer (a ``COMPL`` with status ERROR
+when it ends a run in progress). A ``SCAN_DATA`` packet causes at most 8
+answers, one ``SCAN_RESULT`` for each pattern whose unload window ends in
+it. ``CREDIT`` and ``HEARTBEAT`` messages are consumed by the scheduler and
+are not answers.
+
+6.3 Status codes
+----------------
+
+``status_e`` takes the values OK (0), FAIL (1, the test found failures),
+ERROR (2, bad command or field), FENCED (3), ABORTED (4, power fell or reset)
+and BUSY (5, the unit was running).
+
+7. End-to-end flow control
+==========================
+
+The controller sends a packet to a cluster only while it holds an end-to-end
+credit for that cluster's inbound queue: 4 credits for CTRL packets and 4 for
+SCAN packets, counted in packets. The NI returns credits in ``CREDIT``
+messages, which can carry several at once:
+
+* A CTRL credit is returned when the command leaves the NI's CTRL queue for
+  its unit's one-deep command buffer.
+* A SCAN credit is returned when the scan host reports the packet as
+  processed, which it does only after it has handed to the NI every
+  ``SCAN_RESULT`` that the packet's slices caused.
+
+The NI places a ``CREDIT`` message in its outbound CTRL queue behind every
+message that its units handed over before the credit became due, and CTRL
+order from one source is kept (section 5.4). When the controller sees a SCAN
+credit, all answers of that packet have therefore arrived.
+
+The controller reserves room in its completion queue for every answer that a
+packet can cause (section 6.2) before it injects the packet. A reservation is
+released by each answer as it arrives, and its remainder when the final
+answer (commands) or the credit (SCAN packets) arrives. It keeps at most one
+command outstanding per unit of a cluster. A command is outstanding from
+injection until its final answer arrives.
+
+8. Cluster tile
+===============
+
+8.1 Interfaces between the NI and the units
+-------------------------------------------
+
+The NI hands CTRL commands to a one-deep command buffer in each unit and
+takes the units' messages. The interfaces inside a tile are listed below.
+Every handshake is valid and ready, with valid held and data stable until
+ready.
+
+==========================  ======  ======================  ===============================================
+Signal                      Dir     Type                    Description
+==========================  ======  ======================  ===============================================
+``cmd_valid_o[u]``          NI out  logic [3:0]             Command for unit ``u`` (MBIST, LRC)
+``cmd_ready_i[u]``          NI in   logic [3:0]             Unit's command buffer is free
+``cmd_o``                   NI out  ``cmd_t``               Command, shared by all units
+``msg_valid_i[u]``          NI in   logic [3:0]             Message from unit ``u``
+``msg_ready_o[u]``          NI out  logic [3:0]             NI takes the message
+``msg_i[u]``                NI in   ``msg_t`` [3:0]         Message to the controller
+``rx_valid_o[v]``           NI out  logic [3:0]             Inbound stream of VNET ``v`` (SCAN, RSP used)
+``rx_ready_i[v]``           NI in   logic [3:0]
+``rx_flit_o[v]``            NI out  ``pkt_flit_t`` [3:0]    Whole packets, head first, in arrival order
+``tx_valid_i[v]``           NI in   logic [3:0]             Outbound stream of VNET ``v`` (REQ used)
+``tx_ready_o[v]``           NI out  logic [3:0]
+``tx_flit_i[v]``            NI in   ``pkt_flit_t`` [3:0]    Whole packets, head payload fully formed
+``scan_release_i``          NI in   logic                   Scan host finished one SCAN packet
+``reg_req_o``               NI out  ``reg_req_t``           Cluster register access, unit on addr[11:8]
+``reg_rsp_i[u]``            NI in   ``reg_rsp_t`` [3:0]     Answer, the cycle after the request
+``fence_i``                 NI in   logic                   Fence from the scheduler
+``pwr_ok_i``                NI in   logic                   Synchronized cluster power good
+``abort_o``                 NI out  logic                   Abort to the scan host and MBIST
+==========================  ======  ======================  ===============================================
+
+The NI itself answers ``REG_WR`` and ``REG_RD`` (unit REGS) by a register
+access on ``reg_req_o``. The addressed unit returns ``reg_rsp_i`` in the next
+cycle and sets ``error`` for an unmapped address or a write it refuses. A
+unit refuses writes to its programming registers while it runs. In hub mode
+(parameter ``HubMode``) the same module serves the controller and the
+allocator. It then passes CTRL and all other virtual networks to and from its
+client streams unchanged and sends no credits.
+
+8.2 Cluster register map
+------------------------
+
+Cluster register addresses are 12-bit byte addresses. Bits [11:8] select the
+unit (0 NI, 1 scan host, 2 MBIST, 3 LRC) and bits [7:0] the register. The
+registers seen by the controller are listed below. Unlisted addresses are
+unmapped.
+
+=========  =====================  ====  ===================================================
+Address    Name                   Type  Contents
+=========  =====================  ====  ===================================================
+0x000      ``NI_ID``              RO    [3:0] cluster, [7:4] x, [11:8] y
+0x004      ``NI_STATUS``          RO    [0] pwr_ok, [1] fenced, [2] abort
+0x008      ``NI_UNKNOWN``         RO    Count of unknown message types received
+0x00C      ``NI_SCRATCH``         RW    Scratch
+0x100      ``SCAN_STATUS``        RO    [0] busy, [1] waiting for data
+0x104      ``SCAN_PATTERNS``      RO    Patterns completed in the current or last run
+0x108      ``SCAN_FAILS``         RO    Failing patterns in the current or last run
+0x140+8i   ``SCAN_LOG[i]``        RO    Failing pattern i of 8: word 0 [15:0] pattern,
+                                        [19:16] chain, [30:20] cell; word 1 [11:0] fail bits
+0x200      ``MBIST_STATUS``       RO    [0] busy, [3:1] last status
+0x204      ``MBIST_FAILS``        RO    Failing words in the current or last run
+0x240+4i   ``MBIST_PROGRAM[i]``   RW    March element i of 16, refused while busy
+0x280+8i   ``MBIST_LOG[i]``       RO    Failing word i of 8: word 0 ``mbist_fail_fields_t``,
+                                        word 1 failing bits
+=========  =====================  ====  ===================================================
+
+8.3 Scan
+--------
+
+A ``SCAN_SETUP`` sets the chain length ``L`` (1 to 2,048, sent as ``L-1``)
+and the pattern count ``N`` (1 to 65,535) of a run. The run then takes
+``(N+1) * L`` slices from the ``SCAN_DATA`` packets that follow, 1 to 8 a
+packet, in order. Slices are grouped in windows of ``L``. In window ``k`` the
+scan host shifts the stimulus bits of pattern ``k`` into the chains while the
+response of pattern ``k-1`` comes out. Slice ``j`` of a window carries the
+stimulus for cell ``L-1-j`` and the expected value and mask (one bit compares)
+for the bit that comes out of cell ``L-1-j``. Window 0 compares nothing and
+window ``N`` shifts in stimulus that is never captured. After each window
+``k < N`` the scan host pulses capture once. After window ``k >= 1`` it sends
+a ``SCAN_RESULT`` for pattern ``k-1`` with its failing-bit count (saturating
+at 4,095) and logs the pattern if it failed and the log has room (first
+failing chain and cell). The tag of every ``SCAN_RESULT`` is the tag of the
+run's ``SCAN_SETUP``.
+
+Shifting stalls while the next slice has not arrived or the cluster holds
+``ready`` low. A ``SCAN_DATA`` packet outside a run, or slices beyond the
+run's end, are dropped and reported with one ``COMPL`` status ERROR for the
+packet.
+
+8.4 MBIST
+---------
+
+An ``MBIST_RUN`` selects one SRAM, its geometry (``2^row_bits`` rows, 1 to
+1,024, and ``2^col_bits`` words a row, 1 to 8), the read latency ``L`` and
+the algorithm: March C- with a solid background, checkerboard, or the
+programmed elements. Addresses are visited in order of ``row * cols + col``,
+upwards or downwards, one operation a cycle.
+
+A March element is 16 bits, as follows. The first element with ``valid``
+low ends the program.
+
+=========  =============  ================================================
+Bits       Field          Meaning
+=========  =============  ================================================
+[15]       ``valid``      Element present
+[14]       ``down``       Address order, 0 up and 1 down
+[13:12]    ``ops_m1``     Operations at each address, minus one
+[11:4]     ``ops``        Operation ``k`` at [5+2k:4+2k]: 0 r0, 1 r1, 2 w0, 3 w1
+[3:2]      ``bg``         Background: 0 solid, 1 checkerboard, 2 row stripe,
+                          3 column stripe
+[1:0]      zero
+=========  =============  ================================================
+
+Data 0 at bit ``b`` of word ``(row, col)`` is 0 for solid,
+``row[0] ^ col[0] ^ b[0]`` for checkerboard, ``row[0]`` for row stripe and
+``col[0] ^ b[0]`` for column stripe. Data 1 is its inverse. March C- is
+``{up(w0), up(r0,w1), up(r1,w0), down(r0,w1), down(r1,w0), up(r0)}`` on a
+solid background. Checkerboard is ``{up(w0), up(r0), up(w1), up(r1)}`` on a
+checkerboard background.
+
+Each read is compared with its expected word when its data arrives. A word
+with any differing bit is a failing word. The run ends with a ``COMPL`` whose
+status is OK, FAIL, ABORTED (power fell or the NI aborted) or ERROR (empty
+program or zero geometry fields). Because ``pwr_ok_i`` reaches the MBIST
+through a synchronizer, reads of a collapsing domain can be compared before
+the fall is seen. The MBIST therefore holds its ``COMPL`` for 4 cycles after
+the last compare and ends the run ABORTED if power fell at any time from its
+start to that point. A run that does not end OK or FAIL passes no result to
+the BIRA.
+
+8.5 Heartbeats and fencing at the tile
+--------------------------------------
+
+A unit that works on a long command (an MBIST run, or a scan run that is
+shifting) sends a ``HEARTBEAT`` every 512 cycles of progress. While
+``fence_i`` is high or ``pwr_ok_i`` is low, the NI sinks every inbound CTRL
+and SCAN packet whole, returns its credits, answers each command with a
+``COMPL`` of status FENCED (or ABORTED when only power is low) and holds
+``abort_o`` high, which ends any scan or MBIST run. A packet whose body
+flits are still in the mesh when the fence starts is sunk to its tail. REQ
+and RSP traffic and the LRC are never fenced.
+
+9. Hub access
+=============
+
+9.1 Register file and lock
+--------------------------
+
+Both hosts reach one register file in the ``clk_i`` domain. Reads are always
+allowed. Writes to any register other than ``LOCK`` are refused unless the
+writing host owns the lock. A refused write changes nothing and returns
+PSLVERR on APB or status DENIED on JTAG. An unmapped address returns PSLVERR
+or status ERROR.
+
+A host claims the lock by writing ``LOCK`` with op CLAIM. The claim is
+granted only when the lock is free. The owner frees it with op RELEASE. APB
+may take the lock from JTAG with op BREAK and key ``0xB4EA``. JTAG can never
+break an APB lock. When both hosts write ``LOCK`` in the same cycle, the APB
+access is executed first. Any other pair of same-cycle accesses is also
+executed APB first, then JTAG, so the outcome is that of this order. A lock
+write that is not granted returns PSLVERR or DENIED.
+
+Multi-word operations (an injected packet) are staged per host. The staging
+of each host is separate, and the final commit write is checked against the
+lock owner like any other write. When the lock leaves a host (release or
+break), that host's staging is cleared, so a broken lock never leaves half a
+packet behind.
+
+9.2 Hub register map
+--------------------
+
+Hub registers are 32-bit words at 12-bit byte addresses. The following table
+lists them. Writes need all four byte strobes on APB.
+
+==========  ======================  ====  ==========================================================
+Address     Name                    Type  Contents
+==========  ======================  ====  ==========================================================
+0x000       ``ID``                  RO    0x48500100
+0x004       ``BUILD``               RO    [3:0] mesh x, [7:4] mesh y, [15:8] SRAMs, [23:16] records
+0x008       ``LOCK``                RW    Read: [1:0] owner (0 none, 1 JTAG, 2 APB).
+                                          Write: [1:0] op (1 claim, 2 release, 3 break), [31:16] key
+0x00C       ``SCRATCH``             RW    Scratch
+0x010       ``IRQ_STATUS``          W1C   Interrupt status, bits below
+0x014       ``IRQ_ENABLE``          RW    Interrupt enable
+0x100       ``SCHED_STATUS``        RO    [5:0] completion entries reserved
+0x104       ``PROGRESS_TIMEOUT``    RW    Progress timeout in cycles, default 1,024
+0x200+4i    ``INJ_DATA[i]``         RW    Staged packet, 18 words: flit ``i/2`` payload, low word first
+0x280       ``INJ_COMMIT``          WO    [3:0] length, [6:5] VNET (CTRL or SCAN)
+0x284       ``INJ_STATUS``          RO    [0] pending, [1] error, [15:8] packets injected (own host)
+0x300       ``CQ_STATUS``           RO    [5:0] entries in the completion queue
+0x304       ``CQ_FIELDS``           RO    Oldest entry: head fields
+0x308       ``CQ_INFO``             RO    Oldest entry: [4:0] type, [15:8] tag, [27:24] cluster
+0x30C       ``CQ_DATA``             RO    Oldest entry: tail bits [31:0] of a two-flit message
+0x310       ``CQ_POP``              WO    Any write removes the oldest entry
+0x400+4c    ``CL_STATUS[c]``        RO    [0] pwr_ok, [1] fenced, [4:2] CTRL credits,
+                                          [7:5] SCAN credits, [11:8] units with a command outstanding
+==========  ======================  ====  ==========================================================
+
+The interrupt status bits are: 0 completion queue not empty (level, not
+cleared by writing), 1 fence, 2 lock broken, 3 injection error, 4 job done,
+5 job error, 6 allocator error, 7 fuse programming done. ``irq_o`` is high
+while any enabled status bit is set.
+
+9.3 JTAG TAP
+------------
+
+The TAP follows IEEE 1149.1 with a 4-bit instruction register. It is an
+internal test port with no boundary-scan register. The instructions are
+listed below. Every other code selects BYPASS.
+
+=========  ==========  ======  ====================================================
+Code       Name        DR      Description
+=========  ==========  ======  ====================================================
+0b0001     IDCODE      32      Device identification 0x14850001, loaded at reset
+0b1000     FABRIC      44      One register access of the hub
+0b1111     BYPASS      1       Bypass
+=========  ==========  ======  ====================================================
+
+Capture-IR loads 0b0001. In FABRIC the data register shifted in is
+``{start[43], write[42], word_address[41:32], wdata[31:0]}``. Update-DR with
+``start`` high launches the access if none is in flight, and is otherwise
+ignored with sticky status BUSY. Capture-DR loads
+``{9'b0, status[34:32], rdata[31:0]}``, where status is one of OK (0), BUSY
+(1, in flight), DENIED (2), ERROR (3) or ABORTED (4), for the last access.
+
+The access crosses to ``clk_i`` by a four-phase handshake with two-flop
+synchronizers, and the request fields stay stable while the request is high.
+After a fabric reset the clock side treats a request that is already high as
+stale, answers it ABORTED without executing it and waits for the request to
+fall. The request register and request level are cleared by the handshake or
+by a fabric reset, never by ``trst_ni``. An access whose request is cleared
+by a fabric reset reads back ABORTED. After a TAP reset the TAP side drops the
+request once the answer is seen, discards that answer and reports BUSY to any
+new access until the answer level is low again.
+
+9.4 APB
+-------
+
+The APB slave takes one transfer at a time and inserts wait states until the
+register access is done. PSLVERR is set with PREADY for an unmapped address,
+a refused write or a write without all byte strobes. While the fabric is in
+reset PREADY stays low.
+
+10. Scheduler and host injection
+================================
+
+A host stages a packet in its own ``INJ_DATA`` words (the head payload fully
+formed, including ``dst``, ``src = (0,0,EP_CTRL)``, ``mtype``, ``len`` and
+``tag``) and writes ``INJ_COMMIT``. The commit is refused (status error,
+interrupt bit 3) if the lock owner is another host, a packet is already
+pending for this host, the length is 0 or over 9, a CTRL packet is longer
+than 2 flits, or ``dst`` is not a cluster of the build. A pending packet is
+injected once its target's end-to-end credit, completion reservation and
+unit rule (section 7) allow it. Host packets form their own class with no
+job and no power cost.
+
+The completion queue holds 32 answers for the hosts. Every answer from a
+cluster except ``CREDIT`` and ``HEARTBEAT`` enters it. The scheduler consumes
+every inbound CTRL message at link rate.
+
+Test jobs from the pattern DMA are admitted oldest first while the sum of
+admitted shift-power costs stays within the budget. A ready job whose own
+cost exceeds the current budget can never be admitted, so it is ended at once
+with status ERROR and interrupt bit 5. The check is made when the job becomes
+ready and again whenever the budget is written.
+
+A cluster is fenced when ``pwr_ok_i`` falls or a progress timer expires.
+Each unit of a cluster has its own progress timer. The timer of a unit runs
+while that unit holds a command that is not answered or, for the scan host,
+a SCAN packet that is not credited, and restarts only on that unit's own
+answers, credits and heartbeats. Traffic of another unit, such as register
+reads of a hung cluster, never restarts it. While all SCAN credits of a
+cluster are home the scan timer does not run, because a scan host waiting
+for data from the hub is not hung.
+
+11. Contention outcomes
+=======================
+
+Where two requests can meet on one register or resource, the outcome is given
+below.
+
+============================================  ================================================
+Case                                          Outcome
+============================================  ================================================
+JTAG and APB claim the lock in one cycle      APB owns the lock, JTAG's claim is DENIED
+APB breaks the lock during a JTAG staging     JTAG staging cleared, JTAG commit DENIED
+JTAG and APB write one register in one cycle  Both executed if allowed, APB first
+JTAG access in flight at a fabric reset       Answered ABORTED, never executed
+Two heads for one output in one cycle         Round-robin over inputs, loser waits
+Two heads of one VNET in one input            Older head takes a VC first (section 5.4)
+Two hosts' pending packets for one cluster    Order is free, each waits for credits
+Command for a unit with one outstanding       Waits in the scheduler until the answer
+============================================  ================================================
+
+12. Fuse records
+================
+
+A fuse record is 32 bits: 26 data bits and a 6-bit SEC-DED check field. The
+data holds the owner cluster (4 bits), SRAM (6), row or column (1), spare
+index (1), address (10), one reserved bit and a valid marker stored three
+times. The allocator programs every other bit of a record, reads it back, and
+blows the three marker bits last. At boot a record that is not blank but has
+fewer than two of its three raw marker bits set is marked lost and never
+corrected into a valid record. The Mailbox Protocol document gives the bit
+positions.

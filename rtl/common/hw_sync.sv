@@ -1,0 +1,34 @@
+// ============================================================================
+// hw_sync.sv  Two-flop synchronizer for level signals
+// ============================================================================
+
+module hw_sync #(
+    parameter int unsigned Width = 1,
+    parameter logic [Width-1:0] ResetValue = '0
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o
+);
+
+  `include "hw_assert.svh"
+
+  logic [Width-1:0] meta_q;
+  logic [Width-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= ResetValue;
+      sync_q <= ResetValue;
+    end else begin
+      meta_q <= d_i;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign q_o = sync_q;
+
+  `HW_ASSERT_KNOWN(SyncOutKnown_A, q_o)
+
+endmodule

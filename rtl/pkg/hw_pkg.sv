@@ -1,0 +1,452 @@
+// ============================================================================
+// hw_pkg.sv  Shared sizes, flit and message formats
+// ============================================================================
+
+package hw_pkg;
+
+  // ==========================================================================
+  // Build sizes
+  // ==========================================================================
+
+  // Field widths are sized for the large build, so both builds share every struct
+  localparam int unsigned MaxMeshDim = 4;
+  localparam int unsigned MaxClusters = 16;
+  localparam int unsigned MaxSrams = 64;
+  localparam int unsigned MaxRecords = 128;
+
+  localparam int unsigned CoordWidth = 2;
+  localparam int unsigned ClusterWidth = 4;
+  localparam int unsigned SramWidth = 6;
+  localparam int unsigned RecordWidth = 7;
+
+  localparam int unsigned LargeMeshDim = 4;
+  localparam int unsigned LargeSrams = 64;
+  localparam int unsigned LargeRecords = 128;
+  localparam int unsigned SmallMeshDim = 2;
+  localparam int unsigned SmallSrams = 16;
+  localparam int unsigned SmallRecords = 32;
+
+  // ==========================================================================
+  // Network
+  // ==========================================================================
+
+  localparam int unsigned FlitWidth = 72;
+  localparam int unsigned PayloadWidth = 64;
+  localparam int unsigned NumVnets = 4;
+  localparam int unsigned VcsPerVnet = 2;
+  localparam int unsigned NumVcs = NumVnets * VcsPerVnet;
+  localparam int unsigned VcIndexWidth = $clog2(NumVcs);
+  localparam int unsigned VcDepth = 4;
+  localparam int unsigned NumPorts = 5;
+  localparam int unsigned MaxPacketFlits = 9;
+  localparam int unsigned LengthWidth = 4;
+  localparam int unsigned TagWidth = 8;
+  localparam int unsigned FieldsWidth = 32;
+
+  typedef enum logic [1:0] {
+    VNET_CTRL = 2'd0,
+    VNET_SCAN = 2'd1,
+    VNET_REQ  = 2'd2,
+    VNET_RSP  = 2'd3
+  } vnet_e;
+
+  // Bit 0 marks a head, bit 1 marks a tail
+  typedef enum logic [1:0] {
+    FLIT_BODY     = 2'b00,
+    FLIT_HEAD     = 2'b01,
+    FLIT_TAIL     = 2'b10,
+    FLIT_HEADTAIL = 2'b11
+  } flit_type_e;
+
+  typedef enum logic [2:0] {
+    PORT_LOCAL = 3'd0,
+    PORT_NORTH = 3'd1,
+    PORT_EAST  = 3'd2,
+    PORT_SOUTH = 3'd3,
+    PORT_WEST  = 3'd4
+  } port_e;
+
+  typedef enum logic [1:0] {
+    EP_CLUSTER = 2'd0,
+    EP_CTRL    = 2'd1,
+    EP_ALLOC   = 2'd2,
+    EP_NONE    = 2'd3
+  } ep_port_e;
+
+  typedef struct packed {
+    logic [CoordWidth-1:0] x;
+    logic [CoordWidth-1:0] y;
+    ep_port_e              port;
+  } endpoint_t;
+
+  typedef struct packed {
+    flit_type_e ftype;
+    vnet_e      vnet;
+    logic       vc;
+    logic       err;
+    logic [1:0] spare;
+  } flit_ctrl_t;
+
+  typedef struct packed {
+    flit_ctrl_t              ctrl;
+    logic [PayloadWidth-1:0] payload;
+  } flit_t;
+
+  // Link wires, one set a direction
+  typedef struct packed {
+    logic  valid;
+    flit_t flit;
+  } link_flit_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [VcIndexWidth-1:0] vc;
+  } link_credit_t;
+
+  // ==========================================================================
+  // Messages
+  // ==========================================================================
+
+  typedef enum logic [4:0] {
+    MSG_NONE         = 5'h00,
+    // CTRL, controller to cluster
+    MSG_REG_WR       = 5'h01,
+    MSG_REG_RD       = 5'h02,
+    MSG_MBIST_RUN    = 5'h03,
+    MSG_LRC_CMD      = 5'h04,
+    // SCAN, controller to cluster
+    MSG_SCAN_SETUP   = 5'h08,
+    MSG_SCAN_DATA    = 5'h09,
+    // REQ and RSP, mailbox
+    MSG_SPARE_REQ    = 5'h10,
+    MSG_SPARE_GRANT  = 5'h11,
+    MSG_SPARE_REFUSE = 5'h12,
+    MSG_BOOT_RECORD  = 5'h13,
+    MSG_BOOT_END     = 5'h14,
+    // CTRL, cluster to controller
+    MSG_COMPL        = 5'h18,
+    MSG_RD_DATA      = 5'h19,
+    MSG_CREDIT       = 5'h1A,
+    MSG_HEARTBEAT    = 5'h1B,
+    MSG_MBIST_FAIL   = 5'h1C,
+    MSG_SCAN_RESULT  = 5'h1D
+  } msg_type_e;
+
+  typedef struct packed {
+    endpoint_t              dst;
+    endpoint_t              src;
+    msg_type_e              mtype;
+    logic [LengthWidth-1:0] len;
+    logic [TagWidth-1:0]    tag;
+    port_e                  la_port;
+    logic [FieldsWidth-1:0] fields;
+  } head_t;
+
+  // Cluster units that take commands
+  typedef enum logic [1:0] {
+    UNIT_REGS  = 2'd0,
+    UNIT_SCAN  = 2'd1,
+    UNIT_MBIST = 2'd2,
+    UNIT_LRC   = 2'd3
+  } unit_e;
+
+  localparam int unsigned NumUnits = 4;
+
+  typedef enum logic [2:0] {
+    STATUS_OK      = 3'd0,
+    STATUS_FAIL    = 3'd1,
+    STATUS_ERROR   = 3'd2,
+    STATUS_FENCED  = 3'd3,
+    STATUS_ABORTED = 3'd4,
+    STATUS_BUSY    = 3'd5
+  } status_e;
+
+  // Command handed by the NI to a unit's command buffer
+  typedef struct packed {
+    msg_type_e              mtype;
+    logic [TagWidth-1:0]    tag;
+    logic [FieldsWidth-1:0] fields;
+  } cmd_t;
+
+  // Message from a unit to the controller, one or two flits
+  typedef struct packed {
+    msg_type_e               mtype;
+    logic [TagWidth-1:0]     tag;
+    logic [FieldsWidth-1:0]  fields;
+    logic                    has_data;
+    logic [PayloadWidth-1:0] data;
+  } msg_t;
+
+  // Packet flit on a client stream of the NI
+  typedef struct packed {
+    logic                    head;
+    logic                    tail;
+    logic [PayloadWidth-1:0] payload;
+  } pkt_flit_t;
+
+  // ==========================================================================
+  // Message fields
+  // ==========================================================================
+
+  localparam int unsigned RegAddrWidth = 12;
+
+  // MSG_REG_WR and MSG_REG_RD
+  typedef struct packed {
+    logic [FieldsWidth-RegAddrWidth-1:0] zero;
+    logic [RegAddrWidth-1:0]             addr;
+  } reg_cmd_fields_t;
+
+  // MSG_MBIST_RUN
+  typedef enum logic [1:0] {
+    MARCH_C_MINUS    = 2'd0,
+    MARCH_CHECKER    = 2'd1,
+    MARCH_PROGRAMMED = 2'd2
+  } march_algo_e;
+
+  localparam int unsigned RowWidth = 10;
+  localparam int unsigned ColWidth = 3;
+  localparam int unsigned SramDataWidth = 32;
+  localparam int unsigned BitWidth = 5;
+  localparam int unsigned PhysColWidth = BitWidth + ColWidth;
+
+  typedef struct packed {
+    logic [FieldsWidth-16-1:0] zero;
+    logic [1:0]                latency_m1;
+    march_algo_e               algo;
+    logic [1:0]                col_bits;
+    logic [3:0]                row_bits;
+    logic [SramWidth-1:0]      sram;
+  } mbist_run_fields_t;
+
+  // MSG_MBIST_FAIL head fields, failing bits in the tail
+  typedef struct packed {
+    logic [FieldsWidth-SramWidth-RowWidth-ColWidth-1:0] zero;
+    logic [SramWidth-1:0]                               sram;
+    logic [RowWidth-1:0]                                row;
+    logic [ColWidth-1:0]                                col;
+  } mbist_fail_fields_t;
+
+  // Failing word as captured by the MBIST
+  typedef struct packed {
+    logic [SramWidth-1:0]     sram;
+    logic [RowWidth-1:0]      row;
+    logic [ColWidth-1:0]      col;
+    logic [SramDataWidth-1:0] bits;
+  } fail_word_t;
+
+  // MSG_SCAN_SETUP
+  localparam int unsigned NumChains = 16;
+  localparam int unsigned MaxChainLength = 2048;
+  localparam int unsigned ChainLengthWidth = 11;
+  localparam int unsigned PatternWidth = 16;
+
+  typedef struct packed {
+    logic [FieldsWidth-ChainLengthWidth-PatternWidth-1:0] zero;
+    logic [PatternWidth-1:0]                              patterns;
+    logic [ChainLengthWidth-1:0]                          length_m1;
+  } scan_setup_fields_t;
+
+  // One shift cycle of MSG_SCAN_DATA, one a body or tail flit
+  typedef struct packed {
+    logic [NumChains-1:0] spare;
+    logic [NumChains-1:0] mask;
+    logic [NumChains-1:0] expected;
+    logic [NumChains-1:0] stimulus;
+  } scan_slice_t;
+
+  localparam int unsigned SlicesPerPacket = MaxPacketFlits - 1;
+
+  // MSG_SCAN_RESULT
+  localparam int unsigned FailCountWidth = 12;
+
+  typedef struct packed {
+    logic                      fail;
+    logic [2:0]                zero;
+    logic [FailCountWidth-1:0] fail_bits;
+    logic [PatternWidth-1:0]   pattern;
+  } scan_result_fields_t;
+
+  // MSG_COMPL
+  typedef struct packed {
+    logic [FieldsWidth-2-3-16-1:0] zero;
+    unit_e                         unit;
+    status_e                       status;
+    logic [15:0]                   info;
+  } compl_fields_t;
+
+  // MSG_CREDIT
+  localparam int unsigned CreditCountWidth = 4;
+
+  typedef struct packed {
+    logic [FieldsWidth-2*CreditCountWidth-1:0] zero;
+    logic [CreditCountWidth-1:0]               scan;
+    logic [CreditCountWidth-1:0]               ctrl;
+  } credit_fields_t;
+
+  // End-to-end credits of a cluster's inbound queues, in packets
+  localparam int unsigned CtrlQueuePackets = 4;
+  localparam int unsigned ScanQueuePackets = 4;
+  localparam int unsigned MaxCtrlFlits = 2;
+
+  // MBIST reports at most this many failing words a run
+  localparam int unsigned MbistFailReports = 8;
+
+  // Progress timer and heartbeat defaults
+  localparam int unsigned HeartbeatPeriod = 512;
+  localparam int unsigned ProgressTimeout = 1024;
+
+  // ==========================================================================
+  // Register buses
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    HOST_NONE = 2'd0,
+    HOST_JTAG = 2'd1,
+    HOST_APB  = 2'd2
+  } host_e;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    write;
+    host_e                   host;
+    logic [RegAddrWidth-1:0] addr;
+    logic [31:0]             wdata;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic        error;
+    logic [31:0] rdata;
+  } reg_rsp_t;
+
+  // ==========================================================================
+  // Cluster pins
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                 shift;
+    logic                 capture;
+    logic [NumChains-1:0] data;
+  } scan_req_t;
+
+  typedef struct packed {
+    logic                 ready;
+    logic [NumChains-1:0] data;
+  } scan_rsp_t;
+
+  typedef struct packed {
+    logic                     test_en;
+    logic                     req;
+    logic                     write;
+    logic [SramWidth-1:0]     sram;
+    logic [RowWidth-1:0]      row;
+    logic [ColWidth-1:0]      col;
+    logic [SramDataWidth-1:0] wdata;
+  } sram_req_t;
+
+  typedef struct packed {
+    logic shift;
+    logic data;
+    logic update;
+  } repair_req_t;
+
+  // Wrapper repair word, loaded through the repair chain
+  localparam int unsigned RepairWordWidth = 40;
+
+  typedef struct packed {
+    logic                    col1_en;
+    logic [PhysColWidth-1:0] col1;
+    logic                    col0_en;
+    logic [PhysColWidth-1:0] col0;
+    logic                    row1_en;
+    logic [RowWidth-1:0]     row1;
+    logic                    row0_en;
+    logic [RowWidth-1:0]     row0;
+  } repair_word_t;
+
+  // ==========================================================================
+  // Fuse macro
+  // ==========================================================================
+
+  localparam int unsigned FuseRecordWidth = 32;
+
+  typedef struct packed {
+    logic                   req;
+    logic                   write;
+    logic [RecordWidth-1:0] record;
+    logic [4:0]             bit_index;
+  } fuse_req_t;
+
+  typedef struct packed {
+    logic                       ack;
+    logic [FuseRecordWidth-1:0] rdata;
+  } fuse_rsp_t;
+
+  // ==========================================================================
+  // AXI4 master, 128-bit data
+  // ==========================================================================
+
+  localparam int unsigned AxiAddrWidth = 32;
+  localparam int unsigned AxiDataWidth = 128;
+  localparam int unsigned AxiIdWidth = 4;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [7:0]              len;
+    logic [2:0]              size;
+    logic [1:0]              burst;
+    logic                    lock;
+    logic [3:0]              cache;
+    logic [2:0]              prot;
+    logic [3:0]              qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0]   data;
+    logic [AxiDataWidth/8-1:0] strb;
+    logic                      last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0] id;
+    logic [1:0]            resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiDataWidth-1:0] data;
+    logic [1:0]              resp;
+    logic                    last;
+  } axi_r_t;
+
+  typedef struct packed {
+    axi_ax_t aw;
+    logic    aw_valid;
+    axi_w_t  w;
+    logic    w_valid;
+    logic    b_ready;
+    axi_ax_t ar;
+    logic    ar_valid;
+    logic    r_ready;
+  } axi_req_t;
+
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    axi_b_t b;
+    logic   b_valid;
+    logic   ar_ready;
+    axi_r_t r;
+    logic   r_valid;
+  } axi_rsp_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic [ClusterWidth-1:0] cluster_of(
+      logic [CoordWidth-1:0] x, logic [CoordWidth-1:0] y, int unsigned mesh_x);
+    return ClusterWidth'(y * mesh_x + x);
+  endfunction
+
+endpackage
