@@ -31,6 +31,7 @@ module hw_fifo #(
 
   assign in_ready_o  = (count_q != CountWidth'(Depth));
   assign out_valid_o = (count_q != '0);
+
   // The guard only matters for depths that are not a power of two, where the
   // pointer has codes that never occur
   if (Depth == (1 << PtrWidth)) begin : gen_read_pow2
@@ -38,6 +39,7 @@ module hw_fifo #(
   end else begin : gen_read_guarded
     assign out_data_o = (rd_ptr_q < PtrWidth'(Depth)) ? mem_q[rd_ptr_q] : '0;
   end
+
   assign count_o = count_q;
 
   assign push    = in_valid_i && in_ready_o;
