@@ -1,0 +1,67 @@
+# ============================================================================
+# Makefile  Lint, test and build targets of Haworth-PSN
+# ============================================================================
+
+HW_ROOT := $(abspath .)
+export HW_ROOT
+
+BUILD   := build
+BUILDS  := small large
+PARAMS_small := -GMeshX=2 -GMeshY=2 -GSrams=16 -GFuseRecords=32
+PARAMS_large := -GMeshX=4 -GMeshY=4 -GSrams=64 -GFuseRecords=128
+
+JOBS    ?= $(shell nproc)
+ONLY    ?= .
+
+include tools/tools.mk
+
+.PHONY: all lint test test-team test-verilator model openocd formal mutants clean
+
+all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+lint:
+	@set -e; for build in $(BUILDS); do \
+	  echo "lint: $$build"; \
+	  verilator --lint-only -Wall rtl/lint.vlt -f rtl/hw_top.f --top-module hw_top \
+	    $(PARAMS_$$build); \
+	  slang -q --top hw_top $(PARAMS_$$build) -f rtl/hw_top.f; \
+	done
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+test: test-team test-verilator
+
+test-team:
+	python3 scripts/run_tests.py --sim team --jobs $(JOBS) --only '$(ONLY)'
+
+test-verilator:
+	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(ONLY)'
+
+# ============================================================================
+# Models, proofs and the JTAG client
+# ============================================================================
+
+model:
+	$(MAKE) -C model
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for proof in formal/*/*.sby; do \
+	  echo "formal: $$proof"; \
+	  sby -f -d $(BUILD)/formal/$$(basename $$proof .sby) $$proof; \
+	done
+
+openocd:
+	bash dv/openocd/run.sh
+
+mutants:
+	python3 scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py  Draw, apply and run one-line RTL faults
+# ============================================================================
+"""Mutation testing of the RTL.
+
+draw UNIT COUNT SEED   draws COUNT lines of a unit with shuf, half of them
+                       control lines, picks each line's fault from the fixed
+                       operator list and appends the rows to dv/mutants.tsv.
+run [--only RE]        applies each row to a copy of the tree and runs the
+                       row's test there. A row is killed when the test fails
+                       by a check, an assertion or the cycle watchdog.
+
+Rows are only ever added. A row whose line no longer holds its old text is
+reported as gone and not run.
+"""
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Operators, tried in a random order until one applies
+OPERATORS = [
+    ("eq-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-eq", r"!=(?!=)", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("lt-le", r"(?<![<=])<(?![<=])", "<="),
+    ("gt-ge", r"(?<![->=])>(?![>=])", ">="),
+    ("plus-minus", r"\+ 1'b1|\+ 1\b", "- 1'b1"),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("drop-invert", r"~(?=[A-Za-z_(])", ""),
+    ("bitand-bitor", r"(?<![&])&(?![&])", "|"),
+    ("bitor-bitand", r"(?<![|])\|(?![|])", "&"),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|grant|credit|req|ack|busy|fence|lock)\b|&&|\|\|")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
+                  r"logic|end|begin|else\s*$|default:|assert|\)|\(|\.|function|endfunction|for\b)")
+
+
+def candidate_lines(unit_files):
+    lines = []
+    for path in unit_files:
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, 1):
+                body = text.split("//", 1)[0]
+                if not body.strip() or SKIP.match(body) or "HW_ASSERT" in body:
+                    continue
+                if not any(re.search(pattern, body.split("<=", 1)[-1]) for _, pattern, _ in OPERATORS):
+                    continue
+                kind = "control" if CONTROL.search(body) else "data"
+                lines.append((path, number, text.rstrip("\n"), kind))
+    return lines
+
+
+def shuf(items, count, seed):
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    source = f"<(yes {seed})"
+    out = subprocess.run(["bash", "-c", f"shuf -n {count} --random-source={source}"],
+                         input=text, capture_output=True, text=True, check=True).stdout
+    return [items[int(i)] for i in out.split()]
+
+
+def mutate(text, rng):
+    # Keep the left side of a nonblocking assignment intact
+    head, sep, tail = text.partition("<=") if "<=" in text.split("//")[0] else ("", "", text)
+    order = list(OPERATORS)
+    rng.shuffle(order)
+    for name, pattern, replacement in order:
+        match = re.search(pattern, tail)
+        if match:
+            new_tail = tail[:match.start()] + replacement + tail[match.end():]
+            return name, head + sep + new_tail
+    return None, None
+
+
+def load():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def save(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = load()
+    files = [f.strip() for f in open(os.path.join(ROOT, args.filelist))
+             if f.strip().endswith(".sv") and "pkg" not in f]
+    files = [f.replace("${HW_ROOT}/", "") for f in files]
+    lines = candidate_lines(files)
+    control = [l for l in lines if l[3] == "control"]
+    data = [l for l in lines if l[3] == "data"]
+    half = args.count // 2
+    picked = shuf(control, min(len(control), args.count - half), args.seed)
+    picked += shuf(data, min(len(data), half), args.seed + 1)
+    rng = random.Random(args.seed)
+    next_id = 1 + max([int(r["id"]) for r in rows] or [0])
+    for path, number, text, kind in picked:
+        name, new = mutate(text, rng)
+        rows.append({"id": next_id, "unit": args.unit, "file": path, "line": number,
+                     "kind": kind, "operator": name, "old": text.strip(), "new": new.strip(),
+                     "test": args.test})
+        next_id += 1
+    save(rows)
+
+
+def apply_row(row, tree):
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    for part in ("rtl", "dv", "doc"):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(tree, part))
+    shutil.copytree(os.path.join(ROOT, "scripts"), os.path.join(tree, "scripts"))
+    path = os.path.join(tree, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def run(args):
+    rows = [r for r in load() if re.search(args.only, r["unit"])]
+    if not rows:
+        sys.exit("mutants: no row selected")
+    killed = survived = gone = 0
+    for row in rows:
+        tree = os.path.join(ROOT, "build", "mutants", f"m{int(row['id']):03d}")
+        if not apply_row(row, tree):
+            print(f"GONE     m{int(row['id']):03d} {row['file']}:{row['line']}")
+            gone += 1
+            continue
+        env = dict(os.environ, HW_ROOT=tree)
+        proc = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
+                               "--sim", args.sim, "--only", f"^{row['test']}$", "--jobs", "1"],
+                              env=env, capture_output=True, text=True)
+        log = proc.stdout
+        if "BUILD FAILED" in log:
+            verdict = "NOBUILD"
+        elif "time-out" in log or proc.returncode not in (0, 1):
+            verdict = "SURVIVED"
+        elif proc.returncode == 1:
+            verdict = "KILLED"
+        else:
+            verdict = "SURVIVED"
+        killed += verdict == "KILLED"
+        survived += verdict == "SURVIVED"
+        print(f"{verdict:8s} m{int(row['id']):03d} {row['unit']:10s} {row['file']}:{row['line']} "
+              f"{row['operator']} -> {row['test']}", flush=True)
+    print(f"mutants: {killed} killed, {survived} survived, {gone} gone")
+    return 1 if survived else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("unit")
+    p_draw.add_argument("filelist")
+    p_draw.add_argument("count", type=int)
+    p_draw.add_argument("seed", type=int)
+    p_draw.add_argument("test")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--only", default=".")
+    p_run.add_argument("--sim", default="verilator")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py  Build and run the self-checking tests
+# ============================================================================
+"""Runs the tests of dv/tests.list in one simulator and prints a summary.
+
+A test passes when the simulator exits 0, prints a line "PASS <test>" and no
+line "FAIL <test>". Tests named
+in doc/known_issues.rst are run and reported, but do not fail the run.
+"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.path.join(ROOT, "build", "sim")
+
+
+def read_list(path):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) < 6:
+                sys.exit(f"run_tests: bad line in {path}: {line}")
+            name, top, dut, files, params, seed = fields[:6]
+            plusargs = fields[6:]
+            tests.append({
+                "name": name,
+                "top": top,
+                "dut": dut,
+                "files": files.split(","),
+                "params": [] if params == "-" else params.split(","),
+                "seed": int(seed),
+                "plusargs": plusargs,
+            })
+    return tests
+
+
+def known_issues():
+    path = os.path.join(ROOT, "doc", "known_issues.rst")
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return set(re.findall(r"test ``([A-Za-z0-9_]+)``", handle.read()))
+
+
+def file_args(files):
+    args = []
+    for name in files:
+        args += ["-f", os.path.join(ROOT, name)]
+    return args
+
+
+def verilator_build(test, coverage):
+    key = "|".join([test["top"]] + test["files"] + test["params"] + [str(coverage)])
+    digest = hashlib.sha1(key.encode()).hexdigest()[:10]
+    obj = os.path.join(BUILD, "verilator", f"{test['top']}_{digest}")
+    binary = os.path.join(obj, "V" + test["top"])
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+           "-O2", "-j", "4", "--top-module", test["top"], "-Mdir", obj]
+    cmd += ["-G" + p for p in test["params"]]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
+    cmd += file_args(test["files"])
+    return obj, binary, cmd
+
+
+def run(cmd, log, timeout):
+    start = time.time()
+    with open(log, "w") as out:
+        out.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
+        out.flush()
+        try:
+            proc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout,
+                                  cwd=ROOT)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nrun_tests: time-out after {timeout} s\n")
+            code = -1
+    return code, time.time() - start
+
+
+def judge(test, code, log):
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    passed = re.search(r"^PASS \S+", text, re.M) is not None
+    failed = re.search(r"^FAIL \S+", text, re.M) is not None
+    if code == 0 and passed and not failed:
+        return "PASS"
+    return "FAIL"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", choices=["team", "verilator"], default="team")
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--only", default="", help="regular expression of test names")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    tests = [t for t in read_list(args.list) if re.search(args.only, t["name"])]
+    if not tests:
+        sys.exit("run_tests: no test selected")
+    known = known_issues()
+    logs = os.path.join(BUILD, args.sim + ("_cov" if args.coverage else ""), "logs")
+    os.makedirs(logs, exist_ok=True)
+
+    # Verilator builds once per testbench and parameter set
+    if args.sim == "verilator":
+        builds = {}
+        for test in tests:
+            obj, binary, cmd = verilator_build(test, args.coverage)
+            test["binary"] = binary
+            test["obj"] = obj
+            builds[obj] = cmd
+        def build(item):
+            obj, cmd = item
+            os.makedirs(obj, exist_ok=True)
+            return obj, run(cmd, os.path.join(obj, "build.log"), args.timeout)[0]
+        jobs = max(1, args.jobs // 4)
+        with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+            broken = {obj for obj, code in pool.map(build, builds.items()) if code != 0}
+        for obj in sorted(broken):
+            print(f"BUILD FAILED {obj} (see {obj}/build.log)")
+    else:
+        broken = set()
+        template = os.environ.get("SIM_TEAM_CMD")
+        init_template = os.environ.get("SIM_TEAM_INIT", "")
+        if not template:
+            sys.exit("run_tests: SIM_TEAM_CMD is not set (run through make)")
+
+    def one(test):
+        log = os.path.join(logs, test["name"] + ".log")
+        plusargs = list(test["plusargs"])
+        if args.sim == "verilator":
+            if test["obj"] in broken:
+                with open(log, "w") as out:
+                    out.write("build failed\n")
+                return test, "FAIL", 0.0
+            if args.coverage:
+                plusargs.append(f"+verilator+coverage+file+{os.path.join(logs, test['name'])}.dat")
+            init = []
+            if "+RANDOM_INIT" in plusargs:
+                init = ["+verilator+rand+reset+2"]
+            cmd = [test["binary"], f"+verilator+seed+{test['seed']}"] + init + plusargs
+        else:
+            init = ""
+            if "+RANDOM_INIT" in plusargs:
+                init = init_template.format(seed=test["seed"], dut=test["dut"])
+            fields = {
+                "files": " ".join(shlex.quote(a) for a in file_args(test["files"])),
+                "top": test["top"],
+                "seed": test["seed"],
+                "params": " ".join("-G" + p for p in test["params"]),
+                "init": init,
+                "plusargs": " ".join(plusargs),
+            }
+            cmd = shlex.split(template.format(**fields))
+        code, seconds = run(cmd, log, args.timeout)
+        return test, judge(test, code, log), seconds
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for test, verdict, seconds in pool.map(one, tests):
+            label = verdict
+            if test["name"] in known:
+                label = "KNOWN-" + verdict
+            print(f"{label:12s} {test['name']:40s} {seconds:7.1f} s", flush=True)
+            results.append((test, verdict))
+
+    gating = [(t, v) for t, v in results if t["name"] not in known]
+    listed = [(t, v) for t, v in results if t["name"] in known]
+    passed = sum(1 for _, v in gating if v == "PASS")
+    failed = sum(1 for _, v in gating if v != "PASS")
+    if listed:
+        listed_failed = sum(1 for _, v in listed if v != "PASS")
+        print(f"known issues: {len(listed)} listed tests run, {listed_failed} of them failed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
