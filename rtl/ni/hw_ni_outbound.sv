@@ -1,0 +1,245 @@
+// ============================================================================
+// hw_ni_outbound.sv  Outbound queues, VC selection and link output
+// ============================================================================
+
+module hw_ni_outbound #(
+    parameter bit HubMode = 1'b0
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                 [hw_pkg::NumVnets-1:0] in_valid_i,
+    output logic                 [hw_pkg::NumVnets-1:0] in_ready_o,
+    input  hw_pkg::pkt_flit_t    [hw_pkg::NumVnets-1:0] in_flit_i,
+    output hw_pkg::link_flit_t                          link_out_o,
+    input  hw_pkg::link_credit_t                        link_credit_i
+);
+
+  import hw_pkg::*;
+
+  `include "hw_assert.svh"
+
+  localparam int unsigned VnetWidth = $clog2(NumVnets);
+  localparam int unsigned CreditWidth = $clog2(VcDepth + 1);
+
+  // ==========================================================================
+  // Packet queues
+  // ==========================================================================
+
+  logic      [NumVnets-1:0] queue_valid;
+  logic      [NumVnets-1:0] queue_pop;
+  pkt_flit_t [NumVnets-1:0] queue_flit;
+  logic      [NumVnets-1:0] queue_has_packet;
+
+  for (genvar v = 0; v < NumVnets; v++) begin : gen_queue
+    localparam int unsigned Depth = hw_ni_pkg::tx_queue_depth(HubMode, vnet_e'(v));
+
+    if (Depth > 0) begin : gen_fifo
+      localparam int unsigned CountWidth = $clog2(Depth + 1);
+
+      logic                  push;
+      logic [CountWidth-1:0] count;
+      logic [CountWidth-1:0] packets_q;
+      logic [CountWidth-1:0] packets_d;
+      logic                  in_packet_q;
+
+      assign push = in_valid_i[v] && in_ready_o[v];
+
+      hw_fifo #(
+          .Width($bits(pkt_flit_t)),
+          .Depth(Depth)
+      ) u_queue (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .clear_i    (1'b0),
+          .in_valid_i (in_valid_i[v]),
+          .in_ready_o (in_ready_o[v]),
+          .in_data_i  (in_flit_i[v]),
+          .out_valid_o(queue_valid[v]),
+          .out_ready_i(queue_pop[v]),
+          .out_data_o (queue_flit[v]),
+          .count_o    (count)
+      );
+
+      // Whole packets held, counted by their tails
+      always_comb begin
+        packets_d = packets_q;
+        if (push && in_flit_i[v].tail) begin
+          packets_d = packets_d + 1'b1;
+        end
+        if (queue_pop[v] && queue_flit[v].tail) begin
+          packets_d = packets_d - 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          packets_q   <= '0;
+          in_packet_q <= 1'b0;
+        end else begin
+          packets_q <= packets_d;
+          if (push) begin
+            in_packet_q <= !in_flit_i[v].tail;
+          end
+        end
+      end
+
+      assign queue_has_packet[v] = (packets_q != '0);
+
+      `HW_ASSERT(OutboundFraming_A, push |-> (in_flit_i[v].head == !in_packet_q))
+      `HW_ASSERT(OutboundPacketFits_A, !((count == CountWidth'(Depth)) && (packets_q == '0)))
+      `HW_ASSERT(OutboundPacketsInRange_A, packets_q <= count)
+    end else begin : gen_none
+      logic      unused_valid;
+      pkt_flit_t unused_flit;
+
+      assign in_ready_o[v]       = 1'b0;
+      assign queue_valid[v]      = 1'b0;
+      assign queue_flit[v]       = '0;
+      assign queue_has_packet[v] = 1'b0;
+      assign unused_valid        = in_valid_i[v] | queue_pop[v];
+      assign unused_flit         = in_flit_i[v];
+    end
+  end
+
+  // ==========================================================================
+  // Credits and VC state
+  // ==========================================================================
+
+  logic [     NumVcs-1:0] credit_take;
+  logic [     NumVcs-1:0] credit_give;
+  logic [     NumVcs-1:0] credit_available;
+  logic [     NumVcs-1:0] credit_full;
+  logic [CreditWidth-1:0] credit_count     [NumVcs];
+  logic [     NumVcs-1:0] vc_busy_q;
+  logic [     NumVcs-1:0] vc_busy_d;
+  logic [     NumVcs-1:0] vc_free;
+
+  for (genvar vc = 0; vc < NumVcs; vc++) begin : gen_vc
+    assign credit_give[vc] = link_credit_i.valid && (link_credit_i.vc == VcIndexWidth'(vc));
+
+    hw_credit_cnt #(
+        .Credits(VcDepth)
+    ) u_credit (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .take_i     (credit_take[vc]),
+        .give_i     (credit_give[vc]),
+        .available_o(credit_available[vc]),
+        .full_o     (credit_full[vc]),
+        .count_o    (credit_count[vc])
+    );
+
+    // The last credit may arrive in the cycle it is needed
+    assign vc_free[vc] = !vc_busy_q[vc] &&
+        (credit_full[vc] ||
+         (credit_give[vc] && (credit_count[vc] == CreditWidth'(VcDepth - 1))));
+  end
+
+  // ==========================================================================
+  // Injection arbitration
+  // ==========================================================================
+
+  logic [NumVnets-1:0] sending_q;
+  logic [NumVnets-1:0] sending_d;
+  logic [NumVnets-1:0] packet_vc_q;
+  logic [NumVnets-1:0] packet_vc_d;
+  logic [NumVnets-1:0] new_vc;
+  logic [NumVnets-1:0] use_vc;
+  logic [NumVnets-1:0] inject_req;
+  logic [NumVnets-1:0] inject_grant;
+  logic [VnetWidth-1:0] inject_vnet;
+  logic inject_valid;
+  logic [VcIndexWidth-1:0] inject_vc;
+  pkt_flit_t inject_flit;
+
+  for (genvar v = 0; v < NumVnets; v++) begin : gen_vnet
+    localparam int unsigned Vc0 = v * VcsPerVnet;
+    localparam int unsigned Vc1 = v * VcsPerVnet + 1;
+
+    assign new_vc[v] = !vc_free[Vc0];
+    assign use_vc[v] = sending_q[v] ? packet_vc_q[v] : new_vc[v];
+
+    // A new packet needs all of it queued and a free VC of its network
+    assign inject_req[v] = sending_q[v] ?
+        (queue_valid[v] && credit_available[{VnetWidth'(v), packet_vc_q[v]}]) :
+        (queue_has_packet[v] && (vc_free[Vc0] || vc_free[Vc1]));
+
+    `HW_ASSERT(InjectWholePacket_A,
+               inject_grant[v] && !sending_q[v] |-> queue_has_packet[v] && queue_flit[v].head)
+    `HW_ASSERT(InjectNoGap_A, sending_q[v] |-> queue_valid[v])
+    `HW_ASSERT(InjectHeadOnFreeVc_A,
+               inject_grant[v] && !sending_q[v] |-> vc_free[{VnetWidth'(v), new_vc[v]}])
+  end
+
+  hw_rr_arb #(
+      .Num(NumVnets)
+  ) u_inject_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (inject_req),
+      .advance_i(1'b1),
+      .grant_o  (inject_grant),
+      .index_o  (inject_vnet),
+      .valid_o  (inject_valid)
+  );
+
+  assign queue_pop   = inject_grant;
+  assign inject_vc   = {inject_vnet, use_vc[inject_vnet]};
+  assign inject_flit = queue_flit[inject_vnet];
+
+  always_comb begin
+    credit_take = '0;
+    if (inject_valid) begin
+      credit_take[inject_vc] = 1'b1;
+    end
+  end
+
+  // Packet and VC state
+  always_comb begin
+    sending_d   = sending_q;
+    packet_vc_d = packet_vc_q;
+    vc_busy_d   = vc_busy_q;
+    if (inject_valid) begin
+      sending_d[inject_vnet]   = !inject_flit.tail;
+      packet_vc_d[inject_vnet] = use_vc[inject_vnet];
+      vc_busy_d[inject_vc]     = !inject_flit.tail;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sending_q   <= '0;
+      packet_vc_q <= '0;
+      vc_busy_q   <= '0;
+    end else begin
+      sending_q   <= sending_d;
+      packet_vc_q <= packet_vc_d;
+      vc_busy_q   <= vc_busy_d;
+    end
+  end
+
+  // ==========================================================================
+  // Link output
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_out_o <= '0;
+    end else begin
+      link_out_o.valid <= inject_valid;
+      if (inject_valid) begin
+        link_out_o.flit.ctrl.ftype <= flit_type_e'({inject_flit.tail, inject_flit.head});
+        link_out_o.flit.ctrl.vnet  <= vnet_e'(inject_vnet);
+        link_out_o.flit.ctrl.vc    <= use_vc[inject_vnet];
+        link_out_o.flit.ctrl.err   <= 1'b0;
+        link_out_o.flit.ctrl.spare <= '0;
+        link_out_o.flit.payload    <= inject_flit.payload;
+      end
+    end
+  end
+
+  `HW_ASSERT(InjectOneFlit_A, $onehot0(credit_take))
+  `HW_ASSERT(InjectWithCredit_A, inject_valid |-> credit_available[inject_vc])
+  `HW_ASSERT(InjectBusyMatchesSending_A, $countones(vc_busy_q) == $countones(sending_q))
+
+endmodule
