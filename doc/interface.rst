@@ -301,6 +301,11 @@ Command             Unit      Final answer               Answers at most
 other code          REGS      ``COMPL`` status ERROR     1
 ==================  ========  =========================  ===============
 
+A CTRL packet whose type is not one of the four commands, or whose length
+does not match its type (``REG_WR`` 2 flits, the others 1), is malformed. It
+is answered by a ``COMPL`` with unit REGS and status ERROR and counted in
+``NI_UNKNOWN``.
+
 An ``MBIST_RUN`` sends one ``MBIST_FAIL`` for each of the first 8 failing
 words of the run, then its ``COMPL``. A ``REG_RD`` of an unmapped or refused
 address is answered by ``COMPL`` with status ERROR instead of ``RD_DATA``.
@@ -419,7 +424,10 @@ Address    Name                   Type  Contents
 --------
 
 A ``SCAN_SETUP`` sets the chain length ``L`` (1 to 2,048, sent as ``L-1``)
-and the pattern count ``N`` (1 to 65,535) of a run. The run then takes
+and the pattern count ``N`` (1 to 65,535) of a run. A set-up that arrives
+during a run ends that run and starts its own, and is answered by a ``COMPL``
+with status ERROR and its own tag. A set-up with ``N`` zero starts no run and
+is answered the same way. The run then takes
 ``(N+1) * L`` slices from the ``SCAN_DATA`` packets that follow, 1 to 8 a
 packet, in order. Slices are grouped in windows of ``L``. In window ``k`` the
 scan host shifts the stimulus bits of pattern ``k`` into the chains while the
@@ -471,8 +479,10 @@ checkerboard background.
 
 Each read is compared with its expected word when its data arrives. A word
 with any differing bit is a failing word. The run ends with a ``COMPL`` whose
-status is OK, FAIL, ABORTED (power fell or the NI aborted) or ERROR (empty
-program or zero geometry fields). Because ``pwr_ok_i`` reaches the MBIST
+status is OK, FAIL, ABORTED (power fell or the NI aborted) or ERROR. A run
+is refused with ERROR when ``row_bits`` is over 10, the algorithm code is 3,
+the programmed algorithm has no valid element, or ``row_bits`` and
+``col_bits`` are both zero. Because ``pwr_ok_i`` reaches the MBIST
 through a synchronizer, reads of a collapsing domain can be compared before
 the fall is seen. The MBIST therefore holds its ``COMPL`` for 4 cycles after
 the last compare and ends the run ABORTED if power fell at any time from its
@@ -487,7 +497,11 @@ shifting) sends a ``HEARTBEAT`` every 512 cycles of progress. While
 ``fence_i`` is high or ``pwr_ok_i`` is low, the NI sinks every inbound CTRL
 and SCAN packet whole, returns its credits, answers each command with a
 ``COMPL`` of status FENCED (or ABORTED when only power is low) and holds
-``abort_o`` high, which ends any scan or MBIST run. A packet whose body
+``abort_o`` high, which ends any scan or MBIST run. The ``COMPL`` of a fenced
+command names the unit the command was meant for, so the controller can
+release that unit. The scan host and the MBIST must keep accepting their
+stream and commands while ``abort_o`` is high, so the fence collects every
+credit. A packet whose body
 flits are still in the mesh when the fence starts is sunk to its tail. REQ
 and RSP traffic and the LRC are never fenced.
 
