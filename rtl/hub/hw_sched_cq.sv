@@ -1,0 +1,141 @@
+// ============================================================================
+// hw_sched_cq.sv  Completion queue and reservation count
+// ============================================================================
+
+module hw_sched_cq
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+  import hw_sched_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Inbound message and its reservation
+    input  rx_msg_t                          msg_i,
+    input  logic                             matched_i,
+    input  logic          [ReleaseWidth-1:0] release_i,
+    // Packet chosen this cycle
+    input  logic          [   NeedWidth-1:0] reserve_i,
+    input  logic                             pop_i,
+    output cq_entry_t                        head_o,
+    output logic          [CqCountWidth-1:0] count_o,
+    output logic          [CqCountWidth-1:0] free_o,
+    output sched_status_t                    status_o
+);
+
+  `include "hw_assert.svh"
+
+  localparam int unsigned SumWidth = CqCountWidth + 1;
+
+  logic answer;
+  logic push;
+  logic push_ready;
+  logic pop;
+  logic head_valid;
+  logic [CqCountWidth-1:0] count;
+  logic [ReleaseWidth-1:0] release_q;
+  logic [SumWidth-1:0] reserved_sum;
+  logic [SumWidth-1:0] count_sum;
+  logic [SumWidth-1:0] free_sum;
+  logic [CqCountWidth-1:0] reserved_q;
+  logic [CqCountWidth-1:0] free_q;
+  logic [ErrorCountWidth-1:0] unmatched_q;
+  logic [ErrorCountWidth-1:0] dropped_q;
+
+  // ==========================================================================
+  // Queue
+  // ==========================================================================
+
+  assign answer = msg_i.valid && (msg_i.kind != KIND_CREDIT) && (msg_i.kind != KIND_HEARTBEAT);
+
+  // An answer without a reservation is queued only while more entries are
+  // free than one packet can reserve, so that a packet chosen in the same
+  // cycle still finds its room
+  assign push   = answer && push_ready &&
+                  (matched_i || (free_q > CqCountWidth'(MaxAnswers)));
+  assign pop    = pop_i && head_valid;
+
+  hw_fifo #(
+      .Width($bits(cq_entry_t)),
+      .Depth(CqDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (push),
+      .in_ready_o (push_ready),
+      .in_data_i  (msg_i.entry),
+      .out_valid_o(head_valid),
+      .out_ready_i(pop_i),
+      .out_data_o (head_o),
+      .count_o    (count)
+  );
+
+  assign count_o = count;
+
+  // ==========================================================================
+  // Reservations
+  // ==========================================================================
+
+  // A matched answer moves one entry from reserved to queued in the same
+  // cycle. Remainders given back by final answers and credits are applied
+  // one cycle late, which only makes the free count smaller for that cycle.
+  assign reserved_sum = SumWidth'(reserved_q) + SumWidth'(reserve_i) -
+                        SumWidth'(matched_i && answer) - SumWidth'(release_q);
+  assign count_sum = SumWidth'(count) + SumWidth'(push) - SumWidth'(pop);
+  assign free_sum = SumWidth'(CqDepth) - count_sum - reserved_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q  <= '0;
+      reserved_q <= '0;
+      free_q     <= CqCountWidth'(CqDepth);
+    end else begin
+      release_q  <= release_i;
+      reserved_q <= reserved_sum[CqCountWidth-1:0];
+      free_q     <= free_sum[CqCountWidth-1:0];
+    end
+  end
+
+  assign free_o = free_q;
+
+  // Top bit of the sum is only set on an overbooking, which is asserted
+  logic unused_free;
+  assign unused_free = free_sum[SumWidth-1] ^ ^{msg_i.from_cluster, msg_i.unit, msg_i.final_answer};
+
+  // ==========================================================================
+  // Error counts
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unmatched_q <= '0;
+      dropped_q   <= '0;
+    end else begin
+      if (answer && !matched_i && (unmatched_q != '1)) begin
+        unmatched_q <= unmatched_q + 1'b1;
+      end
+      if (answer && !push && (dropped_q != '1)) begin
+        dropped_q <= dropped_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    status_o           = '0;
+    status_o.reserved  = reserved_q;
+    status_o.unmatched = unmatched_q;
+    status_o.dropped   = dropped_q;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HW_ASSERT(CqReservedBound_A, reserved_sum <= SumWidth'(CqDepth))
+  `HW_ASSERT(CqNoOverbook_A, count_sum + reserved_sum <= SumWidth'(CqDepth))
+  `HW_ASSERT(CqFreeTracks_A, free_q == CqCountWidth'(CqDepth) - count - reserved_q)
+  `HW_ASSERT(CqMatchedHasRoom_A, answer && matched_i |-> push_ready)
+  `HW_ASSERT(CqReserveFits_A, CqCountWidth'(reserve_i) <= free_q)
+  `HW_ASSERT(CqOnlyAnswersMatch_A, matched_i |-> answer)
+
+endmodule

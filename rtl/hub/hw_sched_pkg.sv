@@ -1,0 +1,126 @@
+// ============================================================================
+// hw_sched_pkg.sv  Scheduler sizes and internal formats
+// ============================================================================
+
+package hw_sched_pkg;
+
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  // Hosts that stage packets, indexed JTAG 0 and APB 1
+  localparam int unsigned NumHosts = 2;
+  localparam int unsigned HostIndexWidth = 1;
+
+  localparam int unsigned CqCountWidth = $clog2(CqDepth + 1);
+  localparam int unsigned CreditWidth = $clog2(CtrlQueuePackets + 1);
+  localparam int unsigned WordIndexWidth = $clog2(InjectWords);
+  localparam int unsigned FlitIndexWidth = $clog2(MaxPacketFlits);
+  localparam int unsigned InjCountWidth = 8;
+  localparam int unsigned ErrorCountWidth = 8;
+  localparam int unsigned TimeoutWidth = 16;
+  localparam int unsigned RegDataWidth = 32;
+
+  // Completion queue entries that one packet can reserve
+  localparam int unsigned MbistAnswers = MbistFailReports + 1;
+  localparam int unsigned ScanDataAnswers = SlicesPerPacket;
+  localparam int unsigned MaxAnswers = MbistAnswers;
+  localparam int unsigned NeedWidth = $clog2(MaxAnswers + 1);
+
+  // Uncredited SCAN packets per cluster, one entry per SCAN credit
+  localparam int unsigned ScanWindow = ScanQueuePackets;
+  localparam int unsigned ScanPtrWidth = $clog2(ScanWindow);
+  localparam int unsigned ScanCountWidth = $clog2(ScanWindow + 1);
+
+  // Reservation released at once by one message, up to a full SCAN window
+  localparam int unsigned ReleaseWidth = $clog2(ScanWindow * ScanDataAnswers + 1);
+
+  // ==========================================================================
+  // Pending host packet
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                    valid;
+    logic [ClusterWidth-1:0] cluster;
+    vnet_e                   vnet;
+    unit_e                   unit;
+    logic [LengthWidth-1:0]  length;
+    logic [NeedWidth-1:0]    need;
+  } pkt_desc_t;
+
+  typedef struct packed {
+    logic [15:0]              zero_high;
+    logic [InjCountWidth-1:0] injected;
+    logic [5:0]               zero_low;
+    logic                     error;
+    logic                     pending;
+  } inj_status_t;
+
+  // ==========================================================================
+  // Status registers
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [7:0]                 zero_high;
+    logic [ErrorCountWidth-1:0] dropped;
+    logic [ErrorCountWidth-1:0] unmatched;
+    logic [1:0]                 zero_low;
+    logic [CqCountWidth-1:0]    reserved;
+  } sched_status_t;
+
+  typedef struct packed {
+    logic [19:0]            zero;
+    logic [NumUnits-1:0]    outstanding;
+    logic [CreditWidth-1:0] scan_credits;
+    logic [CreditWidth-1:0] ctrl_credits;
+    logic                   fenced;
+    logic                   pwr_ok;
+  } cl_status_t;
+
+  // ==========================================================================
+  // Inbound messages
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [FieldsWidth-1:0]  fields;
+    msg_type_e               mtype;
+    logic [TagWidth-1:0]     tag;
+    logic [ClusterWidth-1:0] cluster;
+    logic [RegDataWidth-1:0] data;
+  } cq_entry_t;
+
+  // What a message does to the scheduler state
+  typedef enum logic [2:0] {
+    KIND_CREDIT    = 3'd0,
+    KIND_HEARTBEAT = 3'd1,
+    KIND_UNIT      = 3'd2,
+    KIND_SCAN      = 3'd3,
+    KIND_OTHER     = 3'd4
+  } msg_kind_e;
+
+  typedef struct packed {
+    logic      valid;
+    // Source is a cluster of the build
+    logic      from_cluster;
+    msg_kind_e kind;
+    unit_e     unit;
+    logic      final_answer;
+    cq_entry_t entry;
+  } rx_msg_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic [HostIndexWidth-1:0] host_index(host_e host);
+    return (host == HOST_APB) ? HostIndexWidth'(1) : HostIndexWidth'(0);
+  endfunction
+
+  function automatic host_e host_of_index(logic [HostIndexWidth-1:0] index);
+    return (index == HostIndexWidth'(1)) ? HOST_APB : HOST_JTAG;
+  endfunction
+
+endpackage

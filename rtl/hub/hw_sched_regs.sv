@@ -1,0 +1,218 @@
+// ============================================================================
+// hw_sched_regs.sv  Scheduler register window
+// ============================================================================
+
+module hw_sched_regs
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+  import hw_sched_pkg::*;
+#(
+    parameter int unsigned Clusters = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
+    input host_e lock_owner_i,
+    // Host staging
+    output logic [NumHosts-1:0] data_write_o,
+    output logic [WordIndexWidth-1:0] data_index_o,
+    output logic [RegDataWidth-1:0] data_o,
+    output logic [NumHosts-1:0] commit_o,
+    output inj_commit_t commit_data_o,
+    input logic [NumHosts-1:0] commit_refused_i,
+    input logic [NumHosts-1:0][InjectWords-1:0][RegDataWidth-1:0] staging_i,
+    input inj_status_t [NumHosts-1:0] inj_status_i,
+    // Completion queue
+    output logic cq_pop_o,
+    input cq_entry_t cq_head_i,
+    input logic [CqCountWidth-1:0] cq_count_i,
+    input sched_status_t sched_status_i,
+    // Clusters
+    input cl_status_t [Clusters-1:0] cl_status_i,
+    output logic [TimeoutWidth-1:0] progress_timeout_o,
+    output logic inj_error_o
+);
+
+  `include "hw_assert.svh"
+
+  localparam int unsigned DataWindowLsb = 7;
+  localparam int unsigned ClusterWindowLsb = 6;
+  localparam int unsigned ClusterIndexLsb = 2;
+
+  reg_req_t req;
+  logic [HostIndexWidth-1:0] host;
+  logic host_known;
+  logic aligned;
+  logic owner_write;
+  logic [WordIndexWidth-1:0] word_index;
+  logic [ClusterWidth-1:0] cluster_index;
+  cq_info_t cq_info;
+  logic [RegDataWidth-1:0] staged_word;
+  cl_status_t cluster_status;
+
+  // Register selects
+  logic sel_sched_status;
+  logic sel_timeout;
+  logic sel_data;
+  logic sel_commit;
+  logic sel_inj_status;
+  logic sel_cq_status;
+  logic sel_cq_fields;
+  logic sel_cq_info;
+  logic sel_cq_data;
+  logic sel_cq_pop;
+  logic sel_cl_status;
+  logic mapped;
+  logic refused;
+
+  reg_rsp_t rsp_d, rsp_q;
+  logic [TimeoutWidth-1:0] timeout_q;
+  logic inj_error_q;
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  assign req = reg_req_i;
+  assign host = host_index(req.host);
+  assign host_known = (req.host == HOST_JTAG) || (req.host == HOST_APB);
+  assign aligned = (req.addr[1:0] == 2'b00);
+  assign word_index = req.addr[DataWindowLsb-1:2];
+  assign cluster_index = req.addr[ClusterWindowLsb-1:ClusterIndexLsb];
+
+  assign sel_sched_status = (req.addr == REG_SCHED_STATUS);
+  assign sel_timeout = (req.addr == REG_PROGRESS_TIMEOUT);
+  assign sel_data = aligned && (word_index < WordIndexWidth'(InjectWords)) &&
+      (req.addr[RegAddrWidth-1:DataWindowLsb] == REG_INJ_DATA[RegAddrWidth-1:DataWindowLsb]);
+  assign sel_commit = (req.addr == REG_INJ_COMMIT);
+  assign sel_inj_status = (req.addr == REG_INJ_STATUS);
+  assign sel_cq_status = (req.addr == REG_CQ_STATUS);
+  assign sel_cq_fields = (req.addr == REG_CQ_FIELDS);
+  assign sel_cq_info = (req.addr == REG_CQ_INFO);
+  assign sel_cq_data = (req.addr == REG_CQ_DATA);
+  assign sel_cq_pop = (req.addr == REG_CQ_POP);
+  assign sel_cl_status = aligned &&
+      ((ClusterWidth + 1)'(cluster_index) < (ClusterWidth + 1)'(Clusters)) &&
+      (req.addr[RegAddrWidth-1:ClusterWindowLsb] ==
+       REG_CL_STATUS[RegAddrWidth-1:ClusterWindowLsb]);
+
+  assign mapped = host_known && (sel_sched_status || sel_timeout || sel_data || sel_commit ||
+      sel_inj_status || sel_cq_status || sel_cq_fields || sel_cq_info || sel_cq_data ||
+      sel_cq_pop || sel_cl_status);
+
+  // hw_access already refuses writes from a host without the lock, and the
+  // check is repeated here so that no write can bypass it
+  assign owner_write = req.valid && req.write && mapped && (req.host == lock_owner_i);
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+
+  always_comb begin
+    data_write_o = '0;
+    commit_o     = '0;
+    if (owner_write && sel_data) begin
+      data_write_o[host] = 1'b1;
+    end
+    // A commit goes to its host even without the lock, which refuses it and
+    // records the error
+    if (req.valid && req.write && host_known && sel_commit) begin
+      commit_o[host] = 1'b1;
+    end
+  end
+
+  assign data_index_o  = word_index;
+  assign data_o        = req.wdata;
+  assign commit_data_o = inj_commit_t'(req.wdata);
+  assign cq_pop_o      = owner_write && sel_cq_pop;
+  assign refused       = |(commit_o & commit_refused_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q   <= TimeoutWidth'(ProgressTimeout);
+      inj_error_q <= 1'b0;
+    end else begin
+      if (owner_write && sel_timeout) begin
+        timeout_q <= req.wdata[TimeoutWidth-1:0];
+      end
+      inj_error_q <= refused;
+    end
+  end
+
+  assign progress_timeout_o = timeout_q;
+  assign inj_error_o        = inj_error_q;
+
+  // ==========================================================================
+  // Reads and answer
+  // ==========================================================================
+
+  // Index ranges are not powers of two, so the reads are built as muxes
+  // over the legal entries only
+  always_comb begin
+    staged_word = '0;
+    for (int unsigned i = 0; i < InjectWords; i++) begin
+      if (word_index == WordIndexWidth'(i)) begin
+        staged_word = staging_i[host][i];
+      end
+    end
+  end
+
+  always_comb begin
+    cluster_status = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      if (cluster_index == ClusterWidth'(c)) begin
+        cluster_status = cl_status_i[c];
+      end
+    end
+  end
+
+  always_comb begin
+    cq_info         = '0;
+    cq_info.mtype   = cq_head_i.mtype;
+    cq_info.tag     = cq_head_i.tag;
+    cq_info.cluster = cq_head_i.cluster;
+  end
+
+  always_comb begin
+    rsp_d       = '0;
+    rsp_d.error = req.valid && (!mapped || (req.write && (req.host != lock_owner_i)) || refused);
+    if (req.valid && !req.write && mapped) begin
+      unique case (1'b1)
+        sel_sched_status: rsp_d.rdata = RegDataWidth'(sched_status_i);
+        sel_timeout:      rsp_d.rdata = RegDataWidth'(timeout_q);
+        sel_data:         rsp_d.rdata = staged_word;
+        sel_inj_status:   rsp_d.rdata = RegDataWidth'(inj_status_i[host]);
+        sel_cq_status:    rsp_d.rdata = RegDataWidth'(cq_count_i);
+        sel_cq_fields:    rsp_d.rdata = (cq_count_i != '0) ? cq_head_i.fields : '0;
+        sel_cq_info:      rsp_d.rdata = (cq_count_i != '0) ? RegDataWidth'(cq_info) : '0;
+        sel_cq_data:      rsp_d.rdata = (cq_count_i != '0) ? cq_head_i.data : '0;
+        sel_cl_status:    rsp_d.rdata = RegDataWidth'(cluster_status);
+        default:          ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HW_ASSERT(RegsOneSelect_A, $onehot0({sel_sched_status, sel_timeout, sel_data, sel_commit,
+                                        sel_inj_status, sel_cq_status, sel_cq_fields, sel_cq_info,
+                                        sel_cq_data, sel_cq_pop, sel_cl_status}))
+  `HW_ASSERT(RegsWriteByOwner_A, (data_write_o != '0) || cq_pop_o |-> req.host == lock_owner_i)
+  `HW_ASSERT(RegsOneHostCommit_A, $onehot0(commit_o))
+  `HW_ASSERT(RegsCommitNeedsOwner_A, (commit_o & ~commit_refused_i) != '0 |-> owner_write)
+  `HW_ASSERT_KNOWN(RegsRspKnown_A, reg_rsp_o)
+
+endmodule

@@ -1,0 +1,151 @@
+// ============================================================================
+// hw_sched_sink.sv  Inbound CTRL reassembly and message decode
+// ============================================================================
+
+module hw_sched_sink
+  import hw_pkg::*;
+  import hw_sched_pkg::*;
+#(
+    parameter int unsigned MeshX = 2,
+    parameter int unsigned MeshY = 2
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic      [NumVnets-1:0] rx_valid_i,
+    output logic      [NumVnets-1:0] rx_ready_o,
+    input  pkt_flit_t [NumVnets-1:0] rx_flit_i,
+    output rx_msg_t                  msg_o
+);
+
+  `include "hw_assert.svh"
+
+  localparam int unsigned ExtCoordWidth = CoordWidth + 1;
+
+  logic ready_q;
+  logic accept;
+  pkt_flit_t flit;
+  logic in_message_q;
+  head_t head_q;
+  head_t head;
+  logic [RegDataWidth-1:0] data;
+  compl_fields_t compl_fields;
+  logic from_cluster;
+  rx_msg_t msg_d, msg_q;
+
+  // ==========================================================================
+  // Link-rate acceptance
+  // ==========================================================================
+
+  // Ready rises in the first cycle after reset and never falls, because
+  // every answer has room reserved in the completion queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    rx_ready_o            = '0;
+    rx_ready_o[VNET_CTRL] = ready_q;
+  end
+
+  assign flit   = rx_flit_i[VNET_CTRL];
+  assign accept = rx_valid_i[VNET_CTRL] && ready_q;
+
+  // ==========================================================================
+  // Reassembly
+  // ==========================================================================
+
+  // Body flits of a message longer than two flits carry nothing that is kept
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_message_q <= 1'b0;
+      head_q       <= '0;
+    end else if (accept) begin
+      in_message_q <= !flit.tail;
+      if (flit.head) begin
+        head_q <= head_t'(flit.payload);
+      end
+    end
+  end
+
+  assign head = flit.head ? head_t'(flit.payload) : head_q;
+  assign data = flit.head ? '0 : flit.payload[RegDataWidth-1:0];
+
+  // The other virtual networks never carry traffic to the controller
+  logic unused_fields;
+  assign unused_fields = ^{rx_flit_i[NumVnets-1:1], head.dst, head.len, head.la_port,
+                           compl_fields.zero, compl_fields.status, compl_fields.info};
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  assign compl_fields = compl_fields_t'(head.fields);
+  assign from_cluster = (ExtCoordWidth'(head.src.x) < ExtCoordWidth'(MeshX)) &&
+                        (ExtCoordWidth'(head.src.y) < ExtCoordWidth'(MeshY)) &&
+                        (head.src.port == EP_CLUSTER);
+
+  always_comb begin
+    msg_d               = '0;
+    msg_d.valid         = accept && flit.tail;
+    msg_d.from_cluster  = from_cluster;
+    msg_d.kind          = KIND_OTHER;
+    msg_d.unit          = UNIT_REGS;
+    msg_d.final_answer  = 1'b0;
+    msg_d.entry.fields  = head.fields;
+    msg_d.entry.mtype   = head.mtype;
+    msg_d.entry.tag     = head.tag;
+    msg_d.entry.cluster = from_cluster ? cluster_of(head.src.x, head.src.y, MeshX) : '0;
+    msg_d.entry.data    = data;
+
+    unique case (head.mtype)
+      MSG_CREDIT:      msg_d.kind = KIND_CREDIT;
+      MSG_HEARTBEAT:   msg_d.kind = KIND_HEARTBEAT;
+      MSG_SCAN_RESULT: msg_d.kind = KIND_SCAN;
+      MSG_COMPL: begin
+        if (compl_fields.unit == UNIT_SCAN) begin
+          msg_d.kind = KIND_SCAN;
+        end else begin
+          msg_d.kind         = KIND_UNIT;
+          msg_d.unit         = compl_fields.unit;
+          msg_d.final_answer = 1'b1;
+        end
+      end
+      MSG_RD_DATA: begin
+        msg_d.kind         = KIND_UNIT;
+        msg_d.unit         = UNIT_REGS;
+        msg_d.final_answer = 1'b1;
+      end
+      MSG_MBIST_FAIL: begin
+        msg_d.kind = KIND_UNIT;
+        msg_d.unit = UNIT_MBIST;
+      end
+      default:         ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_q <= '0;
+    end else begin
+      msg_q <= msg_d;
+    end
+  end
+
+  assign msg_o = msg_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HW_ASSERT_HANDSHAKE(SinkRxHandshake_A, rx_valid_i[VNET_CTRL], rx_ready_o[VNET_CTRL],
+                       rx_flit_i[VNET_CTRL])
+  `HW_ASSERT(SinkCtrlOnly_A, rx_valid_i[NumVnets-1:1] == '0)
+  `HW_ASSERT(SinkHeadFirst_A, accept && !in_message_q |-> flit.head)
+  `HW_ASSERT(SinkNoHeadInside_A, accept && in_message_q |-> !flit.head)
+  `HW_ASSERT(SinkLinkRate_A, ready_q |=> rx_ready_o[VNET_CTRL])
+
+endmodule
