@@ -1,0 +1,10 @@
+-f ${HW_ROOT}/rtl/common.f
+-f ${HW_ROOT}/rtl/rtr/rtr.f
+-f ${HW_ROOT}/rtl/ni/ni.f
+-f ${HW_ROOT}/rtl/tile/scanhost.f
+-f ${HW_ROOT}/rtl/tile/mbist.f
+-f ${HW_ROOT}/rtl/hub/access.f
+-f ${HW_ROOT}/rtl/hub/sched.f
+${HW_ROOT}/rtl/top/hw_tile.sv
+${HW_ROOT}/rtl/top/hw_hub.sv
+${HW_ROOT}/rtl/top/hw_top.sv

@@ -1,0 +1,246 @@
+// ============================================================================
+// hw_hub.sv  Hub: host access, scheduler and hub endpoints
+// ============================================================================
+
+module hw_hub
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+#(
+    parameter int unsigned MeshX       = 2,
+    parameter int unsigned MeshY       = 2,
+    parameter int unsigned Srams       = 16,
+    parameter int unsigned FuseRecords = 32,
+    parameter int unsigned Clusters    = MeshX * MeshY
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        test_mode_i,
+    // JTAG
+    input  logic                        tck_i,
+    input  logic                        trst_ni,
+    input  logic                        tms_i,
+    input  logic                        tdi_i,
+    output logic                        tdo_o,
+    output logic                        tdo_oe_o,
+    // APB4
+    input  logic                        psel_i,
+    input  logic                        penable_i,
+    input  logic                        pwrite_i,
+    input  logic         [        11:0] paddr_i,
+    input  logic         [        31:0] pwdata_i,
+    input  logic         [         3:0] pstrb_i,
+    input  logic         [         2:0] pprot_i,
+    output logic         [        31:0] prdata_o,
+    output logic                        pready_o,
+    output logic                        pslverr_o,
+    // AXI4 master
+    output axi_req_t                    axi_req_o,
+    input  axi_rsp_t                    axi_rsp_i,
+    output logic                        irq_o,
+    // Fuse macro
+    output fuse_req_t                   fuse_req_o,
+    input  fuse_rsp_t                   fuse_rsp_i,
+    // Controller endpoint, west port of router (0,0)
+    input  link_flit_t                  ctrl_in_flit_i,
+    output link_credit_t                ctrl_in_credit_o,
+    output link_flit_t                  ctrl_out_flit_o,
+    input  link_credit_t                ctrl_out_credit_i,
+    // Allocator endpoint, south port of router (0,0)
+    input  link_flit_t                  alloc_in_flit_i,
+    output link_credit_t                alloc_in_credit_o,
+    output link_flit_t                  alloc_out_flit_o,
+    input  link_credit_t                alloc_out_credit_i,
+    // Clusters
+    input  logic         [Clusters-1:0] pwr_ok_i,
+    output logic         [Clusters-1:0] fence_o
+);
+
+  `include "hw_assert.svh"
+
+  // ==========================================================================
+  // Host access
+  // ==========================================================================
+
+  reg_req_t [        3:0] unit_req;
+  reg_rsp_t [        3:0] unit_rsp;
+  host_e                  lock_owner;
+  logic     [NumIrqs-1:0] irq_event;
+
+  hw_access #(
+      .MeshX      (MeshX),
+      .MeshY      (MeshY),
+      .Srams      (Srams),
+      .FuseRecords(FuseRecords)
+  ) u_access (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .test_mode_i (test_mode_i),
+      .tck_i       (tck_i),
+      .trst_ni     (trst_ni),
+      .tms_i       (tms_i),
+      .tdi_i       (tdi_i),
+      .tdo_o       (tdo_o),
+      .tdo_oe_o    (tdo_oe_o),
+      .psel_i      (psel_i),
+      .penable_i   (penable_i),
+      .pwrite_i    (pwrite_i),
+      .paddr_i     (paddr_i),
+      .pwdata_i    (pwdata_i),
+      .pstrb_i     (pstrb_i),
+      .pprot_i     (pprot_i),
+      .prdata_o    (prdata_o),
+      .pready_o    (pready_o),
+      .pslverr_o   (pslverr_o),
+      .unit_req_o  (unit_req),
+      .unit_rsp_i  (unit_rsp),
+      .lock_owner_o(lock_owner),
+      .irq_event_i (irq_event),
+      .irq_o       (irq_o)
+  );
+
+  // ==========================================================================
+  // Controller endpoint
+  // ==========================================================================
+
+  logic      [NumVnets-1:0] ctrl_rx_valid;
+  logic      [NumVnets-1:0] ctrl_rx_ready;
+  pkt_flit_t [NumVnets-1:0] ctrl_rx_flit;
+  logic      [NumVnets-1:0] ctrl_tx_valid;
+  logic      [NumVnets-1:0] ctrl_tx_ready;
+  pkt_flit_t [NumVnets-1:0] ctrl_tx_flit;
+  logic                     ctrl_abort;
+  logic      [NumUnits-1:0] ctrl_cmd_valid;
+  cmd_t                     ctrl_cmd;
+  logic      [NumUnits-1:0] ctrl_msg_ready;
+  reg_req_t                 ctrl_reg_req;
+
+  hw_ni #(
+      .HubMode(1'b1),
+      .EpPort (EP_CTRL)
+  ) u_ctrl_ni (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .x_i           ('0),
+      .y_i           ('0),
+      .cluster_i     ('0),
+      .link_in_i     (ctrl_in_flit_i),
+      .link_credit_o (ctrl_in_credit_o),
+      .link_out_o    (ctrl_out_flit_o),
+      .link_credit_i (ctrl_out_credit_i),
+      .rx_valid_o    (ctrl_rx_valid),
+      .rx_ready_i    (ctrl_rx_ready),
+      .rx_flit_o     (ctrl_rx_flit),
+      .tx_valid_i    (ctrl_tx_valid),
+      .tx_ready_o    (ctrl_tx_ready),
+      .tx_flit_i     (ctrl_tx_flit),
+      .cmd_valid_o   (ctrl_cmd_valid),
+      .cmd_ready_i   ('0),
+      .cmd_o         (ctrl_cmd),
+      .msg_valid_i   ('0),
+      .msg_ready_o   (ctrl_msg_ready),
+      .msg_i         ('0),
+      .scan_release_i(1'b0),
+      .reg_req_o     (ctrl_reg_req),
+      .reg_rsp_i     ('0),
+      .fence_i       (1'b0),
+      .pwr_ok_i      (1'b1),
+      .abort_o       (ctrl_abort)
+  );
+
+  // ==========================================================================
+  // Scheduler
+  // ==========================================================================
+
+  hw_sched #(
+      .MeshX(MeshX),
+      .MeshY(MeshY)
+  ) u_sched (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .reg_req_i   (unit_req[HUB_UNIT_SCHED]),
+      .reg_rsp_o   (unit_rsp[HUB_UNIT_SCHED]),
+      .lock_owner_i(lock_owner),
+      .tx_valid_o  (ctrl_tx_valid),
+      .tx_ready_i  (ctrl_tx_ready),
+      .tx_flit_o   (ctrl_tx_flit),
+      .rx_valid_i  (ctrl_rx_valid),
+      .rx_ready_o  (ctrl_rx_ready),
+      .rx_flit_i   (ctrl_rx_flit),
+      .pwr_ok_i    (pwr_ok_i),
+      .fence_o     (fence_o),
+      .irq_event_o (irq_event)
+  );
+
+  // ==========================================================================
+  // Allocator endpoint and allocator, not built yet
+  // ==========================================================================
+
+  logic      [NumVnets-1:0] alloc_rx_valid;
+  pkt_flit_t [NumVnets-1:0] alloc_rx_flit;
+  logic      [NumVnets-1:0] alloc_tx_ready;
+  logic                     alloc_abort;
+  logic      [NumUnits-1:0] alloc_cmd_valid;
+  cmd_t                     alloc_cmd;
+  logic      [NumUnits-1:0] alloc_msg_ready;
+  reg_req_t                 alloc_reg_req;
+
+  hw_ni #(
+      .HubMode(1'b1),
+      .EpPort (EP_ALLOC)
+  ) u_alloc_ni (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .x_i           ('0),
+      .y_i           ('0),
+      .cluster_i     ('0),
+      .link_in_i     (alloc_in_flit_i),
+      .link_credit_o (alloc_in_credit_o),
+      .link_out_o    (alloc_out_flit_o),
+      .link_credit_i (alloc_out_credit_i),
+      .rx_valid_o    (alloc_rx_valid),
+      .rx_ready_i    ('1),
+      .rx_flit_o     (alloc_rx_flit),
+      .tx_valid_i    ('0),
+      .tx_ready_o    (alloc_tx_ready),
+      .tx_flit_i     ('0),
+      .cmd_valid_o   (alloc_cmd_valid),
+      .cmd_ready_i   ('0),
+      .cmd_o         (alloc_cmd),
+      .msg_valid_i   ('0),
+      .msg_ready_o   (alloc_msg_ready),
+      .msg_i         ('0),
+      .scan_release_i(1'b0),
+      .reg_req_o     (alloc_reg_req),
+      .reg_rsp_i     ('0),
+      .fence_i       (1'b0),
+      .pwr_ok_i      (1'b1),
+      .abort_o       (alloc_abort)
+  );
+
+  // The allocator is not in this release: REQ is sunk, no RSP is sent, the
+  // fuse macro is idle and its register window answers with an error.
+  assign fuse_req_o                = '0;
+  assign unit_rsp[HUB_UNIT_ALLOC]  = '{error: 1'b1, rdata: '0};
+
+  // ==========================================================================
+  // Pattern DMA, not built yet
+  // ==========================================================================
+
+  assign axi_req_o                 = '0;
+  assign unit_rsp[HUB_UNIT_PDMA]   = '{error: 1'b1, rdata: '0};
+
+  // ==========================================================================
+  // Unused
+  // ==========================================================================
+
+  assign unit_rsp[HUB_UNIT_ACCESS] = '0;
+
+  // Stand-in inputs and the cluster-mode ports of the hub endpoints
+  logic unused_hub;
+  assign unused_hub = ^{unit_req[HUB_UNIT_ACCESS], unit_req[HUB_UNIT_PDMA],
+                        unit_req[HUB_UNIT_ALLOC], ctrl_abort, alloc_rx_valid, alloc_rx_flit,
+                        alloc_tx_ready, alloc_abort, axi_rsp_i, fuse_rsp_i, ctrl_cmd_valid, ctrl_cmd,
+                        ctrl_msg_ready, ctrl_reg_req, alloc_cmd_valid, alloc_cmd,
+                        alloc_msg_ready, alloc_reg_req};
+
+endmodule
