@@ -136,22 +136,22 @@ between them is the TAP's fabric-access request (section 9.3).
 
 The effect of each reset alone is listed below.
 
-===========  ================================================================
-Reset        Effect
-===========  ================================================================
-``rst_ni``   Resets all ``clk_i`` logic through a synchronizer in hw_top. APB
-             holds ``pready_o`` low and the AXI master, fuse interface and
-             cluster outputs are idle while it is asserted. The TAP is not
-             reset. A JTAG access in flight is answered ABORTED and never
-             executed. The ownership lock is freed and all staging cleared.
-``trst_ni``  Resets the TAP controller, its instruction register (to
-             IDCODE) and the TAP's sticky status. It never clears the
-             request register or the request level of an access in flight.
-             The fabric is not affected.
+============  ================================================================
+Reset         Effect
+============  ================================================================
+``rst_ni``    Resets all ``clk_i`` logic through a synchronizer in hw_top. APB
+              holds ``pready_o`` low and the AXI master, fuse interface and
+              cluster outputs are idle while it is asserted. The TAP is not
+              reset. A JTAG access in flight is answered ABORTED and never
+              executed. The ownership lock is freed and all staging cleared.
+``trst_ni``   Resets the TAP controller, its instruction register (to
+              IDCODE) and the TAP's sticky status. It never clears the
+              request register or the request level of an access in flight.
+              The fabric is not affected.
 ``pwr_ok_i``  A low bit holds its cluster's outputs idle and fences the
-             cluster's scan and MBIST traffic. It resets nothing in the
-             block.
-===========  ================================================================
+              cluster's scan and MBIST traffic. It resets nothing in the
+              block.
+============  ================================================================
 
 5. Network
 ==========
@@ -167,17 +167,17 @@ one-flit packet), its last a tail.
 
 The head payload is laid out as ``head_t``, as follows.
 
-=========  ==========  ========================================================
-Bits       Field       Meaning
-=========  ==========  ========================================================
-[63:58]    ``dst``     Destination endpoint ``{x, y, port}``
-[57:52]    ``src``     Source endpoint
-[51:47]    ``mtype``   Message type (``msg_type_e``)
-[46:43]    ``len``     Packet length in flits, 1 to 9
-[42:35]    ``tag``     Tag, echoed by the answer (sequence number on REQ and RSP)
-[34:32]    ``la_port`` Lookahead output port at the next router, zero until used
-[31:0]     ``fields``  Message fields
-=========  ==========  ========================================================
+=========  ============  ========================================================
+Bits       Field         Meaning
+=========  ============  ========================================================
+[63:58]    ``dst``       Destination endpoint ``{x, y, port}``
+[57:52]    ``src``       Source endpoint
+[51:47]    ``mtype``     Message type (``msg_type_e``)
+[46:43]    ``len``       Packet length in flits, 1 to 9
+[42:35]    ``tag``       Tag, echoed by the answer (sequence number on REQ and RSP)
+[34:32]    ``la_port``   Lookahead output port at the next router, zero until used
+[31:0]     ``fields``    Message fields
+=========  ============  ========================================================
 
 5.2 Endpoints and virtual networks
 ----------------------------------
@@ -547,8 +547,9 @@ Address     Name                    Type  Contents
 0x00C       ``SCRATCH``             RW    Scratch
 0x010       ``IRQ_STATUS``          W1C   Interrupt status, bits below
 0x014       ``IRQ_ENABLE``          RW    Interrupt enable
-0x100       ``SCHED_STATUS``        RO    [5:0] completion entries reserved
-0x104       ``PROGRESS_TIMEOUT``    RW    Progress timeout in cycles, default 1,024
+0x100       ``SCHED_STATUS``        RO    [5:0] completion entries reserved, [15:8] answers
+                                          with no reservation, [23:16] answers dropped
+0x104       ``PROGRESS_TIMEOUT``    RW    [15:0] progress timeout in cycles, default 1,024
 0x200+4i    ``INJ_DATA[i]``         RW    Staged packet, 18 words: flit ``i/2`` payload, low word first
 0x280       ``INJ_COMMIT``          WO    [3:0] length, [6:5] VNET (CTRL or SCAN)
 0x284       ``INJ_STATUS``          RO    [0] pending, [1] error, [15:8] packets injected (own host)
@@ -560,6 +561,11 @@ Address     Name                    Type  Contents
 0x400+4c    ``CL_STATUS[c]``        RO    [0] pwr_ok, [1] fenced, [4:2] CTRL credits,
                                           [7:5] SCAN credits, [11:8] units with a command outstanding
 ==========  ======================  ====  ==========================================================
+
+Addresses of the scheduler's window (0x100 to 0x4FF) that the table does not
+list, and ``CL_STATUS`` entries past the last cluster, are unmapped in this
+release. The power budget, weights and cluster
+control registers come with job admission and fencing.
 
 The interrupt status bits are: 0 completion queue not empty (level, not
 cleared by writing), 1 fence, 2 lock broken, 3 injection error, 4 job done,
