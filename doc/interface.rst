@@ -250,7 +250,7 @@ allocation, switch traversal, then link traversal. A head spends 6 cycles per
 hop and a body flit 4 at zero load. The lookahead routing, VC selection,
 speculative switch allocation and lookahead bypass of the second release are
 added to this pipeline and keep its buffered path. The router document
-(doc/rtr.rst) gives its internals.
+gives its internals.
 
 6. Messages
 ===========
