@@ -16,7 +16,7 @@ over per-cluster pins.
 
 This document specifies what is seen at the ports and registers of hw_top and
 at the interfaces between units. The mailbox between the LRCs and the
-allocator is specified in the Mailbox Protocol document (doc/mailbox.rst).
+allocator is specified in the Mailbox Protocol document.
 Unit documents add the internal design of each unit.
 
 2. Builds
