@@ -61,7 +61,7 @@ openocd:
 	bash dv/openocd/run.sh
 
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --sim team
 
 clean:
 	rm -rf $(BUILD)

@@ -45,6 +45,8 @@ OPERATORS = [
     ("bitor-bitand", r"(?<![|])\|(?![|])", "&"),
 ]
 
+# Reset branches of flops are the same in every unit and left out
+RESET = re.compile(r"if \(!rst_n|negedge rst_n")
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|grant|credit|req|ack|busy|fence|lock)\b|&&|\|\|")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
                   r"logic|end|begin|else\s*$|default:|assert|\)|\(|\.|function|endfunction|for\b)")
@@ -56,7 +58,7 @@ def candidate_lines(unit_files):
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
                 body = text.split("//", 1)[0]
-                if not body.strip() or SKIP.match(body) or "HW_ASSERT" in body:
+                if not body.strip() or SKIP.match(body) or RESET.search(body) or "HW_ASSERT" in body:
                     continue
                 if not any(re.search(pattern, body.split("<=", 1)[-1]) for _, pattern, _ in OPERATORS):
                     continue
@@ -184,7 +186,7 @@ def main():
     p_draw.add_argument("test")
     p_run = sub.add_parser("run")
     p_run.add_argument("--only", default=".")
-    p_run.add_argument("--sim", default="verilator")
+    p_run.add_argument("--sim", default="team")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
