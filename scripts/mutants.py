@@ -16,6 +16,7 @@ reported as gone and not run.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import random
@@ -147,13 +148,10 @@ def run(args):
     rows = [r for r in load() if re.search(args.only, r["unit"])]
     if not rows:
         sys.exit("mutants: no row selected")
-    killed = survived = gone = 0
-    for row in rows:
+    def one(row):
         tree = os.path.join(ROOT, "build", "mutants", f"m{int(row['id']):03d}")
         if not apply_row(row, tree):
-            print(f"GONE     m{int(row['id']):03d} {row['file']}:{row['line']}")
-            gone += 1
-            continue
+            return row, "GONE"
         env = dict(os.environ, HW_ROOT=tree)
         proc = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
                                "--sim", args.sim, "--only", f"^{row['test']}$", "--jobs", "1"],
@@ -167,11 +165,17 @@ def run(args):
             verdict = "KILLED"
         else:
             verdict = "SURVIVED"
-        killed += verdict == "KILLED"
-        survived += verdict == "SURVIVED"
-        print(f"{verdict:8s} m{int(row['id']):03d} {row['unit']:10s} {row['file']}:{row['line']} "
-              f"{row['operator']} -> {row['test']}", flush=True)
-    print(f"mutants: {killed} killed, {survived} survived, {gone} gone")
+        return row, verdict
+
+    counts = {"KILLED": 0, "SURVIVED": 0, "GONE": 0, "NOBUILD": 0}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for row, verdict in pool.map(one, rows):
+            counts[verdict] += 1
+            print(f"{verdict:8s} m{int(row['id']):03d} {row['unit']:10s} {row['file']}:{row['line']} "
+                  f"{row['operator']} -> {row['test']}", flush=True)
+    killed, survived, gone = counts["KILLED"], counts["SURVIVED"], counts["GONE"]
+    print(f"mutants: {killed} killed, {survived} survived, {gone} gone, "
+          f"{counts['NOBUILD']} did not build")
     return 1 if survived else 0
 
 
@@ -187,6 +191,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--only", default=".")
     p_run.add_argument("--sim", default="team")
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

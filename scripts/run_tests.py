@@ -22,6 +22,9 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "sim")
 
+# File lists name their files from the tree that holds this script
+os.environ["HW_ROOT"] = ROOT
+
 
 def read_list(path):
     tests = []
