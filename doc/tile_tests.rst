@@ -1,0 +1,245 @@
+=====================
+Tile unit testbenches
+=====================
+
+1. Design
+=========
+
+The scan host, the MBIST and the network interface each have a module-based
+testbench in ``dv/tile``. Every testbench drives its unit through the ports
+given in the Interface Specification and the unit documents, and takes its
+expected values from the transaction-level reference model (``hw_ref_pkg``)
+or from its own model of the specification, never from the design. The
+cluster side is modelled in ``dv/models`` by SRAMs with defects and repair
+registers, sixteen scan chains with a capture function, and a power switch.
+
+A testbench prints one line, ``PASS <test>`` or ``FAIL <test>: <reason>``,
+and ends. The first failed check calls ``$error`` and ends the run, so a
+test passes only when it prints ``PASS`` and the simulator exits with zero.
+A cycle watchdog fails a test that stops making progress. The seed is given
+as ``+seed=N``.
+
+2. Cluster models
+=================
+
+2.1 Cluster model
+-----------------
+
+``hw_cluster_model`` holds ``Srams`` SRAM models on one test bus, the repair
+chain through them in SRAM order and the scan chains. Its ports are listed
+below.
+
+==================  ====  ========================  ==========================================
+Port                Dir   Type                      Description
+==================  ====  ========================  ==========================================
+``clk_i``           in    logic                     Fabric clock
+``pwr_i``           in    logic                     Power switch of the cluster
+``scan_req_i``      in    ``scan_req_t``            Scan port
+``scan_rsp_o``      out   ``scan_rsp_t``            Ready and last cells of the chains
+``sram_req_i``      in    ``sram_req_t``            SRAM test bus
+``sram_rdata_o``    out   logic [31:0]              Read data after the programmed latency
+``repair_req_i``    in    ``repair_req_t``          Repair chain shift, data and update
+``repair_data_o``   out   logic                     Repair chain return
+==================  ====  ========================  ==========================================
+
+The testbench sets the geometry of each SRAM, the read latency of the
+cluster and the defects with the tasks ``set_geometry``, ``set_latency``,
+``add_defect`` and ``clear_defects``. These must be called after time zero.
+Read data in a cycle without a returning read is random, so a sample at the
+wrong edge miscompares. A request without ``test_en`` and a request to a
+missing SRAM are reported as errors.
+
+When ``pwr_i`` falls, every output is held at zero, the SRAM contents become
+random, the repair registers clear at the next edge and the chains are
+refilled with random bits.
+
+2.2 SRAM model
+--------------
+
+``hw_sram_model`` stores 1,024 rows of 8 words of 32 bits, two spare rows
+and two spare columns. A read at edge ``n`` is returned for the sample at
+edge ``n + L``. The defect kinds are listed below. Each names one main-array
+cell by row, column and bit.
+
+==================  ============================================================
+Kind                Behaviour
+==================  ============================================================
+``DEFECT_SA0``      The cell always reads 0
+``DEFECT_SA1``      The cell always reads 1
+``DEFECT_NO_RISE``  A write of 1 to the cell while it holds 0 leaves 0
+``DEFECT_NO_FALL``  A write of 0 to the cell while it holds 1 leaves 1
+``DEFECT_CF``       An event on an aggressor cell inverts the victim or forces
+                    it to 0 or 1
+==================  ============================================================
+
+A coupling fault fires on a rise, a fall, any change or any write of the
+aggressor cell as the cell reads, and acts after the whole word has been
+written. The first stuck-at entry of a cell wins. Every cell named by a
+defect, victim or aggressor, is set to 0 when the defect list changes and at
+power-up, so that a March run starting with a write has one outcome.
+
+The active repair word (``repair_word_t``) is applied on every access. An
+enabled spare row serves the whole row. Otherwise each enabled spare column
+serves bit ``col[7:3]`` of word column ``col[2:0]`` in every row. Spare
+cells have no defects, and a write that goes to a spare cell does not touch
+the main cell, so it fires no coupling fault. Each wrapper shifts its 40-bit
+register towards the most significant bit, so the word of the last SRAM is
+shifted first, most significant bit first, and an update copies every shift
+register to the active register.
+
+2.3 Scan chain model
+--------------------
+
+``hw_scan_chain_model`` holds 16 chains of a length set by ``set_length``
+(1 to 2,048). A shift or capture takes place only at an edge with ``ready``
+high. Ready is drawn each cycle with the probability set by ``set_ready``
+and can be held low. The last cells are shown from a flop, so the unit
+samples the value from before the edge.
+
+A capture loads cell ``i`` of chain ``k`` with
+``~s[k][i] ^ (s[k+1][i] & s[k][i+1])``, where ``s`` is the state before the
+capture and both indices wrap. ``add_fault`` flips the captured bit of one
+chain and cell in one capture, counted from ``set_length``.
+
+3. Reference model
+==================
+
+``hw_ref_scan`` builds the ``SCAN_SETUP`` and ``SCAN_DATA`` payloads of a
+run from random stimulus and masks, with 1 to 8 slices a packet, and
+computes for each pattern the expected ``SCAN_RESULT``, the failing
+patterns and the log entries. The first failing chain and cell are those
+of the first failing slice in shift order, lowest chain first. Window 0
+carries random expected values and masks, and window ``N`` random stimulus,
+which the scan host must ignore.
+
+``hw_ref_march`` runs March C-, checkerboard or a programmed element list
+over a bit-level behavioural SRAM with the same defect and repair rules,
+written apart from the SRAM model. It returns every failing word in read
+order, the operation count and the ``COMPL`` status and count. A run that
+reads a cell that was never written is flagged, and the testbench refuses
+it.
+
+4. Test plan
+============
+
+4.1 Scan host
+-------------
+
+The cases of ``tb_scanhost`` are listed below. Every ``SCAN_RESULT`` is
+checked against ``hw_ref_scan``, every release pulse against the packets
+handed over and their results, and the message handshake on every cycle.
+
+==============================  ============================================================
+Case                            Checks
+==============================  ============================================================
+Chains of 1, 5, 37 and 2,048    Results, shift and capture counts, ``SCAN_PATTERNS``,
+cells and random lengths        ``SCAN_FAILS`` and the 8 log entries, heartbeats
+Planted response faults         Fail flag, failing-bit count and log, masked faults pass
+Backpressure                    Random flit valid, chain ready and ``msg_ready_i``
+Waiting for data                ``SCAN_STATUS`` reads busy and waiting
+``SCAN_DATA`` outside a run     ``COMPL`` ERROR, no shift, release
+Slices past the end             Run completes, one ``COMPL`` ERROR for the packet
+Set-up in mid-run               Old run's finished results, ``COMPL`` ERROR, new run
+Set-up with N = 0, foreign      ``COMPL`` ERROR, ERROR and ABORTED
+type, set-up under abort
+Two-flit set-up, head-only      Run completes with no extra answer
+data packet
+Abort in mid-run                Every packet released, idle status, a clean run after
+Reset under traffic             Register read in the first cycle after reset, a clean run
+Packet offered in reset         Not taken in reset, the run completes after release
+==============================  ============================================================
+
+4.2 MBIST
+---------
+
+The cases of ``tb_mbist`` are listed below. Each checked run is compared
+with ``hw_ref_march`` on the ``MBIST_FAIL`` reports, the ``COMPL``, every
+failing word on the analyser port, the start and end pulses, the operation
+count per SRAM, ``MBIST_STATUS``, ``MBIST_FAILS`` and the 8 log entries.
+
+==============================  ============================================================
+Case                            Checks
+==============================  ============================================================
+Stuck-at 0 and 1, no-rise,      Both built-in programs catch each defect
+no-fall and three couplings
+Read latency 1 to 4             Mixed random defects, messages ready 40 % of cycles
+Programmed elements             All backgrounds, up to 4 operations, both orders,
+                                program registers read back
+Background mismatch             Every word fails, log and reports hold the first 8
+Refused commands                Row bits above 10, one-word memory, algorithm 3,
+                                empty program, wrong type, writes to read-only registers
+Repair through the chain        Failing SRAM passes after a row and two column repairs,
+                                repair registers of all SRAMs checked
+Abort in mid-run                ``COMPL`` ABORTED, analyser result not usable, program
+                                write refused while busy
+Power drop in mid-run           ABORTED, not usable, a clean run after power returns
+Power fall after the last read  ABORTED although the fall is seen after the compare
+Reset under traffic             ``MBIST_FAILS`` read and a command in the first cycle
+==============================  ============================================================
+
+4.3 Network interface
+---------------------
+
+``tb_ni`` acts as the router and as the controller. It spends the NI's
+buffer credits, returns the NI's link credits after random delays, keeps to
+the end-to-end credits and checks framing, VC use and credits on the link.
+Its cases are listed below. The same testbench with ``HubMode = 1`` runs as
+``tb_ni_hub``.
+
+==============================  ============================================================
+Case                            Checks
+==============================  ============================================================
+Register round trips            Accesses on ``reg_req_o``, answers from the addressed unit,
+                                NI registers, unmapped and refused addresses
+Mixed traffic                   Unit commands, SCAN and RSP packets whole and in order,
+                                unit messages packetized unchanged, REQ packets
+Backpressure                    Every stream and the link at 45 %
+Unknown and malformed types     ``COMPL`` ERROR unit REGS, ``NI_UNKNOWN`` counts
+Credit on command taken         No CTRL credit while the unit holds ready low
+Credit order                    No ``CREDIT`` overtakes a unit message handed over before
+                                its credits became due
+Two VCs of one VNET             Flits interleaved on the link, packets delivered in head
+                                order
+Fence                           Commands answered FENCED, SCAN packets sunk, credits
+                                returned, RSP delivered, ``abort_o``
+Power low alone                 Commands answered ABORTED
+Fence during delivery           A packet already offered is delivered whole
+Reset under traffic             Outputs idle in reset, ready low in the first cycle, a
+                                flit taken in the first cycle after reset
+Hub mode                        Packets of every VNET pass unchanged both ways, no credits
+==============================  ============================================================
+
+5. Running
+==========
+
+``HW_ROOT`` must point at the repository. The Verilator builds are given
+below. The same file lists run in the team simulator, whose commands are
+kept with the other tool settings in ``tools/``.
+
+.. code-block:: sh
+
+   V="verilator --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique"
+   $V -f rtl/common.f -f rtl/tile/scanhost.f -f dv/ref/ref.f -f dv/models/models.f \
+      -f dv/tile/tb_scanhost.f --top-module tb_scanhost -Mdir build/tiletb/scanhost
+   $V -f rtl/common.f -f rtl/tile/mbist.f -f dv/ref/ref.f -f dv/models/models.f \
+      -f dv/tile/tb_mbist.f --top-module tb_mbist -Mdir build/tiletb/mbist
+   $V -f rtl/common.f -f rtl/ni/ni.f -f dv/tile/tb_ni.f --top-module tb_ni \
+      -Mdir build/tiletb/ni
+   $V -f rtl/common.f -f rtl/ni/ni.f -f dv/tile/tb_ni.f --top-module tb_ni -GHubMode=1 \
+      -Mdir build/tiletb/ni_hub
+   build/tiletb/mbist/Vtb_mbist +seed=1 +verilator+seed+1 +verilator+rand+reset+2
+
+6. Results
+==========
+
+The results below were taken on seeds 1, 2 and 3 in both simulators, each
+run starting from a random state of the unit and then reset.
+
+===============  =====  ==========  ================
+Test             Seed   Result      Run time
+===============  =====  ==========  ================
+``tb_scanhost``  1-3    PASS        under 1 s
+``tb_mbist``     1-3    PASS        under 5 s
+``tb_ni``        1-3    PASS        under 1 s
+``tb_ni_hub``    1-3    PASS        under 1 s
+===============  =====  ==========  ================

@@ -1,0 +1,3 @@
+${HW_ROOT}/dv/models/hw_scan_chain_model.sv
+${HW_ROOT}/dv/models/hw_sram_model.sv
+${HW_ROOT}/dv/models/hw_cluster_model.sv

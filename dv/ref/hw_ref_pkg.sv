@@ -1,0 +1,15 @@
+// ============================================================================
+// hw_ref_pkg.sv  Transaction-level reference model
+// ============================================================================
+
+package hw_ref_pkg;
+
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+
+  `include "hw_ref_scan.svh"
+  `include "hw_ref_march.svh"
+  `include "hw_ref_hub.svh"
+  `include "hw_ref_path.svh"
+
+endpackage

@@ -1,0 +1,1303 @@
+// ============================================================================
+// tb_ni.sv  Network interface unit testbench
+// ============================================================================
+
+module tb_ni #(
+    parameter bit HubMode = 1'b0
+);
+
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+
+  localparam string       TestName       = HubMode ? "tb_ni_hub" : "tb_ni";
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam logic [1:0]  TileX          = 2'd1;
+  localparam logic [1:0]  TileY          = 2'd1;
+  localparam logic [3:0]  TileCluster    = 4'd3;
+  localparam ep_port_e    TilePort       = HubMode ? EP_CTRL : EP_CLUSTER;
+
+  // ==========================================================================
+  // Clock, reset and the unit
+  // ==========================================================================
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+
+  always #5 clk_i = !clk_i;
+
+  link_flit_t   link_in;
+  link_credit_t link_credit_out;
+  link_flit_t   link_out;
+  link_credit_t link_credit_in;
+  logic         rx_valid[NumVnets];
+  logic         rx_ready[NumVnets];
+  pkt_flit_t    rx_flit[NumVnets];
+  logic         tx_valid[NumVnets];
+  logic         tx_ready[NumVnets];
+  pkt_flit_t    tx_flit[NumVnets];
+  logic         cmd_valid[NumUnits];
+  logic         cmd_ready[NumUnits];
+  cmd_t         cmd;
+  logic         msg_valid[NumUnits];
+  logic         msg_ready[NumUnits];
+  msg_t         msg[NumUnits];
+  logic         scan_release;
+  reg_req_t     reg_req;
+  reg_rsp_t     reg_rsp[NumUnits];
+  logic         fence;
+  logic         pwr_ok;
+  logic         abort;
+
+  logic      [NumVnets-1:0] rx_valid_bus;
+  logic      [NumVnets-1:0] rx_ready_bus;
+  pkt_flit_t [NumVnets-1:0] rx_flit_bus;
+  logic      [NumVnets-1:0] tx_valid_bus;
+  logic      [NumVnets-1:0] tx_ready_bus;
+  pkt_flit_t [NumVnets-1:0] tx_flit_bus;
+  logic      [NumUnits-1:0] cmd_valid_bus;
+  logic      [NumUnits-1:0] cmd_ready_bus;
+  logic      [NumUnits-1:0] msg_valid_bus;
+  logic      [NumUnits-1:0] msg_ready_bus;
+  msg_t      [NumUnits-1:0] msg_bus;
+  reg_rsp_t  [NumUnits-1:0] reg_rsp_bus;
+
+  for (genvar i = 0; i < NumVnets; i++) begin : g_stream
+    assign rx_valid[i]     = rx_valid_bus[i];
+    assign rx_flit[i]      = rx_flit_bus[i];
+    assign rx_ready_bus[i] = rx_ready[i];
+    assign tx_ready[i]     = tx_ready_bus[i];
+    assign tx_valid_bus[i] = tx_valid[i];
+    assign tx_flit_bus[i]  = tx_flit[i];
+  end
+
+  for (genvar i = 0; i < NumUnits; i++) begin : g_unit
+    assign cmd_valid[i]     = cmd_valid_bus[i];
+    assign cmd_ready_bus[i] = cmd_ready[i];
+    assign msg_ready[i]     = msg_ready_bus[i];
+    assign msg_valid_bus[i] = msg_valid[i];
+    assign msg_bus[i]       = msg[i];
+    assign reg_rsp_bus[i]   = reg_rsp[i];
+  end
+
+  hw_ni #(
+      .HubMode(HubMode),
+      .EpPort (TilePort)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .x_i           (TileX),
+      .y_i           (TileY),
+      .cluster_i     (TileCluster),
+      .link_in_i     (link_in),
+      .link_credit_o (link_credit_out),
+      .link_out_o    (link_out),
+      .link_credit_i (link_credit_in),
+      .rx_valid_o    (rx_valid_bus),
+      .rx_ready_i    (rx_ready_bus),
+      .rx_flit_o     (rx_flit_bus),
+      .tx_valid_i    (tx_valid_bus),
+      .tx_ready_o    (tx_ready_bus),
+      .tx_flit_i     (tx_flit_bus),
+      .cmd_valid_o   (cmd_valid_bus),
+      .cmd_ready_i   (cmd_ready_bus),
+      .cmd_o         (cmd),
+      .msg_valid_i   (msg_valid_bus),
+      .msg_ready_o   (msg_ready_bus),
+      .msg_i         (msg_bus),
+      .scan_release_i(scan_release),
+      .reg_req_o     (reg_req),
+      .reg_rsp_i     (reg_rsp_bus),
+      .fence_i       (fence),
+      .pwr_ok_i      (pwr_ok),
+      .abort_o       (abort)
+  );
+
+  // ==========================================================================
+  // Failure bookkeeping
+  // ==========================================================================
+
+  int unsigned     failures = 0;
+  string           phase = "start";
+  longint unsigned cycle = 0;
+
+  // The first failure ends the test, so its line is the final one in both simulators
+  function automatic void fail(string reason);
+    failures++;
+    if (failures > 1) return;
+    $display("FAIL %s: %s: %s", TestName, phase, reason);
+    $error("%s: %s", phase, reason);
+    $finish;
+  endfunction
+
+  always @(posedge clk_i) begin
+    cycle++;
+    if (cycle > WatchdogCycles) fail("watchdog expired");
+  end
+
+  // ==========================================================================
+  // Packets
+  // ==========================================================================
+
+  class ni_packet;
+    vnet_e                   vnet;
+    logic [PayloadWidth-1:0] flits[$];
+    longint unsigned         cycle;
+  endclass
+
+  localparam endpoint_t CtrlEp = '{x: 2'd0, y: 2'd0, port: EP_CTRL};
+  localparam endpoint_t TileEp = '{x: TileX, y: TileY, port: TilePort};
+
+  function automatic logic [PayloadWidth-1:0] make_head(msg_type_e mtype, int unsigned length,
+                                                        logic [TagWidth-1:0] tag,
+                                                        logic [FieldsWidth-1:0] fields,
+                                                        endpoint_t dst = TileEp,
+                                                        endpoint_t src = CtrlEp);
+    head_t head;
+    head        = '0;
+    head.dst    = dst;
+    head.src    = src;
+    head.mtype  = mtype;
+    head.len    = LengthWidth'(length);
+    head.tag    = tag;
+    head.fields = fields;
+    return head;
+  endfunction
+
+  function automatic ni_packet make_packet(vnet_e vnet, msg_type_e mtype, int unsigned length,
+                                           logic [TagWidth-1:0] tag,
+                                           logic [FieldsWidth-1:0] fields);
+    ni_packet packet;
+    packet      = new();
+    packet.vnet = vnet;
+    packet.flits.push_back(make_head(mtype, length, tag, fields));
+    for (int i = 1; i < length; i++) packet.flits.push_back({$urandom, $urandom});
+    return packet;
+  endfunction
+
+  function automatic bit same_packet(ni_packet a, ni_packet b);
+    if (a.vnet != b.vnet || a.flits.size() != b.flits.size()) return 1'b0;
+    foreach (a.flits[i]) if (a.flits[i] != b.flits[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Controller and credit state
+  // ==========================================================================
+
+  int          ctrl_credits;
+  int          scan_credits;
+  msg_t        expect_answer[$];
+  logic [31:0] model_regs[NumUnits][64];
+  logic [31:0] model_scratch;
+  int unsigned model_unknown;
+  bit          fenced_expect;
+  bit          power_only;
+  int unsigned credits_seen_ctrl;
+  int unsigned credits_seen_scan;
+  int unsigned ctrl_sent;
+  int unsigned scan_sent;
+
+  typedef struct {
+    msg_t            message;
+    longint unsigned cycle;
+  } handed_t;
+
+  handed_t         handed[NumUnits][$];
+  longint unsigned unreceived_cycles[$];
+  longint unsigned scan_due[$];
+  longint unsigned ctrl_due[$];
+  bit              ctrl_order_check = 1'b0;
+  bit              scan_order_check = 1'b1;
+
+  // ==========================================================================
+  // Router side, inbound: the testbench spends the NI's buffer credits
+  // ==========================================================================
+
+  ni_packet        vc_queue[NumVcs][$];
+  ni_packet        vc_current[NumVcs];
+  int unsigned     vc_index[NumVcs];
+  int              in_credits[NumVcs];
+  int unsigned     in_rr;
+  int unsigned     link_valid_percent = 100;
+  ni_packet        expect_rx[NumVnets][$];
+
+  // Expectations of a CTRL packet are fixed in the order the heads leave
+  function automatic void head_sent(ni_packet packet);
+    if (!HubMode && packet.vnet == VNET_SCAN && fenced_expect) begin
+      return;
+    end else if (HubMode || packet.vnet == VNET_SCAN || packet.vnet == VNET_RSP) begin
+      expect_rx[packet.vnet].push_back(packet);
+    end else if (packet.vnet == VNET_CTRL) begin
+      ctrl_command(packet);
+    end
+  endfunction
+
+  task automatic reset_inbound();
+    foreach (vc_queue[v]) vc_queue[v].delete();
+    foreach (vc_current[v]) vc_current[v] = null;
+    foreach (in_credits[v]) in_credits[v] = VcDepth;
+    foreach (expect_rx[v]) expect_rx[v].delete();
+    in_rr = 0;
+  endtask
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      link_in.valid <= 1'b0;
+      if (link_credit_out.valid) fail("link_credit_o valid in reset");
+    end else begin
+      int picked;
+      if (link_credit_out.valid) begin
+        in_credits[link_credit_out.vc]++;
+        if (in_credits[link_credit_out.vc] > VcDepth) begin
+          fail($sformatf("credit for VC %0d beyond its %0d buffer entries", link_credit_out.vc,
+                         VcDepth));
+        end
+      end
+      picked = -1;
+      if ($urandom_range(99) < link_valid_percent) begin
+        for (int k = 0; k < NumVcs && picked < 0; k++) begin
+          int v;
+          v = (in_rr + k) % NumVcs;
+          if (vc_current[v] != null && in_credits[v] > 0) picked = v;
+          else if (vc_current[v] == null && vc_queue[v].size() != 0 && in_credits[v] == VcDepth)
+            picked = v;
+        end
+      end
+      if (picked >= 0) begin
+        flit_t flit;
+        int    v;
+        v = picked;
+        in_rr = (v + 1) % NumVcs;
+        if (vc_current[v] == null) begin
+          vc_current[v] = vc_queue[v].pop_front();
+          vc_index[v]   = 0;
+          head_sent(vc_current[v]);
+        end
+        flit         = '0;
+        flit.payload = vc_current[v].flits[vc_index[v]];
+        flit.ctrl.vnet = vnet_e'(v / VcsPerVnet);
+        flit.ctrl.vc   = 1'(v % VcsPerVnet);
+        flit.ctrl.ftype = flit_type_e'({vc_index[v] == vc_current[v].flits.size() - 1,
+                                        vc_index[v] == 0});
+        link_in.valid <= 1'b1;
+        link_in.flit  <= flit;
+        in_credits[v]--;
+        vc_index[v]++;
+        if (vc_index[v] == vc_current[v].flits.size()) vc_current[v] = null;
+      end else begin
+        link_in.valid <= 1'b0;
+        link_in.flit  <= flit_t'({$urandom, $urandom, $urandom});
+      end
+    end
+  end
+
+  function automatic int unsigned pick_vc(vnet_e vnet);
+    return vnet * VcsPerVnet + $urandom_range(VcsPerVnet - 1);
+  endfunction
+
+  // ==========================================================================
+  // Router side, outbound: flits from the NI under the credits we return
+  // ==========================================================================
+
+  int          out_credits[NumVcs];
+  ni_packet    out_assembly[NumVcs];
+  int unsigned credit_delay[$];
+  int unsigned credit_vc[$];
+  int unsigned credit_return_percent = 100;
+  bit          credit_hold = 1'b0;
+  ni_packet    link_packets[NumVnets][$];
+
+  task automatic reset_outbound();
+    foreach (out_credits[v]) out_credits[v] = VcDepth;
+    foreach (out_assembly[v]) out_assembly[v] = null;
+    credit_vc.delete();
+    foreach (link_packets[v]) link_packets[v].delete();
+  endtask
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      link_credit_in <= '0;
+      if (link_out.valid) fail("link_out_o valid in reset");
+    end else begin
+      if (link_out.valid) begin
+        int       v;
+        flit_t    flit;
+        flit = link_out.flit;
+        v    = flit.ctrl.vnet * VcsPerVnet + flit.ctrl.vc;
+        if (flit.ctrl.err || flit.ctrl.spare != '0) fail("err or spare bits set on link_out_o");
+        if (flit.ctrl.ftype[0]) begin
+          if (out_assembly[v] != null) fail($sformatf("head on VC %0d inside a packet", v));
+          if (out_credits[v] != VcDepth) begin
+            fail($sformatf("head on VC %0d before all its credits returned", v));
+          end
+          out_assembly[v]       = new();
+          out_assembly[v].vnet  = flit.ctrl.vnet;
+          out_assembly[v].cycle = cycle;
+        end else if (out_assembly[v] == null) begin
+          fail($sformatf("body flit on VC %0d outside a packet", v));
+          out_assembly[v] = new();
+        end
+        if (out_credits[v] <= 0) fail($sformatf("flit on VC %0d without a credit", v));
+        out_credits[v]--;
+        out_assembly[v].flits.push_back(flit.payload);
+        credit_vc.push_back(v);
+        if (flit.ctrl.ftype[1]) begin
+          outbound_packet(out_assembly[v]);
+          out_assembly[v] = null;
+        end
+      end
+      if (!credit_hold && credit_vc.size() != 0 &&
+          $urandom_range(99) < credit_return_percent) begin
+        int unsigned v;
+        v = credit_vc.pop_front();
+        link_credit_in.valid <= 1'b1;
+        link_credit_in.vc    <= VcIndexWidth'(v);
+        out_credits[v]++;
+      end else begin
+        link_credit_in <= '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Client streams
+  // ==========================================================================
+
+  int unsigned rx_ready_percent = 100;
+  ni_packet    rx_assembly[NumVnets];
+  int unsigned rx_packets[NumVnets];
+  int          release_delay[$];
+  ni_packet    tx_queue[NumVnets][$];
+  ni_packet    tx_current[NumVnets];
+  int unsigned tx_index[NumVnets];
+  ni_packet    expect_link[NumVnets][$];
+  int unsigned tx_valid_percent = 100;
+  bit          tx_in_packet[NumVnets];
+
+  task automatic reset_streams();
+    foreach (rx_assembly[v]) rx_assembly[v] = null;
+    foreach (tx_queue[v]) tx_queue[v].delete();
+    foreach (tx_current[v]) tx_current[v] = null;
+    foreach (expect_link[v]) expect_link[v].delete();
+    release_delay.delete();
+  endtask
+
+  // Inbound streams, and the scan host's release some cycles after each tail
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      foreach (rx_ready[v]) rx_ready[v] <= 1'b0;
+      foreach (rx_valid[v]) if (rx_valid[v]) fail($sformatf("rx_valid_o[%0d] in reset", v));
+      scan_release <= 1'b0;
+    end else begin
+      for (int v = 0; v < NumVnets; v++) begin
+        if (rx_valid[v] && rx_ready[v]) begin
+          if (rx_flit[v].head) begin
+            if (rx_assembly[v] != null) fail($sformatf("rx[%0d] head inside a packet", v));
+            rx_assembly[v]      = new();
+            rx_assembly[v].vnet = vnet_e'(v);
+          end else if (rx_assembly[v] == null) begin
+            fail($sformatf("rx[%0d] flit outside a packet", v));
+            rx_assembly[v] = new();
+          end
+          rx_assembly[v].flits.push_back(rx_flit[v].payload);
+          if (rx_flit[v].tail) begin
+            inbound_packet(rx_assembly[v]);
+            rx_assembly[v] = null;
+          end
+        end
+        rx_ready[v] <= ($urandom_range(99) < rx_ready_percent);
+      end
+
+      scan_release <= 1'b0;
+      foreach (release_delay[i]) release_delay[i]--;
+      if (release_delay.size() != 0 && release_delay[0] <= 0) begin
+        void'(release_delay.pop_front());
+        scan_release <= 1'b1;
+        scan_due.push_back($time + 10);
+      end
+    end
+  end
+
+  // Outbound streams from the clients
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      foreach (tx_valid[v]) tx_valid[v] <= 1'b0;
+      foreach (tx_current[v]) tx_current[v] = null;
+      foreach (tx_ready[v]) if (tx_ready[v]) fail($sformatf("tx_ready_o[%0d] in reset", v));
+    end else begin
+      for (int v = 0; v < NumVnets; v++) begin
+        if (!HubMode && v != VNET_REQ && tx_ready[v]) fail($sformatf("tx_ready_o[%0d] raised", v));
+      end
+      if (!HubMode && msg_ready[UNIT_REGS]) fail("msg_ready_o[UNIT_REGS] raised");
+      for (int v = 0; v < NumVnets; v++) begin
+        if (tx_valid[v] && tx_ready[v]) begin
+          tx_index[v]++;
+          if (tx_index[v] == tx_current[v].flits.size()) tx_current[v] = null;
+        end
+        if (tx_current[v] == null && tx_queue[v].size() != 0) begin
+          tx_current[v] = tx_queue[v].pop_front();
+          tx_index[v]   = 0;
+          expect_link[v].push_back(tx_current[v]);
+        end
+        if (tx_current[v] != null && ((tx_valid[v] && !tx_ready[v]) ||
+                                      $urandom_range(99) < tx_valid_percent)) begin
+          tx_valid[v]        <= 1'b1;
+          tx_flit[v].head    <= (tx_index[v] == 0);
+          tx_flit[v].tail    <= (tx_index[v] == tx_current[v].flits.size() - 1);
+          tx_flit[v].payload <= tx_current[v].flits[tx_index[v]];
+        end else begin
+          tx_valid[v] <= 1'b0;
+          tx_flit[v]  <= pkt_flit_t'({$urandom, $urandom, $urandom});
+        end
+      end
+    end
+  end
+
+  function automatic void inbound_packet(ni_packet packet);
+    vnet_e v;
+    v = packet.vnet;
+    rx_packets[v]++;
+    if (expect_rx[v].size() == 0) begin
+      fail($sformatf("unexpected packet on rx[%0d], head %016h", v, packet.flits[0]));
+      return;
+    end
+    if (!same_packet(packet, expect_rx[v][0])) begin
+      fail($sformatf("rx[%0d] packet head %016h, %0d flits, want head %016h, %0d flits", v,
+                     packet.flits[0], packet.flits.size(), expect_rx[v][0].flits[0],
+                     expect_rx[v][0].flits.size()));
+    end
+    void'(expect_rx[v].pop_front());
+    if (!HubMode && v == VNET_SCAN) release_delay.push_back($urandom_range(12));
+  endfunction
+
+  // ==========================================================================
+  // Units: command buffers, messages and register responders
+  // ==========================================================================
+
+  int unsigned cmd_ready_percent[NumUnits];
+  cmd_t        expect_cmd[NumUnits][$];
+  msg_t        unit_queue[NumUnits][$];
+  msg_t        unit_current[NumUnits];
+  bit          unit_busy[NumUnits];
+  int unsigned msg_valid_percent = 100;
+
+
+  task automatic reset_units();
+    foreach (expect_cmd[u]) expect_cmd[u].delete();
+    foreach (unit_queue[u]) unit_queue[u].delete();
+    foreach (unit_busy[u]) unit_busy[u] = 1'b0;
+    foreach (handed[u]) handed[u].delete();
+    unreceived_cycles.delete();
+    scan_due.delete();
+    ctrl_due.delete();
+  endtask
+
+  // Command buffers of the units
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      foreach (cmd_ready[u]) cmd_ready[u] <= 1'b0;
+      foreach (cmd_valid[u]) if (cmd_valid[u]) fail($sformatf("cmd_valid_o[%0d] in reset", u));
+    end else begin
+      int active;
+      active = 0;
+      for (int u = 0; u < NumUnits; u++) begin
+        if (cmd_valid[u]) active++;
+        if (cmd_valid[u] && (HubMode || u == UNIT_REGS || u == UNIT_SCAN)) begin
+          fail($sformatf("cmd_valid_o[%0d] raised", u));
+        end
+        if (cmd_valid[u] && cmd_ready[u]) begin
+          if (expect_cmd[u].size() == 0) begin
+            fail($sformatf("unexpected command %p for unit %0d", cmd, u));
+          end else begin
+            if (cmd != expect_cmd[u][0]) begin
+              fail($sformatf("unit %0d command %p, want %p", u, cmd, expect_cmd[u][0]));
+            end
+            void'(expect_cmd[u].pop_front());
+          end
+          ctrl_due.push_back($time);
+        end
+        cmd_ready[u] <= ($urandom_range(99) < cmd_ready_percent[u]);
+      end
+      if (active > 1) fail("cmd_valid_o not one-hot");
+    end
+  end
+
+  // Command handshake rule
+  cmd_t cmd_held;
+  logic [NumUnits-1:0] cmd_waiting = '0;
+
+  always @(posedge clk_i) begin
+    for (int u = 0; u < NumUnits; u++) begin
+      if (rst_ni && cmd_waiting[u] && (!cmd_valid[u] || cmd != cmd_held)) begin
+        fail($sformatf("command to unit %0d withdrawn or changed before ready", u));
+      end
+      cmd_waiting[u] <= rst_ni && cmd_valid[u] && !cmd_ready[u];
+    end
+    cmd_held <= cmd;
+  end
+
+  // Unit messages
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      foreach (msg_valid[u]) msg_valid[u] <= 1'b0;
+      foreach (unit_busy[u]) unit_busy[u] = 1'b0;
+      foreach (msg_ready[u]) if (msg_ready[u]) fail($sformatf("msg_ready_o[%0d] in reset", u));
+    end else begin
+      for (int u = 1; u < NumUnits; u++) begin
+        if (msg_valid[u] && msg_ready[u]) begin
+          handed_t entry;
+          entry.message = unit_current[u];
+          entry.cycle   = $time;
+          handed[u].push_back(entry);
+          unreceived_cycles.push_back($time);
+          unit_busy[u] = 1'b0;
+        end
+        if (!unit_busy[u] && unit_queue[u].size() != 0) begin
+          unit_current[u] = unit_queue[u].pop_front();
+          unit_busy[u]    = 1'b1;
+        end
+        if (unit_busy[u] && ((msg_valid[u] && !msg_ready[u]) ||
+                             $urandom_range(99) < msg_valid_percent)) begin
+          msg_valid[u] <= 1'b1;
+          msg[u]       <= unit_current[u];
+        end else begin
+          msg_valid[u] <= 1'b0;
+          msg[u]       <= msg_t'({$urandom, $urandom, $urandom, $urandom});
+        end
+      end
+      msg_valid[UNIT_REGS] <= 1'b0;
+      msg[UNIT_REGS]       <= msg_t'({$urandom, $urandom, $urandom, $urandom});
+    end
+  end
+
+  // Register responders of units 1 to 3; the NI must pick the addressed unit
+  logic [31:0] unit_regs[NumUnits][64];
+  typedef struct {
+    logic                    write;
+    logic [RegAddrWidth-1:0] addr;
+    logic [31:0]             wdata;
+  } access_t;
+  access_t expect_access[$];
+
+  function automatic bit responder_refuses(logic [RegAddrWidth-1:0] address, logic write);
+    return address[7:0] >= 8'hC0 || (write && address[7:0] >= 8'h80) || address[1:0] != 2'b0;
+  endfunction
+
+  always @(posedge clk_i) begin
+    for (int u = 0; u < NumUnits; u++) reg_rsp[u] <= reg_rsp_t'({$urandom, $urandom});
+    if (!rst_ni) begin
+      if (reg_req.valid) fail("reg_req_o valid in reset");
+    end else if (reg_req.valid) begin
+      int unsigned unit;
+      unit = reg_req.addr[11:8];
+      if (HubMode) fail("register access in hub mode");
+      if (reg_req.host != HOST_NONE) fail("reg_req_o host is not HOST_NONE");
+      if (unit >= NumUnits) begin
+        // The NI answers these with ERROR; an access on the bus is not checked
+      end else if (expect_access.size() == 0) begin
+        fail($sformatf("unexpected register access %p", reg_req));
+      end else begin
+        if (reg_req.write != expect_access[0].write || reg_req.addr != expect_access[0].addr ||
+            (reg_req.write && reg_req.wdata != expect_access[0].wdata)) begin
+          fail($sformatf("register access %p, want %p", reg_req, expect_access[0]));
+        end
+        void'(expect_access.pop_front());
+      end
+      if (unit >= 1 && unit < NumUnits) begin
+        reg_rsp[unit].error <= responder_refuses(reg_req.addr, reg_req.write);
+        reg_rsp[unit].rdata <= unit_regs[unit][reg_req.addr[7:2]];
+        if (reg_req.write && !responder_refuses(reg_req.addr, 1'b1)) begin
+          unit_regs[unit][reg_req.addr[7:2]] <= reg_req.wdata;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Controller: commands, expected answers and end-to-end credits
+  // ==========================================================================
+
+
+  task automatic reset_controller();
+    ctrl_credits  = CtrlQueuePackets;
+    scan_credits  = ScanQueuePackets;
+    expect_answer.delete();
+    expect_access.delete();
+    model_scratch = '0;
+    model_unknown = 0;
+    foreach (model_regs[u, r]) model_regs[u][r] = unit_regs[u][r];
+  endtask
+
+  function automatic msg_t compl_msg(logic [TagWidth-1:0] tag, unit_e unit, status_e status);
+    msg_t          m;
+    compl_fields_t fields;
+    fields        = '0;
+    fields.unit   = unit;
+    fields.status = status;
+    m             = '0;
+    m.mtype       = MSG_COMPL;
+    m.tag         = tag;
+    m.fields      = fields;
+    return m;
+  endfunction
+
+  // Expected handling of one CTRL packet, in the order its head left the router
+  function automatic void ctrl_command(ni_packet packet);
+    head_t           head;
+    reg_cmd_fields_t fields;
+    int unsigned     unit;
+    unit_e           target;
+    bit              wellformed;
+    msg_t            answer;
+
+    head   = packet.flits[0];
+    fields = head.fields;
+    unit   = fields.addr[11:8];
+    ctrl_sent++;
+
+    case (head.mtype)
+      MSG_REG_WR:    wellformed = (packet.flits.size() == 2);
+      MSG_REG_RD:    wellformed = (packet.flits.size() == 1);
+      MSG_MBIST_RUN: wellformed = (packet.flits.size() == 1);
+      MSG_LRC_CMD:   wellformed = (packet.flits.size() == 1);
+      default:       wellformed = 1'b0;
+    endcase
+    target = !wellformed ? UNIT_REGS : (head.mtype == MSG_MBIST_RUN) ? UNIT_MBIST :
+             (head.mtype == MSG_LRC_CMD) ? UNIT_LRC : UNIT_REGS;
+
+    if (fenced_expect) begin
+      expect_answer.push_back(compl_msg(head.tag, target,
+                                        power_only ? STATUS_ABORTED : STATUS_FENCED));
+      return;
+    end
+
+    if (!wellformed) begin
+      model_unknown++;
+      expect_answer.push_back(compl_msg(head.tag, UNIT_REGS, STATUS_ERROR));
+      return;
+    end
+
+    if (target != UNIT_REGS) begin
+      cmd_t command;
+      command.mtype  = head.mtype;
+      command.tag    = head.tag;
+      command.fields = head.fields;
+      expect_cmd[target].push_back(command);
+      return;
+    end
+
+    answer = compl_msg(head.tag, UNIT_REGS, STATUS_OK);
+    if (unit < NumUnits) begin
+      access_t access;
+      access.write = (head.mtype == MSG_REG_WR);
+      access.addr  = fields.addr;
+      access.wdata = access.write ? packet.flits[1][31:0] : '0;
+      expect_access.push_back(access);
+    end
+    if (unit == 0) begin
+      logic [7:0] offset;
+      offset = fields.addr[7:0];
+      if (head.mtype == MSG_REG_RD) begin
+        answer.mtype = MSG_RD_DATA;
+        case (offset)
+          CREG_NI_ID:      answer.fields = {20'b0, 2'b0, TileY, 2'b0, TileX, TileCluster};
+          CREG_NI_STATUS:  answer.fields = 32'h1;
+          CREG_NI_UNKNOWN: answer.fields = model_unknown;
+          CREG_NI_SCRATCH: answer.fields = model_scratch;
+          default:         answer = compl_msg(head.tag, UNIT_REGS, STATUS_ERROR);
+        endcase
+      end else begin
+        if (offset == CREG_NI_SCRATCH) model_scratch = packet.flits[1][31:0];
+        else answer = compl_msg(head.tag, UNIT_REGS, STATUS_ERROR);
+      end
+    end else if (unit >= NumUnits) begin
+      answer = compl_msg(head.tag, UNIT_REGS, STATUS_ERROR);
+    end else begin
+      if (responder_refuses(fields.addr, head.mtype == MSG_REG_WR)) begin
+        answer = compl_msg(head.tag, UNIT_REGS, STATUS_ERROR);
+      end else if (head.mtype == MSG_REG_WR) begin
+        model_regs[unit][fields.addr[7:2]] = packet.flits[1][31:0];
+      end else begin
+        answer.mtype  = MSG_RD_DATA;
+        answer.fields = model_regs[unit][fields.addr[7:2]];
+      end
+    end
+    expect_answer.push_back(answer);
+  endfunction
+
+  // Send a CTRL or SCAN packet under the end-to-end credits
+  task automatic controller_send(ni_packet packet);
+    int waited;
+    waited = 0;
+    if (!HubMode && packet.vnet == VNET_CTRL) begin
+      while (ctrl_credits == 0 && waited < 20000) begin
+        @(posedge clk_i);
+        waited++;
+      end
+      ctrl_credits--;
+    end else if (!HubMode && packet.vnet == VNET_SCAN) begin
+      while (scan_credits == 0 && waited < 20000) begin
+        @(posedge clk_i);
+        waited++;
+      end
+      scan_credits--;
+      scan_sent++;
+    end
+    if (waited >= 20000) fail("no end-to-end credit returned");
+    vc_queue[pick_vc(packet.vnet)].push_back(packet);
+  endtask
+
+  // Outbound packets seen on the link
+  function automatic void outbound_packet(ni_packet packet);
+    head_t head;
+    msg_t  m;
+    vnet_e v;
+
+    v    = packet.vnet;
+    head = packet.flits[0];
+    if (HubMode || v != VNET_CTRL) begin
+      if (!HubMode && v != VNET_REQ) fail($sformatf("cluster sent a packet on VNET %0d", v));
+      if (expect_link[v].size() == 0) begin
+        fail($sformatf("unexpected packet on VNET %0d, head %016h", v, packet.flits[0]));
+      end else begin
+        if (!same_packet(packet, expect_link[v][0])) begin
+          fail($sformatf("VNET %0d packet head %016h, want %016h", v, packet.flits[0],
+                         expect_link[v][0].flits[0]));
+        end
+        void'(expect_link[v].pop_front());
+      end
+      return;
+    end
+
+    if (head.dst != CtrlEp || head.src != TileEp || head.la_port != '0 ||
+        head.len != LengthWidth'(packet.flits.size()) || packet.flits.size() > 2) begin
+      fail($sformatf("malformed CTRL packet from the NI, head %016h, %0d flits", packet.flits[0],
+                     packet.flits.size()));
+    end
+    m          = '0;
+    m.mtype    = head.mtype;
+    m.tag      = head.tag;
+    m.fields   = head.fields;
+    m.has_data = (packet.flits.size() == 2);
+    m.data     = m.has_data ? packet.flits[1] : '0;
+
+    if (m.mtype == MSG_CREDIT) begin
+      credit_fields_t credit;
+      credit = m.fields;
+      if (m.tag != '0 || m.has_data || credit.zero != '0) fail("malformed CREDIT");
+      if (credit.ctrl == 0 && credit.scan == 0) fail("CREDIT carrying no credit");
+      credit_arrived(credit.ctrl, credit.scan);
+      return;
+    end
+
+    for (int u = 1; u < NumUnits; u++) begin
+      if (handed[u].size() != 0 && handed[u][0].message == m) begin
+        foreach (unreceived_cycles[i]) begin
+          if (unreceived_cycles[i] == handed[u][0].cycle) begin
+            unreceived_cycles.delete(i);
+            break;
+          end
+        end
+        void'(handed[u].pop_front());
+        return;
+      end
+    end
+    if (expect_answer.size() != 0 && expect_answer[0] == m) begin
+      void'(expect_answer.pop_front());
+      return;
+    end
+    fail($sformatf("unexpected CTRL message %p; next answer %p", m,
+                   (expect_answer.size() != 0) ? expect_answer[0] : msg_t'('0)));
+  endfunction
+
+  // A CREDIT must follow every unit message handed over before its credits became due
+  function automatic void credit_arrived(int unsigned ctrl, int unsigned scan);
+    longint unsigned due;
+    longint unsigned oldest;
+    bit              check;
+    ctrl_credits += ctrl;
+    scan_credits += scan;
+    credits_seen_ctrl += ctrl;
+    credits_seen_scan += scan;
+    if (ctrl_credits > CtrlQueuePackets || scan_credits > ScanQueuePackets) begin
+      fail($sformatf("end-to-end credits above the queue size: CTRL %0d SCAN %0d", ctrl_credits,
+                     scan_credits));
+    end
+    due   = 0;
+    check = 1'b0;
+    if (scan_order_check) begin
+      for (int i = 0; i < scan; i++) begin
+        if (scan_due.size() == 0) begin
+          fail("SCAN credit without a release");
+          break;
+        end
+        due   = (scan_due[0] > due) ? scan_due[0] : due;
+        check = 1'b1;
+        void'(scan_due.pop_front());
+      end
+    end
+    if (ctrl_order_check) begin
+      for (int i = 0; i < ctrl; i++) begin
+        if (ctrl_due.size() == 0) begin
+          fail("CTRL credit before the command was taken");
+          break;
+        end
+        due   = (ctrl_due[0] > due) ? ctrl_due[0] : due;
+        check = 1'b1;
+        void'(ctrl_due.pop_front());
+      end
+    end
+    if (!check || unreceived_cycles.size() == 0) return;
+    oldest = unreceived_cycles[0];
+    foreach (unreceived_cycles[i]) if (unreceived_cycles[i] < oldest) oldest = unreceived_cycles[i];
+    if (oldest < due) begin
+      fail($sformatf("CREDIT due at cycle %0d overtook a message handed over at cycle %0d", due,
+                     oldest));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+
+  logic [TagWidth-1:0] next_tag = 8'h01;
+
+  function automatic logic [TagWidth-1:0] new_tag();
+    next_tag = (next_tag == 8'hFF) ? 8'h01 : next_tag + 1'b1;
+    return next_tag;
+  endfunction
+
+  task automatic send_reg(bit write, logic [RegAddrWidth-1:0] address, logic [31:0] wdata = '0);
+    ni_packet        packet;
+    reg_cmd_fields_t fields;
+    fields      = '0;
+    fields.addr = address;
+    packet = make_packet(VNET_CTRL, write ? MSG_REG_WR : MSG_REG_RD, write ? 2 : 1, new_tag(),
+                         fields);
+    if (write) packet.flits[1] = {32'b0, wdata};
+    controller_send(packet);
+  endtask
+
+  task automatic send_unit_cmd(unit_e unit);
+    ni_packet packet;
+    packet = make_packet(VNET_CTRL, (unit == UNIT_MBIST) ? MSG_MBIST_RUN : MSG_LRC_CMD, 1,
+                         new_tag(), $urandom);
+    controller_send(packet);
+  endtask
+
+  task automatic send_scan(int unsigned length);
+    ni_packet packet;
+    packet = make_packet(VNET_SCAN, (length == 1) ? MSG_SCAN_SETUP : MSG_SCAN_DATA, length,
+                         new_tag(), $urandom);
+    controller_send(packet);
+  endtask
+
+  function automatic msg_t random_unit_msg(unit_e unit);
+    msg_t m;
+    m          = '0;
+    m.mtype    = (unit == UNIT_SCAN) ? MSG_SCAN_RESULT : ($urandom_range(1) ? MSG_COMPL :
+                                                          MSG_MBIST_FAIL);
+    m.tag      = new_tag();
+    m.fields   = $urandom;
+    m.has_data = (m.mtype == MSG_MBIST_FAIL);
+    m.data     = m.has_data ? {$urandom, $urandom} : '0;
+    return m;
+  endfunction
+
+  task automatic wait_quiet(int unsigned limit);
+    int unsigned waited;
+    bit          busy;
+    waited = 0;
+    do begin
+      @(posedge clk_i);
+      waited++;
+      busy = 1'b0;
+      foreach (vc_queue[v]) if (vc_queue[v].size() != 0 || vc_current[v] != null) busy = 1'b1;
+      foreach (expect_rx[v]) if (expect_rx[v].size() != 0) busy = 1'b1;
+      foreach (expect_link[v]) if (expect_link[v].size() != 0) busy = 1'b1;
+      foreach (tx_queue[v]) if (tx_queue[v].size() != 0) busy = 1'b1;
+      foreach (unit_queue[u]) if (unit_queue[u].size() != 0 || unit_busy[u]) busy = 1'b1;
+      foreach (handed[u]) if (handed[u].size() != 0) busy = 1'b1;
+      foreach (expect_cmd[u]) if (expect_cmd[u].size() != 0) busy = 1'b1;
+      if (expect_answer.size() != 0 || release_delay.size() != 0) busy = 1'b1;
+      if (!HubMode && (ctrl_credits != CtrlQueuePackets || scan_credits != ScanQueuePackets))
+        busy = 1'b1;
+    end while (busy && waited < limit);
+    if (busy) begin
+      fail($sformatf("not quiet after %0d cycles: %0d answers, %0d rx, credits CTRL %0d SCAN %0d",
+                     limit, expect_answer.size(), expect_rx[VNET_SCAN].size(), ctrl_credits,
+                     scan_credits));
+    end
+    repeat (10) @(posedge clk_i);
+  endtask
+
+  // Release reset with a one-flit packet already on link_in_i, so it is taken
+  // in the first cycle after reset
+  task automatic first_cycle_flit(ni_packet packet);
+    flit_t flit;
+    flit            = '0;
+    flit.payload    = packet.flits[0];
+    flit.ctrl.vnet  = packet.vnet;
+    flit.ctrl.ftype = FLIT_HEADTAIL;
+    @(negedge clk_i);
+    if (!HubMode && packet.vnet == VNET_CTRL) ctrl_credits--;
+    in_credits[packet.vnet * VcsPerVnet]--;
+    head_sent(packet);
+    link_in.valid = 1'b1;
+    link_in.flit  = flit;
+    rst_ni        = 1'b1;
+  endtask
+
+  task automatic set_backpressure(int unsigned percent);
+    link_valid_percent    = percent;
+    credit_return_percent = percent;
+    rx_ready_percent      = percent;
+    tx_valid_percent      = percent;
+    msg_valid_percent     = percent;
+    foreach (cmd_ready_percent[u]) cmd_ready_percent[u] = percent;
+  endtask
+
+  task automatic do_reset(int unsigned cycles);
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    repeat (cycles) @(posedge clk_i);
+    reset_inbound();
+    reset_outbound();
+    reset_streams();
+    reset_units();
+    reset_controller();
+  endtask
+
+  // ==========================================================================
+  // Cluster-mode tests
+  // ==========================================================================
+
+  task automatic cluster_tests();
+    // Register round trips through the responder
+    phase = "registers";
+    send_reg(1'b0, 12'h000);
+    send_reg(1'b0, 12'h004);
+    send_reg(1'b1, 12'h00C, 32'hCAFE_F00D);
+    send_reg(1'b0, 12'h00C);
+    send_reg(1'b1, 12'h000, 32'h1);
+    send_reg(1'b0, 12'h010);
+    for (int i = 0; i < 40; i++) begin
+      logic [RegAddrWidth-1:0] address;
+      address = {4'($urandom_range(1, 4)), 8'($urandom_range(255) & 8'hFC)};
+      if (i % 7 == 0) address[1:0] = 2'b01;
+      send_reg(1'($urandom_range(1)), address, $urandom);
+    end
+    wait_quiet(20000);
+
+    // Unit commands, SCAN and RSP packets, unit messages, all together
+    phase = "mixed traffic";
+    for (int i = 0; i < 30; i++) begin
+      unit_queue[UNIT_SCAN].push_back(random_unit_msg(UNIT_SCAN));
+      unit_queue[UNIT_MBIST].push_back(random_unit_msg(UNIT_MBIST));
+      unit_queue[UNIT_LRC].push_back(random_unit_msg(UNIT_LRC));
+    end
+    for (int i = 0; i < 60; i++) begin
+      case ($urandom_range(5))
+        0: send_unit_cmd(UNIT_MBIST);
+        1: send_unit_cmd(UNIT_LRC);
+        2: send_scan($urandom_range(9, 1));
+        3: begin
+          ni_packet packet;
+          packet = make_packet(VNET_RSP, MSG_SPARE_GRANT, $urandom_range(2, 1), new_tag(),
+                               $urandom);
+          controller_send(packet);
+        end
+        4: begin
+          ni_packet packet;
+          packet = make_packet(VNET_REQ, MSG_SPARE_REQ, 1, new_tag(), $urandom);
+          packet.flits[0] = make_head(MSG_SPARE_REQ, 1, packet.flits[0][42:35], $urandom,
+                                      '{x: 2'd0, y: 2'd0, port: EP_ALLOC}, TileEp);
+          tx_queue[VNET_REQ].push_back(packet);
+        end
+        default: send_reg(1'($urandom_range(1)), {4'd2, 8'($urandom_range(63) * 4)}, $urandom);
+      endcase
+    end
+    wait_quiet(40000);
+
+    // Backpressure on every stream
+    phase = "backpressure";
+    set_backpressure(45);
+    for (int i = 0; i < 20; i++) begin
+      unit_queue[UNIT_SCAN].push_back(random_unit_msg(UNIT_SCAN));
+      unit_queue[UNIT_MBIST].push_back(random_unit_msg(UNIT_MBIST));
+      unit_queue[UNIT_LRC].push_back(random_unit_msg(UNIT_LRC));
+    end
+    for (int i = 0; i < 80; i++) begin
+      case ($urandom_range(4))
+        0: send_unit_cmd(unit_e'($urandom_range(1) ? UNIT_MBIST : UNIT_LRC));
+        1: send_scan($urandom_range(9, 1));
+        2: begin
+          ni_packet packet;
+          packet = make_packet(VNET_RSP, MSG_BOOT_RECORD, $urandom_range(2, 1), new_tag(),
+                               $urandom);
+          controller_send(packet);
+        end
+        3: send_reg(1'($urandom_range(1)), {4'($urandom_range(3)), 8'($urandom_range(63) * 4)},
+                    $urandom);
+        default: begin
+          ni_packet packet;
+          packet = make_packet(VNET_REQ, MSG_SPARE_REQ, 1, new_tag(), $urandom);
+          tx_queue[VNET_REQ].push_back(packet);
+        end
+      endcase
+    end
+    wait_quiet(80000);
+    set_backpressure(100);
+
+    // Malformed and unknown packets
+    phase = "unknown types";
+    begin
+      ni_packet packet;
+      packet = make_packet(VNET_CTRL, msg_type_e'(5'h05), 1, new_tag(), $urandom);
+      controller_send(packet);
+      packet = make_packet(VNET_CTRL, MSG_SCAN_SETUP, 1, new_tag(), $urandom);
+      controller_send(packet);
+      packet = make_packet(VNET_CTRL, MSG_REG_WR, 1, new_tag(), 32'h00C);
+      controller_send(packet);
+      packet = make_packet(VNET_CTRL, MSG_REG_RD, 2, new_tag(), 32'h00C);
+      controller_send(packet);
+      packet = make_packet(VNET_CTRL, MSG_MBIST_RUN, 3, new_tag(), 32'h0);
+      controller_send(packet);
+      send_reg(1'b0, 12'h008);
+      send_reg(1'b1, 12'h008, 32'h0);
+      send_reg(1'b0, 12'h008);
+    end
+    wait_quiet(20000);
+
+    // A CTRL credit waits for the unit to take its command
+    phase = "credit on command taken";
+    ctrl_due.delete();
+    scan_due.delete();
+    ctrl_order_check = 1'b1;
+    cmd_ready_percent[UNIT_MBIST] = 0;
+    credits_seen_ctrl = 0;
+    send_unit_cmd(UNIT_MBIST);
+    repeat (200) @(posedge clk_i);
+    if (credits_seen_ctrl != 0) fail("CTRL credit returned before the unit took the command");
+    cmd_ready_percent[UNIT_MBIST] = 100;
+    wait_quiet(2000);
+    if (credits_seen_ctrl != 1) fail($sformatf("%0d CTRL credits, want 1", credits_seen_ctrl));
+
+    // Credits never overtake unit messages handed over before them
+    phase = "credit order";
+    credit_return_percent = 30;
+    for (int i = 0; i < 40; i++) begin
+      unit_queue[UNIT_MBIST].push_back(random_unit_msg(UNIT_MBIST));
+      unit_queue[UNIT_SCAN].push_back(random_unit_msg(UNIT_SCAN));
+      if (i % 2 == 0) send_unit_cmd(UNIT_MBIST);
+      if (i % 3 == 0) send_scan($urandom_range(9, 2));
+      repeat ($urandom_range(6)) @(posedge clk_i);
+    end
+    wait_quiet(40000);
+    ctrl_order_check = 1'b0;
+    credit_return_percent = 100;
+
+    // One VNET on two VCs, flits interleaved, delivered in head order
+    phase = "interleaved VCs";
+    for (int round = 0; round < 6; round++) begin
+      ni_packet first;
+      ni_packet second;
+      vnet_e    v;
+      v      = (round % 2) ? VNET_RSP : VNET_SCAN;
+      first  = make_packet(v, (v == VNET_SCAN) ? MSG_SCAN_DATA : MSG_BOOT_RECORD,
+                           (v == VNET_SCAN) ? 9 : 2, new_tag(), $urandom);
+      second = make_packet(v, (v == VNET_SCAN) ? MSG_SCAN_DATA : MSG_BOOT_RECORD,
+                           (v == VNET_SCAN) ? 4 : 2, new_tag(), $urandom);
+      if (v == VNET_SCAN) begin
+        scan_credits -= 2;
+        scan_sent += 2;
+      end
+      rx_ready_percent = 50;
+      vc_queue[v * VcsPerVnet + (round / 2) % 2].push_back(first);
+      vc_queue[v * VcsPerVnet + 1 - (round / 2) % 2].push_back(second);
+      wait_quiet(5000);
+    end
+    rx_ready_percent = 100;
+
+    // Fence: packets sunk whole, answers FENCED, credits returned, abort raised
+    phase = "fence";
+    scan_order_check = 1'b0;
+    @(posedge clk_i);
+    fence <= 1'b1;
+    @(posedge clk_i);
+    #1;
+    if (!abort) fail("abort_o low while fenced");
+    fenced_expect = 1'b1;
+    power_only    = 1'b0;
+    for (int i = 0; i < 12; i++) begin
+      case (i % 4)
+        0: send_reg(1'b0, 12'h10C);
+        1: send_unit_cmd(UNIT_MBIST);
+        2: send_unit_cmd(UNIT_LRC);
+        default: send_reg(1'b1, 12'h00C, 32'h5555_0000);
+      endcase
+      begin
+        ni_packet packet;
+        packet = make_packet(VNET_SCAN, MSG_SCAN_DATA, $urandom_range(9, 2), new_tag(), $urandom);
+        controller_send(packet);
+        packet = make_packet(VNET_RSP, MSG_SPARE_GRANT, 1, new_tag(), $urandom);
+        controller_send(packet);
+      end
+    end
+    wait_quiet(20000);
+    if (rx_assembly[VNET_SCAN] != null) fail("partial SCAN packet delivered under the fence");
+
+    // Power low alone answers ABORTED
+    phase = "power low";
+    fence  <= 1'b0;
+    pwr_ok <= 1'b0;
+    power_only = 1'b1;
+    repeat (3) @(posedge clk_i);
+    if (!abort) fail("abort_o low while power is low");
+    send_unit_cmd(UNIT_MBIST);
+    send_reg(1'b0, 12'h000);
+    wait_quiet(5000);
+    pwr_ok <= 1'b1;
+    fenced_expect = 1'b0;
+    power_only    = 1'b0;
+    repeat (3) @(posedge clk_i);
+    if (abort) fail("abort_o high with fence low and power good");
+    scan_order_check = 1'b1;
+    scan_due.delete();
+    send_reg(1'b0, 12'h00C);
+    send_scan(5);
+    wait_quiet(5000);
+
+    // A fence that starts while a SCAN packet is offered on rx[SCAN]
+    phase = "fence during delivery";
+    begin
+      ni_packet packet;
+      scan_order_check = 1'b0;
+      rx_ready_percent = 0;
+      packet = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      controller_send(packet);
+      repeat (40) @(posedge clk_i);
+      fence <= 1'b1;
+      repeat (5) @(posedge clk_i);
+      rx_ready_percent = 100;
+      wait_quiet(5000);
+      fence <= 1'b0;
+      repeat (5) @(posedge clk_i);
+      scan_order_check = 1'b1;
+      scan_due.delete();
+    end
+
+    // Reset under traffic, then a command in the first cycle after reset
+    phase = "reset under traffic";
+    set_backpressure(70);
+    for (int i = 0; i < 10; i++) unit_queue[UNIT_MBIST].push_back(random_unit_msg(UNIT_MBIST));
+    for (int i = 0; i < 4; i++) begin
+      send_scan($urandom_range(9, 1));
+      send_reg(1'b0, 12'h000);
+    end
+    repeat (25) @(posedge clk_i);
+    do_reset(3);
+    set_backpressure(100);
+    first_cycle_flit(make_packet(VNET_CTRL, MSG_REG_RD, 1, new_tag(), 32'h00C));
+    #1;
+    foreach (tx_ready[v]) if (tx_ready[v]) fail("tx_ready_o high in the first cycle after reset");
+    foreach (msg_ready[u]) begin
+      if (msg_ready[u]) fail("msg_ready_o high in the first cycle after reset");
+    end
+    send_reg(1'b0, 12'h00C);
+    send_reg(1'b0, 12'h008);
+    send_unit_cmd(UNIT_LRC);
+    wait_quiet(5000);
+  endtask
+
+  // ==========================================================================
+  // Hub-mode tests
+  // ==========================================================================
+
+  task automatic hub_tests();
+    phase = "hub pass-through";
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) set_backpressure(50);
+      for (int i = 0; i < 60; i++) begin
+        vnet_e    v;
+        ni_packet packet;
+        v = vnet_e'($urandom_range(3));
+        packet = make_packet(v, msg_type_e'($urandom), (v == VNET_SCAN) ?
+                             $urandom_range(9, 1) : $urandom_range(2, 1), new_tag(), $urandom);
+        packet.flits[0] = {$urandom, $urandom};
+        packet.flits[0][46:43] = LengthWidth'(packet.flits.size());
+        controller_send(packet);
+        v = vnet_e'($urandom_range(3));
+        packet = make_packet(v, msg_type_e'($urandom), (v == VNET_SCAN) ?
+                             $urandom_range(9, 1) : $urandom_range(2, 1), new_tag(), $urandom);
+        packet.flits[0] = {$urandom, $urandom};
+        packet.flits[0][46:43] = LengthWidth'(packet.flits.size());
+        tx_queue[v].push_back(packet);
+        if (i % 4 == 0) repeat ($urandom_range(8)) @(posedge clk_i);
+      end
+      wait_quiet(40000);
+    end
+    set_backpressure(100);
+
+    phase = "hub reset under traffic";
+    for (int i = 0; i < 10; i++) begin
+      ni_packet packet;
+      packet = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      controller_send(packet);
+      packet = make_packet(VNET_CTRL, MSG_COMPL, 1, new_tag(), $urandom);
+      tx_queue[VNET_CTRL].push_back(packet);
+    end
+    repeat (30) @(posedge clk_i);
+    do_reset(2);
+    first_cycle_flit(make_packet(VNET_CTRL, MSG_REG_RD, 1, new_tag(), $urandom));
+    begin
+      ni_packet packet;
+      packet = make_packet(VNET_RSP, MSG_BOOT_END, 1, new_tag(), $urandom);
+      tx_queue[VNET_RSP].push_back(packet);
+    end
+    wait_quiet(5000);
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    int unsigned seed;
+
+    #1 rst_ni = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    fence  = 1'b0;
+    pwr_ok = 1'b1;
+    foreach (unit_regs[u, r]) unit_regs[u][r] = $urandom;
+    foreach (rx_packets[v]) rx_packets[v] = 0;
+    credits_seen_ctrl = 0;
+    credits_seen_scan = 0;
+    fenced_expect = 1'b0;
+    power_only    = 1'b0;
+    ctrl_sent     = 0;
+    scan_sent     = 0;
+    set_backpressure(100);
+    reset_inbound();
+    reset_outbound();
+    reset_streams();
+    reset_units();
+    reset_controller();
+    repeat (5) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    if (HubMode) hub_tests();
+    else cluster_tests();
+
+    phase = "end";
+    $display("%s: %0d CTRL and %0d SCAN packets sent, %0d SCAN and %0d RSP delivered, credits CTRL %0d SCAN %0d",
+             TestName, ctrl_sent, scan_sent, rx_packets[VNET_SCAN], rx_packets[VNET_RSP],
+             credits_seen_ctrl, credits_seen_scan);
+    if (failures == 0) $display("PASS %s", TestName);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+${HW_ROOT}/dv/tile/tb_scanhost.sv

@@ -1,0 +1,642 @@
+// ============================================================================
+// tb_scanhost.sv  Scan host unit testbench
+// ============================================================================
+
+module tb_scanhost;
+
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+  import hw_ref_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam logic [RegAddrWidth-1:0] ScanBase = 12'h100;
+
+  // ==========================================================================
+  // Clock, reset and the unit
+  // ==========================================================================
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+
+  always #5 clk_i = !clk_i;
+
+  logic      scan_valid;
+  logic      scan_ready;
+  pkt_flit_t scan_flit;
+  logic      scan_release;
+  logic      msg_valid;
+  logic      msg_ready;
+  msg_t      msg;
+  reg_req_t  reg_req;
+  reg_rsp_t  reg_rsp;
+  logic      abort;
+  scan_req_t scan_req;
+  scan_rsp_t scan_rsp;
+
+  hw_scanhost u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .scan_valid_i  (scan_valid),
+      .scan_ready_o  (scan_ready),
+      .scan_flit_i   (scan_flit),
+      .scan_release_o(scan_release),
+      .msg_valid_o   (msg_valid),
+      .msg_ready_i   (msg_ready),
+      .msg_o         (msg),
+      .reg_req_i     (reg_req),
+      .reg_rsp_o     (reg_rsp),
+      .abort_i       (abort),
+      .scan_req_o    (scan_req),
+      .scan_rsp_i    (scan_rsp)
+  );
+
+  hw_scan_chain_model u_chains (
+      .clk_i     (clk_i),
+      .pwr_i     (1'b1),
+      .scan_req_i(scan_req),
+      .scan_rsp_o(scan_rsp)
+  );
+
+  // ==========================================================================
+  // Failure bookkeeping
+  // ==========================================================================
+
+  int unsigned failures = 0;
+  string       first_failure = "";
+  string       phase = "start";
+  longint unsigned cycle = 0;
+
+  // The first failure ends the test, so its line is the final one in both simulators
+  function automatic void fail(string reason);
+    failures++;
+    if (failures > 1) return;
+    first_failure = $sformatf("%s: %s", phase, reason);
+    $display("FAIL tb_scanhost: %s", first_failure);
+    $error("%s", first_failure);
+    $finish;
+  endfunction
+
+  always @(posedge clk_i) begin
+    cycle++;
+    if (cycle > WatchdogCycles) fail("watchdog expired");
+  end
+
+  // ==========================================================================
+  // Packet driver
+  // ==========================================================================
+
+  hw_scan_packet tx_queue[$];
+  hw_scan_packet sent[$];
+  hw_scan_packet current;
+  int unsigned   flit_index;
+  int unsigned   valid_percent = 100;
+  bit            offer_in_reset = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      if (offer_in_reset && current == null && tx_queue.size() != 0) begin
+        current    = tx_queue.pop_front();
+        flit_index = 0;
+      end
+      if (offer_in_reset && current != null) begin
+        scan_valid        <= 1'b1;
+        scan_flit.head    <= 1'b1;
+        scan_flit.tail    <= (current.flits.size() == 1);
+        scan_flit.payload <= current.flits[0];
+      end else begin
+        scan_valid <= 1'b0;
+        current = null;
+      end
+    end else begin
+      if (scan_valid && scan_ready) begin
+        flit_index++;
+        if (flit_index == current.flits.size()) begin
+          sent.push_back(current);
+          current = null;
+        end
+      end
+      if (current == null && tx_queue.size() != 0) begin
+        current    = tx_queue.pop_front();
+        flit_index = 0;
+      end
+      if (current != null && ((scan_valid && !scan_ready) ||
+                              $urandom_range(99) < valid_percent)) begin
+        scan_valid      <= 1'b1;
+        scan_flit.head  <= (flit_index == 0);
+        scan_flit.tail  <= (flit_index == current.flits.size() - 1);
+        scan_flit.payload <= current.flits[flit_index];
+      end else begin
+        scan_valid <= 1'b0;
+        scan_flit  <= pkt_flit_t'({$urandom, $urandom, $urandom});
+      end
+    end
+  end
+
+  // While in reset the unit must take nothing
+  always @(posedge clk_i) begin
+    if (!rst_ni && scan_ready) fail("scan_ready_o high in reset");
+  end
+
+  // ==========================================================================
+  // Message and release checker
+  // ==========================================================================
+
+  hw_ref_scan    runs[$];
+  msg_t          error_tags[$];
+  int unsigned   msg_ready_percent = 100;
+  int unsigned   results_seen;
+  int unsigned   errors_seen;
+  int unsigned   heartbeats;
+  int unsigned   released;
+  int unsigned   results_due;
+  int unsigned   errors_due;
+  bit            lenient;
+
+  task automatic clear_expectations();
+    runs.delete();
+    error_tags.delete();
+    sent.delete();
+    tx_queue.delete();
+    results_seen = 0;
+    errors_seen  = 0;
+    released     = 0;
+    results_due  = 0;
+    errors_due   = 0;
+  endtask
+
+  function automatic void check_message(msg_t m);
+    if (m.mtype == MSG_SCAN_RESULT) begin
+      string why;
+      while (runs.size() != 0 && runs[0].all_results_seen()) void'(runs.pop_front());
+      if (runs.size() == 0) begin
+        if (!lenient) fail($sformatf("SCAN_RESULT %08h with no run", m.fields));
+        return;
+      end
+      why = runs[0].check_result(m);
+      if (why != "") fail(why);
+      results_seen++;
+    end else if (m.mtype == MSG_COMPL) begin
+      compl_fields_t fields;
+      fields = m.fields;
+      if (error_tags.size() == 0) begin
+        if (!lenient) fail($sformatf("unexpected COMPL tag %02h fields %08h", m.tag, m.fields));
+        return;
+      end
+      if (m.tag != error_tags[0].tag || m.fields != error_tags[0].fields || m.has_data) begin
+        fail($sformatf("COMPL tag %02h fields %08h, want tag %02h fields %08h", m.tag, m.fields,
+                       error_tags[0].tag, error_tags[0].fields));
+      end
+      void'(error_tags.pop_front());
+      errors_seen++;
+    end else if (m.mtype == MSG_HEARTBEAT) begin
+      if (m.tag != '0 || m.fields[1:0] != UNIT_SCAN) begin
+        fail($sformatf("HEARTBEAT tag %02h fields %08h", m.tag, m.fields));
+      end
+      heartbeats++;
+    end else begin
+      fail($sformatf("unexpected message type %02h", m.mtype));
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      msg_ready <= 1'b0;
+    end else begin
+      if (msg_valid && msg_ready) check_message(msg);
+      if (scan_release) begin
+        if (released >= sent.size()) begin
+          fail("release pulse with no packet fully handed over");
+        end else begin
+          results_due += sent[released].results;
+          errors_due  += sent[released].expect_error;
+          if (!lenient && (results_seen < results_due || errors_seen < errors_due)) begin
+            fail($sformatf("release of packet %0d after %0d of %0d results and %0d of %0d errors",
+                           released, results_seen, results_due, errors_seen, errors_due));
+          end
+          released++;
+        end
+      end
+      msg_ready <= ($urandom_range(99) < msg_ready_percent);
+    end
+  end
+
+  // Handshake rule on the message port
+  msg_t msg_held;
+  logic msg_waiting = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && msg_waiting && (!msg_valid || msg != msg_held)) begin
+      fail("message dropped or changed before msg_ready_i");
+    end
+    msg_waiting <= rst_ni && msg_valid && !msg_ready;
+    msg_held    <= msg;
+  end
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  task automatic reg_read(logic [RegAddrWidth-1:0] address, output logic [31:0] data,
+                          output logic error);
+    @(posedge clk_i);
+    reg_req       <= '0;
+    reg_req.valid <= 1'b1;
+    reg_req.host  <= HOST_APB;
+    reg_req.addr  <= address;
+    @(posedge clk_i);
+    reg_req <= '0;
+    @(posedge clk_i);
+    data  = reg_rsp.rdata;
+    error = reg_rsp.error;
+  endtask
+
+  task automatic expect_reg(logic [RegAddrWidth-1:0] address, logic [31:0] want,
+                            logic [31:0] mask = '1);
+    logic [31:0] data;
+    logic        error;
+    reg_read(address, data, error);
+    if (error || ((data ^ want) & mask) != 0) begin
+      fail($sformatf("register %03h reads %08h error %0b, want %08h under mask %08h", address,
+                     data, error, want, mask));
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+
+  endpoint_t cluster_ep;
+  endpoint_t ctrl_ep;
+  logic [TagWidth-1:0] next_tag = 8'h10;
+
+  function automatic hw_ref_scan new_run(int unsigned length, int unsigned patterns,
+                                         int unsigned mask_percent);
+    hw_ref_scan run;
+    run = new(length, patterns, next_tag, cluster_ep, ctrl_ep);
+    next_tag++;
+    run.fill_random(mask_percent);
+    return run;
+  endfunction
+
+  // Queue a whole run; faults are planted in the chain model and the reference
+  task automatic queue_run(hw_ref_scan run, int unsigned min_slices, int unsigned max_slices);
+    hw_scan_packet packets[$];
+    run.compute_results();
+    runs.push_back(run);
+    run.build_run(min_slices, max_slices, packets);
+    foreach (packets[i]) tx_queue.push_back(packets[i]);
+  endtask
+
+  function automatic msg_t compl_msg(logic [TagWidth-1:0] tag, status_e status);
+    msg_t          m;
+    compl_fields_t fields;
+    fields        = '0;
+    fields.unit   = UNIT_SCAN;
+    fields.status = status;
+    m             = '0;
+    m.mtype       = MSG_COMPL;
+    m.tag         = tag;
+    m.fields      = fields;
+    return m;
+  endfunction
+
+  // A one-flit packet of any type that the scan host must answer with a COMPL
+  task automatic send_refused(hw_ref_scan owner, msg_type_e mtype, logic [FieldsWidth-1:0] fields,
+                              status_e status, int unsigned flits = 1);
+    hw_scan_packet packet;
+    packet = new();
+    packet.flits.push_back(owner.head_word(mtype, flits, fields));
+    for (int i = 1; i < flits; i++) packet.flits.push_back({$urandom, $urandom});
+    packet.expect_error = 1'b1;
+    error_tags.push_back(compl_msg(owner.tag, status));
+    tx_queue.push_back(packet);
+  endtask
+
+  task automatic wait_idle(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while ((tx_queue.size() != 0 || current != null || released != sent.size()) &&
+           waited < limit) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    repeat (20) @(posedge clk_i);
+    if (waited >= limit) begin
+      fail($sformatf("not idle after %0d cycles: %0d queued, %0d of %0d released", limit,
+                     tx_queue.size(), released, sent.size()));
+    end
+  endtask
+
+  task automatic check_run_end(hw_ref_scan run, int unsigned length, int unsigned patterns);
+    if (!run.all_results_seen()) begin
+      fail($sformatf("run tag %02h: %0d of %0d results", run.tag, run.next_result, patterns));
+    end
+    if (u_chains.shifts != (patterns + 1) * length) begin
+      fail($sformatf("run tag %02h: %0d shifts, want %0d", run.tag, u_chains.shifts,
+                     (patterns + 1) * length));
+    end
+    if (u_chains.captures != patterns) begin
+      fail($sformatf("run tag %02h: %0d captures, want %0d", run.tag, u_chains.captures,
+                     patterns));
+    end
+    if (error_tags.size() != 0) fail($sformatf("%0d error completions missing", error_tags.size()));
+    expect_reg(ScanBase + CREG_SCAN_STATUS, 32'h0, 32'h1);
+    expect_reg(ScanBase + CREG_SCAN_PATTERNS, patterns);
+    expect_reg(ScanBase + CREG_SCAN_FAILS, run.fail_patterns);
+    for (int i = 0; i < ScanLogEntries; i++) begin
+      if (i < run.log_entries.size()) begin
+        expect_reg(ScanBase + CREG_SCAN_LOG + 12'(8 * i), run.log_entries[i].word0);
+        expect_reg(ScanBase + CREG_SCAN_LOG + 12'(8 * i + 4), run.log_entries[i].word1);
+      end
+    end
+  endtask
+
+  task automatic full_run(int unsigned length, int unsigned patterns, int unsigned faults,
+                          int unsigned min_slices, int unsigned max_slices);
+    hw_ref_scan run;
+    phase = $sformatf("run L=%0d N=%0d", length, patterns);
+    prepare_chains(length);
+    run = new_run(length, patterns, 90);
+    for (int f = 0; f < faults; f++) begin
+      int unsigned pattern;
+      int unsigned chain;
+      int unsigned position;
+      pattern  = $urandom_range(patterns - 1);
+      chain    = $urandom_range(NumChains - 1);
+      position = $urandom_range(length - 1);
+      u_chains.add_fault(pattern, chain, position);
+      run.plant_fault(pattern, chain, position);
+      if (f % 3 == 0) run.set_compare(pattern, chain, position, 1'b1);
+    end
+    queue_run(run, min_slices, max_slices);
+    wait_idle(40 * (patterns + 2) * length + 20000);
+    check_run_end(run, length, patterns);
+  endtask
+
+  task automatic prepare_chains(int unsigned length);
+    u_chains.set_length(length);
+    u_chains.clear_faults();
+  endtask
+
+  task automatic do_reset(int unsigned cycles);
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    repeat (cycles) @(posedge clk_i);
+    clear_expectations();
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    int unsigned seed;
+    logic [31:0] data;
+    logic        error;
+
+    // Reset falls after time zero so that the asynchronous reset sees an edge
+    #1 rst_ni = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cluster_ep = '{x: 2'd1, y: 2'd0, port: EP_CLUSTER};
+    ctrl_ep    = '{x: 2'd0, y: 2'd0, port: EP_CTRL};
+    scan_valid = 1'b0;
+    scan_flit  = '0;
+    reg_req    = '0;
+    abort      = 1'b0;
+    msg_ready  = 1'b0;
+    lenient    = 1'b0;
+    heartbeats = 0;
+    clear_expectations();
+    u_chains.set_ready(100);
+
+    repeat (5) @(posedge clk_i);
+    do_reset(2);
+
+    // Directed runs at full rate, then with backpressure everywhere
+    full_run(1, 5, 0, 1, 8);
+    full_run(5, 4, 2, 1, 8);
+    valid_percent     = 70;
+    msg_ready_percent = 60;
+    u_chains.set_ready(65);
+    full_run(1, 12, 11, 1, 3);
+    full_run(37, 12, 14, 1, 8);
+    for (int i = 0; i < 3; i++) begin
+      full_run($urandom_range(300, 2), $urandom_range(6, 1), $urandom_range(4), 1, 8);
+    end
+
+    // Longest chains, heartbeats while shifting
+    valid_percent     = 95;
+    msg_ready_percent = 80;
+    u_chains.set_ready(90);
+    heartbeats = 0;
+    full_run(MaxChainLength, 2, 3, 8, 8);
+    if (heartbeats == 0) fail("no HEARTBEAT during a run of 6,144 shifts");
+
+    // Register map edges
+    phase = "registers";
+    reg_read(ScanBase + 12'h0FC, data, error);
+    if (!error) fail("unmapped scan register 0x1FC answered without error");
+
+    // Waiting for data
+    phase = "waiting";
+    begin
+      hw_ref_scan    run;
+      hw_scan_packet packets[$];
+      prepare_chains(20);
+      run = new_run(20, 2, 80);
+      run.compute_results();
+      runs.push_back(run);
+      run.build_run(4, 4, packets);
+      tx_queue.push_back(packets[0]);
+      tx_queue.push_back(packets[1]);
+      repeat (200) @(posedge clk_i);
+      expect_reg(ScanBase + CREG_SCAN_STATUS, 32'h3, 32'h3);
+      for (int i = 2; i < packets.size(); i++) tx_queue.push_back(packets[i]);
+      wait_idle(20000);
+      check_run_end(run, 20, 2);
+    end
+
+    // SCAN_DATA outside a run
+    phase = "data outside a run";
+    begin
+      hw_ref_scan    stray;
+      hw_scan_packet packet;
+      prepare_chains(4);
+      stray  = new_run(4, 1, 50);
+      packet = stray.data_packet(0, 3);
+      packet.expect_error = 1'b1;
+      error_tags.push_back(compl_msg(stray.tag, STATUS_ERROR));
+      tx_queue.push_back(packet);
+      wait_idle(5000);
+      if (errors_seen != 1) fail($sformatf("%0d error completions, want 1", errors_seen));
+      if (u_chains.shifts != 0) fail("stray slices were shifted");
+    end
+
+    // Slices beyond the end of a run
+    phase = "slices beyond the run";
+    begin
+      hw_ref_scan    run;
+      hw_scan_packet packets[$];
+      hw_scan_packet last;
+      int unsigned   errors_before;
+      errors_before = errors_seen;
+      prepare_chains(6);
+      run = new_run(6, 2, 90);
+      run.compute_results();
+      runs.push_back(run);
+      run.build_run(6, 6, packets);
+      last = packets[packets.size()-1];
+      packets[packets.size()-1] = run.data_packet(last.first_slice, last.slices + 3);
+      packets[packets.size()-1].expect_error = 1'b1;
+      error_tags.push_back(compl_msg(run.tag, STATUS_ERROR));
+      foreach (packets[i]) tx_queue.push_back(packets[i]);
+      wait_idle(20000);
+      check_run_end(run, 6, 2);
+      if (errors_seen != errors_before + 1) begin
+        fail($sformatf("%0d error completions, want 1", errors_seen - errors_before));
+      end
+    end
+
+    // Set-up cases and foreign packets
+    phase = "set-up cases";
+    begin
+      hw_ref_scan    first;
+      hw_ref_scan    second;
+      hw_scan_packet packets[$];
+      hw_scan_packet setup;
+      scan_setup_fields_t fields;
+
+      // A set-up in mid-run ends the run after its finished windows
+      prepare_chains(10);
+      first = new_run(10, 4, 90);
+      first.compute_results();
+      first.truncate(1);
+      runs.push_back(first);
+      first.build_run(5, 5, packets);
+      for (int i = 0; i < 5; i++) tx_queue.push_back(packets[i]);
+      second = new_run(10, 3, 90);
+      second.compute_results();
+      runs.push_back(second);
+      packets.delete();
+      second.build_run(1, 8, packets);
+      packets[0].expect_error = 1'b1;
+      error_tags.push_back(compl_msg(second.tag, STATUS_ERROR));
+      foreach (packets[i]) tx_queue.push_back(packets[i]);
+      wait_idle(20000);
+      if (!first.all_results_seen() || !second.all_results_seen()) begin
+        fail("results missing around a set-up in mid-run");
+      end
+      expect_reg(ScanBase + CREG_SCAN_PATTERNS, 3);
+
+      // N = 0, a foreign type, and a set-up under abort
+      fields = '0;
+      send_refused(second, MSG_SCAN_SETUP, fields, STATUS_ERROR);
+      send_refused(second, MSG_REG_RD, 32'h104, STATUS_ERROR, 2);
+      wait_idle(2000);
+      abort <= 1'b1;
+      fields.patterns = 16'd2;
+      send_refused(second, MSG_SCAN_SETUP, fields, STATUS_ABORTED);
+      wait_idle(2000);
+      abort <= 1'b0;
+      expect_reg(ScanBase + CREG_SCAN_STATUS, 32'h0, 32'h1);
+
+      // A two-flit set-up and a head-only data packet inside a run
+      prepare_chains(7);
+      first = new_run(7, 2, 90);
+      first.compute_results();
+      runs.push_back(first);
+      packets.delete();
+      first.build_run(3, 3, packets);
+      packets[0].flits.push_back({$urandom, $urandom});
+      packets[0].flits[0][46:43] = 4'd2;
+      setup = new();
+      setup.flits.push_back(first.head_word(MSG_SCAN_DATA, 1, '0));
+      packets.insert(2, setup);
+      foreach (packets[i]) tx_queue.push_back(packets[i]);
+      wait_idle(20000);
+      check_run_end(first, 7, 2);
+    end
+
+    // Abort in mid-run, then a clean run
+    phase = "abort";
+    begin
+      hw_ref_scan run;
+      prepare_chains(64);
+      run = new_run(64, 6, 90);
+      queue_run(run, 2, 8);
+      repeat (900) @(posedge clk_i);
+      lenient = 1'b1;
+      tx_queue.delete();
+      @(posedge clk_i);
+      abort <= 1'b1;
+      repeat (3) @(posedge clk_i);
+      abort <= 1'b0;
+      wait_idle(5000);
+      expect_reg(ScanBase + CREG_SCAN_STATUS, 32'h0, 32'h1);
+      runs.delete();
+      error_tags.delete();
+      lenient = 1'b0;
+      full_run(9, 4, 2, 1, 8);
+    end
+
+    // Reset under traffic, then an access in the first cycle after reset
+    phase = "reset under traffic";
+    begin
+      hw_ref_scan run;
+      prepare_chains(50);
+      run = new_run(50, 5, 90);
+      queue_run(run, 1, 8);
+      repeat (700) @(posedge clk_i);
+      lenient = 1'b1;
+      do_reset(3);
+      reg_req.valid = 1'b1;
+      reg_req.host  = HOST_APB;
+      reg_req.addr  = ScanBase + CREG_SCAN_STATUS;
+      @(posedge clk_i);
+      reg_req <= '0;
+      @(posedge clk_i);
+      if (reg_rsp.error || reg_rsp.rdata[0] != 1'b0) begin
+        fail($sformatf("SCAN_STATUS in the first cycle after reset reads %08h error %0b",
+                       reg_rsp.rdata, reg_rsp.error));
+      end
+      repeat (20) @(posedge clk_i);
+      lenient = 1'b0;
+      expect_reg(ScanBase + CREG_SCAN_PATTERNS, 32'h0);
+      expect_reg(ScanBase + CREG_SCAN_FAILS, 32'h0);
+      full_run(13, 3, 2, 1, 8);
+    end
+
+    // A packet offered in the first cycle after reset
+    phase = "packet at reset release";
+    begin
+      hw_ref_scan    run;
+      hw_scan_packet packets[$];
+      @(negedge clk_i);
+      rst_ni = 1'b0;
+      repeat (2) @(posedge clk_i);
+      clear_expectations();
+      offer_in_reset = 1'b1;
+      prepare_chains(3);
+      run = new_run(3, 2, 90);
+      run.compute_results();
+      runs.push_back(run);
+      run.build_run(1, 8, packets);
+      foreach (packets[i]) tx_queue.push_back(packets[i]);
+      valid_percent = 100;
+      repeat (3) @(posedge clk_i);
+      @(negedge clk_i);
+      rst_ni = 1'b1;
+      offer_in_reset = 1'b0;
+      wait_idle(20000);
+      check_run_end(run, 3, 2);
+    end
+
+    if (failures == 0) $display("PASS tb_scanhost");
+    $finish;
+  end
+
+endmodule
