@@ -157,11 +157,16 @@ def run(args):
                                "--sim", args.sim, "--only", f"^{row['test']}$", "--jobs", "1"],
                               env=env, capture_output=True, text=True)
         log = proc.stdout
-        if "BUILD FAILED" in log:
+        test_log = os.path.join(tree, "build", "sim", args.sim, "logs", row["test"] + ".log")
+        text = open(test_log, errors="replace").read() if os.path.exists(test_log) else ""
+        # A kill is a failed check, assertion or watchdog, never a build error or time-out
+        caught = re.search(r"^(FAIL |ERROR: |%Error: .*[Aa]ssert|.*watchdog)", text, re.M)
+        compile_error = re.search(r":\d+: error: |%Error: (?!.*[Aa]ssert)", text)
+        if "BUILD FAILED" in log or (compile_error and not caught):
             verdict = "NOBUILD"
-        elif "time-out" in log or proc.returncode not in (0, 1):
+        elif "run_tests: time-out" in text or proc.returncode not in (0, 1):
             verdict = "SURVIVED"
-        elif proc.returncode == 1:
+        elif proc.returncode == 1 and caught:
             verdict = "KILLED"
         else:
             verdict = "SURVIVED"
