@@ -30,6 +30,7 @@ lint:
 	    $(PARAMS_$$build); \
 	  slang -q --top hw_top $(PARAMS_$$build) -f rtl/hw_top.f; \
 	done
+	cc -fsyntax-only -std=c99 -Wall -Wextra -pedantic -x c sw/include/hw_regs.h
 
 # ============================================================================
 # Tests

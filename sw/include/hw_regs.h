@@ -1,0 +1,134 @@
+/* ============================================================================
+ * hw_regs.h  Haworth-PSN hub register map for software
+ * ============================================================================ */
+
+#ifndef HW_REGS_H
+#define HW_REGS_H
+
+#include <stdint.h>
+
+/* ===========================================================================
+ * Host access
+ * =========================================================================== */
+
+#define HW_REG_ID                 0x000u
+#define HW_REG_BUILD              0x004u
+#define HW_REG_LOCK               0x008u
+#define HW_REG_SCRATCH            0x00Cu
+#define HW_REG_IRQ_STATUS         0x010u
+#define HW_REG_IRQ_ENABLE         0x014u
+
+#define HW_ID_VALUE               0x48500100u
+
+#define HW_BUILD_MESH_X(v)        ((v) & 0xFu)
+#define HW_BUILD_MESH_Y(v)        (((v) >> 4) & 0xFu)
+#define HW_BUILD_SRAMS(v)         (((v) >> 8) & 0xFFu)
+#define HW_BUILD_RECORDS(v)       (((v) >> 16) & 0xFFu)
+
+/* Lock register */
+#define HW_LOCK_OWNER_NONE        0u
+#define HW_LOCK_OWNER_JTAG        1u
+#define HW_LOCK_OWNER_APB         2u
+#define HW_LOCK_OP_CLAIM          1u
+#define HW_LOCK_OP_RELEASE        2u
+#define HW_LOCK_OP_BREAK          3u
+#define HW_LOCK_BREAK_KEY         0xB4EAu
+#define HW_LOCK_WORD(op, key)     (((uint32_t)(key) << 16) | ((op) & 0x3u))
+
+/* Interrupt status and enable bits */
+#define HW_IRQ_CQ_NONEMPTY        (1u << 0)
+#define HW_IRQ_FENCE              (1u << 1)
+#define HW_IRQ_LOCK_BROKEN        (1u << 2)
+#define HW_IRQ_INJ_ERROR          (1u << 3)
+#define HW_IRQ_JOB_DONE           (1u << 4)
+#define HW_IRQ_JOB_ERROR          (1u << 5)
+#define HW_IRQ_ALLOC_ERROR        (1u << 6)
+#define HW_IRQ_FUSE_DONE          (1u << 7)
+
+/* ===========================================================================
+ * Scheduler
+ * =========================================================================== */
+
+#define HW_REG_SCHED_STATUS       0x100u
+#define HW_REG_PROGRESS_TIMEOUT   0x104u
+#define HW_REG_INJ_DATA(i)        (0x200u + 4u * (i))
+#define HW_REG_INJ_COMMIT         0x280u
+#define HW_REG_INJ_STATUS         0x284u
+#define HW_REG_CQ_STATUS          0x300u
+#define HW_REG_CQ_FIELDS          0x304u
+#define HW_REG_CQ_INFO            0x308u
+#define HW_REG_CQ_DATA            0x30Cu
+#define HW_REG_CQ_POP             0x310u
+#define HW_REG_CL_STATUS(c)       (0x400u + 4u * (c))
+
+#define HW_INJ_WORDS              18u
+#define HW_INJ_COMMIT_WORD(vnet, length) ((((uint32_t)(vnet) & 0x3u) << 5) | ((length) & 0xFu))
+#define HW_INJ_STATUS_PENDING     (1u << 0)
+#define HW_INJ_STATUS_ERROR       (1u << 1)
+#define HW_INJ_STATUS_INJECTED(v) (((v) >> 8) & 0xFFu)
+
+#define HW_CQ_COUNT(v)            ((v) & 0x3Fu)
+#define HW_CQ_INFO_TYPE(v)        ((v) & 0x1Fu)
+#define HW_CQ_INFO_TAG(v)         (((v) >> 8) & 0xFFu)
+#define HW_CQ_INFO_CLUSTER(v)     (((v) >> 24) & 0xFu)
+
+#define HW_CL_STATUS_PWR_OK       (1u << 0)
+#define HW_CL_STATUS_FENCED       (1u << 1)
+#define HW_CL_STATUS_CTRL_CREDITS(v) (((v) >> 2) & 0x7u)
+#define HW_CL_STATUS_SCAN_CREDITS(v) (((v) >> 5) & 0x7u)
+#define HW_CL_STATUS_OUTSTANDING(v)  (((v) >> 8) & 0xFu)
+
+/* ===========================================================================
+ * Packets
+ * =========================================================================== */
+
+/* Virtual networks */
+#define HW_VNET_CTRL              0u
+#define HW_VNET_SCAN              1u
+#define HW_VNET_REQ               2u
+#define HW_VNET_RSP               3u
+
+/* Endpoint ports */
+#define HW_EP_CLUSTER             0u
+#define HW_EP_CTRL                1u
+#define HW_EP_ALLOC               2u
+
+/* Message types */
+#define HW_MSG_REG_WR             0x01u
+#define HW_MSG_REG_RD             0x02u
+#define HW_MSG_MBIST_RUN          0x03u
+#define HW_MSG_LRC_CMD            0x04u
+#define HW_MSG_SCAN_SETUP         0x08u
+#define HW_MSG_SCAN_DATA          0x09u
+#define HW_MSG_COMPL              0x18u
+#define HW_MSG_RD_DATA            0x19u
+#define HW_MSG_MBIST_FAIL         0x1Cu
+#define HW_MSG_SCAN_RESULT        0x1Du
+
+/* Status of a completion */
+#define HW_STATUS_OK              0u
+#define HW_STATUS_FAIL            1u
+#define HW_STATUS_ERROR           2u
+#define HW_STATUS_FENCED          3u
+#define HW_STATUS_ABORTED         4u
+#define HW_STATUS_BUSY            5u
+
+#define HW_ENDPOINT(x, y, port)   ((((x) & 0x3u) << 4) | (((y) & 0x3u) << 2) | ((port) & 0x3u))
+
+/* Head payload, 64 bits */
+static inline uint64_t hw_head(uint32_t dst, uint32_t src, uint32_t type, uint32_t length,
+                               uint32_t tag, uint32_t fields)
+{
+    return ((uint64_t)(dst & 0x3Fu) << 58) | ((uint64_t)(src & 0x3Fu) << 52) |
+           ((uint64_t)(type & 0x1Fu) << 47) | ((uint64_t)(length & 0xFu) << 43) |
+           ((uint64_t)(tag & 0xFFu) << 35) | (uint64_t)fields;
+}
+
+/* Cluster register addresses, carried in REG_WR and REG_RD */
+#define HW_CREG(unit, offset)     ((((uint32_t)(unit) & 0xFu) << 8) | ((offset) & 0xFFu))
+#define HW_UNIT_REGS              0u
+#define HW_UNIT_SCAN              1u
+#define HW_UNIT_MBIST             2u
+#define HW_UNIT_LRC               3u
+
+#endif
