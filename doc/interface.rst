@@ -617,10 +617,12 @@ reset PREADY stays low.
 
 A host stages a packet in its own ``INJ_DATA`` words (the head payload fully
 formed, including ``dst``, ``src = (0,0,EP_CTRL)``, ``mtype``, ``len`` and
-``tag``) and writes ``INJ_COMMIT``. The commit is refused (status error,
-interrupt bit 3) if the lock owner is another host, a packet is already
-pending for this host, the length is 0 or over 9, a CTRL packet is longer
-than 2 flits, or ``dst`` is not a cluster of the build. A pending packet is
+``tag``) and writes ``INJ_COMMIT``. A commit by a host that does not own the
+lock is a refused write (section 9.1). It changes nothing, so it sets no
+error bit and raises no interrupt. An owner's commit is refused (status
+error, interrupt bit 3) if a packet is already pending for this host, the
+length is 0 or over 9, a CTRL packet is longer than 2 flits, or ``dst`` is
+not a cluster of the build. A pending packet is
 injected once its target's end-to-end credit, completion reservation and
 unit rule (section 7) allow it. Host packets form their own class with no
 job and no power cost.
