@@ -1,0 +1,51 @@
+# One router between abstract neighbours: credits and no interleaving
+[tasks]
+prove
+prove_small
+prove_full
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+prove_small: mode prove
+prove_small: depth 4
+prove_full: mode prove
+prove_full: depth 4
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: smtbmc yices
+prove_small: smtbmc yices
+prove_full: smtbmc yices
+cover: smtbmc yices
+
+[script]
+prove: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_rtr_single \
+prove_small: read_slang -DFORMAL -DHW_NO_ASSERT -G Depth=2 --top hw_rtr_single \
+prove_full: read_slang -DFORMAL -DHW_NO_ASSERT -G Vnets=4 --top hw_rtr_single \
+cover: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_rtr_single \
+  hw_pkg.sv hw_fifo.sv hw_rr_arb.sv hw_credit_cnt.sv \
+  hw_rtr_route.sv hw_rtr_input.sv hw_rtr_vc_alloc.sv hw_rtr_output.sv hw_rtr.sv \
+  hw_rtr_single.sv
+prep -top hw_rtr_single
+flatten
+memory_map
+opt -full
+async2sync
+opt_dff -sat
+opt -full
+
+[files]
+rtl/include/hw_assert.svh
+rtl/pkg/hw_pkg.sv
+rtl/common/hw_fifo.sv
+rtl/common/hw_rr_arb.sv
+rtl/common/hw_credit_cnt.sv
+rtl/rtr/hw_rtr_route.sv
+rtl/rtr/hw_rtr_input.sv
+rtl/rtr/hw_rtr_vc_alloc.sv
+rtl/rtr/hw_rtr_output.sv
+rtl/rtr/hw_rtr.sv
+formal/rtr/hw_rtr_single.sv

@@ -1,0 +1,187 @@
+// ============================================================================
+// hw_rtr.sv  Five-port virtual-channel router
+// ============================================================================
+
+module hw_rtr #(
+    parameter int unsigned Vnets = hw_pkg::NumVnets,
+    parameter int unsigned Depth = hw_pkg::VcDepth
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                 [hw_pkg::CoordWidth-1:0] x_i,
+    input  logic                 [hw_pkg::CoordWidth-1:0] y_i,
+    input  hw_pkg::link_flit_t   [  hw_pkg::NumPorts-1:0] in_flit_i,
+    output hw_pkg::link_credit_t [  hw_pkg::NumPorts-1:0] in_credit_o,
+    output hw_pkg::link_flit_t   [  hw_pkg::NumPorts-1:0] out_flit_o,
+    input  hw_pkg::link_credit_t [  hw_pkg::NumPorts-1:0] out_credit_i
+);
+
+  `include "hw_assert.svh"
+
+  import hw_pkg::*;
+
+  localparam int unsigned Vcs = Vnets * VcsPerVnet;
+  localparam int unsigned CreditWidth = $clog2(Depth + 1);
+
+  // Output state seen by the inputs
+  logic [NumPorts-1:0][Vcs-1:0] out_free;
+  logic [NumPorts-1:0][Vcs-1:0] out_busy;
+  logic [NumPorts-1:0][Vcs-1:0] credit_give;
+  logic [NumPorts-1:0][Vcs-1:0][CreditWidth-1:0] credit_count;
+
+  // VC allocation
+  logic [NumPorts-1:0][Vcs-1:0] va_req;
+  port_e [NumPorts-1:0][Vcs-1:0] va_port;
+  logic [NumPorts-1:0][Vcs-1:0] va_vc;
+  logic [NumPorts-1:0][Vcs-1:0] va_grant;
+  logic [NumPorts-1:0][Vcs-1:0] va_alloc;
+
+  // Switch allocation, by input
+  logic [NumPorts-1:0] sa_req;
+  port_e [NumPorts-1:0] sa_port;
+  logic [NumPorts-1:0][VcIndexWidth-1:0] sa_out_vc;
+  logic [NumPorts-1:0] sa_tail;
+  logic [NumPorts-1:0] sa_grant;
+  flit_t [NumPorts-1:0] switch_flit;
+
+  // Switch allocation, by output then input
+  logic [NumPorts-1:0][NumPorts-1:0] out_req;
+  logic [NumPorts-1:0][NumPorts-1:0] out_grant;
+
+  // VC ownership
+  logic [NumPorts-1:0][Vcs-1:0] owner_active;
+  port_e [NumPorts-1:0][Vcs-1:0] owner_port;
+  logic [NumPorts-1:0][Vcs-1:0] owner_vc;
+
+  // ==========================================================================
+  // Input units
+  // ==========================================================================
+
+  for (genvar i = 0; i < NumPorts; i++) begin : gen_input
+    hw_rtr_input #(
+        .Vnets(Vnets),
+        .Depth(Depth)
+    ) u_input (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .x_i           (x_i),
+        .y_i           (y_i),
+        .in_flit_i     (in_flit_i[i]),
+        .in_credit_o   (in_credit_o[i]),
+        .out_free_i    (out_free),
+        .credit_give_i (credit_give),
+        .credit_count_i(credit_count),
+        .va_req_o      (va_req[i]),
+        .va_port_o     (va_port[i]),
+        .va_vc_o       (va_vc[i]),
+        .va_grant_i    (va_grant[i]),
+        .sa_req_o      (sa_req[i]),
+        .sa_port_o     (sa_port[i]),
+        .sa_out_vc_o   (sa_out_vc[i]),
+        .sa_tail_o     (sa_tail[i]),
+        .sa_grant_i    (sa_grant[i]),
+        .switch_flit_o (switch_flit[i]),
+        .owner_active_o(owner_active[i]),
+        .owner_port_o  (owner_port[i]),
+        .owner_vc_o    (owner_vc[i])
+    );
+  end
+
+  // ==========================================================================
+  // VC allocator
+  // ==========================================================================
+
+  hw_rtr_vc_alloc #(
+      .Vnets(Vnets)
+  ) u_vc_alloc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (va_req),
+      .port_i (va_port),
+      .vc_i   (va_vc),
+      .grant_o(va_grant),
+      .alloc_o(va_alloc)
+  );
+
+  // ==========================================================================
+  // Output units
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned o = 0; o < NumPorts; o++) begin
+      for (int unsigned i = 0; i < NumPorts; i++) begin
+        out_req[o][i] = sa_req[i] && (sa_port[i] == port_e'(o));
+      end
+    end
+  end
+
+  always_comb begin
+    sa_grant = '0;
+    for (int unsigned o = 0; o < NumPorts; o++) begin
+      sa_grant = sa_grant | out_grant[o];
+    end
+  end
+
+  for (genvar o = 0; o < NumPorts; o++) begin : gen_output
+    hw_rtr_output #(
+        .Vnets(Vnets),
+        .Depth(Depth)
+    ) u_output (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .sa_req_i      (out_req[o]),
+        .sa_out_vc_i   (sa_out_vc),
+        .sa_tail_i     (sa_tail),
+        .sa_grant_o    (out_grant[o]),
+        .va_alloc_i    (va_alloc[o]),
+        .free_o        (out_free[o]),
+        .busy_o        (out_busy[o]),
+        .credit_give_o (credit_give[o]),
+        .credit_count_o(credit_count[o]),
+        .switch_flit_i (switch_flit),
+        .out_flit_o    (out_flit_o[o]),
+        .out_credit_i  (out_credit_i[o])
+    );
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // Input VCs holding each downstream VC
+  logic [NumPorts-1:0][Vcs-1:0][NumPorts*Vcs-1:0] holders;
+
+  always_comb begin
+    holders = '0;
+    for (int unsigned o = 0; o < NumPorts; o++) begin
+      for (int unsigned w = 0; w < Vcs; w++) begin
+        for (int unsigned i = 0; i < NumPorts; i++) begin
+          for (int unsigned v = 0; v < Vcs; v++) begin
+            holders[o][w][i*Vcs+v] = owner_active[i][v] && owner_port[i][v] == port_e'(o)
+                && (v / VcsPerVnet == w / VcsPerVnet) && owner_vc[i][v] == 1'(w % VcsPerVnet);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NumPorts; o++) begin : gen_check
+    `HW_ASSERT(RtrOneSwitchGrant_A, $onehot0(out_grant[o]))
+    for (genvar w = 0; w < Vcs; w++) begin : gen_vc
+      `HW_ASSERT(RtrVcOneOwner_A, $onehot0(holders[o][w]))
+      `HW_ASSERT(RtrVcBusyOwned_A, out_busy[o][w] == (holders[o][w] != '0))
+      `HW_ASSERT(RtrCreditInRange_A, credit_count[o][w] <= CreditWidth'(Depth))
+    end
+  end
+
+  for (genvar i = 0; i < NumPorts; i++) begin : gen_input_check
+    logic [NumPorts-1:0] granted_by;
+
+    for (genvar o = 0; o < NumPorts; o++) begin : gen_output
+      assign granted_by[o] = out_grant[o][i];
+    end
+
+    `HW_ASSERT(RtrInputOneGrant_A, $onehot0(granted_by))
+  end
+
+endmodule
