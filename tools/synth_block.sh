@@ -39,6 +39,26 @@ command -v gatesyn >/dev/null || { echo "gatesyn not found" >&2; exit 1; }
 mkdir -p "$outdir"
 script=$outdir/$top.tcl
 
+# Sources and include folders of a file list, nested lists followed
+sources=()
+includes=()
+read_list() {
+  local list=$1 word
+  [ -f "$list" ] || { echo "missing file list $list" >&2; exit 1; }
+  while read -r word rest; do
+    word=${word//\$\{HW_ROOT\}/$HW_ROOT}
+    rest=${rest//\$\{HW_ROOT\}/$HW_ROOT}
+    case "$word" in
+      ""|//*|\#*) ;;
+      -f|-F) read_list "$rest" ;;
+      +incdir+*) includes+=("${word#+incdir+}") ;;
+      *) sources+=("$word") ;;
+    esac
+  done < "$list"
+}
+read_list "$filelist"
+[ ${#sources[@]} -gt 0 ] || { echo "no sources in $filelist" >&2; exit 1; }
+
 # Cells left out as in the ASAP7 platform of the layout flow
 {
   for lib in "${libs[@]}"; do
@@ -47,16 +67,18 @@ script=$outdir/$top.tcl
   echo "set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}"
   echo "set_design_rules -same_polarity"
   echo "set_thread_count 2"
-  echo "read_rtl -top $top -define SYNTHESIS -ignore_assertions -include $HW_ROOT/rtl/include \\"
-  # File list words: include folders are given above, every other word is a source
-  grep -v '^[[:space:]]*$' "$filelist" | grep -v '^+incdir' | grep -v '^//' \
-    | sed "s|\${HW_ROOT}|$HW_ROOT|g; s|\$HW_ROOT|$HW_ROOT|g" | tr '\n' ' '
+  printf 'read_rtl -top %s -define SYNTHESIS -ignore_assertions' "$top"
+  for dir in "${includes[@]}"; do
+    printf ' -include %s' "$dir"
+  done
+  printf ' %s' "${sources[@]}"
   echo
   echo "read_sdc $sdc"
   echo "synthesize"
   echo "report_results"
   echo "report_cell_usage"
   echo "report_checks -path_delay max -path_count 3 -format full"
+  echo "report_checks -path_delay max -path_count 1 -from [all_registers -clock_pins] -to [all_registers -data_pins]"
   echo "report_checks -path_delay min -path_count 1"
   echo "report_worst_slack -max"
   echo "report_worst_slack -min"
@@ -64,3 +86,15 @@ script=$outdir/$top.tcl
 } > "$script"
 
 gatesyn "$script" 2>&1 | tee "$outdir/$top.log"
+
+# A missed clock fails the step; so does a run that printed no slack
+slack=$(awk '/^worst slack/ {print $3; exit}' "$outdir/$top.log")
+if [ -z "$slack" ]; then
+  echo "FAIL synthesis of $top: no slack reported" >&2
+  exit 1
+fi
+if awk -v s="$slack" 'BEGIN {exit !(s < 0)}'; then
+  echo "FAIL synthesis of $top: worst setup slack $slack ps" >&2
+  exit 1
+fi
+echo "PASS synthesis of $top: worst setup slack $slack ps"
