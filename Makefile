@@ -15,7 +15,7 @@ ONLY    ?= .
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team test-verilator model openocd formal mutants clean
+.PHONY: all lint test test-team test-verilator model openocd formal synth-rtr mutants clean
 
 all: lint test elab
 
@@ -55,8 +55,17 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	@set -e; for proof in formal/*/*.sby; do \
 	  echo "formal: $$proof"; \
-	  sby -f -d $(BUILD)/formal/$$(basename $$proof .sby) $$proof; \
+	  sby -f --prefix $(BUILD)/formal/$$(basename $$proof .sby) $$proof; \
 	done
+
+# ============================================================================
+# Synthesis of single blocks
+# ============================================================================
+
+synth-rtr:
+	@mkdir -p $(BUILD)/syn/hw_rtr
+	@printf -- '-f $${HW_ROOT}/rtl/common.f\n-f $${HW_ROOT}/rtl/rtr/rtr.f\n' > $(BUILD)/syn/hw_rtr/files.f
+	tools/synth_block.sh hw_rtr $(BUILD)/syn/hw_rtr/files.f syn/hw_rtr.sdc $(BUILD)/syn/hw_rtr
 
 openocd:
 	bash dv/openocd/run.sh

@@ -209,8 +209,9 @@ VC buffer holds 4 flits. The upstream side keeps one credit counter per
 downstream VC, starting at 4 after reset, and sends a flit only with a
 credit. A credit names the VC (``{vnet, vc}``) whose buffer entry was freed.
 The downstream side sets the credit flop in the cycle the flit leaves its
-buffer (its switch grant), so the credit is on the wire the next cycle, and
-the upstream side may spend it in the cycle it arrives.
+buffer (its switch grant), so the credit is on the wire the next cycle. The
+upstream side counts it in switch allocation in the cycle it arrives, with no
+counter stage in between.
 
 A downstream VC is given to a new packet only after the previous packet's
 tail has been sent and all 4 credits of that VC are back. Packets therefore
@@ -231,10 +232,10 @@ order in which they were sent. XY routing fixes their path, but a later
 packet on the other VC could otherwise pass an earlier one that waits for a
 downstream VC. Two rules keep the order:
 
-* In a router, a head may take a downstream VC only when no older head of the
-  same virtual network in the same input port, bound for the same output
-  port, is still waiting for one. Age is the order of arrival of the heads
-  at the input.
+* In a router, a head may take a downstream VC only when every older head of
+  the same virtual network in the same input port, bound for the same output
+  port, has left the router. Age is the order of arrival of the heads at the
+  input.
 * An NI delivers inbound packets of one virtual network to its clients in the
   order in which their heads arrived, and injects packets of one virtual
   network in queue order.
