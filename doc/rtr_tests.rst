@@ -1,0 +1,221 @@
+===========================
+hw_rtr Router Test Plan
+===========================
+
+1. Testbench
+============
+
+The router testbench ``tb_mesh`` builds a mesh of ``MeshX`` x ``MeshY``
+hw_rtr instances, wired to their neighbours as the Interface Specification
+(section 5) describes, and runs at 2 x 2 and 4 x 4. An endpoint model sits on
+every local port and on the controller and allocator ports of router (0,0).
+The other edge ports are left unconnected, with their inputs idle and their
+credits tied low. A link monitor watches every input and every output port of
+every router, and a scoreboard follows each packet from its source to its
+sink. The expected values come from the specification alone. The router's
+internals are not read.
+
+The testbench is made of the files listed below.
+
+===========================  ===================================================
+File                         Contents
+===========================  ===================================================
+``tb_mesh.sv``               Mesh, endpoint and monitor instances, tests, watchdog
+``hw_rtr_source.sv``         Endpoint model that injects packets on one link
+``hw_rtr_sink.sv``           Endpoint model that receives packets from one link
+``hw_rtr_link_monitor.sv``   Credit, packet and route checks on one link
+``hw_rtr_tb_pkg.sv``         Packets, scoreboard, traffic controls, link counters
+``tb_mesh.f``                File list, used after ``rtl/common.f`` and ``rtl/rtr/rtr.f``
+===========================  ===================================================
+
+2. Endpoint models
+==================
+
+2.1 Source
+----------
+
+A source keeps one packet queue per virtual network and one credit counter
+per downstream VC, set to 4 by reset. The oldest queued packet of a virtual
+network is bound to a VC of its network only when that VC is free, which
+means that the previous packet's tail has been sent and all 4 credits are
+back. The next packet of the network is bound only after the head of the
+bound one has been sent, so the heads of one virtual network leave in queue
+order. Each cycle the source sends at most one flit, taken at random from the
+VCs that hold a credit. A credit is counted at the clock edge that samples it
+and can be spent by the flit driven after that edge. Random idle cycles are
+inserted at a per-endpoint rate, and a packet can ask for a minimum gap
+between its flits.
+
+2.2 Sink
+--------
+
+A sink holds a 4-flit buffer per VC, matching the router's view of the
+downstream buffer, and drains at most one flit a cycle at a per-endpoint
+random rate. The credit of a drained flit is driven after the edge at which
+the flit leaves the buffer. Backpressure is applied by draining slowly or by
+holding chosen VCs, whose credits are then withheld. The scoreboard checks
+every flit as it arrives, before the buffer.
+
+3. Checks
+=========
+
+Every check below reports through ``$error`` and is counted. A test prints
+``PASS <test>`` only when no check failed. Otherwise it prints
+``FAIL <test>: <first failure>`` and ends with ``$fatal``. A watchdog ends
+every test with ``$fatal`` after a fixed number of cycles.
+
+==========================  ===================================================
+Check                       Rule
+==========================  ===================================================
+Delivery                    Every packet sent is delivered once, at the
+                            endpoint named by its ``dst`` field
+Contents                    Every flit keeps its type, virtual network, error
+                            bit and payload. The head's ``la_port`` field is
+                            not compared, because the router may write it.
+Length                      A packet ends with its tail after ``len`` flits
+No interleaving             On every link and at every sink, a head opens a
+                            VC that is not open and body and tail flits arrive
+                            only on an open VC
+Order                       Heads of one source, destination and virtual
+                            network reach the sink in the order in which they
+                            left the source
+Route                       A head leaves each router by the XY port for its
+                            destination
+Credits                     On every link and VC, flits sent minus credits
+                            returned stays within 0 to 4. A flit needs a credit
+                            returned in an earlier cycle, and a credit needs a
+                            flit sent in an earlier cycle.
+VC reuse                    A head takes a VC only after the previous tail has
+                            been sent and all 4 credits are back
+Drain                       After the traffic ends, no packet is in flight, no
+                            VC is open and every credit is back, and 50 more
+                            cycles pass with no flit on any link
+Unconnected ports           No flit leaves on an unconnected port and no credit
+                            returns on one
+Reset                       Every flit and credit valid is low at each clock
+                            edge inside reset
+Known values                No valid, flit or credit is unknown after reset
+==========================  ===================================================
+
+4. Tests
+========
+
+A test is chosen by the plusarg ``+TEST=<name>`` and the mesh size by the
+parameters ``MeshX`` and ``MeshY``. All tests use fixed seeds. The tests are
+listed below.
+
+===============  ==========================================================
+Test             Stimulus
+===============  ==========================================================
+``random``       Random packets of 1 to 9 flits on all four virtual
+                 networks from every endpoint to every other endpoint, a
+                 quarter of them to the controller and the allocator.
+                 Idle rates, drain rates and VC holds change every 400
+                 cycles. 1,000 packets an endpoint at 2 x 2 and 300 at
+                 4 x 4 (``+PACKETS=<n>`` overrides).
+``reset``        Random traffic with the reset asserted twice in
+                 mid-traffic, between clock edges. Every endpoint then
+                 injects a packet in the first cycle after the reset ends,
+                 followed by random traffic to the drain.
+``random_init``  The routers start from random flop values (run with the
+                 simulator's random start option) and are held in reset
+                 from time zero. Every endpoint injects in the first cycle
+                 after the reset, followed by random traffic.
+``overtake``     At router (1,0), two RSP packets of one flow, from cluster
+                 (1,0) to cluster (1,1), wait on input VCs 0 and 1 while
+                 both downstream RSP VCs of the north port wait for credits
+                 that the sink withholds. One downstream VC is then freed.
+                 The older packet must be delivered first. The four rounds
+                 cover both input VCs for the older packet and both
+                 downstream VCs.
+``isolation``    Both RSP VCs of the sink at cluster (1,1) are held while
+                 every endpoint sends RSP packets to it and CTRL, SCAN and
+                 REQ packets to random endpoints. Every CTRL, SCAN and REQ
+                 packet must be delivered while RSP stays blocked, and at
+                 most one RSP packet a held VC may reach the sink.
+``measure``      Zero-load latency on the corner-to-corner route, the
+                 cycles from a flit on the source link to its credit, and
+                 the streaming rate of one and of two SCAN VCs on the
+                 injection link of router (0,0), as ``MEASURE <name>
+                 <value>`` lines.
+===============  ==========================================================
+
+The ``measure`` test fails when a head takes more than 6 cycles or a body
+flit more than 4 cycles per router at zero load. Head latency is counted from
+the cycle in which the head is valid on the source link to the cycle in which
+it is valid on the sink link. Body latency is taken on a tail sent 100 cycles
+behind its head, so that the path is set up.
+
+5. Running
+==========
+
+``HW_ROOT`` must name the repository root. The Verilator commands for the
+2 x 2 mesh are the following (4 x 4 uses ``-GMeshX=4 -GMeshY=4``).
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wno-fatal \
+     -f rtl/common.f -f rtl/rtr/rtr.f -f dv/rtr/tb_mesh.f \
+     --top-module tb_mesh -GMeshX=2 -GMeshY=2 -Mdir build/rtrtb/2x2 -o sim
+   build/rtrtb/2x2/sim +TEST=random +verilator+seed+1 +verilator+error+limit+1000
+   build/rtrtb/2x2/sim +TEST=random_init +verilator+seed+1 +verilator+rand+reset+2
+
+Verilator builds the 2 x 2 testbench in about 3 minutes and the 4 x 4 one in
+about 9 minutes on two cores, most of it in compiling the router model. The
+error limit lets a failing test report every failure and its final line.
+Without it the first ``$error`` stops the run. Two plusargs help to follow a
+failure: ``+TRACE_ID=<packet>`` prints every flit of one packet on every link,
+and ``+TRACE_LINK=<link>`` prints every flit and credit of one link, where the
+link number is ``(router * 5 + port) * 2``, plus 1 for the router's output.
+The commands of the team simulator are kept with the other tool commands in
+tools/.
+
+6. Results
+==========
+
+The tests were run on the first-release router with Verilator 5.052 and with
+the team simulator, seeds 1 to 3 each, with the commands of section 5. The
+``random_init`` runs used each simulator's random start option. The results
+are listed below.
+
+===============  ========  ==========  ==========  ==================
+Test             Mesh      Verilator   Team sim    Verilator run time
+===============  ========  ==========  ==========  ==================
+``random``       2 x 2     pass        pass        2.3 s
+``random``       4 x 4     pass        pass        6 s
+``reset``        2 x 2     pass        pass        0.2 s
+``reset``        4 x 4     pass        pass        1.6 s
+``random_init``  2 x 2     pass        pass        0.1 s
+``random_init``  4 x 4     pass        pass        1 s
+``overtake``     2 x 2     pass        pass        0.1 s
+``overtake``     4 x 4     pass        pass        0.2 s
+``isolation``    2 x 2     pass        pass        0.1 s
+``isolation``    4 x 4     pass        pass        1 s
+``measure``      2 x 2     pass        pass        0.2 s
+``measure``      4 x 4     pass        pass        0.7 s
+===============  ========  ==========  ==========  ==================
+
+The figures of the ``measure`` test on the 4 x 4 mesh are listed below. The
+corner-to-corner route crosses 7 routers, from the controller at (0,0) to the
+cluster at (3,3) and back. The streaming rates are given for information,
+because the first release states no target for them. The two-VC rate depends
+on the seed through the source's random choice between its VCs.
+
+=================================  ===============================  =========
+Figure                             Measured                         Limit
+=================================  ===============================  =========
+Head latency, controller to (3,3)  42 cycles                        42
+Head latency, (3,3) to controller  42 cycles                        42
+Body latency, controller to (3,3)  28 cycles                        28
+Body latency, (3,3) to controller  28 cycles                        28
+Credit return after a head         5 cycles                         none
+Credit return after a body flit    3 cycles                         none
+Stream rate, one SCAN VC           0.453 flits a cycle              none
+Stream rate, two SCAN VCs          0.76 to 0.79 flits a cycle       none
+=================================  ===============================  =========
+
+The credit of a body flit returns 3 cycles after the flit is on the input
+link, so an unloaded input VC takes a flit every cycle from its source. The
+one-VC rate is held down further along the route, where a flit waits for the
+credits of the next router's buffer, and by the rule that a new packet waits
+for all 4 credits of its VC.

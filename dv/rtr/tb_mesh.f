@@ -1,0 +1,6 @@
++incdir+${HW_ROOT}/rtl/include
+${HW_ROOT}/dv/rtr/hw_rtr_tb_pkg.sv
+${HW_ROOT}/dv/rtr/hw_rtr_link_monitor.sv
+${HW_ROOT}/dv/rtr/hw_rtr_source.sv
+${HW_ROOT}/dv/rtr/hw_rtr_sink.sv
+${HW_ROOT}/dv/rtr/tb_mesh.sv
