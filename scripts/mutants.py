@@ -154,7 +154,8 @@ def run(args):
             return row, "GONE"
         env = dict(os.environ, HW_ROOT=tree)
         proc = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
-                               "--sim", args.sim, "--only", f"^{row['test']}$", "--jobs", "1"],
+                               "--sim", args.sim, "--only", f"^{row['test']}$", "--jobs", "1",
+                               "--timeout", str(args.timeout)],
                               env=env, capture_output=True, text=True)
         log = proc.stdout
         test_log = os.path.join(tree, "build", "sim", args.sim, "logs", row["test"] + ".log")
@@ -164,9 +165,9 @@ def run(args):
         compile_error = re.search(r":\d+: error: |%Error: (?!.*[Aa]ssert)", text)
         if "BUILD FAILED" in log or (compile_error and not caught):
             verdict = "NOBUILD"
-        elif "run_tests: time-out" in text or proc.returncode not in (0, 1):
+        elif "run_tests: time-out" in text:
             verdict = "SURVIVED"
-        elif proc.returncode == 1 and caught:
+        elif proc.returncode != 0 and caught:
             verdict = "KILLED"
         else:
             verdict = "SURVIVED"
@@ -196,7 +197,8 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--only", default=".")
     p_run.add_argument("--sim", default="team")
-    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    p_run.add_argument("--timeout", type=int, default=300)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

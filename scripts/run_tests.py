@@ -80,18 +80,40 @@ def verilator_build(test, coverage):
     return obj, binary, cmd
 
 
+LOG_LIMIT = 20 * 1024 * 1024
+
+
 def run(cmd, log, timeout):
+    """Runs one command into a log, ending it at the time-out or when the log
+    passes LOG_LIMIT bytes, so a run that floods its log cannot fill the disk."""
     start = time.time()
-    with open(log, "w") as out:
-        out.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
+    with open(log, "wb") as out:
+        out.write((" ".join(shlex.quote(c) for c in cmd) + "\n").encode())
         out.flush()
-        try:
-            proc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout,
-                                  cwd=ROOT)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            out.write(f"\nrun_tests: time-out after {timeout} s\n")
-            code = -1
+        proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=ROOT)
+        written = 0
+        note = ""
+        os.set_blocking(proc.stdout.fileno(), False)
+        while True:
+            chunk = proc.stdout.read(65536)
+            if chunk:
+                if written < LOG_LIMIT:
+                    out.write(chunk[:LOG_LIMIT - written])
+                written += len(chunk)
+                if written >= LOG_LIMIT:
+                    note = f"run_tests: log limit of {LOG_LIMIT} bytes reached"
+                    proc.kill()
+            elif proc.poll() is not None:
+                break
+            else:
+                time.sleep(0.05)
+            if time.time() - start > timeout:
+                note = f"run_tests: time-out after {timeout} s"
+                proc.kill()
+        proc.wait()
+        code = -1 if note else proc.returncode
+        if note:
+            out.write(f"\n{note}\n".encode())
     return code, time.time() - start
 
 
@@ -159,7 +181,9 @@ def main():
             init = []
             if "+RANDOM_INIT" in plusargs:
                 init = ["+verilator+rand+reset+2"]
-            cmd = [test["binary"], f"+verilator+seed+{test['seed']}"] + init + plusargs
+            # Keep running past the first $error, so the test prints its verdict
+            cmd = [test["binary"], f"+verilator+seed+{test['seed']}",
+                   "+verilator+error+limit+1000"] + init + plusargs
         else:
             init = ""
             if "+RANDOM_INIT" in plusargs:
