@@ -1,0 +1,113 @@
+# Haworth-PSN
+
+Haworth-PSN is a packetized scan and hierarchical memory-repair fabric for a
+16-cluster vision processor, written in SystemVerilog. A mesh of 72-bit
+virtual-channel test routers connects one tile per cluster with a hub at
+router (0,0). The hub holds the JTAG and APB host access, the test scheduler,
+the pattern DMA and the spare allocator. Each tile holds the cluster's network
+interface, scan host, MBIST controller, redundancy analyser and local repair
+cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
+4,096-bit fuse store) and a small build (2x2, 4 clusters of 16 SRAMs,
+1,024 bits).
+
+## Block diagram
+
+```
+             JTAG   APB4        AXI4 (idle)   fuse macro (idle)
+               |     |              |              |
+        +------+-----+--------------+--------------+-------+
+        | hub  |     |              |              |       |
+        |   hw_access (TAP, APB, lock, IRQ)   hw_pdma  hw_alloc
+        |        |                                    |    |
+        |   hw_sched (host injection, credits, CQ)    |    |
+        |        |                                    |    |
+        |   hw_ni (controller)               hw_ni (allocator)
+        +--------+------------------------------------+----+
+                 | west                         south |
+              +--+------------------------------------+--+      +-----------+
+              | tile (0,0)                              |------| tile (1,0)|--- ...
+              |  hw_rtr -- hw_ni -- hw_scanhost          |      +-----------+
+              |                 \-- hw_mbist              |            |
+              |                 \-- hw_bira, hw_lrc       |           ...
+              +-------------------------------------------+
+                 |  scan port, SRAM test bus, repair chain, pwr_ok
+              cluster 0 (outside the block)
+```
+
+## Features
+
+The features below are built and tested.
+
+- IEEE 1149.1 TAP with IDCODE, BYPASS and a FABRIC register for one hub
+  register access, crossing to the fabric clock by a four-phase handshake.
+- APB4 slave, one register file for both hosts, and an ownership lock with
+  APB priority, an APB break key and per-host staging cleared on a lock change.
+- Host injection of whole packets with end-to-end credits per cluster, a
+  completion-queue reservation for every answer a packet can cause, and one
+  command outstanding per cluster unit.
+- Five-port router with 4 virtual networks of 2 VCs, 4-flit buffers, XY
+  routing, credit flow control, separable VC and switch allocation, and
+  packets of one flow kept in order across the two VCs.
+- Network interface for clusters and hub endpoints, with per-VNET queues,
+  store-and-forward injection, command dispatch, cluster registers, credit
+  return and fencing of CTRL and SCAN traffic.
+- Scan host for 16 chains of up to 2,048 cells with masked compare, a result
+  per pattern and a log of the first 8 failing patterns.
+- MBIST with March C-, checkerboard and 16-element programmed microcode,
+  compare pipelined over a read latency of 1 to 4 cycles.
+- A Murphi model of the spare-request mailbox and of the allocator pipeline.
+
+The pattern DMA, allocator, BIRA, LRC, job admission, weighted sharing,
+fencing by the scheduler and the router's second-release pipeline are not
+built yet. doc/known_issues.rst lists them.
+
+## Measured results
+
+Each figure names the make target that measured it.
+
+| Figure | Value | Target | Measured by |
+|---|---|---|---|
+| Router zero-load head latency, corner to corner (4x4) | 6.00 cycles a hop | 6 (plain pipeline) | `make test` (rtr_measure_4x4) |
+| Router zero-load body latency, corner to corner (4x4) | 4.00 cycles a hop | 4 (plain pipeline) | `make test` (rtr_measure_4x4) |
+| Stream rate of one VC | 0.45 flits a cycle | none | `make test` (rtr_measure_4x4) |
+| Stream rate of two VCs of one network | 0.76 to 0.79 flits a cycle | none | `make test` (rtr_measure_4x4) |
+| hw_rtr at 360 MHz, ASAP7 slow corner | 630 ps slack, 52,559 cells | slack >= 0 | `make synth-rtr` |
+| Credit conservation and no interleaving | proved (k-induction) | proved | `make formal` |
+| Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
+| Mutants killed | 13 of 13 outside the router | all | `make mutants` |
+
+The targets of the second release (2 cycles a hop with lookahead bypass,
+fairness within 3%, fencing within 2,048 cycles, mailbox answers within
+400 cycles) and the redundancy analysis target are not measured yet.
+
+## Running
+
+The test command is `make test`. The other targets are listed below.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on both builds, and the register header |
+| `make test` | Every test of dv/tests.list in the team's simulator and in Verilator |
+| `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
+| `make mutants` | Runs the mutants of dv/mutants.tsv against their tests |
+| `make formal` | SymbiYosys proofs of the router |
+| `make model` | Murphi models of the mailbox, checked with rumur |
+| `make openocd` | OpenOCD reads IDCODE and walks the instruction register over remote_bitbang |
+| `make synth-rtr` | Synthesis and timing of hw_rtr alone |
+
+`make test ONLY=regex` runs a subset. The tools each step uses, with their
+versions and commands, are described in tools/README.rst.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| rtl/ | RTL, one module a file, with .f file lists (rtl/hw_top.f is the whole design) |
+| dv/ | Testbenches, bus-functional models, cluster models, the reference model, tests.list and mutants.tsv |
+| doc/ | Interface specification, unit documents, mailbox protocol, design review, test plans, known issues |
+| formal/ | SymbiYosys proofs |
+| model/ | Murphi models |
+| syn/ | Timing constraints |
+| sw/include/ | Register header for software |
+| tools/ | Bindings of the team's simulator and synthesis tools |
+| scripts/ | Test runner and mutation script |
