@@ -1,0 +1,259 @@
+===================================
+Host-to-Cluster Path Test Plan
+===================================
+
+1. Testbench
+============
+
+The path testbench ``tb_path`` instantiates hw_top in either build with a
+JTAG host, an APB host and one cluster model per cluster. Every test drives
+the main test path from a host register interface: packets are staged in
+``INJ_DATA``, committed by ``INJ_COMMIT``, injected by the scheduler, carried
+by the routers to a cluster's network interface and executed by its register
+unit, scan host or MBIST. The answers are read back from the completion queue
+through ``CQ_STATUS``, ``CQ_INFO``, ``CQ_FIELDS``, ``CQ_DATA`` and
+``CQ_POP``. No pattern DMA job is used. The AXI, fuse and repair-chain pins
+are held idle and their units are not tested here.
+
+Expected values come from the reference model and from the Interface
+Specification alone. The RTL of the hub, the network interface, the routers
+and the tile units is not read. The testbench is made of the files listed
+below.
+
+==========================  ====================================================
+File                        Contents
+==========================  ====================================================
+``tb_path.sv``              Design, hosts, cluster models, monitors, watchdog,
+                            test selection
+``tb_path_host.svh``        Register access, injection, completion reads,
+                            status sweeps, packet and cluster helpers
+``tb_path_mbist.svh``       MBIST tests
+``tb_path_scan.svh``        Scan and all-cluster tests
+``tb_path_reset.svh``       Lock, commit, reset, random-start and large-build
+                            tests
+``tb_path.f``               File list, used after ``rtl/hw_top.f``,
+                            ``dv/ref/ref.f``, ``dv/bfm/bfm.f`` and
+                            ``dv/models/models.f``
+``hw_ref_path.svh``         Path part of the reference model, in ``hw_ref_pkg``
+==========================  ====================================================
+
+2. Reference model
+==================
+
+The path model keeps every packet from its commit to its last answer. A
+packet is built with its flits, its virtual network, its unit and the list of
+answers it must cause, and the model also knows how many answers it can cause
+at most. Answers to commands are matched by cluster and tag in commit order,
+field by field under a mask, and two-flit answers also by their data word.
+Scan results are handed to the scan scoreboard of the run named by the tag.
+MBIST answers come from the March model run on the same SRAM with the same
+defects. An answer that matches no open packet is an error.
+
+The answers expected for each command are listed below.
+
+===============  =====  =======================================  ========
+Command          Unit   Answers in order                         At most
+===============  =====  =======================================  ========
+``REG_WR``       REGS   ``COMPL`` OK, or ERROR when refused      1
+``REG_RD``       REGS   ``RD_DATA``, or ``COMPL`` ERROR          1
+``MBIST_RUN``    MBIST  ``MBIST_FAIL`` for each of the first 8   9
+                        failing words, then ``COMPL`` with the
+                        status and the failing-word count
+Malformed        REGS   ``COMPL`` ERROR                          1
+``SCAN_SETUP``   scan   none, or ``COMPL`` ERROR when refused    1
+``SCAN_DATA``    scan   one ``SCAN_RESULT`` for each pattern     8
+                        whose unload window ends in the packet,
+                        or ``COMPL`` ERROR outside a run
+===============  =====  =======================================  ========
+
+The ``unit`` field of a ``COMPL`` caused by a SCAN packet is not compared,
+because a SCAN packet is not a command of a unit.
+
+The model also checks the scheduler's registers against what it knows. The
+rules are listed below.
+
+===================  ==========================================================
+Register             Rule
+===================  ==========================================================
+``INJ_STATUS``       Pending only with a packet committed. The injected count
+                     equals the commits whose packet has left. The error bit
+                     is zero until a commit is refused, one right after it,
+                     and not compared afterwards.
+``CL_STATUS[c]``     Power good, not fenced, at most 4 credits of each kind.
+                     A unit bit (REGS, MBIST, LRC) is set only while the model
+                     has a command of that unit open. When the completion
+                     queue reads empty after ``CL_STATUS``, an injected and
+                     unanswered command must have its bit set, and the SCAN
+                     credits at home are at most 4 less the SCAN packets
+                     whose results have not all arrived.
+``SCHED_STATUS``     Entries reserved plus entries queued never exceed 32,
+                     checked while no packet is pending. Zero when quiet.
+Quiet                After the last answer: 4 CTRL and 4 SCAN credits and no
+                     unit bit on every cluster, no entry queued or reserved,
+                     interrupt status bits 0 and 1 clear.
+===================  ==========================================================
+
+3. Checks of the testbench
+==========================
+
+The cluster models hold the first 10 SRAMs of each cluster, which is every
+SRAM that the tests address, and report an access to any other. A monitor
+counts MBIST runs on each cluster's SRAM test bus by the rising and
+falling edges of ``test_en``. Another checks at every clock edge inside the
+fabric reset that every scan, SRAM and repair output, every AXI valid and the
+fuse request are zero and that ``PREADY`` is low. The cluster models report
+SRAM requests without ``test_en``, to SRAMs that do not exist or outside the
+programmed geometry, and scan shift and capture together. The JTAG host
+checks ``tdo_oe_o`` in every Shift state and the APB host times out after
+10,000 cycles without ``PREADY``.
+
+Every failed check calls ``$error`` and is counted. A test ends with one line
+``PASS <test>`` or ``FAIL <test>: <count> errors, first: <failure>``, after a
+line that gives the cycles run, the checks made and the accesses of each
+host, and then calls ``$finish``. A watchdog ends a test that runs past its
+cycle limit (``+WATCHDOG=<cycles>`` overrides it) with a ``FAIL`` line.
+
+4. Tests
+========
+
+A test is chosen by ``+TEST=<name>``. ``+SEED=<n>`` reseeds the stimulus,
+which otherwise follows the simulator's seed, and ``+VERBOSE`` prints every
+completion entry. The tests are listed below.
+
+=======================  ======================================================
+Test                     Stimulus and checks
+=======================  ======================================================
+``mbist_jtag``           JTAG claims the lock and loads a five-element March
+                         program (row and column stripes, both address
+                         orders) into cluster 1 by ``REG_WR``, reads part of
+                         it back and runs it on an SRAM of 32 x 4 words with a
+                         stuck-at-0, a stuck-at-1, a coupling and a
+                         transition fault. The ``MBIST_FAIL`` entries and the
+                         ``COMPL`` (FAIL, count) are read from the completion
+                         queue, then ``MBIST_STATUS``, ``MBIST_FAILS`` and
+                         the first and last log entries by ``REG_RD``. A run
+                         of 11 row bits must be refused with no bus activity.
+                         Built-in March C- on a clean SRAM must end OK and
+                         checkerboard on the defective SRAM at a latency of
+                         3 as the model predicts.
+``mbist_apb``            The same from APB on the last cluster, with the
+                         whole program and all 8 log entries read back.
+``long_mbist``           March C- on a 2,048-word SRAM (20,480 operations, 20
+                         progress timeouts) on cluster 2, with a ``REG_RD``,
+                         a refused ``MBIST_PROGRAM`` write and a second
+                         ``MBIST_RUN`` queued behind it. The read must be
+                         answered while the first run is on the bus, the
+                         second run must stay pending until the first has
+                         left the bus and must start after it, and the
+                         cluster must never be fenced.
+``scan_multi``           Scan runs on three clusters at once (chains of 7, 16
+                         and 11 cells, 6, 5 and 4 patterns, chains ready 100,
+                         70 and 85 percent of the cycles), in packets of 1 to
+                         8 slices, interleaved. Three captured bits are
+                         flipped in the second cluster. Every ``SCAN_RESULT``
+                         is compared with the scoreboard, the capture counts
+                         with the pattern counts, and ``SCAN_STATUS``,
+                         ``SCAN_PATTERNS``, ``SCAN_FAILS`` and all
+                         ``SCAN_LOG`` words are read. ``SCAN_DATA`` outside a
+                         run and a set-up of no patterns must each be
+                         answered ERROR. With the chains of cluster 2 held
+                         not ready, the set-up and four ``SCAN_DATA`` packets
+                         are injected, the fifth must stay pending and the
+                         cluster must show no SCAN credit, and the run then
+                         completes once the chains are ready.
+``all_clusters``         Every cluster at once: scratch write and read,
+                         ``NI_ID``, two malformed packets, two refused
+                         addresses and ``NI_UNKNOWN``, a March C- run of
+                         5,120 operations (defects in even clusters) and a
+                         scan run. The MBIST runs must overlap in time.
+``lock_break_staging``   JTAG stages half of a ``REG_WR``, APB breaks the lock
+                         and writes ``NI_SCRATCH`` by its own packet. JTAG's
+                         later staging writes and its commit must be DENIED,
+                         its staging read zero, its ``INJ_STATUS`` show the
+                         error and interrupt bit 3 be set, and the cluster
+                         must hold APB's value. JTAG then takes the lock back
+                         and commits after writing only the head's upper
+                         word, which must arrive as a write to ``NI_ID``
+                         (ERROR) and leave ``NI_SCRATCH`` unchanged.
+``commit_refusals``      Commits of length 0, length 10, a CTRL packet of 3
+                         flits, destinations that are not clusters and a
+                         commit while a packet is pending must inject
+                         nothing and set interrupt bit 3.
+``reset_fabric``         ``rst_ni`` is asserted for 16 cycles while a 10,240-
+                         operation MBIST run, six scan packets on slow chains
+                         and a fresh commit are in flight. An APB read whose
+                         setup phase is in the first cycle after ``rst_ni``
+                         rises must complete. Queue, lock, timeout, credits
+                         and reservations must be at their reset values, and
+                         new register, MBIST and scan traffic must pass with
+                         no answer left over from before the reset.
+``reset_tap``            ``trst_ni`` is asserted right after the Update-DR of
+                         a JTAG ``CQ_POP``, which must pop exactly one entry,
+                         in Shift-DR of a commit, which must launch nothing
+                         and leave the staging intact, and right after the
+                         Update-DR of a commit, which must inject the packet
+                         exactly once. The first JTAG access after each TAP
+                         reset is a read retried while the TAP answers BUSY.
+``random_init``          The design starts from random flop values (run with
+                         ``+RANDOM_INIT`` and the simulator's random start
+                         option), then reset. Every cluster's registers must
+                         read their reset values, followed by scratch,
+                         MBIST and scan traffic.
+``large_smoke``          Large build only: ``BUILD``, ``NI_ID``, scratch,
+                         March C- on SRAM 9 and a scan run with one fault,
+                         all to cluster 15.
+=======================  ======================================================
+
+5. Running
+==========
+
+``HW_ROOT`` must name the repository root. The Verilator commands for the
+small build are the following. The large build adds ``-GMeshX=4 -GMeshY=4
+-GSrams=64 -GFuseRecords=128``.
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+     -f rtl/hw_top.f -f dv/ref/ref.f -f dv/bfm/bfm.f -f dv/models/models.f \
+     -f dv/top/tb_path.f --top-module tb_path -Mdir build/pathtb/small -j 2
+   build/pathtb/small/Vtb_path +TEST=scan_multi +verilator+seed+1 \
+     +verilator+error+limit+1000
+   build/pathtb/small/Vtb_path +TEST=random_init +RANDOM_INIT +verilator+seed+1 \
+     +verilator+rand+reset+2 +verilator+error+limit+1000
+
+The error limit lets a failing test report every failure and its final line.
+The commands of the team simulator are kept with the other tool commands in
+tools/.
+
+6. Results
+==========
+
+The tests were run with the team simulator against the design with the
+scheduler wired into the hub, seeds 1 to 3 each, the ``random_init`` runs
+with the simulator's random start option on hw_top. The results are listed
+below with the cycles each test ran at seed 1.
+
+=======================  =====  ========  ==========  ==========
+Test                     Build  Cycles    Team sim    Verilator
+=======================  =====  ========  ==========  ==========
+``mbist_jtag``           small  271,896   pass        not run
+``mbist_apb``            small  6,560     pass        not run
+``long_mbist``           small  23,264    pass        not run
+``scan_multi``           small  10,884    pass        not run
+``all_clusters``         small  11,162    pass        not run
+``lock_break_staging``   small  42,191    fail        not run
+``commit_refusals``      small  7,602     pass        not run
+``reset_fabric``         small  8,024     pass        not run
+``reset_tap``            small  64,666    pass        not run
+``random_init``          small  2,026     pass        not run
+``large_smoke``          large  5,208     pass        not run
+=======================  =====  ========  ==========  ==========
+
+``lock_break_staging`` fails two checks. A commit refused because another
+host owns the lock leaves ``INJ_STATUS`` error low and sets no interrupt bit
+3, where the Interface Specification (section 10) lists the lock owner among
+the reasons that set both. Every other check of the test passes.
+
+The Verilator build of the testbench had not finished verilating after 20
+minutes of processor time on a loaded two-core machine, so no test has yet
+been run in Verilator. It counts as failing until it has.
