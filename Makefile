@@ -15,7 +15,7 @@ ONLY    ?= .
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team test-verilator model openocd formal synth-rtr mutants clean
+.PHONY: all lint test test-team test-verilator model openocd formal synth-rtr mutants mutants-equiv clean
 
 all: lint test elab
 
@@ -72,6 +72,10 @@ openocd:
 
 mutants:
 	python3 scripts/mutants.py run --sim team
+
+# Surviving rows proved equal to the RTL
+mutants-equiv:
+	python3 scripts/mutants.py equiv 17 hw_rtr_input rtl/common.f,rtl/rtr/rtr.f
 
 clean:
 	rm -rf $(BUILD)

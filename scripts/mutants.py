@@ -10,6 +10,8 @@ draw UNIT COUNT SEED   draws COUNT lines of a unit with shuf, half of them
 run [--only RE]        applies each row to a copy of the tree and runs the
                        row's test there. A row is killed when the test fails
                        by a check, an assertion or the cycle watchdog.
+equiv ID TOP LIST      proves a surviving row equal to the RTL with eqy, on
+                       the module TOP built from the file lists LIST (comma separated).
 
 Rows are only ever added. A row whose line no longer holds its old text is
 reported as gone and not run.
@@ -185,6 +187,43 @@ def run(args):
     return 1 if survived else 0
 
 
+def files_of(listing):
+    """Sources of a file list, nested lists followed."""
+    sources = []
+    for line in open(os.path.join(ROOT, listing)):
+        word = line.strip().replace("${HW_ROOT}/", "")
+        if word.startswith("-f "):
+            sources += files_of(word[3:].strip())
+        elif word.endswith(".sv"):
+            sources.append(word)
+    return sources
+
+
+def equiv(args):
+    """Proves a surviving row equal to the RTL with eqy, on the module it changes."""
+    row = next(r for r in load() if int(r["id"]) == args.id)
+    work = os.path.join(ROOT, "build", "mutants", f"equiv{args.id:03d}")
+    tree = os.path.join(work, "tree")
+    if not apply_row(row, tree):
+        sys.exit(f"mutants: row {args.id} no longer applies")
+    sources = [f for listing in args.filelist.split(",") for f in files_of(listing)]
+    include = os.path.join(ROOT, "rtl", "include")
+    def design(base):
+        paths = " ".join(os.path.join(base, f) for f in sources)
+        return (f"read_slang -DHW_NO_ASSERT -I {include} --top {args.top} {paths}\n"
+                f"prep -top {args.top}\n")
+    config = (f"[gold]\n{design(ROOT)}\n[gate]\n{design(tree)}\n"
+              "[strategy sat]\nuse sat\ndepth 5\n\n"
+              "[strategy sby]\nuse sby\ndepth 3\nengine smtbmc yices\n")
+    job = os.path.join(work, f"m{args.id:03d}.eqy")
+    with open(job, "w") as handle:
+        handle.write(config)
+    shutil.rmtree(os.path.join(work, f"m{args.id:03d}"), ignore_errors=True)
+    proc = subprocess.run(["eqy", "-j", str(os.cpu_count() or 2), "-f", job], cwd=work)
+    print(f"mutants: row {args.id} {'proved equal' if proc.returncode == 0 else 'NOT proved'}")
+    return proc.returncode
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -199,7 +238,13 @@ def main():
     p_run.add_argument("--sim", default="team")
     p_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     p_run.add_argument("--timeout", type=int, default=300)
+    p_equiv = sub.add_parser("equiv")
+    p_equiv.add_argument("id", type=int)
+    p_equiv.add_argument("top")
+    p_equiv.add_argument("filelist")
     args = parser.parse_args()
+    if args.command == "equiv":
+        return equiv(args)
     if args.command == "draw":
         draw(args)
         return 0

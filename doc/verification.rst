@@ -1,0 +1,121 @@
+=================================
+Haworth-PSN Verification Plan
+=================================
+
+1. Approach
+===========
+
+The block has one transaction-level reference model, the package
+``hw_ref_pkg`` in dv/ref. It holds the scan scoreboard, an independent March
+engine over its own SRAM model, the hub register and lock model, and the
+scheduler's path model (packets, credits, reservations and expected
+completion-queue entries). The router testbench keeps its own delivery
+scoreboard. The model and the tests were written from the Interface
+Specification and the unit documents' port tables, without reading the RTL
+bodies. Where a test and the RTL disagreed, the specification decided which
+one was fixed.
+
+Every test is self-checking, runs on a fixed seed, carries a cycle watchdog
+and ends with one line ``PASS <test>`` or ``FAIL <test>: <reason>``. The
+runner (scripts/run_tests.py) passes a test only when the simulator exits 0,
+the PASS line is there and no FAIL line is. Tests run with assertions on, in
+the team's simulator and in Verilator. A test with ``+RANDOM_INIT`` starts
+its device under test from random register contents before reset.
+
+2. Testbenches
+==============
+
+The testbenches and what each one drives are listed below. Their own
+documents give the test plans and results.
+
+====================  ========================  ===============================================
+Testbench             Device under test         Document
+====================  ========================  ===============================================
+``tb_mesh``           2x2 and 4x4 mesh of       Router test plan
+                      hw_rtr
+``tb_rtr_harness``    proof harnesses of        Router document, formal section
+                      hw_rtr
+``tb_ni``             hw_ni, both modes         Tile unit test plan
+``tb_scanhost``       hw_scanhost               Tile unit test plan
+``tb_mbist``          hw_mbist                  Tile unit test plan
+``tb_top``            hw_top, host access       Top-level access test plan
+``tb_path``           hw_top, main path         Main path test plan
+====================  ========================  ===============================================
+
+The test list, dv/tests.list, names each test with its testbench, file
+lists, parameters, seed and plusargs. ``make test`` runs the whole list in
+both simulators.
+
+3. Corner cases of the requirements
+===================================
+
+The requirements name five corner cases. Their coverage is given below.
+
+=================================================  ====================================================
+Corner case                                        Test or state
+=================================================  ====================================================
+Two lookaheads for one output in one cycle while   Not built yet: lookahead bypass is second-release
+a buffered flit waits                              work.
+A cluster powered off while its body flits hold    ``tile_ni`` (fence and power loss during a packet's
+a VC                                               delivery, sunk to its tail). A top-level case waits
+                                                   for fencing in the scheduler.
+A retry crossing its own late grant                Mailbox model (``make model``). The cache and
+                                                   allocator RTL are not built.
+The shared pool exhausted while every cluster      Mailbox model (``make model``). The allocator RTL
+still has quota left                               is not built.
+JTAG and APB claiming the fabric together          ``top_race``
+=================================================  ====================================================
+
+4. Mutation testing
+===================
+
+Thirty one-line RTL faults are shared among the units as listed below. A
+unit's rows are drawn by ``scripts/mutants.py draw`` (shuf over the unit's
+lines, half of them control lines, each fault taken from a fixed list of
+operators) and committed to dv/mutants.tsv before they are first run. Each
+row is applied to a copy of the tree and run against its test by
+``make mutants``. A row is killed only by a failed check, an assertion or
+the cycle watchdog. A build error or a time-out is no kill.
+
+============  =====  =====  ==========================================
+Unit          Share  Drawn  Result (``make mutants``)
+============  =====  =====  ==========================================
+hw_access     3      3      3 killed
+hw_ni         4      4      4 killed
+hw_scanhost   3      3      3 killed
+hw_mbist      3      3      3 killed
+hw_rtr        5      5      4 killed, 1 proved equal (row 17)
+hw_sched      3      3      3 killed
+hw_bira       3      0      unit not built
+hw_lrc        2      0      unit not built
+hw_alloc      3      0      unit not built
+hw_pdma       1      0      unit not built
+============  =====  =====  ==========================================
+
+Row 17 narrows the width of a cast of a one-bit value in a comparison, from
+4 bits to 2. The value and the comparison are unchanged. ``make
+mutants-equiv`` proves the mutated hw_rtr_input equal to the RTL with eqy, so
+the row survives as an equivalent fault and no row is waived.
+
+Two rows were first assigned to the random register test, which did not
+catch them. The lock test kills row 3 and the staging test kills row 1, and
+the table names those tests.
+
+5. Formal proofs and model checking
+===================================
+
+The router's proofs (``make formal``) and the mailbox models
+(``make model``) are described with their results in the router document
+and the Mailbox Protocol document. ``make formal`` was run once in this form
+and passed every task: k-induction proofs of credit conservation and of no
+interleaving within a VC on one router with abstract neighbours (2 and 8 VCs)
+and a bounded check of 20 cycles on a two-router link. ``make model`` and
+``make formal`` are not part of the per-landing CI.
+
+6. Not run yet
+==============
+
+Line and branch coverage, the proofs beyond the router, place and route,
+equivalence of a netlist to its RTL, and a gate-level test are not run yet.
+They join when every unit runs at the top level, as the requirements lay
+down.
