@@ -15,7 +15,7 @@ ONLY    ?= .
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team test-verilator model openocd formal synth-rtr mutants mutants-equiv clean
+.PHONY: all lint test test-team test-verilator test-verilator-top model openocd formal synth-rtr mutants mutants-equiv clean
 
 all: lint test elab
 
@@ -36,13 +36,22 @@ lint:
 # Tests
 # ============================================================================
 
+# Verilator builds of the top-level testbenches take 15 to 25 minutes each, so
+# make test runs them in the team's simulator only and test-verilator-top
+# runs them in Verilator outside the per-landing CI.
+VERILATOR_UNITS ?= ^(tile_|rtr_)
+VERILATOR_TOP   ?= ^(top_|path_)
+
 test: test-team test-verilator
 
 test-team:
 	python3 scripts/run_tests.py --sim team --jobs $(JOBS) --only '$(ONLY)'
 
 test-verilator:
-	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(ONLY)'
+	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(VERILATOR_UNITS)'
+
+test-verilator-top:
+	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(VERILATOR_TOP)'
 
 # ============================================================================
 # Models, proofs and the JTAG client

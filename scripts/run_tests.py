@@ -70,9 +70,13 @@ def verilator_build(test, coverage):
     digest = hashlib.sha1(key.encode()).hexdigest()[:10]
     obj = os.path.join(BUILD, "verilator", f"{test['top']}_{digest}")
     binary = os.path.join(obj, "V" + test["top"])
+    # Split the generated code and compile it lightly: the build, not the run,
+    # dominates the time of these tests
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-           "-O2", "-j", "4", "--top-module", test["top"], "-Mdir", obj]
+           "--output-split", "3000", "--output-split-cfuncs", "300",
+           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0", "-j", "4",
+           "--top-module", test["top"], "-Mdir", obj]
     cmd += ["-G" + p for p in test["params"]]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
