@@ -1,0 +1,240 @@
+===================================
+Host Access Path Top-Level Tests
+===================================
+
+1. Testbench
+============
+
+The testbench ``tb_top`` drives hw_top from a JTAG host and an APB host and
+checks every answer against the hub part of the transaction-level reference
+model. The clusters, the AXI slave and the fuse macro are held idle: power
+good high, scan ready low, SRAM read data, repair data and fuse
+acknowledge zero. The expected values come from the Interface
+Specification (sections 3, 4, 9 and 11) and no design internals are read.
+``tb_top`` takes the build parameters of hw_top (``MeshX``, ``MeshY``,
+``Srams``, ``FuseRecords``) and passes them down, so both builds are run
+from one testbench by parameter overrides.
+
+The fabric clock runs at 2.78 ns. TCK runs at 20 ns by default with its
+edges 333 ps off the fabric grid, a ratio of 7.19 that walks the phase of
+every crossing. A test may change the TCK period and phase or slow the fabric
+clock. A watchdog ends the run with ``$fatal`` after 4,000,000 fabric cycles
+(``+WATCHDOG=n`` changes it). Each test prints one verdict line, ``PASS
+<test>`` or ``FAIL <test>: <reason>``, calls ``$error`` on every failed check
+and ends with ``$finish``.
+
+The testbench is made of the files listed below.
+
+============================  =====================================================
+File                          Contents
+============================  =====================================================
+``dv/top/tb_top.sv``          hw_top, both hosts, clocks, resets, checks, watchdog
+``dv/top/tb_top_access.svh``  TAP, register, lock, same-cycle and interrupt tests
+``dv/top/tb_top_reset.svh``   Reset tests and the random-start smoke test
+``dv/top/tb_top.f``           File list of the testbench
+``dv/bfm/hw_jtag_host.sv``    JTAG host
+``dv/bfm/hw_apb_host.sv``     APB host
+``dv/bfm/bfm.f``              File list of the hosts
+``dv/ref/hw_ref_hub.svh``     Hub register file, lock and interrupt model
+============================  =====================================================
+
+2. Host models
+==============
+
+2.1 JTAG host
+-------------
+
+The JTAG host runs TCK freely and holds the TAP in Run-Test/Idle between
+scans. TMS and TDI change on the falling edge of TCK and TDO is sampled on
+the rising edge. TCK edges sit on a grid of half periods from a start time,
+so a new period or phase takes effect at the next edge. Every scan checks
+``tdo_oe_o`` high in Shift-IR and Shift-DR and every Capture-IR value, and
+counts a fault as a protocol error. The tasks are listed below.
+
+==========================  ==================================================================
+Task                        Action
+==========================  ==================================================================
+``set_tck``                 Sets the TCK period and the time of its first edge
+``reset_by_tms``            Five TMS high cycles, then Run-Test/Idle
+``reset_by_trst``           Asserts ``trst_ni`` at once, releases it on a falling TCK edge
+``trst_assert``             Asserts ``trst_ni`` at once, for a test that times its release
+``trst_release``            Releases ``trst_ni`` on a falling edge, then Run-Test/Idle
+``ir_scan``                 Scans one instruction and returns the captured value
+``dr_scan``                 Scans up to 128 bits, can assert ``trst_ni`` before a given bit
+``read_idcode``             IDCODE data register scan
+``measure_dr``              Length of the selected data register, by a pattern shifted through
+``fabric_start``            Launches one FABRIC access and returns after Update-DR
+``fabric_capture``          One FABRIC capture, returns status and read data
+``fabric_wait``             Captures until the status leaves BUSY, at most ``max_polls`` times
+``fabric_read``             ``fabric_start`` and ``fabric_wait`` of a read
+``fabric_write``            ``fabric_start`` and ``fabric_wait`` of a write
+==========================  ==================================================================
+
+The host counts the end of each shift (``shift_count``) and each Update-DR
+(``update_count``), so a test can place an APB transfer or a reset on an
+exact fabric cycle after a JTAG launch.
+
+2.2 APB host
+------------
+
+The APB host drives one transfer at a time from the rising edge of
+``clk_i``. ``transfer``, ``read`` and ``write`` return the read data and
+PSLVERR at the edge that samples PREADY high. A delay argument places the
+setup phase on the (delay+1)-th rising edge after the call, which lines an
+APB access up with a JTAG access. A transfer without PREADY after 10,000
+cycles is an error.
+
+3. Reference model
+==================
+
+``hw_ref_hub`` executes host accesses in order and returns the expected
+outcome (done, refused, unmapped) with the expected read data and a mask of
+the bits it predicts. It holds the lock owner, SCRATCH, the interrupt status
+and enable, and the staging words and pending flag of each host. Same-cycle
+accesses are applied APB first, then JTAG. The following readings of the
+specification are built into it.
+
+* A write by a host that does not own the lock is refused, whichever
+  register it addresses, read-only registers included.
+* A refused write to an unmapped address may report DENIED or ERROR on JTAG.
+* BREAK of a free lock or of an APB lock, and owner writes to read-only
+  registers, have no specified outcome and are not checked.
+* SCRATCH and IRQ_ENABLE have no specified reset value and are checked only
+  after a write. Lock owner, interrupt status and staging are zero after a
+  fabric reset.
+* Of each register only the specified fields are compared. Of IRQ_STATUS only
+  bit 2 (lock broken) is compared, because the other bits belong to other
+  units.
+
+4. Tests
+========
+
+The tests are listed below. Each starts after both resets and selects itself
+with ``+TEST=<name>``.
+
+================  =================================================================================
+Test              Stimulus and checks
+================  =================================================================================
+``idcode``        IDCODE right after ``trst_ni`` with no instruction scanned, after a TMS reset,
+                  and at TCK periods of 20, 27 and 33.3 ns; Capture-IR value 0b0001
+``ir_walk``       Every 4-bit instruction: captured IR, data register length by a pattern
+                  shifted through (IDCODE 32, FABRIC 44, all others 1) and captured value
+``regs``          ID, BUILD, LOCK, SCRATCH and interrupt registers read by both hosts, SCRATCH and
+                  IRQ_ENABLE written and read back by the lock owner of each host
+``lock``          Claim, second claim, release by the owner and by the other host, writes by the
+                  non-owner, BREAK with the key, a wrong key and no key, JTAG BREAK of an APB lock
+                  and of its own, partial strobes, lock op zero, unmapped reads and writes (0x018,
+                  0x0FC, 0x500) from both hosts
+``race``          Same-cycle accesses, placed by calibration (section 4.1): two claims (APB one
+                  cycle early, same cycle, one cycle late), BREAK against a JTAG write, APB claim
+                  against JTAG release, APB release against JTAG claim, two SCRATCH writes
+``staging``       JTAG stages 4 INJ_DATA words, APB breaks the lock: JTAG staging reads zero,
+                  JTAG INJ_COMMIT is DENIED, JTAG INJ_STATUS shows nothing pending, APB staging is
+                  its own
+``irq``           Lock-broken status raises ``irq_o`` only while enabled, JTAG clear refused,
+                  zero written and partial strobes clear nothing, W1C clears, second break
+``random``        160 sequential accesses from a random host to random access-unit registers
+                  with random lock operations, keys, data and strobes (``+OPERATIONS=n``)
+``fabric_reset``  ``rst_ni`` 1, 3, 5 and 8 ns after a JTAG claim and after a SCRATCH write is
+                  launched, and a claim launched in reset: status ABORTED, the lock stays free and
+                  SCRATCH never takes the written value, also 500 cycles later
+``tap_reset``     ``trst_ni`` 1 to 150 ns after a SCRATCH write is launched, in Shift-DR and on
+                  the start bit, and with the fabric clock slowed to 1 MHz so that the old
+                  handshake is still open: the new write sees BUSY only while it may, then
+                  completes, and APB reads of SCRATCH see old, cut (at most once) and new values in
+                  that order
+``first_cycle``   APB transfer started in reset (PREADY low throughout, completes after), APB
+                  setup on the first edge after ``rst_ni`` rises, JTAG right after ``trst_ni``,
+                  JTAG claim launched as ``rst_ni`` rises and one TCK later (status OK with JTAG
+                  owning the lock, or ABORTED with the lock free)
+``smoke``         Cluster, AXI and fuse outputs idle in reset, control outputs known after it,
+                  register access from both hosts; run from a random initial state
+================  =================================================================================
+
+4.1 Same-cycle calibration
+--------------------------
+
+TCK is set to 8 fabric clock periods, its edges 500 ps after a rising
+fabric edge, so every JTAG launch meets the fabric clock at the same phase.
+With the lock-broken status bit set, a JTAG write of IRQ_ENABLE gives the
+number of fabric edges from the end of its shift to ``irq_o`` rising. An APB
+write of IRQ_ENABLE started a known number of edges after the same point
+gives the APB latency. Their difference is the APB delay at which both hosts
+reach the register file in one cycle. The test prints the values it found.
+
+5. Running
+==========
+
+The file lists use ``HW_ROOT``, which must name the repository root. The
+simulator run of one test is the following, with ``-GMeshX=4 -GMeshY=4
+-GSrams=64 -GFuseRecords=128`` added for the large build and
+``--two-state=random:<seed> --two-state-module hw_top`` for a random start.
+The make include of the tools folder holds the command.
+
+.. code-block:: sh
+
+   export HW_ROOT=$PWD
+   <simulator> -f rtl/hw_top.f -f dv/ref/ref.f -f dv/bfm/bfm.f -f dv/top/tb_top.f \
+       --top tb_top --seed 1 +TEST=regs
+
+The Verilator build and run are the following. ``-G`` options select the
+large build, and ``+verilator+rand+reset+2`` gives a random start.
+
+.. code-block:: sh
+
+   export HW_ROOT=$PWD
+   verilator --binary --timing --assert -Wno-fatal -f rtl/hw_top.f -f dv/ref/ref.f \
+       -f dv/bfm/bfm.f -f dv/top/tb_top.f --top-module tb_top -Mdir build/top_small
+   build/top_small/Vtb_top +verilator+seed+1 +TEST=regs
+
+6. OpenOCD session
+==================
+
+``dv/openocd/run.sh`` (``make openocd``) builds a Verilator simulation of
+hw_top whose TAP pins come from a remote_bitbang server in
+``dv/openocd/hw_bitbang.c``. The server listens on 127.0.0.1 only and ends
+when the client quits or disconnects, after 10 s without a command, after
+120 s or after 20 million commands. Every TCK level lasts 10 ns. OpenOCD then
+runs ``dv/openocd/hw_tap.cfg``: it declares the TAP with its IDCODE and
+Capture-IR value, reads IDCODE, and for every 4-bit instruction shifts a
+64-bit pattern through the data register to find its length. The script
+checks IDCODE 0x14850001 and lengths of 32 for IDCODE, 44 for FABRIC and 1
+for every other code, and prints ``PASS openocd`` or ``FAIL openocd:
+<reason>``.
+
+7. Results
+==========
+
+Every test was run with seeds 1, 2 and 3 on both builds in the team's
+simulator, and with Verilator seeds 1, 2 and 3 on the small build and seed 1
+on the large build. All runs passed, as listed below. ``smoke`` was also run
+from a random initial state with seeds 1 to 3 on both builds in both
+simulators, and with seeds 4 to 8 in Verilator on the small build. The runs
+of ``random`` in the team's simulator used 300 operations. Run times are
+wall-clock seconds of one run on a shared two-core machine and vary with its
+load.
+
+================  ===========  ===========  ===============  ===============
+Test              Small        Large        Small Verilator  Large Verilator
+================  ===========  ===========  ===============  ===============
+``idcode``        pass, 2 s    pass, 6 s    pass, 1 s        pass, 1 s
+``ir_walk``       pass, 5 s    pass, 7 s    pass, 2 s        pass, 9 s
+``regs``          pass, 7 s    pass, 7 s    pass, 6 s        pass, 17 s
+``lock``          pass, 7 s    pass, 7 s    pass, 5 s        pass, 13 s
+``race``          pass, 7 s    pass, 7 s    pass, 5 s        pass, 13 s
+``staging``       pass, 7 s    pass, 8 s    pass, 4 s        pass, 10 s
+``irq``           pass, 2 s    pass, 5 s    pass, 1 s        pass, 3 s
+``random``        pass, 14 s   pass, 22 s   pass, 18 s       pass, 54 s
+``fabric_reset``  pass, 8 s    pass, 12 s   pass, 5 s        pass, 17 s
+``tap_reset``     pass, 7 s    pass, 12 s   pass, 5 s        pass, 35 s
+``first_cycle``   pass, 3 s    pass, 8 s    pass, 1 s        pass, 4 s
+``smoke``         pass, 6 s    pass, 8 s    pass, 2 s        pass, 8 s
+================  ===========  ===========  ===============  ===============
+
+The calibration of ``race`` saw the JTAG write on ``irq_o`` 21 fabric edges
+after the end of its shift, and an APB write started with a delay of 4 after
+8 edges, so the two hosts meet in one cycle at an APB delay of 17.
+
+The OpenOCD session (``make openocd``) read IDCODE 0x14850001 and found data
+registers of 32 bits for IDCODE, 44 for FABRIC and 1 for each of the other 14
+instructions.

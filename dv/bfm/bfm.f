@@ -1,0 +1,2 @@
+${HW_ROOT}/dv/bfm/hw_jtag_host.sv
+${HW_ROOT}/dv/bfm/hw_apb_host.sv

@@ -1,0 +1,308 @@
+// ============================================================================
+// tb_top.sv  Top-level testbench of the host access path
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_top
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+  import hw_ref_pkg::*;
+#(
+    parameter int unsigned MeshX       = 2,
+    parameter int unsigned MeshY       = 2,
+    parameter int unsigned Srams       = 16,
+    parameter int unsigned FuseRecords = 32
+);
+
+  localparam int unsigned Clusters = MeshX * MeshY;
+
+  // Fabric clock of 2.78 ns on a 1.39 ns grid of edges
+  localparam longint ClkHalfPs = 1390;
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+
+  string           test_name;
+  int unsigned     errors;
+  int unsigned     checks;
+  string           first_error;
+  bit              verdict_printed;
+  // Reset starts high and falls at time zero, so every asynchronous reset
+  // sees an edge even from a random initial state
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b1;
+  longint          clk_half_ps;
+  longint unsigned cycle;
+  longint unsigned watchdog_cycles;
+
+  initial begin
+    clk         = 1'b0;
+    clk_half_ps = ClkHalfPs;
+    forever begin
+      #(real'(clk_half_ps) / 1000.0);
+      clk = ~clk;
+    end
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_cycles) begin
+      if (!verdict_printed) $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic                             tck;
+  logic                             trst_n;
+  logic                             tms;
+  logic                             tdi;
+  logic                             tdo;
+  logic                             tdo_oe;
+  logic                             psel;
+  logic                             penable;
+  logic                             pwrite;
+  logic        [        11:0]       paddr;
+  logic        [        31:0]       pwdata;
+  logic        [         3:0]       pstrb;
+  logic        [         2:0]       pprot;
+  logic        [        31:0]       prdata;
+  logic                             pready;
+  logic                             pslverr;
+  axi_req_t                         axi_req;
+  axi_rsp_t                         axi_rsp;
+  logic                             irq;
+  fuse_req_t                        fuse_req;
+  fuse_rsp_t                        fuse_rsp;
+  logic        [Clusters-1:0]       pwr_ok;
+  scan_req_t   [Clusters-1:0]       scan_req;
+  scan_rsp_t   [Clusters-1:0]       scan_rsp;
+  sram_req_t   [Clusters-1:0]       sram_req;
+  logic        [Clusters-1:0][31:0] sram_rdata;
+  repair_req_t [Clusters-1:0]       repair_req;
+  logic        [Clusters-1:0]       repair_data;
+
+  // Clusters, memory and fuse macro idle
+  assign axi_rsp     = '0;
+  assign fuse_rsp    = '0;
+  assign pwr_ok      = '1;
+  assign scan_rsp    = '0;
+  assign sram_rdata  = '0;
+  assign repair_data = '0;
+
+  hw_top #(
+      .MeshX      (MeshX),
+      .MeshY      (MeshY),
+      .Srams      (Srams),
+      .FuseRecords(FuseRecords)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .test_mode_i  (1'b0),
+      .tck_i        (tck),
+      .trst_ni      (trst_n),
+      .tms_i        (tms),
+      .tdi_i        (tdi),
+      .tdo_o        (tdo),
+      .tdo_oe_o     (tdo_oe),
+      .psel_i       (psel),
+      .penable_i    (penable),
+      .pwrite_i     (pwrite),
+      .paddr_i      (paddr),
+      .pwdata_i     (pwdata),
+      .pstrb_i      (pstrb),
+      .pprot_i      (pprot),
+      .prdata_o     (prdata),
+      .pready_o     (pready),
+      .pslverr_o    (pslverr),
+      .axi_req_o    (axi_req),
+      .axi_rsp_i    (axi_rsp),
+      .irq_o        (irq),
+      .fuse_req_o   (fuse_req),
+      .fuse_rsp_i   (fuse_rsp),
+      .pwr_ok_i     (pwr_ok),
+      .scan_req_o   (scan_req),
+      .scan_rsp_i   (scan_rsp),
+      .sram_req_o   (sram_req),
+      .sram_rdata_i (sram_rdata),
+      .repair_req_o (repair_req),
+      .repair_data_i(repair_data)
+  );
+
+  // ==========================================================================
+  // Hosts
+  // ==========================================================================
+
+  hw_jtag_host u_jtag (
+      .tck_o   (tck),
+      .trst_no (trst_n),
+      .tms_o   (tms),
+      .tdi_o   (tdi),
+      .tdo_i   (tdo),
+      .tdo_oe_i(tdo_oe)
+  );
+
+  hw_apb_host u_apb (
+      .clk_i    (clk),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
+  );
+
+  // ==========================================================================
+  // Checking
+  // ==========================================================================
+
+  hw_ref_hub model;
+
+  // The verdict goes ahead of the first $error under Verilator, which stops
+  // there by default
+  task automatic fail(input string message);
+    errors++;
+    if (errors == 1) begin
+      first_error = message;
+`ifdef VERILATOR
+      $display("FAIL %s: %s", test_name, message);
+      verdict_printed = 1'b1;
+`endif
+    end
+    $error("%s: %s", test_name, message);
+  endtask
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) fail(message);
+  endtask
+
+  // Fabric reset of n cycles, asserted at once and released mid-cycle
+  task automatic fabric_reset(input int unsigned cycles = 8);
+    rst_n = 1'b0;
+    model.reset();
+    repeat (cycles) @(posedge clk);
+    #(real'(clk_half_ps) / 1000.0);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Register access from one host, checked against the model in order
+  task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, input logic [3:0] strb = 4'hF);
+    logic        error;
+    hub_result_t expected;
+    string       mismatch;
+    u_apb.transfer(write, addr, write ? wdata : '0, write ? strb : 4'h0, rdata, error);
+    expected = model.access(HOST_APB, write, addr, wdata, strb);
+    mismatch = model.check_apb(expected, rdata, error);
+    check(mismatch == "", $sformatf("APB %s %03h: %s", write ? "write" : "read", addr, mismatch));
+  endtask
+
+  task automatic jtag_access(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                             output logic [31:0] rdata);
+    jtag_status_e status;
+    hub_result_t  expected;
+    string        mismatch;
+    u_jtag.fabric_start(write, addr, wdata);
+    u_jtag.fabric_wait(status, rdata);
+    expected = model.access(HOST_JTAG, write, addr, wdata);
+    mismatch = model.check_jtag(expected, rdata, status);
+    check(mismatch == "", $sformatf("JTAG %s %03h: %s", write ? "write" : "read", addr, mismatch));
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] wdata,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] unused_rdata;
+    apb_access(1'b1, addr, wdata, unused_rdata, strb);
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr);
+    logic [31:0] unused_rdata;
+    apb_access(1'b0, addr, '0, unused_rdata);
+  endtask
+
+  task automatic jtag_write(input logic [11:0] addr, input logic [31:0] wdata);
+    logic [31:0] unused_rdata;
+    jtag_access(1'b1, addr, wdata, unused_rdata);
+  endtask
+
+  task automatic jtag_read(input logic [11:0] addr);
+    logic [31:0] unused_rdata;
+    jtag_access(1'b0, addr, '0, unused_rdata);
+  endtask
+
+  function automatic logic [31:0] lock_word(lock_op_e op, logic [15:0] key = 16'h0000);
+    return {key, 14'b0, op};
+  endfunction
+
+  // irq_o against the model, once the write has had time to reach it
+  task automatic check_irq(input string where);
+    repeat (3) @(posedge clk);
+    if (model.irq_known())
+      check(irq === model.irq_expected(), $sformatf(
+            "%s: irq_o %b, expected %b", where, irq, model.irq_expected()));
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  `include "tb_top_access.svh"
+  `include "tb_top_reset.svh"
+
+  initial begin
+    int unsigned seed;
+    errors          = 0;
+    checks          = 0;
+    first_error     = "";
+    verdict_printed = 1'b0;
+    rst_n           = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 4_000_000;
+    model = new(MeshX, MeshY, Srams, FuseRecords);
+
+    // Both resets at power-up
+    u_jtag.trst_assert();
+    repeat (8) @(posedge clk);
+    fabric_reset();
+    u_jtag.trst_release();
+
+    case (test_name)
+      "idcode":       test_idcode();
+      "ir_walk":      test_ir_walk();
+      "regs":         test_regs();
+      "lock":         test_lock();
+      "race":         test_race();
+      "staging":      test_staging();
+      "irq":          test_irq();
+      "random":       test_random();
+      "fabric_reset": test_fabric_reset();
+      "tap_reset":    test_tap_reset();
+      "first_cycle":  test_first_cycle();
+      "smoke":        test_smoke();
+      default:        fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (u_jtag.protocol_errors != 0 || u_apb.timeouts != 0)
+      fail($sformatf(
+           "%0d JTAG protocol errors, %0d APB time-outs", u_jtag.protocol_errors, u_apb.timeouts));
+    if (errors == 0 && checks == 0) fail("no check ran");
+    if (errors == 0) $display("PASS %s", test_name);
+    else if (!verdict_printed)
+      $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+    $finish;
+  end
+
+endmodule
