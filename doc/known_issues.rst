@@ -59,4 +59,11 @@ Mailbox models are reduced             The Mailbox Protocol document (model chec
                                        reduced models leave out.
 Stream rate of one VC                  A single VC of buffered flits streams at about 0.45 flits a cycle
                                        (``rtr_measure_4x4``). No target applies to the plain pipeline.
+Verilator builds of the top-level      The builds of ``tb_top`` and ``tb_path`` take 15 to 25 minutes,
+testbenches are slow                   mostly in compiling the testbench's own process. The top-level
+                                       tests run in Verilator only in ``make test-verilator-top``,
+                                       outside the per-landing CI.
+Path testbench models 10 SRAMs a       ``tb_path`` instantiates at most 10 SRAM models per cluster to
+cluster                                keep the large build's run short, so ``path_large_smoke`` tests
+                                       SRAM 9 rather than 63.
 =====================================  ================================================================
