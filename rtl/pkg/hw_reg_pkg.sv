@@ -39,7 +39,8 @@ package hw_reg_pkg;
   localparam logic [RegAddrWidth-1:0] REG_PDMA_BASE = 12'h600;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_BASE = 12'h800;
 
-  // Unit windows, decoded from address bits [11:8]
+  // Unit windows, decoded from address bits [11:8]. Window 5 is unmapped and
+  // is refused by hw_access before this decode is used.
   typedef enum logic [1:0] {
     HUB_UNIT_ACCESS = 2'd0,
     HUB_UNIT_SCHED  = 2'd1,
