@@ -15,7 +15,7 @@ ONLY    ?= .
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team test-verilator test-verilator-top model openocd formal synth-rtr mutants mutants-equiv clean
+.PHONY: all lint test test-team test-verilator test-verilator-top model openocd formal synth-rtr mutants clean
 
 all: lint test elab
 
@@ -81,10 +81,6 @@ openocd:
 
 mutants:
 	python3 scripts/mutants.py run --sim team
-
-# Surviving rows proved equal to the RTL
-mutants-equiv:
-	python3 scripts/mutants.py equiv 17 hw_rtr_input rtl/common.f,rtl/rtr/rtr.f
 
 clean:
 	rm -rf $(BUILD)

@@ -74,8 +74,9 @@ unit's rows are drawn by ``scripts/mutants.py draw`` (shuf over the unit's
 lines, half of them control lines, each fault taken from a fixed list of
 operators) and committed to dv/mutants.tsv before they are first run. Each
 row is applied to a copy of the tree and run against its test by
-``make mutants``. A row is killed only by a failed check, an assertion or
-the cycle watchdog. A build error or a time-out is no kill.
+``make mutants``, which fails on any survivor that is not proved equal. A
+row is killed only by a failed check, an assertion or the cycle watchdog. A
+build error or a time-out is no kill.
 
 ============  =====  =====  ==========================================
 Unit          Share  Drawn  Result (``make mutants``)
@@ -93,9 +94,9 @@ hw_pdma       1      0      unit not built
 ============  =====  =====  ==========================================
 
 Row 17 narrows the width of a cast of a one-bit value in a comparison, from
-4 bits to 2. The value and the comparison are unchanged. ``make
-mutants-equiv`` proves the mutated hw_rtr_input equal to the RTL with eqy, so
-the row survives as an equivalent fault and no row is waived.
+4 bits to 2. The value and the comparison are unchanged. dv/mutants_equiv.tsv
+names the row, and ``make mutants`` proves the mutated hw_rtr_input equal to
+the RTL with eqy whenever the row survives. No row is waived.
 
 Two rows were first assigned to the random register test, which did not
 catch them. The lock test kills row 3 and the staging test kills row 1, and

@@ -9,7 +9,9 @@ draw UNIT COUNT SEED   draws COUNT lines of a unit with shuf, half of them
                        operator list and appends the rows to dv/mutants.tsv.
 run [--only RE]        applies each row to a copy of the tree and runs the
                        row's test there. A row is killed when the test fails
-                       by a check, an assertion or the cycle watchdog.
+                       by a check, an assertion or the cycle watchdog. A
+                       survivor named in dv/mutants_equiv.tsv is proved
+                       equal to the RTL with eqy instead.
 equiv ID TOP LIST      proves a surviving row equal to the RTL with eqy, on
                        the module TOP built from the file lists LIST (comma separated).
 
@@ -29,6 +31,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+EQUIV_TABLE = os.path.join(ROOT, "dv", "mutants_equiv.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
 # Operators, tried in a random order until one applies
@@ -175,15 +178,28 @@ def run(args):
             verdict = "SURVIVED"
         return row, verdict
 
-    counts = {"KILLED": 0, "SURVIVED": 0, "GONE": 0, "NOBUILD": 0}
+    # Survivors named in the equivalence list are proved equal to the RTL
+    equal_list = {}
+    if os.path.exists(EQUIV_TABLE):
+        with open(EQUIV_TABLE) as handle:
+            equal_list = {int(r["id"]): r for r in csv.DictReader(handle, delimiter="\t")}
+
+    counts = {"KILLED": 0, "SURVIVED": 0, "GONE": 0, "NOBUILD": 0, "EQUAL": 0}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, verdict in pool.map(one, rows):
-            counts[verdict] += 1
-            print(f"{verdict:8s} m{int(row['id']):03d} {row['unit']:10s} {row['file']}:{row['line']} "
-                  f"{row['operator']} -> {row['test']}", flush=True)
+        results = list(pool.map(one, rows))
+    for row, verdict in results:
+        if verdict == "SURVIVED" and int(row["id"]) in equal_list:
+            entry = equal_list[int(row["id"])]
+            proof = argparse.Namespace(id=int(row["id"]), top=entry["top"],
+                                       filelist=entry["filelists"])
+            if equiv(proof) == 0:
+                verdict = "EQUAL"
+        counts[verdict] += 1
+        print(f"{verdict:8s} m{int(row['id']):03d} {row['unit']:10s} {row['file']}:{row['line']} "
+              f"{row['operator']} -> {row['test']}", flush=True)
     killed, survived, gone = counts["KILLED"], counts["SURVIVED"], counts["GONE"]
-    print(f"mutants: {killed} killed, {survived} survived, {gone} gone, "
-          f"{counts['NOBUILD']} did not build")
+    print(f"mutants: {killed} killed, {counts['EQUAL']} proved equal, {survived} survived, "
+          f"{gone} gone, {counts['NOBUILD']} did not build")
     return 1 if survived else 0
 
 
@@ -219,7 +235,9 @@ def equiv(args):
     with open(job, "w") as handle:
         handle.write(config)
     shutil.rmtree(os.path.join(work, f"m{args.id:03d}"), ignore_errors=True)
-    proc = subprocess.run(["eqy", "-j", str(os.cpu_count() or 2), "-f", job], cwd=work)
+    with open(os.path.join(work, "eqy.log"), "w") as log:
+        proc = subprocess.run(["eqy", "-j", str(os.cpu_count() or 2), "-f", job], cwd=work,
+                              stdout=log, stderr=subprocess.STDOUT)
     print(f"mutants: row {args.id} {'proved equal' if proc.returncode == 0 else 'NOT proved'}")
     return proc.returncode
 

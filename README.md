@@ -74,7 +74,7 @@ Each figure names the make target that measured it.
 | hw_rtr at 360 MHz, ASAP7 slow corner | 630 ps slack, 52,559 cells | slack >= 0 | `make synth-rtr` |
 | Credit conservation and no interleaving | proved (k-induction) | proved | `make formal` |
 | Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
-| Mutants of the built units | 20 killed, 1 proved equal | all killed or proved equal | `make mutants`, `make mutants-equiv` |
+| Mutants of the built units | 20 killed, 1 proved equal | all killed or proved equal | `make mutants` |
 
 The targets of the second release (2 cycles a hop with lookahead bypass,
 fairness within 3%, fencing within 2,048 cycles, mailbox answers within
@@ -90,8 +90,7 @@ The test command is `make test`. The other targets are listed below.
 | `make test` | Every test of dv/tests.list in the team's simulator, and the unit and router tests in Verilator |
 | `make test-verilator-top` | The top-level tests in Verilator (builds take 15 to 25 minutes each) |
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
-| `make mutants` | Runs the mutants of dv/mutants.tsv against their tests |
-| `make mutants-equiv` | Proves the surviving mutant equal to the RTL |
+| `make mutants` | Runs the mutants of dv/mutants.tsv against their tests, and proves the survivors of dv/mutants_equiv.tsv equal to the RTL |
 | `make formal` | SymbiYosys proofs of the router |
 | `make model` | Murphi models of the mailbox, checked with rumur |
 | `make openocd` | OpenOCD reads IDCODE and walks the instruction register over remote_bitbang |
