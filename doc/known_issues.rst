@@ -63,6 +63,9 @@ Verilator builds of the top-level      The builds of ``tb_top`` and ``tb_path`` 
 testbenches are slow                   mostly in compiling the testbench's own process. The top-level
                                        tests run in Verilator only in ``make test-verilator-top``,
                                        outside the per-landing CI.
+RAM wrapper macro path is not          ``hw_ram_1p`` maps arrays over 4,096 bits to the kit's 128x64
+simulated                              macro, but no unit uses such an array yet, so the macro branch
+                                       has no simulation model and no test.
 Path testbench models 10 SRAMs a       ``tb_path`` instantiates at most 10 SRAM models per cluster to
 cluster                                keep the large build's run short, so ``path_large_smoke`` tests
                                        SRAM 9 rather than 63.
