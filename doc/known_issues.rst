@@ -59,10 +59,13 @@ Mailbox models are reduced             The Mailbox Protocol document (model chec
                                        reduced models leave out.
 Stream rate of one VC                  A single VC of buffered flits streams at about 0.45 flits a cycle
                                        (``rtr_measure_4x4``). No target applies to the plain pipeline.
-Verilator builds of the top-level      The builds of ``tb_top`` and ``tb_path`` take 15 to 25 minutes,
-testbenches are slow                   mostly in compiling the testbench's own process. The top-level
-                                       tests run in Verilator only in ``make test-verilator-top``,
-                                       outside the per-landing CI.
+Verilator builds of the top-level      The build of ``tb_top`` takes about 15 minutes, mostly in
+testbenches are slow                   compiling the testbench's own process, and its 15 tests pass in
+                                       ``make test-verilator-top``, outside the per-landing CI. The
+                                       build of ``tb_path`` did not finish within the runner's 900 s
+                                       limit, in Verilator's optimization passes, so the 11 path tests
+                                       fail there as not built and have run only in the team's
+                                       simulator.
 RAM wrapper macro path is not          ``hw_ram_1p`` maps arrays over 4,096 bits to the kit's 128x64
 simulated                              macro, but no unit uses such an array yet, so the macro branch
                                        has no simulation model and no test.

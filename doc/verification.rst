@@ -19,7 +19,11 @@ Every test is self-checking, runs on a fixed seed, carries a cycle watchdog
 and ends with one line ``PASS <test>`` or ``FAIL <test>: <reason>``. The
 runner (scripts/run_tests.py) passes a test only when the simulator exits 0,
 the PASS line is there and no FAIL line is. Tests run with assertions on, in
-the team's simulator and in Verilator. A test with ``+RANDOM_INIT`` starts
+the team's simulator and in Verilator. ``make test`` runs the unit and
+router tests in both simulators and the top-level tests in the team's
+simulator. ``make test-verilator-top`` runs the top-level tests in Verilator:
+the access tests pass there, and the path testbench does not yet build
+within the runner's time limit (see the known issues). A test with ``+RANDOM_INIT`` starts
 its device under test from random register contents before reset.
 
 2. Testbenches
