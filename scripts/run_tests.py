@@ -4,6 +4,7 @@
 # ============================================================================
 """Runs the tests of dv/tests.list in one simulator and prints a summary.
 
+The build folder is build/sim, or HW_SIM_BUILD when set.
 A test passes when the simulator exits 0, prints a line "PASS <test>" and no
 line "FAIL <test>". Tests named
 in doc/known_issues.rst are run and reported, but do not fail the run.
@@ -20,7 +21,7 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-BUILD = os.path.join(ROOT, "build", "sim")
+BUILD = os.environ.get("HW_SIM_BUILD", os.path.join(ROOT, "build", "sim"))
 
 # File lists name their files from the tree that holds this script
 os.environ["HW_ROOT"] = ROOT
