@@ -192,7 +192,7 @@ VNET        Direction              Messages
 ==========  =====================  ===============================================
 CTRL (0)    controller to cluster  ``REG_WR``, ``REG_RD``, ``MBIST_RUN``, ``LRC_CMD``
 CTRL (0)    cluster to controller  ``COMPL``, ``RD_DATA``, ``CREDIT``, ``HEARTBEAT``,
-                                   ``MBIST_FAIL``, ``SCAN_RESULT``
+                                   ``MBIST_FAIL``, ``SCAN_RESULT``, ``LRC_REPORT``
 SCAN (1)    controller to cluster  ``SCAN_SETUP``, ``SCAN_DATA``
 REQ (2)     LRC to allocator       ``SPARE_REQ``
 RSP (3)     allocator to LRC       ``SPARE_GRANT``, ``SPARE_REFUSE``, ``BOOT_RECORD``,
@@ -268,7 +268,7 @@ Type                Code   Flits   Head fields               Body
 ``REG_WR``          01     2       ``reg_cmd_fields_t``      Tail bits [31:0]: write data
 ``REG_RD``          02     1       ``reg_cmd_fields_t``      none
 ``MBIST_RUN``       03     1       ``mbist_run_fields_t``    none
-``LRC_CMD``         04     1       LRC document              none
+``LRC_CMD``         04     1       ``lrc_cmd_fields_t``      none
 ``SCAN_SETUP``      08     1       ``scan_setup_fields_t``   none
 ``SCAN_DATA``       09     2-9     zero                      one ``scan_slice_t`` a flit
 ``SPARE_REQ``       10-14  1       Mailbox Protocol          none
@@ -278,6 +278,7 @@ Type                Code   Flits   Head fields               Body
 ``HEARTBEAT``       1B     1       bits [1:0]: ``unit_e``    none
 ``MBIST_FAIL``      1C     2       ``mbist_fail_fields_t``   Tail bits [31:0]: failing bits
 ``SCAN_RESULT``     1D     1       ``scan_result_fields_t``  none
+``LRC_REPORT``      1E     1       ``lrc_report_fields_t``   none
 ==================  =====  ======  ========================  =====================================
 
 A CTRL packet to a cluster has at most 2 flits. Messages from a cluster to
@@ -317,7 +318,8 @@ A ``SCAN_SETUP`` causes at most one answer (a ``COMPL`` with status ERROR
 when it ends a run in progress). A ``SCAN_DATA`` packet causes at most 8
 answers, one ``SCAN_RESULT`` for each pattern whose unload window ends in
 it. ``CREDIT`` and ``HEARTBEAT`` messages are consumed by the scheduler and
-are not answers.
+are not answers. ``LRC_REPORT`` is sent by the LRC on its own (section 8.7)
+and is not an answer either. The scheduler queues it without a reservation.
 
 6.3 Status codes
 ----------------
@@ -419,6 +421,20 @@ Address    Name                   Type  Contents
 0x240+4i   ``MBIST_PROGRAM[i]``   RW    March element i of 16, refused while busy
 0x280+8i   ``MBIST_LOG[i]``       RO    Failing word i of 8: word 0 ``mbist_fail_fields_t``,
                                         word 1 failing bits
+0x300      ``LRC_STATUS``         RO    ``lrc_status_t`` (section 8.7)
+0x304      ``LRC_RETRY_TIMEOUT``  RW    [15:0] cycles before a request is resent, reset 1,024
+0x308      ``LRC_RETRY_LIMIT``    RW    [3:0] resends before the retry-limit report, reset 3
+0x30C      ``LRC_COUNTS``         RO    [7:0] answers dropped, [15:8] resends, [23:16]
+                                        analyses discarded, each saturating
+0x310      ``LRC_UNREPAIRED0``    RO    SRAMs 31 to 0 left unrepaired, one bit each
+0x314      ``LRC_UNREPAIRED1``    RO    SRAMs 63 to 32 left unrepaired
+0x318      ``LRC_LAST``           RO    Last analysis: [5:0] SRAM, [7:6] verdict (0 none,
+                                        1 no fail, 2 repair chosen, 3 unrepairable),
+                                        [9:8] row spares chosen, [11:10] column spares chosen
+0x31C      ``LRC_CHAIN``          RO    [15:0] chain loads completed, saturating; [31:16]
+                                        ones seen on ``repair_data_i`` during the last load
+0x380+4i   ``LRC_ENTRY[i]``       RO    Entry i of 32: [17:0] repair (``repair_t``), [19:18]
+                                        state (``lrc_entry_state_e``)
 =========  =====================  ====  ===================================================
 
 8.3 Scan
@@ -506,6 +522,142 @@ credit. A packet whose body
 flits are still in the mesh when the fence starts is sunk to its tail. REQ
 and RSP traffic and the LRC are never fenced.
 
+8.6 Redundancy analysis
+-----------------------
+
+The BIRA analyses the SRAM of each MBIST run with the spares that the LRC
+reports still free for that SRAM. A fail is one failing cell, named by its row
+and its physical column ``{bit, col}``. A spare row replaces one row of the
+SRAM and a spare column one physical column in every row. The signals between
+the MBIST, the BIRA and the LRC are listed below. All are synchronous to
+``clk_i``.
+
+==========================  ======  ======================  ==============================================
+Signal                      From    Type                    Description
+==========================  ======  ======================  ==============================================
+``bira_start``              MBIST   logic                   One-cycle pulse when a run starts
+``bira_sram``               MBIST   logic [5:0]             SRAM of the run
+``bira_fail_valid``         MBIST   logic                   One failing word, at most one a cycle
+``bira_fail``               MBIST   ``fail_word_t``         SRAM, row, column and failing bits
+``bira_end``                MBIST   logic                   One-cycle pulse when the run ends
+``bira_usable``             MBIST   logic                   With ``bira_end``: run ended OK or FAIL
+``spare_used``              LRC     logic [3:0]             Spares of ``bira_sram`` already taken:
+                                                            [1:0] rows 1 and 0, [3:2] columns 1 and 0
+``result_valid``            BIRA    logic                   Analysis result offered to the LRC
+``result_ready``            LRC     logic                   LRC takes the result
+``result``                  BIRA    ``bira_result_t``       Chosen spares by spare index, or unrepairable
+``lrc_busy``                LRC     logic                   Requests of an earlier result still pending
+==========================  ======  ======================  ==============================================
+
+The MBIST has no back-pressure, so the BIRA takes one failing word in every
+cycle. The same cell fails in several March elements, so a fail that is
+already listed or covered by a chosen spare is ignored. The analysis runs in
+two phases:
+
+* Must-repair, while the run goes on. A row whose failing physical columns
+  are more than the free spare columns takes a free spare row, and a physical
+  column whose failing rows are more than the free spare rows takes a free
+  spare column. The fails that a spare covers leave the fail list. Every other
+  fail enters the 8-entry fail list. A fail that finds the list full, and a
+  must-repair line that finds no free spare of its kind, make the SRAM
+  unrepairable.
+* Search, after the run ends. The remaining fails of the list are covered by
+  trying every order of row-or-column choices: at each listed fail not yet
+  covered, the sequence takes a spare row or a spare column, within the free
+  spares. With 2 spare rows and 2 spare columns there are at most 16
+  sequences. The search is pipelined over the list with one stage a step, and
+  the first sequence that covers every fail wins. If none does, the SRAM is
+  unrepairable.
+
+Spares are taken lowest free index first. A result with no spare chosen and
+not unrepairable means that the run found no fail.
+
+The result is offered to the LRC only after the run ended with
+``bira_usable`` high, the search is complete, and 3 further cycles have
+passed, and only if the synchronized ``pwr_ok_i`` was high in every cycle
+from ``bira_start`` to the offer and the cluster was never fenced in that
+time. Otherwise the analysis is discarded and counted in ``LRC_COUNTS``. A
+fence, a fall of power and a new ``bira_start`` clear an analysis that has
+not been taken. While ``lrc_busy`` is high a new result waits, and a new run
+that starts meanwhile discards it.
+
+8.7 Local repair cache
+----------------------
+
+The LRC holds 32 entries. Each holds a repair (``repair_t``) and a state:
+free, reserved for an outstanding request, soft (granted in this boot) or fuse
+(loaded at boot). ``LRC_ENTRY`` shows them. The LRC is never fenced. It works
+while its cluster is off, except that it does not shift the repair chain.
+
+Boot. After reset the LRC loads each ``BOOT_RECORD`` into a free entry as
+fuse-loaded. Its boot is finished when it has received ``BOOT_END`` and
+exactly the number of ``BOOT_RECORD`` that the marker carries, in any order
+(Mailbox Protocol, section 5). More records than the count, and any
+``BOOT_RECORD`` or ``BOOT_END`` after the boot is finished, set the
+protocol-error or boot-mismatch bit of ``LRC_STATUS``, send ``LRC_REPORT``
+event BOOT_COUNT for the mismatch, and are dropped. The LRC then loads the
+repair chain.
+
+Requests. The LRC takes an analysis result from the BIRA only after its boot
+is finished and while no request is outstanding. For each chosen spare, in the
+order row spare 0, row spare 1, column spare 0, column spare 1, it reserves a
+free entry and sends one ``SPARE_REQ`` (Mailbox Protocol, section 3), and it
+takes the next result only when the last of them is answered. A grant turns
+the reserved entry soft and reloads the chain. A refusal frees it, marks the
+SRAM in ``LRC_UNREPAIRED`` and sends ``LRC_REPORT`` event REFUSED with the
+reason. A result marked unrepairable sends no request, marks the SRAM and
+sends event UNREPAIRABLE. A chosen spare that finds no free entry sends no
+request, marks the SRAM, sets ``no_entry`` and sends event NO_ENTRY. The
+retry timer, the retry limit and the acceptance of answers follow the Mailbox
+Protocol, section 3. At the retry limit the LRC sends event RETRY_LIMIT with
+the sequence number.
+
+Repair chain. A load shifts ``Srams`` words of 40 bits, the word of the last
+SRAM first and most significant bit first, one bit a cycle, then pulses
+``update`` for one cycle. The word of SRAM ``s`` has ``rowk_en`` and ``rowk``
+from the entry in state soft or fuse with that SRAM, kind row and spare
+``k``, and likewise for the columns (address bits [7:0]). Entries in state
+free or reserved give nothing. A load starts after the boot, after each
+accepted grant, on each rise of the synchronized ``pwr_ok_i``, and on an
+``LRC_CMD`` RELOAD. A request for a load that arrives during a load starts
+another load after it. No load shifts while ``pwr_ok_i`` is low. A fall of
+``pwr_ok_i`` in mid-shift ends the shift at once without ``update`` and leaves
+a load pending, which runs when power returns. ``LRC_CHAIN`` counts the loads
+and the ones that came back on ``repair_data_i`` during the last load, which
+are the previous contents of the chain. ``chain_loaded`` is high while the
+last load completed, no load is pending or running, and ``pwr_ok_i`` is high.
+It goes to the scheduler (``CL_STATUS[12]``) for the release of a fence.
+
+Commands. ``LRC_CMD`` carries an operation in ``lrc_cmd_fields_t``. Each is
+answered by one ``COMPL`` with unit LRC, as listed below.
+
+===========  ==============================================================
+Operation    Effect and answer
+===========  ==============================================================
+RESTART (1)  Clears the retry count and resends the outstanding request at
+             once, OK. ERROR if no request is outstanding.
+RELOAD (2)   Loads the repair chain. OK when the load has pulsed
+             ``update``, ABORTED when power is low at the command or falls
+             during the load (the load stays pending).
+CLEAR (3)    Clears the sticky bits of ``LRC_STATUS``, ``no_entry`` and
+             ``LRC_UNREPAIRED``, OK.
+other        ERROR
+===========  ==============================================================
+
+``LRC_REPORT`` is a one-flit message to the controller with tag zero, sent
+without a command. Its fields (``lrc_report_fields_t``) give the event, the
+sequence number of the request concerned, the SRAM and, for REFUSED, the
+refusal reason.
+
+The fields of ``LRC_STATUS`` (``lrc_status_t``) are: [0] boot finished, [1]
+``chain_loaded``, [2] request outstanding, [3] busy (a result being analysed,
+held or requested), [4] retry limit reached (sticky), [5] protocol error
+(sticky), [6] boot count mismatch (sticky), [7] chain load pending or
+running, [15:8] sequence number of the next or outstanding request, [21:16]
+entries not free, [22] ``no_entry`` (sticky). Sticky bits are cleared by
+``LRC_CMD`` CLEAR. The retry registers can be written at any time and take
+effect at the next timer start.
+
 9. Hub access
 =============
 
@@ -560,12 +712,27 @@ Address     Name                    Type  Contents
 0x30C       ``CQ_DATA``             RO    Oldest entry: tail bits [31:0] of a two-flit message
 0x310       ``CQ_POP``              WO    Any write removes the oldest entry
 0x400+4c    ``CL_STATUS[c]``        RO    [0] pwr_ok, [1] fenced, [4:2] CTRL credits,
-                                          [7:5] SCAN credits, [11:8] units with a command outstanding
+                                          [7:5] SCAN credits, [11:8] units with a command outstanding,
+                                          [12] repair chain loaded (section 8.7)
+0x800       ``ALLOC_STATUS``        RO    ``alloc_status_t`` (section 13.3)
+0x804       ``ALLOC_CTRL``          WO    [0] commit the settings, [1] clear the sticky status bits
+0x808       ``ALLOC_COUNTS``        RO    [7:0] free records, [15:8] lost records, [23:16] stale
+                                          requests dropped (saturating), [31:24] records waiting
+                                          for programming
+0x80C       ``ALLOC_FUSE``          RO    [7:0] records programmed, [15:8] verify failures, both
+                                          saturating
+0x840+4c    ``ALLOC_SETTING[c]``    RW    Staged setting: [4:0] quota, [12:8] shared-pool cap
+0x880+4c    ``ALLOC_ACTIVE[c]``     RO    Active setting: [4:0] quota, [12:8] cap, [20:16] owned
+0x900+4r    ``ALLOC_SHADOW[r]``     RO    Record r of the shadow, as ``fuse_record_t``
+0xB00+4k    ``ALLOC_STATE[k]``      RO    Records 16k to 16k+15, two bits each
+                                          (``record_state_e``), record 16k+i at [2i+1:2i]
 ==========  ======================  ====  ==========================================================
 
-Addresses of the scheduler's window (0x100 to 0x4FF) that the table does not
-list, and ``CL_STATUS`` entries past the last cluster, are unmapped in this
-release. The power budget, weights and cluster
+Addresses of the scheduler's window (0x100 to 0x4FF) and of the allocator's
+window (0x800 to 0xBFF) that the table does not list, ``CL_STATUS``,
+``ALLOC_SETTING`` and ``ALLOC_ACTIVE`` entries past the last cluster, and
+``ALLOC_SHADOW`` and ``ALLOC_STATE`` entries past the last record are
+unmapped. Addresses 0xC00 to 0xFFF are unmapped. The power budget, weights and cluster
 control registers come with job admission and fencing.
 
 The interrupt status bits are: 0 completion queue not empty (level, not
@@ -669,11 +836,150 @@ Command for a unit with one outstanding       Waits in the scheduler until the a
 12. Fuse records
 ================
 
-A fuse record is 32 bits: 26 data bits and a 6-bit SEC-DED check field. The
-data holds the owner cluster (4 bits), SRAM (6), row or column (1), spare
-index (1), address (10), one reserved bit and a valid marker stored three
-times. The allocator programs every other bit of a record, reads it back, and
-blows the three marker bits last. At boot a record that is not blank but has
-fewer than two of its three raw marker bits set is marked lost and never
-corrected into a valid record. The Mailbox Protocol document gives the bit
-positions.
+12.1 Layout and check code
+--------------------------
+
+A fuse record is 32 bits, laid out as ``fuse_record_t``: a 6-bit SEC-DED
+check field in [31:26], a reserved zero bit in [25], the valid marker stored
+three times in [24:22], the owner cluster in [21:18] and the repair
+(``repair_t``) in [17:0]. The Mailbox Protocol document gives the repair
+layout.
+
+The check field is an extended Hamming code over the 26 data bits [25:0].
+Data bit ``j`` takes position ``p(j)`` of a 31-bit Hamming word, where
+``p(0), p(1), ...`` are the numbers 3, 5, 6, 7, 9, 10, ..., 31 that are not
+powers of two. Check bit ``26+i`` (``i`` = 0 to 4) is the XOR of every data
+bit whose position has bit ``i`` set. Bit 31 makes the parity of the whole
+record even. A blank record is all zero and is a valid code word.
+
+When a record is read, the syndrome ``s`` is the XOR of ``p(j)`` over every
+data bit ``j`` that reads one and of ``2^i`` over every check bit ``26+i``
+that reads one, and ``q`` is the parity of all 32 bits. The decode is given
+below.
+
+=============  ===========================================================
+Syndrome       Result
+=============  ===========================================================
+s = 0, q = 0   No error
+q = 1          One error, corrected: bit 31 if s = 0, check bit ``26+i`` if
+               s = 2^i, otherwise the data bit ``j`` with p(j) = s
+s /= 0, q = 0  Uncorrectable
+=============  ===========================================================
+
+12.2 Boot read
+--------------
+
+After reset the allocator reads every record of the build in record order,
+one request at a time, and classifies each raw record as listed below. The
+first row that applies decides.
+
+===  =====================================================  ==============
+#    Raw record                                             Class
+===  =====================================================  ==============
+1    All 32 bits zero                                       free
+2    Fewer than two of the bits [24:22] set                 lost
+3    Uncorrectable                                          lost
+4    After correction: marker not 3'b111, reserved bit      lost
+     set, owner not a cluster of the build, or SRAM not
+     below ``Srams``
+5    Owner already holds 28 records of lower index          lost
+6    Otherwise                                              owned by its
+                                                            owner
+===  =====================================================  ==============
+
+Row 2 is judged on the raw bits, so a record whose programming stopped
+before the markers were blown is never corrected into a valid one. The
+shadow keeps the corrected record of every owned record and the raw record
+of the others. No request enters the allocator and no setting is accepted
+before the boot read and the boot distribution have ended (Mailbox Protocol,
+section 5). Requests wait in the allocator network interface's inbound REQ
+queue, and a settings commit before that is rejected.
+
+12.3 Programming
+----------------
+
+A granted record is marked waiting in ``ALLOC_STATE`` and programmed behind
+the answer, lowest waiting record first, so answers never wait for fuse
+pulses. Programming a record takes these steps:
+
+1. Blow every bit of the target record that is one, except [24:22], in
+   ascending bit order, one write request each.
+2. Read the record back. If any bit other than [24:22] differs from the
+   target, the verify has failed and no marker is blown.
+3. Blow bits 22, 23 and 24, in that order.
+4. Read the record back and classify it as the boot read would (section
+   12.2). If it is not owned with the target data, the verify has failed.
+
+A record whose verify failed is marked lost, counted in ``ALLOC_FUSE`` and
+never used again, and its owner keeps its repair and its count of owned
+records. The repair is then programmed into another record: the allocator
+takes the lowest free record with the find-first of its grant stage in a
+cycle that holds no request, writes the owner and repair into its shadow and
+marks it waiting. If no record is free, the repair stays unprogrammed for
+this boot, the ``fuse_no_spare`` bit is set and interrupt bit 6 is raised.
+Either way the loss counts as a record lost after boot (Mailbox Protocol,
+section 4.1). When the last waiting record has been programmed or failed,
+interrupt bit 7 (fuse programming done) is raised.
+
+A fabric reset during programming ends it at once. The markers are blown last
+and one at a time, so the next boot reads the record as free (no bit blown),
+lost (fewer than two markers) or owned with its full data (two markers, the
+third corrected by the check code).
+
+13. Allocator
+=============
+
+13.1 Grants and answers
+-----------------------
+
+The allocator answers the spare requests of every cluster by the rules of the
+Mailbox Protocol document: classification by sequence number (section 3.2),
+the grant rule (section 4.1), the ceiling of 28 records (section 4.2), the
+boot distribution (section 5) and the pipeline (section 6). It accepts one
+request every cycle while its answers drain. Each cluster has its own shared
+pool cap, so row 3 of the grant rule compares owned(c) with
+quota(c) + cap(c).
+
+13.2 Settings
+-------------
+
+A host writes the staged quota and cap of every cluster in
+``ALLOC_SETTING[c]`` and commits them all at once with ``ALLOC_CTRL[0]``. A
+commit is accepted only after the boot distribution has ended, and only if
+every staged quota is at most 28 and the sum over clusters of
+max(quota, owned) is at most the usable records (all records less the lost
+ones). Otherwise it is rejected, the active setting stays and
+``settings_reject`` is set. The commit waits for the request pipeline to
+empty, holds requests out while it is applied, and ``commit_pending`` is high
+meanwhile. ``ALLOC_ACTIVE`` shows the active setting and the records owned.
+
+13.3 Status and interrupts
+--------------------------
+
+The fields of ``ALLOC_STATUS`` (``alloc_status_t``) are listed below. Sticky
+bits are cleared by ``ALLOC_CTRL[1]``.
+
+======  ===================  ================================================
+Bit     Name                 Meaning
+======  ===================  ================================================
+0       ``boot_done``        Boot read and boot distribution ended
+1       ``settings_reject``  Last commit rejected (sticky)
+2       ``reserve_broken``   Free records fell below the unused quota, or a
+                             grant found no free record (sticky)
+3       ``protocol_error``   Malformed REQ packet dropped (sticky)
+4       ``fuse_no_spare``    A failed record found no replacement (sticky)
+5       ``fuse_busy``        Records waiting for programming
+6       ``commit_pending``   A settings commit waits for the pipeline
+======  ===================  ================================================
+
+Interrupt bit 6 (allocator error) is raised when ``reserve_broken`` or
+``fuse_no_spare`` is set. Interrupt bit 7 is raised as given in section
+12.3.
+
+13.4 Reset
+----------
+
+A fabric reset clears the shadow, the accounting, the settings (every quota
+and cap zero) and the per-cluster mailbox state, stops fuse programming and
+starts the boot read again. The fuse macro keeps its contents. No fuse request
+is issued while the fabric is in reset.

@@ -275,7 +275,7 @@ analysis result until the last of them is answered.
 --------------
 
 For a new request from cluster c the allocator decides from owned(c),
-quota(c), the shared cap, the number of free records and the sum of every
+quota(c), its shared cap cap(c), the number of free records and the sum of every
 cluster's unused quota, where the unused quota of a cluster is
 max(0, quota - owned). The shared use of a cluster is max(0, owned - quota).
 It is not stored. The decision is made in the order of the next table, and
@@ -286,7 +286,7 @@ the first row that applies gives the answer.
 ===  ==========================================  =================================
 1    owned(c) < quota(c)                         grant from the reservation
 2    owned(c) >= 28                              refuse, CEILING
-3    owned(c) >= quota(c) + cap                  refuse, CAP
+3    owned(c) >= quota(c) + cap(c)               refuse, CAP
 4    free records <= total unused quota          refuse, POOL
 5    otherwise                                   grant from the shared pool
 ===  ==========================================  =================================
@@ -314,7 +314,7 @@ cluster inside its quota.
 4.3 Settings
 ------------
 
-The quotas and the shared cap are written by the host and take effect with a
+The quotas and the shared caps, one of each per cluster, are written by the host and take effect with a
 commit. A commit is accepted only after the boot read has finished, and only
 if every quota is at most 28 and the sum over all clusters of
 max(quota, owned) is at most the usable records (all records less the lost
@@ -323,7 +323,7 @@ status bit is set. The commit waits until the request pipeline is empty and
 holds new requests out of it for the cycles it takes to check and apply the
 setting, so every request is decided entirely under one setting.
 
-The settings reset to zero quota and zero cap, so every request is refused
+The settings reset to zero quotas and zero caps, so every request is refused
 with reason CAP until the host commits a setting.
 
 4.4 Refusal reasons
@@ -478,7 +478,7 @@ specification.
 Name              Unit    Bits   Reset     Meaning
 ================  ======  =====  ========  ======================================
 QUOTA[c]          alloc   5      0         reserved quota of cluster c, 0 to 28
-SHARED_CAP        alloc   5      0         per-cluster cap on shared use
+CAP[c]            alloc   5      0         shared-pool cap of cluster c
 SETTINGS_COMMIT   alloc   1      0         write 1 to check and apply
 SETTINGS_REJECT   alloc   1      0         last commit rejected, sticky
 RESERVE_BROKEN    alloc   1      0         free records below unused quota
@@ -652,6 +652,9 @@ stated above and by the tests of section 11.
 * Fabric reset, the host's LRC restart command, lost records after boot, fuse
   programming and malformed messages are not modelled. The model's LRC stops
   retrying at the limit and goes on waiting, as section 3.4 requires.
+* Both models give every cluster the same shared-pool cap. The allocator
+  keeps a cap per cluster, which changes only the operand of row 3 of the
+  grant rule, and the allocator tests cover different caps.
 * The settings commit is one atomic step in the message model and is absent
   from the pipeline model, because the commit runs only while the pipeline is
   empty.

@@ -129,7 +129,8 @@ package hw_pkg;
     MSG_CREDIT       = 5'h1A,
     MSG_HEARTBEAT    = 5'h1B,
     MSG_MBIST_FAIL   = 5'h1C,
-    MSG_SCAN_RESULT  = 5'h1D
+    MSG_SCAN_RESULT  = 5'h1D,
+    MSG_LRC_REPORT   = 5'h1E
   } msg_type_e;
 
   typedef struct packed {
@@ -283,6 +284,37 @@ package hw_pkg;
     logic [CreditCountWidth-1:0]               ctrl;
   } credit_fields_t;
 
+  // MSG_LRC_CMD
+  typedef enum logic [3:0] {
+    LRC_OP_NONE    = 4'd0,
+    LRC_OP_RESTART = 4'd1,
+    LRC_OP_RELOAD  = 4'd2,
+    LRC_OP_CLEAR   = 4'd3
+  } lrc_op_e;
+
+  typedef struct packed {
+    logic [FieldsWidth-4-1:0] zero;
+    lrc_op_e                  op;
+  } lrc_cmd_fields_t;
+
+  // MSG_LRC_REPORT, sent by the LRC without a command
+  typedef enum logic [2:0] {
+    LRC_EV_RETRY_LIMIT  = 3'd0,
+    LRC_EV_REFUSED      = 3'd1,
+    LRC_EV_UNREPAIRABLE = 3'd2,
+    LRC_EV_NO_ENTRY     = 3'd3,
+    LRC_EV_BOOT_COUNT   = 3'd4
+  } lrc_event_e;
+
+  typedef struct packed {
+    logic [6:0]           zero_hi;
+    logic [2:0]           reason;
+    logic [SramWidth-1:0] sram;
+    logic [TagWidth-1:0]  seq;
+    logic [4:0]           zero_lo;
+    lrc_event_e           event_code;
+  } lrc_report_fields_t;
+
   // End-to-end credits of a cluster's inbound queues, in packets
   localparam int unsigned CtrlQueuePackets = 4;
   localparam int unsigned ScanQueuePackets = 4;
@@ -362,6 +394,90 @@ package hw_pkg;
     logic                    row0_en;
     logic [RowWidth-1:0]     row0;
   } repair_word_t;
+
+  // ==========================================================================
+  // Repairs and the mailbox
+  // ==========================================================================
+
+  localparam int unsigned SparesPerKind = 2;
+  localparam int unsigned RepairWidth = 18;
+  localparam int unsigned LrcEntries = 32;
+  localparam int unsigned RecordCeiling = 28;
+  localparam int unsigned OwnedWidth = 5;
+  localparam int unsigned BiraFailEntries = 8;
+
+  typedef enum logic {
+    REPAIR_ROW = 1'b0,
+    REPAIR_COL = 1'b1
+  } repair_kind_e;
+
+  // Row address, or physical column {bit, col} in [7:0] with [9:8] zero
+  typedef struct packed {
+    logic [SramWidth-1:0] sram;
+    repair_kind_e         kind;
+    logic                 spare;
+    logic [RowWidth-1:0]  address;
+  } repair_t;
+
+  typedef enum logic [2:0] {
+    REFUSE_CEILING   = 3'd0,
+    REFUSE_CAP       = 3'd1,
+    REFUSE_POOL      = 3'd2,
+    REFUSE_NO_RECORD = 3'd3
+  } refuse_reason_e;
+
+  // SPARE_REQ fields
+  typedef struct packed {
+    logic [9:0]              zero;
+    logic [ClusterWidth-1:0] cluster;
+    repair_t                 repair;
+  } spare_req_fields_t;
+
+  // SPARE_GRANT and BOOT_RECORD fields
+  typedef struct packed {
+    logic [2:0]              zero;
+    logic [RecordWidth-1:0]  record;
+    logic [ClusterWidth-1:0] cluster;
+    repair_t                 repair;
+  } spare_grant_fields_t;
+
+  // SPARE_REFUSE fields
+  typedef struct packed {
+    logic [6:0]              zero;
+    refuse_reason_e          reason;
+    logic [ClusterWidth-1:0] cluster;
+    repair_t                 repair;
+  } spare_refuse_fields_t;
+
+  // BOOT_END fields
+  typedef struct packed {
+    logic [2:0]              zero;
+    logic [RecordWidth-1:0]  count;
+    logic [ClusterWidth-1:0] cluster;
+    logic [RepairWidth-1:0]  zero_repair;
+  } boot_end_fields_t;
+
+  // Fuse record: 26 data bits under a SEC-DED check field
+  localparam int unsigned RecordDataWidth = 26;
+  localparam int unsigned RecordCheckWidth = 6;
+
+  typedef struct packed {
+    logic [RecordCheckWidth-1:0] check;
+    logic                        zero;
+    logic [2:0]                  valid;
+    logic [ClusterWidth-1:0]     owner;
+    repair_t                     repair;
+  } fuse_record_t;
+
+  // Redundancy analysis result of one SRAM, spares indexed by spare number
+  typedef struct packed {
+    logic [SramWidth-1:0]                         sram;
+    logic                                         unrepairable;
+    logic [SparesPerKind-1:0]                     row_en;
+    logic [SparesPerKind-1:0][RowWidth-1:0]       row;
+    logic [SparesPerKind-1:0]                     col_en;
+    logic [SparesPerKind-1:0][PhysColWidth-1:0]   col;
+  } bira_result_t;
 
   // ==========================================================================
   // Fuse macro

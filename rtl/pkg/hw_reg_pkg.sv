@@ -57,6 +57,16 @@ package hw_reg_pkg;
     endcase
   endfunction
 
+  // hw_alloc, window 0x800 to 0xBFF
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_STATUS = 12'h800;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_CTRL = 12'h804;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_COUNTS = 12'h808;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_FUSE = 12'h80C;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_SETTING = 12'h840;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_ACTIVE = 12'h880;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_SHADOW = 12'h900;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_STATE = 12'hB00;
+
   // ==========================================================================
   // Register fields
   // ==========================================================================
@@ -127,5 +137,80 @@ package hw_reg_pkg;
   localparam logic [7:0] CREG_MBIST_FAILS = 8'h04;
   localparam logic [7:0] CREG_MBIST_PROGRAM = 8'h40;
   localparam logic [7:0] CREG_MBIST_LOG = 8'h80;
+
+  localparam logic [7:0] CREG_LRC_STATUS = 8'h00;
+  localparam logic [7:0] CREG_LRC_RETRY_TIMEOUT = 8'h04;
+  localparam logic [7:0] CREG_LRC_RETRY_LIMIT = 8'h08;
+  localparam logic [7:0] CREG_LRC_COUNTS = 8'h0C;
+  localparam logic [7:0] CREG_LRC_UNREPAIRED = 8'h10;
+  localparam logic [7:0] CREG_LRC_LAST = 8'h18;
+  localparam logic [7:0] CREG_LRC_CHAIN = 8'h1C;
+  localparam logic [7:0] CREG_LRC_ENTRY = 8'h80;
+
+  // ==========================================================================
+  // Allocator and LRC register fields
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [24:0] zero;
+    logic        commit_pending;
+    logic        fuse_busy;
+    logic        fuse_no_spare;
+    logic        protocol_error;
+    logic        reserve_broken;
+    logic        settings_reject;
+    logic        boot_done;
+  } alloc_status_t;
+
+  typedef struct packed {
+    logic [29:0] zero;
+    logic        clear;
+    logic        commit;
+  } alloc_ctrl_t;
+
+  typedef struct packed {
+    logic [18:0]            zero_hi;
+    logic [OwnedWidth-1:0]  cap;
+    logic [2:0]             zero_lo;
+    logic [OwnedWidth-1:0]  quota;
+  } alloc_setting_t;
+
+  typedef struct packed {
+    logic [10:0]            zero_hi;
+    logic [OwnedWidth-1:0]  owned;
+    logic [2:0]             zero_mid;
+    logic [OwnedWidth-1:0]  cap;
+    logic [2:0]             zero_lo;
+    logic [OwnedWidth-1:0]  quota;
+  } alloc_active_t;
+
+  typedef enum logic [1:0] {
+    RECORD_FREE    = 2'd0,
+    RECORD_OWNED   = 2'd1,
+    RECORD_LOST    = 2'd2,
+    RECORD_PENDING = 2'd3
+  } record_state_e;
+
+  typedef struct packed {
+    logic [8:0]  zero;
+    logic        no_entry;
+    logic [5:0]  entries;
+    logic [7:0]  seq;
+    logic        reload_pending;
+    logic        boot_mismatch;
+    logic        protocol_error;
+    logic        retry_limit_hit;
+    logic        busy;
+    logic        outstanding;
+    logic        chain_loaded;
+    logic        boot_done;
+  } lrc_status_t;
+
+  typedef enum logic [1:0] {
+    ENTRY_FREE     = 2'd0,
+    ENTRY_RESERVED = 2'd1,
+    ENTRY_SOFT     = 2'd2,
+    ENTRY_FUSE     = 2'd3
+  } lrc_entry_state_e;
 
 endpackage
