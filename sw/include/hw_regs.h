@@ -1,5 +1,5 @@
 /* ============================================================================
- * hw_regs.h  Haworth-PSN hub register map for software
+ * hw_regs.h  Haworth-PSN hub and cluster register map for software
  * ============================================================================ */
 
 #ifndef HW_REGS_H
@@ -77,6 +77,50 @@
 #define HW_CL_STATUS_CTRL_CREDITS(v) (((v) >> 2) & 0x7u)
 #define HW_CL_STATUS_SCAN_CREDITS(v) (((v) >> 5) & 0x7u)
 #define HW_CL_STATUS_OUTSTANDING(v)  (((v) >> 8) & 0xFu)
+#define HW_CL_STATUS_CHAIN_LOADED (1u << 12)
+
+/* ===========================================================================
+ * Allocator
+ * =========================================================================== */
+
+#define HW_REG_ALLOC_STATUS       0x800u
+#define HW_REG_ALLOC_CTRL         0x804u
+#define HW_REG_ALLOC_COUNTS       0x808u
+#define HW_REG_ALLOC_FUSE         0x80Cu
+#define HW_REG_ALLOC_SETTING(c)   (0x840u + 4u * (c))
+#define HW_REG_ALLOC_ACTIVE(c)    (0x880u + 4u * (c))
+#define HW_REG_ALLOC_SHADOW(r)    (0x900u + 4u * (r))
+#define HW_REG_ALLOC_STATE(k)     (0xB00u + 4u * (k))
+
+#define HW_ALLOC_STATUS_BOOT_DONE       (1u << 0)
+#define HW_ALLOC_STATUS_SETTINGS_REJECT (1u << 1)
+#define HW_ALLOC_STATUS_RESERVE_BROKEN  (1u << 2)
+#define HW_ALLOC_STATUS_PROTOCOL_ERROR  (1u << 3)
+#define HW_ALLOC_STATUS_FUSE_NO_SPARE   (1u << 4)
+#define HW_ALLOC_STATUS_FUSE_BUSY       (1u << 5)
+#define HW_ALLOC_STATUS_COMMIT_PENDING  (1u << 6)
+
+#define HW_ALLOC_CTRL_COMMIT      (1u << 0)
+#define HW_ALLOC_CTRL_CLEAR       (1u << 1)
+
+#define HW_ALLOC_COUNTS_FREE(v)   ((v) & 0xFFu)
+#define HW_ALLOC_COUNTS_LOST(v)   (((v) >> 8) & 0xFFu)
+#define HW_ALLOC_COUNTS_STALE(v)  (((v) >> 16) & 0xFFu)
+#define HW_ALLOC_COUNTS_WAITING(v) (((v) >> 24) & 0xFFu)
+#define HW_ALLOC_FUSE_PROGRAMMED(v) ((v) & 0xFFu)
+#define HW_ALLOC_FUSE_FAILED(v)   (((v) >> 8) & 0xFFu)
+
+#define HW_ALLOC_SETTING_WORD(quota, cap) ((((uint32_t)(cap) & 0x1Fu) << 8) | ((quota) & 0x1Fu))
+#define HW_ALLOC_ACTIVE_QUOTA(v)  ((v) & 0x1Fu)
+#define HW_ALLOC_ACTIVE_CAP(v)    (((v) >> 8) & 0x1Fu)
+#define HW_ALLOC_ACTIVE_OWNED(v)  (((v) >> 16) & 0x1Fu)
+
+/* Record states in ALLOC_STATE, two bits a record */
+#define HW_RECORD_FREE            0u
+#define HW_RECORD_OWNED           1u
+#define HW_RECORD_LOST            2u
+#define HW_RECORD_PENDING         3u
+#define HW_RECORD_STATE(v, r)     (((v) >> (2u * ((r) & 0xFu))) & 0x3u)
 
 /* ===========================================================================
  * Packets
@@ -104,6 +148,7 @@
 #define HW_MSG_RD_DATA            0x19u
 #define HW_MSG_MBIST_FAIL         0x1Cu
 #define HW_MSG_SCAN_RESULT        0x1Du
+#define HW_MSG_LRC_REPORT         0x1Eu
 
 /* Status of a completion */
 #define HW_STATUS_OK              0u
@@ -130,5 +175,47 @@ static inline uint64_t hw_head(uint32_t dst, uint32_t src, uint32_t type, uint32
 #define HW_UNIT_SCAN              1u
 #define HW_UNIT_MBIST             2u
 #define HW_UNIT_LRC               3u
+
+/* ===========================================================================
+ * Local repair cache, unit 3 of the cluster register space
+ * =========================================================================== */
+
+#define HW_CREG_LRC_STATUS        0x00u
+#define HW_CREG_LRC_RETRY_TIMEOUT 0x04u
+#define HW_CREG_LRC_RETRY_LIMIT   0x08u
+#define HW_CREG_LRC_COUNTS        0x0Cu
+#define HW_CREG_LRC_UNREPAIRED0   0x10u
+#define HW_CREG_LRC_UNREPAIRED1   0x14u
+#define HW_CREG_LRC_LAST          0x18u
+#define HW_CREG_LRC_CHAIN         0x1Cu
+#define HW_CREG_LRC_ENTRY(i)      (0x80u + 4u * (i))
+
+#define HW_LRC_STATUS_BOOT_DONE      (1u << 0)
+#define HW_LRC_STATUS_CHAIN_LOADED   (1u << 1)
+#define HW_LRC_STATUS_OUTSTANDING    (1u << 2)
+#define HW_LRC_STATUS_BUSY           (1u << 3)
+#define HW_LRC_STATUS_RETRY_LIMIT    (1u << 4)
+#define HW_LRC_STATUS_PROTOCOL_ERROR (1u << 5)
+#define HW_LRC_STATUS_BOOT_MISMATCH  (1u << 6)
+#define HW_LRC_STATUS_RELOAD_PENDING (1u << 7)
+#define HW_LRC_STATUS_SEQ(v)         (((v) >> 8) & 0xFFu)
+#define HW_LRC_STATUS_ENTRIES(v)     (((v) >> 16) & 0x3Fu)
+#define HW_LRC_STATUS_NO_ENTRY       (1u << 22)
+
+#define HW_LRC_OP_RESTART         1u
+#define HW_LRC_OP_RELOAD          2u
+#define HW_LRC_OP_CLEAR           3u
+
+#define HW_LRC_ENTRY_REPAIR(v)    ((v) & 0x3FFFFu)
+#define HW_LRC_ENTRY_STATE(v)     (((v) >> 18) & 0x3u)
+#define HW_LRC_ENTRY_FREE         0u
+#define HW_LRC_ENTRY_RESERVED     1u
+#define HW_LRC_ENTRY_SOFT         2u
+#define HW_LRC_ENTRY_FUSE         3u
+
+/* Repair field of the mailbox and of an LRC entry */
+#define HW_REPAIR(sram, column, spare, address) \
+    ((((uint32_t)(sram) & 0x3Fu) << 12) | (((column) & 0x1u) << 11) | (((spare) & 0x1u) << 10) | \
+     ((address) & 0x3FFu))
 
 #endif
