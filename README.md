@@ -67,8 +67,8 @@ Each figure names the make target that measured it.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Router zero-load head latency, corner to corner (4x4) | 6.00 cycles a hop | 6 (plain pipeline) | `make test` (rtr_measure_4x4) |
-| Router zero-load body latency, corner to corner (4x4) | 4.00 cycles a hop | 4 (plain pipeline) | `make test` (rtr_measure_4x4) |
+| Router zero-load head latency, corner to corner (4x4) | 6.00 cycles a hop | 2 bypassed, at most 4 buffered: not met by the plain pipeline | `make test` (rtr_measure_4x4) |
+| Router zero-load body latency, corner to corner (4x4) | 4.00 cycles a hop | none | `make test` (rtr_measure_4x4) |
 | Stream rate of one VC | 0.45 flits a cycle | none | `make test` (rtr_measure_4x4) |
 | Stream rate of two VCs of one network | 0.76 to 0.79 flits a cycle | none | `make test` (rtr_measure_4x4) |
 | hw_rtr at 360 MHz, ASAP7 slow corner | 630 ps slack, 52,559 cells | slack >= 0 | `make synth-rtr` |
