@@ -541,36 +541,48 @@ Signal                      From    Type                    Description
 ``bira_fail``               MBIST   ``fail_word_t``         SRAM, row, column and failing bits
 ``bira_end``                MBIST   logic                   One-cycle pulse when the run ends
 ``bira_usable``             MBIST   logic                   With ``bira_end``: run ended OK or FAIL
-``spare_used``              LRC     logic [3:0]             Spares of ``bira_sram`` already taken:
+``lookup_sram``             BIRA    logic [5:0]             SRAM of the current or last analysis, from
+                                                            the cycle after ``bira_start``
+``spare_used``              LRC     logic [3:0]             Spares of ``lookup_sram`` already taken:
                                                             [1:0] rows 1 and 0, [3:2] columns 1 and 0
 ``result_valid``            BIRA    logic                   Analysis result offered to the LRC
 ``result_ready``            LRC     logic                   LRC takes the result
 ``result``                  BIRA    ``bira_result_t``       Chosen spares by spare index, or unrepairable
-``lrc_busy``                LRC     logic                   Requests of an earlier result still pending
+``lrc_busy``                LRC     logic                   Requests of an earlier result still pending,
+                                                            or the LRC's boot not finished
+``discard``                 BIRA    logic                   One-cycle pulse for each analysis discarded
+``busy``                    BIRA    logic                   An analysis is running, searching, held or
+                                                            offered
 ==========================  ======  ======================  ==============================================
 
 The MBIST has no back-pressure, so the BIRA takes one failing word in every
 cycle. The same cell fails in several March elements, so a fail that is
-already listed or covered by a chosen spare is ignored. The analysis runs in
+already listed or covered by a chosen spare is ignored. The free spares of an
+analysis are those that ``spare_used`` does not mark in the cycle after
+``bira_start`` and that the analysis has not yet taken. The analysis runs in
 two phases:
 
-* Must-repair, while the run goes on. A row whose failing physical columns
-  are more than the free spare columns takes a free spare row, and a physical
-  column whose failing rows are more than the free spare rows takes a free
-  spare column. The fails that a spare covers leave the fail list. Every other
-  fail enters the 8-entry fail list. A fail that finds the list full, and a
-  must-repair line that finds no free spare of its kind, make the SRAM
-  unrepairable.
+* Must-repair, while the run goes on. Each failing word is checked when it
+  arrives, and only fails that no chosen spare covers are counted. If the
+  word's new fails and the listed fails of its row are more than the free
+  spare columns, the row takes a free spare row. Otherwise each new fail
+  whose physical column already holds as many listed fails as there are free
+  spare rows takes a free spare column. The fails that a spare covers leave
+  the fail list. Every other new fail enters the 8-entry fail list. A fail
+  that finds the list full, and a must-repair line that finds no free spare
+  of its kind, make the SRAM unrepairable.
 * Search, after the run ends. The remaining fails of the list are covered by
   trying every order of row-or-column choices: at each listed fail not yet
   covered, the sequence takes a spare row or a spare column, within the free
   spares. With 2 spare rows and 2 spare columns there are at most 16
   sequences. The search is pipelined over the list with one stage a step, and
-  the first sequence that covers every fail wins. If none does, the SRAM is
+  the first sequence that covers every fail wins, in the order that the
+  redundancy analyser document gives. If none does, the SRAM is
   unrepairable.
 
 Spares are taken lowest free index first. A result with no spare chosen and
-not unrepairable means that the run found no fail.
+not unrepairable means that the run found no fail. A result marked
+unrepairable chooses no spare.
 
 The result is offered to the LRC only after the run ended with
 ``bira_usable`` high, the search is complete, and 3 further cycles have
@@ -579,24 +591,36 @@ from ``bira_start`` to the offer and the cluster was never fenced in that
 time. Otherwise the analysis is discarded and counted in ``LRC_COUNTS``. A
 fence, a fall of power and a new ``bira_start`` clear an analysis that has
 not been taken. While ``lrc_busy`` is high a new result waits, and a new run
-that starts meanwhile discards it.
+that starts meanwhile discards it. The LRC shows in ``spare_used`` every spare
+taken for an earlier result from the first cycle in which ``lrc_busy`` is
+low. A result that chooses a spare marked in ``spare_used`` when it would be
+offered is discarded, so a spare is never requested twice.
+
+Once offered, ``result_valid`` stays high and ``result`` stable until
+``result_ready``. ``result_valid`` is low in every cycle in which the cluster
+is fenced, ``pwr_ok_i`` is low or ``bira_start`` is high, so a result is never
+taken in such a cycle, and such a cycle withdraws an offered result and
+discards its analysis. Each discarded analysis pulses ``discard`` once.
 
 8.7 Local repair cache
 ----------------------
 
 The LRC holds 32 entries. Each holds a repair (``repair_t``) and a state:
 free, reserved for an outstanding request, soft (granted in this boot) or fuse
-(loaded at boot). ``LRC_ENTRY`` shows them. The LRC is never fenced. It works
+(loaded at boot). ``LRC_ENTRY`` shows them. A new repair takes the lowest
+free entry, and a freed entry reads as zero. The LRC is never fenced. It works
 while its cluster is off, except that it does not shift the repair chain.
 
 Boot. After reset the LRC loads each ``BOOT_RECORD`` into a free entry as
 fuse-loaded. Its boot is finished when it has received ``BOOT_END`` and
 exactly the number of ``BOOT_RECORD`` that the marker carries, in any order
-(Mailbox Protocol, section 5). More records than the count, and any
-``BOOT_RECORD`` or ``BOOT_END`` after the boot is finished, set the
-protocol-error or boot-mismatch bit of ``LRC_STATUS``, send ``LRC_REPORT``
-event BOOT_COUNT for the mismatch, and are dropped. The LRC then loads the
-repair chain.
+(Mailbox Protocol, section 5). A ``BOOT_END`` whose count is below the
+number of records already received finishes the boot at once, keeps those
+records, sets the boot-mismatch bit of ``LRC_STATUS`` and sends
+``LRC_REPORT`` event BOOT_COUNT. Any ``BOOT_RECORD`` or ``BOOT_END`` after
+the boot is finished, a second ``BOOT_END``, and a ``BOOT_RECORD`` that finds
+no free entry (which still counts towards the boot) set the protocol-error
+bit and are dropped. The LRC then loads the repair chain.
 
 Requests. The LRC takes an analysis result from the BIRA only after its boot
 is finished and while no request is outstanding. For each chosen spare, in the
@@ -610,23 +634,28 @@ sends event UNREPAIRABLE. A chosen spare that finds no free entry sends no
 request, marks the SRAM, sets ``no_entry`` and sends event NO_ENTRY. The
 retry timer, the retry limit and the acceptance of answers follow the Mailbox
 Protocol, section 3. At the retry limit the LRC sends event RETRY_LIMIT with
-the sequence number.
+the sequence number. Resends by the timer and by RESTART are counted in
+``LRC_COUNTS``. ``LRC_LAST`` gives the chosen spares as masks, bit ``k`` for
+spare ``k``.
 
 Repair chain. A load shifts ``Srams`` words of 40 bits, the word of the last
 SRAM first and most significant bit first, one bit a cycle, then pulses
 ``update`` for one cycle. The word of SRAM ``s`` has ``rowk_en`` and ``rowk``
 from the entry in state soft or fuse with that SRAM, kind row and spare
 ``k``, and likewise for the columns (address bits [7:0]). Entries in state
-free or reserved give nothing. A load starts after the boot, after each
-accepted grant, on each rise of the synchronized ``pwr_ok_i``, and on an
-``LRC_CMD`` RELOAD. A request for a load that arrives during a load starts
-another load after it. No load shifts while ``pwr_ok_i`` is low. A fall of
-``pwr_ok_i`` in mid-shift ends the shift at once without ``update`` and leaves
-a load pending, which runs when power returns. ``LRC_CHAIN`` counts the loads
-and the ones that came back on ``repair_data_i`` during the last load, which
-are the previous contents of the chain. ``chain_loaded`` is high while the
-last load completed, no load is pending or running, and ``pwr_ok_i`` is high.
-It goes to the scheduler (``CL_STATUS[12]``) for the release of a fence.
+free or reserved give nothing, and of two entries for one spare the lower
+one is used. A load starts after the boot, after each accepted grant, on each
+rise of the synchronized ``pwr_ok_i``, and on an ``LRC_CMD`` RELOAD. Power
+that is good in the first cycle after reset counts as a rise, so a load also
+runs before the boot is finished. A request for a load that arrives during a
+load starts another load after it. No load shifts while ``pwr_ok_i`` is low.
+A fall of ``pwr_ok_i`` in mid-shift ends the shift at once without ``update``
+and leaves a load pending, which runs when power returns. ``LRC_CHAIN`` counts
+the loads and the ones that came back on ``repair_data_i`` during the last
+completed load, which are the previous contents of the chain.
+``chain_loaded`` is high while the last load completed, no load is pending or
+running, and ``pwr_ok_i`` is high. It goes to the scheduler
+(``CL_STATUS[12]``) for the release of a fence.
 
 Commands. ``LRC_CMD`` carries an operation in ``lrc_cmd_fields_t``. Each is
 answered by one ``COMPL`` with unit LRC, as listed below.
@@ -635,10 +664,13 @@ answered by one ``COMPL`` with unit LRC, as listed below.
 Operation    Effect and answer
 ===========  ==============================================================
 RESTART (1)  Clears the retry count and resends the outstanding request at
-             once, OK. ERROR if no request is outstanding.
-RELOAD (2)   Loads the repair chain. OK when the load has pulsed
-             ``update``, ABORTED when power is low at the command or falls
-             during the load (the load stays pending).
+             once, OK. A copy that still waits for the NI is the resend.
+             ERROR if no request is outstanding, also when its answer is
+             accepted in the cycle of the command.
+RELOAD (2)   Loads the repair chain. OK when the first load that starts
+             after the command has pulsed ``update``, ABORTED when power is
+             low at the command or falls before that (the load stays
+             pending).
 CLEAR (3)    Clears the sticky bits of ``LRC_STATUS``, ``no_entry`` and
              ``LRC_UNREPAIRED``, OK.
 other        ERROR
@@ -647,7 +679,9 @@ other        ERROR
 ``LRC_REPORT`` is a one-flit message to the controller with tag zero, sent
 without a command. Its fields (``lrc_report_fields_t``) give the event, the
 sequence number of the request concerned, the SRAM and, for REFUSED, the
-refusal reason.
+refusal reason. Events without a request (UNREPAIRABLE, NO_ENTRY and
+BOOT_COUNT) carry the number of the next request, and BOOT_COUNT carries
+SRAM zero.
 
 The fields of ``LRC_STATUS`` (``lrc_status_t``) are: [0] boot finished, [1]
 ``chain_loaded``, [2] request outstanding, [3] busy (a result being analysed,
@@ -655,8 +689,9 @@ held or requested), [4] retry limit reached (sticky), [5] protocol error
 (sticky), [6] boot count mismatch (sticky), [7] chain load pending or
 running, [15:8] sequence number of the next or outstanding request, [21:16]
 entries not free, [22] ``no_entry`` (sticky). Sticky bits are cleared by
-``LRC_CMD`` CLEAR. The retry registers can be written at any time and take
-effect at the next timer start.
+``LRC_CMD`` CLEAR, and an event in the cycle of the CLEAR leaves its bit set.
+The retry registers can be written at any time and take effect at the next
+timer start.
 
 9. Hub access
 =============

@@ -3,6 +3,8 @@
 -f ${HW_ROOT}/rtl/ni/ni.f
 -f ${HW_ROOT}/rtl/tile/scanhost.f
 -f ${HW_ROOT}/rtl/tile/mbist.f
+-f ${HW_ROOT}/rtl/tile/bira.f
+-f ${HW_ROOT}/rtl/tile/lrc.f
 -f ${HW_ROOT}/rtl/hub/access.f
 -f ${HW_ROOT}/rtl/hub/sched.f
 ${HW_ROOT}/rtl/top/hw_tile.sv

@@ -4,7 +4,9 @@
 
 module hw_tile
   import hw_pkg::*;
-(
+#(
+    parameter int unsigned Srams = SmallSrams
+) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic         [   CoordWidth-1:0] x_i,
@@ -24,7 +26,8 @@ module hw_tile
     output sram_req_t                        sram_req_o,
     input  logic         [SramDataWidth-1:0] sram_rdata_i,
     output repair_req_t                      repair_req_o,
-    input  logic                             repair_data_i
+    input  logic                             repair_data_i,
+    output logic                             chain_loaded_o
 );
 
   `include "hw_assert.svh"
@@ -180,20 +183,82 @@ module hw_tile
   );
 
   // ==========================================================================
-  // Repair units, not built yet
+  // Redundancy analyser
   // ==========================================================================
 
-  // The BIRA and LRC are not in this release. LRC commands are taken and
-  // never answered, so they cannot block the CTRL queue. RSP is sunk, no REQ
-  // is sent and the repair chain is idle.
-  assign cmd_ready[UNIT_LRC]  = 1'b1;
-  assign msg_valid[UNIT_LRC]  = 1'b0;
-  assign msg[UNIT_LRC]        = '0;
-  assign reg_rsp[UNIT_LRC]    = '{error: 1'b1, rdata: '0};
-  assign rx_ready[VNET_RSP]   = 1'b1;
-  assign tx_valid[VNET_REQ]   = 1'b0;
-  assign tx_flit[VNET_REQ]    = '0;
-  assign repair_req_o         = '0;
+  logic         [      SramWidth-1:0] bira_lookup_sram;
+  logic         [2*SparesPerKind-1:0] spare_used;
+  logic                               lrc_busy;
+  logic                               bira_result_valid;
+  logic                               bira_result_ready;
+  bira_result_t                       bira_result;
+  logic                               bira_discard;
+  logic                               bira_busy;
+
+  hw_bira u_bira (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (bira_start),
+      .sram_i        (bira_sram),
+      .fail_valid_i  (bira_fail_valid),
+      .fail_i        (bira_fail),
+      .end_i         (bira_end),
+      .usable_i      (bira_usable),
+      .pwr_ok_i      (pwr_ok_i),
+      .fence_i       (fence_i),
+      .spare_used_i  (spare_used),
+      .sram_o        (bira_lookup_sram),
+      .lrc_busy_i    (lrc_busy),
+      .result_valid_o(bira_result_valid),
+      .result_ready_i(bira_result_ready),
+      .result_o      (bira_result),
+      .discard_o     (bira_discard),
+      .busy_o        (bira_busy)
+  );
+
+  // ==========================================================================
+  // Local repair cache
+  // ==========================================================================
+
+  // The LRC has no fence input, because REQ and RSP pass the NI while the
+  // cluster is fenced
+  repair_req_t repair_req;
+
+  hw_lrc #(
+      .Srams(Srams)
+  ) u_lrc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .x_i           (x_i),
+      .y_i           (y_i),
+      .cluster_i     (cluster_i),
+      .cmd_valid_i   (cmd_valid[UNIT_LRC]),
+      .cmd_ready_o   (cmd_ready[UNIT_LRC]),
+      .cmd_i         (cmd),
+      .msg_valid_o   (msg_valid[UNIT_LRC]),
+      .msg_ready_i   (msg_ready[UNIT_LRC]),
+      .msg_o         (msg[UNIT_LRC]),
+      .reg_req_i     (reg_req),
+      .reg_rsp_o     (reg_rsp[UNIT_LRC]),
+      .rsp_valid_i   (rx_valid[VNET_RSP]),
+      .rsp_ready_o   (rx_ready[VNET_RSP]),
+      .rsp_flit_i    (rx_flit[VNET_RSP]),
+      .req_valid_o   (tx_valid[VNET_REQ]),
+      .req_ready_i   (tx_ready[VNET_REQ]),
+      .req_flit_o    (tx_flit[VNET_REQ]),
+      .pwr_ok_i      (pwr_ok_i),
+      .bira_sram_i   (bira_lookup_sram),
+      .spare_used_o  (spare_used),
+      .result_valid_i(bira_result_valid),
+      .result_ready_o(bira_result_ready),
+      .result_i      (bira_result),
+      .lrc_busy_o    (lrc_busy),
+      .bira_discard_i(bira_discard),
+      .bira_busy_i   (bira_busy),
+      .repair_req_o  (repair_req),
+      .repair_data_i (repair_data_i),
+      .chain_loaded_o(chain_loaded_o)
+  );
 
   // NI-internal and unused streams
   assign cmd_ready[UNIT_REGS] = 1'b0;
@@ -210,15 +275,12 @@ module hw_tile
   assign tx_flit[VNET_SCAN]   = '0;
   assign tx_flit[VNET_RSP]    = '0;
 
-  // Outputs that nothing in this release reads
+  // Outputs of the NI that no unit reads
   logic unused_tile;
-  assign unused_tile = ^{bira_start, bira_sram, bira_fail_valid, bira_fail, bira_end, bira_usable,
-                         repair_data_i, cmd_valid[UNIT_LRC], cmd_valid[UNIT_REGS],
-                         cmd_valid[UNIT_SCAN], rx_valid[VNET_CTRL], rx_valid[VNET_REQ],
-                         rx_valid[VNET_RSP], rx_flit[VNET_CTRL], rx_flit[VNET_REQ],
-                         rx_flit[VNET_RSP], tx_ready, msg_ready[UNIT_LRC],
-                         msg_ready[UNIT_REGS], in_flit_i[PORT_LOCAL],
-                         out_credit_i[PORT_LOCAL]};
+  assign unused_tile = ^{cmd_valid[UNIT_REGS], cmd_valid[UNIT_SCAN], rx_valid[VNET_CTRL],
+                         rx_valid[VNET_REQ], rx_flit[VNET_CTRL], rx_flit[VNET_REQ],
+                         tx_ready[VNET_CTRL], tx_ready[VNET_SCAN], tx_ready[VNET_RSP],
+                         msg_ready[UNIT_REGS], in_flit_i[PORT_LOCAL], out_credit_i[PORT_LOCAL]};
 
   // ==========================================================================
   // Cluster pins
@@ -226,7 +288,10 @@ module hw_tile
 
   assign scan_req_o = pwr_ok_i ? scan_req : '0;
   assign sram_req_o = pwr_ok_i ? sram_req : '0;
+  assign repair_req_o = pwr_ok_i ? repair_req : '0;
 
-  `HW_ASSERT(TileIdleWhenOff_A, !pwr_ok_i |-> scan_req_o == '0 && sram_req_o == '0)
+  `HW_ASSERT(TileIdleWhenOff_A,
+             !pwr_ok_i |-> scan_req_o == '0 && sram_req_o == '0 && repair_req_o == '0)
+  `HW_ASSERT(TileChainLoadedPower_A, chain_loaded_o |-> pwr_ok_i)
 
 endmodule

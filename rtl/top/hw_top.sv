@@ -137,6 +137,7 @@ module hw_top
 
   link_credit_t [Clusters-1:0][NumPorts-1:0] tile_in_credit;
   link_flit_t   [Clusters-1:0][NumPorts-1:0] tile_out_flit;
+  logic         [Clusters-1:0]               chain_loaded;
 
   for (genvar y = 0; y < MeshY; y++) begin : gen_row
     for (genvar x = 0; x < MeshX; x++) begin : gen_col
@@ -181,24 +182,27 @@ module hw_top
         end
       end
 
-      hw_tile u_tile (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_n),
-          .x_i          (CoordWidth'(x)),
-          .y_i          (CoordWidth'(y)),
-          .cluster_i    (ClusterWidth'(Index)),
-          .in_flit_i    (in_flit),
-          .in_credit_o  (tile_in_credit[Index]),
-          .out_flit_o   (tile_out_flit[Index]),
-          .out_credit_i (out_credit),
-          .fence_i      (fence[Index]),
-          .pwr_ok_i     (pwr_ok[Index]),
-          .scan_req_o   (scan_req_o[Index]),
-          .scan_rsp_i   (scan_rsp_i[Index]),
-          .sram_req_o   (sram_req_o[Index]),
-          .sram_rdata_i (sram_rdata_i[Index]),
-          .repair_req_o (repair_req_o[Index]),
-          .repair_data_i(repair_data_i[Index])
+      hw_tile #(
+          .Srams(Srams)
+      ) u_tile (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_n),
+          .x_i           (CoordWidth'(x)),
+          .y_i           (CoordWidth'(y)),
+          .cluster_i     (ClusterWidth'(Index)),
+          .in_flit_i     (in_flit),
+          .in_credit_o   (tile_in_credit[Index]),
+          .out_flit_o    (tile_out_flit[Index]),
+          .out_credit_i  (out_credit),
+          .fence_i       (fence[Index]),
+          .pwr_ok_i      (pwr_ok[Index]),
+          .scan_req_o    (scan_req_o[Index]),
+          .scan_rsp_i    (scan_rsp_i[Index]),
+          .sram_req_o    (sram_req_o[Index]),
+          .sram_rdata_i  (sram_rdata_i[Index]),
+          .repair_req_o  (repair_req_o[Index]),
+          .repair_data_i (repair_data_i[Index]),
+          .chain_loaded_o(chain_loaded[Index])
       );
     end
   end
@@ -207,6 +211,9 @@ module hw_top
   assign ctrl_from_mesh_credit  = tile_in_credit[0][PORT_WEST];
   assign mesh_to_alloc          = tile_out_flit[0][PORT_SOUTH];
   assign alloc_from_mesh_credit = tile_in_credit[0][PORT_SOUTH];
+
+  logic unused_top;
+  assign unused_top = ^{chain_loaded};
 
   `HW_ASSERT(TopBuildSize_A, Clusters <= MaxClusters)
 

@@ -1,0 +1,99 @@
+// ============================================================================
+// hw_lrc_pkg.sv  Local repair cache internal types
+// ============================================================================
+
+package hw_lrc_pkg;
+
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+
+  // ==========================================================================
+  // Entry table
+  // ==========================================================================
+
+  localparam int unsigned EntryIndexWidth = $clog2(LrcEntries);
+  localparam int unsigned EntryCountWidth = EntryIndexWidth + 1;
+
+  // Layout of LRC_ENTRY: [19:18] state, [17:0] repair
+  typedef struct packed {
+    lrc_entry_state_e state;
+    repair_t          repair;
+  } lrc_entry_t;
+
+  // Spare slot of an SRAM, {kind, spare}: row 0, row 1, column 0, column 1
+  localparam int unsigned NumSlots = 2 * SparesPerKind;
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+
+  // ==========================================================================
+  // Mailbox
+  // ==========================================================================
+
+  localparam int unsigned RetryTimeoutWidth = 16;
+  localparam int unsigned RetryLimitWidth = 4;
+  localparam logic [RetryTimeoutWidth-1:0] RetryTimeoutReset = 16'd1024;
+  localparam logic [RetryLimitWidth-1:0] RetryLimitReset = 4'd3;
+  localparam int unsigned CountWidth = 8;
+
+  // At most one report is raised a cycle and each source waits for room, so
+  // two entries are enough to keep the RSP stream moving
+  localparam int unsigned ReportDepth = 2;
+
+  typedef enum logic [1:0] {
+    VERDICT_NONE         = 2'd0,
+    VERDICT_NO_FAIL      = 2'd1,
+    VERDICT_REPAIR       = 2'd2,
+    VERDICT_UNREPAIRABLE = 2'd3
+  } lrc_verdict_e;
+
+  // Layout of LRC_LAST
+  typedef struct packed {
+    logic [SparesPerKind-1:0] col_chosen;
+    logic [SparesPerKind-1:0] row_chosen;
+    lrc_verdict_e             verdict;
+    logic [SramWidth-1:0]     sram;
+  } lrc_last_t;
+
+  // Mailbox state seen by the registers
+  typedef struct packed {
+    logic                  boot_done;
+    logic                  outstanding;
+    logic                  requesting;
+    logic                  retry_limit_hit;
+    logic                  protocol_error;
+    logic                  boot_mismatch;
+    logic                  no_entry;
+    logic [TagWidth-1:0]   seq;
+    logic [MaxSrams-1:0]   unrepaired;
+    lrc_last_t             last;
+    logic [CountWidth-1:0] dropped;
+    logic [CountWidth-1:0] resends;
+  } lrc_mailbox_status_t;
+
+  // ==========================================================================
+  // Repair chain
+  // ==========================================================================
+
+  localparam int unsigned ChainBitWidth = $clog2(RepairWordWidth);
+  localparam int unsigned ChainCountWidth = 16;
+
+  // Cycles from the start of a load to the first shift, one a compare stage
+  localparam int unsigned ChainFillCycles = 3;
+
+  typedef enum logic [1:0] {
+    CHAIN_IDLE   = 2'd0,
+    CHAIN_FILL   = 2'd1,
+    CHAIN_SHIFT  = 2'd2,
+    CHAIN_UPDATE = 2'd3
+  } lrc_chain_state_e;
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    LRC_CMD_IDLE   = 2'd0,
+    LRC_CMD_RELOAD = 2'd1,
+    LRC_CMD_ANSWER = 2'd2
+  } lrc_cmd_state_e;
+
+endpackage
