@@ -21,3 +21,7 @@ elab:
 	    > $(BUILD)/elab/$$build.log 2>&1 || { cat $(BUILD)/elab/$$build.log; exit 1; }; \
 	  tail -n 3 $(BUILD)/elab/$$build.log; \
 	done
+
+# Synthesis and timing at the slow corner: parameters as -GNAME=VALUE, kept
+# units as -u UNIT, then top, file list, constraints and output folder.
+SYNTH_CMD         ?= tools/synth_block.sh
