@@ -15,7 +15,7 @@ ONLY    ?= .
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team test-verilator test-verilator-top model openocd formal synth-rtr mutants clean
+.PHONY: all lint test test-team test-verilator test-verilator-top model openocd formal synth synth-rtr mutants clean
 
 all: lint test elab
 
@@ -68,8 +68,17 @@ formal:
 	done
 
 # ============================================================================
-# Synthesis of single blocks
+# Synthesis
 # ============================================================================
+
+# The large build, timed whole at the slow corner. Each unit is kept apart
+# and reported on its own; units not yet instantiated are listed as absent.
+SYNTH_UNITS := hw_access hw_sched hw_pdma hw_alloc hw_ni hw_rtr hw_scanhost \
+               hw_mbist hw_bira hw_lrc hw_hub hw_tile
+
+synth:
+	$(SYNTH_CMD) $(PARAMS_large) $(addprefix -u ,$(SYNTH_UNITS)) \
+	  hw_top rtl/hw_top.f syn/hw_top.sdc $(BUILD)/synth
 
 synth-rtr:
 	@mkdir -p $(BUILD)/syn/hw_rtr

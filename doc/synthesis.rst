@@ -1,0 +1,197 @@
+=====================================
+Haworth-PSN Synthesis and Timing
+=====================================
+
+1. Method
+=========
+
+The large build of hw_top (``MeshX`` = ``MeshY`` = 4, ``Srams`` = 64,
+``FuseRecords`` = 128) is synthesized for the ASAP7 RVT cells and timed at the
+slow corner (SS) with the constraints of ``syn/hw_top.sdc``. The fabric clock
+``clk_i`` is timed at 360 MHz (2,780 ps) and ``tck_i`` at 50 MHz (20,000 ps).
+``make synth`` runs the step outside the per-landing CI and writes the log,
+the netlist and the unit table (``units.txt``) to ``build/synth``. It fails
+on negative setup slack.
+
+The whole design is synthesized in one run of about two minutes, so it is not
+split into units. Each unit is kept as a module of its own, so that its cells
+and slack can be read apart. The hub and tile wrappers then hold only their
+glue logic, and the cells and registers of hw_top itself (reset and power
+synchronizers) form a row of their own. The run takes the sources that
+``rtl/hw_top.f`` lists, and a unit that is not yet instantiated is reported
+as absent. RAM macros are read whenever the sources name them. No
+instantiated unit has an array over 4,096 bits yet, so the netlist holds no
+macro.
+
+Slack is taken at each register data pin and output port, with ideal clocks
+and wire loads estimated from fan-out, before any repair. Nets of high fan-out
+are left to layout for buffering, which makes paths from them look slower
+than they will be. Hold is not timed before clock tree synthesis.
+
+2. Clocks and port delays
+=========================
+
+The two clocks are asynchronous. The TAP's fabric-access request is the only
+designed path between them (Interface Specification, sections 4 and 9.3).
+Every port but the two clocks has a maximum and a minimum delay, as listed
+below. Times are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 12 12
+
+   * - Ports
+     - Clock edge
+     - Maximum
+     - Minimum
+   * - APB inputs, ``axi_rsp_i``, ``fuse_rsp_i``, ``scan_rsp_i``,
+       ``sram_rdata_i``, ``repair_data_i``
+     - ``clk_i`` rising
+     - 700
+     - 50
+   * - APB outputs, ``irq_o``, ``axi_req_o``, ``fuse_req_o``,
+       ``scan_req_o``, ``sram_req_o``, ``repair_req_o``
+     - ``clk_i`` rising
+     - 700
+     - 50
+   * - ``tms_i``, ``tdi_i``
+     - ``tck_i`` falling
+     - 2,000
+     - 200
+   * - ``tdo_o``, ``tdo_oe_o``
+     - ``tck_i`` rising
+     - 2,000
+     - 200
+   * - ``rst_ni``, ``test_mode_i``, ``pwr_ok_i``
+     - ``clk_i`` rising
+     - 700
+     - 50
+   * - ``trst_ni``
+     - ``tck_i`` rising
+     - 700
+     - 50
+
+The JTAG probe drives TMS and TDI on the falling edge of TCK and samples TDO,
+which the TAP drives on the falling edge, at the next rising edge.
+
+3. Timing exceptions
+====================
+
+The exceptions of the constraints are listed below with their reasons. Each
+carries a one-line comment in ``syn/hw_top.sdc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Exception
+     - Paths
+     - Reason
+   * - False path
+     - From ``rst_ni`` and ``trst_ni``
+     - Asynchronous resets, each released through a reset synchronizer.
+   * - False path
+     - From ``pwr_ok_i``
+     - Asynchronous cluster power status, taken through a two-flop
+       synchronizer in hw_top.
+   * - False path
+     - From ``test_mode_i``
+     - Static in operation. It only selects the bypass of the reset
+       synchronizers.
+   * - Maximum delay 2,780 ps, no hold check
+     - TAP request fields (``req_data_q`` of hw_access_cdc_tck) to
+       ``clk_i``
+     - The four-phase handshake holds the fields stable while the request
+       level crosses two synchronizer stages, so they only need to settle
+       within one fabric clock, and they never change near the sampling
+       edge.
+   * - Maximum delay 2,780 ps, no hold check
+     - Answer data (``ack_data_q`` of hw_access_cdc_clk) to ``tck_i``
+     - The same holds for the answer data while the answer level crosses.
+   * - False path
+     - ``tck_i`` to the first stage of the request synchronizer
+     - Level into a two-flop synchronizer.
+   * - False path
+     - ``clk_i`` to the first stage of the answer synchronizer
+     - Level into a two-flop synchronizer.
+   * - False path
+     - ``clk_i`` to the set and reset pins of ``tck_i`` registers
+     - The fabric reset asserts the TAP-side registers asynchronously and
+       is released by a reset synchronizer in the TCK domain.
+   * - False path, before placement only
+     - To every set and reset pin of a register
+     - The reset nets are not buffered before placement, so only data pins
+       are timed. The layout flow times recovery.
+
+The maximum delays bound the skew between the fields and their level to less
+than the two cycles of the synchronizer, so the fields have settled when the
+level is seen. Every other path between the clocks is cut. The constraints
+were also read by the OpenROAD timer on the synthesized netlist, where every
+path between the clocks falls under one of these exceptions.
+
+4. Results
+==========
+
+``make synth`` gave the following figures for the whole design.
+
+==================================  ==============================================================
+Figure                              Value
+==================================  ==============================================================
+Cells                               1,488,990
+Registers                           361,073
+Cell area                           219,280 um2
+Worst setup slack, ``clk_i``        107 ps, hw_alloc, fuse-store state to the fuse shadow
+                                    register (``u_store.shadow_q``)
+Worst setup slack, ``tck_i``        2,574 ps, answer data into the TAP status (maximum delay)
+Slack, layout estimate              577 ps (wires, clock tree and port buffers estimated)
+Run time                            97 s
+==================================  ==============================================================
+
+The cells and worst setup slack of each unit are listed below. Cells are
+summed over the instances of a unit, and its slack is the worst of them. A
+dash marks a unit without endpoints in that clock. The pattern DMA (hw_pdma) is not yet in the design.
+
+==============  =========  =========  ===========  ===========
+Unit            Instances  Cells      Slack clk    Slack tck
+                                      (ps)         (ps)
+==============  =========  =========  ===========  ===========
+hw_access       1          1,506      1,225        2,574
+hw_sched        1          26,979     243          \-
+hw_pdma         absent     \-         \-           \-
+hw_alloc        1          35,297     107          \-
+hw_ni           18         270,544    1,062        \-
+hw_rtr          16         764,304    813          \-
+hw_scanhost     16         73,536     706          \-
+hw_mbist        16         80,848     1,301        \-
+hw_bira         16         117,920    492          \-
+hw_lrc          16         108,288    830          \-
+hw_hub          1          0          \-           \-
+hw_tile         16         9,424      \-           \-
+hw_top          1          344        1,352        7,900
+Total                      1,488,990
+==============  =========  =========  ===========  ===========
+
+The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
+of hw_top in ``clk_i`` is a cluster output (``scan_req_o``), and in ``tck_i``
+it is ``tdo_o``.
+
+5. Paths
+========
+
+No path misses the clock, so no RTL was changed for timing and the clock was
+not relaxed. The tightest paths are listed below.
+
+==============  ====================================================================
+Unit            Path
+==============  ====================================================================
+hw_alloc        Record state of the fuse store through the record select, with
+                nets of 47 to 101 loads that layout buffers, to the 4,096-bit fuse
+                shadow register (``u_store.shadow_q``), arrival 2,636 ps.
+hw_sched        A host's pending descriptor through the injection grant and the
+                reservation sum to the completion queue's free count
+                (``u_cq.free_q``), arrival 2,502 ps.
+hw_bira         The fail list's column match to its entries (``u_list.entry_q``),
+                arrival 2,252 ps.
+hw_scanhost     The scan response (``scan_rsp_i``, 700 ps input delay) to the issue
+                register (``u_issue.issue_q``), arrival 2,033 ps.
+==============  ====================================================================
