@@ -11,5 +11,6 @@ package hw_ref_pkg;
   `include "hw_ref_march.svh"
   `include "hw_ref_hub.svh"
   `include "hw_ref_path.svh"
+  `include "hw_ref_bira.svh"
 
 endpackage
