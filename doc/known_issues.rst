@@ -57,8 +57,13 @@ Completion queue in flops              32 entries of 81 bits. The single-port RA
                                        queue that is written and read in one cycle.
 Mailbox models are reduced             The Mailbox Protocol document (model checking) lists what the
                                        reduced models leave out.
-Stream rate of one VC                  A single VC of buffered flits streams at about 0.45 flits a cycle
-                                       (``rtr_measure_4x4``). No target applies to the plain pipeline.
+Router stream rate below the credit    With packets of 9 flits, one source VC streams at 0.453 flits a
+loop's figures                         cycle and two at 0.79 to 0.82 (``rtr_measure_4x4``), below the
+                                       0.67 and 1.0 that the 6-cycle credit loop allows. Each packet
+                                       pays its head's 8-cycle loop and, on one VC, 6 cycles from its
+                                       tail's grant to the next head's grant. Two VCs end their
+                                       packets together and turn around at once. The router document
+                                       (section 6.2) gives the cycles.
 Verilator builds of the top-level      The build of ``tb_top`` takes about 15 minutes, mostly in
 testbenches are slow                   compiling the testbench's own process, and its 15 tests pass in
                                        ``make test-verilator-top``, outside the per-landing CI. The

@@ -144,23 +144,92 @@ Each output keeps one credit counter per downstream VC (``hw_credit_cnt``),
 reset to 4. A flit spends a credit at its switch grant. The downstream router
 sets its credit flop in the cycle it grants that flit the switch, so the
 credit is on ``in_credit_o`` in the next cycle. The upstream router counts an
-arriving credit in its switch allocation in the same cycle, without waiting
-for the counter: the input stage (section 7.2) offers the VC that the credit
-frees, and the flit takes the output arbiter in the next cycle.
+arriving credit in the cycle it arrives, in both allocators, without waiting
+for the counter. In switch allocation the input stage (section 7.2) offers
+the VC that the credit frees, and the flit takes the output arbiter in the
+next cycle.
 
 A downstream VC is owned by one input VC from its VC allocation until its
 tail wins the switch. It returns to the free pool only when it is not owned
 and all 4 credits are back, so the downstream buffer is empty when the next
-packet takes it. Packets never share a VC buffer and never interleave within
-a VC.
+packet takes it. The last credit counts as back in the cycle it arrives, so a
+head can be allocated the VC in that cycle and win the switch in the next.
+Packets never share a VC buffer and never interleave within a VC.
 
-The credit loop of buffered flits is 6 cycles, counted from the upstream grant
-that spends the credit (0): crossbar stage (1), link (2), downstream buffer
-write (3), downstream switch grant with the credit flop set (4), credit on the
-link while the upstream input stage takes it into account (5), and upstream
-switch allocation (6). One VC therefore streams 4 flits in 6 cycles, two
-thirds of the link rate, and the two VCs of a virtual network together can
-fill the link.
+6.1 Credit loop
+---------------
+
+The credit loop of a buffered body flit is given below, counted from the
+upstream switch grant that spends the credit (cycle 0). It is the loop of two
+routers on a mesh link at zero load.
+
+=====  ==========  ====================================================================
+Cycle  Router      Action
+=====  ==========  ====================================================================
+0      Upstream    Output arbiter grants the flit. Credit counter decremented, flit
+                   read into the switch register
+1      Upstream    Crossbar into the output link register
+2      Link        Flit valid on ``out_flit_o``
+3      Downstream  Flit in the link register and written into its VC buffer. The input
+                   stage offers the VC to switch allocation
+4      Downstream  Output arbiter grants the flit. It leaves the buffer and the credit
+                   flop is set
+5      Link        Credit valid on ``in_credit_o``. The upstream input stage offers the
+                   VC that it frees
+6      Upstream    Output arbiter grants the next flit, which spends the credit
+=====  ==========  ====================================================================
+
+One VC therefore streams at most 4 flits in 6 cycles, two thirds of the link
+rate, and the two VCs of a virtual network together can fill the link. Two
+cases take longer.
+
+* A head spends route computation and VC allocation in the downstream router,
+  so its credit returns 2 cycles later and its loop is 8 cycles. The flits
+  behind it in the same buffer wait for it, so the first 4 flits of every
+  packet see the 8-cycle loop.
+* A downstream VC passes to the next packet only when all 4 credits are
+  back. The tail's credit arrives in cycle 5 after the tail's grant, the next
+  head is allocated the VC in that cycle and wins the switch in cycle 6.
+
+A link between a router and an endpoint is shorter. The endpoint sends a
+flit in the cycle after a credit arrives and returns a credit in the cycle
+after a flit arrives, so both of its loops are 4 cycles.
+
+6.2 Stream rate
+---------------
+
+The ``measure`` test of the router test plan streams 40 SCAN packets of 9
+flits from the cluster at (0,0) to the cluster at (1,0), on one VC of the
+source or on both. It measures the rate on the injection link and on the
+east link of router (0,0), and the smallest gap on that link between a flit
+and the flit 4 places behind it in the same packet, which is the credit loop.
+The results on the 4 x 4 mesh, in the team's simulator with seeds 1 to 11,
+are given below. The two-VC rate takes one of two values, depending on how
+the source's random choice interleaves its VCs.
+
+===========================  =================  ==============
+Figure                       Measured           Loop limit
+===========================  =================  ==============
+Body flit loop, one VC       6 cycles           6 cycles
+Head loop                    8 cycles           none
+One source VC, link rate     0.453              0.67
+Two source VCs, link rate    0.789 or 0.822     1.0
+===========================  =================  ==============
+
+The loop itself has no bubble. The rates stay below the loop's limits because
+every packet is at most 9 flits long, so the costs at its ends are paid every 9
+flits. With one source VC, router (0,0) grants the flits of a packet in
+cycles 0 to 3, 8 to 11 and 14, behind the head's 8-cycle loop and then the
+6-cycle loop. The tail's credit reaches the source in cycle 15, the next head
+is on the link in cycle 16 and takes buffer write, route computation, VC
+allocation and switch allocation, to be granted in cycle 20. That gives 9
+flits in 20 cycles. With two source VCs, the two packets of a pair start
+together, share the link and end within a few cycles of each other. Both
+downstream VCs are then waiting for their last credits and the next heads
+for their route and VC at the same time, so 4 or 5 cycles in 22 or 23 stay
+idle. While both VCs are open, the output of router (1,0) to its cluster serves
+them in turn, which stretches each VC's loop. These limits are listed in the
+known issues.
 
 7. Allocation
 =============
@@ -170,7 +239,8 @@ fill the link.
 
 VC allocation is separable. In the input stage each head that may request
 (section 5) picks the lower-numbered free VC of its virtual network at its
-output, from registered state. In the output stage every downstream VC has a
+output, from registered state and the arriving credits (section 6). In the
+output stage every downstream VC has a
 round-robin arbiter over the 5 input ports. The order rule leaves at most one
 requester per input, virtual network and output, so the arbiter needs no VC
 index. A head that loses tries again in the next cycle.
@@ -202,7 +272,8 @@ The first flit may arrive in the first cycle after reset ends.
 =============
 
 The concurrent assertions below use the house assertion macros and are active
-in simulation.
+in simulation. The invariants of the proofs (section 10.2) are bound into
+every router of the router testbench as well.
 
 ==========================  ================  ==============================================================
 Assertion                   Module            Checks
@@ -228,83 +299,170 @@ Assertion                   Module            Checks
 10. Formal proofs
 =================
 
-Two harnesses in ``formal/rtr`` hold the proofs. Their flits carry a fixed
-head payload, and the flit type and VC are free. The abstract neighbours keep
-the link rules: a flit is sent only with a credit, a packet starts only on a
-VC whose credits are all back and whose previous tail was sent, and a credit
-is returned only for a flit that was received.
+10.1 Properties
+---------------
 
-======================  ==========================================================================
-Harness                 Set-up
-======================  ==========================================================================
-``hw_rtr_single``       One router at (0,0). Abstract upstream neighbours on LOCAL and NORTH send
-                        every packet EAST, to an abstract downstream neighbour that returns
-                        credits at any time
-``hw_rtr_pair``         Router A at (0,0) and router B at (1,0), joined by A's EAST output and
-                        B's WEST input. Sources on A's LOCAL and NORTH, a sink on B's LOCAL
-======================  ==========================================================================
+Two properties hold for every VC of every link direction, between two
+routers and between a router and an NI.
 
-The properties hold for every VC of every link in the harness:
+* Credit conservation: the upstream credit count, plus the flits that have
+  spent a credit and are not yet in the downstream buffer (upstream crossbar
+  stage, link wires, downstream link register), plus the flits in the
+  downstream buffer, plus a credit on the return wires, equals the buffer
+  depth.
+* No interleaving: a head is written into a downstream VC buffer only when
+  the last flit written into it was a tail, or when none was written since
+  reset.
 
-* Credit conservation: the upstream credit count, plus the flits in the
-  upstream crossbar stage, on the link wires, in the downstream link register
-  and in the downstream buffer, plus the credit on the return wires, equals
-  the buffer depth.
-* No interleaving: once a head is written into a VC, no other head enters
-  that VC until the tail has.
+The checker ``hw_rtr_link_check`` states both for one link direction. It
+takes the upstream credit counters, up to three flight stages, the
+downstream buffer counts and the return credit, and follows the packet state
+of each VC from the flits written into the buffer. Each property is written
+twice, as a clocked assertion of one expression for the proof (under
+``FORMAL``) and as a concurrent assertion for simulation.
 
-In ``hw_rtr_single`` the first property is checked on both input links and on
-the output link, so the two halves of a link (the upstream router's output
-and the downstream router's input) are each proved against an abstract
-partner. The proof is by k-induction. A formal-only invariant strengthens the
-properties so that they are inductive: buffer pointers against counts, the
-flit types and virtual network of every buffer entry against the VC state,
-the abstract sources' packet state against the router, a credit and a flit
-behind every switch request, one holder per downstream VC, and the packet
-state of the flits in flight against the holder's state. Two cover
-statements show that a downstream VC is reused and that both VCs are open at
-once, so the proofs are not vacuous.
+10.2 Invariants
+---------------
 
-Each property is written twice in the harnesses: as a clocked assertion of
-one expression for the proof (under ``FORMAL``), and as a concurrent
-assertion for simulation. The testbench ``tb_rtr_harness`` (file list
-``formal/rtr/harness.f``) drives both harnesses with random stimulus for
-20,000 cycles in the simulator and passes in both simulators.
+The properties are proved by k-induction, with the invariants below asserted
+beside them so that they are inductive. The router's invariants sit in
+checker modules bound into every instance, so they hold in each harness and
+run as concurrent assertions in the router testbench.
 
-The commands below are run from the repository root. Their results were
-measured with these commands.
+=========================  =================  ==================================================
+Module                     Bound into         Invariant
+=========================  =================  ==================================================
+``hw_fifo_lemmas``         hw_fifo            Write pointer equals read pointer plus count,
+                                              modulo the depth, and the count is in range
+``hw_rtr_input_lemmas``    hw_rtr_input       Buffer entries carry their VC's index. A head
+                                              only in front of a VC whose head has not left, a
+                                              tail only last and with no flit of the VC in the
+                                              link register. VC state against buffer count and
+                                              route register, packet state against the last
+                                              entry, a head in the link register only into an
+                                              idle empty VC, a switch request only with a flit
+                                              and a credit, routes in range
+``hw_rtr_lemmas``          hw_rtr             One holder per downstream VC, busy exactly while
+                                              held, every credit back until the holder's head
+                                              leaves, crossbar select in range
+``hw_rtr_link_check``      none, instanced    Each flight stage framed against the packet state
+                                              ahead of it, the packet state after the last stage
+                                              equal to the upstream's sent state, a head in
+                                              flight with nothing of its VC ahead of it, the
+                                              checker's packet state equal to the downstream's
+``hw_rtr_ni``              none, harness      The NI's busy VCs against the packet being sent,
+                                              its outbound queues framed from the packet being
+                                              sent to the one being written, whole packets
+                                              counted by their tails, the message packetizer
+                                              and the REQ writer against the queues
+=========================  =================  ==================================================
+
+10.3 Harnesses
+--------------
+
+The harnesses in ``formal/rtr`` are listed below. The abstract source
+(``hw_rtr_fv_source``) keeps the link rules of the Interface Specification
+(section 5.3): a flit is sent only with a credit, counting one that arrives in
+the same cycle, and a packet starts only on a VC whose previous tail was sent
+and whose credits are all back. Its flit type, VC and payload are free, so
+heads are routed to every output. The abstract sink (``hw_rtr_fv_sink``)
+frees an entry at any time and returns its credit from a flop. Every output
+link of every harness has a sink or a router behind it, and every connected
+link has a checker.
+
+==================  ===================================================================
+Harness             Set-up
+==================  ===================================================================
+``hw_rtr_single``   One router at (1,1). Sources on LOCAL and NORTH, sinks on every
+                    output
+``hw_rtr_pair``     Router A at (1,1) and router B at (2,1), joined by A's EAST output
+                    and B's WEST input. Sources on A's LOCAL and NORTH, sinks on A's
+                    other outputs and on every output of B
+``hw_rtr_ni``       One router at (1,1) with 4 virtual networks, and hw_ni in cluster
+                    mode on its LOCAL port, driving the router's local input and taking
+                    its local output. A source on EAST, sinks on the other outputs. The
+                    NI's client side is free, except that REQ packets are framed
+==================  ===================================================================
+
+The NI's own assertions are left out of the proofs (``HW_NO_ASSERT``). The NI
+link is therefore proved for any behaviour of the cluster side other than
+REQ framing, and for network traffic that ignores the end-to-end credits of
+the Interface Specification.
+
+Cover statements show that the proofs are not vacuous: a downstream VC of
+the single router is reused and both of its VCs are open at once, a VC of the
+router-to-router link takes a second packet, and the NI sends and receives a
+tail.
+
+The testbench ``tb_rtr_harness`` (file list ``formal/rtr/harness.f``, test
+``rtr_formal_harness``) drives all three harnesses with random stimulus for
+20,000 cycles in the simulator, with every property and invariant as a
+concurrent assertion. Its NI stimulus keeps the NI's client rules. The router
+testbench instantiates ``hw_rtr_link_check`` on every router-to-router link of
+the mesh and binds the router invariants into every router, so both
+properties and the invariants are checked in every ``rtr_`` test.
+
+10.4 Results
+------------
+
+The commands below are run from the repository root (``make formal`` runs
+every task of the three files). Their results were measured with these
+commands.
 
 .. list-table::
    :header-rows: 1
-   :widths: 38 20 12 30
+   :widths: 34 20 12 34
 
    * - Command and task
      - Size
      - Method
      - Result
-   * - ``sby -f --prefix build/formal/rtr_single formal/rtr/rtr_single.sby``, task ``prove``
-     - 2 VCs, depth 4
+   * - ``sby -f formal/rtr/rtr_single.sby``, task ``prove``
+     - 2 VCs, 4-flit buffers
      - k-induction
-     - Proved, unbounded (induction length 4), 19 s
+     - Proved, 61 s
    * - same, task ``prove_small``
-     - 2 VCs, depth 2
+     - 2 VCs, 2-flit buffers
      - k-induction
-     - Proved, unbounded, 15 s
+     - Proved, 14 s
    * - same, task ``prove_full``
-     - 8 VCs, depth 4
+     - 8 VCs, 4-flit buffers
      - k-induction
-     - Proved, unbounded, 80 s
+     - Proved, 143 s
    * - same, task ``cover``
-     - 2 VCs, depth 4
+     - 2 VCs, 4-flit buffers
      - cover
-     - Reuse reached at step 14, both VCs open at step 13
-   * - ``sby -f -d build/formal/rtr_pair formal/rtr/rtr_pair.sby``
-     - 2 VCs, depth 4
-     - BMC
-     - No failure within 20 cycles of reset (bounded), 250 s
+     - Reuse reached at step 14, both VCs open at step 13, 15 s
+   * - ``sby -f formal/rtr/rtr_pair.sby``, task ``prove``
+     - 2 VCs, 4-flit buffers
+     - k-induction
+     - Proved, 33 s
+   * - same, task ``cover``
+     - 2 VCs, 4-flit buffers
+     - cover
+     - Second packet on a link VC at step 18, 76 s
+   * - ``sby -f formal/rtr/rtr_ni.sby``, task ``prove``
+     - 8 VCs, 4-flit buffers
+     - k-induction
+     - Proved, 155 s
+   * - same, task ``cover``
+     - 8 VCs, 4-flit buffers
+     - cover
+     - NI sends a tail at step 7 and receives one at step 9, 97 s
 
-The harnesses route every packet to one output, so the proofs do not cover
-contention between outputs or the route table, which the router test checks.
+The induction runs over 4 steps in every proof task, and 3 steps were found
+to be enough for the single-router, pair and NI proofs. The eight tasks took
+595 s in all, run one after another on a shared machine whose load varies
+the times (the first task ran beside a simulation). Faults planted in a
+copy of the RTL were rejected: a router that frees a downstream VC before its
+credits are back fails at step 8 of a bounded run of the pair harness, on
+the router invariant of section 10.2, and an NI that starts a packet without
+all credits back fails at step 6 of a bounded run of the NI harness, on the
+link invariant.
+
+The harnesses drive at most two inputs of a router, and the pair proof uses
+one virtual network, so contention between more than two inputs is left to
+the router tests.
 
 11. Synthesis and timing
 ========================
@@ -319,16 +477,17 @@ below.
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               52,559
+Cells                               52,774
 Registers                           13,540
-Cell area                           7,751 um2
-Worst path                          ``out_credit_i`` (a VC bit of the LOCAL credit) through the
-                                    input stage of switch allocation to ``sa_port_q`` of the WEST
-                                    input, arrival 2,110 ps including the 700 ps input delay
-Worst setup slack                   630 ps
+Cell area                           7,760 um2
+Worst path                          ``out_credit_i`` (the valid bit of the EAST credit) through
+                                    the free flag of a downstream VC, a VC allocation request and
+                                    the input stage of switch allocation to ``sa_port_q`` of the
+                                    SOUTH input, arrival 2,272 ps including the 700 ps input delay
+Worst setup slack                   471 ps
 Worst register-to-register path     ``sa_vc_q`` through the output arbiter to a VC buffer count,
-                                    arrival 1,826 ps
-Register-to-register setup slack    907 ps
+                                    arrival 1,884 ps
+Register-to-register setup slack    850 ps
 Hold                                Not timed before clock tree synthesis
 ==================================  ==============================================================
 
@@ -370,5 +529,6 @@ Lookahead bypass               A lookahead field is added to the link, one cycle
   inputs can ask for the same VC while the other one is free. The loser
   retries in the next cycle.
 * ``EP_NONE`` as a destination is delivered to the local port.
-* The two-router proof is bounded to 20 cycles. The unbounded proofs use one
-  router with abstract neighbours.
+* A virtual network streams below the credit loop's limits with packets of
+  at most 9 flits (section 6.2).
+* The proofs drive at most two inputs of a router (section 10.4).

@@ -5,15 +5,18 @@ hw_rtr Router Test Plan
 1. Testbench
 ============
 
-The router testbench ``tb_mesh`` builds a mesh of ``MeshX`` x ``MeshY``
-hw_rtr instances, wired to their neighbours as the Interface Specification
-(section 5) describes, and runs at 2 x 2 and 4 x 4. An endpoint model sits on
-every local port and on the controller and allocator ports of router (0,0).
-The other edge ports are left unconnected, with their inputs idle and their
+The router testbench ``tb_mesh`` builds a mesh of ``MeshX`` x ``MeshY`` hw_rtr
+instances, wired to their neighbours as the Interface Specification (section
+5) describes, and runs at 2 x 2 and 4 x 4. An endpoint model sits on every
+local port and on the controller and allocator ports of router (0,0). The
+other edge ports are left unconnected, with their inputs idle and their
 credits tied low. A link monitor watches every input and every output port of
 every router, and a scoreboard follows each packet from its source to its
-sink. The expected values come from the specification alone. The router's
-internals are not read.
+sink. The expected values come from the specification alone, and these checks
+read only the router's ports. The design's own link checker and invariants,
+which the router document describes with the proofs (section 10), are
+instantiated on every router-to-router link and bound into every router as
+well. They read the routers' internals and report through their assertions.
 
 The testbench is made of the files listed below.
 
@@ -25,6 +28,11 @@ File                         Contents
 ``hw_rtr_sink.sv``           Endpoint model that receives packets from one link
 ``hw_rtr_link_monitor.sv``   Credit, packet and route checks on one link
 ``hw_rtr_tb_pkg.sv``         Packets, scoreboard, traffic controls, link counters
+``hw_rtr_link_check.sv``     Credit conservation and no interleaving on one
+                             link direction, with the invariants of the link
+``hw_rtr_lemmas.sv``,        Invariants of the router, its input units and
+``hw_rtr_input_lemmas.sv``,  the FIFOs, bound into every instance
+``hw_fifo_lemmas.sv``
 ``tb_mesh.f``                File list, used after ``rtl/common.f`` and ``rtl/rtr/rtr.f``
 ===========================  ===================================================
 
@@ -95,6 +103,10 @@ Unconnected ports           No flit leaves on an unconnected port and no credit
 Reset                       Every flit and credit valid is low at each clock
                             edge inside reset
 Known values                No valid, flit or credit is unknown after reset
+Link invariants             Credit conservation and no interleaving on every
+                            router-to-router link, and the proofs' invariants
+                            in every router, as concurrent assertions of the
+                            design
 ==========================  ===================================================
 
 4. Tests
@@ -136,7 +148,8 @@ Test             Stimulus
 ``measure``      Zero-load latency on the corner-to-corner route, the
                  cycles from a flit on the source link to its credit, and
                  the streaming rate of one and of two SCAN VCs on the
-                 injection link of router (0,0), as ``MEASURE <name>
+                 injection link of router (0,0) and on its east link, with
+                 the credit loop of that link, as ``MEASURE <name>
                  <value>`` lines.
 ===============  ==========================================================
 
@@ -145,6 +158,15 @@ flit more than 4 cycles per router at zero load. Head latency is counted from
 the cycle in which the head is valid on the source link to the cycle in which
 it is valid on the sink link. Body latency is taken on a tail sent 100 cycles
 behind its head, so that the path is set up.
+
+The credit loop is the smallest number of cycles, on the east link of router
+(0,0), between a flit and the flit 4 places behind it in the same packet. A
+flit cannot leave before the credit of the flit 4 places ahead of it is
+back, so the smallest gap is the loop. It is reported separately for pairs
+that start with the head. The test fails when the loop of body flits with
+one source VC is not 6 cycles, the loop of the router document (section
+6.1). With two VCs the next router's output is shared, so the loop is only
+reported.
 
 5. Running
 ==========
@@ -160,8 +182,9 @@ behind its head, so that the path is set up.
    build/rtrtb/2x2/sim +TEST=random +verilator+seed+1 +verilator+error+limit+1000
    build/rtrtb/2x2/sim +TEST=random_init +verilator+seed+1 +verilator+rand+reset+2
 
-Verilator builds the 2 x 2 testbench in about 3 minutes and the 4 x 4 one in
-about 9 minutes on two cores, most of it in compiling the router model. The
+Verilator builds the 2 x 2 testbench in about 1.5 minutes and the 4 x 4 one
+in about 4 minutes with the runner's settings, most of it in compiling the
+router model. The
 error limit lets a failing test report every failure and its final line.
 Without it the first ``$error`` stops the run. Two plusargs help to follow a
 failure: ``+TRACE_ID=<packet>`` prints every flit of one packet on every link,
@@ -173,27 +196,29 @@ tools/.
 6. Results
 ==========
 
-The tests were run on the first-release router with Verilator 5.052 and with
-the team simulator, seeds 1 to 3 each, with the commands of section 5. The
+The router tests of the test list were run with Verilator 5.052 and with the
+team simulator, on the seeds that the list gives, through the test runner
+(``make test-team ONLY=rtr_`` and its Verilator counterpart). The
 ``random_init`` runs used each simulator's random start option. The results
-are listed below.
+are listed below. The ``harness`` row is the test ``rtr_formal_harness``, which
+runs ``tb_rtr_harness`` (router document, section 10.3).
 
-===============  ========  ==========  ==========  ==================
-Test             Mesh      Verilator   Team sim    Verilator run time
-===============  ========  ==========  ==========  ==================
-``random``       2 x 2     pass        pass        2.3 s
-``random``       4 x 4     pass        pass        6 s
-``reset``        2 x 2     pass        pass        0.2 s
-``reset``        4 x 4     pass        pass        1.6 s
-``random_init``  2 x 2     pass        pass        0.1 s
-``random_init``  4 x 4     pass        pass        1 s
-``overtake``     2 x 2     pass        pass        0.1 s
-``overtake``     4 x 4     pass        pass        0.2 s
-``isolation``    2 x 2     pass        pass        0.1 s
-``isolation``    4 x 4     pass        pass        1 s
-``measure``      2 x 2     pass        pass        0.2 s
-``measure``      4 x 4     pass        pass        0.7 s
-===============  ========  ==========  ==========  ==================
+=======================  ========  ==========  ==========  ==================
+Test                     Mesh      Verilator   Team sim    Verilator run time
+=======================  ========  ==========  ==========  ==================
+``random``               2 x 2     pass        pass        2.2 s
+``random``               4 x 4     pass        pass        6.3 s
+``reset``                2 x 2     pass        pass        0.3 s
+``reset``                4 x 4     pass        pass        1.8 s
+``random_init``          2 x 2     pass        pass        0.2 s
+``random_init``          4 x 4     pass        pass        1.1 s
+``overtake``             2 x 2     pass        pass        0.2 s
+``overtake``             4 x 4     pass        pass        0.5 s
+``isolation``            2 x 2     pass        pass        0.2 s
+``isolation``            4 x 4     pass        pass        1.2 s
+``measure``              4 x 4     pass        pass        1.6 s
+``harness``              none      pass        pass        1.5 s
+=======================  ========  ==========  ==========  ==================
 
 The figures of the ``measure`` test on the 4 x 4 mesh are listed below. The
 corner-to-corner route crosses 7 routers, from the controller at (0,0) to the
@@ -210,12 +235,19 @@ Body latency, controller to (3,3)  28 cycles                        28
 Body latency, (3,3) to controller  28 cycles                        28
 Credit return after a head         5 cycles                         none
 Credit return after a body flit    3 cycles                         none
+Credit loop of body flits, one VC  6 cycles                         6
+Credit loop from a head            8 cycles                         none
 Stream rate, one SCAN VC           0.453 flits a cycle              none
-Stream rate, two SCAN VCs          0.76 to 0.79 flits a cycle       none
+Stream rate, two SCAN VCs          0.822 (team sim), 0.789          none
+                                   (Verilator) on the east link
 =================================  ===============================  =========
+
+The two simulators draw different random VC choices in the source from the
+same seed. Over seeds 1 to 11 in the team's simulator the two-VC rate is
+0.789 or 0.822, and the one-VC rate is 0.453 with every seed.
 
 The credit of a body flit returns 3 cycles after the flit is on the input
 link, so an unloaded input VC takes a flit every cycle from its source. The
-one-VC rate is held down further along the route, where a flit waits for the
-credits of the next router's buffer, and by the rule that a new packet waits
-for all 4 credits of its VC.
+stream rates stay below the link rate because of the cost at each end of a
+9-flit packet, which the router document (section 6.2) works through cycle
+by cycle.

@@ -109,12 +109,17 @@ the table names those tests.
 5. Formal proofs and model checking
 ===================================
 
-The router's proofs (``make formal``) and the mailbox models
-(``make model``) are described with their results in the router document
-and the Mailbox Protocol document. ``make formal`` was run once in this form
-and passed every task: k-induction proofs of credit conservation and of no
-interleaving within a VC on one router with abstract neighbours (2 and 8 VCs)
-and a bounded check of 20 cycles on a two-router link. ``make model`` and
+The router's proofs and the mailbox models (``make model``) are described
+with their results in the router document (section 10) and the Mailbox
+Protocol document. The router's proofs show credit conservation on every VC
+of a link and no interleaving within a VC, by k-induction over 4 steps, on
+three harnesses: one router between abstract neighbours (2 VCs with 4-flit
+and with 2-flit buffers, and 8 VCs), two routers joined by a link, and a
+router with a cluster NI on its local port. Every task passed in the last
+run, and the eight router tasks (proofs and covers) took 595 s, run
+one after another on a shared machine. Each property and invariant of these
+proofs also runs as a concurrent assertion in the router tests.
+``make formal`` runs every proof file under formal/. ``make model`` and
 ``make formal`` are not part of the per-landing CI.
 
 6. Not run yet

@@ -74,6 +74,27 @@ module tb_mesh
       if (p != PORT_LOCAL && HasNeighbour) begin : g_neighbour
         assign in_flit[Neighbour][Opposite] = out_flit[r][p];
         assign out_credit[r][p] = in_credit[Neighbour][Opposite];
+
+        // Credit and packet invariants of the link, read from both routers
+        hw_rtr_link_check u_link_check (
+            .clk_i(clk),
+            .rst_ni(rst_n),
+            .credit_count_i(u_rtr.credit_count[p]),
+            .sent_open_i(u_rtr.u_lemmas.sent_open_o[p]),
+            .stage_valid_i({
+              u_rtr.u_lemmas.switch_valid_o[p],
+              out_flit[r][p].valid,
+              g_router[Neighbour].u_rtr.u_lemmas.register_valid_o[Opposite]
+            }),
+            .stage_ctrl_i({
+              u_rtr.u_lemmas.switch_ctrl_o[p],
+              out_flit[r][p].flit.ctrl,
+              g_router[Neighbour].u_rtr.u_lemmas.register_ctrl_o[Opposite]
+            }),
+            .buffer_count_i(g_router[Neighbour].u_rtr.u_lemmas.buffer_count_o[Opposite]),
+            .buffer_open_i(g_router[Neighbour].u_rtr.u_lemmas.buffer_open_o[Opposite]),
+            .credit_i(in_credit[Neighbour][Opposite])
+        );
       end else if (Endpoint >= 0) begin : g_endpoint
         hw_rtr_source u_source (
             .clk_i     (clk),
@@ -540,6 +561,43 @@ module tb_mesh
     end
   endtask
 
+  // Buffered credit loop, from a flit leaving a router to the flit that spends its credit
+  localparam int unsigned LoopCycles = 6;
+
+  // Cycles between flit n and flit n + 4 of one packet on the east output of router (0,0).
+  // The smallest gap is the credit loop, because a flit can never leave before the credit
+  // of the flit 4 places ahead of it is back.
+  bit          loop_watch = 1'b0;
+  longint      loop_sent         [NumVcs] [MaxPacketFlits];
+  int unsigned loop_index        [NumVcs];
+  longint      loop_head_cycles;
+  longint      loop_body_cycles;
+
+  always @(posedge clk) begin
+    link_flit_t  link;
+    int unsigned vc;
+    int unsigned index;
+    longint      gap;
+    link = out_flit[0][PORT_EAST];
+    if (loop_watch && link.valid === 1'b1) begin
+      vc = {link.flit.ctrl.vnet, link.flit.ctrl.vc};
+      if (link.flit.ctrl.ftype[0]) loop_index[vc] = 0;
+      index = loop_index[vc];
+      if (index < MaxPacketFlits) begin
+        loop_sent[vc][index] = cycle;
+        if (index >= VcDepth) begin
+          gap = cycle - loop_sent[vc][index-VcDepth];
+          if (index == VcDepth) begin
+            if (loop_head_cycles < 0 || gap < loop_head_cycles) loop_head_cycles = gap;
+          end else if (loop_body_cycles < 0 || gap < loop_body_cycles) begin
+            loop_body_cycles = gap;
+          end
+        end
+        loop_index[vc]++;
+      end
+    end
+  end
+
   function automatic real link_rate(int unsigned link);
     return real'(link_flits[link]) / real'(link_last_flit[link] - link_first_flit[link] + 1);
   endfunction
@@ -553,6 +611,9 @@ module tb_mesh
     inject = link_of(0, PORT_LOCAL, 1'b0);
     across = link_of(0, PORT_EAST, 1'b1);
     clear_links();
+    loop_head_cycles = -1;
+    loop_body_cycles = -1;
+    loop_watch = 1'b1;
     for (int n = 0; n < 40; n++) begin
       packet = new_packet(0, 1, VNET_SCAN, MaxPacketFlits);
       packet.vc_mask = vc_mask;
@@ -562,12 +623,24 @@ module tb_mesh
     while ((queued_packets() != 0 || in_flight.num() != 0) && cycle - start < 10_000) begin
       @(posedge clk);
     end
+    loop_watch = 1'b0;
     if (in_flight.num() != 0) begin
       tb_error($sformatf("stream %s not delivered", name));
       return;
     end
     $display("MEASURE %s_inject_flits_per_cycle %0.3f", name, link_rate(inject));
     $display("MEASURE %s_link_flits_per_cycle %0.3f", name, link_rate(across));
+    $display("MEASURE %s_head_loop_cycles %0d", name, loop_head_cycles);
+    $display("MEASURE %s_body_loop_cycles %0d", name, loop_body_cycles);
+    // With two VCs the next router's output is shared, so the loop is only checked for one
+    if ($countones(vc_mask) == 1 && loop_body_cycles != LoopCycles) begin
+      tb_error($sformatf(
+               "%s credit loop of body flits %0d cycles, expected %0d",
+               name,
+               loop_body_cycles,
+               LoopCycles
+               ));
+    end
     drain(2_000);
   endtask
 

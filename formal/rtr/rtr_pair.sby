@@ -1,16 +1,23 @@
-# Two routers on one link: credits and no interleaving, bounded
+# Two routers joined by one link: credits and no interleaving
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 20
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 30
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -DHW_NO_ASSERT --top hw_rtr_pair \
   hw_pkg.sv hw_fifo.sv hw_rr_arb.sv hw_credit_cnt.sv \
   hw_rtr_route.sv hw_rtr_input.sv hw_rtr_vc_alloc.sv hw_rtr_output.sv hw_rtr.sv \
-  hw_rtr_pair.sv
+  hw_fifo_lemmas.sv hw_rtr_input_lemmas.sv hw_rtr_lemmas.sv \
+  hw_rtr_fv_source.sv hw_rtr_fv_sink.sv hw_rtr_link_check.sv hw_rtr_pair.sv
 prep -top hw_rtr_pair
 flatten
 memory_map
@@ -30,4 +37,10 @@ rtl/rtr/hw_rtr_input.sv
 rtl/rtr/hw_rtr_vc_alloc.sv
 rtl/rtr/hw_rtr_output.sv
 rtl/rtr/hw_rtr.sv
+dv/rtr/hw_fifo_lemmas.sv
+dv/rtr/hw_rtr_input_lemmas.sv
+dv/rtr/hw_rtr_lemmas.sv
+formal/rtr/hw_rtr_fv_source.sv
+formal/rtr/hw_rtr_fv_sink.sv
+dv/rtr/hw_rtr_link_check.sv
 formal/rtr/hw_rtr_pair.sv

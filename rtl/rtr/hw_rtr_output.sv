@@ -73,7 +73,7 @@ module hw_rtr_output #(
 
   logic [Vcs-1:0] take;
   logic [Vcs-1:0] release_vc;
-  logic [Vcs-1:0] full;
+  logic [Vcs-1:0] full, count_full, last_credit;
   logic [Vcs-1:0] available;
   logic [Vcs-1:0] busy_q, busy_d;
 
@@ -81,7 +81,7 @@ module hw_rtr_output #(
     assign take[v] = winner_valid && (winner_vc == VcIndexWidth'(v));
     assign release_vc[v] = take[v] && winner_tail;
     assign credit_give_o[v] = out_credit_i.valid && (out_credit_i.vc == VcIndexWidth'(v));
-
+    assign last_credit[v] = credit_give_o[v] && (credit_count_o[v] == CreditWidth'(Depth - 1));
     hw_credit_cnt #(
         .Credits(Depth)
     ) u_credit (
@@ -90,7 +90,7 @@ module hw_rtr_output #(
         .take_i     (take[v]),
         .give_i     (credit_give_o[v]),
         .available_o(available[v]),
-        .full_o     (full[v]),
+        .full_o     (count_full[v]),
         .count_o    (credit_count_o[v])
     );
   end
@@ -105,7 +105,7 @@ module hw_rtr_output #(
       busy_q <= busy_d;
     end
   end
-
+  assign full   = count_full | last_credit;
   assign free_o = ~busy_q & full;
   assign busy_o = busy_q;
 

@@ -1,0 +1,116 @@
+// ============================================================================
+// hw_rtr_link_check.sv  Credit and packet checks on one link direction
+// ============================================================================
+
+module hw_rtr_link_check #(
+    parameter  int unsigned Vcs        = hw_pkg::NumVcs,
+    parameter  int unsigned Depth      = hw_pkg::VcDepth,
+    localparam int unsigned CountWidth = $clog2(Depth + 1),
+    localparam int unsigned Stages     = 3
+) (
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    // Upstream credit counters, and the packet state after its last flit that took a credit
+    input logic                 [   Vcs-1:0][CountWidth-1:0] credit_count_i,
+    input logic                 [   Vcs-1:0]                 sent_open_i,
+    // Flits that hold a credit on their way to the buffer, the one written this cycle first
+    input logic                 [Stages-1:0]                 stage_valid_i,
+    input hw_pkg::flit_ctrl_t   [Stages-1:0]                 stage_ctrl_i,
+    // Downstream buffers, and the packet state written into them
+    input logic                 [   Vcs-1:0][CountWidth-1:0] buffer_count_i,
+    input logic                 [   Vcs-1:0]                 buffer_open_i,
+    input hw_pkg::link_credit_t                              credit_i
+);
+
+  `include "hw_assert.svh"
+
+  import hw_pkg::*;
+
+  localparam int unsigned TotalWidth = CountWidth + 3;
+
+  // Packet state of each VC as written into the downstream buffer
+  logic [Vcs-1:0] open_q;
+  logic [Vcs-1:0] conserved;
+  logic [Vcs-1:0] head_write;
+  logic [Vcs-1:0] lemma_ok;
+  logic [Stages-1:0] stage_in_range;
+
+  for (genvar k = 0; k < Stages; k++) begin : gen_range
+    assign stage_in_range[k] = !stage_valid_i[k]
+        || int'({stage_ctrl_i[k].vnet, stage_ctrl_i[k].vc}) < Vcs;
+  end
+
+  for (genvar w = 0; w < Vcs; w++) begin : gen_vc
+    logic [Stages-1:0] here;
+    logic [Stages-1:0] head;
+    logic [Stages-1:0] tail;
+    logic [Stages-1:0] framed;
+    logic [Stages-1:0] alone;
+    logic [Stages:0] open_before;
+    logic credit_here;
+    logic [TotalWidth-1:0] total;
+
+    assign credit_here = credit_i.valid && credit_i.vc == VcIndexWidth'(w);
+    assign open_before[0] = open_q[w];
+
+    for (genvar k = 0; k < Stages; k++) begin : gen_stage
+      assign here[k] = stage_valid_i[k]
+          && {stage_ctrl_i[k].vnet, stage_ctrl_i[k].vc} == VcIndexWidth'(w);
+      assign head[k] = stage_ctrl_i[k].ftype[0];
+      assign tail[k] = stage_ctrl_i[k].ftype[1];
+      assign open_before[k+1] = here[k] ? !tail[k] : open_before[k];
+
+      // Each flit starts a packet exactly when none is open ahead of it, and
+      // a head finds nothing of its VC ahead of it, because its VC was given
+      // out only with every credit back
+      assign framed[k] = !here[k] || (head[k] == !open_before[k]);
+      if (k == 0) begin : gen_first
+        assign alone[k] = !(here[k] && head[k]) || (buffer_count_i[w] == '0 && !credit_here);
+      end else begin : gen_later
+        assign alone[k] = !(here[k] && head[k])
+            || (here[k-1:0] == '0 && buffer_count_i[w] == '0 && !credit_here);
+      end
+    end
+
+    always_comb begin
+      total = TotalWidth'(credit_count_i[w]) + TotalWidth'(buffer_count_i[w])
+          + TotalWidth'(credit_here);
+      for (int k = 0; k < Stages; k++) begin
+        total = total + TotalWidth'(here[k]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q[w] <= 1'b0;
+      end else if (here[0]) begin
+        open_q[w] <= !tail[0];
+      end
+    end
+
+    assign conserved[w] = total == TotalWidth'(Depth);
+    assign head_write[w] = here[0] && head[0];
+    assign lemma_ok[w] = (&framed) && (&alone) && (open_before[Stages] == sent_open_i[w])
+        && (open_q[w] == buffer_open_i[w]);
+  end
+
+`ifdef FORMAL
+  for (genvar w = 0; w < Vcs; w++) begin : gen_proof
+    CreditConserved_P :
+    assert property (@(posedge clk_i) !rst_ni || conserved[w]);
+    NoInterleave_P :
+    assert property (@(posedge clk_i) !rst_ni || !(head_write[w] && open_q[w]));
+  end
+
+  LinkLemmas_P :
+  assert property (@(posedge clk_i) !rst_ni || ((&lemma_ok) && (&stage_in_range)));
+`else
+  for (genvar w = 0; w < Vcs; w++) begin : gen_sva
+    `HW_ASSERT(CreditConserved_A, conserved[w])
+    `HW_ASSERT(NoInterleave_A, head_write[w] |-> !open_q[w])
+  end
+
+  `HW_ASSERT(LinkLemmas_A, (&lemma_ok) && (&stage_in_range))
+`endif
+
+endmodule

@@ -1,0 +1,79 @@
+// ============================================================================
+// hw_rtr_fv_source.sv  Abstract upstream neighbour for the router proofs
+// ============================================================================
+
+module hw_rtr_fv_source #(
+    parameter  int unsigned Vcs        = hw_pkg::VcsPerVnet,
+    parameter  int unsigned Depth      = hw_pkg::VcDepth,
+    localparam int unsigned VcWidth    = $clog2(Vcs),
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
+) (
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    // Raw stimulus, made legal below
+    input  logic                                                            want_i,
+    input  logic                 [             VcWidth-1:0]                 vc_i,
+    input  hw_pkg::flit_type_e                                              type_i,
+    input  logic                 [hw_pkg::PayloadWidth-1:0]                 payload_i,
+    // Link
+    output hw_pkg::link_flit_t                                              flit_o,
+    input  hw_pkg::link_credit_t                                            credit_i,
+    // State seen by the link checker
+    output logic                 [                 Vcs-1:0][CountWidth-1:0] credit_count_o,
+    output logic                 [                 Vcs-1:0]                 open_o
+);
+
+  import hw_pkg::*;
+
+  logic [Vcs-1:0][CountWidth-1:0] credit_q;
+  logic [Vcs-1:0] open_q;
+  logic [Vcs-1:0] give;
+  logic [CountWidth:0] credits;
+  logic head;
+  logic tail;
+  logic legal;
+  logic valid;
+
+  for (genvar v = 0; v < Vcs; v++) begin : gen_give
+    assign give[v] = credit_i.valid && credit_i.vc == VcIndexWidth'(v);
+  end
+
+  // Credits held, counting one that arrives in this cycle
+  assign credits = (CountWidth + 1)'(credit_q[vc_i]) + (CountWidth + 1)'(give[vc_i]);
+  assign head = type_i[0];
+  assign tail = type_i[1];
+
+  // Send only with a credit, and start a packet only on a VC whose previous
+  // tail has been sent and whose credits are all back
+  assign legal = (credits != '0)
+      && (head ? (!open_q[vc_i] && credits == (CountWidth + 1)'(Depth)) : open_q[vc_i]);
+  assign valid = rst_ni && want_i && legal;
+
+  always_comb begin
+    flit_o = '0;
+    flit_o.valid = valid;
+    flit_o.flit.ctrl.ftype = type_i;
+    flit_o.flit.ctrl.vnet = vnet_e'(VcIndexWidth'(vc_i) >> 1);
+    flit_o.flit.ctrl.vc = vc_i[0];
+    flit_o.flit.payload = payload_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= {Vcs{CountWidth'(Depth)}};
+      open_q   <= '0;
+    end else begin
+      for (int unsigned v = 0; v < Vcs; v++) begin
+        credit_q[v] <= credit_q[v] - CountWidth'(valid && vc_i == VcWidth'(v))
+            + CountWidth'(give[v]);
+      end
+      if (valid) begin
+        open_q[vc_i] <= !tail;
+      end
+    end
+  end
+
+  assign credit_count_o = credit_q;
+  assign open_o = open_q;
+
+endmodule

@@ -1,0 +1,57 @@
+# A router and a cluster NI on its local port: credits and no interleaving
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -DHW_NO_ASSERT --top hw_rtr_ni \
+  hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_rr_arb.sv hw_credit_cnt.sv \
+  hw_rtr_route.sv hw_rtr_input.sv hw_rtr_vc_alloc.sv hw_rtr_output.sv hw_rtr.sv \
+  hw_ni_pkg.sv hw_ni_inbound.sv hw_ni_outbound.sv hw_ni_sink.sv hw_ni_dispatch.sv \
+  hw_ni_regs.sv hw_ni_msg.sv hw_ni.sv \
+  hw_fifo_lemmas.sv hw_rtr_input_lemmas.sv hw_rtr_lemmas.sv \
+  hw_rtr_fv_source.sv hw_rtr_fv_sink.sv hw_rtr_link_check.sv hw_rtr_ni.sv
+prep -top hw_rtr_ni
+flatten
+memory_map
+opt -full
+async2sync
+opt_dff -sat
+opt -full
+
+[files]
+rtl/include/hw_assert.svh
+rtl/pkg/hw_pkg.sv
+rtl/pkg/hw_reg_pkg.sv
+rtl/common/hw_fifo.sv
+rtl/common/hw_rr_arb.sv
+rtl/common/hw_credit_cnt.sv
+rtl/rtr/hw_rtr_route.sv
+rtl/rtr/hw_rtr_input.sv
+rtl/rtr/hw_rtr_vc_alloc.sv
+rtl/rtr/hw_rtr_output.sv
+rtl/rtr/hw_rtr.sv
+rtl/ni/hw_ni_pkg.sv
+rtl/ni/hw_ni_inbound.sv
+rtl/ni/hw_ni_outbound.sv
+rtl/ni/hw_ni_sink.sv
+rtl/ni/hw_ni_dispatch.sv
+rtl/ni/hw_ni_regs.sv
+rtl/ni/hw_ni_msg.sv
+rtl/ni/hw_ni.sv
+dv/rtr/hw_fifo_lemmas.sv
+dv/rtr/hw_rtr_input_lemmas.sv
+dv/rtr/hw_rtr_lemmas.sv
+formal/rtr/hw_rtr_fv_source.sv
+formal/rtr/hw_rtr_fv_sink.sv
+dv/rtr/hw_rtr_link_check.sv
+formal/rtr/hw_rtr_ni.sv
