@@ -158,6 +158,8 @@ def run(args):
         if not apply_row(row, tree):
             return row, "GONE"
         env = dict(os.environ, HW_ROOT=tree)
+        # The copy's own build folder holds the test log read below
+        env.pop("HW_SIM_BUILD", None)
         proc = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
                                "--sim", args.sim, "--only", f"^{row['test']}$", "--jobs", "1",
                                "--timeout", str(args.timeout)],
