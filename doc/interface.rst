@@ -124,7 +124,9 @@ The digital interface of the fuse macro takes one request at a time. A
 request is held until ``fuse_rsp_i.ack`` is seen high for one cycle. A read
 (``write`` low) returns the 32-bit record ``record`` in ``fuse_rsp_i.rdata``
 with the ack. A write request (``write`` high) blows bit ``bit_index`` of record ``record``
-and acks when the pulse is over. A blown bit reads as one.
+and acks when the pulse is over. A blown bit reads as one. The block drops
+``req`` in the cycle after the ack, so ``req`` is low for at least one cycle
+between two requests.
 
 4. Clocks and resets
 ====================
@@ -947,7 +949,8 @@ pulses. Programming a record takes these steps:
 
 A record whose verify failed is marked lost, counted in ``ALLOC_FUSE`` and
 never used again, and its owner keeps its repair and its count of owned
-records. The repair is then programmed into another record: the allocator
+records. Its shadow holds the record as read back by the failed verify. The
+repair is then programmed into another record: the allocator
 takes the lowest free record with the find-first of its grant stage in a
 cycle that holds no request, writes the owner and repair into its shadow and
 marks it waiting. If no record is free, the repair stays unprogrammed for
@@ -986,13 +989,17 @@ max(quota, owned) is at most the usable records (all records less the lost
 ones). Otherwise it is rejected, the active setting stays and
 ``settings_reject`` is set. The commit waits for the request pipeline to
 empty, holds requests out while it is applied, and ``commit_pending`` is high
-meanwhile. ``ALLOC_ACTIVE`` shows the active setting and the records owned.
+meanwhile. The staged setting is checked and applied as it stands when the
+pipeline has emptied, and a commit written while another is pending has no
+further effect. ``ALLOC_ACTIVE`` shows the active setting and the records
+owned.
 
 13.3 Status and interrupts
 --------------------------
 
 The fields of ``ALLOC_STATUS`` (``alloc_status_t``) are listed below. Sticky
-bits are cleared by ``ALLOC_CTRL[1]``.
+bits are cleared by ``ALLOC_CTRL[1]``, and a condition that still holds sets
+its bit again in the next cycle.
 
 ======  ===================  ================================================
 Bit     Name                 Meaning
@@ -1008,7 +1015,7 @@ Bit     Name                 Meaning
 ======  ===================  ================================================
 
 Interrupt bit 6 (allocator error) is raised when ``reserve_broken`` or
-``fuse_no_spare`` is set. Interrupt bit 7 is raised as given in section
+``fuse_no_spare`` goes from clear to set. Interrupt bit 7 is raised as given in section
 12.3.
 
 13.4 Reset
@@ -1017,4 +1024,5 @@ Interrupt bit 6 (allocator error) is raised when ``reserve_broken`` or
 A fabric reset clears the shadow, the accounting, the settings (every quota
 and cap zero) and the per-cluster mailbox state, stops fuse programming and
 starts the boot read again. The fuse macro keeps its contents. No fuse request
-is issued while the fabric is in reset.
+is issued while the fabric is in reset. Until the boot read has classified a
+record, the record reads as free in ``ALLOC_STATE`` and ``ALLOC_COUNTS``.

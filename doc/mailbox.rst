@@ -315,7 +315,7 @@ cluster inside its quota.
 ------------
 
 The quotas and the shared caps, one of each per cluster, are written by the host and take effect with a
-commit. A commit is accepted only after the boot read has finished, and only
+commit. A commit is accepted only after the boot distribution has ended, and only
 if every quota is at most 28 and the sum over all clusters of
 max(quota, owned) is at most the usable records (all records less the lost
 ones). Otherwise it is rejected, the previous setting stays and the reject

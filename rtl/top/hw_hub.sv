@@ -1,5 +1,5 @@
 // ============================================================================
-// hw_hub.sv  Hub: host access, scheduler and hub endpoints
+// hw_hub.sv  Hub: host access, scheduler, allocator and endpoints
 // ============================================================================
 
 module hw_hub
@@ -65,6 +65,11 @@ module hw_hub
   reg_rsp_t [        3:0] unit_rsp;
   host_e                  lock_owner;
   logic     [NumIrqs-1:0] irq_event;
+  logic     [NumIrqs-1:0] sched_irq_event;
+  logic     [NumIrqs-1:0] alloc_irq_event;
+
+  // Each unit drives its own interrupt bits
+  assign irq_event = sched_irq_event | alloc_irq_event;
 
   hw_access #(
       .MeshX      (MeshX),
@@ -155,34 +160,40 @@ module hw_hub
       .MeshX(MeshX),
       .MeshY(MeshY)
   ) u_sched (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .reg_req_i   (unit_req[HUB_UNIT_SCHED]),
-      .reg_rsp_o   (unit_rsp[HUB_UNIT_SCHED]),
-      .lock_owner_i(lock_owner),
-      .tx_valid_o  (ctrl_tx_valid),
-      .tx_ready_i  (ctrl_tx_ready),
-      .tx_flit_o   (ctrl_tx_flit),
-      .rx_valid_i  (ctrl_rx_valid),
-      .rx_ready_o  (ctrl_rx_ready),
-      .rx_flit_i   (ctrl_rx_flit),
-      .pwr_ok_i    (pwr_ok_i),
-      .fence_o     (fence_o),
-      .irq_event_o (irq_event)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reg_req_i     (unit_req[HUB_UNIT_SCHED]),
+      .reg_rsp_o     (unit_rsp[HUB_UNIT_SCHED]),
+      .lock_owner_i  (lock_owner),
+      .tx_valid_o    (ctrl_tx_valid),
+      .tx_ready_i    (ctrl_tx_ready),
+      .tx_flit_o     (ctrl_tx_flit),
+      .rx_valid_i    (ctrl_rx_valid),
+      .rx_ready_o    (ctrl_rx_ready),
+      .rx_flit_i     (ctrl_rx_flit),
+      .pwr_ok_i      (pwr_ok_i),
+      .fence_o       (fence_o),
+      .irq_event_o   (sched_irq_event)
   );
 
   // ==========================================================================
-  // Allocator endpoint and allocator, not built yet
+  // Allocator endpoint and allocator
   // ==========================================================================
 
   logic      [NumVnets-1:0] alloc_rx_valid;
+  logic      [NumVnets-1:0] alloc_rx_ready;
   pkt_flit_t [NumVnets-1:0] alloc_rx_flit;
+  logic      [NumVnets-1:0] alloc_tx_valid;
   logic      [NumVnets-1:0] alloc_tx_ready;
+  pkt_flit_t [NumVnets-1:0] alloc_tx_flit;
   logic                     alloc_abort;
   logic      [NumUnits-1:0] alloc_cmd_valid;
   cmd_t                     alloc_cmd;
   logic      [NumUnits-1:0] alloc_msg_ready;
   reg_req_t                 alloc_reg_req;
+  logic                     alloc_req_ready;
+  logic                     alloc_rsp_valid;
+  pkt_flit_t                alloc_rsp_flit;
 
   hw_ni #(
       .HubMode(1'b1),
@@ -198,11 +209,11 @@ module hw_hub
       .link_out_o    (alloc_out_flit_o),
       .link_credit_i (alloc_out_credit_i),
       .rx_valid_o    (alloc_rx_valid),
-      .rx_ready_i    ('1),
+      .rx_ready_i    (alloc_rx_ready),
       .rx_flit_o     (alloc_rx_flit),
-      .tx_valid_i    ('0),
+      .tx_valid_i    (alloc_tx_valid),
       .tx_ready_o    (alloc_tx_ready),
-      .tx_flit_i     ('0),
+      .tx_flit_i     (alloc_tx_flit),
       .cmd_valid_o   (alloc_cmd_valid),
       .cmd_ready_i   ('0),
       .cmd_o         (alloc_cmd),
@@ -217,10 +228,37 @@ module hw_hub
       .abort_o       (alloc_abort)
   );
 
-  // The allocator is not in this release: REQ is sunk, no RSP is sent, the
-  // fuse macro is idle and its register window answers with an error.
-  assign fuse_req_o                = '0;
-  assign unit_rsp[HUB_UNIT_ALLOC]  = '{error: 1'b1, rdata: '0};
+  // Only REQ reaches the allocator, and any other virtual network is sunk
+  always_comb begin
+    alloc_rx_ready           = '1;
+    alloc_rx_ready[VNET_REQ] = alloc_req_ready;
+    alloc_tx_valid           = '0;
+    alloc_tx_valid[VNET_RSP] = alloc_rsp_valid;
+    alloc_tx_flit            = '0;
+    alloc_tx_flit[VNET_RSP]  = alloc_rsp_flit;
+  end
+
+  hw_alloc #(
+      .MeshX      (MeshX),
+      .MeshY      (MeshY),
+      .Srams      (Srams),
+      .FuseRecords(FuseRecords)
+  ) u_alloc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .reg_req_i   (unit_req[HUB_UNIT_ALLOC]),
+      .reg_rsp_o   (unit_rsp[HUB_UNIT_ALLOC]),
+      .lock_owner_i(lock_owner),
+      .req_valid_i (alloc_rx_valid[VNET_REQ]),
+      .req_ready_o (alloc_req_ready),
+      .req_flit_i  (alloc_rx_flit[VNET_REQ]),
+      .rsp_valid_o (alloc_rsp_valid),
+      .rsp_ready_i (alloc_tx_ready[VNET_RSP]),
+      .rsp_flit_o  (alloc_rsp_flit),
+      .fuse_req_o  (fuse_req_o),
+      .fuse_rsp_i  (fuse_rsp_i),
+      .irq_event_o (alloc_irq_event)
+  );
 
   // ==========================================================================
   // Pattern DMA, not built yet
@@ -237,10 +275,9 @@ module hw_hub
 
   // Stand-in inputs and the cluster-mode ports of the hub endpoints
   logic unused_hub;
-  assign unused_hub = ^{unit_req[HUB_UNIT_ACCESS], unit_req[HUB_UNIT_PDMA],
-                        unit_req[HUB_UNIT_ALLOC], ctrl_abort, alloc_rx_valid, alloc_rx_flit,
-                        alloc_tx_ready, alloc_abort, axi_rsp_i, fuse_rsp_i, ctrl_cmd_valid, ctrl_cmd,
-                        ctrl_msg_ready, ctrl_reg_req, alloc_cmd_valid, alloc_cmd,
-                        alloc_msg_ready, alloc_reg_req};
+  assign unused_hub = ^{unit_req[HUB_UNIT_ACCESS], unit_req[HUB_UNIT_PDMA], ctrl_abort,
+                        alloc_rx_valid, alloc_rx_flit, alloc_tx_ready, alloc_abort, axi_rsp_i,
+                        ctrl_cmd_valid, ctrl_cmd, ctrl_msg_ready, ctrl_reg_req, alloc_cmd_valid,
+                        alloc_cmd, alloc_msg_ready, alloc_reg_req};
 
 endmodule

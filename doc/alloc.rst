@@ -1,0 +1,404 @@
+===================================
+hw_alloc Spare Allocator and Fuses
+===================================
+
+1. Design
+=========
+
+hw_alloc owns the repair fuse store. It reads every fuse record at boot,
+rebuilds its accounting from them, sends each cluster its records and an
+end-of-boot marker, answers the clusters' spare requests and programs every
+granted record into the fuse macro behind the answer. The rules it follows
+are those of the Interface Specification (sections 3.4, 9.2, 12 and 13) and
+of the Mailbox Protocol document.
+
+A copy of every record (the shadow) is kept in flops, next to a two-bit state
+per record (free, owned, lost or waiting). The free bitmap is decoded from the
+states, and the free, lost and waiting counts are counters, so no cycle
+counts records. Per cluster the unit keeps the records owned, the active
+quota and cap, the last sequence number and the stored answer. The total
+unused quota is a counter as well. Requests go through a three-stage
+pipeline that takes one request every cycle. A fuse controller works behind
+it on the records marked waiting, and takes the pipeline's find-first only in
+a cycle in which the allocate stage holds no new request.
+
+The unit is split into the modules listed below.
+
+=======================  ===================================================================
+Module                   Contents
+=======================  ===================================================================
+``hw_alloc``             Unit top, outbound RSP queue (``hw_fifo``, 2 entries), source
+                         select of that queue, accounting assertions
+``hw_alloc_pipe``        Stages S1 classify, S2 allocate and S3 commit, per-cluster table,
+                         unused-quota counter, answer packets
+``hw_alloc_settings``    Settings commit: drain, sum, check and apply
+``hw_alloc_store``       Record shadow, record states, free, lost and waiting counts
+``hw_alloc_fuse``        Fuse macro access, boot read and classification, programming,
+                         verify and relocation
+``hw_alloc_dist``        Boot distribution of owned records and markers
+``hw_alloc_regs``        Register window, staged settings, sticky status, counts and
+                         interrupt events
+``hw_alloc_find``        Find-first set bit with a log-depth prefix, for any width
+``hw_alloc_pkg``         Sizes, stage contents and the head and endpoint helpers
+``hw_secded_enc``        SEC-DED encoder of a record (common piece)
+``hw_secded_dec``        SEC-DED decoder of a record (common piece)
+=======================  ===================================================================
+
+2. Ports
+========
+
+The parameters are ``MeshX``, ``MeshY``, ``Srams`` and ``FuseRecords``, with
+``Clusters`` their mesh product. ``FuseRecords`` must be a power of two. The
+ports are listed below. All are synchronous to ``clk_i``.
+
+==================  ====  ==================  ==============================================
+Port                Dir   Type                Description
+==================  ====  ==================  ==============================================
+``clk_i``           in    logic               Fabric clock, 360 MHz
+``rst_ni``          in    logic               Reset, asynchronous assert, synchronized release
+``reg_req_i``       in    ``reg_req_t``       Register request for the window 0x800 to 0xFFF
+``reg_rsp_o``       out   ``reg_rsp_t``       Answer in the cycle after the request, from a flop
+``lock_owner_i``    in    ``host_e``          Current lock owner
+``req_valid_i``     in    logic               Inbound REQ flit from the allocator NI
+``req_ready_o``     out   logic               Flit taken
+``req_flit_i``      in    ``pkt_flit_t``      Flit, whole packets in arrival order
+``rsp_valid_o``     out   logic               Outbound RSP flit to the allocator NI
+``rsp_ready_i``     in    logic               NI takes the flit
+``rsp_flit_o``      out   ``pkt_flit_t``      One-flit packet, head fully formed, from the queue
+``fuse_req_o``      out   ``fuse_req_t``      Fuse macro request, from a flop
+``fuse_rsp_i``      in    ``fuse_rsp_t``      Fuse macro answer
+``irq_event_o``     out   logic [7:0]         Bits 6 and 7 only, one-cycle pulses from flops
+==================  ====  ==================  ==============================================
+
+``req_ready_o`` is low in reset, during the boot read and distribution, and
+while a settings commit holds requests out. ``rsp_valid_o``, ``fuse_req_o``
+and ``irq_event_o`` are zero in reset. The head of every RSP packet carries
+``dst`` the cluster endpoint, ``src`` (0,0,``EP_ALLOC``), length 1 and
+``la_port`` zero.
+
+3. Request pipeline
+===================
+
+3.1 Stages
+----------
+
+The stages are registers holding one request each, as listed below.
+
+=====  ==========  ========================================================================
+Stage  Name        Work
+=====  ==========  ========================================================================
+S1     classify    Checks the flit (head and tail, ``SPARE_REQ``, length 1, source a
+                   cluster endpoint of the build, cluster field equal to the source),
+                   reads the cluster's table entry, classifies new, duplicate or stale,
+                   drops stale and malformed flits and evaluates rows 1 to 3 of the grant
+                   rule from owned, quota and cap
+S2     allocate    Find-first over the free bitmap, row 4 from the free count and the
+                   unused-quota counter, decision, and for a grant the take of the record
+                   (state owned, free count and, for a reserved grant, the unused quota
+                   decremented) as the request leaves
+S3     commit      Writes last tag, stored answer and owned count, writes the record into
+                   the shadow with its check field, marks it waiting, and pushes the
+                   answer into the RSP queue
+=====  ==========  ========================================================================
+
+A duplicate passes S2 and S3 with the answer read in S1 and touches no state.
+Its repair field is copied from the duplicate. A malformed flit sets
+``protocol_error`` and a stale request counts in ``ALLOC_COUNTS[23:16]``.
+Both leave S1 in the cycle they are judged, so S1 takes the next flit in the
+same cycle.
+
+3.2 Stalls
+----------
+
+The pipeline has the three stalls of the Mailbox Protocol (section 6.2) and
+no forwarding:
+
+* S1 holds a well-formed request while S2 or S3 holds one of the same
+  cluster. The check is made before the classification, so a duplicate close
+  behind its original waits and is then classified against the new
+  ``last_tag``.
+* S3 leaves only while the RSP queue is not full. ``hw_fifo`` judges this from
+  its count flop, so a packet leaving the queue in the same cycle does not let
+  S3 move. S2 and S1 move only into a stage that is empty or leaving.
+* A settings commit closes the intake (``req_ready_o`` low) until S1 to S3 are
+  empty, and keeps it closed while the setting is checked and applied.
+
+3.3 Timing
+----------
+
+The pipeline's figures are given in the next table. They were measured in a
+unit smoke test and agree with the unit testbench's latency report.
+
+===================================================  ==============================
+Figure                                               Value
+===================================================  ==============================
+Requests taken                                       1 a cycle
+Flit taken to ``rsp_valid_o`` with no back-pressure  4 cycles
+RSP queue                                            2 packets
+Settings commit, pipeline already empty              4 cycles (one more for each
+                                                     setting written in its sum
+                                                     cycle)
+===================================================  ==============================
+
+4. Records and accounting
+=========================
+
+The states of the records are those of ``record_state_e``. The writers of the
+store never meet on one record in a cycle, so each record has one next-state
+choice:
+
+* the boot read writes every record once, in record order, before any other
+  writer runs,
+* S2 takes a free record for a grant (state owned, data still blank) or for a
+  relocation (state waiting, data written at once),
+* S3 writes the data of the record its grant took and marks it waiting,
+* the fuse controller ends a waiting record as owned, or as lost with the
+  record it read back.
+
+A granted record therefore reads as owned for the one cycle between S2 and
+S3, and as waiting from S3 until its programming ends. After reset every
+record is blank and free and the free count is ``FuseRecords``. The boot read
+then replaces each record in turn.
+
+The unused-quota counter is loaded by an accepted commit and decremented by
+each grant from the reservation in S2. The owned count of a cluster is
+incremented by the boot read for each of its records and by S3 for each
+grant. A repair whose relocation found no free record keeps its owner's
+count without a record.
+
+5. Settings
+===========
+
+``ALLOC_SETTING`` holds the staged quota and cap of every cluster.
+``ALLOC_CTRL[0]`` starts a commit. A commit before the boot distribution has
+ended is rejected at once. Otherwise the commit runs through the states
+listed below, and ``commit_pending`` is high from the first to the last.
+
+=========  ===========================================================================
+State      Work
+=========  ===========================================================================
+IDLE       Waits for a commit. A commit while another is pending has no effect.
+DRAIN      Intake closed. Waits until S1 to S3 are empty.
+SUM        Sums max(quota, owned) and max(0, quota - owned) over the clusters with two
+           balanced adder trees and checks every quota against 28, into registers.
+           A setting written in this cycle repeats the state, because the sums would
+           no longer match the staged setting.
+CHECK      Accepts if every quota is legal and the first sum is at most
+           ``FuseRecords`` less the lost records. An accepted setting becomes active
+           and the second sum is loaded into the unused-quota counter. A rejected one
+           sets ``settings_reject``.
+=========  ===========================================================================
+
+Relocations are held off in SUM and CHECK, so neither the lost count nor the
+free count changes under the check.
+
+6. Boot
+=======
+
+6.1 Boot read
+-------------
+
+After reset the fuse controller reads records 0 to ``FuseRecords`` - 1 in
+order, one request at a time. The record read is registered at the ack,
+decoded by ``hw_secded_dec`` in the next cycle into registers, and classified
+in the cycle after, which also starts the next read. The classification
+follows the Interface Specification, section 12.2. Row 5 compares the owner's
+count so far with 28. The shadow receives the corrected record of an owned
+record and the raw record of the others, and the free, lost and owned counts
+are updated as each record is written.
+
+A record takes the macro's read time (the cycles ``req`` is high, the ack
+cycle included) plus two cycles. With ``req`` high for 4 cycles a read, as
+with the unit testbench's fuse model at its default latencies, the boot read
+of the small build takes 193 cycles.
+
+6.2 Boot distribution
+---------------------
+
+When the boot read ends, ``hw_alloc_dist`` copies the bitmap of owned records
+and sends, in record order, one ``BOOT_RECORD`` for each with a find-first
+over the bits not yet sent, then one ``BOOT_END`` per cluster in cluster order
+with the cluster's owned count. Each message takes one cycle while the RSP
+queue has room, so the distribution takes one cycle for the start, one per
+owned record and one per cluster. ``boot_done`` is set in the cycle after the
+last ``BOOT_END`` is queued, and the pipeline opens then. The cluster
+endpoint of a record's owner is found by comparing the owner with the
+constant grid of the mesh, without a divider.
+
+7. Fuse controller
+==================
+
+7.1 States
+----------
+
+The fuse controller's state machine is listed below. A request to the macro
+is registered. It is held until the ack, dropped at the ack and raised again
+at the earliest one cycle later.
+
+==============  ============================================================================
+State           Work
+==============  ============================================================================
+BOOT_START      Starts the read of record 0
+BOOT_READ       Waits for the decoded record, classifies it and starts the next read;
+                after the last record goes to DISTRIBUTE
+DISTRIBUTE      Waits until the boot distribution has ended
+IDLE            Picks the lowest waiting record with a find-first
+LOAD            Copies the record's shadow into the target and the bits to blow, all
+                ones of the target except [24:22]
+BLOW            Blows the lowest bit left, one write request each, then reads the record
+                back. With the data bits done and verified, the bits to blow are
+                [24:22] and the same state blows them in ascending order.
+VERIFY          After the data bits: fails if any bit but [24:22] differs from the
+                target, else loads the marker bits and returns to BLOW. After the
+                markers: the record must classify as owned (rows 1 to 4 of the boot
+                read) with exactly the target record, else it fails.
+RELOCATE        Asks the pipeline for a free record and holds the request until the
+                pipeline takes it
+==============  ============================================================================
+
+A record that verifies is marked owned and counted in ``ALLOC_FUSE[7:0]``. A
+failure is counted in ``ALLOC_FUSE[15:8]`` when it is found. In RELOCATE the
+failed record is marked lost, with the record read back as its shadow, in the
+same cycle in which the pipeline takes the replacement and marks it waiting
+with the target record, so the waiting count never passes through zero in
+between. The pipeline takes the request in a cycle in which S2 holds no new
+request and no commit is in SUM or CHECK. If no record is free, the repair
+stays unprogrammed, ``fuse_no_spare`` is set and the repair's owner keeps its
+count. Interrupt bit 7 is raised when a record ends and no record is left
+waiting.
+
+7.2 Programming time
+--------------------
+
+A record takes one write for each bit of the target that is one outside the
+markers, three marker writes and two reads. Each access takes the macro's
+time plus one cycle, and each read one more for its decode. With ``req`` high
+for 4 cycles a read and 8 a write, a record with 9 ones outside the markers
+took 124 cycles from being marked waiting to being marked owned.
+
+8. Registers and interrupts
+===========================
+
+The register window follows the Interface Specification, section 9.2, and
+the answer to each access follows the rules below.
+
+* An address that is not in the map, not word aligned, an ``ALLOC_SETTING``
+  or ``ALLOC_ACTIVE`` index at or above ``Clusters``, or an ``ALLOC_SHADOW`` or
+  ``ALLOC_STATE`` index past the last record answers with ``error`` and
+  changes nothing. Addresses 0xC00 to 0xFFF are unmapped.
+* A write from a host that does not own the lock answers with ``error`` and
+  changes nothing.
+* A write to a read-only register is ignored without error, and a read of
+  ``ALLOC_CTRL`` returns zero.
+* ``ALLOC_CTRL[1]`` clears the sticky bits. An event in the same cycle sets
+  its bit again, and ``reserve_broken`` is set again in the next cycle while
+  the free records are below the unused quota.
+
+The interrupt events are registered, so each is one cycle after its cause.
+Bit 6 pulses when ``reserve_broken`` or ``fuse_no_spare`` goes from clear to
+set, and bit 7 as given in section 7.1.
+
+9. Reset
+========
+
+``rst_ni`` clears the shadow, every record state to free, every count, the
+settings, the per-cluster table, the staged settings, the sticky bits, the
+pipeline and the RSP queue, and starts the boot read again. A fuse request in
+flight is dropped at once. The fuse macro keeps its contents.
+
+10. Assertions
+==============
+
+The concurrent assertions of the unit are listed below. They are written
+with the project's assertion macros and run in every simulation.
+
+=======================  ===========================================================================
+Module                   Properties
+=======================  ===========================================================================
+``hw_alloc``             Owned count of every cluster equals its owned and waiting records plus
+                         its unprogrammed repairs, free records below the unused quota or a
+                         ``NO_RECORD`` refusal only after a relocation, RSP handshake, one source
+                         of the RSP queue, no request before boot, known fuse and RSP outputs
+``hw_alloc_pipe``        Answer handshake, intake only while open, one request per cluster in S2
+                         and S3, a grant takes a free record, a refusal inside the quota only
+                         when no record is free, a new request in S3 follows ``last_tag``, a
+                         duplicate in S3 carries the stored answer, unused-quota counter equals
+                         the sum over clusters, owned count under 28 at a grant, relocation and
+                         grant never in one cycle, boot counting only with the pipeline empty
+``hw_alloc_settings``    Active quotas at most 28, applied only with the pipeline empty, owned
+                         and lost counts stable during the check, commits only after boot
+``hw_alloc_store``       A take is one-hot on a free record, S3 writes a taken record,
+                         programming ends only on a waiting record, the boot read runs alone,
+                         free, waiting and lost counts equal the popcounts of their states
+``hw_alloc_fuse``        Request held with stable fields until its ack and low for a cycle
+                         after, markers blown only after the data bits, record in range,
+                         programming only of a waiting record with a valid target
+``hw_alloc_dist``        Message handshake, only owned records sent, owners are clusters of the
+                         build
+``hw_alloc_regs``        One register selected, writes by the owner, requests in the window,
+                         answer known
+``hw_alloc_find``        One-hot result, inside the vector, found flag and index consistent
+``hw_secded_enc/dec``    Code words of even parity, one verdict, at most one bit corrected
+=======================  ===========================================================================
+
+11. Formal proofs
+=================
+
+The harness ``hw_alloc_fv`` in ``formal/alloc`` holds hw_alloc with 2
+clusters (``MeshX`` 2, ``MeshY`` 1), 4 SRAMs and 4 records between abstract
+caches, an abstract host and an abstract fuse macro:
+
+* Each record of the fuse macro starts, by a free choice made once, blank,
+  owned by cluster 0 or 1 with a zero repair, or with one marker bit blown.
+  The macro acks a request in any cycle while it is held, and a write blows
+  its bit or, by a free choice, does not.
+* Each cache keeps its sequence number, one outstanding request and the
+  answer it accepted last. In any cycle it may send its current request (a
+  new one when none is outstanding, else a retry), a late copy of the
+  previous request, a stale number two behind, or a malformed flit, at most
+  three copies of each request. The RSP port takes answers at any time.
+* The host writes either cluster's setting, ``ALLOC_CTRL`` or any other
+  address in the window with any data, at any time.
+
+The properties are listed below. Each is written in the harness as a clocked
+assertion of one expression, and each has its concurrent counterpart in the
+RTL (section 10).
+
+=====================================  ==================================================
+Property                               Harness assertion
+=====================================  ==================================================
+A record owned by at most one cluster  ``OneOwner_P``: no grant or boot record names a
+                                       record that the other cache holds, and
+                                       ``NoSecondGrant_P``: no grant names a record the
+                                       cache already holds
+No cluster refused inside its quota    ``NeverRefusedInQuota_P``: S3 never refuses a new
+                                       request of a cluster that owns fewer records than
+                                       its active quota, unless a record was relocated
+                                       since reset
+One answer per distinct request        ``AnswerForSent_P``: an accepted answer has a copy
+                                       of its request behind it; ``RepeatIdentical_P``:
+                                       every other answer repeats the previous accepted
+                                       answer exactly; ``RepeatForCopy_P``: each repeat
+                                       answers a copy that was sent
+Boot count                             ``BootCount_P``: ``BOOT_END`` carries the number
+                                       of ``BOOT_RECORD`` sent to the cluster
+=====================================  ==================================================
+
+The results are given in section 12.
+
+12. Verification status
+=======================
+
+The unit is linted with Verilator (``-Wall``) and slang and passes the
+synthesis lint for latches, loops and undriven or multiply driven nets, in
+both builds. The top-level tests of the hub in the test list pass with the
+allocator in place.
+
+Synthesized alone for the large build at the slow ASAP7 corner with 700 ps
+input and output delays, the unit met the 2.78 ns clock with 488 ps to
+spare. Its longest path runs from the distribution's unsent bitmap through
+the 128-bit find-first, the one-hot shadow select and the endpoint of the
+owner into the RSP queue. The next are the boot classification into the
+record counts and the shadow (587 ps) and the free bitmap through the
+find-first and the grant decision into the record states (749 ps). The
+unit has 34,652 cells, 20,271 of them in the record store.

@@ -1,0 +1,289 @@
+// ============================================================================
+// hw_alloc_regs.sv  Allocator register window and status
+// ============================================================================
+
+module hw_alloc_regs
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+  import hw_alloc_pkg::*;
+#(
+    parameter  int unsigned FuseRecords  = 32,
+    parameter  int unsigned Clusters     = 4,
+    localparam int unsigned ClusterIndex = (Clusters > 1) ? $clog2(Clusters) : 1
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  reg_req_t                                        reg_req_i,
+    output reg_rsp_t                                        reg_rsp_o,
+    input  host_e                                           lock_owner_i,
+    // Staged setting and commands
+    output logic          [   Clusters-1:0][OwnedWidth-1:0] staged_quota_o,
+    output logic          [   Clusters-1:0][OwnedWidth-1:0] staged_cap_o,
+    output logic                                            commit_o,
+    output logic                                            setting_write_o,
+    // State
+    input  logic                                            boot_done_i,
+    input  logic                                            commit_pending_i,
+    input  logic          [   Clusters-1:0][OwnedWidth-1:0] quota_i,
+    input  logic          [   Clusters-1:0][OwnedWidth-1:0] cap_i,
+    input  logic          [   Clusters-1:0][OwnedWidth-1:0] owned_i,
+    input  fuse_record_t  [FuseRecords-1:0]                 shadow_i,
+    input  record_state_e [FuseRecords-1:0]                 state_i,
+    input  logic          [ CountWidth-1:0]                 free_count_i,
+    input  logic          [ CountWidth-1:0]                 lost_count_i,
+    input  logic          [ CountWidth-1:0]                 waiting_count_i,
+    // Events
+    input  logic                                            reject_i,
+    input  logic                                            reserve_low_i,
+    input  logic                                            no_record_i,
+    input  logic                                            protocol_error_i,
+    input  logic                                            stale_i,
+    input  logic                                            no_spare_i,
+    input  logic                                            programmed_i,
+    input  logic                                            verify_fail_i,
+    input  logic                                            fuse_done_i,
+    output logic          [    NumIrqs-1:0]                 irq_event_o
+);
+
+  `include "hw_assert.svh"
+
+  localparam int unsigned RecordsPerWord = 16;
+  localparam int unsigned StateWords = (FuseRecords + RecordsPerWord - 1) / RecordsPerWord;
+  localparam int unsigned IndexWidth = $clog2(FuseRecords);
+  localparam int unsigned StateIndexWidth = (StateWords > 1) ? $clog2(StateWords) : 1;
+  localparam int unsigned ByteCountWidth = 8;
+  localparam int unsigned ClusterWindowLsb = 6;
+  localparam int unsigned WordLsb = 2;
+  localparam logic [RegAddrWidth-1:0] ShadowEnd = REG_ALLOC_SHADOW + RegAddrWidth'(4 * FuseRecords);
+  localparam logic [RegAddrWidth-1:0] StateEnd = REG_ALLOC_STATE + RegAddrWidth'(4 * StateWords);
+
+  reg_req_t req;
+  logic aligned;
+  logic owner_write;
+  logic [RegAddrWidth-1:0] shadow_offset;
+  logic [RegAddrWidth-1:0] state_offset;
+  logic [ClusterWidth-1:0] cluster_word;
+  logic [ClusterIndex-1:0] cluster_index;
+  logic [IndexWidth-1:0] record_index;
+  logic [StateIndexWidth-1:0] state_index;
+
+  logic sel_status;
+  logic sel_ctrl;
+  logic sel_counts;
+  logic sel_fuse;
+  logic sel_setting;
+  logic sel_active;
+  logic sel_shadow;
+  logic sel_state;
+  logic mapped;
+
+  logic [Clusters-1:0][OwnedWidth-1:0] staged_quota_q;
+  logic [Clusters-1:0][OwnedWidth-1:0] staged_cap_q;
+  alloc_status_t status;
+  logic settings_reject_q;
+  logic reserve_broken_q;
+  logic protocol_error_q;
+  logic fuse_no_spare_q;
+  logic [ByteCountWidth-1:0] stale_count_q;
+  logic [ByteCountWidth-1:0] programmed_count_q;
+  logic [ByteCountWidth-1:0] verify_fail_count_q;
+  logic clear;
+  logic reserve_set;
+  logic alloc_error_q;
+  logic fuse_done_q;
+  reg_rsp_t rsp_d, rsp_q;
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  assign req = reg_req_i;
+  assign aligned = (req.addr[WordLsb-1:0] == '0);
+  assign cluster_word = req.addr[ClusterWindowLsb-1:WordLsb];
+  assign cluster_index = ClusterIndex'(cluster_word);
+  assign shadow_offset = req.addr - REG_ALLOC_SHADOW;
+  assign state_offset = req.addr - REG_ALLOC_STATE;
+  assign record_index = IndexWidth'(shadow_offset >> WordLsb);
+  assign state_index = StateIndexWidth'(state_offset >> WordLsb);
+
+  assign sel_status = (req.addr == REG_ALLOC_STATUS);
+  assign sel_ctrl = (req.addr == REG_ALLOC_CTRL);
+  assign sel_counts = (req.addr == REG_ALLOC_COUNTS);
+  assign sel_fuse = (req.addr == REG_ALLOC_FUSE);
+  assign sel_setting = aligned
+      && ((ClusterWidth + 1)'(cluster_word) < (ClusterWidth + 1)'(Clusters))
+      && (req.addr[RegAddrWidth-1:ClusterWindowLsb]
+          == REG_ALLOC_SETTING[RegAddrWidth-1:ClusterWindowLsb]);
+  assign sel_active = aligned
+      && ((ClusterWidth + 1)'(cluster_word) < (ClusterWidth + 1)'(Clusters))
+      && (req.addr[RegAddrWidth-1:ClusterWindowLsb]
+          == REG_ALLOC_ACTIVE[RegAddrWidth-1:ClusterWindowLsb]);
+  assign sel_shadow = aligned && (req.addr >= REG_ALLOC_SHADOW) && (req.addr < ShadowEnd);
+  assign sel_state = aligned && (req.addr >= REG_ALLOC_STATE) && (req.addr < StateEnd);
+
+  assign mapped = sel_status || sel_ctrl || sel_counts || sel_fuse || sel_setting || sel_active
+      || sel_shadow || sel_state;
+
+  // hw_access refuses writes from a host without the lock, and the check is
+  // repeated here so that no write can bypass it
+  assign owner_write = req.valid && req.write && mapped && (req.host == lock_owner_i);
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+
+  alloc_ctrl_t ctrl;
+  alloc_setting_t setting;
+
+  assign ctrl            = alloc_ctrl_t'(req.wdata);
+  assign setting         = alloc_setting_t'(req.wdata);
+  assign commit_o        = owner_write && sel_ctrl && ctrl.commit;
+  assign clear           = owner_write && sel_ctrl && ctrl.clear;
+  assign setting_write_o = owner_write && sel_setting;
+
+  logic unused_wdata;
+  assign unused_wdata = ^{ctrl.zero, setting.zero_hi, setting.zero_lo};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_quota_q <= '0;
+      staged_cap_q   <= '0;
+    end else if (setting_write_o) begin
+      staged_quota_q[cluster_index] <= setting.quota;
+      staged_cap_q[cluster_index]   <= setting.cap;
+    end
+  end
+
+  assign staged_quota_o = staged_quota_q;
+  assign staged_cap_o = staged_cap_q;
+
+  // ==========================================================================
+  // Status and counts
+  // ==========================================================================
+
+  // An event in the cycle of a clear sets its bit again
+  assign reserve_set = reserve_low_i || no_record_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settings_reject_q   <= 1'b0;
+      reserve_broken_q    <= 1'b0;
+      protocol_error_q    <= 1'b0;
+      fuse_no_spare_q     <= 1'b0;
+      stale_count_q       <= '0;
+      programmed_count_q  <= '0;
+      verify_fail_count_q <= '0;
+      alloc_error_q       <= 1'b0;
+      fuse_done_q         <= 1'b0;
+    end else begin
+      settings_reject_q <= reject_i || (settings_reject_q && !clear);
+      reserve_broken_q  <= reserve_set || (reserve_broken_q && !clear);
+      protocol_error_q  <= protocol_error_i || (protocol_error_q && !clear);
+      fuse_no_spare_q   <= no_spare_i || (fuse_no_spare_q && !clear);
+      if (stale_i && (stale_count_q != '1)) begin
+        stale_count_q <= stale_count_q + 1'b1;
+      end
+      if (programmed_i && (programmed_count_q != '1)) begin
+        programmed_count_q <= programmed_count_q + 1'b1;
+      end
+      if (verify_fail_i && (verify_fail_count_q != '1)) begin
+        verify_fail_count_q <= verify_fail_count_q + 1'b1;
+      end
+      // Interrupt bit 6 when an error bit goes from clear to set
+      alloc_error_q <= (reserve_set && !reserve_broken_q) || (no_spare_i && !fuse_no_spare_q);
+      fuse_done_q   <= fuse_done_i;
+    end
+  end
+
+  always_comb begin
+    status                 = '0;
+    status.boot_done       = boot_done_i;
+    status.settings_reject = settings_reject_q;
+    status.reserve_broken  = reserve_broken_q;
+    status.protocol_error  = protocol_error_q;
+    status.fuse_no_spare   = fuse_no_spare_q;
+    status.fuse_busy       = (waiting_count_i != '0);
+    status.commit_pending  = commit_pending_i;
+  end
+
+  always_comb begin
+    irq_event_o                  = '0;
+    irq_event_o[IRQ_ALLOC_ERROR] = alloc_error_q;
+    irq_event_o[IRQ_FUSE_DONE]   = fuse_done_q;
+  end
+
+  // ==========================================================================
+  // Reads and answer
+  // ==========================================================================
+
+  alloc_setting_t staged_word;
+  alloc_active_t active_word;
+  logic [RegDataWidth-1:0] state_word;
+
+  always_comb begin
+    staged_word       = '0;
+    staged_word.quota = staged_quota_q[cluster_index];
+    staged_word.cap   = staged_cap_q[cluster_index];
+    active_word       = '0;
+    active_word.quota = quota_i[cluster_index];
+    active_word.cap   = cap_i[cluster_index];
+    active_word.owned = owned_i[cluster_index];
+  end
+
+  // Record 16k+i at bits [2i+1:2i] of word k
+  always_comb begin
+    state_word = '0;
+    for (int unsigned i = 0; i < RecordsPerWord; i++) begin
+      for (int unsigned k = 0; k < StateWords; k++) begin
+        if ((state_index == StateIndexWidth'(k)) && (k * RecordsPerWord + i < FuseRecords)) begin
+          state_word[2*i+:2] = state_i[k*RecordsPerWord+i];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rsp_d       = '0;
+    rsp_d.error = req.valid && (!mapped || (req.write && (req.host != lock_owner_i)));
+    if (req.valid && !req.write && mapped) begin
+      unique case (1'b1)
+        sel_status: rsp_d.rdata = RegDataWidth'(status);
+        sel_counts:
+        rsp_d.rdata = {
+          waiting_count_i[ByteCountWidth-1:0],
+          stale_count_q,
+          lost_count_i[ByteCountWidth-1:0],
+          free_count_i[ByteCountWidth-1:0]
+        };
+        sel_fuse: rsp_d.rdata = RegDataWidth'({verify_fail_count_q, programmed_count_q});
+        sel_setting: rsp_d.rdata = RegDataWidth'(staged_word);
+        sel_active: rsp_d.rdata = RegDataWidth'(active_word);
+        sel_shadow: rsp_d.rdata = RegDataWidth'(shadow_i[record_index]);
+        sel_state: rsp_d.rdata = state_word;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HW_ASSERT(AllocRegsOneSelect_A, $onehot0({sel_status, sel_ctrl, sel_counts, sel_fuse,
+                                             sel_setting, sel_active, sel_shadow, sel_state}))
+  `HW_ASSERT(AllocRegsWriteByOwner_A,
+             commit_o || clear || setting_write_o |-> req.host == lock_owner_i)
+  `HW_ASSERT(AllocRegsInWindow_A, req.valid |-> req.addr[RegAddrWidth-1] == 1'b1)
+  `HW_ASSERT_KNOWN(AllocRegsRspKnown_A, reg_rsp_o)
+
+endmodule

@@ -1,0 +1,173 @@
+// ============================================================================
+// hw_alloc_store.sv  Record shadow, record states and record counts
+// ============================================================================
+
+module hw_alloc_store
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+#(
+    parameter  int unsigned FuseRecords = 32,
+    localparam int unsigned IndexWidth  = $clog2(FuseRecords),
+    localparam int unsigned CountWidth  = RecordWidth + 1
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Boot read, one record a cycle at most
+    input  logic                            boot_write_i,
+    input  logic          [ IndexWidth-1:0] boot_index_i,
+    input  fuse_record_t                    boot_record_i,
+    input  record_state_e                   boot_state_i,
+    // Free record taken by the grant stage, for a grant or a relocation
+    input  logic                            take_valid_i,
+    input  logic          [FuseRecords-1:0] take_onehot_i,
+    input  logic                            take_relocate_i,
+    input  fuse_record_t                    relocate_record_i,
+    // Granted record written by the commit stage
+    input  logic                            grant_write_i,
+    input  logic          [ IndexWidth-1:0] grant_index_i,
+    input  fuse_record_t                    grant_record_i,
+    // Programming of a waiting record ended
+    input  logic                            finish_valid_i,
+    input  logic          [ IndexWidth-1:0] finish_index_i,
+    input  logic                            finish_ok_i,
+    input  fuse_record_t                    finish_record_i,
+    // Contents
+    output fuse_record_t  [FuseRecords-1:0] shadow_o,
+    output record_state_e [FuseRecords-1:0] state_o,
+    output logic          [FuseRecords-1:0] free_o,
+    output logic          [FuseRecords-1:0] owned_o,
+    output logic          [FuseRecords-1:0] waiting_o,
+    output logic          [ CountWidth-1:0] free_count_o,
+    output logic          [ CountWidth-1:0] lost_count_o,
+    output logic          [ CountWidth-1:0] waiting_count_o,
+    output logic                            fuse_done_o
+);
+
+  `include "hw_assert.svh"
+
+  fuse_record_t  [FuseRecords-1:0] shadow_q;
+  record_state_e [FuseRecords-1:0] state_q;
+  logic [CountWidth-1:0] free_count_q, free_count_d;
+  logic [CountWidth-1:0] lost_count_q, lost_count_d;
+  logic [CountWidth-1:0] waiting_count_q, waiting_count_d;
+  logic relocated;
+  logic finish_lost;
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  // After reset every record is blank, and so free, until the boot read
+  // replaces it. The four writers never meet on one record: the boot read
+  // runs alone, a take needs a free record, the commit stage writes the
+  // record its grant took, and programming ends only on a waiting record
+  for (genvar r = 0; r < FuseRecords; r++) begin : gen_record
+    logic boot_here;
+    logic take_here;
+    logic grant_here;
+    logic finish_here;
+
+    assign boot_here   = boot_write_i && (boot_index_i == IndexWidth'(r));
+    assign take_here   = take_valid_i && take_onehot_i[r];
+    assign grant_here  = grant_write_i && (grant_index_i == IndexWidth'(r));
+    assign finish_here = finish_valid_i && (finish_index_i == IndexWidth'(r));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shadow_q[r] <= '0;
+        state_q[r]  <= RECORD_FREE;
+      end else begin
+        if (boot_here) begin
+          shadow_q[r] <= boot_record_i;
+          state_q[r]  <= boot_state_i;
+        end else if (take_here) begin
+          // A relocated repair is written at once, a grant by its commit stage
+          if (take_relocate_i) begin
+            shadow_q[r] <= relocate_record_i;
+            state_q[r]  <= RECORD_PENDING;
+          end else begin
+            state_q[r] <= RECORD_OWNED;
+          end
+        end else if (grant_here) begin
+          shadow_q[r] <= grant_record_i;
+          state_q[r]  <= RECORD_PENDING;
+        end else if (finish_here) begin
+          if (finish_ok_i) begin
+            state_q[r] <= RECORD_OWNED;
+          end else begin
+            shadow_q[r] <= finish_record_i;
+            state_q[r]  <= RECORD_LOST;
+          end
+        end
+      end
+    end
+
+    assign free_o[r]    = (state_q[r] == RECORD_FREE);
+    assign owned_o[r]   = (state_q[r] == RECORD_OWNED);
+    assign waiting_o[r] = (state_q[r] == RECORD_PENDING);
+  end
+
+  assign shadow_o = shadow_q;
+  assign state_o = state_q;
+
+  // ==========================================================================
+  // Counts
+  // ==========================================================================
+
+  assign relocated = take_valid_i && take_relocate_i;
+  assign finish_lost = finish_valid_i && !finish_ok_i;
+
+  always_comb begin
+    free_count_d    = free_count_q;
+    lost_count_d    = lost_count_q;
+    waiting_count_d = waiting_count_q;
+    if (boot_write_i && (boot_state_i != RECORD_FREE)) begin
+      free_count_d = free_count_d - 1'b1;
+    end
+    if (boot_write_i && (boot_state_i == RECORD_LOST)) begin
+      lost_count_d = lost_count_d + 1'b1;
+    end
+    if (take_valid_i) begin
+      free_count_d = free_count_d - 1'b1;
+    end
+    if (finish_lost) begin
+      lost_count_d = lost_count_d + 1'b1;
+    end
+    waiting_count_d = waiting_count_d + CountWidth'(grant_write_i) + CountWidth'(relocated)
+        - CountWidth'(finish_valid_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q    <= CountWidth'(FuseRecords);
+      lost_count_q    <= '0;
+      waiting_count_q <= '0;
+    end else begin
+      free_count_q    <= free_count_d;
+      lost_count_q    <= lost_count_d;
+      waiting_count_q <= waiting_count_d;
+    end
+  end
+
+  assign free_count_o    = free_count_q;
+  assign lost_count_o    = lost_count_q;
+  assign waiting_count_o = waiting_count_q;
+
+  // The last waiting record has been programmed or has failed
+  assign fuse_done_o     = finish_valid_i && (waiting_count_d == '0);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HW_ASSERT(StoreTakeOneRecord_A, take_valid_i |-> $onehot(take_onehot_i))
+  `HW_ASSERT(StoreTakeFree_A, take_valid_i |-> (take_onehot_i & ~free_o) == '0)
+  `HW_ASSERT(StoreGrantTaken_A, grant_write_i |-> state_q[grant_index_i] == RECORD_OWNED)
+  `HW_ASSERT(StoreFinishWaiting_A, finish_valid_i |-> state_q[finish_index_i] == RECORD_PENDING)
+  `HW_ASSERT(StoreBootAlone_A, boot_write_i |-> !take_valid_i && !grant_write_i && !finish_valid_i)
+  `HW_ASSERT(StoreFreeCount_A, free_count_q == CountWidth'($countones(free_o)))
+  `HW_ASSERT(StoreWaitingCount_A, waiting_count_q == CountWidth'($countones(waiting_o)))
+  `HW_ASSERT(StoreLostCount_A, lost_count_q == CountWidth'($countones
+             (~(free_o | owned_o | waiting_o))))
+
+endmodule
