@@ -66,6 +66,7 @@ Port               Dir   Type                               Description
 ``rx_ready_o``     out   logic [3:0]                        CTRL high from the first cycle after reset
 ``rx_flit_i``      in    ``pkt_flit_t`` [3:0]               Inbound flit
 ``pwr_ok_i``       in    logic [C-1:0]                      Synchronized cluster power good
+``chain_loaded_i`` in    logic [C-1:0]                      Repair chain of each cluster loaded (from the LRCs)
 ``fence_o``        out   logic [C-1:0]                      Fence to the cluster NIs, zero in this release
 ``irq_event_o``    out   logic [7:0]                        Bit 0 level, bit 3 pulse (section 3.2)
 =================  ====  =================================  =================================================
@@ -101,7 +102,8 @@ Address     Name                    Type  Contents
 0x30C       ``CQ_DATA``             RO    Oldest entry: tail bits [31:0] of a two-flit message, else 0
 0x310       ``CQ_POP``              WO    Any write by the lock owner removes the oldest entry
 0x400+4c    ``CL_STATUS[c]``        RO    [0] pwr_ok, [1] fenced, [4:2] CTRL credits, [7:5] SCAN credits,
-                                          [11:8] units with a command outstanding, bit ``unit_e``
+                                          [11:8] units with a command outstanding, bit ``unit_e``,
+                                          [12] the cluster's repair chain is loaded
 ==========  ======================  ====  ===============================================================
 
 The answer to each access follows the rules below.

@@ -25,6 +25,7 @@ module hw_sched
     input  pkt_flit_t [NumVnets-1:0] rx_flit_i,
     // Clusters
     input  logic      [Clusters-1:0] pwr_ok_i,
+    input  logic      [Clusters-1:0] chain_loaded_i,
     output logic      [Clusters-1:0] fence_o,
     output logic      [ NumIrqs-1:0] irq_event_o
 );
@@ -160,20 +161,21 @@ module hw_sched
     hw_sched_cluster #(
         .Cluster(c)
     ) u_cluster (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .pwr_ok_i    (pwr_ok_i[c]),
-        .host_desc_i (host_desc),
-        .room_ok_i   (room_ok),
-        .host_first_i(host_first_q),
-        .cand_valid_o(cand_valid[c]),
-        .cand_host_o (cand_host[c]),
-        .grant_i     (cluster_grant[c]),
-        .msg_i       (msg),
-        .matched_o   (cluster_matched[c]),
-        .release_o   (cluster_release[c]),
-        .fence_o     (fence_o[c]),
-        .status_o    (cl_status[c])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .pwr_ok_i      (pwr_ok_i[c]),
+        .chain_loaded_i(chain_loaded_i[c]),
+        .host_desc_i   (host_desc),
+        .room_ok_i     (room_ok),
+        .host_first_i  (host_first_q),
+        .cand_valid_o  (cand_valid[c]),
+        .cand_host_o   (cand_host[c]),
+        .grant_i       (cluster_grant[c]),
+        .msg_i         (msg),
+        .matched_o     (cluster_matched[c]),
+        .release_o     (cluster_release[c]),
+        .fence_o       (fence_o[c]),
+        .status_o      (cl_status[c])
     );
   end
 

@@ -11,6 +11,7 @@ module hw_sched_cluster
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            pwr_ok_i,
+    input  logic                            chain_loaded_i,
     // Host class
     input  pkt_desc_t  [      NumHosts-1:0] host_desc_i,
     input  logic       [      NumHosts-1:0] room_ok_i,
@@ -279,6 +280,7 @@ module hw_sched_cluster
   always_comb begin
     status_o              = '0;
     status_o.pwr_ok       = pwr_ok_i;
+    status_o.chain_loaded = chain_loaded_i;
     status_o.fenced       = fenced;
     status_o.ctrl_credits = ctrl_credits_q;
     status_o.scan_credits = scan_credits_q;

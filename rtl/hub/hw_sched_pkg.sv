@@ -72,7 +72,8 @@ package hw_sched_pkg;
   } sched_status_t;
 
   typedef struct packed {
-    logic [19:0]            zero;
+    logic [18:0]            zero;
+    logic                   chain_loaded;
     logic [NumUnits-1:0]    outstanding;
     logic [CreditWidth-1:0] scan_credits;
     logic [CreditWidth-1:0] ctrl_credits;

@@ -52,6 +52,7 @@ module hw_hub
     input  link_credit_t                alloc_out_credit_i,
     // Clusters
     input  logic         [Clusters-1:0] pwr_ok_i,
+    input  logic         [Clusters-1:0] chain_loaded_i,
     output logic         [Clusters-1:0] fence_o
 );
 
@@ -172,6 +173,7 @@ module hw_hub
       .rx_ready_o    (ctrl_rx_ready),
       .rx_flit_i     (ctrl_rx_flit),
       .pwr_ok_i      (pwr_ok_i),
+      .chain_loaded_i(chain_loaded_i),
       .fence_o       (fence_o),
       .irq_event_o   (sched_irq_event)
   );

@@ -88,6 +88,7 @@ module hw_top
   link_credit_t mesh_to_alloc_credit;
 
   logic [Clusters-1:0] fence;
+  logic [Clusters-1:0] chain_loaded;
 
   hw_hub #(
       .MeshX      (MeshX),
@@ -128,6 +129,7 @@ module hw_top
       .alloc_out_flit_o  (alloc_to_mesh),
       .alloc_out_credit_i(alloc_from_mesh_credit),
       .pwr_ok_i          (pwr_ok),
+      .chain_loaded_i    (chain_loaded),
       .fence_o           (fence)
   );
 
@@ -137,7 +139,6 @@ module hw_top
 
   link_credit_t [Clusters-1:0][NumPorts-1:0] tile_in_credit;
   link_flit_t   [Clusters-1:0][NumPorts-1:0] tile_out_flit;
-  logic         [Clusters-1:0]               chain_loaded;
 
   for (genvar y = 0; y < MeshY; y++) begin : gen_row
     for (genvar x = 0; x < MeshX; x++) begin : gen_col
@@ -211,9 +212,6 @@ module hw_top
   assign ctrl_from_mesh_credit  = tile_in_credit[0][PORT_WEST];
   assign mesh_to_alloc          = tile_out_flit[0][PORT_SOUTH];
   assign alloc_from_mesh_credit = tile_in_credit[0][PORT_SOUTH];
-
-  logic unused_top;
-  assign unused_top = ^{chain_loaded};
 
   `HW_ASSERT(TopBuildSize_A, Clusters <= MaxClusters)
 
