@@ -77,4 +77,8 @@ simulated                              macro, but no unit uses such an array yet
 Path testbench models 10 SRAMs a       ``tb_path`` instantiates at most 10 SRAM models per cluster to
 cluster                                keep the large build's run short, so ``path_large_smoke`` tests
                                        SRAM 9 rather than 63.
+Allocator verify failure meeting a     The allocator tests plant fuse faults only while no request is in
+grant is not tested                    flight. A relocation takes the lowest free record in a cycle
+                                       without a request, so the record it takes while grants stream in
+                                       depends on timing, and the reference model does not predict it.
 =====================================  ================================================================

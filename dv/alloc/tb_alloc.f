@@ -1,0 +1,2 @@
++incdir+${HW_ROOT}/dv/alloc
+${HW_ROOT}/dv/alloc/tb_alloc.sv
