@@ -13,5 +13,6 @@ package hw_ref_pkg;
   `include "hw_ref_path.svh"
   `include "hw_ref_bira.svh"
   `include "hw_ref_alloc.svh"
+  `include "hw_ref_repair.svh"
 
 endpackage

@@ -1,0 +1,279 @@
+=====================================
+Test, Repair and Reboot Test Plan
+=====================================
+
+1. Testbench
+============
+
+The testbench ``tb_repair`` runs hw_top in either build through the whole
+repair path: an MBIST run injected by a host finds defects in a cluster
+SRAM, the redundancy analyser chooses spares, the local repair cache (LRC)
+asks the allocator for them over the mailbox, the allocator grants fuse
+records and programs them, and the cache loads the repair chain. A fabric
+reset then reads the records back from the fuse macro into the caches.
+
+The testbench holds a JTAG host and an APB host, one cluster model and one
+power switch per cluster, and a fuse macro model that keeps its contents
+across fabric resets. Each cluster model carries the whole repair chain of
+its build, one 40-bit wrapper per SRAM in SRAM order. SRAMs 0 and 1 of
+every cluster (SRAM 1 alone in the large build) and the last SRAM of the last
+cluster have cell models with stuck-at, transition and coupling defects
+behind their wrappers, and the other wrappers hold only their repair
+registers. The power switch raises power good 7.3 ns after it is switched on
+and drops it at once, between clock edges.
+
+Expected values come from the reference model and the Interface
+Specification. No RTL body is read. One monitor observes the request and
+answer streams of each cache inside hw_top by hierarchical reference, only to
+measure answer times and to confirm that a stimulus reached its intended
+state. The testbench is made of the files listed below.
+
+==============================  ====================================================
+File                            Contents
+==============================  ====================================================
+``tb_repair.sv``                hw_top, hosts, fuse macro, clusters, power
+                                switches, pin monitors, test selection
+``tb_repair_host.svh``          Repair models, waits, settings, state checks
+``tb_repair_tests.svh``         Boot, repair and reboot test and answer-time test
+``tb_repair_cases.svh``         Directed cases
+``tb_repair_latency.sv``        Answer-time monitor
+``tb_repair.f``                 File list, used after ``rtl/hw_top.f``,
+                                ``dv/ref/ref.f``, ``dv/bfm/bfm.f`` and
+                                ``dv/models/models.f``
+``hw_repair_cluster_model.sv``  Cluster SRAMs and wrappers on the repair chain
+``hw_power_switch.sv``          Cluster power switch
+``hw_ref_repair.svh``           Analyser rules, cache model and report
+                                scoreboard, in ``hw_ref_pkg``
+==============================  ====================================================
+
+The host register steps, the injection and the completion-queue reads are
+those of the host-to-cluster path testbench.
+
+2. Reference model
+==================
+
+The expected outcome of a run is predicted before the run is injected. The
+March model of the SRAM gives the failing words. The analyser rules, written
+from the redundancy analyser document (must-repair front end, fail list in
+slot order, lane order of the search), give the analysis result, and the
+exhaustive solver of the reference model must judge that result valid. The
+cache model then takes the result as section 8.7 of the Interface
+Specification lays down. It reserves the lowest free entry for each chosen
+spare, numbers the requests, and records the reports that it must send. The
+allocator model answers each request by the grant rule of the Mailbox
+Protocol (section 4.1) and programs the granted records into its own image
+of the fuse store.
+
+Where the mesh leaves the order of requests from several clusters free, the
+order is taken from the records. Every grant takes the lowest free record, so
+the owners and repairs of the granted records, in record order, must form an
+interleaving of the clusters' own request sequences. The model then answers
+the requests in that order and every other value follows from it.
+
+A report of a cache enters the completion queue without a reservation. The
+report scoreboard matches each one to the cache's next expected report by
+cluster, tag zero and all fields. In the answer-time test the scheduler may
+drop reports when the queue is nearly full, so a report may match any report
+still expected from its cluster, and the reports never seen must equal the
+dropped count in ``SCHED_STATUS[23:16]``.
+
+3. Checks
+=========
+
+A state check compares the registers and models listed below with the
+reference model.
+
+=====================================  ==============================================
+Item                                   Rule
+=====================================  ==============================================
+``ALLOC_STATUS``, ``ALLOC_COUNTS``,    Equal to the model
+``ALLOC_FUSE``, ``ALLOC_ACTIVE[c]``,
+``ALLOC_STATE[k]``
+``ALLOC_SHADOW[r]``                    Every record that is not free, under the
+                                       model's mask (owner and repair while waiting)
+Fuse macro contents                    Every record equal to the model's image
+Fuse operations                        The boot read is one read of each record in
+                                       order. Programming writes and reads equal the
+                                       model's sequence, record by record
+``LRC_STATUS``                         Equal to the model: boot finished, chain
+                                       loaded, no request, sequence number, entries
+``LRC_ENTRY[i]``                       Equal to the model. Fuse-loaded entries may
+                                       hold their records in any order
+``LRC_LAST``, ``LRC_UNREPAIRED``       Equal to the model
+``LRC_COUNTS``                         Drops, resends and discards as the test
+                                       expects
+``LRC_CHAIN``                          Loads equal to the updates that the cluster
+                                       model saw since the fabric reset, and ones
+                                       equal to what the chain returned in the last
+Wrapper repair registers               Every SRAM of every cluster equal to the
+                                       cache model's entries, zero without power
+``SCHED_STATUS[15:8]``, ``[23:16]``    Reports sent and reports dropped
+``IRQ_STATUS``                         Bit 7 raised after programming, then
+                                       cleared. Bit 6 never set
+=====================================  ==============================================
+
+The cluster model reports a chain update after any number of shifts other
+than the chain length, a shift and update in one cycle, and an access to an
+SRAM without a cell model. Pin monitors check that every output is idle in
+reset, and that a cluster's scan, SRAM and repair outputs are idle from the
+fourth clock edge after its power good falls, which leaves room for the
+two-flop synchronizer.
+
+Every failed check calls ``$error`` and is counted. A test ends with one line
+``PASS <test>`` or ``FAIL <test>: <count> errors, first: <failure>``.
+
+4. Tests
+========
+
+A test is chosen by ``+TEST=<name>``. The tests run from the same reset
+sequence, with blank fuses, every cluster powered and the settings at zero.
+They are listed below.
+
+===========================  ======  ===========================================================
+Test                         Build   Stimulus and checks
+===========================  ======  ===========================================================
+``repair_boot_small``,       small,  State checked after the first boot. Over JTAG: settings
+``repair_boot_large``        large   of quota 2 and cap 1, MBIST on SRAM 1 of cluster 1 (one
+                                     word with three stuck bits and three stuck cells of one
+                                     column, so a row and a column spare) and on the last
+                                     SRAM of the last cluster (one cell, a row spare from the
+                                     search). Three grants, programming, state check. Both
+                                     runs again over JTAG pass and make no request. Fabric
+                                     reset with the fuses kept: boot read, records in the
+                                     caches, wrappers loaded, and both runs pass with the
+                                     settings back at zero and no request.
+``repair_latency_large``     large   Answer times with every cluster requesting at once
+                                     (section 5): 64 refusals, then 64 grants after a commit
+                                     of quota 4, each under 400 cycles. Reports, records,
+                                     programming and state checked after each phase.
+``repair_power_boot``        small   Cluster 2 gets a record, is switched off and the fabric
+                                     reset. The boot reaches its cache while it is off, its
+                                     chain never shifts and its wrappers read zero.
+                                     ``CL_STATUS[2]`` shows power and chain loaded low. After
+                                     power-up the load puts the repair into the wrappers,
+                                     ``CL_STATUS[2]`` shows both high, and the SRAM passes.
+``repair_power_request``     small   Cluster 1 needs four spares. Power falls 60 cycles after
+                                     its run leaves the SRAM bus, while a request is
+                                     outstanding (confirmed by the monitor). All four are
+                                     answered while it is off, and the load after power-up
+                                     puts all four into the wrapper.
+``repair_unrepairable``      small   Three rows of three stuck bits in one SRAM: report
+                                     UNREPAIRABLE, ``LRC_UNREPAIRED`` set, no request, no
+                                     record. ``LRC_CMD`` CLEAR clears the mark.
+``repair_refuse``            small   Settings at zero: the request for the last SRAM of
+                                     cluster 3 is refused with reason
+                                     CAP, report REFUSED, entry freed, SRAM marked. After a
+                                     commit of quota 1 and a CLEAR the same repair is
+                                     granted.
+``repair_power_shift``       small   The last SRAM of cluster 3 holds a repair. ``LRC_CMD``
+                                     RELOAD, and power falls after 100 shifts:
+                                     answered ABORTED, no update, wrapper cleared. On
+                                     power-up the pending load restores the repair. A second
+                                     RELOAD answers OK and returns the ones of the repair.
+``repair_mbist_abort``       small   Power falls 40 cycles into a March C- run, in its first
+                                     element: ``COMPL`` ABORTED, one discarded analysis in
+                                     ``LRC_COUNTS``, no request. A whole run then repairs the
+                                     SRAM.
+``repair_retry_cross``       small   ``LRC_RETRY_TIMEOUT`` of 6 cycles, below the answer time:
+                                     every resend is answered again and dropped, resends
+                                     equal drops, one record granted, one entry kept.
+``repair_first_shift``       small   Fabric reset while a RELOAD shifts, with an APB access
+                                     in the first cycle after the reset. Every cache starts a
+                                     load within 16 cycles of ``rst_ni`` rising, each load is
+                                     exactly one chain length, and the boot restores the
+                                     repair.
+===========================  ======  ===========================================================
+
+5. Answer times
+===============
+
+The requirement is that every spare request is answered within 400 cycles
+when all clusters send requests back to back. The answer time of a request is
+counted from the cycle in which the cache hands its REQ packet to the network
+interface (``req_valid_o`` and ``req_ready_i`` of hw_lrc) to the cycle in
+which the matching ``SPARE_GRANT`` or ``SPARE_REFUSE`` reaches the cache
+(``rsp_valid_i`` and ``rsp_ready_o``).
+
+In ``repair_latency_large`` every cluster runs March C- on an SRAM whose
+defects force two spare rows and two spare columns, so each cache sends four
+requests, each as soon as the previous one is answered. The fuse macro
+answers reads after 150 cycles during this boot, so the runs of all 16
+clusters end while the boot read still holds every cache. When the boot
+distribution ends, all caches start requesting together. With the settings
+at zero all 64 requests are refused. After a commit
+of quota 4 the runs are repeated and all 64 are granted, with fuse
+programming running behind the answers.
+
+The figures are printed as ``LATENCY`` lines in the test's log by
+``make test-team ONLY=repair_latency_large`` and by the Verilator runner
+(``make test-verilator-top VERILATOR_TOP=repair_latency_large``). Both
+simulators gave the figures listed below. The first requests of the 16
+caches were handed over within 87 cycles of each other, and 28 of the 64
+reports of the refused phase were dropped by the completion queue.
+
+===========================  ========  =============  ============  ========
+Phase                        Answers   Worst          Mean          Target
+===========================  ========  =============  ============  ========
+Refused, all start at once   64        98 cycles      62.4 cycles   400
+Granted, after the commit    64        96 cycles      60.0 cycles   400
+Both                         128       98 cycles      61.2 cycles   400
+===========================  ========  =============  ============  ========
+
+6. Running
+==========
+
+``HW_ROOT`` must name the repository root. The Verilator commands for the
+small build are the following. The large build adds ``-GMeshX=4 -GMeshY=4
+-GSrams=64 -GFuseRecords=128``.
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+     -f rtl/hw_top.f -f dv/ref/ref.f -f dv/bfm/bfm.f -f dv/models/models.f \
+     -f dv/top/tb_repair.f --top-module tb_repair -Mdir build/repairtb/small -j 2
+   build/repairtb/small/Vtb_repair +TEST=boot +verilator+seed+81 \
+     +verilator+error+limit+1000
+
+7. Results
+==========
+
+The tests were run in the team's simulator and in Verilator through the
+test runner, each at the seed of the test list, against the design with the
+allocator, analyser and cache wired into the top level and the cache's
+``chain_loaded`` wired to ``CL_STATUS[12]``. Both simulators ran every test
+for the same number of cycles. The results are listed below.
+
+===========================  ======  ========  ==========  ==========
+Test                         Build   Cycles    Team sim    Verilator
+===========================  ======  ========  ==========  ==========
+``repair_boot_small``        small   219,340   pass        pass
+``repair_boot_large``        large   426,291   pass        pass
+``repair_latency_large``     large   119,973   pass        pass
+``repair_power_boot``        small   36,572    pass        pass
+``repair_power_request``     small   23,637    pass        pass
+``repair_unrepairable``      small   17,584    pass        pass
+``repair_refuse``            small   20,092    pass        pass
+``repair_power_shift``       small   28,790    pass        pass
+``repair_mbist_abort``       small   24,060    pass        pass
+``repair_retry_cross``       small   11,198    pass        pass
+``repair_first_shift``       small   21,106    pass        pass
+===========================  ======  ========  ==========  ==========
+
+In ``repair_power_request`` power fell with one request answered and the
+second outstanding. In ``repair_retry_cross`` the answer came after 48
+cycles, the cache resent the request 6 times and dropped 6 answers. In
+``repair_first_shift`` every cache started its load 8 cycles after
+``rst_ni`` rose.
+
+The Verilator builds of the testbench, through the test runner with two
+compile jobs on a shared machine, are listed below. Both are within the
+5 minutes that a testbench build may take.
+
+=======  ============  ============  ==========
+Build    Verilation    C++ compile   Total
+=======  ============  ============  ==========
+small    26.8 s        62.3 s        89.1 s
+large    106.9 s       144.0 s       250.9 s
+=======  ============  ============  ==========
+
+Coverage was not collected, and each test ran at one seed.

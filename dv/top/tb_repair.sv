@@ -1,0 +1,518 @@
+// ============================================================================
+// tb_repair.sv  Top-level testbench of test, repair and reboot
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_repair
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+  import hw_ref_pkg::*;
+#(
+  parameter int unsigned MeshX       = 2,
+  parameter int unsigned MeshY       = 2,
+  parameter int unsigned Srams       = 16,
+  parameter int unsigned FuseRecords = 32
+);
+
+  localparam int unsigned Clusters = MeshX * MeshY;
+
+  // Cell models sit at SRAMs 0 and 1 of each cluster (SRAM 1 alone in the
+  // large build, to keep its Verilator build short) and at the last SRAM of
+  // the last cluster. Every other wrapper holds only its repair registers,
+  // so the chain has its full length.
+  localparam int unsigned FirstModel = (Srams > SmallSrams) ? 1 : 0;
+  localparam int unsigned LowSrams   = (Srams > SmallSrams) ? 1 : 2;
+  localparam int unsigned HighSrams  = 1;
+  localparam int unsigned MaxDefects = 10;
+
+  // Fabric clock of 2.78 ns on a 1.39 ns grid of edges
+  localparam longint ClkHalfPs = 1390;
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+
+  hw_ref_hub         hub;
+  hw_ref_repair_path path;
+  string             test_name;
+  int unsigned       errors;
+  int unsigned       checks;
+  string             first_error;
+
+  logic              clk;
+  logic              rst_n;
+  logic              rst_n_q;
+  longint unsigned   cycle;
+  longint unsigned   watchdog_cycles;
+  bit                finished;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(real'(ClkHalfPs) / 1000.0);
+      clk = ~clk;
+    end
+  end
+
+  initial begin
+    cycle    = 0;
+    finished = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!finished && cycle >= watchdog_cycles) begin
+      finished = 1'b1;
+      $error("%s: watchdog after %0d cycles", test_name, cycle);
+      $display("FAIL %s: watchdog after %0d cycles, open: %s", test_name, cycle,
+               path.open_text());
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic                              tck;
+  logic                              trst_n;
+  logic                              tms;
+  logic                              tdi;
+  logic                              tdo;
+  logic                              tdo_oe;
+  logic                              psel;
+  logic                              penable;
+  logic                              pwrite;
+  logic        [              11:0]  paddr;
+  logic        [              31:0]  pwdata;
+  logic        [               3:0]  pstrb;
+  logic        [               2:0]  pprot;
+  logic        [              31:0]  prdata;
+  logic                              pready;
+  logic                              pslverr;
+  axi_req_t                          axi_req;
+  axi_rsp_t                          axi_rsp;
+  logic                              irq;
+  fuse_req_t                         fuse_req;
+  fuse_rsp_t                         fuse_rsp;
+  logic        [  Clusters-1:0]      pwr_ok;
+  scan_req_t   [  Clusters-1:0]      scan_req;
+  scan_rsp_t   [  Clusters-1:0]      scan_rsp;
+  sram_req_t   [  Clusters-1:0]      sram_req;
+  logic        [  Clusters-1:0][31:0] sram_rdata;
+  repair_req_t [  Clusters-1:0]      repair_req;
+  logic        [  Clusters-1:0]      repair_data;
+
+  // No pattern DMA job runs in these tests
+  assign axi_rsp = '0;
+
+  hw_top #(
+    .MeshX      (MeshX),
+    .MeshY      (MeshY),
+    .Srams      (Srams),
+    .FuseRecords(FuseRecords)
+  ) u_dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .test_mode_i  (1'b0),
+    .tck_i        (tck),
+    .trst_ni      (trst_n),
+    .tms_i        (tms),
+    .tdi_i        (tdi),
+    .tdo_o        (tdo),
+    .tdo_oe_o     (tdo_oe),
+    .psel_i       (psel),
+    .penable_i    (penable),
+    .pwrite_i     (pwrite),
+    .paddr_i      (paddr),
+    .pwdata_i     (pwdata),
+    .pstrb_i      (pstrb),
+    .pprot_i      (pprot),
+    .prdata_o     (prdata),
+    .pready_o     (pready),
+    .pslverr_o    (pslverr),
+    .axi_req_o    (axi_req),
+    .axi_rsp_i    (axi_rsp),
+    .irq_o        (irq),
+    .fuse_req_o   (fuse_req),
+    .fuse_rsp_i   (fuse_rsp),
+    .pwr_ok_i     (pwr_ok),
+    .scan_req_o   (scan_req),
+    .scan_rsp_i   (scan_rsp),
+    .sram_req_o   (sram_req),
+    .sram_rdata_i (sram_rdata),
+    .repair_req_o (repair_req),
+    .repair_data_i(repair_data)
+  );
+
+  // ==========================================================================
+  // Hosts
+  // ==========================================================================
+
+  hw_jtag_host u_jtag (
+    .tck_o   (tck),
+    .trst_no (trst_n),
+    .tms_o   (tms),
+    .tdi_o   (tdi),
+    .tdo_i   (tdo),
+    .tdo_oe_i(tdo_oe)
+  );
+
+  hw_apb_host u_apb (
+    .clk_i    (clk),
+    .psel_o   (psel),
+    .penable_o(penable),
+    .pwrite_o (pwrite),
+    .paddr_o  (paddr),
+    .pwdata_o (pwdata),
+    .pstrb_o  (pstrb),
+    .pprot_o  (pprot),
+    .prdata_i (prdata),
+    .pready_i (pready),
+    .pslverr_i(pslverr)
+  );
+
+  `include "tb_top_hosts.svh"
+
+  // ==========================================================================
+  // Fuse macro, kept across fabric resets
+  // ==========================================================================
+
+  hw_fuse_model #(
+    .Records(FuseRecords)
+  ) u_fuse (
+    .clk_i      (clk),
+    .host_rst_ni(rst_n),
+    .fuse_req_i (fuse_req),
+    .fuse_rsp_o (fuse_rsp)
+  );
+
+  // ==========================================================================
+  // Clusters and their power switches
+  // ==========================================================================
+
+  // The first names are those the shared host steps use
+  typedef enum int unsigned {
+    CL_OP_LATENCY,
+    CL_OP_GEOMETRY,
+    CL_OP_DEFECT,
+    CL_OP_CLEAR_DEFECTS,
+    CL_OP_SCAN_LENGTH,
+    CL_OP_SCAN_READY,
+    CL_OP_SCAN_HOLD,
+    CL_OP_SCAN_FAULT,
+    CL_OP_SCAN_CLEAR,
+    CL_OP_SNAPSHOT,
+    CL_OP_FORGET_PARTIAL
+  } cluster_op_e;
+
+  typedef struct {
+    cluster_op_e  kind;
+    int unsigned  first;
+    int unsigned  second;
+    int unsigned  third;
+    sram_defect_t defect;
+  } cluster_op_t;
+
+  // Settings for each cluster model, applied at the next falling edge
+  cluster_op_t  cluster_ops[Clusters][$];
+  int unsigned  cluster_bus_errors[Clusters];
+  int unsigned  cluster_chain_errors[Clusters];
+  string        cluster_chain_error[Clusters];
+  int unsigned  cluster_loads[Clusters];
+  int unsigned  cluster_last_ones[Clusters];
+  int unsigned  cluster_shifts[Clusters];
+
+  // Wrapper repair registers as last copied from the models
+  repair_word_t active_words[Clusters][Srams];
+
+  logic [Clusters-1:0] power_on;
+
+  initial power_on = '1;
+
+  for (genvar c = 0; c < Clusters; c++) begin : g_cluster
+    hw_power_switch u_switch (
+      .on_i    (power_on[c]),
+      .pwr_ok_o(pwr_ok[c])
+    );
+
+    hw_repair_cluster_model #(
+      .Srams     (Srams),
+      .FirstModel(FirstModel),
+      .LowSrams  (LowSrams),
+      .HighSrams ((c == Clusters - 1) ? HighSrams : 0),
+      .MaxDefects(MaxDefects)
+    ) u_model (
+      .clk_i        (clk),
+      .pwr_i        (pwr_ok[c]),
+      .scan_req_i   (scan_req[c]),
+      .scan_rsp_o   (scan_rsp[c]),
+      .sram_req_i   (sram_req[c]),
+      .sram_rdata_o (sram_rdata[c]),
+      .repair_req_i (repair_req[c]),
+      .repair_data_o(repair_data[c])
+    );
+
+    always @(negedge clk) begin
+      cluster_op_t op;
+      while (cluster_ops[c].size() != 0) begin
+        op = cluster_ops[c].pop_front();
+        case (op.kind)
+          CL_OP_LATENCY:        u_model.set_latency(op.first);
+          CL_OP_GEOMETRY:       u_model.set_geometry(op.first, op.second, op.third);
+          CL_OP_DEFECT:         u_model.add_defect(op.first, op.defect);
+          CL_OP_CLEAR_DEFECTS:  u_model.clear_defects();
+          CL_OP_FORGET_PARTIAL: u_model.forget_partial();
+          CL_OP_SNAPSHOT: begin
+            for (int s = 0; s < Srams; s++) active_words[c][s] = u_model.active_repair(s);
+          end
+          default: ;
+        endcase
+      end
+      cluster_bus_errors[c]   = u_model.bus_errors;
+      cluster_chain_errors[c] = u_model.chain_errors;
+      cluster_chain_error[c]  = u_model.first_chain_error;
+      cluster_loads[c]        = u_model.loads;
+      cluster_last_ones[c]    = u_model.last_ones;
+      cluster_shifts[c]       = u_model.shifts;
+    end
+  end
+
+  // ==========================================================================
+  // Probes of the caches' mailbox streams, for the answer-time monitor
+  // ==========================================================================
+
+  logic      [Clusters-1:0] lrc_req_valid;
+  logic      [Clusters-1:0] lrc_req_ready;
+  pkt_flit_t [Clusters-1:0] lrc_req_flit;
+  logic      [Clusters-1:0] lrc_rsp_valid;
+  logic      [Clusters-1:0] lrc_rsp_ready;
+  pkt_flit_t [Clusters-1:0] lrc_rsp_flit;
+
+  for (genvar c = 0; c < Clusters; c++) begin : g_probe
+    assign lrc_req_valid[c] = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_valid_o;
+    assign lrc_req_ready[c] = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_ready_i;
+    assign lrc_req_flit[c]  = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_flit_o;
+    assign lrc_rsp_valid[c] = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_valid_i;
+    assign lrc_rsp_ready[c] = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_ready_o;
+    assign lrc_rsp_flit[c]  = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_flit_i;
+  end
+
+  tb_repair_latency #(
+    .Clusters(Clusters)
+  ) u_latency (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .cycle_i    (cycle),
+    .req_valid_i(lrc_req_valid),
+    .req_ready_i(lrc_req_ready),
+    .req_flit_i (lrc_req_flit),
+    .rsp_valid_i(lrc_rsp_valid),
+    .rsp_ready_i(lrc_rsp_ready),
+    .rsp_flit_i (lrc_rsp_flit)
+  );
+
+  // ==========================================================================
+  // Pin monitors
+  // ==========================================================================
+
+  // MBIST runs as seen on each SRAM test bus
+  logic            test_en_q[Clusters];
+  longint unsigned run_starts[Clusters][$];
+  longint unsigned run_ends[Clusters][$];
+
+  // Repair chain activity: shifts of the current load, the cycle of the
+  // last shift and update, and the first shift after the fabric reset
+  int unsigned     pin_shifts[Clusters];
+  longint unsigned last_shift_cycle[Clusters];
+  longint unsigned last_update_cycle[Clusters];
+  longint unsigned first_shift_cycle[Clusters];
+  bit              shift_seen[Clusters];
+  longint unsigned reset_release_cycle;
+
+  initial begin
+    foreach (test_en_q[c]) begin
+      test_en_q[c]         = 1'b0;
+      pin_shifts[c]        = 0;
+      last_shift_cycle[c]  = 0;
+      last_update_cycle[c] = 0;
+      first_shift_cycle[c] = 0;
+      shift_seen[c]        = 1'b0;
+    end
+    reset_release_cycle = 0;
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < Clusters; c++) begin
+      if (sram_req[c].test_en === 1'b1 && !test_en_q[c]) run_starts[c].push_back(cycle);
+      if (sram_req[c].test_en !== 1'b1 && test_en_q[c]) run_ends[c].push_back(cycle);
+      test_en_q[c] <= (sram_req[c].test_en === 1'b1);
+      if (repair_req[c].shift === 1'b1) begin
+        pin_shifts[c]++;
+        last_shift_cycle[c] = cycle;
+        if (!shift_seen[c]) first_shift_cycle[c] = cycle;
+        shift_seen[c] = 1'b1;
+      end
+      if (repair_req[c].update === 1'b1) begin
+        pin_shifts[c]         = 0;
+        last_update_cycle[c]  = cycle;
+      end
+    end
+  end
+
+  // Outputs idle while the fabric is in reset, and cluster outputs idle while
+  // its power good is low. Power good reaches the tile through a two-flop
+  // synchronizer, so the outputs get three edges to fall idle.
+  int unsigned reset_violations;
+  int unsigned power_violations;
+  int unsigned power_low_edges[Clusters];
+
+  initial begin
+    rst_n_q          = 1'b1;
+    reset_violations = 0;
+    power_violations = 0;
+    foreach (power_low_edges[c]) power_low_edges[c] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && !rst_n_q) begin
+      if (scan_req !== '0 || sram_req !== '0 || repair_req !== '0 || pready !== 1'b0 ||
+          axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 ||
+          axi_req.w_valid !== 1'b0 || fuse_req.req !== 1'b0) begin
+        reset_violations++;
+        if (reset_violations == 1) begin
+          fail($sformatf("outputs active in reset: sram %0h repair %0h pready %b fuse %b",
+                         sram_req, repair_req, pready, fuse_req.req));
+        end
+      end
+    end
+    rst_n_q <= rst_n;
+    for (int c = 0; c < Clusters; c++) begin
+      power_low_edges[c] = pwr_ok[c] ? 0 : power_low_edges[c] + 1;
+      if (power_low_edges[c] > 3 && (scan_req[c] !== '0 || sram_req[c] !== '0 ||
+                                     repair_req[c] !== '0)) begin
+        power_violations++;
+        if (power_violations == 1) begin
+          fail($sformatf("cluster %0d outputs active %0d edges after power good fell: sram %0h repair %0h",
+                         c, power_low_edges[c], sram_req[c], repair_req[c]));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Checking
+  // ==========================================================================
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors == 1) first_error = message;
+    $error("%s: %s", test_name, message);
+  endtask
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) fail(message);
+  endtask
+
+  task automatic note(input string message);
+    $display("%t tb_repair: %s", $realtime, message);
+  endtask
+
+  `include "tb_path_host.svh"
+  `include "tb_repair_host.svh"
+  `include "tb_repair_tests.svh"
+  `include "tb_repair_cases.svh"
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+
+  int unsigned tests_selected = 0;
+
+  function automatic bit selected(string name);
+    if (name != test_name) return 1'b0;
+    tests_selected++;
+    return 1'b1;
+  endfunction
+
+  function automatic longint unsigned default_watchdog(string name);
+    case (name)
+      "boot":    return 3_000_000;
+      "latency": return 2_000_000;
+      default:   return 1_000_000;
+    endcase
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    errors      = 0;
+    checks      = 0;
+    first_error = "";
+
+    // An explicit falling edge, so the asynchronous reset acts before the first clock edge
+    rst_n = 1'b1;
+    #0.2;
+    rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "boot";
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) begin
+      watchdog_cycles = default_watchdog(test_name);
+    end
+    hub  = new(MeshX, MeshY, Srams, FuseRecords);
+    path = new(MeshX, MeshY);
+    host_init();
+    repair_init();
+
+    // Both resets at power-up, outputs checked idle by the monitor
+    u_jtag.trst_assert();
+    repeat (8) @(posedge clk);
+    #(real'(ClkHalfPs) / 1000.0);
+    rst_n = 1'b1;
+    reset_release_cycle = cycle;
+    jtag_trst_release();
+
+    // One fork branch per test, which Verilator compiles as a function of
+    // its own
+    fork
+      if (selected("boot")) test_boot();
+      if (selected("latency")) test_latency();
+      if (selected("power_boot")) test_power_boot();
+      if (selected("power_request")) test_power_request();
+      if (selected("unrepairable")) test_unrepairable();
+      if (selected("refuse")) test_refuse();
+      if (selected("power_shift")) test_power_shift();
+      if (selected("mbist_abort")) test_mbist_abort();
+      if (selected("retry_cross")) test_retry_cross();
+      if (selected("first_shift")) test_first_shift();
+    join
+    if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
+
+    // Whole-run checks
+    for (int c = 0; c < Clusters; c++) begin
+      check(cluster_bus_errors[c] == 0,
+            $sformatf("cluster %0d: %0d SRAM bus errors", c, cluster_bus_errors[c]));
+      check(cluster_chain_errors[c] == 0,
+            $sformatf("cluster %0d: %0d repair chain errors, first: %s", c,
+                      cluster_chain_errors[c], cluster_chain_error[c]));
+    end
+    check(path.unexpected == 0, $sformatf("%0d unexpected completion entries", path.unexpected));
+    check(u_fuse.protocol_errors == 0,
+          $sformatf("%0d fuse interface protocol errors", u_fuse.protocol_errors));
+    if (u_jtag.protocol_errors != 0 || u_apb.timeouts != 0) begin
+      fail($sformatf("%0d JTAG protocol errors, %0d APB time-outs", u_jtag.protocol_errors,
+                     u_apb.timeouts));
+    end
+    if (errors == 0 && checks == 0) fail("no check ran");
+
+    finished = 1'b1;
+    note($sformatf("%s ran %0d cycles, %0d checks, %0d completion entries, %0d APB and %0d JTAG accesses",
+                   test_name, cycle, checks, path.entries_checked, accesses[HOST_APB],
+                   accesses[HOST_JTAG]));
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,777 @@
+// ============================================================================
+// tb_repair_host.svh  Repair models, steps and checks of the repair tests
+// ============================================================================
+
+// ============================================================================
+// Models
+// ============================================================================
+
+hw_ref_alloc      alloc;
+hw_ref_fuse_image image;
+hw_ref_lrc        lrc[Clusters];
+hw_ref_bira_rules rules;
+hw_ref_bira       solver;
+
+// Expected LRC_COUNTS fields per cluster; -1 leaves a field uncompared
+int               expect_dropped[Clusters];
+int               expect_resends[Clusters];
+int               expect_discards[Clusters];
+
+// Chain loads the cluster models had counted at the last fabric reset
+int unsigned      loads_at_reset[Clusters];
+
+// Reports sent and dropped since the last fabric reset, for SCHED_STATUS
+int unsigned      reports_total;
+int unsigned      reports_dropped;
+
+// Fuse-done interrupts the model had raised when the status bit was last cleared
+int unsigned      fuse_done_cleared;
+
+// Values of the last batch of cluster register reads
+logic [31:0]      batch_values[$];
+
+task automatic repair_init();
+  image = new(FuseRecords);
+  alloc = new(MeshX, MeshY, Srams, FuseRecords);
+  rules = new();
+  solver = new();
+  for (int c = 0; c < Clusters; c++) begin
+    lrc[c]             = new(c, Srams);
+    expect_dropped[c]  = 0;
+    expect_resends[c]  = 0;
+    expect_discards[c] = 0;
+    loads_at_reset[c]  = 0;
+  end
+  reports_total     = 0;
+  reports_dropped   = 0;
+  fuse_done_cleared = 0;
+
+  // Status sweeps of the shared steps know nothing of reports without a
+  // reservation, so this testbench makes its own
+  sweep_every = '1;
+  expect_boot();
+endtask
+
+// Boot read and distribution as the model sees the fuse image
+function automatic void expect_boot();
+  logic [31:0] raw[];
+  raw = new[FuseRecords];
+  foreach (raw[r]) raw[r] = image.read(r);
+  alloc.boot(raw);
+  foreach (alloc.boot_msgs[i]) begin
+    spare_grant_fields_t fields;
+    if (alloc.boot_msgs[i].mtype != MSG_BOOT_RECORD) continue;
+    fields = spare_grant_fields_t'(alloc.boot_msgs[i].fields);
+    lrc[alloc.boot_msgs[i].cluster].boot_record(fields.repair);
+  end
+endfunction
+
+function automatic void sync_reports(int unsigned cluster);
+  while (lrc[cluster].reports.size() != 0) begin
+    path.expect_report(cluster, lrc[cluster].reports.pop_front());
+    reports_total++;
+  end
+endfunction
+
+// Requests of a cluster's current result, answered by the allocator model in
+// this order
+function automatic void decide_requests(int unsigned cluster);
+  repair_t     value;
+  logic [7:0]  number;
+  alloc_msg_t  answer;
+  while (lrc[cluster].next_request(value, number)) begin
+    void'(alloc.request(alloc.req_payload(cluster, number, value), 1, answer));
+    if (answer.mtype == MSG_SPARE_GRANT) begin
+      lrc[cluster].granted();
+    end else begin
+      spare_refuse_fields_t fields;
+      fields = spare_refuse_fields_t'(answer.fields);
+      lrc[cluster].refused(fields.reason);
+    end
+  end
+  sync_reports(cluster);
+endfunction
+
+function automatic logic [31:0] setting_value(int unsigned quota, int unsigned cap);
+  alloc_setting_t setting;
+  setting       = '0;
+  setting.quota = OwnedWidth'(quota);
+  setting.cap   = OwnedWidth'(cap);
+  return setting;
+endfunction
+
+function automatic hw_path_packet lrc_cmd_packet(int unsigned cluster, lrc_op_e op,
+                                                 status_e status);
+  lrc_cmd_fields_t fields;
+  hw_path_packet   packet;
+  logic [TagWidth-1:0] tag;
+  fields    = '0;
+  fields.op = op;
+  tag       = new_tag(cluster);
+  packet    = path.command($sformatf("LRC_CMD %s c%0d", op.name(), cluster), cluster,
+                           MSG_LRC_CMD, tag, UNIT_LRC, fields, 1, 1);
+  packet.answers.push_back(hw_ref_path::expect_entry(cluster, MSG_COMPL, tag,
+                                                     hw_ref_path::compl_word(UNIT_LRC, status)));
+  return packet;
+endfunction
+
+function automatic logic [RegAddrWidth-1:0] lrc_reg(logic [7:0] offset);
+  return cluster_reg(UNIT_LRC, offset);
+endfunction
+
+// ============================================================================
+// Power and fabric reset
+// ============================================================================
+
+// Switched between clock edges, so the synchronizer sees an asynchronous edge
+task automatic power_off(input int unsigned cluster);
+  @(posedge clk);
+  #0.7;
+  power_on[cluster] = 1'b0;
+  for (int s = 0; s < Srams; s++) begin
+    if (march_models.exists(cluster * MaxSrams + s)) march_models[cluster * MaxSrams + s].forget_contents();
+  end
+  note($sformatf("cluster %0d switched off at cycle %0d", cluster, cycle));
+endtask
+
+task automatic power_up(input int unsigned cluster);
+  @(posedge clk);
+  #0.9;
+  power_on[cluster] = 1'b1;
+  wait (pwr_ok[cluster] === 1'b1);
+  note($sformatf("cluster %0d power good at cycle %0d", cluster, cycle));
+endtask
+
+// rst_ni low for some cycles with every model reset; the fuse macro, the
+// cluster SRAMs and their wrappers keep their contents
+task automatic fabric_reset(input int unsigned low_cycles = 16);
+  @(posedge clk);
+  #0.4;
+  rst_n = 1'b0;
+  note($sformatf("fabric reset at cycle %0d", cycle));
+  hub.reset();
+  path.reset();
+  alloc.reset();
+  foreach (lrc[c]) lrc[c].reset();
+  foreach (inj_error[host]) inj_error[host] = 0;
+  for (int c = 0; c < Clusters; c++) cluster_op(c, CL_OP_FORGET_PARTIAL);
+  reports_total   = 0;
+  reports_dropped = 0;
+  fuse_done_cleared = 0;
+  repeat (low_cycles) @(posedge clk);
+  for (int c = 0; c < Clusters; c++) begin
+    loads_at_reset[c] = cluster_loads[c];
+    shift_seen[c]     = 1'b0;
+  end
+  u_fuse.clear_log();
+  expect_boot();
+  #(real'(ClkHalfPs) / 1000.0);
+  rst_n = 1'b1;
+  reset_release_cycle = cycle;
+endtask
+
+// ============================================================================
+// Steps, run in a process of their own
+// ============================================================================
+
+typedef enum int unsigned {
+  STEP_WAIT_ALLOC_BOOT,
+  STEP_WAIT_LRC_BOOT,
+  STEP_COMMIT,
+  STEP_WAIT_LRC_IDLE,
+  STEP_WAIT_FUSE,
+  STEP_PLAN,
+  STEP_QUIET
+} repair_step_e;
+
+// Sequencing steps. They call the batch and register-check processes below,
+// which call neither them nor each other, so no process waits on itself.
+repair_step_e           step_kind;
+host_e                  step_host;
+logic [MaxClusters-1:0] step_clusters;
+int unsigned            step_cluster;
+int unsigned            step_sram;
+int unsigned            step_first;
+int unsigned            step_second;
+bit                     step_flag;
+string                  step_where;
+hw_path_packet          step_packet;
+march_result_t          step_march;
+bira_result_t           step_result;
+int unsigned            step_calls = 0;
+int unsigned            step_returns = 0;
+
+initial begin : step_process
+  forever begin
+    wait (step_calls != step_returns);
+    case (step_kind)
+      STEP_WAIT_ALLOC_BOOT: do_wait_alloc_boot();
+      STEP_WAIT_LRC_BOOT:   do_wait_lrc_boot(step_host, step_clusters);
+      STEP_COMMIT:          do_commit(step_host, step_first, step_second, step_flag);
+      STEP_WAIT_LRC_IDLE:   do_wait_lrc_idle(step_host, step_clusters);
+      STEP_WAIT_FUSE:       do_wait_fuse(step_host);
+      STEP_PLAN:            do_plan(step_cluster, step_sram, step_first, step_second, step_flag,
+                                    step_packet, step_march, step_result);
+      default:              do_quiet(step_host, step_where);
+    endcase
+    step_returns++;
+  end
+end
+
+task automatic step_claim();
+  while (step_returns != step_calls) wait (step_returns == step_calls);
+endtask
+
+task automatic step_run(input repair_step_e kind);
+  int unsigned ticket;
+  step_kind = kind;
+  ticket    = ++step_calls;
+  wait (step_returns >= ticket);
+endtask
+
+// Whole-state check
+host_e       state_host;
+string       state_where;
+int unsigned state_calls = 0;
+int unsigned state_returns = 0;
+
+initial begin : state_process
+  forever begin
+    wait (state_calls != state_returns);
+    do_check_state(state_host, state_where);
+    state_returns++;
+  end
+end
+
+// Batches of cluster register reads
+host_e              batch_host;
+path_packet_queue_t batch_packets;
+int unsigned        batch_calls = 0;
+int unsigned        batch_returns = 0;
+
+initial begin : batch_process
+  forever begin
+    wait (batch_calls != batch_returns);
+    do_batch(batch_host, batch_packets);
+    batch_returns++;
+  end
+end
+
+// Allocator registers against the model
+host_e       regs_host;
+string       regs_where;
+int unsigned regs_calls = 0;
+int unsigned regs_returns = 0;
+
+initial begin : regs_process
+  forever begin
+    wait (regs_calls != regs_returns);
+    do_check_alloc_registers(regs_host, regs_where);
+    regs_returns++;
+  end
+end
+
+function automatic logic [MaxClusters-1:0] all_clusters();
+  return MaxClusters'((64'(1) << Clusters) - 1);
+endfunction
+
+function automatic logic [MaxClusters-1:0] one_cluster(int unsigned cluster);
+  return MaxClusters'(1) << cluster;
+endfunction
+
+task automatic wait_alloc_boot();
+  step_claim();
+  step_run(STEP_WAIT_ALLOC_BOOT);
+endtask
+
+task automatic wait_lrc_boot(input host_e host, input logic [MaxClusters-1:0] clusters);
+  step_claim();
+  step_host     = host;
+  step_clusters = clusters;
+  step_run(STEP_WAIT_LRC_BOOT);
+endtask
+
+task automatic commit_settings(input host_e host, input int unsigned quota,
+                               input int unsigned cap, input bit accepted = 1'b1);
+  step_claim();
+  step_host   = host;
+  step_first  = quota;
+  step_second = cap;
+  step_flag   = accepted;
+  step_run(STEP_COMMIT);
+endtask
+
+task automatic wait_lrc_idle(input host_e host, input logic [MaxClusters-1:0] clusters);
+  step_claim();
+  step_host     = host;
+  step_clusters = clusters;
+  step_run(STEP_WAIT_LRC_IDLE);
+endtask
+
+task automatic wait_fuse(input host_e host);
+  step_claim();
+  step_host = host;
+  step_run(STEP_WAIT_FUSE);
+endtask
+
+task automatic check_state(input host_e host, input string where);
+  int unsigned ticket;
+  while (state_returns != state_calls) wait (state_returns == state_calls);
+  state_host  = host;
+  state_where = where;
+  ticket      = ++state_calls;
+  wait (state_returns >= ticket);
+endtask
+
+task automatic batch_read(input host_e host, input hw_path_packet packets[$]);
+  int unsigned ticket;
+  while (batch_returns != batch_calls) wait (batch_returns == batch_calls);
+  batch_host    = host;
+  batch_packets = packets;
+  ticket        = ++batch_calls;
+  wait (batch_returns >= ticket);
+endtask
+
+task automatic check_alloc_registers(input host_e host, input string where);
+  int unsigned ticket;
+  while (regs_returns != regs_calls) wait (regs_returns == regs_calls);
+  regs_host  = host;
+  regs_where = where;
+  ticket     = ++regs_calls;
+  wait (regs_returns >= ticket);
+endtask
+
+// One cluster register, read back whatever it holds
+task automatic read_cluster(input host_e host, input int unsigned cluster,
+                            input logic [RegAddrWidth-1:0] addr, output logic [31:0] value);
+  hw_path_packet packets[$];
+  packets.push_back(read_reg(cluster, addr, 32'h0, 32'h0));
+  batch_read(host, packets);
+  value = batch_values[0];
+endtask
+
+// MBIST run of one SRAM with everything that follows it predicted: the
+// March answers, the analysis, the cache's requests and, with decide set,
+// the allocator's answers in request order
+task automatic plan_mbist(input int unsigned cluster, input int unsigned sram,
+                          input int unsigned row_bits, input int unsigned col_bits,
+                          input bit decide, output hw_path_packet packet);
+  step_claim();
+  step_cluster = cluster;
+  step_sram    = sram;
+  step_first   = row_bits;
+  step_second  = col_bits;
+  step_flag    = decide;
+  step_run(STEP_PLAN);
+  packet = step_packet;
+endtask
+
+task automatic quiet(input host_e host, input string where);
+  step_claim();
+  step_host  = host;
+  step_where = where;
+  step_run(STEP_QUIET);
+endtask
+
+// ============================================================================
+// Step bodies
+// ============================================================================
+
+task automatic do_wait_alloc_boot();
+  logic [31:0]     value;
+  longint unsigned start;
+  bit              in_order;
+  start = cycle;
+  do begin
+    host_read(HOST_APB, REG_ALLOC_STATUS, value, "ALLOC_STATUS");
+    if (!value[0]) repeat (50) @(posedge clk);
+  end while (!value[0] && cycle - start < 400_000);
+  check(value[0], $sformatf("allocator boot not done %0d cycles after reset, ALLOC_STATUS %08h",
+                            cycle - start, value));
+  alloc.boot_done = 1'b1;
+  note($sformatf("allocator boot done by cycle %0d, %0d cycles after reset", cycle,
+                 cycle - reset_release_cycle));
+
+  // The boot read is one read of every record, in record order
+  in_order = (u_fuse.ops.size() == FuseRecords);
+  foreach (u_fuse.ops[i]) begin
+    if (u_fuse.ops[i].write || u_fuse.ops[i].record != RecordWidth'(i)) in_order = 1'b0;
+  end
+  check(in_order, $sformatf("boot read of %0d records: %0d fuse operations, not one read of each in order",
+                            FuseRecords, u_fuse.ops.size()));
+  u_fuse.clear_log();
+  check_alloc_registers(HOST_APB, "after the boot read");
+endtask
+
+task automatic do_wait_lrc_boot(input host_e host, input logic [MaxClusters-1:0] clusters);
+  logic [31:0]     value;
+  lrc_status_t     status;
+  longint unsigned start;
+  for (int c = 0; c < Clusters; c++) begin
+    if (!clusters[c]) continue;
+    lrc[c].finish_boot();
+    if (!power_on[c]) continue;
+    start = cycle;
+    forever begin
+      read_cluster(host, c, lrc_reg(CREG_LRC_STATUS), value);
+      status = lrc_status_t'(value);
+      if (status.boot_done && status.chain_loaded && !status.reload_pending) break;
+      if (cycle - start > 100_000) begin
+        fail($sformatf("cluster %0d: cache boot not finished, LRC_STATUS %08h", c, value));
+        break;
+      end
+      repeat (100) @(posedge clk);
+    end
+  end
+endtask
+
+task automatic do_commit(input host_e host, input int unsigned quota, input int unsigned cap,
+                         input bit accepted);
+  logic [31:0]     value;
+  longint unsigned start;
+  bit              ok;
+  alloc_ctrl_t     ctrl;
+  for (int c = 0; c < Clusters; c++) begin
+    host_write(host, REG_ALLOC_SETTING + 12'(4 * c), setting_value(quota, cap),
+               $sformatf("ALLOC_SETTING[%0d]", c));
+    alloc.write_setting(c, setting_value(quota, cap));
+  end
+  ctrl        = '0;
+  ctrl.commit = 1'b1;
+  host_write(host, REG_ALLOC_CTRL, 32'(ctrl), "ALLOC_CTRL commit");
+  ok = alloc.commit();
+  check(ok == accepted, $sformatf("settings quota %0d cap %0d: model %s the commit", quota, cap,
+                                  ok ? "accepts" : "rejects"));
+  start = cycle;
+  do begin
+    host_read(host, REG_ALLOC_STATUS, value, "ALLOC_STATUS");
+  end while (value[6] && cycle - start < 10_000);
+  check_alloc_registers(host, $sformatf("after the commit of quota %0d cap %0d", quota, cap));
+  note($sformatf("settings quota %0d cap %0d %s", quota, cap, ok ? "committed" : "rejected"));
+endtask
+
+task automatic do_wait_lrc_idle(input host_e host, input logic [MaxClusters-1:0] clusters);
+  logic [31:0]     value;
+  lrc_status_t     status;
+  longint unsigned start;
+  for (int c = 0; c < Clusters; c++) begin
+    if (!clusters[c] || !power_on[c]) continue;
+    start = cycle;
+    forever begin
+      read_cluster(host, c, lrc_reg(CREG_LRC_STATUS), value);
+      status = lrc_status_t'(value);
+      if (status.boot_done && !status.outstanding && !status.busy && status.chain_loaded &&
+          !status.reload_pending && status.seq == lrc[c].seq) begin
+        break;
+      end
+      if (cycle - start > 200_000) begin
+        fail($sformatf("cluster %0d: cache not idle, LRC_STATUS %08h, expected sequence %02h", c,
+                       value, lrc[c].seq));
+        break;
+      end
+      repeat (100) @(posedge clk);
+    end
+  end
+endtask
+
+// Programming ends, then its operations and the fuse contents are compared
+task automatic do_wait_fuse(input host_e host);
+  logic [31:0]     value;
+  logic [31:0]     counts;
+  longint unsigned start;
+  alloc_fuse_op_t  expected[$];
+  bit              same;
+  start = cycle;
+  do begin
+    host_read(host, REG_ALLOC_STATUS, value, "ALLOC_STATUS");
+    host_read(host, REG_ALLOC_COUNTS, counts, "ALLOC_COUNTS");
+    if (value[5] || counts[31:24] != 0) repeat (200) @(posedge clk);
+  end while ((value[5] || counts[31:24] != 0) && cycle - start < 400_000);
+  check(!value[5] && counts[31:24] == 0,
+        $sformatf("fuse programming not done: ALLOC_STATUS %08h ALLOC_COUNTS %08h", value,
+                  counts));
+
+  alloc.program_all(image, expected);
+  same = (expected.size() == u_fuse.ops.size());
+  foreach (expected[i]) begin
+    if (i >= u_fuse.ops.size()) break;
+    if (expected[i].write != u_fuse.ops[i].write || expected[i].record != u_fuse.ops[i].record ||
+        (expected[i].write && expected[i].bit_index != u_fuse.ops[i].bit_index)) begin
+      if (same) begin
+        fail($sformatf("fuse operation %0d: %s record %0d bit %0d, expected %s record %0d bit %0d",
+                       i, u_fuse.ops[i].write ? "write" : "read", u_fuse.ops[i].record,
+                       u_fuse.ops[i].bit_index, expected[i].write ? "write" : "read",
+                       expected[i].record, expected[i].bit_index));
+      end
+      same = 1'b0;
+    end
+  end
+  check(same, $sformatf("fuse programming: %0d operations, the model expects %0d", u_fuse.ops.size(),
+                        expected.size()));
+  note($sformatf("fuse programming done by cycle %0d: %0d operations, %0d records programmed",
+                 cycle, u_fuse.ops.size(), alloc.programmed));
+  u_fuse.clear_log();
+
+  // Interrupt bit 7 raised once programming ends; bit 6 never in these tests
+  host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
+  check(value[IRQ_FUSE_DONE] == (alloc.done_raises > fuse_done_cleared),
+        $sformatf("IRQ_STATUS %08h: fuse-done bit, model raised it %0d times since cleared", value,
+                  alloc.done_raises - fuse_done_cleared));
+  check(!value[IRQ_ALLOC_ERROR], $sformatf("IRQ_STATUS %08h: allocator error", value));
+  if (value[IRQ_FUSE_DONE]) begin
+    host_write(host, REG_IRQ_STATUS, 32'(1) << IRQ_FUSE_DONE, "IRQ_STATUS clear");
+    fuse_done_cleared = alloc.done_raises;
+  end
+endtask
+
+// Reads run as one batch; their values follow in batch_values
+task automatic do_batch(input host_e host, input hw_path_packet packets[$]);
+  int unsigned first;
+  first = cq_history.size();
+  run_packets(host, packets);
+  batch_values.delete();
+  foreach (packets[i]) begin
+    logic [31:0] value;
+    bit          found;
+    value = 'x;
+    found = 1'b0;
+    for (int h = int'(cq_history.size()) - 1; h >= int'(first); h--) begin
+      if (cq_history[h].cluster == packets[i].cluster && cq_history[h].tag == packets[i].tag &&
+          cq_history[h].mtype == MSG_RD_DATA) begin
+        value = cq_history[h].fields;
+        found = 1'b1;
+        break;
+      end
+    end
+    check(found, $sformatf("%s: no RD_DATA", packets[i].name));
+    batch_values.push_back(value);
+  end
+endtask
+
+task automatic do_plan(input int unsigned cluster, input int unsigned sram,
+                       input int unsigned row_bits, input int unsigned col_bits, input bit decide,
+                       output hw_path_packet packet, output march_result_t result,
+                       output bira_result_t analysis);
+  march_program_t none;
+  logic [3:0]     used;
+  bira_verdict_e  verdict;
+  string          reason;
+  foreach (none[i]) none[i] = '0;
+  march_model(cluster, sram).set_repair(lrc[cluster].chain_word(sram));
+  mbist_packet(cluster, sram, row_bits, col_bits, MARCH_C_MINUS, 1, none, packet, result);
+  analysis = '0;
+  if (result.status != STATUS_OK && result.status != STATUS_FAIL) return;
+
+  used     = lrc[cluster].spare_used(sram);
+  analysis = rules.predict(sram, result.fails, used);
+  solver.clear(used);
+  foreach (result.fails[i]) solver.add_word(result.fails[i]);
+  verdict = solver.check(analysis, sram, reason);
+  check(verdict inside {BIRA_NO_FAIL_OK, BIRA_REPAIRED, BIRA_AGREED},
+        $sformatf("cluster %0d SRAM %0d: predicted analysis judged %s by the solver: %s", cluster,
+                  sram, verdict.name(), reason));
+  lrc[cluster].take_result(analysis);
+  note($sformatf("cluster %0d SRAM %0d analysis: %s rows %02b (%0d %0d) columns %02b (%0d %0d)",
+                 cluster, sram, analysis.unrepairable ? "unrepairable" : "repairable",
+                 analysis.row_en, analysis.row[0], analysis.row[1], analysis.col_en,
+                 analysis.col[0], analysis.col[1]));
+  if (decide) decide_requests(cluster);
+  sync_reports(cluster);
+endtask
+
+// ============================================================================
+// State checks
+// ============================================================================
+
+task automatic do_check_alloc_registers(input host_e host, input string where);
+  logic [31:0] value;
+  host_read(host, REG_ALLOC_STATUS, value, "ALLOC_STATUS");
+  check(value == alloc.status_word(), $sformatf("%s: ALLOC_STATUS %08h, expected %08h", where,
+                                                value, alloc.status_word()));
+  host_read(host, REG_ALLOC_COUNTS, value, "ALLOC_COUNTS");
+  check(value == alloc.counts_word(), $sformatf("%s: ALLOC_COUNTS %08h, expected %08h", where,
+                                                value, alloc.counts_word()));
+  host_read(host, REG_ALLOC_FUSE, value, "ALLOC_FUSE");
+  check(value == alloc.fuse_word(), $sformatf("%s: ALLOC_FUSE %08h, expected %08h", where, value,
+                                              alloc.fuse_word()));
+  for (int c = 0; c < Clusters; c++) begin
+    host_read(host, REG_ALLOC_ACTIVE + 12'(4 * c), value, "ALLOC_ACTIVE");
+    check(value == alloc.active_word(c), $sformatf("%s: ALLOC_ACTIVE[%0d] %08h, expected %08h",
+                                                   where, c, value, alloc.active_word(c)));
+  end
+  for (int k = 0; k < (FuseRecords + 15) / 16; k++) begin
+    host_read(host, REG_ALLOC_STATE + 12'(4 * k), value, "ALLOC_STATE");
+    check(value == alloc.state_word(k), $sformatf("%s: ALLOC_STATE[%0d] %08h, expected %08h",
+                                                  where, k, value, alloc.state_word(k)));
+  end
+  for (int r = 0; r < FuseRecords; r++) begin
+    if (alloc.state[r] == RECORD_FREE) continue;
+    host_read(host, REG_ALLOC_SHADOW + 12'(4 * r), value, "ALLOC_SHADOW");
+    check(((value ^ alloc.shadow[r]) & alloc.shadow_mask[r]) == 0,
+          $sformatf("%s: ALLOC_SHADOW[%0d] %08h, expected %08h under %08h", where, r, value,
+                    alloc.shadow[r], alloc.shadow_mask[r]));
+  end
+endtask
+
+// Every register of the allocator and of each powered cache, the fuse
+// contents, the wrapper repair registers and the scheduler's counts
+task automatic do_check_state(input host_e host, input string where);
+  hw_path_packet packets[$];
+  int unsigned   base[Clusters];
+  logic [31:0]   value;
+  int unsigned   fuse_wrong;
+
+  check_alloc_registers(host, where);
+  fuse_wrong = 0;
+  for (int r = 0; r < FuseRecords; r++) begin
+    if (u_fuse.contents(r) != image.read(r)) begin
+      if (fuse_wrong == 0) begin
+        fail($sformatf("%s: fuse record %0d holds %08h, expected %08h", where, r,
+                       u_fuse.contents(r), image.read(r)));
+      end
+      fuse_wrong++;
+    end
+  end
+  checks++;
+
+  // Cache registers of every powered cluster in one batch
+  for (int c = 0; c < Clusters; c++) begin
+    base[c] = packets.size();
+    if (!power_on[c]) continue;
+    packets.push_back(read_reg(c, lrc_reg(CREG_LRC_STATUS), 32'h0, 32'h0));
+    packets.push_back(read_reg(c, lrc_reg(CREG_LRC_LAST), 32'h0, 32'h0));
+    packets.push_back(read_reg(c, lrc_reg(CREG_LRC_COUNTS), 32'h0, 32'h0));
+    packets.push_back(read_reg(c, lrc_reg(CREG_LRC_CHAIN), 32'h0, 32'h0));
+    packets.push_back(read_reg(c, lrc_reg(CREG_LRC_UNREPAIRED), 32'h0, 32'h0));
+    if (Srams > 32) packets.push_back(read_reg(c, lrc_reg(CREG_LRC_UNREPAIRED + 8'h4), 32'h0,
+                                               32'h0));
+    for (int i = 0; i < LrcEntries; i++) begin
+      packets.push_back(read_reg(c, lrc_reg(CREG_LRC_ENTRY + 8'(4 * i)), 32'h0, 32'h0));
+    end
+  end
+  batch_read(host, packets);
+
+  for (int c = 0; c < Clusters; c++) begin
+    int unsigned      at;
+    int unsigned      loads;
+    logic [31:0]      fuse_seen[$];
+    logic [31:0]      fuse_want[$];
+    if (!power_on[c]) continue;
+    at = base[c];
+    check(batch_values[at] == lrc[c].quiet_status(),
+          $sformatf("%s: cluster %0d LRC_STATUS %08h, expected %08h", where, c, batch_values[at],
+                    lrc[c].quiet_status()));
+    check(batch_values[at+1] == lrc[c].last_word(),
+          $sformatf("%s: cluster %0d LRC_LAST %08h, expected %08h", where, c,
+                    batch_values[at+1], lrc[c].last_word()));
+    value = batch_values[at+2];
+    check((expect_dropped[c] < 0 || value[7:0] == 8'(expect_dropped[c])) &&
+          (expect_resends[c] < 0 || value[15:8] == 8'(expect_resends[c])) &&
+          (expect_discards[c] < 0 || value[23:16] == 8'(expect_discards[c])) &&
+          value[31:24] == 8'h00,
+          $sformatf("%s: cluster %0d LRC_COUNTS %08h, expected dropped %0d resends %0d discarded %0d",
+                    where, c, value, expect_dropped[c], expect_resends[c], expect_discards[c]));
+    value = batch_values[at+3];
+    loads = cluster_loads[c] - loads_at_reset[c];
+    check(value[15:0] == 16'((loads > 16'hFFFF) ? 16'hFFFF : loads) &&
+          (loads == 0 || value[31:16] == 16'(cluster_last_ones[c])),
+          $sformatf("%s: cluster %0d LRC_CHAIN %08h, the wrappers saw %0d loads since reset, %0d ones returned in the last",
+                    where, c, value, loads, cluster_last_ones[c]));
+    check(batch_values[at+4] == lrc[c].unrepaired[31:0],
+          $sformatf("%s: cluster %0d LRC_UNREPAIRED0 %08h, expected %08h", where, c,
+                    batch_values[at+4], lrc[c].unrepaired[31:0]));
+    at += 5;
+    if (Srams > 32) begin
+      check(batch_values[at] == lrc[c].unrepaired[63:32],
+            $sformatf("%s: cluster %0d LRC_UNREPAIRED1 %08h, expected %08h", where, c,
+                      batch_values[at], lrc[c].unrepaired[63:32]));
+      at++;
+    end
+
+    // Fuse-loaded entries may arrive in any order; every other entry is exact
+    for (int i = 0; i < LrcEntries; i++) begin
+      value = batch_values[at+i];
+      if (lrc[c].state[i] == ENTRY_FUSE) begin
+        fuse_want.push_back(lrc[c].entry_word(i));
+        fuse_seen.push_back(value);
+        check(value[19:18] == 2'(ENTRY_FUSE),
+              $sformatf("%s: cluster %0d LRC_ENTRY[%0d] %08h, expected a fuse-loaded entry", where,
+                        c, i, value));
+      end else begin
+        check(value == lrc[c].entry_word(i),
+              $sformatf("%s: cluster %0d LRC_ENTRY[%0d] %08h, expected %08h (model:%s)", where, c,
+                        i, value, lrc[c].entry_word(i), lrc[c].entries_text()));
+      end
+    end
+    fuse_want.sort();
+    fuse_seen.sort();
+    foreach (fuse_want[i]) begin
+      check(fuse_seen[i] == fuse_want[i],
+            $sformatf("%s: cluster %0d fuse-loaded entry %08h, expected %08h (model:%s)", where, c,
+                      fuse_seen[i], fuse_want[i], lrc[c].entries_text()));
+    end
+  end
+
+  // Wrapper repair registers, zero in a cluster without power
+  for (int c = 0; c < Clusters; c++) cluster_op(c, CL_OP_SNAPSHOT);
+  cluster_settle();
+  for (int c = 0; c < Clusters; c++) begin
+    int unsigned wrong;
+    wrong = 0;
+    for (int s = 0; s < Srams; s++) begin
+      repair_word_t want;
+      want = power_on[c] ? lrc[c].chain_word(s) : '0;
+      if (active_words[c][s] != want) begin
+        if (wrong == 0) begin
+          fail($sformatf("%s: cluster %0d SRAM %0d wrapper repair register %010h, expected %010h",
+                         where, c, s, active_words[c][s], want));
+        end
+        wrong++;
+      end
+    end
+    checks++;
+  end
+
+  // Reports without a reservation, counted by the scheduler
+  host_read(host, REG_SCHED_STATUS, value, "SCHED_STATUS");
+  check(value[15:8] == 8'((reports_total > 255) ? 255 : reports_total) &&
+        value[23:16] == 8'((reports_dropped > 255) ? 255 : reports_dropped) && value[31:24] == 0,
+        $sformatf("%s: SCHED_STATUS %08h, expected %0d answers without a reservation and %0d dropped",
+                  where, value, reports_total, reports_dropped));
+  check(path.reports_open() == 0, $sformatf("%s: %0d expected reports not seen", where,
+                                            path.reports_open()));
+  note($sformatf("%s: state checked", where));
+endtask
+
+// Every answer read, credits home, nothing reserved, no fence
+task automatic do_quiet(input host_e host, input string where);
+  logic [31:0]     value;
+  longint unsigned start;
+  bit              calm;
+  string           problem;
+  check(path.idle(), $sformatf("%s: packets open: %s", where, path.open_text()));
+
+  // The last CREDIT can trail the last answer
+  start = cycle;
+  do begin
+    calm = 1'b1;
+    for (int c = 0; c < Clusters; c++) begin
+      host_read(host, REG_CL_STATUS + 12'(4 * c), value, $sformatf("CL_STATUS[%0d]", c));
+      problem = path.check_cl_status(c, value, 1'b0, 1'b1, pwr_ok[c]);
+      if (problem != "") calm = 1'b0;
+    end
+    if (!calm) repeat (50) @(posedge clk);
+  end while (!calm && cycle - start < 4000);
+  for (int c = 0; c < Clusters; c++) begin
+    host_read(host, REG_CL_STATUS + 12'(4 * c), value, $sformatf("CL_STATUS[%0d]", c));
+    problem = path.check_cl_status(c, value, 1'b0, 1'b1, pwr_ok[c]);
+    check(problem == "", $sformatf("%s: CL_STATUS[%0d] %08h: %s", where, c, value, problem));
+  end
+  host_read(host, REG_CQ_STATUS, value, "CQ_STATUS");
+  check(value == 32'h0, $sformatf("%s: CQ_STATUS %08h", where, value));
+  host_read(host, REG_SCHED_STATUS, value, "SCHED_STATUS");
+  check(value[5:0] == 6'h00, $sformatf("%s: SCHED_STATUS %08h with entries reserved", where, value));
+  host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
+  check(value[IRQ_FENCE] == 1'b0 && value[IRQ_CQ_NONEMPTY] == 1'b0 && value[IRQ_ALLOC_ERROR] == 1'b0,
+        $sformatf("%s: IRQ_STATUS %08h", where, value));
+endtask
