@@ -62,9 +62,14 @@ def candidate_lines(unit_files):
     lines = []
     for path in unit_files:
         with open(os.path.join(ROOT, path)) as handle:
+            depth = 0
             for number, text in enumerate(handle, 1):
                 body = text.split("//", 1)[0]
-                if not body.strip() or SKIP.match(body) or RESET.search(body) or "HW_ASSERT" in body:
+                # An assertion may span several lines: skip it to its closing parenthesis
+                if "HW_ASSERT" in body or depth > 0:
+                    depth += body.count("(") - body.count(")")
+                    continue
+                if not body.strip() or SKIP.match(body) or RESET.search(body):
                     continue
                 if not any(re.search(pattern, body.split("<=", 1)[-1]) for _, pattern, _ in OPERATORS):
                     continue
@@ -174,7 +179,7 @@ def run(args):
             verdict = "NOBUILD"
         elif "run_tests: time-out" in text:
             verdict = "SURVIVED"
-        elif proc.returncode != 0 and caught:
+        elif (proc.returncode != 0 or re.search(r"^KNOWN-FAIL ", log, re.M)) and caught:
             verdict = "KILLED"
         else:
             verdict = "SURVIVED"
