@@ -36,11 +36,10 @@ lint:
 # Tests
 # ============================================================================
 
-# Verilator builds of the top-level testbenches take 15 to 25 minutes each, so
-# make test runs them in the team's simulator only and test-verilator-top
-# runs them in Verilator outside the per-landing CI.
-VERILATOR_UNITS ?= ^(tile_|rtr_)
-VERILATOR_TOP   ?= ^(top_|path_)
+# Every test runs in both simulators. Verilator builds each testbench once
+# per parameter set, the largest first, and a top-level build takes about 1
+# to 2 minutes. test-verilator-top runs the top-level tests in Verilator alone.
+VERILATOR_TOP ?= ^(top_|path_|repair_)
 
 test: test-team test-verilator
 
@@ -48,7 +47,7 @@ test-team:
 	python3 scripts/run_tests.py --sim team --jobs $(JOBS) --only '$(ONLY)'
 
 test-verilator:
-	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(VERILATOR_UNITS)'
+	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(ONLY)'
 
 test-verilator-top:
 	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(VERILATOR_TOP)'

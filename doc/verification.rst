@@ -18,13 +18,11 @@ one was fixed.
 Every test is self-checking, runs on a fixed seed, carries a cycle watchdog
 and ends with one line ``PASS <test>`` or ``FAIL <test>: <reason>``. The
 runner (scripts/run_tests.py) passes a test only when the simulator exits 0,
-the PASS line is there and no FAIL line is. Tests run with assertions on, in
-the team's simulator and in Verilator. ``make test`` runs the unit and
-router tests in both simulators and the top-level tests in the team's
-simulator. ``make test-verilator-top`` runs the top-level tests in Verilator:
-the access tests pass there, and the path testbench does not yet build
-within the runner's time limit (see the known issues). A test with ``+RANDOM_INIT`` starts
-its device under test from random register contents before reset.
+the PASS line is there and no FAIL line is. Tests run with assertions on.
+``make test`` runs every test in the team's simulator and then in Verilator,
+and ``make test-verilator-top`` runs the top-level tests in Verilator alone.
+A test with ``+RANDOM_INIT`` starts its device under test from random
+register contents before reset.
 
 2. Testbenches
 ==============
@@ -49,6 +47,45 @@ Testbench             Device under test         Document
 The test list, dv/tests.list, names each test with its testbench, file
 lists, parameters, seed and plusargs. ``make test`` runs the whole list in
 both simulators.
+
+2.1 Verilator builds
+--------------------
+
+Verilator builds each testbench once for each parameter set, into one binary
+that runs all of its tests. It expands a task in place at every call, with
+every task that the task calls, and compiles each process into one C++
+function. The top-level testbenches are written with this in mind. Each
+host model (JTAG and APB) is driven from a process of its own, and so are the
+checked register accesses and, in ``tb_path``, the injection and
+completion-queue steps. A test calls them through short tasks that hand over
+a request and wait for its end, which costs only delta cycles. Each test
+runs in a fork branch of its own, which Verilator compiles as a separate
+function. No function of a top-level testbench exceeds about 6,000 lines of
+C++.
+
+The runner keeps loops of more than 8 passes as loops and turns Verilator's
+data-flow optimizer off. This halves the generated code of the large builds
+and leaves run times unchanged. The runner verilates a build on one core
+and compiles it on four, starts the largest builds first, and lets builds go
+ahead of test runs.
+
+The build times of the top-level testbenches are listed below. Each build
+ran alone, with four compile jobs, on a shared 8-core machine at a load
+average of about 3.5.
+
+===========  =====  ==========  =======  =====
+Testbench    Build  Verilation  Compile  Total
+===========  =====  ==========  =======  =====
+``tb_top``   small  18 s        27 s     46 s
+``tb_top``   large  45 s        41 s     86 s
+``tb_path``  small  21 s        39 s     60 s
+``tb_path``  large  68 s        63 s     131 s
+===========  =====  ==========  =======  =====
+
+``make test`` with ``JOBS=8`` took 344 s on the same machine, at a load
+average of 8 to 16 from other work, when the list held 45 tests. The team's
+simulator took 46 s of it, and Verilator took 298 s to build 11 testbenches
+and run the 45 tests.
 
 3. Corner cases of the requirements
 ===================================

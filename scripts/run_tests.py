@@ -18,6 +18,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -66,33 +67,98 @@ def file_args(files):
     return args
 
 
-def verilator_build(test, coverage):
+BUILD_CORES = 4
+
+
+def build_weight(test):
+    """Rough cost of a build, so that the largest start first."""
+    weight = 16 if "MeshX=4" in test["params"] else 4
+    if "rtl/hw_top.f" in test["files"]:
+        weight *= 4
+    return weight
+
+
+class Cores:
+    """Processor cores shared by builds and runs. Verilation takes one core,
+    in the order of the builds' numbers, and compiling takes several, the
+    heaviest build first. Both go ahead of waiting runs."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.build_share = min(BUILD_CORES, count)
+        self.next_build = 0
+        self.verilating = 0
+        self.compiling = []
+        self.cond = threading.Condition()
+
+    def take_verilation(self, number):
+        with self.cond:
+            self.verilating += 1
+            while self.free < 1 or number != self.next_build:
+                self.cond.wait()
+            self.verilating -= 1
+            self.next_build += 1
+            self.free -= 1
+            self.cond.notify_all()
+        return 1
+
+    def take_compile(self, weight):
+        with self.cond:
+            self.compiling.append(weight)
+            while self.free < self.build_share or weight < max(self.compiling):
+                self.cond.wait()
+            self.compiling.remove(weight)
+            self.free -= self.build_share
+            self.cond.notify_all()
+        return self.build_share
+
+    def take_run(self):
+        with self.cond:
+            while self.free < 1 or self.verilating or self.compiling:
+                self.cond.wait()
+            self.free -= 1
+        return 1
+
+    def give(self, count):
+        with self.cond:
+            self.free += count
+            self.cond.notify_all()
+
+
+def verilator_build(test, coverage, cores):
+    """Folder, binary, and the commands that verilate and compile."""
     key = "|".join([test["top"]] + test["files"] + test["params"] + [str(coverage)])
     digest = hashlib.sha1(key.encode()).hexdigest()[:10]
     obj = os.path.join(BUILD, "verilator", f"{test['top']}_{digest}")
     binary = os.path.join(obj, "V" + test["top"])
-    # Split the generated code and compile it lightly: the build, not the run,
-    # dominates the time of these tests
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-           "--output-split", "3000", "--output-split-cfuncs", "300",
-           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0", "-j", "4",
-           "--top-module", test["top"], "-Mdir", obj]
-    cmd += ["-G" + p for p in test["params"]]
+    # Loops of more than 8 passes stay loops and the data-flow optimizer is
+    # off. Together they cut the code of the large top-level builds (tiles
+    # and SRAM models) to less than half and their builds to about 2 minutes,
+    # with unchanged run times. The code is split and compiled lightly,
+    # because the build, not the run, dominates the time of these tests.
+    verilate = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+                "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+                "--unroll-count", "8", "-fno-dfg", "--output-split", "3000",
+                "--output-split-cfuncs", "300", "-j", str(cores), "--top-module", test["top"],
+                "-Mdir", obj]
+    verilate += ["-G" + p for p in test["params"]]
     if coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
-    cmd += file_args(test["files"])
-    return obj, binary, cmd
+        verilate += ["--coverage-line", "--coverage-user"]
+    verilate += file_args(test["files"])
+    compile_cmd = ["make", "-C", obj, "-f", f"V{test['top']}.mk", "-j", str(cores),
+                   "OPT_FAST=-O1", "OPT_SLOW=-O0"]
+    return obj, binary, (verilate, compile_cmd)
 
 
 LOG_LIMIT = 20 * 1024 * 1024
 
 
-def run(cmd, log, timeout):
+def run(cmd, log, timeout, mode="wb"):
     """Runs one command into a log, ending it at the time-out or when the log
     passes LOG_LIMIT bytes, so a run that floods its log cannot fill the disk."""
     start = time.time()
-    with open(log, "wb") as out:
+    with open(log, mode) as out:
         out.write((" ".join(shlex.quote(c) for c in cmd) + "\n").encode())
         out.flush()
         proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=ROOT)
@@ -127,7 +193,10 @@ def judge(test, code, log):
         text = handle.read()
     passed = re.search(r"^PASS \S+", text, re.M) is not None
     failed = re.search(r"^FAIL \S+", text, re.M) is not None
-    if code == 0 and passed and not failed:
+    # Verilator runs on past an $error or a failed assertion, so that the test
+    # still prints its verdict, and then exits 0: its message fails the test
+    errors = re.search(r"%Error|Assertion failed", text) is not None
+    if code == 0 and passed and not failed and not errors:
         return "PASS"
     return "FAIL"
 
@@ -149,31 +218,67 @@ def main():
     logs = os.path.join(BUILD, args.sim + ("_cov" if args.coverage else ""), "logs")
     os.makedirs(logs, exist_ok=True)
 
-    # Verilator builds once per testbench and parameter set
+    # Verilator builds once per testbench and parameter set. Builds start
+    # largest first and go ahead of the runs.
+    cores = Cores(max(1, args.jobs))
+    built = {}
+    broken = set()
     if args.sim == "verilator":
         builds = {}
+        weights = {}
         for test in tests:
-            obj, binary, cmd = verilator_build(test, args.coverage)
+            obj, binary, cmd = verilator_build(test, args.coverage, cores.build_share)
             test["binary"] = binary
             test["obj"] = obj
             builds[obj] = cmd
-        def build(item):
-            obj, cmd = item
+            weights[obj] = max(weights.get(obj, 0), build_weight(test))
+            built[obj] = threading.Event()
+        order = sorted(builds, key=lambda obj: -weights[obj])
+
+        def build(number, obj):
             os.makedirs(obj, exist_ok=True)
-            return obj, run(cmd, os.path.join(obj, "build.log"), args.timeout)[0]
-        jobs = max(1, args.jobs // 4)
-        with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-            broken = {obj for obj, code in pool.map(build, builds.items()) if code != 0}
-        for obj in sorted(broken):
-            print(f"BUILD FAILED {obj} (see {obj}/build.log)")
+            log = os.path.join(obj, "build.log")
+            verilate, compile_cmd = builds[obj]
+            code = -1
+            try:
+                taken = cores.take_verilation(number)
+                try:
+                    code, verilate_seconds = run(verilate, log, args.timeout)
+                finally:
+                    cores.give(taken)
+                if code == 0:
+                    taken = cores.take_compile(weights[obj])
+                    try:
+                        code, compile_seconds = run(compile_cmd, log, args.timeout, "ab")
+                    finally:
+                        cores.give(taken)
+                if code == 0:
+                    print(f"BUILT        {os.path.basename(obj):40s} {verilate_seconds:7.1f} s "
+                          f"verilation, {compile_seconds:.1f} s compile", flush=True)
+            finally:
+                if code != 0:
+                    broken.add(obj)
+                    print(f"BUILD FAILED {obj} (see {log})", flush=True)
+                built[obj].set()
+
+        for number, obj in enumerate(order):
+            threading.Thread(target=build, args=(number, obj), daemon=True).start()
     else:
-        broken = set()
         template = os.environ.get("SIM_TEAM_CMD")
         init_template = os.environ.get("SIM_TEAM_INIT", "")
         if not template:
             sys.exit("run_tests: SIM_TEAM_CMD is not set (run through make)")
 
     def one(test):
+        if args.sim == "verilator":
+            built[test["obj"]].wait()
+        taken = cores.take_run()
+        try:
+            return run_one(test)
+        finally:
+            cores.give(taken)
+
+    def run_one(test):
         log = os.path.join(logs, test["name"] + ".log")
         plusargs = list(test["plusargs"])
         if args.sim == "verilator":
@@ -206,8 +311,9 @@ def main():
         return test, judge(test, code, log), seconds
 
     results = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for test, verdict, seconds in pool.map(one, tests):
+    with concurrent.futures.ThreadPoolExecutor(len(tests)) as pool:
+        for future in concurrent.futures.as_completed([pool.submit(one, t) for t in tests]):
+            test, verdict, seconds = future.result()
             label = verdict
             if test["name"] in known:
                 label = "KNOWN-" + verdict

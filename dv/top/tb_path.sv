@@ -169,6 +169,8 @@ module tb_path
     .pslverr_i(pslverr)
   );
 
+  `include "tb_top_hosts.svh"
+
   // ==========================================================================
   // Clusters
   // ==========================================================================
@@ -323,6 +325,14 @@ module tb_path
   // Test selection
   // ==========================================================================
 
+  int unsigned tests_selected = 0;
+
+  function automatic bit selected(string name);
+    if (name != test_name) return 1'b0;
+    tests_selected++;
+    return 1'b1;
+  endfunction
+
   function automatic longint unsigned default_watchdog(string name);
     case (name)
       "mbist_jtag":         return 1_500_000;
@@ -357,23 +367,25 @@ module tb_path
     repeat (8) @(posedge clk);
     #(real'(ClkHalfPs) / 1000.0);
     rst_n = 1'b1;
-    u_jtag.trst_release();
+    jtag_trst_release();
     repeat (8) @(posedge clk);
 
-    case (test_name)
-      "mbist_jtag":         test_mbist(HOST_JTAG);
-      "mbist_apb":          test_mbist(HOST_APB);
-      "long_mbist":         test_long_mbist();
-      "scan_multi":         test_scan_multi();
-      "all_clusters":       test_all_clusters();
-      "lock_break_staging": test_lock_break_staging();
-      "commit_refusals":    test_commit_refusals();
-      "reset_fabric":       test_reset_fabric();
-      "reset_tap":          test_reset_tap();
-      "random_init":        test_random_init();
-      "large_smoke":        test_large_smoke();
-      default:              fail($sformatf("unknown test %s", test_name));
-    endcase
+    // One fork branch per test, which Verilator compiles as a function of
+    // its own
+    fork
+      if (selected("mbist_jtag")) test_mbist(HOST_JTAG);
+      if (selected("mbist_apb")) test_mbist(HOST_APB);
+      if (selected("long_mbist")) test_long_mbist();
+      if (selected("scan_multi")) test_scan_multi();
+      if (selected("all_clusters")) test_all_clusters();
+      if (selected("lock_break_staging")) test_lock_break_staging();
+      if (selected("commit_refusals")) test_commit_refusals();
+      if (selected("reset_fabric")) test_reset_fabric();
+      if (selected("reset_tap")) test_reset_tap();
+      if (selected("random_init")) test_random_init();
+      if (selected("large_smoke")) test_large_smoke();
+    join
+    if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
     // Whole-run checks
     for (int c = 0; c < Clusters; c++) begin

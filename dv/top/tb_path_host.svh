@@ -53,12 +53,12 @@ task automatic host_access(input host_e host, input bit write, input logic [11:0
   accesses[host]++;
   if (host == HOST_APB) begin
     logic error;
-    u_apb.transfer(write, addr, write ? wdata : '0, write ? 4'hF : 4'h0, rdata, error);
+    apb_transfer(write, addr, write ? wdata : '0, write ? 4'hF : 4'h0, rdata, error);
     result = (error === 1'b0) ? ACCESS_OK : ACCESS_ERROR;
   end else begin
     jtag_status_e status;
-    u_jtag.fabric_start(write, addr, wdata);
-    u_jtag.fabric_wait(status, rdata);
+    jtag_fabric_start(write, addr, wdata);
+    jtag_fabric_wait(status, rdata);
     case (status)
       JTAG_OK:      result = ACCESS_OK;
       JTAG_DENIED:  result = ACCESS_DENIED;
@@ -69,32 +69,76 @@ task automatic host_access(input host_e host, input bit write, input logic [11:0
   end
 endtask
 
+// Checked accesses, and the injection and queue steps below, run in
+// processes of their own, for the reason given with the host processes. The
+// tasks that the tests call hand a process its request; the do_ tasks are
+// the bodies. Queue steps call only accesses, and packet steps call queue
+// steps, so no process waits on itself.
+typedef enum int unsigned {
+  CHECK_OK,
+  CHECK_REFUSED
+} access_check_e;
+
+access_check_e access_check;
+host_e         access_host;
+bit            access_write;
+logic [11:0]   access_addr;
+logic [31:0]   access_wdata;
+logic [31:0]   access_rdata;
+string         access_what;
+int unsigned   access_calls = 0;
+int unsigned   access_returns = 0;
+
+initial begin : access_process
+  access_e result;
+  forever begin
+    wait (access_calls != access_returns);
+    host_access(access_host, access_write, access_addr, access_wdata, access_rdata, result);
+    if (access_check == CHECK_OK) begin
+      check(result == ACCESS_OK, $sformatf("%s %s %03h %s: %s", host_name(access_host),
+                                            access_write ? "write" : "read", access_addr,
+                                            access_what, result.name()));
+    end else begin
+      // A write that the lock refuses: PSLVERR on APB, DENIED on JTAG
+      check(result == ((access_host == HOST_JTAG) ? ACCESS_DENIED : ACCESS_ERROR),
+            $sformatf("%s write %03h %s by a host without the lock: %s", host_name(access_host),
+                      access_addr, access_what, result.name()));
+    end
+    access_returns++;
+  end
+end
+
+task automatic checked_access(input access_check_e kind, input host_e host, input bit write,
+                              input logic [11:0] addr, input logic [31:0] wdata,
+                              output logic [31:0] rdata, input string what);
+  int unsigned ticket;
+  while (access_returns != access_calls) wait (access_returns == access_calls);
+  access_check = kind;
+  access_host  = host;
+  access_write = write;
+  access_addr  = addr;
+  access_wdata = wdata;
+  access_what  = what;
+  ticket       = ++access_calls;
+  wait (access_returns >= ticket);
+  rdata = access_rdata;
+endtask
+
 task automatic host_write(input host_e host, input logic [11:0] addr, input logic [31:0] wdata,
                           input string what = "");
   logic [31:0] unused_rdata;
-  access_e     result;
-  host_access(host, 1'b1, addr, wdata, unused_rdata, result);
-  check(result == ACCESS_OK, $sformatf("%s write %03h %s: %s", host_name(host), addr, what,
-                                        result.name()));
+  checked_access(CHECK_OK, host, 1'b1, addr, wdata, unused_rdata, what);
 endtask
 
 task automatic host_read(input host_e host, input logic [11:0] addr, output logic [31:0] rdata,
                          input string what = "");
-  access_e result;
-  host_access(host, 1'b0, addr, '0, rdata, result);
-  check(result == ACCESS_OK, $sformatf("%s read %03h %s: %s", host_name(host), addr, what,
-                                        result.name()));
+  checked_access(CHECK_OK, host, 1'b0, addr, '0, rdata, what);
 endtask
 
-// A write that the lock refuses: PSLVERR on APB, DENIED on JTAG
 task automatic host_write_refused(input host_e host, input logic [11:0] addr,
                                   input logic [31:0] wdata, input string what);
   logic [31:0] unused_rdata;
-  access_e     result;
-  host_access(host, 1'b1, addr, wdata, unused_rdata, result);
-  check(result == ((host == HOST_JTAG) ? ACCESS_DENIED : ACCESS_ERROR),
-        $sformatf("%s write %03h %s by a host without the lock: %s", host_name(host), addr, what,
-                  result.name()));
+  checked_access(CHECK_REFUSED, host, 1'b1, addr, wdata, unused_rdata, what);
 endtask
 
 function automatic logic [31:0] lock_word(lock_op_e op, logic [15:0] key = 16'h0000);
@@ -105,8 +149,177 @@ function automatic logic [31:0] lock_word(lock_op_e op, logic [15:0] key = 16'h0
   return word;
 endfunction
 
-// Lock write checked against the hub model
+// ============================================================================
+// Queue steps
+// ============================================================================
+
+typedef enum int unsigned {
+  QUEUE_LOCK_OP,
+  QUEUE_READ_INJ_STATUS,
+  QUEUE_STAGE_AND_COMMIT,
+  QUEUE_DRAIN_CQ,
+  QUEUE_STATUS_SWEEP
+} queue_step_e;
+
+queue_step_e   queue_step;
+host_e         queue_host;
+lock_op_e      queue_op;
+logic [15:0]   queue_key;
+hw_path_packet queue_packet;
+bit            queue_quiet;
+bit            queue_pending;
+int unsigned   queue_drained;
+int unsigned   queue_calls = 0;
+int unsigned   queue_returns = 0;
+
+initial begin : queue_process
+  forever begin
+    wait (queue_calls != queue_returns);
+    case (queue_step)
+      QUEUE_LOCK_OP:          do_lock_op(queue_host, queue_op, queue_key);
+      QUEUE_READ_INJ_STATUS:  do_read_inj_status(queue_host, queue_pending);
+      QUEUE_STAGE_AND_COMMIT: do_stage_and_commit(queue_host, queue_packet);
+      QUEUE_DRAIN_CQ:         do_drain_cq(queue_host, queue_drained);
+      default:                do_status_sweep(queue_host, queue_quiet);
+    endcase
+    queue_returns++;
+  end
+end
+
+task automatic queue_claim();
+  while (queue_returns != queue_calls) wait (queue_returns == queue_calls);
+endtask
+
+task automatic queue_run(input queue_step_e step, input host_e host);
+  int unsigned ticket;
+  queue_step = step;
+  queue_host = host;
+  ticket     = ++queue_calls;
+  wait (queue_returns >= ticket);
+endtask
+
 task automatic lock_op(input host_e host, input lock_op_e op, input logic [15:0] key = '0);
+  queue_claim();
+  queue_op  = op;
+  queue_key = key;
+  queue_run(QUEUE_LOCK_OP, host);
+endtask
+
+task automatic read_inj_status(input host_e host, output bit is_pending);
+  queue_claim();
+  queue_run(QUEUE_READ_INJ_STATUS, host);
+  is_pending = queue_pending;
+endtask
+
+task automatic stage_and_commit(input host_e host, input hw_path_packet packet);
+  queue_claim();
+  queue_packet = packet;
+  queue_run(QUEUE_STAGE_AND_COMMIT, host);
+endtask
+
+task automatic drain_cq(input host_e host, output int unsigned drained);
+  queue_claim();
+  queue_run(QUEUE_DRAIN_CQ, host);
+  drained = queue_drained;
+endtask
+
+task automatic status_sweep(input host_e host, input bit quiet = 1'b0);
+  queue_claim();
+  queue_quiet = quiet;
+  queue_run(QUEUE_STATUS_SWEEP, host);
+endtask
+
+// ============================================================================
+// Packet steps
+// ============================================================================
+
+typedef enum int unsigned {
+  PACKET_WAIT_NOT_PENDING,
+  PACKET_INJECT,
+  PACKET_FINISH_ALL,
+  PACKET_RUN_PACKETS,
+  PACKET_CHECK_QUIET
+} packet_step_e;
+
+packet_step_e       packet_step;
+host_e              packet_host;
+hw_path_packet      packet_to_inject;
+path_packet_queue_t packets_to_run;
+longint unsigned    packet_limit;
+string              packet_where;
+int unsigned        packet_calls = 0;
+int unsigned        packet_returns = 0;
+
+initial begin : packet_process
+  forever begin
+    wait (packet_calls != packet_returns);
+    case (packet_step)
+      PACKET_WAIT_NOT_PENDING: do_wait_not_pending(packet_host, packet_limit);
+      PACKET_INJECT:           do_inject(packet_host, packet_to_inject);
+      PACKET_FINISH_ALL:       do_finish_all(packet_host, packet_limit);
+      PACKET_RUN_PACKETS:      do_run_packets(packet_host, packets_to_run);
+      default:                 do_check_quiet(packet_host, packet_where);
+    endcase
+    packet_returns++;
+  end
+end
+
+task automatic packet_claim();
+  while (packet_returns != packet_calls) wait (packet_returns == packet_calls);
+endtask
+
+task automatic packet_run(input packet_step_e step, input host_e host);
+  int unsigned ticket;
+  packet_step = step;
+  packet_host = host;
+  ticket      = ++packet_calls;
+  wait (packet_returns >= ticket);
+endtask
+
+task automatic wait_not_pending(input host_e host, input longint unsigned limit = 100_000);
+  packet_claim();
+  packet_limit = limit;
+  packet_run(PACKET_WAIT_NOT_PENDING, host);
+endtask
+
+task automatic inject(input host_e host, input hw_path_packet packet);
+  packet_claim();
+  packet_to_inject = packet;
+  packet_run(PACKET_INJECT, host);
+endtask
+
+task automatic finish_all(input host_e host, input longint unsigned limit = 300_000);
+  packet_claim();
+  packet_limit = limit;
+  packet_run(PACKET_FINISH_ALL, host);
+endtask
+
+task automatic run_packets(input host_e host, input hw_path_packet packets[$]);
+  packet_claim();
+  packets_to_run = packets;
+  packet_run(PACKET_RUN_PACKETS, host);
+endtask
+
+task automatic check_quiet(input host_e host, input string where);
+  packet_claim();
+  packet_where = where;
+  packet_run(PACKET_CHECK_QUIET, host);
+endtask
+
+task automatic claim(input host_e host);
+  lock_op(host, LOCK_OP_CLAIM);
+endtask
+
+task automatic release_lock(input host_e host);
+  lock_op(host, LOCK_OP_RELEASE);
+endtask
+
+// ============================================================================
+// Lock
+// ============================================================================
+
+// Lock write checked against the hub model
+task automatic do_lock_op(input host_e host, input lock_op_e op, input logic [15:0] key);
   logic [31:0] rdata;
   access_e     result;
   hub_result_t expected;
@@ -123,19 +336,11 @@ task automatic lock_op(input host_e host, input lock_op_e op, input logic [15:0]
   check(mismatch == "", $sformatf("%s LOCK op %s: %s", host_name(host), op.name(), mismatch));
 endtask
 
-task automatic claim(input host_e host);
-  lock_op(host, LOCK_OP_CLAIM);
-endtask
-
-task automatic release_lock(input host_e host);
-  lock_op(host, LOCK_OP_RELEASE);
-endtask
-
 // ============================================================================
 // Injection
 // ============================================================================
 
-task automatic read_inj_status(input host_e host, output bit is_pending);
+task automatic do_read_inj_status(input host_e host, output bit is_pending);
   logic [31:0] value;
   string       mismatch;
   host_read(host, REG_INJ_STATUS, value, "INJ_STATUS");
@@ -147,7 +352,7 @@ task automatic read_inj_status(input host_e host, output bit is_pending);
 endtask
 
 // Stage and commit without waiting
-task automatic stage_and_commit(input host_e host, input hw_path_packet packet);
+task automatic do_stage_and_commit(input host_e host, input hw_path_packet packet);
   logic [31:0] words[$];
   path.staging_words(packet, words);
   foreach (words[i]) begin
@@ -158,7 +363,7 @@ task automatic stage_and_commit(input host_e host, input hw_path_packet packet);
 endtask
 
 // Waits for the host's pending packet to leave, reading answers meanwhile
-task automatic wait_not_pending(input host_e host, input longint unsigned limit = 100_000);
+task automatic do_wait_not_pending(input host_e host, input longint unsigned limit);
   longint unsigned start;
   bit              is_pending;
   int unsigned     drained;
@@ -176,8 +381,8 @@ task automatic wait_not_pending(input host_e host, input longint unsigned limit 
   end
 endtask
 
-task automatic inject(input host_e host, input hw_path_packet packet);
-  wait_not_pending(host);
+task automatic do_inject(input host_e host, input hw_path_packet packet);
+  do_wait_not_pending(host, 100_000);
   stage_and_commit(host, packet);
 endtask
 
@@ -208,7 +413,7 @@ task automatic read_entry(input host_e host);
   check(problem == "", problem);
 endtask
 
-task automatic drain_cq(input host_e host, output int unsigned drained);
+task automatic do_drain_cq(input host_e host, output int unsigned drained);
   logic [31:0] status;
   host_read(host, REG_CQ_STATUS, status, "CQ_STATUS");
   drained = status[5:0];
@@ -235,7 +440,7 @@ endfunction
 
 // CL_STATUS of every cluster, then SCHED_STATUS and CQ_STATUS. Reading the
 // queue last lets an empty queue vouch for every answer already read.
-task automatic status_sweep(input host_e host, input bit quiet = 1'b0);
+task automatic do_status_sweep(input host_e host, input bit quiet);
   logic [31:0] cl_value[Clusters];
   logic [31:0] sched;
   logic [31:0] cq_status;
@@ -262,7 +467,7 @@ task automatic status_sweep(input host_e host, input bit quiet = 1'b0);
 endtask
 
 // Service until every committed packet is answered
-task automatic finish_all(input host_e host, input longint unsigned limit = 300_000);
+task automatic do_finish_all(input host_e host, input longint unsigned limit);
   longint unsigned start;
   bit              is_pending;
   int unsigned     drained;
@@ -282,13 +487,13 @@ task automatic finish_all(input host_e host, input longint unsigned limit = 300_
   end
 endtask
 
-task automatic run_packets(input host_e host, input hw_path_packet packets[$]);
-  foreach (packets[i]) inject(host, packets[i]);
-  finish_all(host);
+task automatic do_run_packets(input host_e host, input hw_path_packet packets[$]);
+  foreach (packets[i]) do_inject(host, packets[i]);
+  do_finish_all(host, 300_000);
 endtask
 
 // Every answer read: credits home, nothing reserved, nothing queued, no fence
-task automatic check_quiet(input host_e host, input string where);
+task automatic do_check_quiet(input host_e host, input string where);
   logic [31:0] value;
   longint unsigned start;
   bit          quiet;

@@ -307,8 +307,8 @@ task automatic jtag_read_retry(input logic [11:0] addr, output logic [31:0] rdat
   u_jtag.max_polls = 4;
   busy             = 0;
   for (int attempt = 0; attempt < 24; attempt++) begin
-    u_jtag.fabric_start(1'b0, addr, '0);
-    u_jtag.fabric_wait(status, rdata);
+    jtag_fabric_start(1'b0, addr, '0);
+    jtag_fabric_wait(status, rdata);
     accesses[HOST_JTAG]++;
     if (status != JTAG_BUSY) break;
     busy++;
@@ -366,9 +366,9 @@ task automatic test_reset_tap();
   host_read(HOST_APB, REG_CQ_FIELDS, fields, "CQ_FIELDS");
   problem = path.check_entry(path.decode_cq(info, fields, '0), cycle);
   check(problem == "", problem);
-  u_jtag.fabric_start(1'b1, REG_CQ_POP, 32'h0);
+  jtag_fabric_start(1'b1, REG_CQ_POP, 32'h0);
   accesses[HOST_JTAG]++;
-  u_jtag.reset_by_trst();
+  jtag_reset_by_trst();
   jtag_read_retry(REG_CQ_STATUS, value, "CQ_STATUS");
   check(value == 32'd1, $sformatf("CQ_STATUS %08h after a pop cut by TAP reset, expected 1",
                                   value));
@@ -378,9 +378,9 @@ task automatic test_reset_tap();
   packet = write_reg(cluster, cluster_reg(UNIT_REGS, CREG_NI_SCRATCH), 32'h07A9_0003);
   path.staging_words(packet, words);
   foreach (words[i]) host_write(HOST_JTAG, REG_INJ_DATA + 12'(4 * i), words[i], "INJ_DATA");
-  u_jtag.fabric_start(1'b1, REG_INJ_COMMIT, path.commit_word(packet), 20);
+  jtag_fabric_start(1'b1, REG_INJ_COMMIT, path.commit_word(packet), 20);
   #30;
-  u_jtag.trst_release();
+  jtag_trst_release();
   jtag_read_retry(REG_INJ_STATUS, value, "INJ_STATUS");
   problem = path.check_inj_status(HOST_JTAG, value, 1'b0);
   check(problem == "" && !value[0], $sformatf("INJ_STATUS %08h after a cut commit: %s", value,
@@ -398,10 +398,10 @@ task automatic test_reset_tap();
   packet = write_reg(cluster, cluster_reg(UNIT_REGS, CREG_NI_SCRATCH), 32'h07A9_0004);
   path.staging_words(packet, words);
   foreach (words[i]) host_write(HOST_JTAG, REG_INJ_DATA + 12'(4 * i), words[i], "INJ_DATA");
-  u_jtag.fabric_start(1'b1, REG_INJ_COMMIT, path.commit_word(packet));
+  jtag_fabric_start(1'b1, REG_INJ_COMMIT, path.commit_word(packet));
   accesses[HOST_JTAG]++;
   path.commit(HOST_JTAG, packet, cycle);
-  u_jtag.reset_by_trst();
+  jtag_reset_by_trst();
   jtag_read_retry(REG_INJ_STATUS, value, "INJ_STATUS");
   problem = path.check_inj_status(HOST_JTAG, value, 1'b0);
   check(problem == "", $sformatf("INJ_STATUS %08h after a commit cut by TAP reset: %s", value,

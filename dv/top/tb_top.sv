@@ -162,6 +162,8 @@ module tb_top
       .pslverr_i(pslverr)
   );
 
+  `include "tb_top_hosts.svh"
+
   // ==========================================================================
   // Checking
   // ==========================================================================
@@ -197,28 +199,87 @@ module tb_top
     repeat (4) @(posedge clk);
   endtask
 
-  // Register access from one host, checked against the model in order
-  task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, input logic [3:0] strb = 4'hF);
+  // Register access from one host, checked against the model in order. Each
+  // host's checked accesses run in one process, for the reason given in
+  // tb_top_hosts.svh.
+  typedef struct {
+    logic        write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [ 3:0] strb;
+    logic [31:0] rdata;
+  } access_call_t;
+
+  access_call_t apb_access_call;
+  access_call_t jtag_access_call;
+  int unsigned  apb_access_calls = 0;
+  int unsigned  apb_access_returns = 0;
+  int unsigned  jtag_access_calls = 0;
+  int unsigned  jtag_access_returns = 0;
+
+  initial begin : apb_access_process
     logic        error;
     hub_result_t expected;
     string       mismatch;
-    u_apb.transfer(write, addr, write ? wdata : '0, write ? strb : 4'h0, rdata, error);
-    expected = model.access(HOST_APB, write, addr, wdata, strb);
-    mismatch = model.check_apb(expected, rdata, error);
-    check(mismatch == "", $sformatf("APB %s %03h: %s", write ? "write" : "read", addr, mismatch));
+    forever begin
+      wait (apb_access_calls != apb_access_returns);
+      apb_transfer(apb_access_call.write, apb_access_call.addr,
+                   apb_access_call.write ? apb_access_call.wdata : '0,
+                   apb_access_call.write ? apb_access_call.strb : 4'h0, apb_access_call.rdata,
+                   error);
+      expected = model.access(HOST_APB, apb_access_call.write, apb_access_call.addr,
+                              apb_access_call.wdata, apb_access_call.strb);
+      mismatch = model.check_apb(expected, apb_access_call.rdata, error);
+      check(mismatch == "", $sformatf("APB %s %03h: %s", apb_access_call.write ? "write" : "read",
+                                      apb_access_call.addr, mismatch));
+      apb_access_returns++;
+    end
+  end
+
+  initial begin : jtag_access_process
+    jtag_status_e status;
+    hub_result_t  expected;
+    string        mismatch;
+    forever begin
+      wait (jtag_access_calls != jtag_access_returns);
+      jtag_fabric_start(jtag_access_call.write, jtag_access_call.addr, jtag_access_call.wdata);
+      jtag_fabric_wait(status, jtag_access_call.rdata);
+      expected = model.access(HOST_JTAG, jtag_access_call.write, jtag_access_call.addr,
+                              jtag_access_call.wdata);
+      mismatch = model.check_jtag(expected, jtag_access_call.rdata, status);
+      check(mismatch == "", $sformatf("JTAG %s %03h: %s", jtag_access_call.write ? "write" : "read",
+                                      jtag_access_call.addr, mismatch));
+      jtag_access_returns++;
+    end
+  end
+
+  task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, input logic [3:0] strb = 4'hF);
+    int unsigned ticket;
+    while (apb_access_returns != apb_access_calls) begin
+      wait (apb_access_returns == apb_access_calls);
+    end
+    apb_access_call.write = write;
+    apb_access_call.addr  = addr;
+    apb_access_call.wdata = wdata;
+    apb_access_call.strb  = strb;
+    ticket                = ++apb_access_calls;
+    wait (apb_access_returns >= ticket);
+    rdata = apb_access_call.rdata;
   endtask
 
   task automatic jtag_access(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                              output logic [31:0] rdata);
-    jtag_status_e status;
-    hub_result_t  expected;
-    string        mismatch;
-    u_jtag.fabric_start(write, addr, wdata);
-    u_jtag.fabric_wait(status, rdata);
-    expected = model.access(HOST_JTAG, write, addr, wdata);
-    mismatch = model.check_jtag(expected, rdata, status);
-    check(mismatch == "", $sformatf("JTAG %s %03h: %s", write ? "write" : "read", addr, mismatch));
+    int unsigned ticket;
+    while (jtag_access_returns != jtag_access_calls) begin
+      wait (jtag_access_returns == jtag_access_calls);
+    end
+    jtag_access_call.write = write;
+    jtag_access_call.addr  = addr;
+    jtag_access_call.wdata = wdata;
+    ticket                 = ++jtag_access_calls;
+    wait (jtag_access_returns >= ticket);
+    rdata = jtag_access_call.rdata;
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] wdata,
@@ -261,6 +322,14 @@ module tb_top
   `include "tb_top_access.svh"
   `include "tb_top_reset.svh"
 
+  int unsigned tests_selected = 0;
+
+  function automatic bit selected(string name);
+    if (name != test_name) return 1'b0;
+    tests_selected++;
+    return 1'b1;
+  endfunction
+
   initial begin
     int unsigned seed;
     errors          = 0;
@@ -277,28 +346,31 @@ module tb_top
     u_jtag.trst_assert();
     repeat (8) @(posedge clk);
     fabric_reset();
-    u_jtag.trst_release();
+    jtag_trst_release();
 
-    case (test_name)
-      "idcode":       test_idcode();
-      "ir_walk":      test_ir_walk();
-      "regs":         test_regs();
-      "lock":         test_lock();
-      "race":         test_race();
-      "staging":      test_staging();
-      "irq":          test_irq();
-      "random":       test_random();
-      "fabric_reset": test_fabric_reset();
-      "tap_reset":    test_tap_reset();
-      "first_cycle":  test_first_cycle();
-      "smoke":        test_smoke();
-      default:        fail($sformatf("unknown test %s", test_name));
-    endcase
+    // One fork branch per test, which Verilator compiles as a function of
+    // its own
+    fork
+      if (selected("idcode")) test_idcode();
+      if (selected("ir_walk")) test_ir_walk();
+      if (selected("regs")) test_regs();
+      if (selected("lock")) test_lock();
+      if (selected("race")) test_race();
+      if (selected("staging")) test_staging();
+      if (selected("irq")) test_irq();
+      if (selected("random")) test_random();
+      if (selected("fabric_reset")) test_fabric_reset();
+      if (selected("tap_reset")) test_tap_reset();
+      if (selected("first_cycle")) test_first_cycle();
+      if (selected("smoke")) test_smoke();
+    join
+    if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
     if (u_jtag.protocol_errors != 0 || u_apb.timeouts != 0)
       fail($sformatf(
            "%0d JTAG protocol errors, %0d APB time-outs", u_jtag.protocol_errors, u_apb.timeouts));
     if (errors == 0 && checks == 0) fail("no check ran");
+    $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors == 0) $display("PASS %s", test_name);
     else if (!verdict_printed)
       $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);

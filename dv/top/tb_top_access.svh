@@ -12,21 +12,21 @@ task automatic test_idcode();
   longint                   periods_ps[3] = '{20_000, 33_334, 27_000};
 
   // Straight after trst_ni, with no instruction scanned
-  u_jtag.read_idcode(idcode);
+  jtag_read_idcode(idcode);
   check(idcode === JtagIdcode, $sformatf("IDCODE after trst_ni %08h", idcode));
 
   // Test-Logic-Reset by TMS loads IDCODE again
-  u_jtag.ir_scan(JtagIrBypass, captured);
+  jtag_ir_scan(JtagIrBypass, captured);
   check(captured === JtagIrCapture, $sformatf("Capture-IR %4b", captured));
-  u_jtag.reset_by_tms();
-  u_jtag.read_idcode(idcode);
+  jtag_reset_by_tms();
+  jtag_read_idcode(idcode);
   check(idcode === JtagIdcode, $sformatf("IDCODE after TMS reset %08h", idcode));
 
   foreach (periods_ps[i]) begin
-    u_jtag.set_tck(periods_ps[i], 333);
-    u_jtag.reset_by_trst();
+    jtag_set_tck(periods_ps[i], 333);
+    jtag_reset_by_trst();
     repeat (2) begin
-      u_jtag.read_idcode(idcode);
+      jtag_read_idcode(idcode);
       check(idcode === JtagIdcode, $sformatf(
             "IDCODE %08h at TCK period %0d ps", idcode, periods_ps[i]));
     end
@@ -41,7 +41,7 @@ task automatic test_ir_walk();
   for (int value = 0; value < 2 ** JtagIrWidth; value++) begin
     code            = JtagIrWidth'(value);
     u_jtag.ir_known = 1'b0;
-    u_jtag.measure_dr(code, length, captured);
+    jtag_measure_dr(code, length, captured);
     check(length == int'(jtag_dr_width(code)), $sformatf(
           "IR %4b selects a DR of %0d bits, expected %0d", code, length, jtag_dr_width(code)));
     case (code)
@@ -189,12 +189,12 @@ task automatic race(
   shifts = u_jtag.shift_count;
   fork
     begin
-      u_jtag.fabric_start(jtag_is_write, jtag_addr, jtag_wdata);
-      u_jtag.fabric_wait(jtag_status, jtag_rdata);
+      jtag_fabric_start(jtag_is_write, jtag_addr, jtag_wdata);
+      jtag_fabric_wait(jtag_status, jtag_rdata);
     end
     begin
       wait (u_jtag.shift_count != shifts);
-      u_apb.transfer(apb_is_write, apb_addr, apb_wdata, apb_is_write ? 4'hF : 4'h0, apb_rdata,
+      apb_transfer(apb_is_write, apb_addr, apb_wdata, apb_is_write ? 4'hF : 4'h0, apb_rdata,
                      apb_error, delay);
     end
   join
@@ -251,7 +251,7 @@ task automatic test_race();
 
   // TCK at 8 fabric clocks, 500 ps after a rising fabric edge, so every
   // JTAG launch meets the fabric clock at the same phase
-  u_jtag.set_tck(16 * ClkHalfPs, ClkHalfPs + 500);
+  jtag_set_tck(16 * ClkHalfPs, ClkHalfPs + 500);
 
   // Lock-broken status set, enable low, JTAG owns
   jtag_write(REG_LOCK, lock_word(LOCK_OP_CLAIM));
@@ -265,8 +265,8 @@ task automatic test_race();
   shifts = u_jtag.shift_count;
   fork
     begin
-      u_jtag.fabric_start(1'b1, REG_IRQ_ENABLE, 32'h4);
-      u_jtag.fabric_wait(status, rdata);
+      jtag_fabric_start(1'b1, REG_IRQ_ENABLE, 32'h4);
+      jtag_fabric_wait(status, rdata);
     end
     edges_to_irq(shifts, jtag_edges);
   join
@@ -282,12 +282,12 @@ task automatic test_race();
   shifts = u_jtag.shift_count;
   fork
     begin
-      u_jtag.fabric_start(1'b0, REG_ID, 32'h0);
-      u_jtag.fabric_wait(status, rdata);
+      jtag_fabric_start(1'b0, REG_ID, 32'h0);
+      jtag_fabric_wait(status, rdata);
     end
     begin
       wait (u_jtag.shift_count != shifts);
-      u_apb.transfer(1'b1, REG_IRQ_ENABLE, 32'h4, 4'hF, rdata, error, CalibrationDelay);
+      apb_transfer(1'b1, REG_IRQ_ENABLE, 32'h4, 4'hF, rdata, error, CalibrationDelay);
     end
     edges_to_irq(shifts, apb_edges);
   join

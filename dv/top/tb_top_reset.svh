@@ -16,10 +16,10 @@ task automatic test_fabric_reset();
 
   // Claim launched, then the fabric reset
   foreach (offsets_ps[i]) begin
-    u_jtag.fabric_start(1'b1, REG_LOCK, lock_word(LOCK_OP_CLAIM));
+    jtag_fabric_start(1'b1, REG_LOCK, lock_word(LOCK_OP_CLAIM));
     #(real'(offsets_ps[i]) / 1000.0);
     fabric_reset(16);
-    u_jtag.fabric_wait(status, rdata);
+    jtag_fabric_wait(status, rdata);
     check(status == JTAG_ABORTED, $sformatf(
           "claim cut by reset at %0d ps: status %s", offsets_ps[i], status.name()));
     apb_read(REG_LOCK);
@@ -33,14 +33,14 @@ task automatic test_fabric_reset();
     value = $urandom;
     stale = ~value;
     jtag_write(REG_SCRATCH, value);
-    u_jtag.fabric_start(1'b1, REG_SCRATCH, stale);
+    jtag_fabric_start(1'b1, REG_SCRATCH, stale);
     #(real'(offsets_ps[i]) / 1000.0);
     fabric_reset(16);
-    u_jtag.fabric_wait(status, rdata);
+    jtag_fabric_wait(status, rdata);
     check(status == JTAG_ABORTED, $sformatf(
           "write cut by reset at %0d ps: status %s", offsets_ps[i], status.name()));
     repeat (2) begin
-      u_apb.read(REG_SCRATCH, rdata, error);
+      apb_transfer(1'b0, REG_SCRATCH, '0, 4'h0, rdata, error);
       check(!error && rdata !== stale, $sformatf(
             "aborted SCRATCH write took effect (%08h, PSLVERR %b)", rdata, error));
       apb_read(REG_LOCK);
@@ -51,11 +51,11 @@ task automatic test_fabric_reset();
   // Claim launched while the fabric is in reset
   rst_n = 1'b0;
   model.reset();
-  u_jtag.fabric_start(1'b1, REG_LOCK, lock_word(LOCK_OP_CLAIM));
+  jtag_fabric_start(1'b1, REG_LOCK, lock_word(LOCK_OP_CLAIM));
   repeat (64) @(posedge clk);
   #(real'(clk_half_ps) / 1000.0);
   rst_n = 1'b1;
-  u_jtag.fabric_wait(status, rdata);
+  jtag_fabric_wait(status, rdata);
   check(status == JTAG_ABORTED, $sformatf("claim launched in reset: status %s", status.name()));
   apb_read(REG_LOCK);
   repeat (500) @(posedge clk);
@@ -83,7 +83,7 @@ task automatic scratch_monitor();
   logic        error;
   monitor_done = 1'b0;
   while (monitor_on) begin
-    u_apb.read(REG_SCRATCH, value, error);
+    apb_transfer(1'b0, REG_SCRATCH, '0, 4'h0, value, error);
     check(!error, "SCRATCH read refused");
     if (scratch_history.size() == 0 || scratch_history[$] !== value)
       scratch_history.push_back(value);
@@ -101,8 +101,8 @@ task automatic jtag_retry_write(input logic [11:0] addr, input logic [31:0] wdat
   u_jtag.max_polls = polls;
   busy_seen        = 0;
   for (int attempt = 0; attempt < 16; attempt++) begin
-    u_jtag.fabric_start(1'b1, addr, wdata);
-    u_jtag.fabric_wait(status, unused_rdata);
+    jtag_fabric_start(1'b1, addr, wdata);
+    jtag_fabric_wait(status, unused_rdata);
     if (status != JTAG_BUSY) break;
     busy_seen++;
   end
@@ -158,13 +158,13 @@ task automatic tap_reset_case(input string where, input longint delay_ps, input 
   join_none
 
   if (cut_at >= 0) begin
-    u_jtag.fabric_start(1'b1, REG_SCRATCH, cut_value, cut_at);
+    jtag_fabric_start(1'b1, REG_SCRATCH, cut_value, cut_at);
     #(real'(delay_ps) / 1000.0);
-    u_jtag.trst_release();
+    jtag_trst_release();
   end else begin
-    u_jtag.fabric_start(1'b1, REG_SCRATCH, cut_value);
+    jtag_fabric_start(1'b1, REG_SCRATCH, cut_value);
     #(real'(delay_ps) / 1000.0);
-    u_jtag.reset_by_trst(5_000);
+    jtag_reset_by_trst(5_000);
   end
   jtag_retry_write(REG_SCRATCH, new_value, polls, status, busy_seen);
   check(status == JTAG_OK, $sformatf(
@@ -260,12 +260,12 @@ task automatic test_first_cycle();
   apb_read(REG_BUILD);
 
   // JTAG straight after trst_ni
-  u_jtag.reset_by_trst();
-  u_jtag.read_idcode(idcode);
+  jtag_reset_by_trst();
+  jtag_read_idcode(idcode);
   check(idcode === JtagIdcode, $sformatf("IDCODE right after trst_ni %08h", idcode));
-  u_jtag.reset_by_trst();
+  jtag_reset_by_trst();
   jtag_read(REG_ID);
-  u_jtag.reset_by_trst();
+  jtag_reset_by_trst();
   jtag_write(REG_LOCK, lock_word(LOCK_OP_CLAIM));
   jtag_write(REG_LOCK, lock_word(LOCK_OP_RELEASE));
 
@@ -276,15 +276,15 @@ task automatic test_first_cycle();
     updates = u_jtag.update_count;
     shifts  = u_jtag.shift_count;
     fork
-      u_jtag.fabric_start(1'b1, REG_LOCK, lock_word(LOCK_OP_CLAIM));
+      jtag_fabric_start(1'b1, REG_LOCK, lock_word(LOCK_OP_CLAIM));
       begin
         if (variant == 0) wait (u_jtag.update_count != updates);
         else wait (u_jtag.shift_count != shifts);
         rst_n = 1'b1;
       end
     join
-    u_jtag.fabric_wait(status, rdata);
-    u_apb.read(REG_LOCK, lock_value, error);
+    jtag_fabric_wait(status, rdata);
+    apb_transfer(1'b0, REG_LOCK, '0, 4'h0, lock_value, error);
     check(
         !error && ((status == JTAG_OK && lock_value[1:0] == HOST_JTAG) ||
                      (status == JTAG_ABORTED && lock_value[1:0] == HOST_NONE)),
