@@ -126,13 +126,13 @@ no forwarding:
 3.3 Timing
 ----------
 
-The pipeline's figures are given in the next table. They were measured in a
-unit smoke test and agree with the unit testbench's latency report.
+The pipeline's figures are given in the next table. They were measured in
+simulation and agree with the latency that the unit testbench reports.
 
 ===================================================  ==============================
 Figure                                               Value
 ===================================================  ==============================
-Requests taken                                       1 a cycle
+Requests taken                                       One a cycle
 Flit taken to ``rsp_valid_o`` with no back-pressure  4 cycles
 RSP queue                                            2 packets
 Settings commit, pipeline already empty              4 cycles (one more for each
@@ -362,29 +362,88 @@ caches, an abstract host and an abstract fuse macro:
 
 The properties are listed below. Each is written in the harness as a clocked
 assertion of one expression, and each has its concurrent counterpart in the
-RTL (section 10).
+RTL (section 10). ``NeverRefusedInQuota_P`` is excused after a relocation,
+because a record lost after boot may take the last record that backs a quota
+(Mailbox Protocol, section 4.1).
 
 =====================================  ==================================================
 Property                               Harness assertion
 =====================================  ==================================================
-A record owned by at most one cluster  ``OneOwner_P``: no grant or boot record names a
-                                       record that the other cache holds, and
-                                       ``NoSecondGrant_P``: no grant names a record the
-                                       cache already holds
+A record owned by at most one cluster  ``OneOwner_P``: no grant that a cache takes and
+                                       no boot record names a record that the other
+                                       cache holds. ``NoSecondGrant_P``: no grant that
+                                       a cache takes names a record it already holds.
 No cluster refused inside its quota    ``NeverRefusedInQuota_P``: S3 never refuses a new
                                        request of a cluster that owns fewer records than
                                        its active quota, unless a record was relocated
                                        since reset
-One answer per distinct request        ``AnswerForSent_P``: an accepted answer has a copy
-                                       of its request behind it; ``RepeatIdentical_P``:
-                                       every other answer repeats the previous accepted
-                                       answer exactly; ``RepeatForCopy_P``: each repeat
-                                       answers a copy that was sent
-Boot count                             ``BootCount_P``: ``BOOT_END`` carries the number
-                                       of ``BOOT_RECORD`` sent to the cluster
+One answer per distinct request        ``AnswerForSent_P``: an answer that a cache takes
+                                       has a copy of its request behind it.
+                                       ``RepeatIdentical_P``: every other answer repeats
+                                       the last answer taken exactly.
+                                       ``RepeatForCopy_P``: each repeat answers a copy
+                                       that was sent.
+Boot distribution                      ``BootOrder_P``: no ``BOOT_RECORD`` follows the
+                                       cluster's ``BOOT_END``. ``BootCount_P``:
+                                       ``BOOT_END`` carries the number of
+                                       ``BOOT_RECORD`` sent to the cluster.
 =====================================  ==================================================
 
-The results are given in section 12.
+The quota property is proved by k-induction. Thirty invariants in the
+harness make it inductive: the free count against the record states, the
+unused-quota counter against the quotas and owned counts, the record
+accounting (free, lost and owned counts against the number of records) and
+the backed reservation while no record was relocated, the registered sums of a commit in its check state, the stage
+contents of S2 and S3 against the table, the ceiling, and the order of the
+boot read and of the fuse controller's reads and writes. They are proved with
+it.
+
+The commands below are run from the repository root with ``sby -f --prefix
+build/formal/alloc formal/alloc/alloc.sby TASK``. ``make formal`` runs the
+five tasks, which SymbiYosys runs side by side in about 3 minutes. The results
+were measured with these commands on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 18 30
+
+   * - Task
+     - Properties
+     - Method
+     - Result
+   * - ``prove``
+     - ``OneOwner_P``, ``BootOrder_P``, ``BootCount_P``, 4 records
+     - property-directed reachability (abc pdr)
+     - Proved, unbounded, 3 min
+   * - ``induct``
+     - ``NeverRefusedInQuota_P`` and the 30 invariants, 4 records
+     - k-induction, depth 4
+     - Proved, unbounded, 5 s
+   * - ``induct8``
+     - the same, 8 records
+     - k-induction, depth 4
+     - Proved, unbounded, 7 s
+   * - ``bmc``
+     - all nine properties, 4 records
+     - bounded (abc bmc3)
+     - No failure within 28 cycles of reset, 3 min 18 s
+   * - ``cover``
+     - four cover statements, 4 records
+     - cover, depth 40
+     - A repeated answer at step 26, a grant and a POOL refusal at step
+       27, a relocation at step 39, 70 s
+
+``NoSecondGrant_P``, ``AnswerForSent_P`` and the two repeat properties are
+proved to 28 cycles only. The boot read and distribution of 4 records take
+about 20 of them, so the bound covers the first requests, their retries and
+one settings commit, but not a long run. Plain induction does not close on
+them: they tie the caches' 8-bit sequence numbers and copy counts to answers
+held in the table, S2, S3 and the RSP queue, and induction reaches states in
+which a copy waiting in S1 is older than the numbers can tell apart, so the
+invariant would need a bound on the answers a cache can take while one of its
+copies waits. Property-directed reachability had not closed them after 15
+to 30 minutes. The same rules are checked in every simulation by the RTL's
+assertions and by the unit testbench against the reference model.
 
 12. Verification status
 =======================

@@ -1,0 +1,61 @@
+# Allocator between abstract caches and fuse macro: ownership, quota, answers
+[tasks]
+prove
+induct
+induct8
+bmc
+cover
+
+[options]
+prove: mode prove
+induct: mode prove
+induct: depth 4
+induct8: mode prove
+induct8: depth 4
+bmc: mode bmc
+bmc: depth 28
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: abc pdr
+induct: smtbmc yices
+induct8: smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+prove: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_OWNERSHIP --top hw_alloc_fv \
+induct: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS --top hw_alloc_fv \
+induct8: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS -G FuseRecords=8 --top hw_alloc_fv \
+bmc: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_OWNERSHIP -DALLOC_FV_QUOTA -DALLOC_FV_ANSWERS --top hw_alloc_fv \
+cover: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_alloc_fv \
+  hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_secded_enc.sv hw_secded_dec.sv \
+  hw_alloc_pkg.sv hw_alloc_find.sv hw_alloc_store.sv hw_alloc_fuse.sv hw_alloc_dist.sv \
+  hw_alloc_pipe.sv hw_alloc_settings.sv hw_alloc_regs.sv hw_alloc.sv \
+  hw_alloc_fv.sv
+prep -top hw_alloc_fv
+flatten
+memory_map
+opt -full
+async2sync
+opt_dff -sat
+opt -full
+
+[files]
+rtl/include/hw_assert.svh
+rtl/pkg/hw_pkg.sv
+rtl/pkg/hw_reg_pkg.sv
+rtl/common/hw_fifo.sv
+rtl/common/hw_secded_enc.sv
+rtl/common/hw_secded_dec.sv
+rtl/hub/hw_alloc_pkg.sv
+rtl/hub/hw_alloc_find.sv
+rtl/hub/hw_alloc_store.sv
+rtl/hub/hw_alloc_fuse.sv
+rtl/hub/hw_alloc_dist.sv
+rtl/hub/hw_alloc_pipe.sv
+rtl/hub/hw_alloc_settings.sv
+rtl/hub/hw_alloc_regs.sv
+rtl/hub/hw_alloc.sv
+formal/alloc/hw_alloc_fv.sv
