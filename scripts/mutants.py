@@ -16,7 +16,8 @@ equiv ID TOP LIST      proves a surviving row equal to the RTL with eqy, on
                        the module TOP built from the file lists LIST (comma separated).
 
 Rows are only ever added. A row whose line no longer holds its old text is
-reported as gone and not run.
+applied to the one line of its file that does; where there is none, or more
+than one, the row is reported as gone and not run.
 """
 
 import argparse
@@ -146,7 +147,11 @@ def apply_row(row, tree):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # Lines added above move a row's line: follow its text when it is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
