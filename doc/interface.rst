@@ -212,8 +212,8 @@ downstream VC, starting at 4 after reset, and sends a flit only with a
 credit. A credit names the VC (``{vnet, vc}``) whose buffer entry was freed.
 The downstream side sets the credit flop in the cycle the flit leaves its
 buffer (its switch grant), so the credit is on the wire the next cycle. The
-upstream side counts it in switch allocation in the cycle it arrives, with no
-counter stage in between.
+upstream side counts it in switch allocation and in VC allocation in the
+cycle it arrives, with no counter stage in between.
 
 A downstream VC is given to a new packet only after the previous packet's
 tail has been sent and all 4 credits of that VC are back. Packets therefore

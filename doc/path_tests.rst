@@ -207,53 +207,35 @@ Test                     Stimulus and checks
 5. Running
 ==========
 
-``HW_ROOT`` must name the repository root. The Verilator commands for the
-small build are the following. The large build adds ``-GMeshX=4 -GMeshY=4
--GSrams=64 -GFuseRecords=128``.
-
-.. code-block:: sh
-
-   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-     -f rtl/hw_top.f -f dv/ref/ref.f -f dv/bfm/bfm.f -f dv/models/models.f \
-     -f dv/top/tb_path.f --top-module tb_path -Mdir build/pathtb/small -j 2
-   build/pathtb/small/Vtb_path +TEST=scan_multi +verilator+seed+1 \
-     +verilator+error+limit+1000
-   build/pathtb/small/Vtb_path +TEST=random_init +RANDOM_INIT +verilator+seed+1 \
-     +verilator+rand+reset+2 +verilator+error+limit+1000
-
-The error limit lets a failing test report every failure and its final line.
-The commands of the team simulator are kept with the other tool commands in
-tools/.
+``make test-team ONLY=path_`` runs the tests in the team's simulator and
+``make test-verilator ONLY=path_`` in Verilator. The runner builds the
+testbench once for each build and keeps its Verilator options, which the
+Verification Plan (section 2.1) describes. The commands of the team's
+simulator are kept with the other tool commands in tools/.
 
 6. Results
 ==========
 
-The tests were run with the team simulator against the design with the
-scheduler wired into the hub, seeds 1 to 3 each, the ``random_init`` runs
-with the simulator's random start option on hw_top. The results are listed
-below with the cycles each test ran at seed 1.
+The tests were last run by ``make test``, at the seeds of dv/tests.list, on
+the design with the allocator, the BIRA and the LRC wired in. Every test
+passed in both simulators, as listed below.
 
-=======================  =====  ========  ==========  ==========
-Test                     Build  Cycles    Team sim    Verilator
-=======================  =====  ========  ==========  ==========
-``mbist_jtag``           small  271,896   pass        not run
-``mbist_apb``            small  6,560     pass        not run
-``long_mbist``           small  23,264    pass        not run
-``scan_multi``           small  10,884    pass        not run
-``all_clusters``         small  11,162    pass        not run
-``lock_break_staging``   small  42,191    fail        not run
-``commit_refusals``      small  7,602     pass        not run
-``reset_fabric``         small  8,024     pass        not run
-``reset_tap``            small  64,666    pass        not run
-``random_init``          small  2,026     pass        not run
-``large_smoke``          large  5,208     pass        not run
-=======================  =====  ========  ==========  ==========
+=======================  =====  ==========  ==========
+Test                     Build  Team sim    Verilator
+=======================  =====  ==========  ==========
+``mbist_jtag``           small  pass        pass
+``mbist_apb``            small  pass        pass
+``long_mbist``           small  pass        pass
+``scan_multi``           small  pass        pass
+``all_clusters``         small  pass        pass
+``lock_break_staging``   small  pass        pass
+``commit_refusals``      small  pass        pass
+``reset_fabric``         small  pass        pass
+``reset_tap``            small  pass        pass
+``random_init``          small  pass        pass
+``large_smoke``          large  pass        pass
+=======================  =====  ==========  ==========
 
-``lock_break_staging`` fails two checks. A commit refused because another
-host owns the lock leaves ``INJ_STATUS`` error low and sets no interrupt bit
-3, where the Interface Specification (section 10) lists the lock owner among
-the reasons that set both. Every other check of the test passes.
-
-The Verilator build of the testbench had not finished verilating after 20
-minutes of processor time on a loaded two-core machine, so no test has yet
-been run in Verilator. It counts as failing until it has.
+The fuse macro of this testbench never answers, so the allocator's boot read
+does not end, no LRC finishes its boot and no spare request is made. The
+repair path is tested by ``tb_repair`` (Test, Repair and Reboot Test Plan).

@@ -177,15 +177,10 @@ The make include of the tools folder holds the command.
    <simulator> -f rtl/hw_top.f -f dv/ref/ref.f -f dv/bfm/bfm.f -f dv/top/tb_top.f \
        --top tb_top --seed 1 +TEST=regs
 
-The Verilator build and run are the following. ``-G`` options select the
-large build, and ``+verilator+rand+reset+2`` gives a random start.
-
-.. code-block:: sh
-
-   export HW_ROOT=$PWD
-   verilator --binary --timing --assert -Wno-fatal -f rtl/hw_top.f -f dv/ref/ref.f \
-       -f dv/bfm/bfm.f -f dv/top/tb_top.f --top-module tb_top -Mdir build/top_small
-   build/top_small/Vtb_top +verilator+seed+1 +TEST=regs
+In Verilator the tests are run by ``make test-verilator ONLY=top_``, which
+builds the testbench once for each build with the options that the
+Verification Plan (section 2.1) gives, and ``+verilator+rand+reset+2`` gives
+a random start.
 
 6. OpenOCD session
 ==================
@@ -212,7 +207,10 @@ from a random initial state with seeds 1 to 3 on both builds in both
 simulators, and with seeds 4 to 8 in Verilator on the small build. The runs
 of ``random`` in the team's simulator used 300 operations. Run times are
 wall-clock seconds of one run on a shared two-core machine and vary with its
-load.
+load. These runs were made before the testbench was restructured for
+Verilator (Verification Plan, section 2.1). Since then every test has passed
+in both simulators in ``make test``, at the seeds of dv/tests.list, on the
+design with the allocator, the BIRA and the LRC wired in.
 
 ================  ===========  ===========  ===============  ===============
 Test              Small        Large        Small Verilator  Large Verilator

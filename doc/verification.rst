@@ -40,8 +40,13 @@ Testbench             Device under test         Document
 ``tb_ni``             hw_ni, both modes         Tile unit test plan
 ``tb_scanhost``       hw_scanhost               Tile unit test plan
 ``tb_mbist``          hw_mbist                  Tile unit test plan
+``tb_bira``           hw_bira                   Repair unit testbenches
+``tb_lrc``            hw_lrc                    Repair unit testbenches
+``tb_alloc``          hw_alloc                  Allocator unit testbench
 ``tb_top``            hw_top, host access       Top-level access test plan
 ``tb_path``           hw_top, main path         Main path test plan
+``tb_repair``         hw_top, test, repair and  Test, Repair and Reboot Test Plan
+                      reboot
 ====================  ========================  ===============================================
 
 The test list, dv/tests.list, names each test with its testbench, file
@@ -82,10 +87,19 @@ Testbench    Build  Verilation  Compile  Total
 ``tb_path``  large  68 s        63 s     131 s
 ===========  =====  ==========  =======  =====
 
-``make test`` with ``JOBS=8`` took 344 s on the same machine, at a load
-average of 8 to 16 from other work, when the list held 45 tests. The team's
-simulator took 46 s of it, and Verilator took 298 s to build 11 testbenches
-and run the 45 tests.
+The build of ``tb_repair`` takes about 90 s for the small build and about
+250 s for the large one, which models every SRAM wrapper's repair register
+on the chain of each of its 16 clusters.
+
+``make test`` took 853 s on the 8-core machine of the last run, for 127
+tests in each simulator and 14 Verilator builds, while other work loaded the
+machine. This is over the 10-minute aim of a landing's CI, because every
+test runs in both simulators, as coverage will be read from Verilator. The
+longest items are the large build of ``tb_repair`` and its
+``repair_boot_large`` run of 426,291 cycles, about 260 s in Verilator. No
+test is left out of either simulator to shorten the run. The run used 64
+minutes of processor time, so a machine with 2 cores needs at least 32
+minutes for it.
 
 3. Corner cases of the requirements
 ===================================
@@ -100,10 +114,11 @@ a buffered flit waits                              work.
 A cluster powered off while its body flits hold    ``tile_ni`` (fence and power loss during a packet's
 a VC                                               delivery, sunk to its tail). A top-level case waits
                                                    for fencing in the scheduler.
-A retry crossing its own late grant                Mailbox model (``make model``). The cache and
-                                                   allocator RTL are not built.
-The shared pool exhausted while every cluster      Mailbox model (``make model``). The allocator RTL
-still has quota left                               is not built.
+A retry crossing its own late grant                ``repair_retry_cross`` (top level), ``lrc_retry_cross``,
+                                                   ``alloc_retry_cross`` and the mailbox model
+                                                   (``make model``)
+The shared pool exhausted while every cluster      ``alloc_pool_exhausted``, ``alloc_pool_exhausted_large``
+still has quota left                               and the mailbox model (``make model``)
 JTAG and APB claiming the fabric together          ``top_race``
 =================================================  ====================================================
 
@@ -128,9 +143,9 @@ hw_scanhost   3      3      3 killed
 hw_mbist      3      3      3 killed
 hw_rtr        5      5      4 killed, 1 proved equal (row 17)
 hw_sched      3      3      3 killed
-hw_bira       3      0      unit not built
-hw_lrc        2      0      unit not built
-hw_alloc      3      0      unit not built
+hw_bira       3      3      3 killed
+hw_lrc        2      2      2 killed
+hw_alloc      3      4      3 killed, 1 removed (row 29, did not build)
 hw_pdma       1      0      unit not built
 ============  =====  =====  ==========================================
 
@@ -141,7 +156,14 @@ the RTL with eqy whenever the row survives. No row is waived.
 
 Two rows were first assigned to the random register test, which did not
 catch them. The lock test kills row 3 and the staging test kills row 1, and
-the table names those tests.
+the table names those tests. Row 25 of hw_lrc was first assigned to
+``lrc_random``, which did not catch it, and ``lrc_regs`` kills it.
+
+Row 29 of hw_alloc fell on the second line of an assertion and did not
+build, so it left the table and row 30 was drawn in its place. Rows 23 and 24
+of hw_bira change a function that only an assertion calls, and row 27 of
+hw_alloc the consequent of an assertion. They are killed by those assertions
+and test no design logic. The draw now skips every line of an assertion.
 
 5. Formal proofs and model checking
 ===================================
@@ -156,13 +178,21 @@ router with a cluster NI on its local port. Every task passed in the last
 run, and the eight router tasks (proofs and covers) took 595 s, run
 one after another on a shared machine. Each property and invariant of these
 proofs also runs as a concurrent assertion in the router tests.
+The allocator's proofs (``formal/alloc``, on 2 clusters and 4 records) show
+that a record is owned by at most one cluster and that the boot records and
+markers go out in order and in number, by PDR, and that no cluster whose
+setting was accepted is refused inside its quota, by k-induction over 4
+steps (also with 8 records). The properties that a request gets no second
+grant and that every answer is for a request that was sent are checked to a
+depth of 28 cycles only. Induction does not close on them, and the first
+grant is reachable at step 27, so the bound covers little more than one
+round of requests. The allocator document gives the tasks and their times.
 ``make formal`` runs every proof file under formal/. ``make model`` and
 ``make formal`` are not part of the per-landing CI.
 
 6. Not run yet
 ==============
 
-Line and branch coverage, the proofs beyond the router, place and route,
-equivalence of a netlist to its RTL, and a gate-level test are not run yet.
-They join when every unit runs at the top level, as the requirements lay
-down.
+Line and branch coverage of the whole suite, place and route, equivalence
+of a netlist to its RTL, and a gate-level test are not run yet. They join
+when every unit runs at the top level, as the requirements lay down.
