@@ -149,14 +149,20 @@ choice:
 
 * the boot read writes every record once, in record order, before any other
   writer runs,
-* S2 takes a free record for a grant (state owned, data still blank) or for a
-  relocation (state waiting, data written at once),
-* S3 writes the data of the record its grant took and marks it waiting,
+* S2 takes a free record for a grant or for a relocation (state owned, data
+  still blank),
+* S3 writes the data of the record its grant took and marks it waiting, and
+  the store writes the data of a relocated record in the cycle after its take
+  and marks it waiting,
 * the fuse controller ends a waiting record as owned, or as lost with the
   record it read back.
 
 A granted record therefore reads as owned for the one cycle between S2 and
-S3, and as waiting from S3 until its programming ends. After reset every
+S3, and as waiting from S3 until its programming ends. A relocated record
+reads as owned for one cycle too, and the waiting count includes it from its
+take, so ``fuse_busy`` does not fall in between. The data write is kept one
+cycle behind the take because the find-first of S2 is the long path of the
+unit, and it must not also drive the write enables of the shadow. After reset every
 record is blank and free and the free count is ``FuseRecords``. The boot read
 then replaces each record in turn.
 

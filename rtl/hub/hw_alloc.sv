@@ -349,12 +349,19 @@ module hw_alloc
   // only a relocation can take a record that backs a quota
   logic [Clusters-1:0][OwnedWidth-1:0] unbacked_q;
   logic relocated_q;
+  logic relocating_q;
+  logic [ClusterWidth-1:0] relocating_owner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unbacked_q  <= '0;
-      relocated_q <= 1'b0;
+      unbacked_q         <= '0;
+      relocated_q        <= 1'b0;
+      relocating_q       <= 1'b0;
+      relocating_owner_q <= '0;
     end else begin
+      // A relocated record holds its data from the cycle after its take
+      relocating_q       <= take_valid && take_relocate;
+      relocating_owner_q <= relocate_record.owner;
       if (no_spare) begin
         unbacked_q[ClusterIndex'(relocate_record.owner)] <=
             unbacked_q[ClusterIndex'(relocate_record.owner)] + 1'b1;
@@ -386,7 +393,8 @@ module hw_alloc
     `HW_ASSERT(AllocOwnedMatchesRecords_A,
                boot_done |-> (OwnedWidth + 1)'(owned[c]) == records_of(
                    record_state, shadow, ClusterWidth'(c)
-               ) + (OwnedWidth + 1)'(unbacked_q[c]))
+               ) + (OwnedWidth + 1)'(unbacked_q[c]) +
+                   (OwnedWidth + 1)'(relocating_q && (relocating_owner_q == ClusterWidth'(c))))
   end
 
   `HW_ASSERT(AllocReserveBacked_A, reserve_low || no_record |-> relocated_q)

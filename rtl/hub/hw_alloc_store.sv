@@ -52,52 +52,78 @@ module hw_alloc_store
   logic [CountWidth-1:0] waiting_count_q, waiting_count_d;
   logic relocated;
   logic finish_lost;
+  logic reloc_valid_q;
+  logic [FuseRecords-1:0] reloc_onehot_q;
+  fuse_record_t reloc_record_q;
+
+  // A relocation takes its record like a grant and writes the shadow in the
+  // next cycle, which keeps the find-first off the shadow's write enables
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reloc_valid_q  <= 1'b0;
+      reloc_onehot_q <= '0;
+      reloc_record_q <= '0;
+    end else begin
+      reloc_valid_q <= take_valid_i && take_relocate_i;
+      if (take_valid_i && take_relocate_i) begin
+        reloc_onehot_q <= take_onehot_i;
+        reloc_record_q <= relocate_record_i;
+      end
+    end
+  end
 
   // ==========================================================================
   // Records
   // ==========================================================================
 
   // After reset every record is blank, and so free, until the boot read
-  // replaces it. The four writers never meet on one record: the boot read
-  // runs alone, a take needs a free record, the commit stage writes the
-  // record its grant took, and programming ends only on a waiting record
+  // replaces it. The five writers never meet on one record: the boot read
+  // runs alone, a take needs a free record, the commit stage and the
+  // relocation write only the record that their take took, and programming
+  // ends only on a waiting record
   for (genvar r = 0; r < FuseRecords; r++) begin : gen_record
     logic boot_here;
     logic take_here;
     logic grant_here;
     logic finish_here;
+    logic reloc_here;
 
     assign boot_here   = boot_write_i && (boot_index_i == IndexWidth'(r));
     assign take_here   = take_valid_i && take_onehot_i[r];
     assign grant_here  = grant_write_i && (grant_index_i == IndexWidth'(r));
     assign finish_here = finish_valid_i && (finish_index_i == IndexWidth'(r));
+    assign reloc_here  = reloc_valid_q && reloc_onehot_q[r];
 
+    // The shadow leaves out the take, whose find-first is the long path into
+    // a record, as a take never writes data
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         shadow_q[r] <= '0;
-        state_q[r]  <= RECORD_FREE;
       end else begin
         if (boot_here) begin
           shadow_q[r] <= boot_record_i;
-          state_q[r]  <= boot_state_i;
-        end else if (take_here) begin
-          // A relocated repair is written at once, a grant by its commit stage
-          if (take_relocate_i) begin
-            shadow_q[r] <= relocate_record_i;
-            state_q[r]  <= RECORD_PENDING;
-          end else begin
-            state_q[r] <= RECORD_OWNED;
-          end
+        end else if (reloc_here) begin
+          shadow_q[r] <= reloc_record_q;
         end else if (grant_here) begin
           shadow_q[r] <= grant_record_i;
-          state_q[r]  <= RECORD_PENDING;
+        end else if (finish_here && !finish_ok_i) begin
+          shadow_q[r] <= finish_record_i;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[r] <= RECORD_FREE;
+      end else begin
+        if (boot_here) begin
+          state_q[r] <= boot_state_i;
+        end else if (take_here) begin
+          state_q[r] <= RECORD_OWNED;
+        end else if (reloc_here || grant_here) begin
+          state_q[r] <= RECORD_PENDING;
         end else if (finish_here) begin
-          if (finish_ok_i) begin
-            state_q[r] <= RECORD_OWNED;
-          end else begin
-            shadow_q[r] <= finish_record_i;
-            state_q[r]  <= RECORD_LOST;
-          end
+          state_q[r] <= finish_ok_i ? RECORD_OWNED : RECORD_LOST;
         end
       end
     end
@@ -166,7 +192,11 @@ module hw_alloc_store
   `HW_ASSERT(StoreFinishWaiting_A, finish_valid_i |-> state_q[finish_index_i] == RECORD_PENDING)
   `HW_ASSERT(StoreBootAlone_A, boot_write_i |-> !take_valid_i && !grant_write_i && !finish_valid_i)
   `HW_ASSERT(StoreFreeCount_A, free_count_q == CountWidth'($countones(free_o)))
-  `HW_ASSERT(StoreWaitingCount_A, waiting_count_q == CountWidth'($countones(waiting_o)))
+  `HW_ASSERT(StoreWaitingCount_A, waiting_count_q == CountWidth'($countones(waiting_o)
+             ) + CountWidth'(reloc_valid_q))
+  `HW_ASSERT(StoreRelocTaken_A, reloc_valid_q |-> (reloc_onehot_q & ~owned_o) == '0)
+  `HW_ASSERT(StoreTakeNoWriter_A,
+             take_valid_i |-> (take_onehot_i & (reloc_valid_q ? reloc_onehot_q : '0)) == '0)
   `HW_ASSERT(StoreLostCount_A, lost_count_q == CountWidth'($countones
              (~(free_o | owned_o | waiting_o))))
 
