@@ -137,14 +137,14 @@ path between the clocks falls under one of these exceptions.
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               1,488,990
-Registers                           361,073
-Cell area                           219,280 um2
-Worst setup slack, ``clk_i``        107 ps, hw_alloc, fuse-store state to the fuse shadow
-                                    register (``u_store.shadow_q``)
-Worst setup slack, ``tck_i``        2,574 ps, answer data into the TAP status (maximum delay)
-Slack, layout estimate              577 ps (wires, clock tree and port buffers estimated)
-Run time                            97 s
+Cells                               1,485,167
+Registers                           361,270
+Cell area                           218,978 um2
+Worst setup slack, ``clk_i``        152 ps, hw_alloc, record state through the find-first of the
+                                    grant stage to a record state (``u_store.state_q``)
+Worst setup slack, ``tck_i``        2,577 ps, answer data into the TAP status (maximum delay)
+Slack, layout estimate              474 ps (wires, clock tree and port buffers estimated)
+Run time                            147 s
 ==================================  ==============================================================
 
 The cells and worst setup slack of each unit are listed below. Cells are
@@ -155,20 +155,20 @@ dash marks a unit without endpoints in that clock. The pattern DMA (hw_pdma) is 
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,506      1,225        2,574
-hw_sched        1          26,979     243          \-
+hw_access       1          1,530      1,218        2,577
+hw_sched        1          27,130     378          \-
 hw_pdma         absent     \-         \-           \-
-hw_alloc        1          35,297     107          \-
-hw_ni           18         270,544    1,062        \-
-hw_rtr          16         764,304    813          \-
-hw_scanhost     16         73,536     706          \-
-hw_mbist        16         80,848     1,301        \-
-hw_bira         16         117,920    492          \-
-hw_lrc          16         108,288    830          \-
+hw_alloc        1          34,224     152          \-
+hw_ni           18         269,411    789          \-
+hw_rtr          16         763,760    815          \-
+hw_scanhost     16         71,584     227          \-
+hw_mbist        16         80,576     866          \-
+hw_bira         16         118,048    462          \-
+hw_lrc          16         108,672    1,046        \-
 hw_hub          1          0          \-           \-
-hw_tile         16         9,424      \-           \-
-hw_top          1          344        1,352        7,900
-Total                      1,488,990
+hw_tile         16         9,888      \-           \-
+hw_top          1          344        479          7,900
+Total                      1,485,167
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
@@ -178,20 +178,23 @@ it is ``tdo_o``.
 5. Paths
 ========
 
-No path misses the clock, so no RTL was changed for timing and the clock was
-not relaxed. The tightest paths are listed below.
+One path missed the clock after the allocator was wired in: the record state
+of the fuse store through the find-first of the grant stage to the write
+enables of the 4,096-bit fuse shadow, 74 ps short. A relocated record now
+has its data written in the cycle after its take, and the shadow's write
+enables no longer wait for the take (allocator document, section 4). The
+clock was not relaxed. The tightest paths are listed below.
 
 ==============  ====================================================================
 Unit            Path
 ==============  ====================================================================
-hw_alloc        Record state of the fuse store through the record select, with
-                nets of 47 to 101 loads that layout buffers, to the 4,096-bit fuse
-                shadow register (``u_store.shadow_q``), arrival 2,636 ps.
+hw_alloc        Record state of the fuse store through the find-first of the grant
+                stage to a record state (``u_store.state_q``), arrival 2,591 ps.
+hw_scanhost     The scan response (``scan_rsp_i``, 700 ps input delay) to the issue
+                register (``u_issue.issue_q``), arrival 2,513 ps.
 hw_sched        A host's pending descriptor through the injection grant and the
                 reservation sum to the completion queue's free count
-                (``u_cq.free_q``), arrival 2,502 ps.
+                (``u_cq.free_q``), arrival 2,367 ps.
 hw_bira         The fail list's column match to its entries (``u_list.entry_q``),
-                arrival 2,252 ps.
-hw_scanhost     The scan response (``scan_rsp_i``, 700 ps input delay) to the issue
-                register (``u_issue.issue_q``), arrival 2,033 ps.
+                arrival 2,279 ps.
 ==============  ====================================================================
