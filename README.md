@@ -13,22 +13,22 @@ cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
 ## Block diagram
 
 ```
-             JTAG   APB4        AXI4 (idle)   fuse macro (idle)
+             JTAG   APB4        AXI4 (idle)   fuse macro
                |     |              |              |
         +------+-----+--------------+--------------+-------+
         | hub  |     |              |              |       |
         |   hw_access (TAP, APB, lock, IRQ)   hw_pdma  hw_alloc
-        |        |                                    |    |
-        |   hw_sched (host injection, credits, CQ)    |    |
-        |        |                                    |    |
+        |        |                           (not built)   |
+        |   hw_sched (host injection, credits, CQ)         |
+        |        |                                         |
         |   hw_ni (controller)               hw_ni (allocator)
-        +--------+------------------------------------+----+
+        +--------+-----------------------------------------+
                  | west                         south |
               +--+------------------------------------+--+      +-----------+
               | tile (0,0)                              |------| tile (1,0)|--- ...
               |  hw_rtr -- hw_ni -- hw_scanhost          |      +-----------+
-              |                 \-- hw_mbist              |            |
-              |                 \-- hw_bira, hw_lrc       |           ...
+              |                 \-- hw_mbist -- hw_bira  |            |
+              |                 \-- hw_lrc               |           ...
               +-------------------------------------------+
                  |  scan port, SRAM test bus, repair chain, pwr_ok
               cluster 0 (outside the block)
@@ -55,11 +55,21 @@ The features below are built and tested.
   per pattern and a log of the first 8 failing patterns.
 - MBIST with March C-, checkerboard and 16-element programmed microcode,
   compare pipelined over a read latency of 1 to 4 cycles.
-- A Murphi model of the spare-request mailbox and of the allocator pipeline.
+- Redundancy analysis of each SRAM with 2 spare rows and 2 spare columns:
+  must-repair while MBIST runs, then an exhaustive search pipelined over an
+  8-entry fail list.
+- Local repair cache of 32 entries per cluster, loaded from the fuse records
+  at boot, with spare requests carrying sequence numbers and retries, and
+  the repair chain reloaded after boot, each grant and each power-up.
+- Spare allocator with reserved quotas, capped shared pools and a ceiling of
+  28 records per cluster, idempotent answers, boot read with SEC-DED
+  correction, boot distribution, and fuse programming with read-back and
+  relocation behind the answer.
+- Murphi models of the spare-request mailbox and of the allocator pipeline.
 
-The pattern DMA, allocator, BIRA, LRC, job admission, weighted sharing,
-fencing by the scheduler and the router's second-release pipeline are not
-built yet. doc/known_issues.rst lists them.
+The pattern DMA, job admission, weighted sharing, fencing by the scheduler
+and the router's second-release pipeline are not built yet.
+doc/known_issues.rst lists them.
 
 ## Measured results
 
@@ -70,15 +80,18 @@ Each figure names the make target that measured it.
 | Router zero-load head latency, corner to corner (4x4) | 6.00 cycles a hop | 2 bypassed, at most 4 buffered: not met by the plain pipeline | `make test` (rtr_measure_4x4) |
 | Router zero-load body latency, corner to corner (4x4) | 4.00 cycles a hop | none | `make test` (rtr_measure_4x4) |
 | Stream rate of one VC | 0.45 flits a cycle | none | `make test` (rtr_measure_4x4) |
-| Stream rate of two VCs of one network | 0.76 to 0.79 flits a cycle | none | `make test` (rtr_measure_4x4) |
-| hw_rtr at 360 MHz, ASAP7 slow corner | 630 ps slack, 52,559 cells | slack >= 0 | `make synth-rtr` |
-| Credit conservation and no interleaving | proved (k-induction) | proved | `make formal` |
+| Stream rate of two VCs of one network | 0.79 to 0.82 flits a cycle | none | `make test` (rtr_measure_4x4) |
+| Spare requests of all 16 clusters back to back, answer time | worst 98, mean 61.2 cycles | every request within 400 cycles | `make test` (repair_latency_large) |
+| Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
+| hw_rtr at 360 MHz, ASAP7 slow corner | 471 ps slack, 52,774 cells | slack >= 0 | `make synth-rtr` |
+| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 152 ps worst slack (hw_alloc), 1,485,167 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
+| Credit conservation and no interleaving, one router, router-to-router and NI-to-router links | proved (k-induction) | proved | `make formal` |
+| Allocator ownership, quota and answer properties | one owner a record and no refusal inside a quota proved; one answer per request checked to 28 cycles only | proved | `make formal` |
 | Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
-| Mutants of the built units | 20 killed, 1 proved equal | all killed or proved equal | `make mutants` |
+| Mutants of the built units | 28 killed, 1 proved equal, of 29 rows (the pattern DMA's row is not drawn) | all killed or proved equal | `make mutants` |
 
-The targets of the second release (2 cycles a hop with lookahead bypass,
-fairness within 3%, fencing within 2,048 cycles, mailbox answers within
-400 cycles) and the redundancy analysis target are not measured yet.
+The fairness and isolation targets are not measured yet, because weighted
+sharing, fencing and the pattern DMA are not built.
 
 ## Running
 
@@ -87,13 +100,14 @@ The test command is `make test`. The other targets are listed below.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds, and the register header |
-| `make test` | Every test of dv/tests.list in the team's simulator, and the unit and router tests in Verilator |
-| `make test-verilator-top` | The top-level tests in Verilator (builds take 15 to 25 minutes each) |
+| `make test` | Every test of dv/tests.list in the team's simulator and then in Verilator |
+| `make test-verilator-top` | The top-level tests in Verilator alone |
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Runs the mutants of dv/mutants.tsv against their tests, and proves the survivors of dv/mutants_equiv.tsv equal to the RTL |
-| `make formal` | SymbiYosys proofs of the router |
+| `make formal` | SymbiYosys proofs of the router, its links and the allocator |
 | `make model` | Murphi models of the mailbox, checked with rumur |
 | `make openocd` | OpenOCD reads IDCODE and walks the instruction register over remote_bitbang |
+| `make synth` | Synthesis and timing of the large build, whole, with cells and slack per unit |
 | `make synth-rtr` | Synthesis and timing of hw_rtr alone |
 
 `make test ONLY=regex` runs a subset. The tools each step uses, with their
