@@ -90,6 +90,24 @@ Each figure names the make target that measured it.
 | Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
 | Mutants of the built units | 28 killed, 1 proved equal, of 29 rows (the pattern DMA's row is not drawn) | all killed or proved equal | `make mutants` |
 
+`make synth` gave the cells and worst setup slack of each unit below, for
+the large build at the ASAP7 slow corner before placement (clk_i at 360 MHz,
+TCK at 50 MHz). doc/synthesis.rst gives the constraints and paths.
+
+| Unit | Instances | Cells | Slack clk_i | Slack TCK |
+|---|---|---|---|---|
+| hw_access | 1 | 1,530 | 1,218 ps | 2,577 ps |
+| hw_sched | 1 | 27,130 | 378 ps | - |
+| hw_alloc | 1 | 34,224 | 152 ps | - |
+| hw_ni | 18 | 269,411 | 789 ps | - |
+| hw_rtr | 16 | 763,760 | 815 ps | - |
+| hw_scanhost | 16 | 71,584 | 227 ps | - |
+| hw_mbist | 16 | 80,576 | 866 ps | - |
+| hw_bira | 16 | 118,048 | 462 ps | - |
+| hw_lrc | 16 | 108,672 | 1,046 ps | - |
+| hw_hub, hw_tile glue and hw_top | 33 | 10,232 | 479 ps | 7,900 ps |
+| Total | | 1,485,167 | 152 ps | 2,577 ps |
+
 The fairness and isolation targets are not measured yet, because weighted
 sharing, fencing and the pattern DMA are not built.
 
