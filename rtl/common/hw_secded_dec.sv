@@ -15,31 +15,7 @@ module hw_secded_dec
 
   `include "hw_assert.svh"
 
-  localparam int unsigned HammingChecks = RecordCheckWidth - 1;
   localparam int unsigned ParityBit = FuseRecordWidth - 1;
-
-  function automatic logic [HammingChecks-1:0] position(int unsigned j);
-    int unsigned seen;
-    seen = 0;
-    for (int unsigned pos = 3; pos < (1 << HammingChecks); pos++) begin
-      if ((pos & (pos - 1)) != 0) begin
-        if (seen == j) begin
-          return HammingChecks'(pos);
-        end
-        seen++;
-      end
-    end
-    return '0;
-  endfunction
-
-  function automatic logic [RecordDataWidth-1:0] coverage(logic [$clog2(HammingChecks)-1:0] i);
-    logic [RecordDataWidth-1:0] mask;
-    mask = '0;
-    for (int unsigned j = 0; j < RecordDataWidth; j++) begin
-      mask[j] = position(j) [i];
-    end
-    return mask;
-  endfunction
 
   logic [RecordDataWidth-1:0] data;
   logic [HammingChecks-1:0] check;
@@ -53,13 +29,13 @@ module hw_secded_dec
 
   // Syndrome
   for (genvar i = 0; i < HammingChecks; i++) begin : gen_syndrome
-    localparam logic [RecordDataWidth-1:0] Coverage = coverage(i);
+    localparam logic [RecordDataWidth-1:0] Coverage = secded_coverage(i);
     assign syndrome[i] = ^(data & Coverage) ^ check[i];
   end
 
   // Single error: the bit whose position equals the syndrome
   for (genvar j = 0; j < RecordDataWidth; j++) begin : gen_flip_data
-    localparam logic [HammingChecks-1:0] Position = position(j);
+    localparam logic [HammingChecks-1:0] Position = secded_position(j);
     assign flip[j] = parity && (syndrome == Position);
   end
 

@@ -461,6 +461,36 @@ package hw_pkg;
   localparam int unsigned RecordDataWidth = 26;
   localparam int unsigned RecordCheckWidth = 6;
 
+  // Check code of a record, shared by the SEC-DED encoder and decoder
+  localparam int unsigned HammingChecks = RecordCheckWidth - 1;
+  localparam int unsigned HammingIndexWidth = $clog2(HammingChecks);
+
+  // Position of data bit j in the 31-bit Hamming word: the numbers from 3
+  // up that are not powers of two
+  function automatic logic [HammingChecks-1:0] secded_position(int unsigned j);
+    int unsigned seen;
+    seen = 0;
+    for (int unsigned pos = 3; pos < (1 << HammingChecks); pos++) begin
+      if ((pos & (pos - 1)) != 0) begin
+        if (seen == j) begin
+          return HammingChecks'(pos);
+        end
+        seen++;
+      end
+    end
+    return '0;
+  endfunction
+
+  // Data bits covered by check bit i
+  function automatic logic [RecordDataWidth-1:0] secded_coverage(logic [HammingIndexWidth-1:0] i);
+    logic [RecordDataWidth-1:0] mask;
+    mask = '0;
+    for (int unsigned j = 0; j < RecordDataWidth; j++) begin
+      mask[j] = secded_position(j) [i];
+    end
+    return mask;
+  endfunction
+
   typedef struct packed {
     logic [RecordCheckWidth-1:0] check;
     logic                        zero;
@@ -471,12 +501,12 @@ package hw_pkg;
 
   // Redundancy analysis result of one SRAM, spares indexed by spare number
   typedef struct packed {
-    logic [SramWidth-1:0]                         sram;
-    logic                                         unrepairable;
-    logic [SparesPerKind-1:0]                     row_en;
-    logic [SparesPerKind-1:0][RowWidth-1:0]       row;
-    logic [SparesPerKind-1:0]                     col_en;
-    logic [SparesPerKind-1:0][PhysColWidth-1:0]   col;
+    logic [SramWidth-1:0]                       sram;
+    logic                                       unrepairable;
+    logic [SparesPerKind-1:0]                   row_en;
+    logic [SparesPerKind-1:0][RowWidth-1:0]     row;
+    logic [SparesPerKind-1:0]                   col_en;
+    logic [SparesPerKind-1:0][PhysColWidth-1:0] col;
   } bira_result_t;
 
   // ==========================================================================
