@@ -511,8 +511,10 @@ the BIRA.
 8.5 Heartbeats and fencing at the tile
 --------------------------------------
 
-A unit that works on a long command (an MBIST run, or a scan run that is
-shifting) sends a ``HEARTBEAT`` every 512 cycles of progress. While
+A unit that works on a long command sends a ``HEARTBEAT`` naming itself
+every 512 cycles of progress. The MBIST counts every cycle of a run and the
+scan host every shift of a run, so a scan host whose chains are held not
+ready sends none. The count restarts at the start of each run. While
 ``fence_i`` is high or ``pwr_ok_i`` is low, the NI sinks every inbound CTRL
 and SCAN packet whole, returns its credits, answers each command with a
 ``COMPL`` of status FENCED (or ABORTED when only power is low) and holds
@@ -740,6 +742,11 @@ Address     Name                    Type  Contents
 0x100       ``SCHED_STATUS``        RO    [5:0] completion entries reserved, [15:8] answers
                                           with no reservation, [23:16] answers dropped
 0x104       ``PROGRESS_TIMEOUT``    RW    [15:0] progress timeout in cycles, default 1,024
+0x108       ``POWER_BUDGET``        RW    [11:0] shift-power budget (section 10.6)
+0x10C       ``HOST_WEIGHT``         RW    [3:0] host class weight (section 10.6)
+0x110       ``JOB_TIMEOUT``         RW    Job timeout (section 10.6)
+0x114       ``JOB_STATUS``          RO    Admitted cost and job counts (section 10.6)
+0x118       ``FENCE_STATUS``        RO    Fenced and draining clusters (section 10.6)
 0x200+4i    ``INJ_DATA[i]``         RW    Staged packet, 18 words: flit ``i/2`` payload, low word first
 0x280       ``INJ_COMMIT``          WO    [3:0] length, [6:5] VNET (CTRL or SCAN)
 0x284       ``INJ_STATUS``          RO    [0] pending, [1] error, [15:8] packets injected (own host)
@@ -751,6 +758,9 @@ Address     Name                    Type  Contents
 0x400+4c    ``CL_STATUS[c]``        RO    [0] pwr_ok, [1] fenced, [4:2] CTRL credits,
                                           [7:5] SCAN credits, [11:8] units with a command outstanding,
                                           [12] repair chain loaded (section 8.7)
+0x480+4c    ``CL_WEIGHT[c]``        RW    Weight of cluster ``c`` (section 10.6)
+0x4C0+4c    ``CL_CTRL[c]``          RW    Fence state, causes and release (section 10.6)
+0x600       ``PDMA_...``            --    Pattern DMA registers (section 14.7)
 0x800       ``ALLOC_STATUS``        RO    ``alloc_status_t`` (section 13.3)
 0x804       ``ALLOC_CTRL``          WO    [0] commit the settings, [1] clear the sticky status bits
 0x808       ``ALLOC_COUNTS``        RO    [7:0] free records, [15:8] lost records, [23:16] stale
@@ -765,12 +775,13 @@ Address     Name                    Type  Contents
                                           (``record_state_e``), record 16k+i at [2i+1:2i]
 ==========  ======================  ====  ==========================================================
 
-Addresses of the scheduler's window (0x100 to 0x4FF) and of the allocator's
-window (0x800 to 0xBFF) that the table does not list, ``CL_STATUS``,
-``ALLOC_SETTING`` and ``ALLOC_ACTIVE`` entries past the last cluster, and
-``ALLOC_SHADOW`` and ``ALLOC_STATE`` entries past the last record are
-unmapped. Addresses 0xC00 to 0xFFF are unmapped. The power budget, weights and cluster
-control registers come with job admission and fencing.
+The scheduler's registers for jobs, weights and fencing are listed in
+section 10.6 and the pattern DMA's in section 14.7. Addresses of the
+scheduler's window (0x100 to 0x4FF), the DMA's window (0x600 to 0x7FF) and
+the allocator's window (0x800 to 0xBFF) that these tables do not list,
+per-cluster entries past the last cluster, and ``ALLOC_SHADOW`` and
+``ALLOC_STATE`` entries past the last record are unmapped. Addresses 0x500
+to 0x5FF and 0xC00 to 0xFFF are unmapped.
 
 The interrupt status bits are: 0 completion queue not empty (level, not
 cleared by writing), 1 fence, 2 lock broken, 3 injection error, 4 job done,
@@ -817,8 +828,11 @@ register access is done. PSLVERR is set with PREADY for an unmapped address,
 a refused write or a write without all byte strobes. While the fabric is in
 reset PREADY stays low.
 
-10. Scheduler and host injection
-================================
+10. Scheduler
+=============
+
+10.1 Host injection
+-------------------
 
 A host stages a packet in its own ``INJ_DATA`` words (the head payload fully
 formed, including ``dst``, ``src = (0,0,EP_CTRL)``, ``mtype``, ``len`` and
@@ -830,26 +844,167 @@ length is 0 or over 9, a CTRL packet is longer than 2 flits, or ``dst`` is
 not a cluster of the build. A pending packet is
 injected once its target's end-to-end credit, completion reservation and
 unit rule (section 7) allow it. Host packets form their own class with no
-job and no power cost.
+job and no power cost. A host SCAN packet for a cluster with an admitted
+job waits until the job has ended. A host packet for a draining cluster
+waits until the cluster is fenced or active again. A fenced cluster still
+takes host packets, and its NI answers each command with ``COMPL`` status
+FENCED (section 8.5).
 
 The completion queue holds 32 answers for the hosts. Every answer from a
-cluster except ``CREDIT`` and ``HEARTBEAT`` enters it. The scheduler consumes
-every inbound CTRL message at link rate.
+cluster except ``CREDIT`` and ``HEARTBEAT``, and except the answers charged
+to a job's packets (section 10.3), enters it. The scheduler consumes every
+inbound CTRL message at link rate.
 
-Test jobs from the pattern DMA are admitted oldest first while the sum of
-admitted shift-power costs stays within the budget. A ready job whose own
-cost exceeds the current budget can never be admitted, so it is ended at once
-with status ERROR and interrupt bit 5. The check is made when the job becomes
-ready and again whenever the budget is written.
+10.2 Jobs and admission
+-----------------------
 
-A cluster is fenced when ``pwr_ok_i`` falls or a progress timer expires.
+A test job is one scan run of one cluster, described by a descriptor that
+the pattern DMA fetches from the cluster's ring (section 14). Each cluster
+has at most one job in the scheduler at a time. A job passes through the
+states listed below.
+
+============  ==================================================================
+State         Meaning
+============  ==================================================================
+Ready         Fetched and well formed, waiting for admission
+Admitted      Its cost is counted against the budget and its packets may be sent
+Ending        No further packet will be sent, waiting for credits and answers
+============  ==================================================================
+
+Ready jobs are admitted oldest first, in the order in which they became
+ready, at most one a cycle. The oldest ready job is admitted when the sum of
+admitted costs plus its own cost is at most ``POWER_BUDGET``. Otherwise it
+waits, and no younger job is admitted before it. A lower budget never ends
+an admitted job. The oldest ready job then waits until enough cost is
+released.
+
+A ready job whose own cost is above ``POWER_BUDGET`` can never be admitted.
+It is ended at once with status ERROR (cause over budget) and interrupt
+bit 5. The check is made when the job becomes ready and, for every ready job,
+in the cycle after each write of ``POWER_BUDGET``. A ready job of a cluster
+that is draining or fenced is ended at once with status FENCED and blocks
+nothing.
+
+An admitted job's first packet is its ``SCAN_SETUP``, followed by its
+``SCAN_DATA`` packets in order (section 14.3). Its job timer starts at
+admission. The job enters Ending when its last packet has been sent, or when
+the DMA stops it after an error. It ends when every packet sent for it is
+credited and every answer to them has arrived, and its cost is released in
+that cycle. A job of a cluster that becomes fenced ends when the cluster
+reaches FENCED, with status FENCED.
+
+10.3 Job answers
+----------------
+
+Answers charged to a job's packets (``SCAN_RESULT`` and ``COMPL`` of unit
+SCAN) do not enter the completion queue. They enter the job event queue, in
+arrival order, and the DMA takes them from there (section 14.5). When a job
+ends, the scheduler places an end event with the job's status behind the
+job's last answer. The job event queue holds 48 entries: 32 for answers and
+one end event for each cluster.
+
+Answer entries are reserved as for the completion queue (section 7). A
+``SCAN_SETUP`` of a job reserves 1 entry and a ``SCAN_DATA`` packet of a job
+reserves the number of results that it can cause, which the DMA gives with
+the packet (section 14.3). A job packet is sent only while the job event
+queue has that many answer entries neither queued nor reserved. Each entry of
+a cluster's window of uncredited SCAN packets records whether it is a job's
+or a host's packet, and an answer is queued in the queue of the packet that
+it is charged to.
+
+10.4 Weighted sharing
+---------------------
+
+Packets are chosen by deficit round robin over 17 classes: the clusters of
+the build and the host class. Each class has a weight of 1 to 15
+(``CL_WEIGHT`` and ``HOST_WEIGHT``) and a quantum of 9 flits for each unit
+of weight. Packets are served whole, and their length in flits is charged
+to the deficit of their class.
+
+* A cluster class is eligible when its cluster is active, it has an
+  admitted job whose next packet is ready in the DMA, it holds a SCAN credit
+  and the job event queue has room for the packet's answers.
+* The host class is eligible when a pending host packet meets its target's
+  end-to-end credit, completion reservation and unit rule (section 7).
+
+The round robin visits the classes in index order, the host class last.
+When it arrives at a class, the class's quantum is added to its deficit.
+While the class is eligible and its deficit is at least the length of its
+next packet, that packet is chosen and the length subtracted. The round
+robin then moves to the next class. A class that has no packet ready at all
+(no admitted job with a ready packet, or no pending host packet) has its
+deficit set to zero when it is passed. A class that is backlogged but
+waits for a credit or room keeps its deficit.
+
+A cluster that is draining or fenced keeps its share of the link as idle
+time. When the round robin arrives at it, the scheduler chooses no packet
+for as many cycles as the cluster's quantum, then moves on. Other clusters'
+rates therefore do not change when a cluster is fenced. A weight written
+while traffic runs takes effect at the class's next quantum. A weight of 0
+is refused.
+
+10.5 Fencing
+------------
+
+Each cluster has a fence, drain and timeout state machine with the states
+ACTIVE, DRAINING and FENCED. ``fence_o`` to the cluster's NI is high in
+DRAINING and FENCED. An ACTIVE cluster starts to drain on any of these
+causes:
+
+* a fall of its synchronized ``pwr_ok_i``,
+* a progress timer of one of its units reaching ``PROGRESS_TIMEOUT``,
+* its job timer reaching ``JOB_TIMEOUT`` (when that is not zero),
+* a host write of ``CL_CTRL`` with the fence bit.
+
 Each unit of a cluster has its own progress timer. The timer of a unit runs
-while that unit holds a command that is not answered or, for the scan host,
-a SCAN packet that is not credited, and restarts only on that unit's own
-answers, credits and heartbeats. Traffic of another unit, such as register
-reads of a hung cluster, never restarts it. While all SCAN credits of a
-cluster are home the scan timer does not run, because a scan host waiting
-for data from the hub is not hung.
+while that unit has a command that is not answered or, for the scan host,
+while the cluster has a SCAN packet that is not credited. It is cleared when
+it stops running and restarts from zero on each of that unit's own answers,
+on each ``HEARTBEAT`` naming the unit and, for the scan host, on each SCAN
+credit. Traffic of another unit, such as register reads of a hung cluster,
+never restarts it. While all SCAN credits of a cluster are home the scan
+timer does not run, because a scan host waiting for data from the hub is not
+hung. ``PROGRESS_TIMEOUT`` takes 768 to 65,535 cycles, so a heartbeat sent
+every 512 cycles always arrives in time.
+
+In DRAINING no packet is sent to the cluster. The NI sinks every CTRL and
+SCAN packet that reaches it, returns its credits and answers each command
+(section 8.5). When all 4 CTRL and 4 SCAN credits of the cluster are home
+and no command is outstanding, the cluster is FENCED. In that cycle its
+admitted job ends with status FENCED, its cost is released, and interrupt
+bit 1 is raised. A release written to ``CL_CTRL`` while the cluster is
+FENCED is held pending and takes effect in the first cycle in which the
+synchronized ``pwr_ok_i`` and the cluster's ``chain_loaded`` are both high.
+The cluster is then ACTIVE, its timers are cleared and its fence causes
+read zero. A release written in any other state is refused with an error.
+
+10.6 Scheduler registers
+------------------------
+
+The scheduler's registers for jobs, sharing and fencing are listed below.
+Reads are allowed to both hosts, and writes need the lock (section 9.1).
+
+==========  ======================  ====  ==================================================================
+Address     Name                    Type  Contents
+==========  ======================  ====  ==================================================================
+0x104       ``PROGRESS_TIMEOUT``    RW    [15:0] progress timeout in cycles, reset 1,024. A write below 768
+                                          is refused.
+0x108       ``POWER_BUDGET``        RW    [11:0] shift-power budget, reset 4,095
+0x10C       ``HOST_WEIGHT``         RW    [3:0] weight of the host class, reset 1. A write of 0 is refused.
+0x110       ``JOB_TIMEOUT``         RW    [31:0] job timeout in cycles from admission, 0 disables, reset 0
+0x114       ``JOB_STATUS``          RO    [12:0] sum of admitted costs, [20:16] jobs admitted, [28:24] jobs
+                                          ready
+0x118       ``FENCE_STATUS``        RO    [15:0] cluster ``c`` FENCED, [31:16] cluster ``c`` DRAINING
+0x480+4c    ``CL_WEIGHT[c]``        RW    [3:0] weight of cluster ``c``, reset 1. A write of 0 is refused.
+0x4C0+4c    ``CL_CTRL[c]``          RW    Write: [0] release, [1] fence. Read: [1:0] state (0 ACTIVE,
+                                          1 DRAINING, 2 FENCED), [2] release pending, [7:4] causes since
+                                          the last release (4 power, 5 progress timer, 6 job timer, 7 host),
+                                          [11:8] units whose timer expired, bit ``unit_e``, [13:12] job state
+                                          (0 none, 1 ready, 2 admitted, 3 ending)
+==========  ======================  ====  ==================================================================
+
+A write of ``CL_CTRL`` with both bits set is refused. A fence bit written to
+a cluster that is not ACTIVE changes nothing and answers without error.
 
 11. Contention outcomes
 =======================
@@ -868,6 +1023,12 @@ Two heads for one output in one cycle         Round-robin over inputs, loser wai
 Two heads of one VNET in one input            Older head takes a VC first (section 5.4)
 Two hosts' pending packets for one cluster    Order is free, each waits for credits
 Command for a unit with one outstanding       Waits in the scheduler until the answer
+Budget written while jobs are ready           Every ready job above the new budget ends ERROR
+Two jobs ready in one cycle                   Lower cluster index counts as older
+Release written in the cycle a fence starts   Fence first, the release is refused
+Fence cause while the cluster drains          Cause recorded, state unchanged
+Answer of a job and end of drain in a cycle   Answer queued ahead of the end event
+Host SCAN packet for a cluster with a job    Waits until the job has ended
 ============================================  ================================================
 
 12. Fuse records
@@ -1026,3 +1187,231 @@ and cap zero) and the per-cluster mailbox state, stops fuse programming and
 starts the boot read again. The fuse macro keeps its contents. No fuse request
 is issued while the fabric is in reset. Until the boot read has classified a
 record, the record reads as free in ``ALLOC_STATE`` and ``ALLOC_COUNTS``.
+
+14. Pattern DMA
+===============
+
+14.1 Descriptor rings
+---------------------
+
+Each cluster has its own ring of job descriptors in memory, so one
+cluster's queued jobs never hold back another's. A ring is ``RING_SIZE``
+descriptors of 32 bytes from ``RING_BASE``. Software writes descriptors at
+the tail and then advances ``RING_TAIL``. The DMA fetches the descriptor at
+the head while the ring is enabled, not stopped and the head differs from
+the tail, and advances the head after the job's status has been written
+back. Head and tail are indices that wrap from ``RING_SIZE - 1`` to 0, so a
+ring holds at most ``RING_SIZE - 1`` jobs.
+
+The DMA checks a fetched descriptor and passes a well-formed one to the
+scheduler, where it becomes the cluster's ready job (section 10.2). It may
+fetch the next descriptor of the ring while the current job runs, but that
+job becomes ready only after the current one has ended.
+
+14.2 Descriptor
+---------------
+
+A descriptor is eight 32-bit little-endian words, laid out as
+``pdma_desc_t``. The DMA reads words 0 to 3 and writes words 4 and 5 when
+the job ends. It never reads or writes words 6 and 7.
+
+======  ==========  ==================================================================
+Word    Name        Contents
+======  ==========  ==================================================================
+0       ``addr``    Byte address of the pattern data, 64-byte aligned
+1       ``length``  Length of the pattern data in bytes
+2       ``setup``   Chain set-up, as ``scan_setup_fields_t``: [10:0] ``L - 1``,
+                    [26:11] ``N``, [31:27] zero
+3       ``ctrl``    [11:0] shift-power cost, [15:12] zero, [16] interrupt at the end,
+                    [17] stop the ring after this job, [31:18] zero
+4       ``status``  Written at the end: [2:0] ``status_e``, [6:3] zero, [7] done,
+                    [15:8] cause (``job_cause_e``), [31:16] failing patterns, saturating
+5       ``results`` Written at the end: results received
+======  ==========  ==================================================================
+
+A descriptor is malformed when any of the following holds. A malformed
+descriptor is ended with status ERROR and cause MALFORMED without any data
+read and without reaching the scheduler.
+
+* ``addr`` is not a multiple of 64.
+* ``length`` is not ``8 * (N + 1) * L``, or ``addr + length`` is above 2^32.
+* ``N`` is zero, or a zero field of ``setup`` or ``ctrl`` is not zero.
+* The cost is zero.
+
+``length`` is never zero in a well-formed descriptor, because ``N`` and
+``L`` are at least 1.
+
+The end status is OK when the job received ``N`` results and none failed,
+FAIL when it received ``N`` results and some failed, FENCED when its cluster
+was fenced (section 10.5) and ERROR otherwise. The causes are listed below.
+
+=====  ================  ==========================================================
+Code   Cause             Meaning
+=====  ================  ==========================================================
+0      NONE              Status OK, FAIL or FENCED
+1      MALFORMED         The descriptor is malformed
+2      OVER_BUDGET       The cost is above ``POWER_BUDGET``
+3      AXI_DESC          Error response on the descriptor read
+4      AXI_DATA          Error response on a pattern data read
+5      AXI_LOG           Error response on a log record write
+6      AXI_STATUS        Error response on the status write (shown in ``RING_CTRL``)
+7      SCAN_ERROR        A ``COMPL`` with status ERROR for one of the job's packets
+8      RESULTS           The job ended with other than ``N`` results
+=====  ================  ==========================================================
+
+14.3 Job packets
+----------------
+
+A job sends one ``SCAN_SETUP`` and then ``ceil((N + 1) * L / 8)``
+``SCAN_DATA`` packets. Every packet of a job carries ``dst`` the cluster's
+endpoint, ``src = (0,0,EP_CTRL)`` and the descriptor's ring index as its
+tag. The ``SCAN_SETUP`` has the descriptor's ``setup`` word as its fields.
+Slice ``i`` of the run is the 64-bit little-endian word at ``addr + 8i``,
+laid out as ``scan_slice_t``. Each ``SCAN_DATA`` packet carries the next 8
+slices, or the slices left for the last one, so its length is 9 flits
+except for the last.
+
+Each 64 bytes of pattern data is read by one AXI read of four beats into a
+staging slot, and each slot becomes the payload of one ``SCAN_DATA`` packet.
+The staging buffer has 32 slots of 64 bytes. Refill keeps every admitted
+cluster at two or more ready packets whenever its job has data left to
+read.
+
+The number of results that a ``SCAN_DATA`` packet of a job can cause is
+``1 + floor(7 / L)``, at most 8. The DMA gives it with each packet, and the
+scheduler reserves that many job event entries (section 10.3).
+
+14.4 Miscompare log
+-------------------
+
+Every ``SCAN_RESULT`` of a job with its fail bit set is written to the log
+ring as one 16-byte record, in the order the results arrive. The ring is
+``LOG_SIZE`` records from ``LOG_BASE``. The DMA writes at ``LOG_TAIL`` and
+software reads from ``LOG_HEAD``. A record that would make the tail equal to
+the head is dropped and counted in ``LOG_DROPPED``, so the ring holds at
+most ``LOG_SIZE - 1`` records. A ring with ``LOG_SIZE`` below 2 drops every
+record. The record is laid out as ``pdma_log_t``, as follows.
+
+======  ==================================================================
+Word    Contents
+======  ==================================================================
+0       [3:0] cluster, [7:4] zero, [15:8] ring index of the job, [31:16]
+        pattern (from the result)
+1       [11:0] failing bits (from the result), [31:12] zero
+2       ``addr`` of the job's descriptor
+3       Sequence number (``seq_number``): failing results seen since reset, dropped ones
+        included, starting at 0 and wrapping at 2^32
+======  ==================================================================
+
+A job's status is written only after every log write of the job has been
+answered.
+
+14.5 Job end and errors
+-----------------------
+
+The DMA takes the scheduler's job events in order. It counts each result
+and each failing result of a job, writes failing results to the log and, at
+the job's end event, writes words 4 and 5 of the descriptor with one beat of
+strobe 0x00FF at ``descriptor + 16``. It then advances the head, pulses
+interrupt bit 4 if the descriptor asks for it and the status is not ERROR,
+or bit 5 if the status is ERROR, and fetches the next descriptor.
+
+An AXI error response (SLVERR or DECERR) on any beat of a descriptor or
+data read, or on a log write, ends the cluster's job with status ERROR and
+the access's cause. After a data or log error the DMA issues no further
+read for the job and stops offering its packets. The job then ends as in
+section 10.2. An error on the status write is shown in ``RING_CTRL`` and
+raises bit 5. After any job that ends ERROR, and after a job with the stop
+bit, the ring stops until software restarts it. Other rings go on.
+
+14.6 AXI use
+------------
+
+The master uses ID 0 for every transfer, INCR bursts of 16-byte beats
+(``size`` 4), ``cache`` 0b0011 and ``prot`` 0. A descriptor read is a burst
+of 2 beats, a data read 4 beats, and a log or status write 1 beat. At most 16
+reads are outstanding, counted from the ``AR`` handshake to the last ``R``
+beat, and at most 4 writes, counted from the ``AW`` handshake to the ``B``
+response. The master raises ``aw_valid`` and ``w_valid`` of one write
+together and never drops a valid before its handshake. ``r_ready`` and
+``b_ready`` may be low in any cycle.
+
+No transfer is issued or accepted while ``rst_ni`` is low, and every valid
+and ready output is then low. The memory side must be reset with the fabric
+(it is AXI's ``ARESETn``), so that no response is outstanding when the
+fabric leaves reset.
+
+14.7 DMA registers
+------------------
+
+The DMA's registers are listed below. ``c`` runs over the build's clusters,
+and entries of other clusters are unmapped. Writes need the lock
+(section 9.1).
+
+==========  ======================  ====  ==================================================================
+Address     Name                    Type  Contents
+==========  ======================  ====  ==================================================================
+0x600       ``PDMA_STATUS``         RO    [4:0] reads outstanding, [12:8] most reads outstanding since the
+                                          last clear, [21:16] staging slots in use, [24] log ring full
+0x604       ``PDMA_CTRL``           WO    [0] clear the most reads outstanding and the counts of
+                                          ``PDMA_COUNTS``
+0x608       ``PDMA_COUNTS``         RO    [7:0] AXI error responses, [15:8] malformed descriptors,
+                                          [23:16] jobs ended ERROR, each saturating
+0x60C       ``PDMA_JOBS``           RO    [15:0] jobs ended, wrapping
+0x610       ``LOG_BASE``            RW    [31:4] log ring base, [3:0] zero
+0x614       ``LOG_SIZE``            RW    [15:0] records in the log ring. A write also sets ``LOG_HEAD``
+                                          and ``LOG_TAIL`` to 0.
+0x618       ``LOG_HEAD``            RW    [15:0] next record that software reads. A value at or above
+                                          ``LOG_SIZE`` is refused.
+0x61C       ``LOG_TAIL``            RO    [15:0] next record that the DMA writes
+0x620       ``LOG_DROPPED``         RO    [15:0] records dropped, saturating, cleared by ``PDMA_CTRL``
+0x700+16c   ``RING_BASE[c]``        RW    [31:5] ring base, [4:0] zero. Refused while the ring is enabled.
+0x704+16c   ``RING_SIZE[c]``        RW    [8:0] descriptors in the ring, 2 to 256. A write also sets head
+                                          and tail to 0. Refused while enabled or out of range.
+0x708+16c   ``RING_TAIL[c]``        RW    [7:0] next descriptor that software writes. A value at or above
+                                          ``RING_SIZE`` is refused.
+0x70C+16c   ``RING_CTRL[c]``        RW    Write: [0] enable, [1] disable, [2] restart after a stop.
+                                          Read: [7:0] head, [8] enabled, [9] stopped, [10] job in progress,
+                                          [13:11] last end status, [23:16] last cause, [24] status write
+                                          failed
+==========  ======================  ====  ==================================================================
+
+A ring is disabled at reset, with base, size 2, head and tail 0. Disabling a
+ring stops further fetches. A job in progress runs to its end and its status
+is written. A restart clears the stopped bit and the status-write bit.
+
+14.8 Interface between the scheduler and the DMA
+------------------------------------------------
+
+The scheduler and the DMA are joined inside the hub by the signals listed
+below. All are synchronous to ``clk_i``. Per-cluster signals are indexed by
+cluster.
+
+========================  ======  ========================  ==================================================
+Signal                    From    Type                      Description
+========================  ======  ========================  ==================================================
+``job_valid[c]``          DMA     logic [C-1:0]             A well-formed job offered for admission, held until
+                                                            ``job_admit[c]`` or the job's end event
+``job_cost[c]``           DMA     logic [C-1:0][11:0]       Its cost, stable while ``job_valid[c]``
+``job_admit[c]``          sched   logic [C-1:0]             One-cycle pulse: the job is admitted
+``job_stop[c]``           DMA     logic [C-1:0]             One-cycle pulse: no further packet of the job
+                                                            will be offered (error)
+``pkt_valid[c]``          DMA     logic [C-1:0]             The next packet of the admitted job is ready
+``pkt_info[c]``           DMA     ``pdma_pkt_t`` [C-1:0]    Its length, results it can cause, and last flag
+``take_valid``            sched   logic                     Take the next packet of cluster ``take_cluster``
+``take_cluster``          sched   logic [3:0]
+``flit_valid``            DMA     logic                     Flit of a taken packet
+``flit_ready``            sched   logic                     The scheduler takes it
+``flit``                  DMA     ``pkt_flit_t``            Packets whole and in the order taken
+``event_valid``           sched   logic                     Job event (answer or end)
+``event_ready``           DMA     logic
+``event``                 sched   ``job_event_t``
+========================  ======  ========================  ==================================================
+
+A take is made only while ``pkt_valid`` of the cluster is high, and
+``pkt_valid`` and ``pkt_info`` describe the packet after it from the next
+cycle on. At most two taken packets are not yet fully streamed. The DMA
+shows the head of a taken packet no later than the second cycle after the
+take or after the previous packet's tail was taken, whichever is later, and
+then one flit each cycle, so that the link carries back-to-back packets.
+A job's ``job_stop`` comes at most once, and no take of that job follows it.

@@ -587,6 +587,114 @@ package hw_pkg;
   } axi_rsp_t;
 
   // ==========================================================================
+  // Test jobs and the pattern DMA
+  // ==========================================================================
+
+  localparam int unsigned JobCostWidth = 12;
+  localparam int unsigned JobCostSumWidth = 13;
+  localparam int unsigned RingIndexWidth = 8;
+  localparam int unsigned MaxRingSize = 256;
+  localparam int unsigned DescBytes = 32;
+  localparam int unsigned SlotBytes = 64;
+  localparam int unsigned StagingSlots = 32;
+  localparam int unsigned MaxReadsOutstanding = 16;
+  localparam int unsigned MaxWritesOutstanding = 4;
+  localparam int unsigned LogRecordBytes = 16;
+  localparam int unsigned LogIndexWidth = 16;
+  localparam int unsigned JobAnswerEntries = 32;
+  localparam int unsigned JobEventDepth = JobAnswerEntries + MaxClusters;
+  localparam int unsigned WeightWidth = 4;
+  localparam int unsigned QuantumFlits = MaxPacketFlits;
+  localparam int unsigned HostClass = MaxClusters;
+  localparam int unsigned MinProgressTimeout = 768;
+
+  typedef enum logic [7:0] {
+    JOB_CAUSE_NONE        = 8'd0,
+    JOB_CAUSE_MALFORMED   = 8'd1,
+    JOB_CAUSE_OVER_BUDGET = 8'd2,
+    JOB_CAUSE_AXI_DESC    = 8'd3,
+    JOB_CAUSE_AXI_DATA    = 8'd4,
+    JOB_CAUSE_AXI_LOG     = 8'd5,
+    JOB_CAUSE_AXI_STATUS  = 8'd6,
+    JOB_CAUSE_SCAN_ERROR  = 8'd7,
+    JOB_CAUSE_RESULTS     = 8'd8
+  } job_cause_e;
+
+  // Descriptor word 3
+  typedef struct packed {
+    logic [13:0]             zero_high;
+    logic                    stop;
+    logic                    irq;
+    logic [3:0]              zero_low;
+    logic [JobCostWidth-1:0] cost;
+  } pdma_desc_ctrl_t;
+
+  // Descriptor words 0 to 3, word 0 lowest
+  typedef struct packed {
+    pdma_desc_ctrl_t    ctrl;
+    scan_setup_fields_t setup;
+    logic [31:0]        length;
+    logic [31:0]        addr;
+  } pdma_desc_t;
+
+  // Descriptor word 4, written at the end
+  typedef struct packed {
+    logic [15:0] failing;
+    job_cause_e  cause;
+    logic        done;
+    logic [3:0]  zero;
+    status_e     status;
+  } pdma_desc_status_t;
+
+  // Miscompare log record, word 0 lowest
+  typedef struct packed {
+    logic [31:0]                seq_number;
+    logic [31:0]                addr;
+    logic [19:0]                zero_fail;
+    logic [FailCountWidth-1:0]  fail_bits;
+    logic [PatternWidth-1:0]    pattern;
+    logic [RingIndexWidth-1:0]  index;
+    logic [3:0]                 zero_cluster;
+    logic [ClusterWidth-1:0]    cluster;
+  } pdma_log_t;
+
+  // Next packet of a cluster's job, offered by the DMA
+  typedef struct packed {
+    logic                   last;
+    logic [3:0]             answers;
+    logic [LengthWidth-1:0] len;
+  } pdma_pkt_t;
+
+  typedef enum logic {
+    JOB_EVENT_ANSWER = 1'b0,
+    JOB_EVENT_END    = 1'b1
+  } job_event_kind_e;
+
+  // Job event queue entry, scheduler to DMA
+  typedef struct packed {
+    job_event_kind_e         kind;
+    logic [ClusterWidth-1:0] cluster;
+    msg_type_e               mtype;
+    logic [TagWidth-1:0]     tag;
+    logic [FieldsWidth-1:0]  fields;
+    status_e                 status;
+    job_cause_e              cause;
+  } job_event_t;
+
+  typedef enum logic [1:0] {
+    FENCE_ACTIVE   = 2'd0,
+    FENCE_DRAINING = 2'd1,
+    FENCE_FENCED   = 2'd2
+  } fence_state_e;
+
+  typedef enum logic [1:0] {
+    JOB_NONE     = 2'd0,
+    JOB_READY    = 2'd1,
+    JOB_ADMITTED = 2'd2,
+    JOB_ENDING   = 2'd3
+  } job_state_e;
+
+  // ==========================================================================
   // Helpers
   // ==========================================================================
 

@@ -23,6 +23,9 @@ package hw_reg_pkg;
   localparam logic [RegAddrWidth-1:0] REG_PROGRESS_TIMEOUT = 12'h104;
   localparam logic [RegAddrWidth-1:0] REG_POWER_BUDGET = 12'h108;
   localparam logic [RegAddrWidth-1:0] REG_HOST_WEIGHT = 12'h10C;
+  localparam logic [RegAddrWidth-1:0] REG_JOB_TIMEOUT = 12'h110;
+  localparam logic [RegAddrWidth-1:0] REG_JOB_STATUS = 12'h114;
+  localparam logic [RegAddrWidth-1:0] REG_FENCE_STATUS = 12'h118;
   localparam logic [RegAddrWidth-1:0] REG_INJ_DATA = 12'h200;
   localparam logic [RegAddrWidth-1:0] REG_INJ_COMMIT = 12'h280;
   localparam logic [RegAddrWidth-1:0] REG_INJ_STATUS = 12'h284;
@@ -38,6 +41,22 @@ package hw_reg_pkg;
   // Windows of the other hub units
   localparam logic [RegAddrWidth-1:0] REG_PDMA_BASE = 12'h600;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_BASE = 12'h800;
+
+  // hw_pdma, window 0x600 to 0x7FF
+  localparam logic [RegAddrWidth-1:0] REG_PDMA_STATUS = 12'h600;
+  localparam logic [RegAddrWidth-1:0] REG_PDMA_CTRL = 12'h604;
+  localparam logic [RegAddrWidth-1:0] REG_PDMA_COUNTS = 12'h608;
+  localparam logic [RegAddrWidth-1:0] REG_PDMA_JOBS = 12'h60C;
+  localparam logic [RegAddrWidth-1:0] REG_LOG_BASE = 12'h610;
+  localparam logic [RegAddrWidth-1:0] REG_LOG_SIZE = 12'h614;
+  localparam logic [RegAddrWidth-1:0] REG_LOG_HEAD = 12'h618;
+  localparam logic [RegAddrWidth-1:0] REG_LOG_TAIL = 12'h61C;
+  localparam logic [RegAddrWidth-1:0] REG_LOG_DROPPED = 12'h620;
+  localparam logic [RegAddrWidth-1:0] REG_RING_BASE = 12'h700;
+  localparam logic [RegAddrWidth-1:0] REG_RING_SIZE = 12'h704;
+  localparam logic [RegAddrWidth-1:0] REG_RING_TAIL = 12'h708;
+  localparam logic [RegAddrWidth-1:0] REG_RING_CTRL = 12'h70C;
+  localparam int unsigned RingRegStride = 16;
 
   // Unit windows, decoded from address bits [11:8]. Window 5 is unmapped and
   // is refused by hw_access before this decode is used.

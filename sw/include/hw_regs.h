@@ -51,6 +51,11 @@
 
 #define HW_REG_SCHED_STATUS       0x100u
 #define HW_REG_PROGRESS_TIMEOUT   0x104u
+#define HW_REG_POWER_BUDGET       0x108u
+#define HW_REG_HOST_WEIGHT        0x10Cu
+#define HW_REG_JOB_TIMEOUT        0x110u
+#define HW_REG_JOB_STATUS         0x114u
+#define HW_REG_FENCE_STATUS       0x118u
 #define HW_REG_INJ_DATA(i)        (0x200u + 4u * (i))
 #define HW_REG_INJ_COMMIT         0x280u
 #define HW_REG_INJ_STATUS         0x284u
@@ -60,6 +65,8 @@
 #define HW_REG_CQ_DATA            0x30Cu
 #define HW_REG_CQ_POP             0x310u
 #define HW_REG_CL_STATUS(c)       (0x400u + 4u * (c))
+#define HW_REG_CL_WEIGHT(c)       (0x480u + 4u * (c))
+#define HW_REG_CL_CTRL(c)         (0x4C0u + 4u * (c))
 
 #define HW_INJ_WORDS              18u
 #define HW_INJ_COMMIT_WORD(vnet, length) ((((uint32_t)(vnet) & 0x3u) << 5) | ((length) & 0xFu))
@@ -78,6 +85,98 @@
 #define HW_CL_STATUS_SCAN_CREDITS(v) (((v) >> 5) & 0x7u)
 #define HW_CL_STATUS_OUTSTANDING(v)  (((v) >> 8) & 0xFu)
 #define HW_CL_STATUS_CHAIN_LOADED (1u << 12)
+
+#define HW_PROGRESS_TIMEOUT_MIN   768u
+#define HW_JOB_STATUS_COST(v)     ((v) & 0x1FFFu)
+#define HW_JOB_STATUS_ADMITTED(v) (((v) >> 16) & 0x1Fu)
+#define HW_JOB_STATUS_READY(v)    (((v) >> 24) & 0x1Fu)
+#define HW_FENCE_STATUS_FENCED(v)   ((v) & 0xFFFFu)
+#define HW_FENCE_STATUS_DRAINING(v) (((v) >> 16) & 0xFFFFu)
+
+#define HW_CL_CTRL_RELEASE        (1u << 0)
+#define HW_CL_CTRL_FENCE          (1u << 1)
+#define HW_CL_CTRL_STATE(v)       ((v) & 0x3u)
+#define HW_CL_CTRL_RELEASE_PENDING (1u << 2)
+#define HW_CL_CTRL_CAUSES(v)      (((v) >> 4) & 0xFu)
+#define HW_CL_CTRL_TIMER_UNITS(v) (((v) >> 8) & 0xFu)
+#define HW_CL_CTRL_JOB_STATE(v)   (((v) >> 12) & 0x3u)
+
+#define HW_FENCE_ACTIVE           0u
+#define HW_FENCE_DRAINING         1u
+#define HW_FENCE_FENCED           2u
+
+#define HW_FENCE_CAUSE_POWER      (1u << 0)
+#define HW_FENCE_CAUSE_PROGRESS   (1u << 1)
+#define HW_FENCE_CAUSE_JOB_TIMER  (1u << 2)
+#define HW_FENCE_CAUSE_HOST       (1u << 3)
+
+/* ===========================================================================
+ * Pattern DMA
+ * =========================================================================== */
+
+#define HW_REG_PDMA_STATUS        0x600u
+#define HW_REG_PDMA_CTRL          0x604u
+#define HW_REG_PDMA_COUNTS        0x608u
+#define HW_REG_PDMA_JOBS          0x60Cu
+#define HW_REG_LOG_BASE           0x610u
+#define HW_REG_LOG_SIZE           0x614u
+#define HW_REG_LOG_HEAD           0x618u
+#define HW_REG_LOG_TAIL           0x61Cu
+#define HW_REG_LOG_DROPPED        0x620u
+#define HW_REG_RING_BASE(c)       (0x700u + 16u * (c))
+#define HW_REG_RING_SIZE(c)       (0x704u + 16u * (c))
+#define HW_REG_RING_TAIL(c)       (0x708u + 16u * (c))
+#define HW_REG_RING_CTRL(c)       (0x70Cu + 16u * (c))
+
+#define HW_PDMA_STATUS_READS(v)     ((v) & 0x1Fu)
+#define HW_PDMA_STATUS_READS_MAX(v) (((v) >> 8) & 0x1Fu)
+#define HW_PDMA_STATUS_SLOTS(v)     (((v) >> 16) & 0x3Fu)
+#define HW_PDMA_STATUS_LOG_FULL     (1u << 24)
+
+#define HW_RING_CTRL_ENABLE       (1u << 0)
+#define HW_RING_CTRL_DISABLE      (1u << 1)
+#define HW_RING_CTRL_RESTART      (1u << 2)
+#define HW_RING_CTRL_HEAD(v)      ((v) & 0xFFu)
+#define HW_RING_CTRL_ENABLED      (1u << 8)
+#define HW_RING_CTRL_STOPPED      (1u << 9)
+#define HW_RING_CTRL_BUSY         (1u << 10)
+#define HW_RING_CTRL_STATUS(v)    (((v) >> 11) & 0x7u)
+#define HW_RING_CTRL_CAUSE(v)     (((v) >> 16) & 0xFFu)
+#define HW_RING_CTRL_STATUS_WRITE_FAILED (1u << 24)
+
+/* Descriptor: eight 32-bit words, 32 bytes, words 6 and 7 unused */
+#define HW_DESC_BYTES             32u
+#define HW_DESC_SETUP(length, patterns) \
+  ((((uint32_t)(patterns) & 0xFFFFu) << 11) | (((uint32_t)(length) - 1u) & 0x7FFu))
+#define HW_DESC_CTRL_COST(cost)   ((uint32_t)(cost) & 0xFFFu)
+#define HW_DESC_CTRL_IRQ          (1u << 16)
+#define HW_DESC_CTRL_STOP         (1u << 17)
+#define HW_DESC_STATUS(v)         ((v) & 0x7u)
+#define HW_DESC_DONE              (1u << 7)
+#define HW_DESC_CAUSE(v)          (((v) >> 8) & 0xFFu)
+#define HW_DESC_FAILING(v)        (((v) >> 16) & 0xFFFFu)
+
+#define HW_STATUS_OK              0u
+#define HW_STATUS_FAIL            1u
+#define HW_STATUS_ERROR           2u
+#define HW_STATUS_FENCED          3u
+
+#define HW_CAUSE_NONE             0u
+#define HW_CAUSE_MALFORMED        1u
+#define HW_CAUSE_OVER_BUDGET      2u
+#define HW_CAUSE_AXI_DESC         3u
+#define HW_CAUSE_AXI_DATA         4u
+#define HW_CAUSE_AXI_LOG          5u
+#define HW_CAUSE_AXI_STATUS       6u
+#define HW_CAUSE_SCAN_ERROR       7u
+#define HW_CAUSE_RESULTS          8u
+
+/* Miscompare log record: four 32-bit words, 16 bytes */
+#define HW_LOG_RECORD_BYTES       16u
+#define HW_LOG_CLUSTER(w0)        ((w0) & 0xFu)
+#define HW_LOG_INDEX(w0)          (((w0) >> 8) & 0xFFu)
+#define HW_LOG_PATTERN(w0)        (((w0) >> 16) & 0xFFFFu)
+#define HW_LOG_FAIL_BITS(w1)      ((w1) & 0xFFFu)
 
 /* ===========================================================================
  * Allocator
