@@ -9,8 +9,10 @@ SIM_TEAM_INIT     ?= --two-state=random:{seed} --two-state-module {dut}
 export SIM_TEAM_CMD SIM_TEAM_INIT
 
 # Synthesis lint of the whole design: no latch, loop, undriven or multiply
-# driven net. The clock-gate wrapper is a cell, not logic to check.
-ELAB_CMD          ?= gatesyn lint --rules chip --no-latches --blackbox hw_clk_gate
+# driven net. The clock-gate wrapper is a cell, not logic to check, and the
+# RAM macro models are read as trusted files.
+ELAB_CMD          ?= gatesyn lint --rules chip --no-latches --blackbox hw_clk_gate \
+                     --ours dv/models/fakeram7_64x256.sv
 
 .PHONY: elab
 elab:
