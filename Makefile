@@ -26,9 +26,9 @@ all: lint test elab
 lint:
 	@set -e; for build in $(BUILDS); do \
 	  echo "lint: $$build"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -f rtl/hw_top.f --top-module hw_top \
+	  verilator --lint-only -Wall rtl/lint.vlt -f rtl/hw_top.f -f dv/models/macros.f --top-module hw_top \
 	    $(PARAMS_$$build); \
-	  slang -q --top hw_top $(PARAMS_$$build) -f rtl/hw_top.f; \
+	  slang -q --top hw_top $(PARAMS_$$build) -f rtl/hw_top.f -f dv/models/macros.f; \
 	done
 	cc -fsyntax-only -std=c99 -Wall -Wextra -pedantic -x c sw/include/hw_regs.h
 
