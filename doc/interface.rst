@@ -523,8 +523,12 @@ command names the unit the command was meant for, so the controller can
 release that unit. The scan host and the MBIST must keep accepting their
 stream and commands while ``abort_o`` is high, so the fence collects every
 credit. A packet whose body
-flits are still in the mesh when the fence starts is sunk to its tail. REQ
-and RSP traffic and the LRC are never fenced.
+flits are still in the mesh when the fence starts is sunk to its tail, even
+if the fence ends before the tail arrives. An ``LRC_CMD`` that reaches a
+fenced NI is answered FENCED like any other command. A command that was
+already in a unit's command buffer when the fence started is answered by
+that unit (an MBIST run ends ABORTED). REQ and RSP traffic and the LRC are
+never fenced.
 
 8.6 Redundancy analysis
 -----------------------
@@ -885,8 +889,15 @@ in the cycle after each write of ``POWER_BUDGET``. A ready job of a cluster
 that is draining or fenced is ended at once with status FENCED and blocks
 nothing.
 
+When several jobs end in one cycle, their end events are queued in order of
+cluster index.
+
 An admitted job's first packet is its ``SCAN_SETUP``, followed by its
-``SCAN_DATA`` packets in order (section 14.3). Its job timer starts at
+``SCAN_DATA`` packets in order (section 14.3). The ``SCAN_SETUP`` waits
+while a host SCAN packet of the cluster is not yet credited. A ``COMPL`` with
+status ERROR charged to a job's ``SCAN_SETUP`` means that the set-up ended a
+run that was in progress. It is counted but does not change the job's
+status. Its job timer starts at
 admission. The job enters Ending when its last packet has been sent, or when
 the DMA stops it after an error. It ends when every packet sent for it is
 credited and every answer to them has arrived, and its cost is released in
@@ -931,17 +942,23 @@ The round robin visits the classes in index order, the host class last.
 When it arrives at a class, the class's quantum is added to its deficit.
 While the class is eligible and its deficit is at least the length of its
 next packet, that packet is chosen and the length subtracted. The round
-robin then moves to the next class. A class that has no packet ready at all
-(no admitted job with a ready packet, or no pending host packet) has its
-deficit set to zero when it is passed. A class that is backlogged but
-waits for a credit or room keeps its deficit.
+robin then moves to the next class. A class that is not backlogged has its
+deficit set to zero when it is passed. A cluster class is backlogged while
+its admitted job has a packet ready or being fetched (``pkt_valid`` or
+``pkt_info.last`` not yet taken), and the host class while a host packet is
+pending. A backlogged class that waits for a packet, a credit or room keeps
+its deficit, which never exceeds its quantum plus 8 flits.
 
 A cluster that is draining or fenced keeps its share of the link as idle
-time. When the round robin arrives at it, the scheduler chooses no packet
-for as many cycles as the cluster's quantum, then moves on. Other clusters'
+time. When the round robin arrives at it, the scheduler places an idle slot
+of as many link cycles as the cluster's quantum in the order of chosen
+packets, so the slot starts after the tail of the packet chosen before it,
+then moves on. Other clusters'
 rates therefore do not change when a cluster is fenced. A weight written
 while traffic runs takes effect at the class's next quantum. A weight of 0
-is refused.
+is refused. A cluster can have at most 4 SCAN packets in flight (section 7),
+so a weight whose quantum is more than 4 packets is served in proportion
+only while the credit loop is shorter than the class's visit.
 
 10.5 Fencing
 ------------
@@ -951,12 +968,18 @@ ACTIVE, DRAINING and FENCED. ``fence_o`` to the cluster's NI is high in
 DRAINING and FENCED. An ACTIVE cluster starts to drain on any of these
 causes:
 
-* a fall of its synchronized ``pwr_ok_i``,
+* a fall of its synchronized ``pwr_ok_i``, or a low synchronized
+  ``pwr_ok_i`` while the cluster has a ready or admitted job,
 * a progress timer of one of its units reaching ``PROGRESS_TIMEOUT``,
 * its job timer reaching ``JOB_TIMEOUT`` (when that is not zero),
 * a host write of ``CL_CTRL`` with the fence bit.
 
-Each unit of a cluster has its own progress timer. The timer of a unit runs
+The synchronizer of ``pwr_ok_i`` resets to 0, so a cluster that is off
+when the fabric leaves reset is not fenced until a job is ready for it.
+
+Each unit of a cluster other than the LRC has its own progress timer. The
+LRC has none, because it is never fenced and a repair chain load can take
+longer than the timeout. The timer of a unit runs
 while that unit has a command that is not answered or, for the scan host,
 while the cluster has a SCAN packet that is not credited. It is cleared when
 it stops running and restarts from zero on each of that unit's own answers,
@@ -964,13 +987,19 @@ on each ``HEARTBEAT`` naming the unit and, for the scan host, on each SCAN
 credit. Traffic of another unit, such as register reads of a hung cluster,
 never restarts it. While all SCAN credits of a cluster are home the scan
 timer does not run, because a scan host waiting for data from the hub is not
-hung. ``PROGRESS_TIMEOUT`` takes 768 to 65,535 cycles, so a heartbeat sent
-every 512 cycles always arrives in time.
+hung. A timer expires when its count reaches or exceeds
+``PROGRESS_TIMEOUT``, and the job timer likewise with ``JOB_TIMEOUT``, so a
+timeout lowered below a running count takes effect at once.
+``PROGRESS_TIMEOUT`` takes 1,024 to 65,535 cycles, which leaves 512 cycles
+for a heartbeat sent every 512 cycles to reach the scheduler.
 
-In DRAINING no packet is sent to the cluster. The NI sinks every CTRL and
-SCAN packet that reaches it, returns its credits and answers each command
-(section 8.5). When all 4 CTRL and 4 SCAN credits of the cluster are home
-and no command is outstanding, the cluster is FENCED. In that cycle its
+In DRAINING no packet is chosen for the cluster. A packet chosen or taken
+before the cycle in which the cluster entered DRAINING is still sent whole.
+The NI sinks every CTRL and SCAN packet that reaches it, returns its credits
+and answers each command (section 8.5). When all 4 CTRL and 4 SCAN credits
+of the cluster are home and no command of the REGS, SCAN or MBIST unit is
+outstanding, the cluster is FENCED. An LRC command is answered by the LRC
+and does not hold the drain. In that cycle its
 admitted job ends with status FENCED, its cost is released, and interrupt
 bit 1 is raised. A release written to ``CL_CTRL`` while the cluster is
 FENCED is held pending and takes effect in the first cycle in which the
@@ -987,8 +1016,8 @@ Reads are allowed to both hosts, and writes need the lock (section 9.1).
 ==========  ======================  ====  ==================================================================
 Address     Name                    Type  Contents
 ==========  ======================  ====  ==================================================================
-0x104       ``PROGRESS_TIMEOUT``    RW    [15:0] progress timeout in cycles, reset 1,024. A write below 768
-                                          is refused.
+0x104       ``PROGRESS_TIMEOUT``    RW    [15:0] progress timeout in cycles, reset 1,024. A write below
+                                          1,024 is refused.
 0x108       ``POWER_BUDGET``        RW    [11:0] shift-power budget, reset 4,095
 0x10C       ``HOST_WEIGHT``         RW    [3:0] weight of the host class, reset 1. A write of 0 is refused.
 0x110       ``JOB_TIMEOUT``         RW    [31:0] job timeout in cycles from admission, 0 disables, reset 0
@@ -1206,14 +1235,15 @@ ring holds at most ``RING_SIZE - 1`` jobs.
 The DMA checks a fetched descriptor and passes a well-formed one to the
 scheduler, where it becomes the cluster's ready job (section 10.2). It may
 fetch the next descriptor of the ring while the current job runs, but that
-job becomes ready only after the current one has ended.
+job becomes ready only after the current job's status write has been
+answered.
 
 14.2 Descriptor
 ---------------
 
 A descriptor is eight 32-bit little-endian words, laid out as
-``pdma_desc_t``. The DMA reads words 0 to 3 and writes words 4 and 5 when
-the job ends. It never reads or writes words 6 and 7.
+``pdma_desc_t``. The DMA reads words 0 to 3 in one beat and writes words 4
+and 5 when the job ends. It never reads or writes words 6 and 7.
 
 ======  ==========  ==================================================================
 Word    Name        Contents
@@ -1241,9 +1271,11 @@ read and without reaching the scheduler.
 ``length`` is never zero in a well-formed descriptor, because ``N`` and
 ``L`` are at least 1.
 
-The end status is OK when the job received ``N`` results and none failed,
-FAIL when it received ``N`` results and some failed, FENCED when its cluster
-was fenced (section 10.5) and ERROR otherwise. The causes are listed below.
+The end status is decided in the following order. It is ERROR when an error
+was recorded for the job, and the first error recorded gives the cause. It
+is FENCED when the scheduler ended the job as FENCED (section 10.5). It is
+ERROR with cause RESULTS when the job received other than ``N`` results, FAIL
+when some results failed, and OK otherwise. The causes are listed below.
 
 =====  ================  ==========================================================
 Code   Cause             Meaning
@@ -1273,13 +1305,20 @@ except for the last.
 
 Each 64 bytes of pattern data is read by one AXI read of four beats into a
 staging slot, and each slot becomes the payload of one ``SCAN_DATA`` packet.
-The staging buffer has 32 slots of 64 bytes. Refill keeps every admitted
-cluster at two or more ready packets whenever its job has data left to
-read.
+The staging buffer has 32 slots of 64 bytes. A data read is issued only
+with a free slot reserved for it. Refill keeps every admitted cluster at 4
+packets landed or being fetched whenever its job has data left to read,
+with free slots given to such clusters in turn, so every admitted cluster has
+two or more ready packets when the round robin reaches it. A read is issued
+for a cluster as soon as one of its packets is taken. Descriptor data has
+its own buffer, and ``r_ready`` is high for every beat whose destination is
+reserved.
 
 The number of results that a ``SCAN_DATA`` packet of a job can cause is
 ``1 + floor(7 / L)``, at most 8. The DMA gives it with each packet, and the
-scheduler reserves that many job event entries (section 10.3).
+scheduler reserves that many job event entries (section 10.3). A packet's
+reservation lasts until its credit, so jobs with ``L`` below 8 are limited
+by the 32 answer entries, not by the link.
 
 14.4 Miscompare log
 -------------------
@@ -1289,7 +1328,10 @@ ring as one 16-byte record, in the order the results arrive. The ring is
 ``LOG_SIZE`` records from ``LOG_BASE``. The DMA writes at ``LOG_TAIL`` and
 software reads from ``LOG_HEAD``. A record that would make the tail equal to
 the head is dropped and counted in ``LOG_DROPPED``, so the ring holds at
-most ``LOG_SIZE - 1`` records. A ring with ``LOG_SIZE`` below 2 drops every
+most ``LOG_SIZE - 1`` records. Records wait for the write channel in a
+buffer of 8. A record that finds the buffer full is also dropped and
+counted, so that a slow memory never holds back the job events of other
+clusters. A ring with ``LOG_SIZE`` below 2 drops every
 record. The record is laid out as ``pdma_log_t``, as follows.
 
 ======  ==================================================================
@@ -1309,7 +1351,8 @@ answered.
 14.5 Job end and errors
 -----------------------
 
-The DMA takes the scheduler's job events in order. It counts each result
+The DMA takes the scheduler's job events in order, one in every cycle, and
+never waits on an AXI transfer to take one. It counts each result
 and each failing result of a job, writes failing results to the log and, at
 the job's end event, writes words 4 and 5 of the descriptor with one beat of
 strobe 0x00FF at ``descriptor + 16``. It then advances the head, pulses
@@ -1319,17 +1362,20 @@ or bit 5 if the status is ERROR, and fetches the next descriptor.
 An AXI error response (SLVERR or DECERR) on any beat of a descriptor or
 data read, or on a log write, ends the cluster's job with status ERROR and
 the access's cause. After a data or log error the DMA issues no further
-read for the job and stops offering its packets. The job then ends as in
-section 10.2. An error on the status write is shown in ``RING_CTRL`` and
-raises bit 5. After any job that ends ERROR, and after a job with the stop
-bit, the ring stops until software restarts it. Other rings go on.
+read for the job, frees its staged slots and offers no further packet of
+it. ``job_stop`` is never high in a cycle in which ``pkt_valid`` of the
+cluster is high, and a packet taken before it is streamed whole. The job
+then ends as in section 10.2. An error on the status write is shown in
+``RING_CTRL``, raises bit 5 and stops the ring. After any job that ends
+ERROR, and after a job with the stop bit, the ring stops until software
+restarts it. Other rings go on.
 
 14.6 AXI use
 ------------
 
 The master uses ID 0 for every transfer, INCR bursts of 16-byte beats
-(``size`` 4), ``cache`` 0b0011 and ``prot`` 0. A descriptor read is a burst
-of 2 beats, a data read 4 beats, and a log or status write 1 beat. At most 16
+(``size`` 4), ``cache`` 0b0011 and ``prot`` 0. A descriptor read is 1
+beat, a data read 4 beats, and a log or status write 1 beat. At most 16
 reads are outstanding, counted from the ``AR`` handshake to the last ``R``
 beat, and at most 4 writes, counted from the ``AW`` handshake to the ``B``
 response. The master raises ``aw_valid`` and ``w_valid`` of one write
@@ -1365,9 +1411,11 @@ Address     Name                    Type  Contents
                                           ``LOG_SIZE`` is refused.
 0x61C       ``LOG_TAIL``            RO    [15:0] next record that the DMA writes
 0x620       ``LOG_DROPPED``         RO    [15:0] records dropped, saturating, cleared by ``PDMA_CTRL``
-0x700+16c   ``RING_BASE[c]``        RW    [31:5] ring base, [4:0] zero. Refused while the ring is enabled.
+0x700+16c   ``RING_BASE[c]``        RW    [31:5] ring base, [4:0] zero. Refused while the ring is enabled
+                                          or a job of it is in progress.
 0x704+16c   ``RING_SIZE[c]``        RW    [8:0] descriptors in the ring, 2 to 256. A write also sets head
-                                          and tail to 0. Refused while enabled or out of range.
+                                          and tail to 0. Refused while enabled, while a job is in
+                                          progress, or out of range.
 0x708+16c   ``RING_TAIL[c]``        RW    [7:0] next descriptor that software writes. A value at or above
                                           ``RING_SIZE`` is refused.
 0x70C+16c   ``RING_CTRL[c]``        RW    Write: [0] enable, [1] disable, [2] restart after a stop.
@@ -1415,3 +1463,7 @@ shows the head of a taken packet no later than the second cycle after the
 take or after the previous packet's tail was taken, whichever is later, and
 then one flit each cycle, so that the link carries back-to-back packets.
 A job's ``job_stop`` comes at most once, and no take of that job follows it.
+``pkt_valid`` of a job's ``SCAN_SETUP`` is offered from the cycle after
+admission, because it needs no data. ``job_valid[c]`` is low in the cycle
+after the DMA takes the cluster's end event, and the scheduler considers a
+new job of the cluster only from that cycle on.

@@ -606,7 +606,7 @@ package hw_pkg;
   localparam int unsigned WeightWidth = 4;
   localparam int unsigned QuantumFlits = MaxPacketFlits;
   localparam int unsigned HostClass = MaxClusters;
-  localparam int unsigned MinProgressTimeout = 768;
+  localparam int unsigned MinProgressTimeout = 1024;
 
   typedef enum logic [7:0] {
     JOB_CAUSE_NONE        = 8'd0,

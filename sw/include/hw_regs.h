@@ -86,7 +86,7 @@
 #define HW_CL_STATUS_OUTSTANDING(v)  (((v) >> 8) & 0xFu)
 #define HW_CL_STATUS_CHAIN_LOADED (1u << 12)
 
-#define HW_PROGRESS_TIMEOUT_MIN   768u
+#define HW_PROGRESS_TIMEOUT_MIN   1024u
 #define HW_JOB_STATUS_COST(v)     ((v) & 0x1FFFu)
 #define HW_JOB_STATUS_ADMITTED(v) (((v) >> 16) & 0x1Fu)
 #define HW_JOB_STATUS_READY(v)    (((v) >> 24) & 0x1Fu)
