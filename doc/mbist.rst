@@ -111,6 +111,7 @@ Data of the run's last read sampled           ``m``
 ``bira_end_o`` high                           from ``m + 7``, one cycle
 ``test_en`` low                               from ``m + 8``
 ``COMPL`` on ``msg_o`` (earliest)             from ``m + 8``
+First ``HEARTBEAT`` on ``msg_o`` (earliest)   from ``c + 514``
 ============================================  =====================================
 
 3.3 Failing words and reports
@@ -122,14 +123,25 @@ word. Every failing word is passed on ``bira_fail_o`` and counted. The first
 run's tag, ``mbist_fail_fields_t`` in the head and the failing bits (read
 data xor expected) in tail bits [31:0]. The log entries are the report
 queue, so a report is never dropped and the sequence never stalls for
-``msg_ready_i``. Messages are sent in this order of priority: reports, a
-heartbeat, then the ``COMPL``, which always follows the last report.
+``msg_ready_i``. Messages are sent in this order of priority: a heartbeat,
+reports, then the ``COMPL``, which always follows the last report.
 
-A ``HEARTBEAT`` with ``fields[1:0] = UNIT_MBIST`` and tag zero is sent every
-512 cycles from the start of a run to its end. A heartbeat still waiting when
-the ``COMPL`` is sent is dropped.
+3.4 Heartbeat
+-------------
 
-3.4 End of a run
+A ``HEARTBEAT`` with ``fields[1:0] = UNIT_MBIST``, the other field bits zero
+and tag zero falls due after every 512 cycles of a run. The count restarts
+when a run starts and covers every cycle from edge ``c + 1`` of section 3.2
+to the end of the hold (section 3.5), whether or not the sequence is
+issuing. The first heartbeat therefore falls due at edge ``c + 513``. A
+refused command starts no run and causes no heartbeat.
+
+A heartbeat that falls due is loaded into the message register as soon as
+the register is free, ahead of any waiting report. Because it also goes
+ahead of the ``COMPL``, every heartbeat of a run is sent before the run's
+``COMPL``, and none is sent between runs. At most one heartbeat waits.
+
+3.5 End of a run
 ----------------
 
 The sequence stops at once when ``abort_i`` is high or ``pwr_ok_i`` is low.
@@ -160,6 +172,12 @@ without analyser pulses, in the cases below.
 
 The SRAM number is not checked against the build, so a run on an SRAM that
 the cluster does not have reads back whatever the cluster returns.
+
+The command buffer keeps taking commands while ``abort_i`` is high, so the
+network interface can hand over a command that it decided on before a fence
+started. Such a command starts a run that issues no operation and ends
+ABORTED after the hold, with ``bira_start_o`` and ``bira_end_o`` pulsed and
+``bira_usable_o`` low.
 
 4. Registers
 ============
@@ -197,6 +215,23 @@ flight, that reports never outnumber the log and precede the ``COMPL``, that
 ``MBIST_PROGRAM`` is written only while idle, and that ``bira_usable_o`` is
 high only with ``bira_end_o``.
 
+The heartbeat assertions are listed below. ``MbistBeatPeriod_A`` compares the
+heartbeats due in the current run with the run's cycles counted by a
+separate 32-bit counter, which is left out of synthesis.
+
+===========================  ===================================================
+Assertion                    Property
+===========================  ===================================================
+``MbistBeatPeriod_A``        Heartbeats due in a run equal its cycles divided
+                             by 512, rounded down
+``MbistBeatInRun_A``         A heartbeat falls due only in a run
+``MbistBeatWhenFree_A``      A waiting heartbeat is loaded whenever the message
+                             register is free
+``MbistBeatBeforeCompl_A``   No ``COMPL`` is loaded while a heartbeat waits
+``MbistBeatMessage_A``       A heartbeat carries no data
+``MbistBeatFields_A``        A heartbeat names ``UNIT_MBIST`` and has tag zero
+===========================  ===================================================
+
 6. Implementation
 =================
 
@@ -204,5 +239,6 @@ The element fetch is a 16-to-1 multiplexer read one element ahead, so the
 change of element costs no cycle. The 32-bit compare is split into an xor
 with 8-bit group reductions and a final 4-bit reduction. Synthesis of the
 unit alone for the slow ASAP7 corner at 2.78 ns, with 500 ps of delay on
-every input and output, met the clock with an estimated 645 ps of slack in
-about 4,000 cells, 1,180 of them registers.
+every input and output, met the clock with an estimated 1,526 ps of slack in
+about 4,700 cells, 1,177 of them registers. The assertion counters are not
+synthesized.

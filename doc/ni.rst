@@ -280,29 +280,69 @@ Single-flit packet valid on a client stream    2
 ==========
 
 The cluster is fenced while ``fence_i`` is high or ``pwr_ok_i`` is low.
-``abort_o`` follows that condition in the same cycle. REQ and RSP are never
-fenced.
+``abort_o`` follows that condition in the same cycle, so the scan host and
+the MBIST end any run. REQ and RSP are never fenced, and the LRC keeps its
+RSP stream and its REQ injection throughout.
 
-While fenced, every CTRL command whose decision falls in the fence is
-answered by a ``COMPL`` from the register unit with status FENCED, or
-ABORTED when ``fence_i`` is low and only power is low. The ``unit`` field is
-the unit the command was for (REGS for malformed packets), so the
-controller can release that unit's outstanding command. No register access
-is made and no unit command is issued. The credit is returned as for any
-other command.
+While fenced, the NI sinks every CTRL and SCAN packet that reaches it and
+returns every credit for them. Inbound VC buffers drain into the queues as
+usual, so each flit frees its buffer entry and its link credit is returned
+whether the packet is delivered or sunk. The outcome for each kind of packet
+is given below.
+
+=======================================  ==============================================
+Packet                                   Outcome
+=======================================  ==============================================
+CTRL command decided while fenced        ``COMPL`` from the register unit, FENCED or
+                                         ABORTED, CTRL credit at the decision
+CTRL packet whose head was taken before  Sunk to its tail and answered as above, even
+or during the fence                      when the fence ends before the tail arrives
+SCAN head at the queue front while       Sunk to its tail, SCAN credit when the tail is
+fenced, not yet offered                  dropped
+SCAN head offered on ``rx[SCAN]``        Delivered whole to the scan host, which
+before the fence                         consumes it under ``abort_o`` and releases it
+Command held in the output register      Handed to its unit, which answers it (the
+when the fence starts                    MBIST ends ABORTED)
+=======================================  ==============================================
+
+9.1 CTRL commands
+-----------------
+
+The dispatch decides at the tail. A command is fenced when the fence is high
+in the cycle of its decision, or was high in any cycle since its head was
+taken. The second case keeps a two-flit ``REG_WR`` whose head arrived before
+a short fence from being executed when its tail arrives after the fence.
+
+A fenced command is answered by a ``COMPL`` with status FENCED, or ABORTED
+when ``fence_i`` is low and only power is low. When the fence has already
+ended at the decision, the status of its last cycle is used. The ``unit``
+field is the unit the command was for (REGS for malformed packets), so the
+controller can release that unit's outstanding command. An ``LRC_CMD`` is
+fenced like any other command. No register access is made and no unit
+command is issued. The CTRL credit is returned as for any other command, in
+the cycle the register unit takes the command.
+
+9.2 SCAN packets
+----------------
 
 The SCAN sink decides at each head. A head that reaches the front of the
 SCAN queue while fenced is sunk with the rest of its packet, including body
 flits that arrive after the fence ends, and the NI returns its credit when
-the tail is dropped. A packet whose head was offered to the scan host
-before the fence is delivered whole and credited by ``scan_release_i``.
-Packets are never cut, and a head offered on ``rx[SCAN]`` is never
-withdrawn.
+the tail is dropped. Packets already in the queue when the fence starts are
+sunk in turn as their heads reach the front. A packet whose head was offered
+to the scan host before the fence is delivered whole and credited by
+``scan_release_i``. Packets are never cut, and a head offered on
+``rx[SCAN]`` is never withdrawn.
 
-The scan host and the units must keep taking the SCAN stream and their
-commands while ``abort_o`` is high. A command already held in the output
-register when the fence starts is still handed to its unit, which ends it
-under ``abort_o``.
+9.3 Units under abort
+---------------------
+
+The scan host and the MBIST must keep taking the SCAN stream and their
+commands while ``abort_o`` is high, so that every packet inside the NI
+leaves it and every credit returns. The controller therefore sees all 4 CTRL
+and all 4 SCAN credits home once the last packet it sent has reached the NI
+and been processed. A command already held in the output register when the
+fence starts is still handed to its unit, which ends it under ``abort_o``.
 
 10. Reset
 =========
@@ -323,3 +363,25 @@ order queue and answer queue, packet framing on each inbound VC (no
 interleaving) and on each outbound queue, whole-packet injection, injection
 only with a credit and a head only on a free VC, a one-hot ``cmd_valid_o``,
 and credit counters within range.
+
+The fence has assertions of its own, listed below.
+
+===========================  ===================================================
+Assertion                    Property
+===========================  ===================================================
+``NiAbortWhileFenced_A``     ``abort_o`` is high exactly while ``fence_i`` is
+                             high or ``pwr_ok_i`` is low
+``DispatchFencedNoCmd_A``    No command is loaded for a unit while fenced
+``DispatchFencedReject_A``   A command decided while fenced goes to the
+                             register unit as a reject
+``DispatchFencedStatus_A``   Its answer carries the status of the fence
+``DispatchFenceHeld_A``      A fence seen in mid-packet is held only while a
+                             packet is open
+``SinkFreshHead_A``          A head that reaches the sink while fenced and was
+                             not offered before is never offered
+``SinkWholeSunk_A``          Every flit of a sunk packet, up to its tail, is
+                             sunk and never offered
+``SinkWholeDelivered_A``     A packet whose head was delivered is never cut
+``SinkCreditAtTail_A``       The credit of a sunk packet is returned at its
+                             tail only
+===========================  ===================================================

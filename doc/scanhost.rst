@@ -99,6 +99,8 @@ Shift offered on ``scan_req_o`` (earliest)     from ``f + 1``
 Shift taken, response sampled                  ``s``
 Result of a window ending at that shift        written to the queue at ``s + 3``
 ``msg_valid_o`` of that result (earliest)      from ``s + 4``
+``HEARTBEAT`` on ``msg_o`` (earliest) for a    from ``s + 1``
+run's 512th shift, taken at ``s``
 Packet's last message taken                    ``a``
 ``scan_release_o`` high                        from ``a``, one cycle
 =============================================  ================================
@@ -131,12 +133,23 @@ after every earlier message has been taken. The queue is never overrun,
 because a slice is issued only while the queue has room for an event from
 every shift still in flight.
 
-A ``HEARTBEAT`` with ``fields[1:0] = UNIT_SCAN`` and tag zero is sent after
-every 512 shift or capture edges of a run. A cluster that holds ``ready`` low
-therefore stops the heartbeats, and the scheduler's progress timer can fence
-it. A heartbeat takes the message register ahead of the event queue.
+3.5 Heartbeat
+-------------
 
-3.5 Errors and abort
+A ``HEARTBEAT`` with ``fields[1:0] = UNIT_SCAN``, the other field bits zero
+and tag zero falls due at every 512th shift of a run. The count restarts at
+each ``SCAN_SETUP`` that is applied, and only shifts taken by the cluster
+count, not captures. A cluster that holds ``ready`` low therefore stops the
+heartbeats, and the scheduler's progress timer can fence it. Outside a run
+nothing is shifted, so no heartbeat falls due.
+
+A heartbeat that falls due takes the message register as soon as the
+register is free, ahead of the event queue. It never splits a result from
+the packet release that follows it, because a release waits for its
+packet's last message. At most one heartbeat waits. Should the register be
+held for another 512 shifts, the two are sent as one.
+
+3.6 Errors and abort
 --------------------
 
 The cases that end in a ``COMPL`` from the scan host are listed below. The
@@ -159,7 +172,9 @@ withdrawn in the same cycle and the port stays idle. Shifts that were already
 taken are compared and their results are sent. The rest of the packet in
 progress is consumed without an answer and the packet is released. A
 ``SCAN_DATA`` packet that starts after the abort is outside a run. The counts
-and the log keep their values until the next ``SCAN_SETUP``.
+and the log keep their values until the next ``SCAN_SETUP``. Packets are
+taken and released while ``abort_i`` is high without waiting for
+``scan_rsp_i.ready``, so every SCAN credit of a fenced cluster returns.
 
 A ``SCAN_SETUP`` longer than one flit has its extra flits dropped without an
 answer. A ``SCAN_DATA`` packet of one flit carries no slice and is released
@@ -197,6 +212,22 @@ queue is never pushed from two sources or while full, and that
 ``scan_release_o`` never precedes the acceptance of its packet's last
 message.
 
+The heartbeat assertions are listed below. ``ScanBeatPeriod_A`` compares the
+heartbeats due in the current run with shifts counted at the scan port by a
+separate 32-bit counter, which is left out of synthesis.
+
+=========================  =====================================================
+Assertion                  Property
+=========================  =====================================================
+``ScanBeatPeriod_A``       Heartbeats due in a run equal its shifts divided by
+                           512, rounded down
+``ScanNoShiftAtStart_A``   No shift is taken in the cycle a run starts
+``ScanBeatWhenFree_A``     A waiting heartbeat is loaded whenever the message
+                           register is free
+``ScanBeatMessage_A``      A heartbeat ends no packet
+``ScanBeatFields_A``       A heartbeat names ``UNIT_SCAN`` and has tag zero
+=========================  =====================================================
+
 6. Implementation
 =================
 
@@ -204,4 +235,5 @@ The longest logic paths are the 16-bit masked compare and the population
 count, which are split over two pipeline stages, and the set-up decode into
 the event queue. Synthesis of the unit alone for the slow ASAP7 corner at
 2.78 ns, with 500 ps of delay on every input and output, met the clock with
-an estimated 298 ps of slack in about 4,000 cells, 1,250 of them registers.
+an estimated 1,067 ps of slack in about 4,700 cells, 1,249 of them registers.
+The assertion counters are not synthesized.

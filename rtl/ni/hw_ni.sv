@@ -129,6 +129,8 @@ module hw_ni #(
     assign fence_status = fence_i ? STATUS_FENCED : STATUS_ABORTED;
     assign abort_o      = fenced;
 
+    `HW_ASSERT(NiAbortWhileFenced_A, abort_o == (fence_i || !pwr_ok_i))
+
     // ========================================================================
     // Client streams
     // ========================================================================

@@ -74,6 +74,32 @@ module hw_ni_dispatch (
   end
 
   // ==========================================================================
+  // Fence
+  // ==========================================================================
+
+  // A packet that sees the fence between head and tail is sunk, even when the
+  // fence ends before its tail arrives
+  logic    fence_seen_q;
+  status_e fence_seen_status_q;
+  logic    fenced;
+  status_e fence_status;
+
+  assign fenced       = fenced_i || fence_seen_q;
+  assign fence_status = fenced_i ? fence_status_i : fence_seen_status_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_seen_q        <= 1'b0;
+      fence_seen_status_q <= STATUS_FENCED;
+    end else if (take && in_flit_i.tail) begin
+      fence_seen_q <= 1'b0;
+    end else if (fenced_i && (absorb || have_head_q)) begin
+      fence_seen_q        <= 1'b1;
+      fence_seen_status_q <= fence_status_i;
+    end
+  end
+
+  // ==========================================================================
   // Decode
   // ==========================================================================
 
@@ -99,7 +125,7 @@ module hw_ni_dispatch (
 
   // Flit count must match the type, two for REG_WR and one for the others
   assign malformed  = !known || (two_flits ? (!have_head_q || long_q) : have_head_q);
-  assign to_regs    = fenced_i || malformed || (unit == UNIT_REGS);
+  assign to_regs    = fenced || malformed || (unit == UNIT_REGS);
   assign unused_head = ^{head.dst, head.src, head.len, head.la_port};
 
   always_comb begin
@@ -107,8 +133,8 @@ module hw_ni_dispatch (
     regs_cmd_o.addr   = head.fields[RegAddrWidth-1:0];
     regs_cmd_o.wdata  = in_flit_i.payload[31:0];
     regs_cmd_o.unit   = malformed ? UNIT_REGS : unit;
-    regs_cmd_o.status = fenced_i ? fence_status_i : STATUS_ERROR;
-    if (fenced_i || malformed) begin
+    regs_cmd_o.status = fenced ? fence_status : STATUS_ERROR;
+    if (fenced || malformed) begin
       regs_cmd_o.op = REGS_OP_REJECT;
     end else if (head.mtype == MSG_REG_WR) begin
       regs_cmd_o.op = REGS_OP_WRITE;
@@ -167,6 +193,11 @@ module hw_ni_dispatch (
   assign credits_o    = 2'(regs_valid_o && regs_ready_i) + 2'(cmd_done);
 
   `HW_ASSERT(DispatchNoStray_A, !stray)
+  `HW_ASSERT(DispatchFencedNoCmd_A, fenced |-> !load_cmd)
+  `HW_ASSERT(DispatchFencedReject_A, fenced_i && regs_valid_o |-> regs_cmd_o.op == REGS_OP_REJECT)
+  `HW_ASSERT(DispatchFencedStatus_A,
+             fenced_i && regs_valid_o |-> regs_cmd_o.status == fence_status_i)
+  `HW_ASSERT(DispatchFenceHeld_A, fence_seen_q |-> have_head_q)
   `HW_ASSERT(DispatchCmdOneHot_A, $onehot0(cmd_valid_q))
   `HW_ASSERT(DispatchCmdUnit_A, !cmd_valid_q[UNIT_REGS] && !cmd_valid_q[UNIT_SCAN])
   `HW_ASSERT_HANDSHAKE(DispatchCmdHandshake_A, cmd_valid_o != '0, cmd_done, {cmd_valid_o, cmd_o})

@@ -50,6 +50,10 @@ module hw_ni_sink (
   end
 
   `HW_ASSERT(SinkFraming_A, take |-> (in_flit_i.head == !mid_q))
+  `HW_ASSERT(SinkFreshHead_A, fenced_i && in_valid_i && !mid_q && !offered_q |-> !out_valid_o)
+  `HW_ASSERT(SinkWholeSunk_A, mid_q && sink_q |-> sinking && !out_valid_o)
+  `HW_ASSERT(SinkWholeDelivered_A, mid_q && !sink_q |-> !sinking)
+  `HW_ASSERT(SinkCreditAtTail_A, sunk_o |-> (mid_q ? sink_q : in_flit_i.head))
   `HW_ASSERT_HANDSHAKE(SinkOutHandshake_A, out_valid_o, out_ready_i, out_flit_o)
 
 endmodule

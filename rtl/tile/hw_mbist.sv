@@ -261,11 +261,11 @@ module hw_mbist
   // Fail count, log and reports
   // ==========================================================================
 
-  fail_word_t                   log_q          [MbistFailReports];
-  logic       [LogIndexWidth:0] log_count_q;
-  logic       [LogIndexWidth:0] sent_q;
-  logic                         report_load;
-  logic                         report_pending;
+  fail_word_t                  log_q          [MbistFailReports];
+  logic       [LogSlotWidth:0] log_count_q;
+  logic       [LogSlotWidth:0] sent_q;
+  logic                        report_load;
+  logic                        report_pending;
 
   assign report_pending = (sent_q != log_count_q);
 
@@ -281,7 +281,7 @@ module hw_mbist
     end else begin
       if (fail_valid) begin
         fail_count_q <= fail_count_q + 1'b1;
-        if (log_count_q != (LogIndexWidth + 1)'(MbistFailReports)) begin
+        if (log_count_q != (LogSlotWidth + 1)'(MbistFailReports)) begin
           log_count_q <= log_count_q + 1'b1;
         end
       end
@@ -293,8 +293,8 @@ module hw_mbist
 
   // The log doubles as the report queue, so a report is never dropped
   always_ff @(posedge clk_i) begin
-    if (fail_valid && (log_count_q != (LogIndexWidth + 1)'(MbistFailReports))) begin
-      log_q[log_count_q[LogIndexWidth-1:0]] <= fail_word;
+    if (fail_valid && (log_count_q != (LogSlotWidth + 1)'(MbistFailReports))) begin
+      log_q[log_count_q[LogSlotWidth-1:0]] <= fail_word;
     end
   end
 
@@ -305,9 +305,11 @@ module hw_mbist
   logic [HeartbeatWidth-1:0] beat_count_q;
   logic                      beat_pending_q;
   logic                      beat_load;
+  logic                      beat_due;
   logic                      active;
 
-  assign active = (state_q == MBIST_RUN) || (state_q == MBIST_HOLD);
+  assign active   = (state_q == MBIST_RUN) || (state_q == MBIST_HOLD);
+  assign beat_due = active && (beat_count_q == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,11 +321,7 @@ module hw_mbist
       end else if (active) begin
         beat_count_q <= beat_count_q + 1'b1;
       end
-      if (beat_load || compl_load) begin
-        beat_pending_q <= 1'b0;
-      end else if (active && (beat_count_q == '1)) begin
-        beat_pending_q <= 1'b1;
-      end
+      beat_pending_q <= (beat_pending_q && !beat_load) || beat_due;
     end
   end
 
@@ -339,7 +337,7 @@ module hw_mbist
   compl_fields_t      compl_fields;
 
   assign msg_free = !msg_valid_q || msg_ready_i;
-  assign report   = log_q[sent_q[LogIndexWidth-1:0]];
+  assign report   = log_q[sent_q[LogSlotWidth-1:0]];
 
   always_comb begin
     report_fields       = '0;
@@ -363,7 +361,13 @@ module hw_mbist
     compl_load  = 1'b0;
 
     if (msg_free) begin
-      if (report_pending) begin
+      if (beat_pending_q) begin
+        beat_load    = 1'b1;
+        msg_valid_d  = 1'b1;
+        msg_d        = '0;
+        msg_d.mtype  = MSG_HEARTBEAT;
+        msg_d.fields = FieldsWidth'(UNIT_MBIST);
+      end else if (report_pending) begin
         report_load    = 1'b1;
         msg_valid_d    = 1'b1;
         msg_d          = '0;
@@ -372,12 +376,6 @@ module hw_mbist
         msg_d.fields   = report_fields;
         msg_d.has_data = 1'b1;
         msg_d.data     = PayloadWidth'(report.bits);
-      end else if (beat_pending_q) begin
-        beat_load    = 1'b1;
-        msg_valid_d  = 1'b1;
-        msg_d        = '0;
-        msg_d.mtype  = MSG_HEARTBEAT;
-        msg_d.fields = FieldsWidth'(UNIT_MBIST);
       end else if (state_q == MBIST_REPORT) begin
         compl_load   = 1'b1;
         msg_valid_d  = 1'b1;
@@ -409,7 +407,7 @@ module hw_mbist
   logic                               reg_hit;
   logic                               busy;
   logic       [                  7:0] reg_offset;
-  logic       [    LogIndexWidth-1:0] log_index;
+  logic       [     LogSlotWidth-1:0] log_index;
   logic       [ElementIndexWidth-1:0] element_index;
   logic                               program_write;
   fail_word_t                         log_entry;
@@ -420,7 +418,7 @@ module hw_mbist
   assign busy          = (state_q != MBIST_IDLE) || cmd_full_q;
   assign log_index     = reg_offset[5:3];
   assign element_index = reg_offset[5:2];
-  assign log_entry     = ((LogIndexWidth + 1)'(log_index) < log_count_q) ? log_q[log_index] : '0;
+  assign log_entry     = ((LogSlotWidth + 1)'(log_index) < log_count_q) ? log_q[log_index] : '0;
 
   always_comb begin
     reg_rsp_d     = '0;
@@ -502,7 +500,34 @@ module hw_mbist
   `HW_ASSERT(MbistProgramIdle_A, program_write |-> !busy)
   `HW_ASSERT(MbistBiraEndUsable_A, bira_usable_o |-> bira_end_o)
   `HW_ASSERT(MbistRegKnown_A, reg_hit |-> !$isunknown(reg_req_i))
+  `HW_ASSERT(MbistBeatInRun_A, beat_due |-> active)
+  `HW_ASSERT(MbistBeatWhenFree_A, beat_pending_q && msg_free |-> beat_load)
+  `HW_ASSERT(MbistBeatBeforeCompl_A, compl_load |-> !beat_pending_q)
+  `HW_ASSERT(MbistBeatMessage_A, beat_load |-> msg_d.mtype == MSG_HEARTBEAT && !msg_d.has_data)
+  `HW_ASSERT(MbistBeatFields_A,
+             beat_load |-> (msg_d.tag == '0) && (msg_d.fields == FieldsWidth'(UNIT_MBIST)))
   `HW_ASSERT_KNOWN(MbistMsgValidKnown_A, msg_valid_o)
   `HW_ASSERT_KNOWN(MbistCmdReadyKnown_A, cmd_ready_o)
+
+`ifndef HW_NO_ASSERT
+  // Cycles and heartbeats of the current run, counted apart from the design
+  logic [31:0] run_cycles_q;
+  logic [31:0] run_beats_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_cycles_q <= '0;
+      run_beats_q  <= '0;
+    end else if (start) begin
+      run_cycles_q <= '0;
+      run_beats_q  <= '0;
+    end else begin
+      run_cycles_q <= run_cycles_q + 32'(active);
+      run_beats_q  <= run_beats_q + 32'(beat_due);
+    end
+  end
+
+  `HW_ASSERT(MbistBeatPeriod_A, run_beats_q == (run_cycles_q >> $clog2(HeartbeatPeriod)))
+`endif
 
 endmodule

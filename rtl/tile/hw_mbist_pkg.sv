@@ -14,7 +14,7 @@ package hw_mbist_pkg;
   localparam int unsigned OpIndexWidth = $clog2(MaxOps);
   localparam int unsigned MaxLatency = 4;
   localparam int unsigned MaxRowBits = 10;
-  localparam int unsigned LogIndexWidth = $clog2(MbistFailReports);
+  localparam int unsigned LogSlotWidth = $clog2(MbistFailReports);
   localparam int unsigned HeartbeatWidth = $clog2(HeartbeatPeriod);
   localparam int unsigned HoldCycles = 4;
   localparam logic [SramDataWidth-1:0] OddBits = 32'hAAAA_AAAA;

@@ -82,13 +82,13 @@ module hw_scanhost
   logic                              run_start;
   logic                              run_active;
   logic                              waiting;
-  logic                              progress;
+  logic                              shifted;
   logic                              result_valid;
   scan_event_t                       result_event;
   logic        [                1:0] in_flight;
   logic        [   PatternWidth-1:0] patterns;
   logic        [   PatternWidth-1:0] fails;
-  logic        [  LogIndexWidth-1:0] log_index;
+  logic        [   LogSlotWidth-1:0] log_index;
   scan_log_t                         log_entry;
   logic        [EventCountWidth-1:0] event_count;
 
@@ -113,7 +113,7 @@ module hw_scanhost
       .run_start_o  (run_start),
       .run_active_o (run_active),
       .waiting_o    (waiting),
-      .progress_o   (progress)
+      .shifted_o    (shifted)
   );
 
   hw_scanhost_cmp u_cmp (
@@ -174,28 +174,25 @@ module hw_scanhost
   // ==========================================================================
 
   logic [HeartbeatWidth-1:0] beat_count_q;
+  logic                      beat_due;
   logic beat_pending_q, beat_pending_d;
   logic beat_load;
+
+  // Only shifts count, so a cluster that holds ready low sends no heartbeat
+  assign beat_due = shifted && (beat_count_q == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_count_q <= '0;
     end else if (run_start) begin
       beat_count_q <= '0;
-    end else if (progress) begin
+    end else if (shifted) begin
       beat_count_q <= beat_count_q + 1'b1;
     end
   end
 
-  always_comb begin
-    beat_pending_d = beat_pending_q;
-    if (beat_load) begin
-      beat_pending_d = 1'b0;
-    end
-    if (progress && (beat_count_q == '1)) begin
-      beat_pending_d = 1'b1;
-    end
-  end
+  // One heartbeat waits at most, and it takes the message register when free
+  assign beat_pending_d = (beat_pending_q && !beat_load) || beat_due;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,8 +351,34 @@ module hw_scanhost
   `HW_ASSERT(ScanReleaseAfterLast_A, release_q |-> $past(msg_valid_q && msg_ready_i && msg_end_q)
                                      || $past(event_pop && !event_has_msg))
   `HW_ASSERT(ScanRegKnown_A, reg_hit |-> !$isunknown(reg_req_i))
+  `HW_ASSERT(ScanNoShiftAtStart_A, !(run_start && shifted))
+  `HW_ASSERT(ScanBeatWhenFree_A, beat_pending_q && msg_free |-> beat_load)
+  `HW_ASSERT(ScanBeatMessage_A, beat_load |-> msg_d.mtype == MSG_HEARTBEAT && !msg_end_d)
+  `HW_ASSERT(ScanBeatFields_A,
+             beat_load |-> (msg_d.tag == '0) && (msg_d.fields == FieldsWidth'(UNIT_SCAN)))
   `HW_ASSERT_KNOWN(ScanMsgValidKnown_A, msg_valid_o)
   `HW_ASSERT_KNOWN(ScanReleaseKnown_A, scan_release_o)
   `HW_ASSERT_KNOWN(ScanReadyKnown_A, scan_ready_o)
+
+`ifndef HW_NO_ASSERT
+  // Shifts and heartbeats of the current run, counted apart from the design
+  logic [31:0] run_shifts_q;
+  logic [31:0] run_beats_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_shifts_q <= '0;
+      run_beats_q  <= '0;
+    end else if (run_start) begin
+      run_shifts_q <= '0;
+      run_beats_q  <= '0;
+    end else begin
+      run_shifts_q <= run_shifts_q + 32'(scan_req_o.shift && scan_rsp_i.ready);
+      run_beats_q  <= run_beats_q + 32'(beat_due);
+    end
+  end
+
+  `HW_ASSERT(ScanBeatPeriod_A, run_beats_q == (run_shifts_q >> $clog2(HeartbeatPeriod)))
+`endif
 
 endmodule

@@ -6,25 +6,25 @@ module hw_scanhost_cmp
   import hw_pkg::*;
   import hw_scanhost_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            run_start_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           run_start_i,
     // Shift taken, with the response seen at the same edge
-    input  logic                            op_valid_i,
-    input  scan_op_t                        op_i,
-    input  logic        [    NumChains-1:0] expected_i,
-    input  logic        [    NumChains-1:0] mask_i,
-    input  logic        [    NumChains-1:0] response_i,
+    input  logic                           op_valid_i,
+    input  scan_op_t                       op_i,
+    input  logic        [   NumChains-1:0] expected_i,
+    input  logic        [   NumChains-1:0] mask_i,
+    input  logic        [   NumChains-1:0] response_i,
     // To the event queue
-    output logic                            event_valid_o,
-    output scan_event_t                     event_o,
-    output logic        [              1:0] in_flight_o,
-    output logic                            drained_o,
+    output logic                           event_valid_o,
+    output scan_event_t                    event_o,
+    output logic        [             1:0] in_flight_o,
+    output logic                           drained_o,
     // Counts and log
-    output logic        [ PatternWidth-1:0] patterns_o,
-    output logic        [ PatternWidth-1:0] fails_o,
-    input  logic        [LogIndexWidth-1:0] log_index_i,
-    output scan_log_t                       log_entry_o
+    output logic        [PatternWidth-1:0] patterns_o,
+    output logic        [PatternWidth-1:0] fails_o,
+    input  logic        [LogSlotWidth-1:0] log_index_i,
+    output scan_log_t                      log_entry_o
 );
 
   `include "hw_assert.svh"
@@ -140,7 +140,7 @@ module hw_scanhost_cmp
   logic [ChainLengthWidth-1:0] first_cell_q, first_cell_d;
   logic [PatternWidth-1:0] patterns_q, patterns_d;
   logic [PatternWidth-1:0] fails_q, fails_d;
-  logic [LogIndexWidth:0] log_count_q, log_count_d;
+  logic [LogSlotWidth:0] log_count_q, log_count_d;
   scan_log_t                      log_q         [LogEntries];
   logic                           log_write;
 
@@ -179,7 +179,7 @@ module hw_scanhost_cmp
       patterns_d  = patterns_q + 1'b1;
       if (window_failed) begin
         fails_d = fails_q + 1'b1;
-        if (log_count_q != (LogIndexWidth + 1)'(LogEntries)) begin
+        if (log_count_q != (LogSlotWidth + 1)'(LogEntries)) begin
           log_write   = 1'b1;
           log_count_d = log_count_q + 1'b1;
         end
@@ -228,12 +228,12 @@ module hw_scanhost_cmp
 
   always_ff @(posedge clk_i) begin
     if (log_write) begin
-      log_q[log_count_q[LogIndexWidth-1:0]] <= log_new;
+      log_q[log_count_q[LogSlotWidth-1:0]] <= log_new;
     end
   end
 
   // Entries past the count read as zero
-  assign log_entry_o = ((LogIndexWidth + 1)'(log_index_i) < log_count_q) ? log_q[log_index_i] : '0;
+  assign log_entry_o = ((LogSlotWidth + 1)'(log_index_i) < log_count_q) ? log_q[log_index_i] : '0;
 
   // Result or answer of the packet
   always_comb begin
@@ -262,7 +262,7 @@ module hw_scanhost_cmp
   // Assertions
   // ==========================================================================
 
-  `HW_ASSERT(ScanLogCountInRange_A, log_count_q <= (LogIndexWidth + 1)'(LogEntries))
+  `HW_ASSERT(ScanLogCountInRange_A, log_count_q <= (LogSlotWidth + 1)'(LogEntries))
   `HW_ASSERT(ScanFailsBelowPatterns_A, fails_q <= patterns_q)
   `HW_ASSERT(ScanStartOnEmpty_A, run_start_i |-> drained_o)
   `HW_ASSERT(ScanMarkerNoCompare_A, valid3_q && op3_q.error |-> !op3_q.compare)

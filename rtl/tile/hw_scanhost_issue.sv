@@ -31,8 +31,8 @@ module hw_scanhost_issue
     output logic                        run_start_o,
     output logic                        run_active_o,
     output logic                        waiting_o,
-    // Shift or capture taken by the cluster
-    output logic                        progress_o
+    // Shift taken by the cluster
+    output logic                        shifted_o
 );
 
   `include "hw_assert.svh"
@@ -76,7 +76,7 @@ module hw_scanhost_issue
   assign expected_o   = issue_q.expected;
   assign mask_o       = issue_q.mask;
   assign op_pending_o = (issue_q.kind == ISSUE_SHIFT) || (issue_q.kind == ISSUE_MARKER);
-  assign progress_o   = port_fire;
+  assign shifted_o    = port_fire && (issue_q.kind == ISSUE_SHIFT);
 
   // Idle port unless a shift or capture is offered
   always_comb begin

@@ -9,7 +9,7 @@ package hw_scanhost_pkg;
   // Event queue depth and log size
   localparam int unsigned EventDepth = 8;
   localparam int unsigned LogEntries = 8;
-  localparam int unsigned LogIndexWidth = $clog2(LogEntries);
+  localparam int unsigned LogSlotWidth = $clog2(LogEntries);
   localparam int unsigned HalfChains = NumChains / 2;
   localparam int unsigned HalfCountWidth = $clog2(HalfChains + 1);
   localparam int unsigned ChainIndexWidth = $clog2(NumChains);
