@@ -17,7 +17,9 @@ A testbench prints one line, ``PASS <test>`` or ``FAIL <test>: <reason>``,
 and ends. The first failed check calls ``$error`` and ends the run, so a
 test passes only when it prints ``PASS`` and the simulator exits with zero.
 A cycle watchdog fails a test that stops making progress. The seed is given
-as ``+seed=N``.
+as ``+seed=N``. A testbench runs its default sequence, or the one named by
+``+TEST=heartbeat`` (scan host and MBIST) or ``+TEST=fence`` and
+``+TEST=fence_midpacket`` (network interface).
 
 2. Cluster models
 =================
@@ -129,11 +131,20 @@ The cases of ``tb_scanhost`` are listed below. Every ``SCAN_RESULT`` is
 checked against ``hw_ref_scan``, every release pulse against the packets
 handed over and their results, and the message handshake on every cycle.
 
+A monitor counts the shifts and captures taken at the scan port. Heartbeat
+``k`` of a run may be offered only once the run has had ``512 * k`` shifts,
+so a capture never counts. While the testbench knows where each run ends,
+every heartbeat is matched to its 512th shift and must be offered within 16
+cycles of it whenever messages are taken at once, and every heartbeat due
+in a run must have been sent when the run is checked. In the other cases
+the heartbeats seen since reset may not exceed the shifts divided by 512.
+
 ==============================  ============================================================
 Case                            Checks
 ==============================  ============================================================
 Chains of 1, 5, 37 and 2,048    Results, shift and capture counts, ``SCAN_PATTERNS``,
-cells and random lengths        ``SCAN_FAILS`` and the 8 log entries, heartbeats
+cells and random lengths        ``SCAN_FAILS`` and the 8 log entries, 12 heartbeats in the
+                                run of 6,144 shifts
 Planted response faults         Fail flag, failing-bit count and log, masked faults pass
 Backpressure                    Random flit valid, chain ready and ``msg_ready_i``
 Waiting for data                ``SCAN_STATUS`` reads busy and waiting
@@ -145,8 +156,31 @@ type, set-up under abort
 Two-flit set-up, head-only      Run completes with no extra answer
 data packet
 Abort in mid-run                Every packet released, idle status, a clean run after
+Abort with chains not ready     Every packet taken and released under abort with ``ready``
+                                held low, no shift or capture
 Reset under traffic             Register read in the first cycle after reset, a clean run
 Packet offered in reset         Not taken in reset, the run completes after release
+==============================  ============================================================
+
+The heartbeat sequence (``tile_scan_heartbeat``) runs the cases below, each
+with the monitor matching every heartbeat to its shift.
+
+==============================  ============================================================
+Case                            Checks
+==============================  ============================================================
+8,192 shifts at full rate       16 heartbeats, each within 16 cycles of its shift
+1,101 and 1,202 shifts with     2 heartbeats each, so 1,700 captures add none
+1,100 and 600 captures
+Backpressure on the flits,      4 heartbeats in 2,100 shifts and 1 in 600, none early
+chains and messages
+Chains held not ready for       None during either stall, before and after the first
+3,000 cycles, twice             heartbeat, 2 in the run of 1,400 shifts
+No slice for 3,000 cycles       None while waiting for data, 1 in 1,000 shifts
+Runs of 700 then 500 shifts     1 then none, so the count restarts at each run
+Set-up after 700 shifts         1 in the first run, none in the 400 shifts of the second
+Abort after 700 shifts          1 before the abort, none after it, none in the next run of
+                                400 shifts
+Idle for 2,000 cycles           No heartbeat outside a run
 ==============================  ============================================================
 
 4.2 MBIST
@@ -156,6 +190,15 @@ The cases of ``tb_mbist`` are listed below. Each checked run is compared
 with ``hw_ref_march`` on the ``MBIST_FAIL`` reports, the ``COMPL``, every
 failing word on the analyser port, the start and end pulses, the operation
 count per SRAM, ``MBIST_STATUS``, ``MBIST_FAILS`` and the 8 log entries.
+
+A monitor times every heartbeat from the edge at which its run's command is
+taken, and the run ends when its ``COMPL`` is taken. Heartbeat ``k`` may not
+be offered before ``512 * k - 1`` cycles and, while messages are taken at
+once, must come by ``512 * k + 24``, which leaves room for the reports that
+go ahead of it. Every heartbeat due more than 8 cycles before the ``COMPL``
+is offered must have been sent, and none may be offered outside a run.
+Heartbeats may fall between reports, and the reports and the ``COMPL`` keep
+their order.
 
 ==============================  ============================================================
 Case                            Checks
@@ -174,7 +217,29 @@ Abort in mid-run                ``COMPL`` ABORTED, analyser result not usable, p
                                 write refused while busy
 Power drop in mid-run           ABORTED, not usable, a clean run after power returns
 Power fall after the last read  ABORTED although the fall is seen after the compare
+Command under abort             Taken while ``abort_i`` is high, ``COMPL`` ABORTED, result
+                                not usable
 Reset under traffic             ``MBIST_FAILS`` read and a command in the first cycle
+==============================  ============================================================
+
+The heartbeat sequence (``tile_mbist_heartbeat``) runs the cases below. Each
+expected count is ``floor(cycles / 512)``, counting the cycles of a run from
+its command to its ``COMPL``.
+
+==============================  ============================================================
+Case                            Checks
+==============================  ============================================================
+Idle for 3,000 cycles           No heartbeat
+March C- over 8,192 words       160 heartbeats, 512 cycles apart, failing words reported
+                                between them
+61 operations a word over 256   30 heartbeats with messages taken 40 % of cycles
+words
+March C- over 128 words, then   2 heartbeats, then none, so the count restarts at each run
+over 32 words
+Refused command, checkerboard   No heartbeat
+over 64 words
+Abort after 1,300 cycles        2 heartbeats, none after the ``COMPL`` ABORTED
+Power lost after 2,100 cycles   4 heartbeats, none after the ``COMPL`` ABORTED
 ==============================  ============================================================
 
 4.3 Network interface
@@ -183,6 +248,8 @@ Reset under traffic             ``MBIST_FAILS`` read and a command in the first 
 ``tb_ni`` acts as the router and as the controller. It spends the NI's
 buffer credits, returns the NI's link credits after random delays, keeps to
 the end-to-end credits and checks framing, VC use and credits on the link.
+It checks on every cycle that ``abort_o`` is high while ``fence_i`` is high
+or ``pwr_ok_i`` is low, allowing one cycle for a change, and low otherwise.
 Its cases are listed below. The same testbench with ``HubMode = 1`` runs as
 ``tb_ni_hub``.
 
@@ -209,6 +276,38 @@ Reset under traffic             Outputs idle in reset, ready low in the first cy
 Hub mode                        Packets of every VNET pass unchanged both ways, no credits
 ==============================  ============================================================
 
+The fence sequences are listed below. A SCAN packet whose head has not been
+offered on ``rx[SCAN]`` when the fence is first seen must be sunk, and one
+whose head was offered must be delivered whole. A command already queued in
+the NI when the fence starts may reach its unit or be answered FENCED (or
+ABORTED), exactly once. Every credit must come home, and the count of each
+kind must equal the packets sent. A malformed packet under the fence is
+counted in ``NI_UNKNOWN`` as it is outside one.
+
+=============================  ===========================================================
+Case                           Checks
+=============================  ===========================================================
+``tile_ni_fence``: fence,      Every command of every type answered FENCED, ABORTED, or
+power low alone, and both,     FENCED again, naming its unit. No register access or unit
+each under random traffic      command. Every SCAN packet sunk and credited, RSP
+                               delivered, REQ and unit messages sent, ``abort_o`` held
+``tile_ni_fence``: release     ``NI_SCRATCH`` unchanged by fenced writes, ``NI_STATUS``
+                               and ``NI_UNKNOWN`` read, traffic as usual
+``tile_ni_fence``: queued at   Three unit commands held back by ``cmd_ready_i`` and three
+the fence and at a power loss  SCAN packets by ``rx_ready_i``. One packet delivered, two
+                               sunk, every credit returned
+``tile_ni_fence_midpacket``:   A SCAN packet offered and not taken, one queued whole and
+body flits after a fence or a  one whose body arrives after the fence, on the same VC as
+power loss                     the first. One delivered and two sunk. A ``REG_WR`` whose
+                               tail arrives after the fence is answered FENCED (ABORTED)
+                               and not written. The held packets' VCs take the next
+                               packets, under the fence and after it
+``tile_ni_fence_midpacket``:   A fence raised as a head arrives and lowered before its
+fence at the head              body. The packet and a ``REG_WR`` whose head came before
+                               the fence are sunk to their tails, and the next packet on
+                               the VC is delivered
+=============================  ===========================================================
+
 5. Running
 ==========
 
@@ -228,18 +327,35 @@ kept with the other tool settings in ``tools/``.
    $V -f rtl/common.f -f rtl/ni/ni.f -f dv/tile/tb_ni.f --top-module tb_ni -GHubMode=1 \
       -Mdir build/tiletb/ni_hub
    build/tiletb/mbist/Vtb_mbist +seed=1 +verilator+seed+1 +verilator+rand+reset+2
+   build/tiletb/mbist/Vtb_mbist +seed=3 +TEST=heartbeat
 
 6. Results
 ==========
 
-The results below were taken on seeds 1, 2 and 3 in both simulators, each
-run starting from a random state of the unit and then reset.
+Every row of the test list for these testbenches was run in both
+simulators, with the results below. The run times are those of the
+simulation alone. The heartbeat and fence tests were also run on seeds 11
+to 16, and the default sequences on seeds 11 to 14 from a random state, all
+passing in both simulators.
 
-===============  =====  ==========  ================
-Test             Seed   Result      Run time
-===============  =====  ==========  ================
-``tb_scanhost``  1-3    PASS        under 1 s
-``tb_mbist``     1-3    PASS        under 5 s
-``tb_ni``        1-3    PASS        under 1 s
-``tb_ni_hub``    1-3    PASS        under 1 s
-===============  =====  ==========  ================
+===========================  =====  ======  ==============  =========
+Test                         Seed   Result  Team simulator  Verilator
+===========================  =====  ======  ==============  =========
+``tile_scanhost``            1      PASS    0.7 s           0.1 s
+``tile_scanhost_init``       2      PASS    0.7 s           0.2 s
+``tile_scan_heartbeat``      3      PASS    1.2 s           0.7 s
+``tile_mbist``               1      PASS    1.7 s           0.5 s
+``tile_mbist_init``          2      PASS    1.8 s           0.6 s
+``tile_mbist_heartbeat``     3      PASS    2.9 s           1.8 s
+``tile_ni``                  1      PASS    0.7 s           0.1 s
+``tile_ni_init``             2      PASS    0.7 s           0.1 s
+``tile_ni_hub``              3      PASS    0.3 s           0.1 s
+``tile_ni_fence``            4      PASS    0.7 s           0.1 s
+``tile_ni_fence_midpacket``  5      PASS    0.4 s           0.1 s
+===========================  =====  ======  ==============  =========
+
+In ``tile_scan_heartbeat`` every heartbeat was offered 2 cycles after its
+512th shift. In ``tile_mbist_heartbeat`` heartbeats came 512 cycles apart,
+at most 3 cycles after the 512th cycle counted from the command. In the
+queued cases of ``tile_ni_fence`` the command held in the NI's output
+register reached its unit and the two behind it were answered by the NI.

@@ -92,6 +92,7 @@ module tb_mbist;
   // ==========================================================================
 
   int unsigned     failures = 0;
+  string           test_name = "default";
   string           phase = "start";
   longint unsigned cycle = 0;
 
@@ -120,6 +121,7 @@ module tb_mbist;
   logic        last_usable;
   logic [5:0]  start_sram;
   int unsigned heartbeats;
+  int unsigned beats_per_run[$];
   int unsigned compls;
   int unsigned ops[Srams];
   int unsigned msg_ready_percent = 100;
@@ -132,6 +134,7 @@ module tb_mbist;
     heartbeats  = 0;
     compls      = 0;
     foreach (ops[s]) ops[s] = 0;
+    beats_per_run.delete();
   endtask
 
   always @(posedge clk_i) begin
@@ -178,6 +181,112 @@ module tb_mbist;
     msg_waiting <= rst_ni && msg_valid && !msg_ready;
     msg_held    <= msg;
   end
+
+  // ==========================================================================
+  // Heartbeat monitor
+  // ==========================================================================
+
+  // A run lasts from the edge its command is taken to the edge its COMPL is
+  // taken. Heartbeat k of a run is offered no earlier than 512 * k - 1 cycles
+  // after the start. While messages are taken at once it comes within
+  // HeartbeatLate cycles, which covers the reports that go ahead of it. Every
+  // heartbeat due more than HeartbeatSlack cycles before the COMPL is offered
+  // must have been sent, and none is sent outside a run.
+  localparam int unsigned HeartbeatLate  = 24;
+  localparam int unsigned HeartbeatSlack = 8;
+
+  longint unsigned run_starts[$];
+  int unsigned     run_beats = 0;
+  bit              beat_offered = 1'b0;
+  bit              compl_offered = 1'b0;
+  longint unsigned compl_offer_cycle = 0;
+  longint unsigned beat_latency_max = 0;
+  longint unsigned beat_gap_min = '1;
+  longint unsigned beat_gap_max = 0;
+  longint unsigned last_beat = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      run_starts.delete();
+      run_beats     = 0;
+      beat_offered  = 1'b0;
+      compl_offered = 1'b0;
+    end else begin
+      if (msg_valid && msg.mtype == MSG_HEARTBEAT) begin
+        if (run_starts.size() == 0) begin
+          fail("HEARTBEAT outside a run");
+        end else if (!beat_offered) begin
+          longint unsigned elapsed;
+          longint unsigned due;
+          elapsed = cycle - run_starts[0];
+          due     = longint'(run_beats + 1) * HeartbeatPeriod;
+          if (elapsed + 1 < due) begin
+            fail($sformatf("HEARTBEAT %0d offered %0d cycles into the run", run_beats + 1,
+                           elapsed));
+          end
+          if (msg_ready_percent == 100 && elapsed > due + HeartbeatLate) begin
+            fail($sformatf("HEARTBEAT %0d offered %0d cycles into the run, %0d late",
+                           run_beats + 1, elapsed, elapsed - due));
+          end
+          if (msg_ready_percent == 100 && elapsed >= due && elapsed - due > beat_latency_max)
+          begin
+            beat_latency_max = elapsed - due;
+          end
+          if (msg_ready_percent == 100 && run_beats != 0) begin
+            if (cycle - last_beat < beat_gap_min) beat_gap_min = cycle - last_beat;
+            if (cycle - last_beat > beat_gap_max) beat_gap_max = cycle - last_beat;
+          end
+          last_beat    = cycle;
+          beat_offered = 1'b1;
+        end
+        if (msg_ready) begin
+          beat_offered = 1'b0;
+          run_beats++;
+        end
+      end
+
+      // The run ends with its COMPL: every heartbeat due well before it was sent
+      if (msg_valid && msg.mtype == MSG_COMPL && run_starts.size() != 0) begin
+        if (!compl_offered) compl_offer_cycle = cycle;
+        compl_offered = 1'b1;
+        if (msg_ready) begin
+          longint unsigned length;
+          length = compl_offer_cycle - run_starts[0];
+          if (length > HeartbeatSlack && run_beats < (length - HeartbeatSlack) / HeartbeatPeriod)
+          begin
+            fail($sformatf("%0d heartbeats in a run of %0d cycles", run_beats, length));
+          end
+          beats_per_run.push_back(run_beats);
+          void'(run_starts.pop_front());
+          run_beats     = 0;
+          compl_offered = 1'b0;
+        end
+      end
+
+      // A heartbeat due in a stall of the messages still must not be missed
+      if (msg_ready_percent == 100 && run_starts.size() != 0 && !beat_offered &&
+          !compl_offered && cycle - run_starts[0] >
+          longint'(run_beats + 1) * HeartbeatPeriod + HeartbeatLate) begin
+        fail($sformatf("HEARTBEAT %0d missing %0d cycles into the run", run_beats + 1,
+                       cycle - run_starts[0]));
+      end
+
+      if (cmd_valid && cmd_ready) run_starts.push_back(cycle);
+    end
+  end
+
+  // Heartbeats of the oldest run not yet checked, against floor(cycles / 512)
+  function automatic void expect_run_beats(int unsigned low, int unsigned high);
+    if (beats_per_run.size() == 0) begin
+      fail("no run ended");
+    end else begin
+      if (beats_per_run[0] < low || beats_per_run[0] > high) begin
+        fail($sformatf("%0d heartbeats in the run, want %0d to %0d", beats_per_run[0], low,
+                       high));
+      end
+      void'(beats_per_run.pop_front());
+    end
+  endfunction
 
   // ==========================================================================
   // Register access and commands
@@ -350,7 +459,6 @@ module tb_mbist;
                          (s == sram) ? want.ops : 0));
         end
       end
-      if (want.ops > 4 * 512 && heartbeats == 0) fail("no HEARTBEAT in a long run");
     end
 
     status_word = {28'b0, 3'(want.status), 1'b0};
@@ -465,31 +573,11 @@ module tb_mbist;
   endtask
 
   // ==========================================================================
-  // Test
+  // Default sequence
   // ==========================================================================
 
-  initial begin
-    int unsigned seed;
-    cmd_t        command;
-
-    #1 rst_ni = 1'b0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-
-    foreach (refs[s]) refs[s] = new();
-    model      = refs[0];
-    foreach (loaded[s]) loaded[s] = '0;
-    cmd_valid  = 1'b0;
-    cmd        = '0;
-    reg_req    = '0;
-    abort      = 1'b0;
-    repair_req = '0;
-    foreach (program_regs[i]) program_regs[i] = '0;
-    clear_monitors();
-    repeat (5) @(posedge clk_i);
-    @(negedge clk_i);
-    rst_ni = 1'b1;
-    clear_defects();
+  task automatic default_tests();
+    cmd_t command;
 
     // Reset values
     phase = "reset values";
@@ -652,6 +740,30 @@ module tb_mbist;
       repeat (10) @(posedge clk_i);
     end
 
+    // A command offered under abort is taken and ends ABORTED
+    phase = "command under abort";
+    msg_ready_percent = 100;
+    clear_monitors();
+    @(posedge clk_i);
+    abort <= 1'b1;
+    command = run_cmd(3, 4, 2, 2, MARCH_C_MINUS);
+    @(posedge clk_i);
+    cmd_valid <= 1'b1;
+    cmd       <= command;
+    begin
+      int unsigned waited;
+      waited = 0;
+      do begin
+        @(posedge clk_i);
+        waited++;
+      end while (!cmd_ready && waited < 200);
+      if (!cmd_ready) fail("command not taken under abort");
+    end
+    cmd_valid <= 1'b0;
+    check_aborted(command);
+    abort <= 1'b0;
+    repeat (10) @(posedge clk_i);
+
     // Reset under traffic, then a register read and a command in the first cycle after reset
     phase = "reset under traffic";
     msg_ready_percent = 100;
@@ -693,10 +805,123 @@ module tb_mbist;
                        hw_ref_march::compl_info(want.count));
       if (bira_fails.size() != want.fails.size()) fail("failing words after reset");
     end
+  endtask
+
+  // ==========================================================================
+  // Heartbeat sequence
+  // ==========================================================================
+
+  task automatic heartbeat_tests();
+    cmd_t command;
+
+    // Nothing while idle after reset
+    phase = "heartbeat idle";
+    repeat (3000) @(posedge clk_i);
+    if (heartbeats != 0) fail("HEARTBEAT before any run");
+
+    // 81,920 operations at full message rate, with failing words reported on the way
+    phase = "heartbeat long run";
+    msg_ready_percent = 100;
+    clear_defects();
+    add_defect(13, make_cell_defect(DEFECT_SA0, 100, 3, 4));
+    add_defect(13, make_cell_defect(DEFECT_SA1, 400, 6, 17));
+    add_defect(13, make_cell_defect(DEFECT_NO_RISE, 700, 1, 30));
+    add_defect(13, make_cell_defect(DEFECT_NO_FALL, 1000, 7, 2));
+    checked_run(13, 10, 3, 2, MARCH_C_MINUS);
+    expect_run_beats(160, 160);
+
+    // A program of 61 operations a word over 256 words: 15,616 cycles, messages taken 40 %
+    phase = "heartbeat programmed run";
+    msg_ready_percent = 40;
+    clear_defects();
+    plant_mixed_defects(14, 32, 8);
+    foreach (program_regs[i]) begin
+      program_regs[i] = march_element(1'(i % 2), BG_SOLID, MARCH_OP_R0, MARCH_OP_W1, MARCH_OP_R1,
+                                      MARCH_OP_W0, .count(4));
+    end
+    program_regs[0] = march_element(1'b0, BG_SOLID, MARCH_OP_W0);
+    foreach (program_regs[i]) write_reg(MbistBase + CREG_MBIST_PROGRAM + 12'(4 * i),
+                                        32'(program_regs[i]), 1'b0);
+    checked_run(14, 5, 3, 3, MARCH_PROGRAMMED);
+    expect_run_beats(30, 30);
+    msg_ready_percent = 100;
+
+    // The count restarts: 1,280 operations then 320, so no heartbeat falls in the second
+    phase = "heartbeat restart";
+    clear_defects();
+    checked_run(15, 4, 3, 1, MARCH_C_MINUS);
+    expect_run_beats(2, 2);
+    checked_run(15, 2, 3, 1, MARCH_C_MINUS);
+    expect_run_beats(0, 0);
+
+    // Refused and short runs send none
+    phase = "heartbeat short runs";
+    checked_run(4, 11, 0, 1, MARCH_C_MINUS);
+    expect_run_beats(0, 0);
+    checked_run(4, 3, 3, 4, MARCH_CHECKER);
+    expect_run_beats(0, 0);
+
+    // Abort at about 1,300 cycles: two heartbeats, none after the COMPL
+    phase = "heartbeat abort";
+    start_run(6, 10, 3, 2, MARCH_C_MINUS, command);
+    repeat (1300) @(posedge clk_i);
+    abort <= 1'b1;
+    repeat (2) @(posedge clk_i);
+    abort <= 1'b0;
+    check_aborted(command);
+    expect_run_beats(2, 2);
+    repeat (3000) @(posedge clk_i);
+
+    // Power lost at about 2,100 cycles: four heartbeats
+    phase = "heartbeat power drop";
+    start_run(8, 10, 3, 3, MARCH_CHECKER, command);
+    repeat (2100) @(posedge clk_i);
+    pwr <= 1'b0;
+    foreach (loaded[s]) loaded[s] = '0;
+    foreach (refs[s]) refs[s].forget_contents();
+    check_aborted(command);
+    expect_run_beats(4, 4);
+    repeat (3000) @(posedge clk_i);
+    pwr <= 1'b1;
+    repeat (10) @(posedge clk_i);
+
+    $display("tb_mbist: heartbeats %0d to %0d cycles apart, at most %0d cycles after due",
+             beat_gap_min, beat_gap_max, beat_latency_max);
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    int unsigned seed;
+
+    #1 rst_ni = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "default";
+    void'($urandom(seed));
+
+    foreach (refs[s]) refs[s] = new();
+    model      = refs[0];
+    foreach (loaded[s]) loaded[s] = '0;
+    cmd_valid  = 1'b0;
+    cmd        = '0;
+    reg_req    = '0;
+    abort      = 1'b0;
+    repair_req = '0;
+    foreach (program_regs[i]) program_regs[i] = '0;
+    clear_monitors();
+    repeat (5) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    clear_defects();
+
+    if (test_name == "heartbeat") heartbeat_tests();
+    else default_tests();
 
     phase = "end";
     repeat (20) @(posedge clk_i);
-    if (failures == 0) $display("PASS tb_mbist");
+    if (failures == 0) $display("PASS tb_mbist %s", test_name);
     $finish;
   end
 

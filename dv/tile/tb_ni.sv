@@ -117,6 +117,7 @@ module tb_ni #(
   // ==========================================================================
 
   int unsigned     failures = 0;
+  string           test_name = "default";
   string           phase = "start";
   longint unsigned cycle = 0;
 
@@ -138,10 +139,18 @@ module tb_ni #(
   // Packets
   // ==========================================================================
 
+  // A packet can hold its flits from index hold_at on until hold_release, and
+  // can signal fence_head in the cycle its head is sent. A packet marked sink
+  // is expected to be sunk, and a CTRL one answered with sink_status, whatever
+  // the fence state when its head is sent.
   class ni_packet;
     vnet_e                   vnet;
     logic [PayloadWidth-1:0] flits[$];
     longint unsigned         cycle;
+    int unsigned             hold_at = 0;
+    bit                      fence_with_head = 1'b0;
+    bit                      sink = 1'b0;
+    status_e                 sink_status = STATUS_FENCED;
   endclass
 
   localparam endpoint_t CtrlEp = '{x: 2'd0, y: 2'd0, port: EP_CTRL};
@@ -209,6 +218,34 @@ module tb_ni #(
   bit              ctrl_order_check = 1'b0;
   bit              scan_order_check = 1'b1;
 
+  // Fence state of the tests
+  typedef struct {
+    cmd_t    command;
+    unit_e   unit;
+    status_e status;
+  } either_t;
+
+  either_t     either_cmds[$];
+  int unsigned either_handed = 0;
+  int unsigned either_answered = 0;
+  event        fence_head;
+  bit          scan_snapshot = 1'b0;
+  bit          hold_release = 1'b1;
+  int unsigned sunk_expected = 0;
+
+  // A command queued when the fence started may reach its unit or be answered
+  // by the NI, exactly once either way
+  function automatic bit take_either(cmd_t command, unit_e unit);
+    foreach (either_cmds[i]) begin
+      if (either_cmds[i].unit == unit && either_cmds[i].command == command) begin
+        either_cmds.delete(i);
+        either_handed++;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // ==========================================================================
   // Router side, inbound: the testbench spends the NI's buffer credits
   // ==========================================================================
@@ -223,7 +260,7 @@ module tb_ni #(
 
   // Expectations of a CTRL packet are fixed in the order the heads leave
   function automatic void head_sent(ni_packet packet);
-    if (!HubMode && packet.vnet == VNET_SCAN && fenced_expect) begin
+    if (!HubMode && packet.vnet == VNET_SCAN && (fenced_expect || packet.sink)) begin
       return;
     end else if (HubMode || packet.vnet == VNET_SCAN || packet.vnet == VNET_RSP) begin
       expect_rx[packet.vnet].push_back(packet);
@@ -258,7 +295,7 @@ module tb_ni #(
         for (int k = 0; k < NumVcs && picked < 0; k++) begin
           int v;
           v = (in_rr + k) % NumVcs;
-          if (vc_current[v] != null && in_credits[v] > 0) picked = v;
+          if (vc_current[v] != null && in_credits[v] > 0 && !vc_held(v)) picked = v;
           else if (vc_current[v] == null && vc_queue[v].size() != 0 && in_credits[v] == VcDepth)
             picked = v;
         end
@@ -272,6 +309,7 @@ module tb_ni #(
           vc_current[v] = vc_queue[v].pop_front();
           vc_index[v]   = 0;
           head_sent(vc_current[v]);
+          if (vc_current[v].fence_with_head) -> fence_head;
         end
         flit         = '0;
         flit.payload = vc_current[v].flits[vc_index[v]];
@@ -290,6 +328,11 @@ module tb_ni #(
       end
     end
   end
+
+  function automatic bit vc_held(int unsigned v);
+    return vc_current[v] != null && vc_current[v].hold_at != 0 && !hold_release &&
+           vc_index[v] >= vc_current[v].hold_at;
+  endfunction
 
   function automatic int unsigned pick_vc(vnet_e vnet);
     return vnet * VcsPerVnet + $urandom_range(VcsPerVnet - 1);
@@ -389,6 +432,18 @@ module tb_ni #(
       foreach (rx_valid[v]) if (rx_valid[v]) fail($sformatf("rx_valid_o[%0d] in reset", v));
       scan_release <= 1'b0;
     end else begin
+      // The first edge that sees the fence: a SCAN packet whose head is not yet
+      // offered will be sunk, and the one offered or in delivery stays whole
+      if (scan_snapshot && (fence || !pwr_ok)) begin
+        int unsigned keep;
+        keep = (rx_assembly[VNET_SCAN] != null ||
+                (rx_valid[VNET_SCAN] && rx_flit[VNET_SCAN].head)) ? 1 : 0;
+        while (expect_rx[VNET_SCAN].size() > keep) begin
+          void'(expect_rx[VNET_SCAN].pop_back());
+          sunk_expected++;
+        end
+        scan_snapshot = 1'b0;
+      end
       for (int v = 0; v < NumVnets; v++) begin
         if (rx_valid[v] && rx_ready[v]) begin
           if (rx_flit[v].head) begin
@@ -506,7 +561,9 @@ module tb_ni #(
           fail($sformatf("cmd_valid_o[%0d] raised", u));
         end
         if (cmd_valid[u] && cmd_ready[u]) begin
-          if (expect_cmd[u].size() == 0) begin
+          if (take_either(cmd, unit_e'(u))) begin
+            // A command queued when the fence started, handed on after all
+          end else if (expect_cmd[u].size() == 0) begin
             fail($sformatf("unexpected command %p for unit %0d", cmd, u));
           end else begin
             if (cmd != expect_cmd[u][0]) begin
@@ -665,6 +722,12 @@ module tb_ni #(
     target = !wellformed ? UNIT_REGS : (head.mtype == MSG_MBIST_RUN) ? UNIT_MBIST :
              (head.mtype == MSG_LRC_CMD) ? UNIT_LRC : UNIT_REGS;
 
+    // A malformed packet is counted as received, also under the fence
+    if ((packet.sink || fenced_expect) && !wellformed) model_unknown++;
+    if (packet.sink) begin
+      expect_answer.push_back(compl_msg(head.tag, target, packet.sink_status));
+      return;
+    end
     if (fenced_expect) begin
       expect_answer.push_back(compl_msg(head.tag, target,
                                         power_only ? STATUS_ABORTED : STATUS_FENCED));
@@ -806,6 +869,20 @@ module tb_ni #(
       void'(expect_answer.pop_front());
       return;
     end
+    if (m.mtype == MSG_COMPL && !m.has_data) begin
+      compl_fields_t fields;
+      fields = m.fields;
+      if (fields.info == '0 && fields.zero == '0) begin
+        foreach (either_cmds[i]) begin
+          if (either_cmds[i].command.tag == m.tag && either_cmds[i].unit == fields.unit &&
+              either_cmds[i].status == fields.status) begin
+            either_cmds.delete(i);
+            either_answered++;
+            return;
+          end
+        end
+      end
+    end
     fail($sformatf("unexpected CTRL message %p; next answer %p", m,
                    (expect_answer.size() != 0) ? expect_answer[0] : msg_t'('0)));
   endfunction
@@ -920,6 +997,7 @@ module tb_ni #(
       foreach (handed[u]) if (handed[u].size() != 0) busy = 1'b1;
       foreach (expect_cmd[u]) if (expect_cmd[u].size() != 0) busy = 1'b1;
       if (expect_answer.size() != 0 || release_delay.size() != 0) busy = 1'b1;
+      if (either_cmds.size() != 0) busy = 1'b1;
       if (!HubMode && (ctrl_credits != CtrlQueuePackets || scan_credits != ScanQueuePackets))
         busy = 1'b1;
     end while (busy && waited < limit);
@@ -1211,6 +1289,349 @@ module tb_ni #(
   endtask
 
   // ==========================================================================
+  // Fence tests
+  // ==========================================================================
+
+  // abort_o is high in every cycle of a fence or power loss that also held in
+  // the cycle before, and low when neither held in either cycle
+  logic fenced_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !HubMode) begin
+      if ((fence || !pwr_ok) && fenced_q && !abort) fail("abort_o low while fenced");
+      if (!(fence || !pwr_ok) && !fenced_q && abort) fail("abort_o high while not fenced");
+    end
+    if (rst_ni && HubMode && abort) fail("abort_o high in hub mode");
+    fenced_q <= rst_ni && (fence || !pwr_ok);
+  end
+
+  // Change the fence and power inputs while no packet is on its way in
+  task automatic set_fence(bit fence_value, bit power_value);
+    @(posedge clk_i);
+    fence  <= fence_value;
+    pwr_ok <= power_value;
+    fenced_expect = fence_value || !power_value;
+    power_only    = !fence_value && !power_value;
+    if (fenced_expect) scan_snapshot = 1'b1;
+    repeat (2) @(posedge clk_i);
+  endtask
+
+  // Commands not yet taken by their units may still reach them or be answered
+  function automatic void commands_to_either();
+    for (int u = 0; u < NumUnits; u++) begin
+      while (expect_cmd[u].size() != 0) begin
+        either_t entry;
+        entry.command = expect_cmd[u].pop_front();
+        entry.unit    = unit_e'(u);
+        entry.status  = power_only ? STATUS_ABORTED : STATUS_FENCED;
+        either_cmds.push_back(entry);
+      end
+    end
+  endfunction
+
+  task automatic send_on_vc(ni_packet packet, int unsigned vc);
+    if (packet.vnet == VNET_CTRL) ctrl_credits--;
+    if (packet.vnet == VNET_SCAN) begin
+      scan_credits--;
+      scan_sent++;
+    end
+    if (ctrl_credits < 0 || scan_credits < 0) fail("test sent past its end-to-end credits");
+    vc_queue[vc].push_back(packet);
+  endtask
+
+  task automatic wait_head_sent(ni_packet packet, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (waited < limit && !(vc_current[VNET_SCAN * VcsPerVnet] == packet ||
+                               vc_current[VNET_SCAN * VcsPerVnet + 1] == packet ||
+                               vc_current[VNET_CTRL * VcsPerVnet] == packet ||
+                               vc_current[VNET_CTRL * VcsPerVnet + 1] == packet)) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (waited >= limit) fail("held packet's head not sent");
+  endtask
+
+  // Every kind of inbound packet and outbound stream, in random order
+  task automatic fence_traffic(int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      ni_packet packet;
+      case ($urandom_range(11))
+        0: send_reg(1'b0, 12'h004);
+        1: send_reg(1'b1, 12'h00C, $urandom);
+        2: send_reg(1'($urandom_range(1)), {4'($urandom_range(1, 3)), 8'($urandom_range(63) * 4)},
+                    $urandom);
+        3: send_unit_cmd(UNIT_MBIST);
+        4: send_unit_cmd(UNIT_LRC);
+        5: begin
+          packet = make_packet(VNET_CTRL, msg_type_e'(5'h05), 1, new_tag(), $urandom);
+          controller_send(packet);
+        end
+        6: begin
+          packet = make_packet(VNET_CTRL, MSG_REG_RD, 2, new_tag(), 32'h00C);
+          controller_send(packet);
+        end
+        7: send_scan(1);
+        8: send_scan($urandom_range(9, 2));
+        9: begin
+          packet = make_packet(VNET_RSP, MSG_SPARE_GRANT, $urandom_range(2, 1), new_tag(),
+                               $urandom);
+          controller_send(packet);
+        end
+        10: begin
+          packet = make_packet(VNET_REQ, MSG_SPARE_REQ, 1, new_tag(), $urandom);
+          tx_queue[VNET_REQ].push_back(packet);
+        end
+        default: begin
+          unit_queue[UNIT_SCAN].push_back(random_unit_msg(UNIT_SCAN));
+          unit_queue[UNIT_MBIST].push_back(random_unit_msg(UNIT_MBIST));
+          unit_queue[UNIT_LRC].push_back(random_unit_msg(UNIT_LRC));
+        end
+      endcase
+    end
+  endtask
+
+  // Credits and deliveries of one fenced phase
+  task automatic fenced_phase(int unsigned count, int unsigned percent);
+    int unsigned ctrl_before;
+    int unsigned scan_before;
+    int unsigned ctrl_credit_before;
+    int unsigned scan_credit_before;
+    int unsigned delivered_before;
+    ctrl_before        = ctrl_sent;
+    scan_before        = scan_sent;
+    ctrl_credit_before = credits_seen_ctrl;
+    scan_credit_before = credits_seen_scan;
+    delivered_before   = rx_packets[VNET_SCAN];
+    set_backpressure(percent);
+    fence_traffic(count);
+    wait_quiet(60000);
+    set_backpressure(100);
+    if (rx_packets[VNET_SCAN] != delivered_before) fail("SCAN packet delivered under the fence");
+    if (credits_seen_ctrl - ctrl_credit_before != ctrl_sent - ctrl_before ||
+        credits_seen_scan - scan_credit_before != scan_sent - scan_before) begin
+      fail($sformatf("credits CTRL %0d SCAN %0d for %0d CTRL and %0d SCAN packets",
+                     credits_seen_ctrl - ctrl_credit_before,
+                     credits_seen_scan - scan_credit_before, ctrl_sent - ctrl_before,
+                     scan_sent - scan_before));
+    end
+    $display("%s: %s: %0d CTRL and %0d SCAN packets sunk and credited", TestName, phase,
+             ctrl_sent - ctrl_before, scan_sent - scan_before);
+  endtask
+
+  task automatic fence_tests();
+    phase = "before the fence";
+    send_reg(1'b1, 12'h00C, 32'h1234_5678);
+    send_scan(4);
+    send_unit_cmd(UNIT_MBIST);
+    wait_quiet(5000);
+
+    phase = "fence";
+    scan_order_check = 1'b0;
+    set_fence(1'b1, 1'b1);
+    fenced_phase(80, 60);
+
+    phase = "power low";
+    set_fence(1'b0, 1'b0);
+    fenced_phase(50, 100);
+
+    phase = "fence and power low";
+    set_fence(1'b1, 1'b0);
+    fenced_phase(50, 80);
+
+    // Registers unchanged by fenced writes, and traffic as usual
+    phase = "fence released";
+    set_fence(1'b0, 1'b1);
+    scan_order_check = 1'b1;
+    scan_due.delete();
+    send_reg(1'b0, 12'h00C);
+    send_reg(1'b0, 12'h004);
+    send_reg(1'b0, 12'h008);
+    for (int i = 0; i < 20; i++) begin
+      case ($urandom_range(3))
+        0: send_unit_cmd(UNIT_MBIST);
+        1: send_unit_cmd(UNIT_LRC);
+        2: send_scan($urandom_range(9, 1));
+        default: begin
+          send_reg(1'($urandom_range(1)), {4'($urandom_range(3)), 8'($urandom_range(3) * 4)},
+                   $urandom);
+        end
+      endcase
+    end
+    wait_quiet(20000);
+
+    // Commands and SCAN packets already queued when the fence starts
+    for (int round = 0; round < 2; round++) begin
+      int unsigned delivered_before;
+      int unsigned sunk_before;
+      phase = round ? "queued at a power loss" : "queued at the fence";
+      delivered_before = rx_packets[VNET_SCAN];
+      sunk_before      = sunk_expected;
+      cmd_ready_percent[UNIT_MBIST] = 0;
+      cmd_ready_percent[UNIT_LRC]   = 0;
+      rx_ready_percent = 0;
+      send_unit_cmd(UNIT_MBIST);
+      send_unit_cmd(UNIT_LRC);
+      send_unit_cmd(UNIT_MBIST);
+      send_scan(9);
+      send_scan(5);
+      send_scan(3);
+      repeat (80) @(posedge clk_i);
+      scan_order_check = 1'b0;
+      set_fence(round == 0, round != 0 ? 1'b0 : 1'b1);
+      commands_to_either();
+      repeat (30) @(posedge clk_i);
+      cmd_ready_percent[UNIT_MBIST] = 100;
+      cmd_ready_percent[UNIT_LRC]   = 100;
+      rx_ready_percent = 100;
+      wait_quiet(20000);
+      if (rx_packets[VNET_SCAN] - delivered_before != 1 || sunk_expected - sunk_before != 2) begin
+        fail($sformatf("%0d SCAN packets delivered and %0d sunk, want 1 and 2",
+                       rx_packets[VNET_SCAN] - delivered_before, sunk_expected - sunk_before));
+      end
+      $display("%s: %s: %0d queued commands handed to their units, %0d answered by the NI",
+               TestName, phase, either_handed, either_answered);
+      either_handed   = 0;
+      either_answered = 0;
+      set_fence(1'b0, 1'b1);
+      scan_order_check = 1'b1;
+      scan_due.delete();
+      send_scan(6);
+      send_unit_cmd(UNIT_MBIST);
+      send_reg(1'b0, 12'h00C);
+      wait_quiet(5000);
+    end
+  endtask
+
+  task automatic fence_midpacket_tests();
+    localparam int unsigned ScanVc0 = VNET_SCAN * VcsPerVnet;
+    localparam int unsigned ScanVc1 = VNET_SCAN * VcsPerVnet + 1;
+    localparam int unsigned CtrlVc1 = VNET_CTRL * VcsPerVnet + 1;
+
+    for (int round = 0; round < 2; round++) begin
+      ni_packet        first;
+      ni_packet        queued;
+      ni_packet        held;
+      ni_packet        write;
+      ni_packet        packet;
+      reg_cmd_fields_t fields;
+      int unsigned     delivered_before;
+      int unsigned     sunk_before;
+      bit              power;
+
+      power = (round == 1);
+      phase = power ? "power off mid-packet" : "fence mid-packet";
+      delivered_before = rx_packets[VNET_SCAN];
+      sunk_before      = sunk_expected;
+      scan_order_check = 1'b0;
+      rx_ready_percent = 0;
+
+      // One packet offered and not taken, one whole behind it, one with its body held back
+      first  = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      queued = make_packet(VNET_SCAN, MSG_SCAN_DATA, 4, new_tag(), $urandom);
+      held   = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      held.hold_at = 1;
+      hold_release = 1'b0;
+      send_on_vc(first, ScanVc0);
+      send_on_vc(queued, ScanVc1);
+      send_on_vc(held, ScanVc0);
+
+      // A register write whose tail arrives only under the fence
+      fields      = '0;
+      fields.addr = 12'h00C;
+      write = make_packet(VNET_CTRL, MSG_REG_WR, 2, new_tag(), fields);
+      write.flits[1]    = {32'b0, 32'hDEAD_BEEF};
+      write.hold_at     = 1;
+      write.sink        = 1'b1;
+      write.sink_status = power ? STATUS_ABORTED : STATUS_FENCED;
+      send_on_vc(write, CtrlVc1);
+      wait_head_sent(held, 2000);
+      wait_head_sent(write, 2000);
+      repeat (30) @(posedge clk_i);
+
+      set_fence(!power, !power);
+      repeat (30) @(posedge clk_i);
+      hold_release = 1'b1;
+
+      // The held packet's VC and the write's VC take new packets, which are sunk
+      packet = make_packet(VNET_SCAN, MSG_SCAN_DATA, 5, new_tag(), $urandom);
+      send_on_vc(packet, ScanVc0);
+      fields.addr = 12'h004;
+      packet = make_packet(VNET_CTRL, MSG_REG_RD, 1, new_tag(), fields);
+      send_on_vc(packet, CtrlVc1);
+      repeat (40) @(posedge clk_i);
+      rx_ready_percent = 100;
+      wait_quiet(10000);
+      if (rx_packets[VNET_SCAN] - delivered_before != 1 || sunk_expected - sunk_before != 2) begin
+        fail($sformatf("%0d SCAN packets delivered and %0d sunk at the fence, want 1 and 2",
+                       rx_packets[VNET_SCAN] - delivered_before, sunk_expected - sunk_before));
+      end
+
+      // After the fence the same VCs carry packets as usual
+      set_fence(1'b0, 1'b1);
+      scan_order_check = 1'b1;
+      scan_due.delete();
+      delivered_before = rx_packets[VNET_SCAN];
+      packet = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      send_on_vc(packet, ScanVc0);
+      packet = make_packet(VNET_SCAN, MSG_SCAN_DATA, 3, new_tag(), $urandom);
+      send_on_vc(packet, ScanVc1);
+      send_reg(1'b0, 12'h00C);
+      fields.addr = 12'h00C;
+      packet = make_packet(VNET_CTRL, MSG_REG_RD, 1, new_tag(), fields);
+      send_on_vc(packet, CtrlVc1);
+      wait_quiet(5000);
+      if (rx_packets[VNET_SCAN] - delivered_before != 2) fail("SCAN packets lost after the fence");
+    end
+
+    // A fence that starts as a head arrives and ends before the body: sunk to the
+    // tail, and so is a register write whose head came before the fence
+    phase = "fence at the head";
+    begin
+      ni_packet        held;
+      ni_packet        write;
+      ni_packet        packet;
+      reg_cmd_fields_t fields;
+      int unsigned     delivered_before;
+      delivered_before = rx_packets[VNET_SCAN];
+      scan_order_check = 1'b0;
+      hold_release = 1'b0;
+      fields      = '0;
+      fields.addr = 12'h00C;
+      write = make_packet(VNET_CTRL, MSG_REG_WR, 2, new_tag(), fields);
+      write.flits[1] = {32'b0, 32'h0BAD_F00D};
+      write.hold_at  = 1;
+      write.sink     = 1'b1;
+      send_on_vc(write, CtrlVc1);
+      wait_head_sent(write, 2000);
+      repeat (10) @(posedge clk_i);
+      held = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      held.hold_at         = 1;
+      held.fence_with_head = 1'b1;
+      send_on_vc(held, ScanVc1);
+      @(fence_head);
+      fence <= 1'b1;
+      fenced_expect = 1'b1;
+      power_only    = 1'b0;
+      scan_snapshot = 1'b1;
+      repeat (5) @(posedge clk_i);
+      set_fence(1'b0, 1'b1);
+      repeat (30) @(posedge clk_i);
+      hold_release = 1'b1;
+      packet = make_packet(VNET_SCAN, MSG_SCAN_DATA, 6, new_tag(), $urandom);
+      send_on_vc(packet, ScanVc1);
+      send_reg(1'b0, 12'h00C);
+      wait_quiet(5000);
+      if (rx_packets[VNET_SCAN] - delivered_before != 1) begin
+        fail($sformatf("%0d SCAN packets delivered, want only the one after the fence",
+                       rx_packets[VNET_SCAN] - delivered_before));
+      end
+      scan_order_check = 1'b1;
+      scan_due.delete();
+    end
+  endtask
+
+  // ==========================================================================
   // Hub-mode tests
   // ==========================================================================
 
@@ -1267,6 +1688,7 @@ module tb_ni #(
 
     #1 rst_ni = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "default";
     void'($urandom(seed));
 
     fence  = 1'b0;
@@ -1290,13 +1712,15 @@ module tb_ni #(
     rst_ni = 1'b1;
 
     if (HubMode) hub_tests();
+    else if (test_name == "fence") fence_tests();
+    else if (test_name == "fence_midpacket") fence_midpacket_tests();
     else cluster_tests();
 
     phase = "end";
     $display("%s: %0d CTRL and %0d SCAN packets sent, %0d SCAN and %0d RSP delivered, credits CTRL %0d SCAN %0d",
              TestName, ctrl_sent, scan_sent, rx_packets[VNET_SCAN], rx_packets[VNET_RSP],
              credits_seen_ctrl, credits_seen_scan);
-    if (failures == 0) $display("PASS %s", TestName);
+    if (failures == 0) $display("PASS %s %s", TestName, test_name);
     $finish;
   end
 

@@ -62,6 +62,7 @@ module tb_scanhost;
   // ==========================================================================
 
   int unsigned failures = 0;
+  string       test_name = "default";
   string       first_failure = "";
   string       phase = "start";
   longint unsigned cycle = 0;
@@ -233,6 +234,113 @@ module tb_scanhost;
   end
 
   // ==========================================================================
+  // Heartbeat monitor
+  // ==========================================================================
+
+  // A heartbeat is due after every 512 shifts of a run and never counts a
+  // capture. While the run boundaries are known (beat_exact) each heartbeat is
+  // matched to its due shift; otherwise only the total is bounded.
+  localparam int unsigned HeartbeatLate = 16;
+
+  bit              beat_exact = 1'b0;
+  int unsigned     beat_runs[$];
+  int unsigned     run_shifts = 0;
+  longint unsigned beat_due[$];
+  int unsigned     beat_due_run[$];
+  int unsigned     beats_per_run[$];
+  int unsigned     runs_checked = 0;
+  bit              beat_offered = 1'b0;
+  int unsigned     shifts_seen = 0;
+  int unsigned     captures_seen = 0;
+  int unsigned     beats_seen = 0;
+  longint unsigned beat_latency_min = '1;
+  longint unsigned beat_latency_max = 0;
+
+  task automatic beat_start(bit exact);
+    beat_exact = exact;
+    beat_runs.delete();
+    beat_due.delete();
+    beat_due_run.delete();
+    beats_per_run = '{0};
+    runs_checked  = 0;
+    run_shifts    = 0;
+    shifts_seen   = 0;
+    captures_seen = 0;
+    beats_seen    = 0;
+  endtask
+
+  function automatic void beat_close_run();
+    beats_per_run.push_back(0);
+    run_shifts = 0;
+    if (beat_runs.size() != 0) void'(beat_runs.pop_front());
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      beat_offered = 1'b0;
+      beat_due.delete();
+      beat_due_run.delete();
+      run_shifts    = 0;
+      shifts_seen   = 0;
+      captures_seen = 0;
+      beats_seen    = 0;
+    end else begin
+      // Offer and take, checked before this edge's shift is counted
+      if (msg_valid && msg.mtype == MSG_HEARTBEAT) begin
+        if (!beat_offered) begin
+          if ((beats_seen + 1) * HeartbeatPeriod > shifts_seen) begin
+            fail($sformatf("HEARTBEAT %0d offered after %0d shifts", beats_seen + 1, shifts_seen));
+          end
+          if (beat_exact) begin
+            if (beat_due.size() == 0) begin
+              fail($sformatf("HEARTBEAT offered after %0d shifts of the run", run_shifts));
+            end else begin
+              if (msg_ready_percent == 100 && cycle > beat_due[0] + HeartbeatLate) begin
+                fail($sformatf("HEARTBEAT offered %0d cycles after its 512th shift",
+                               cycle - beat_due[0]));
+              end
+              if (cycle - beat_due[0] > beat_latency_max) beat_latency_max = cycle - beat_due[0];
+              if (cycle - beat_due[0] < beat_latency_min) beat_latency_min = cycle - beat_due[0];
+            end
+          end
+          beat_offered = 1'b1;
+        end
+        if (msg_ready) begin
+          beat_offered = 1'b0;
+          beats_seen++;
+          if (beat_exact && beat_due.size() != 0) begin
+            beats_per_run[beat_due_run[0]]++;
+            void'(beat_due.pop_front());
+            void'(beat_due_run.pop_front());
+          end
+        end
+      end
+
+      // A due heartbeat must not wait long while messages are taken at once
+      if (beat_exact && msg_ready_percent == 100 && beat_due.size() != 0 && !beat_offered &&
+          cycle > beat_due[0] + HeartbeatLate) begin
+        fail($sformatf("no HEARTBEAT %0d cycles after the 512th shift", cycle - beat_due[0]));
+      end
+
+      if (scan_req.capture && scan_rsp.ready) captures_seen++;
+      if (scan_req.shift && scan_rsp.ready) begin
+        shifts_seen++;
+        if (beat_exact) begin
+          run_shifts++;
+          if (run_shifts % HeartbeatPeriod == 0) begin
+            beat_due.push_back(cycle);
+            beat_due_run.push_back(beats_per_run.size() - 1);
+          end
+          if (beat_runs.size() != 0 && run_shifts == beat_runs[0]) beat_close_run();
+        end
+      end
+
+      // An abort ends the run in progress, so the next run counts from zero
+      if (abort && beat_exact && run_shifts != 0) beat_close_run();
+    end
+  end
+
+  // ==========================================================================
   // Register access
   // ==========================================================================
 
@@ -283,6 +391,7 @@ module tb_scanhost;
     hw_scan_packet packets[$];
     run.compute_results();
     runs.push_back(run);
+    beat_runs.push_back(run.total_slices());
     run.build_run(min_slices, max_slices, packets);
     foreach (packets[i]) tx_queue.push_back(packets[i]);
   endtask
@@ -327,6 +436,16 @@ module tb_scanhost;
     end
   endtask
 
+  // Every heartbeat that fell due has been sent, and no run boundary is left open
+  function automatic void check_beats();
+    if (beat_exact && beat_due.size() != 0) begin
+      fail($sformatf("%0d heartbeats due and not sent", beat_due.size()));
+    end
+    if (beat_exact && run_shifts != 0) begin
+      fail($sformatf("%0d shifts past the end of the runs queued", run_shifts));
+    end
+  endfunction
+
   task automatic check_run_end(hw_ref_scan run, int unsigned length, int unsigned patterns);
     if (!run.all_results_seen()) begin
       fail($sformatf("run tag %02h: %0d of %0d results", run.tag, run.next_result, patterns));
@@ -340,6 +459,7 @@ module tb_scanhost;
                      patterns));
     end
     if (error_tags.size() != 0) fail($sformatf("%0d error completions missing", error_tags.size()));
+    check_beats();
     expect_reg(ScanBase + CREG_SCAN_STATUS, 32'h0, 32'h1);
     expect_reg(ScanBase + CREG_SCAN_PATTERNS, patterns);
     expect_reg(ScanBase + CREG_SCAN_FAILS, run.fail_patterns);
@@ -388,33 +508,14 @@ module tb_scanhost;
   endtask
 
   // ==========================================================================
-  // Test
+  // Default sequence
   // ==========================================================================
 
-  initial begin
-    int unsigned seed;
+  task automatic default_tests();
     logic [31:0] data;
     logic        error;
 
-    // Reset falls after time zero so that the asynchronous reset sees an edge
-    #1 rst_ni = 1'b0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-
-    cluster_ep = '{x: 2'd1, y: 2'd0, port: EP_CLUSTER};
-    ctrl_ep    = '{x: 2'd0, y: 2'd0, port: EP_CTRL};
-    scan_valid = 1'b0;
-    scan_flit  = '0;
-    reg_req    = '0;
-    abort      = 1'b0;
-    msg_ready  = 1'b0;
-    lenient    = 1'b0;
-    heartbeats = 0;
-    clear_expectations();
-    u_chains.set_ready(100);
-
-    repeat (5) @(posedge clk_i);
-    do_reset(2);
+    beat_start(1'b1);
 
     // Directed runs at full rate, then with backpressure everywhere
     full_run(1, 5, 0, 1, 8);
@@ -432,9 +533,9 @@ module tb_scanhost;
     valid_percent     = 95;
     msg_ready_percent = 80;
     u_chains.set_ready(90);
-    heartbeats = 0;
+    runs_checked = beats_per_run.size() - 1;
     full_run(MaxChainLength, 2, 3, 8, 8);
-    if (heartbeats == 0) fail("no HEARTBEAT during a run of 6,144 shifts");
+    expect_run_beats(12);
 
     // Register map edges
     phase = "registers";
@@ -450,6 +551,7 @@ module tb_scanhost;
       run = new_run(20, 2, 80);
       run.compute_results();
       runs.push_back(run);
+      beat_runs.push_back(run.total_slices());
       run.build_run(4, 4, packets);
       tx_queue.push_back(packets[0]);
       tx_queue.push_back(packets[1]);
@@ -488,6 +590,7 @@ module tb_scanhost;
       run = new_run(6, 2, 90);
       run.compute_results();
       runs.push_back(run);
+      beat_runs.push_back(run.total_slices());
       run.build_run(6, 6, packets);
       last = packets[packets.size()-1];
       packets[packets.size()-1] = run.data_packet(last.first_slice, last.slices + 3);
@@ -501,8 +604,9 @@ module tb_scanhost;
       end
     end
 
-    // Set-up cases and foreign packets
+    // Set-up cases and foreign packets; from here on only the total is bounded
     phase = "set-up cases";
+    beat_start(1'b0);
     begin
       hw_ref_scan    first;
       hw_ref_scan    second;
@@ -583,6 +687,35 @@ module tb_scanhost;
       full_run(9, 4, 2, 1, 8);
     end
 
+    // Under abort the stream is taken and released while the chains hold ready low
+    phase = "abort with chains not ready";
+    begin
+      hw_ref_scan    run;
+      hw_scan_packet packets[$];
+      prepare_chains(30);
+      u_chains.hold_ready_low(1'b1);
+      run = new_run(30, 4, 90);
+      run.compute_results();
+      run.build_run(4, 8, packets);
+      foreach (packets[i]) tx_queue.push_back(packets[i]);
+      repeat (300) @(posedge clk_i);
+      if (tx_queue.size() == 0 && current == null) fail("whole run taken with no shift");
+      lenient = 1'b1;
+      @(posedge clk_i);
+      abort <= 1'b1;
+      wait_idle(3000);
+      if (u_chains.shifts != 0 || u_chains.captures != 0) begin
+        fail($sformatf("%0d shifts and %0d captures with ready held low", u_chains.shifts,
+                       u_chains.captures));
+      end
+      abort <= 1'b0;
+      u_chains.hold_ready_low(1'b0);
+      repeat (5) @(posedge clk_i);
+      clear_expectations();
+      lenient = 1'b0;
+      full_run(11, 3, 1, 1, 8);
+    end
+
     // Reset under traffic, then an access in the first cycle after reset
     phase = "reset under traffic";
     begin
@@ -634,8 +767,219 @@ module tb_scanhost;
       wait_idle(20000);
       check_run_end(run, 3, 2);
     end
+  endtask
 
-    if (failures == 0) $display("PASS tb_scanhost");
+  // ==========================================================================
+  // Heartbeat sequence
+  // ==========================================================================
+
+  // Heartbeats counted for the oldest closed run not yet checked
+  function automatic void expect_run_beats(int unsigned want);
+    if (runs_checked + 1 >= beats_per_run.size()) begin
+      fail("no run closed by the heartbeat monitor");
+    end else begin
+      if (beats_per_run[runs_checked] != want) begin
+        fail($sformatf("%0d heartbeats in the run, want %0d", beats_per_run[runs_checked], want));
+      end
+      runs_checked++;
+    end
+  endfunction
+
+  task automatic wait_shifts(int unsigned count, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (run_shifts < count && waited < limit) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (run_shifts < count) fail($sformatf("%0d of %0d shifts after %0d cycles", run_shifts, count,
+                                           limit));
+  endtask
+
+  task automatic quiet_stall(int unsigned cycles, string what);
+    int unsigned beats_before;
+    int unsigned shifts_before;
+    repeat (5) @(posedge clk_i);
+    beats_before  = beats_seen;
+    shifts_before = shifts_seen;
+    repeat (cycles) @(posedge clk_i);
+    if (shifts_seen != shifts_before) fail($sformatf("%0d shifts %s", shifts_seen - shifts_before,
+                                                     what));
+    if (beats_seen != beats_before) fail($sformatf("%0d heartbeats %s", beats_seen - beats_before,
+                                                   what));
+  endtask
+
+  // A run of which only the set-up and the first slices are sent
+  task automatic partial_run(hw_ref_scan run, int unsigned slices, int unsigned windows_done);
+    hw_scan_packet packets[$];
+    run.compute_results();
+    run.truncate(windows_done);
+    runs.push_back(run);
+    beat_runs.push_back(slices);
+    run.build_run(5, 5, packets);
+    for (int i = 0; i <= slices / 5; i++) tx_queue.push_back(packets[i]);
+  endtask
+
+  task automatic heartbeat_tests();
+    hw_ref_scan    run;
+    hw_ref_scan    second;
+    hw_scan_packet packets[$];
+    int unsigned   captures_before;
+
+    valid_percent     = 100;
+    msg_ready_percent = 100;
+    u_chains.set_ready(100);
+    beat_start(1'b1);
+
+    // Longest chains at full rate: every heartbeat within a few cycles of its shift
+    phase = "heartbeat spacing";
+    full_run(MaxChainLength, 3, 2, 8, 8);
+    expect_run_beats(16);
+
+    // Captures outnumber shifts and never count
+    phase = "heartbeat captures";
+    captures_before = captures_seen;
+    full_run(1, 1100, 0, 8, 8);
+    expect_run_beats(2);
+    full_run(2, 600, 0, 8, 8);
+    expect_run_beats(2);
+    if (captures_seen - captures_before != 1700) begin
+      fail($sformatf("%0d captures, want 1700", captures_seen - captures_before));
+    end
+
+    // Backpressure everywhere: exact count, none early
+    phase = "heartbeat backpressure";
+    valid_percent     = 70;
+    msg_ready_percent = 50;
+    u_chains.set_ready(60);
+    full_run(700, 2, 2, 1, 8);
+    expect_run_beats(4);
+    full_run(300, 1, 1, 1, 8);
+    expect_run_beats(1);
+    valid_percent     = 100;
+    msg_ready_percent = 100;
+    u_chains.set_ready(100);
+    repeat (20) @(posedge clk_i);
+
+    // Chains held not ready, before and after the first heartbeat
+    phase = "heartbeat ready stall";
+    prepare_chains(200);
+    run = new_run(200, 6, 90);
+    queue_run(run, 8, 8);
+    wait_shifts(300, 20000);
+    u_chains.hold_ready_low(1'b1);
+    quiet_stall(3000, "while the chains held ready low");
+    u_chains.hold_ready_low(1'b0);
+    wait_shifts(700, 20000);
+    u_chains.hold_ready_low(1'b1);
+    quiet_stall(3000, "while the chains held ready low");
+    u_chains.hold_ready_low(1'b0);
+    wait_idle(40000);
+    check_run_end(run, 200, 6);
+    expect_run_beats(2);
+
+    // No slice to shift: no heartbeat
+    phase = "heartbeat data stall";
+    prepare_chains(100);
+    run = new_run(100, 9, 90);
+    run.compute_results();
+    runs.push_back(run);
+    beat_runs.push_back(run.total_slices());
+    run.build_run(5, 5, packets);
+    for (int i = 0; i <= 60; i++) tx_queue.push_back(packets[i]);
+    wait_shifts(300, 20000);
+    quiet_stall(3000, "while waiting for data");
+    for (int i = 61; i < packets.size(); i++) tx_queue.push_back(packets[i]);
+    wait_idle(40000);
+    check_run_end(run, 100, 9);
+    expect_run_beats(1);
+
+    // The count restarts with each run: 700 then 500 shifts
+    phase = "heartbeat restart";
+    full_run(100, 6, 0, 8, 8);
+    expect_run_beats(1);
+    full_run(100, 4, 0, 8, 8);
+    expect_run_beats(0);
+
+    // A set-up in mid-run starts a new count
+    phase = "heartbeat set-up in mid-run";
+    prepare_chains(100);
+    run = new_run(100, 9, 90);
+    partial_run(run, 700, 6);
+    second = new_run(100, 3, 90);
+    second.compute_results();
+    runs.push_back(second);
+    beat_runs.push_back(second.total_slices());
+    packets.delete();
+    second.build_run(8, 8, packets);
+    packets[0].expect_error = 1'b1;
+    error_tags.push_back(compl_msg(second.tag, STATUS_ERROR));
+    foreach (packets[i]) tx_queue.push_back(packets[i]);
+    wait_idle(40000);
+    if (!run.all_results_seen() || !second.all_results_seen()) begin
+      fail("results missing around a set-up in mid-run");
+    end
+    if (error_tags.size() != 0) fail("set-up in mid-run not answered with ERROR");
+    check_beats();
+    expect_run_beats(1);
+    expect_run_beats(0);
+
+    // An abort ends the count; the next run starts from zero
+    phase = "heartbeat abort";
+    prepare_chains(100);
+    run = new_run(100, 9, 90);
+    partial_run(run, 700, 6);
+    wait_idle(40000);
+    check_beats();
+    @(posedge clk_i);
+    abort <= 1'b1;
+    repeat (3) @(posedge clk_i);
+    abort <= 1'b0;
+    quiet_stall(3000, "after the abort");
+    expect_run_beats(1);
+    full_run(50, 7, 0, 8, 8);
+    expect_run_beats(0);
+
+    phase = "heartbeat end";
+    quiet_stall(2000, "outside a run");
+    $display("tb_scanhost: %0d heartbeats over %0d shifts and %0d captures since the last count",
+             beats_seen, shifts_seen, captures_seen);
+    $display("tb_scanhost: heartbeat offered %0d to %0d cycles after its 512th shift",
+             beat_latency_min, beat_latency_max);
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    int unsigned seed;
+
+    // Reset falls after time zero so that the asynchronous reset sees an edge
+    #1 rst_ni = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "default";
+    void'($urandom(seed));
+
+    cluster_ep = '{x: 2'd1, y: 2'd0, port: EP_CLUSTER};
+    ctrl_ep    = '{x: 2'd0, y: 2'd0, port: EP_CTRL};
+    scan_valid = 1'b0;
+    scan_flit  = '0;
+    reg_req    = '0;
+    abort      = 1'b0;
+    msg_ready  = 1'b0;
+    lenient    = 1'b0;
+    heartbeats = 0;
+    clear_expectations();
+    u_chains.set_ready(100);
+
+    repeat (5) @(posedge clk_i);
+    do_reset(2);
+
+    if (test_name == "heartbeat") heartbeat_tests();
+    else default_tests();
+
+    if (failures == 0) $display("PASS tb_scanhost %s", test_name);
     $finish;
   end
 
