@@ -512,9 +512,12 @@ the BIRA.
 --------------------------------------
 
 A unit that works on a long command sends a ``HEARTBEAT`` naming itself
-every 512 cycles of progress. The MBIST counts every cycle of a run and the
-scan host every shift of a run, so a scan host whose chains are held not
-ready sends none. The count restarts at the start of each run. While
+every 512 cycles of progress. The MBIST counts every cycle from the start of
+a run to the end of its 4-cycle completion hold, and the scan host every
+shift of a run, so a scan host whose chains are held not
+ready sends none. The count restarts at the start of each run. A heartbeat
+that falls due while the unit's message port is busy is sent once the port
+is free, and two that fall due before it is free are sent as one. While
 ``fence_i`` is high or ``pwr_ok_i`` is low, the NI sinks every inbound CTRL
 and SCAN packet whole, returns its credits, answers each command with a
 ``COMPL`` of status FENCED (or ABORTED when only power is low) and holds
@@ -523,12 +526,20 @@ command names the unit the command was meant for, so the controller can
 release that unit. The scan host and the MBIST must keep accepting their
 stream and commands while ``abort_o`` is high, so the fence collects every
 credit. A packet whose body
-flits are still in the mesh when the fence starts is sunk to its tail, even
-if the fence ends before the tail arrives. An ``LRC_CMD`` that reaches a
-fenced NI is answered FENCED like any other command. A command that was
-already in a unit's command buffer when the fence started is answered by
-that unit (an MBIST run ends ABORTED). REQ and RSP traffic and the LRC are
-never fenced.
+flits are still in the mesh when the fence starts is taken to its tail,
+even if the fence ends before the tail arrives. It is sunk, unless its head
+was already offered to the scan host, in which case it is delivered whole,
+because an offered head is never withdrawn. Packets queued in the NI whose
+heads have not been offered are sunk. A command already offered to its unit
+when the fence starts is handed to that unit, which answers it (an MBIST run
+ends ABORTED). A later command, an ``LRC_CMD`` included, is answered FENCED
+(or ABORTED) by the NI, with the status of the fence's last cycle when the
+fence ended before the packet's tail. A malformed packet under the fence is
+answered FENCED (or ABORTED) with unit REGS and is still counted in
+``NI_UNKNOWN``. An MBIST run whose command is taken while
+``abort_o`` is high ends ABORTED and passes no result to the BIRA. Every
+heartbeat of a run is sent before the run's final answer, and none after
+it. REQ and RSP traffic and the LRC are never fenced.
 
 8.6 Redundancy analysis
 -----------------------
@@ -890,7 +901,10 @@ that is draining or fenced is ended at once with status FENCED and blocks
 nothing.
 
 When several jobs end in one cycle, their end events are queued in order of
-cluster index.
+cluster index. A ready job of a cluster that is not ACTIVE ends FENCED even
+when its cost is also above the budget. An end event carries the status and
+cause, with type ``MSG_NONE``, tag 0 and fields 0. An answer event carries
+status OK and cause NONE.
 
 An admitted job's first packet is its ``SCAN_SETUP``, followed by its
 ``SCAN_DATA`` packets in order (section 14.3). The ``SCAN_SETUP`` waits
@@ -947,13 +961,21 @@ deficit set to zero when it is passed. A cluster class is backlogged while
 its admitted job has a packet ready or being fetched (``pkt_valid`` or
 ``pkt_info.last`` not yet taken), and the host class while a host packet is
 pending. A backlogged class that waits for a packet, a credit or room keeps
-its deficit, which never exceeds its quantum plus 8 flits.
+its deficit, of which at most 8 flits are kept when a new quantum is
+added.
 
 A cluster that is draining or fenced keeps its share of the link as idle
 time. When the round robin arrives at it, the scheduler places an idle slot
-of as many link cycles as the cluster's quantum in the order of chosen
-packets, so the slot starts after the tail of the packet chosen before it,
-then moves on. Other clusters'
+in the order of chosen packets, so the slot starts after the tail of the
+packet chosen before it, then moves on. The slot must hold the mesh idle
+for as long as the cluster's packets would have taken, also while the mesh,
+not the scheduler, limits the rate of the injection link. The scheduler
+therefore counts the SCAN flits that it has handed to the controller NI and
+that the NI has not yet sent into the mesh, and keeps a running average of
+the cycles per SCAN flit that the NI sends while it holds any (each 9 flits
+moving the average a sixteenth of the way). The slot starts when the NI
+holds no SCAN flit and lasts the quantum times that average, less the 9
+cycles that the next packet takes to enter the NI. Other clusters'
 rates therefore do not change when a cluster is fenced. A weight written
 while traffic runs takes effect at the class's next quantum. A weight of 0
 is refused. A cluster can have at most 4 SCAN packets in flight (section 7),
@@ -969,7 +991,7 @@ DRAINING and FENCED. An ACTIVE cluster starts to drain on any of these
 causes:
 
 * a fall of its synchronized ``pwr_ok_i``, or a low synchronized
-  ``pwr_ok_i`` while the cluster has a ready or admitted job,
+  ``pwr_ok_i`` while the cluster has a job in any state,
 * a progress timer of one of its units reaching ``PROGRESS_TIMEOUT``,
 * its job timer reaching ``JOB_TIMEOUT`` (when that is not zero),
 * a host write of ``CL_CTRL`` with the fence bit.
@@ -1033,7 +1055,8 @@ Address     Name                    Type  Contents
 ==========  ======================  ====  ==================================================================
 
 A write of ``CL_CTRL`` with both bits set is refused. A fence bit written to
-a cluster that is not ACTIVE changes nothing and answers without error.
+a cluster that is not ACTIVE changes nothing and answers without error. Power
+and timer causes are recorded in every state.
 
 11. Contention outcomes
 =======================
@@ -1309,12 +1332,15 @@ The staging buffer has 32 slots of 64 bytes. A data read is issued only
 with a free slot reserved for it. Refill keeps every admitted cluster at 4
 packets landed or being fetched whenever its job has data left to read,
 with free slots given to such clusters in turn, so every admitted cluster has
-two or more ready packets when the round robin reaches it. A read is issued
+two or more ready packets when the round robin reaches it once the staging
+buffer has filled, that is once every admitted cluster holds its 4 slots
+and their first reads have landed. A read is issued
 for a cluster as soon as one of its packets is taken. Descriptor data has
 its own buffer, and ``r_ready`` is high for every beat whose destination is
 reserved.
 
-The number of results that a ``SCAN_DATA`` packet of a job can cause is
+The ``SCAN_SETUP`` is offered with length 1 and 1 answer. The number of
+results that a ``SCAN_DATA`` packet of a job can cause is
 ``1 + floor(7 / L)``, at most 8. The DMA gives it with each packet, and the
 scheduler reserves that many job event entries (section 10.3). A packet's
 reservation lasts until its credit, so jobs with ``L`` below 8 are limited
@@ -1331,7 +1357,8 @@ the head is dropped and counted in ``LOG_DROPPED``, so the ring holds at
 most ``LOG_SIZE - 1`` records. Records wait for the write channel in a
 buffer of 8. A record that finds the buffer full is also dropped and
 counted, so that a slow memory never holds back the job events of other
-clusters. A ring with ``LOG_SIZE`` below 2 drops every
+clusters. A record whose write is answered with an error keeps its ring slot and
+its sequence number. A ring with ``LOG_SIZE`` below 2 drops every
 record. The record is laid out as ``pdma_log_t``, as follows.
 
 ======  ==================================================================
@@ -1340,7 +1367,8 @@ Word    Contents
 0       [3:0] cluster, [7:4] zero, [15:8] ring index of the job, [31:16]
         pattern (from the result)
 1       [11:0] failing bits (from the result), [31:12] zero
-2       ``addr`` of the job's descriptor
+2       ``addr`` (word 0) of the job's descriptor, the address of its
+        pattern data
 3       Sequence number (``seq_number``): failing results seen since reset, dropped ones
         included, starting at 0 and wrapping at 2^32
 ======  ==================================================================
@@ -1360,15 +1388,24 @@ interrupt bit 4 if the descriptor asks for it and the status is not ERROR,
 or bit 5 if the status is ERROR, and fetches the next descriptor.
 
 An AXI error response (SLVERR or DECERR) on any beat of a descriptor or
-data read, or on a log write, ends the cluster's job with status ERROR and
-the access's cause. After a data or log error the DMA issues no further
+data read, or on a log write, ends the job of that descriptor, data or record
+with status ERROR and the access's cause. An error on a descriptor read ends
+that descriptor's job without a data read, after any job of the ring before
+it has ended. After a data or log error the DMA issues no further
 read for the job, frees its staged slots and offers no further packet of
-it. ``job_stop`` is never high in a cycle in which ``pkt_valid`` of the
-cluster is high, and a packet taken before it is streamed whole. The job
-then ends as in section 10.2. An error on the status write is shown in
-``RING_CTRL``, raises bit 5 and stops the ring. After any job that ends
+it. ``job_stop`` is pulsed only while a packet of the job remains to be
+offered, it is never high in a cycle in which ``pkt_valid`` of the cluster
+is high, and a packet taken before it is streamed whole. The job then ends as
+in section 10.2. An error on the status write is shown in ``RING_CTRL`` as
+status ERROR with cause AXI_STATUS and bit 24. It counts as an ERROR end,
+raises bit 5 instead of bit 4 and stops the ring. After any job that ends
 ERROR, and after a job with the stop bit, the ring stops until software
-restarts it. Other rings go on.
+restarts it, and a restart written in the cycle in which such a job ends
+is overridden by the stop. Other rings go on. A ``COMPL`` of unit SCAN with
+a status other than ERROR counts neither as a result nor as an error. A
+``COMPL`` with status ERROR that is a job's first answer is the answer to
+its ``SCAN_SETUP`` (section 10.2), because the scan host answers a set-up
+before any result of the run it starts. Any later one records SCAN_ERROR.
 
 14.6 AXI use
 ------------
@@ -1401,12 +1438,15 @@ Address     Name                    Type  Contents
                                           last clear, [21:16] staging slots in use, [24] log ring full
 0x604       ``PDMA_CTRL``           WO    [0] clear the most reads outstanding and the counts of
                                           ``PDMA_COUNTS``
-0x608       ``PDMA_COUNTS``         RO    [7:0] AXI error responses, [15:8] malformed descriptors,
-                                          [23:16] jobs ended ERROR, each saturating
-0x60C       ``PDMA_JOBS``           RO    [15:0] jobs ended, wrapping
-0x610       ``LOG_BASE``            RW    [31:4] log ring base, [3:0] zero
-0x614       ``LOG_SIZE``            RW    [15:0] records in the log ring. A write also sets ``LOG_HEAD``
-                                          and ``LOG_TAIL`` to 0.
+0x608       ``PDMA_COUNTS``         RO    [7:0] AXI error responses (each R beat and B response with
+                                          SLVERR or DECERR), [15:8] malformed descriptors, [23:16] jobs
+                                          ended ERROR, each saturating
+0x60C       ``PDMA_JOBS``           RO    [15:0] jobs whose status write was made, malformed ones
+                                          included, wrapping
+0x610       ``LOG_BASE``            RW    [31:4] log ring base, [3:0] zero, reset 0
+0x614       ``LOG_SIZE``            RW    [15:0] records in the log ring, reset 0. A write also sets
+                                          ``LOG_HEAD`` and ``LOG_TAIL`` to 0. The ring reads full while
+                                          the size is below 2.
 0x618       ``LOG_HEAD``            RW    [15:0] next record that software reads. A value at or above
                                           ``LOG_SIZE`` is refused.
 0x61C       ``LOG_TAIL``            RO    [15:0] next record that the DMA writes
@@ -1424,7 +1464,13 @@ Address     Name                    Type  Contents
                                           failed
 ==========  ======================  ====  ==================================================================
 
-A ring is disabled at reset, with base, size 2, head and tail 0. Disabling a
+A ``RING_CTRL`` write with both enable and disable set is refused. Writes
+to read-only registers are ignored and answered without error, and the low
+bits of ``LOG_BASE`` and ``RING_BASE`` that must be zero are ignored on a
+write. An error on a descriptor read writes status ERROR with cause
+AXI_DESC to words 4 and 5, advances the head and stops the ring, like a
+malformed descriptor. A ring
+is disabled at reset, with base, size 2, head and tail 0. Disabling a
 ring stops further fetches. A job in progress runs to its end and its status
 is written. A restart clears the stopped bit and the status-write bit.
 
@@ -1460,8 +1506,9 @@ A take is made only while ``pkt_valid`` of the cluster is high, and
 ``pkt_valid`` and ``pkt_info`` describe the packet after it from the next
 cycle on. At most two taken packets are not yet fully streamed. The DMA
 shows the head of a taken packet no later than the second cycle after the
-take or after the previous packet's tail was taken, whichever is later, and
-then one flit each cycle, so that the link carries back-to-back packets.
+take and no later than the cycle after the previous packet's tail was
+taken, and then one flit each cycle, so that the link carries back-to-back
+packets.
 A job's ``job_stop`` comes at most once, and no take of that job follows it.
 ``pkt_valid`` of a job's ``SCAN_SETUP`` is offered from the cycle after
 admission, because it needs no data. ``job_valid[c]`` is low in the cycle
