@@ -11,28 +11,47 @@ module hw_sched
     parameter int unsigned MeshY    = 2,
     parameter int unsigned Clusters = MeshX * MeshY
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  reg_req_t                 reg_req_i,
-    output reg_rsp_t                 reg_rsp_o,
-    input  host_e                    lock_owner_i,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  reg_req_t                                        reg_req_i,
+    output reg_rsp_t                                        reg_rsp_o,
+    input  host_e                                           lock_owner_i,
     // Controller NI, client side
-    output logic      [NumVnets-1:0] tx_valid_o,
-    input  logic      [NumVnets-1:0] tx_ready_i,
-    output pkt_flit_t [NumVnets-1:0] tx_flit_o,
-    input  logic      [NumVnets-1:0] rx_valid_i,
-    output logic      [NumVnets-1:0] rx_ready_o,
-    input  pkt_flit_t [NumVnets-1:0] rx_flit_i,
+    output logic       [    NumVnets-1:0]                   tx_valid_o,
+    input  logic       [    NumVnets-1:0]                   tx_ready_i,
+    output pkt_flit_t  [    NumVnets-1:0]                   tx_flit_o,
+    input  logic       [    NumVnets-1:0]                   rx_valid_i,
+    output logic       [    NumVnets-1:0]                   rx_ready_o,
+    input  pkt_flit_t  [    NumVnets-1:0]                   rx_flit_i,
     // Clusters
-    input  logic      [Clusters-1:0] pwr_ok_i,
-    input  logic      [Clusters-1:0] chain_loaded_i,
-    output logic      [Clusters-1:0] fence_o,
-    output logic      [ NumIrqs-1:0] irq_event_o
+    input  logic       [    Clusters-1:0]                   pwr_ok_i,
+    input  logic       [    Clusters-1:0]                   chain_loaded_i,
+    output logic       [    Clusters-1:0]                   fence_o,
+    // Jobs from the pattern DMA
+    input  logic       [    Clusters-1:0]                   job_valid_i,
+    input  logic       [    Clusters-1:0][JobCostWidth-1:0] job_cost_i,
+    output logic       [    Clusters-1:0]                   job_admit_o,
+    input  logic       [    Clusters-1:0]                   job_stop_i,
+    // Job packets
+    input  logic       [    Clusters-1:0]                   pkt_valid_i,
+    input  pdma_pkt_t  [    Clusters-1:0]                   pkt_info_i,
+    output logic                                            take_valid_o,
+    output logic       [ClusterWidth-1:0]                   take_cluster_o,
+    input  logic                                            dma_valid_i,
+    output logic                                            dma_ready_o,
+    input  pkt_flit_t                                       dma_flit_i,
+    // Job events
+    output logic                                            event_valid_o,
+    input  logic                                            event_ready_i,
+    output job_event_t                                      event_o,
+    output logic       [     NumIrqs-1:0]                   irq_event_o
 );
 
   `include "hw_assert.svh"
 
-  localparam int unsigned ClusterIndexWidth = (Clusters > 1) ? $clog2(Clusters) : 1;
+  localparam int unsigned Classes = Clusters + 1;
+  localparam int unsigned ClassIndexWidth = $clog2(Classes);
+  localparam int unsigned HostClassIndex = Clusters;
 
   // Registers
   logic [NumHosts-1:0] data_write;
@@ -44,44 +63,87 @@ module hw_sched
   logic [NumHosts-1:0][InjectWords-1:0][RegDataWidth-1:0] staging;
   inj_status_t [NumHosts-1:0] inj_status;
   logic [TimeoutWidth-1:0] progress_timeout;
+  logic [JobCostWidth-1:0] budget;
+  logic [JobTimeoutWidth-1:0] job_timeout;
+  logic [WeightWidth-1:0] host_weight;
+  logic [Clusters-1:0][WeightWidth-1:0] cl_weight;
+  logic [Clusters-1:0] host_fence;
+  logic [Clusters-1:0] host_release;
   logic inj_error;
 
   // Host class
   pkt_desc_t [NumHosts-1:0] host_desc;
   logic [NumHosts-1:0][MaxPacketFlits-1:0][PayloadWidth-1:0] payload;
   logic [NumHosts-1:0] room_ok;
+  logic [Clusters-1:0][NumHosts-1:0] host_ok;
+  logic [NumHosts-1:0] host_eligible;
   logic [NumHosts-1:0] host_chosen;
   logic [NumHosts-1:0] host_sent;
   logic [HostIndexWidth-1:0] host_first_q;
-
-  // Cluster choice
-  logic [Clusters-1:0] cand_valid;
-  logic [Clusters-1:0][HostIndexWidth-1:0] cand_host;
-  logic [Clusters-1:0] cluster_grant;
-  logic [Clusters-1:0] arb_grant;
-  logic [ClusterIndexWidth-1:0] arb_index;
-  logic arb_valid;
-  logic grant;
   logic [HostIndexWidth-1:0] grant_host;
   pkt_desc_t grant_desc;
+  logic host_backlog;
+  logic grant;
+  logic [Clusters-1:0] cluster_grant;
+
+  // Jobs
+  job_state_e [Clusters-1:0] job_state;
+  logic [Clusters-1:0] job_admitted;
+  logic [Clusters-1:0] job_eligible;
+  logic [Clusters-1:0] job_open;
+  logic [Clusters-1:0] job_grant;
+  pdma_pkt_t take_info;
+  logic end_valid;
+  logic end_ready;
+  job_event_t end_event;
+  logic [Clusters-1:0] end_taken;
+  job_status_t job_status;
+  logic [JqCountWidth-1:0] jq_free;
+
+  // Cluster fences
+  fence_state_e [Clusters-1:0] fence_state;
+  logic [Clusters-1:0] active;
+  logic [Clusters-1:0] fenced_now;
+  logic fence_irq_q;
+  cl_status_t [Clusters-1:0] cl_status;
+  cl_ctrl_t [Clusters-1:0] cl_ctrl;
+
+  // Weighted sharing
+  logic [Classes-1:0] class_eligible;
+  logic [Classes-1:0] class_backlog;
+  logic [Classes-1:0] class_idle;
+  logic [Classes-1:0][LengthWidth-1:0] class_length;
+  logic [Classes-1:0][WeightWidth-1:0] class_weight;
+  logic serve;
+  logic serve_idle;
+  logic [Classes-1:0] serve_class;
+  logic [ClassIndexWidth-1:0] serve_index;
+  logic [QuantumWidth-1:0] idle_length;
+  logic host_serve;
+  logic job_take;
 
   // Streamer
-  logic grant_ready;
+  logic slot_free;
+  logic choice_push;
+  choice_t choice;
   logic sent;
   logic [HostIndexWidth-1:0] sent_host;
 
   // Completion sink
   rx_msg_t msg;
   logic [Clusters-1:0] cluster_matched;
+  logic [Clusters-1:0] cluster_job_matched;
   logic [Clusters-1:0][ReleaseWidth-1:0] cluster_release;
+  logic [Clusters-1:0][ReleaseWidth-1:0] cluster_job_release;
   logic msg_matched;
+  logic msg_job_matched;
   logic [ReleaseWidth-1:0] msg_release;
+  logic [ReleaseWidth-1:0] msg_job_release;
   cq_entry_t cq_head;
   logic [CqCountWidth-1:0] cq_count;
   logic [CqCountWidth-1:0] cq_free;
   logic cq_pop;
   sched_status_t sched_status;
-  cl_status_t [Clusters-1:0] cl_status;
 
   // ==========================================================================
   // Registers
@@ -108,7 +170,15 @@ module hw_sched
       .cq_count_i        (cq_count),
       .sched_status_i    (sched_status),
       .cl_status_i       (cl_status),
+      .cl_ctrl_i         (cl_ctrl),
+      .host_fence_o      (host_fence),
+      .host_release_o    (host_release),
+      .cl_weight_o       (cl_weight),
+      .host_weight_o     (host_weight),
       .progress_timeout_o(progress_timeout),
+      .budget_o          (budget),
+      .job_timeout_o     (job_timeout),
+      .job_status_i      (job_status),
       .inj_error_o       (inj_error)
   );
 
@@ -144,7 +214,19 @@ module hw_sched
     assign host_sent[h]   = sent && (sent_host == HostIndexWidth'(h));
   end
 
-  // Hosts take turns at a cluster that both want
+  // A host packet is eligible when its target cluster allows it
+  always_comb begin
+    host_eligible = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      host_eligible = host_eligible | host_ok[c];
+    end
+  end
+
+  // Hosts take turns within the host class
+  assign grant_host   = host_eligible[host_first_q] ? host_first_q : host_first_q + 1'b1;
+  assign grant_desc   = host_desc[grant_host];
+  assign host_backlog = (host_desc[0].valid || host_desc[1].valid);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       host_first_q <= '0;
@@ -161,69 +243,166 @@ module hw_sched
     hw_sched_cluster #(
         .Cluster(c)
     ) u_cluster (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .pwr_ok_i      (pwr_ok_i[c]),
-        .chain_loaded_i(chain_loaded_i[c]),
-        .host_desc_i   (host_desc),
-        .room_ok_i     (room_ok),
-        .host_first_i  (host_first_q),
-        .cand_valid_o  (cand_valid[c]),
-        .cand_host_o   (cand_host[c]),
-        .grant_i       (cluster_grant[c]),
-        .msg_i         (msg),
-        .matched_o     (cluster_matched[c]),
-        .release_o     (cluster_release[c]),
-        .fence_o       (fence_o[c]),
-        .status_o      (cl_status[c])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .pwr_ok_i          (pwr_ok_i[c]),
+        .chain_loaded_i    (chain_loaded_i[c]),
+        .progress_timeout_i(progress_timeout),
+        .job_timeout_i     (job_timeout),
+        .host_fence_i      (host_fence[c]),
+        .host_release_i    (host_release[c]),
+        .host_desc_i       (host_desc),
+        .room_ok_i         (room_ok),
+        .host_ok_o         (host_ok[c]),
+        .host_grant_i      (cluster_grant[c]),
+        .host_grant_desc_i (grant_desc),
+        .job_state_i       (job_state[c]),
+        .pkt_valid_i       (pkt_valid_i[c]),
+        .pkt_info_i        (pkt_info_i[c]),
+        .jq_free_i         (jq_free),
+        .job_eligible_o    (job_eligible[c]),
+        .job_grant_i       (job_grant[c]),
+        .job_open_o        (job_open[c]),
+        .msg_i             (msg),
+        .matched_cq_o      (cluster_matched[c]),
+        .matched_jq_o      (cluster_job_matched[c]),
+        .release_cq_o      (cluster_release[c]),
+        .release_jq_o      (cluster_job_release[c]),
+        .fence_state_o     (fence_state[c]),
+        .fenced_now_o      (fenced_now[c]),
+        .fence_o           (fence_o[c]),
+        .status_o          (cl_status[c]),
+        .ctrl_o            (cl_ctrl[c])
     );
+
+    assign active[c]        = (fence_state[c] == FENCE_ACTIVE);
+    assign job_admitted[c]  = (job_state[c] == JOB_ADMITTED);
+    assign cluster_grant[c] = grant && (grant_desc.cluster == ClusterWidth'(c));
+    assign job_grant[c]     = job_take && (serve_index == ClassIndexWidth'(c));
   end
 
   // ==========================================================================
-  // Cluster choice
+  // Jobs and admission
   // ==========================================================================
 
-  // One round-robin level over all clusters, so a whole packet is chosen
-  // in a single cycle
-  hw_rr_arb #(
-      .Num(Clusters)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (cand_valid),
-      .advance_i(grant),
-      .grant_o  (arb_grant),
-      .index_o  (arb_index),
-      .valid_o  (arb_valid)
+  always_comb begin
+    take_info = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      if (serve_index == ClassIndexWidth'(c)) begin
+        take_info = pkt_info_i[c];
+      end
+    end
+  end
+
+  hw_sched_job #(
+      .Clusters(Clusters)
+  ) u_job (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .budget_i    (budget),
+      .job_valid_i (job_valid_i),
+      .job_cost_i  (job_cost_i),
+      .job_admit_o (job_admit_o),
+      .job_stop_i  (job_stop_i),
+      .take_i      (job_grant),
+      .take_last_i (take_info.last),
+      .active_i    (active),
+      .fenced_now_i(fenced_now),
+      .job_open_i  (job_open),
+      .state_o     (job_state),
+      .end_valid_o (end_valid),
+      .end_ready_i (end_ready),
+      .end_event_o (end_event),
+      .end_taken_i (end_taken),
+      .status_o    (job_status)
   );
 
-  assign grant         = arb_valid && grant_ready;
-  assign cluster_grant = grant ? arb_grant : '0;
-  assign grant_host    = cand_host[arb_index];
-  assign grant_desc    = host_desc[grant_host];
+  // ==========================================================================
+  // Weighted sharing
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      class_eligible[c] = job_eligible[c];
+      class_backlog[c]  = job_admitted[c];
+      class_idle[c]     = !active[c];
+      class_length[c]   = pkt_info_i[c].len;
+      class_weight[c]   = cl_weight[c];
+    end
+    class_eligible[HostClassIndex] = (host_eligible != '0);
+    class_backlog[HostClassIndex]  = host_backlog;
+    class_idle[HostClassIndex]     = 1'b0;
+    class_length[HostClassIndex]   = grant_desc.length;
+    class_weight[HostClassIndex]   = host_weight;
+  end
+
+  hw_sched_drr #(
+      .Classes(Classes)
+  ) u_drr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .eligible_i   (class_eligible),
+      .backlog_i    (class_backlog),
+      .idle_i       (class_idle),
+      .length_i     (class_length),
+      .weight_i     (class_weight),
+      .slot_free_i  (slot_free),
+      .serve_o      (serve),
+      .idle_o       (serve_idle),
+      .class_o      (serve_class),
+      .index_o      (serve_index),
+      .idle_length_o(idle_length)
+  );
+
+  assign host_serve     = serve && serve_class[HostClassIndex];
+  assign job_take       = serve && !serve_class[HostClassIndex];
+  assign grant          = host_serve;
+
+  assign take_valid_o   = job_take;
+  assign take_cluster_o = ClusterWidth'(serve_index);
 
   // ==========================================================================
   // Injection
   // ==========================================================================
 
+  always_comb begin
+    choice        = '0;
+    choice.source = SOURCE_IDLE;
+    choice.vnet   = VNET_CTRL;
+    choice.length = idle_length;
+    if (host_serve) begin
+      choice.source = SOURCE_HOST;
+      choice.host   = grant_host;
+      choice.vnet   = grant_desc.vnet;
+      choice.length = QuantumWidth'(grant_desc.length);
+    end else if (job_take) begin
+      choice.source = SOURCE_DMA;
+      choice.vnet   = VNET_SCAN;
+      choice.length = QuantumWidth'(take_info.len);
+    end
+  end
+
+  assign choice_push = serve || serve_idle;
+
   hw_sched_stream u_stream (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .grant_i       (grant),
-      .grant_host_i  (grant_host),
-      .grant_vnet_i  (grant_desc.vnet),
-      .grant_length_i(grant_desc.length),
-      .grant_ready_o (grant_ready),
-      .payload_i     (payload),
-      .tx_valid_o    (tx_valid_o),
-      .tx_ready_i    (tx_ready_i),
-      .tx_flit_o     (tx_flit_o),
-      .sent_o        (sent),
-      .sent_host_o   (sent_host)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (choice_push),
+      .choice_i   (choice),
+      .slot_free_o(slot_free),
+      .payload_i  (payload),
+      .dma_valid_i(dma_valid_i),
+      .dma_ready_o(dma_ready_o),
+      .dma_flit_i (dma_flit_i),
+      .tx_valid_o (tx_valid_o),
+      .tx_ready_i (tx_ready_i),
+      .tx_flit_o  (tx_flit_o),
+      .sent_o     (sent),
+      .sent_host_o(sent_host)
   );
 
   // ==========================================================================
-  // Completion sink and queue
+  // Completion sink and queues
   // ==========================================================================
 
   hw_sched_sink #(
@@ -240,51 +419,94 @@ module hw_sched
 
   // Only the addressed cluster drives its outputs
   always_comb begin
-    msg_matched = 1'b0;
-    msg_release = '0;
+    msg_matched     = 1'b0;
+    msg_job_matched = 1'b0;
+    msg_release     = '0;
+    msg_job_release = '0;
     for (int unsigned c = 0; c < Clusters; c++) begin
       msg_matched = msg_matched | cluster_matched[c];
+      msg_job_matched = msg_job_matched | cluster_job_matched[c];
       msg_release = msg_release | cluster_release[c];
+      msg_job_release = msg_job_release | cluster_job_release[c];
     end
   end
 
   hw_sched_cq u_cq (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .msg_i    (msg),
-      .matched_i(msg_matched),
-      .release_i(msg_release),
-      .reserve_i(grant ? grant_desc.need : '0),
-      .pop_i    (cq_pop),
-      .head_o   (cq_head),
-      .count_o  (cq_count),
-      .free_o   (cq_free),
-      .status_o (sched_status)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .msg_i       (msg),
+      .matched_i   (msg_matched),
+      .job_answer_i(msg_job_matched),
+      .release_i   (msg_release),
+      .reserve_i   (grant ? grant_desc.need : '0),
+      .pop_i       (cq_pop),
+      .head_o      (cq_head),
+      .count_o     (cq_count),
+      .free_o      (cq_free),
+      .status_o    (sched_status)
+  );
+
+  hw_sched_jq #(
+      .Clusters(Clusters)
+  ) u_jq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .msg_i        (msg),
+      .matched_i    (msg_job_matched),
+      .release_i    (msg_job_release),
+      .reserve_i    (job_take ? job_need(take_info.len, take_info.answers) : '0),
+      .end_valid_i  (end_valid),
+      .end_ready_o  (end_ready),
+      .end_event_i  (end_event),
+      .event_valid_o(event_valid_o),
+      .event_ready_i(event_ready_i),
+      .event_o      (event_o),
+      .end_taken_o  (end_taken),
+      .free_o       (jq_free)
   );
 
   // ==========================================================================
   // Interrupt events
   // ==========================================================================
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_irq_q <= 1'b0;
+    end else begin
+      fence_irq_q <= (fenced_now != '0);
+    end
+  end
+
   always_comb begin
     irq_event_o                  = '0;
     irq_event_o[IRQ_CQ_NONEMPTY] = (cq_count != '0);
+    irq_event_o[IRQ_FENCE]       = fence_irq_q;
     irq_event_o[IRQ_INJ_ERROR]   = inj_error;
   end
 
-  // The progress timeout is held for the fence timers, which are not in
-  // this release
-  logic unused_timeout;
-  assign unused_timeout = ^{progress_timeout, grant_desc.cluster, grant_desc.unit};
+  logic unused_desc;
+  assign unused_desc = ^{grant_desc.unit, grant_desc.valid};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `HW_ASSERT(SchedGrantIsCandidate_A, grant |-> grant_desc.valid)
+  `HW_ASSERT(SchedGrantIsCandidate_A, grant |-> grant_desc.valid && host_eligible[grant_host])
   `HW_ASSERT(SchedGrantFits_A, grant |-> room_ok[grant_host])
-  `HW_ASSERT(SchedOneClusterAnswers_A, $onehot0(cluster_matched))
-  `HW_ASSERT(SchedNoFence_A, fence_o == '0)
+  `HW_ASSERT(SchedOneClusterAnswers_A, $onehot0(cluster_matched | cluster_job_matched))
   `HW_ASSERT(SchedCqLevel_A, irq_event_o[IRQ_CQ_NONEMPTY] == (cq_count != '0))
+  `HW_ASSERT(SchedOneTakePerChoice_A, take_valid_o |-> serve && $onehot(job_grant))
+  `HW_ASSERT(SchedTakeOffered_A, (job_grant & ~pkt_valid_i) == '0)
+  `HW_ASSERT(SchedTakeActive_A, (job_grant & ~(active & job_admitted)) == '0)
+  `HW_ASSERT(SchedTakeCluster_A, take_valid_o |-> 32'(take_cluster_o) < Clusters)
+  `HW_ASSERT(SchedNoIdleForActive_A, serve_idle |-> (serve_class & {1'b0, ~active}) != '0)
+  `HW_ASSERT(SchedFenceMatchesState_A, fence_o == ~active)
+  `HW_ASSERT(SchedJobEventReserved_A, jq_free <= JqCountWidth'(JobAnswerEntries))
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_assert
+    `HW_ASSERT(SchedHostOkOwnCluster_A,
+               (host_ok[c] & ~{host_desc[1].cluster == ClusterWidth'(c),
+                               host_desc[0].cluster == ClusterWidth'(c)}) == '0)
+  end
 
 endmodule

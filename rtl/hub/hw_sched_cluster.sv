@@ -1,5 +1,5 @@
 // ============================================================================
-// hw_sched_cluster.sv  Credits, reservations and candidate of one cluster
+// hw_sched_cluster.sv  Credits, reservations, candidates and fence of one cluster
 // ============================================================================
 
 module hw_sched_cluster
@@ -8,40 +8,58 @@ module hw_sched_cluster
 #(
     parameter int unsigned Cluster = 0
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            pwr_ok_i,
-    input  logic                            chain_loaded_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               pwr_ok_i,
+    input  logic                               chain_loaded_i,
+    input  logic         [   TimeoutWidth-1:0] progress_timeout_i,
+    input  logic         [JobTimeoutWidth-1:0] job_timeout_i,
+    input  logic                               host_fence_i,
+    input  logic                               host_release_i,
     // Host class
-    input  pkt_desc_t  [      NumHosts-1:0] host_desc_i,
-    input  logic       [      NumHosts-1:0] room_ok_i,
-    input  logic       [HostIndexWidth-1:0] host_first_i,
-    output logic                            cand_valid_o,
-    output logic       [HostIndexWidth-1:0] cand_host_o,
-    // The candidate is injected
-    input  logic                            grant_i,
+    input  pkt_desc_t    [       NumHosts-1:0] host_desc_i,
+    input  logic         [       NumHosts-1:0] room_ok_i,
+    output logic         [       NumHosts-1:0] host_ok_o,
+    input  logic                               host_grant_i,
+    input  pkt_desc_t                          host_grant_desc_i,
+    // Job class
+    input  job_state_e                         job_state_i,
+    input  logic                               pkt_valid_i,
+    input  pdma_pkt_t                          pkt_info_i,
+    input  logic         [   JqCountWidth-1:0] jq_free_i,
+    output logic                               job_eligible_o,
+    input  logic                               job_grant_i,
+    output logic                               job_open_o,
     // Inbound message
-    input  rx_msg_t                         msg_i,
-    output logic                            matched_o,
-    output logic       [  ReleaseWidth-1:0] release_o,
-    output logic                            fence_o,
-    output cl_status_t                      status_o
+    input  rx_msg_t                            msg_i,
+    output logic                               matched_cq_o,
+    output logic                               matched_jq_o,
+    output logic         [   ReleaseWidth-1:0] release_cq_o,
+    output logic         [   ReleaseWidth-1:0] release_jq_o,
+    // Fence
+    output fence_state_e                       fence_state_o,
+    output logic                               fenced_now_o,
+    output logic                               fence_o,
+    output cl_status_t                         status_o,
+    output cl_ctrl_t                           ctrl_o
 );
 
   `include "hw_assert.svh"
 
   localparam int unsigned SumWidth = CreditWidth + 2;
 
-  // Candidate
-  logic [NumHosts-1:0] host_eligible;
-  pkt_desc_t grant_desc;
-  logic fenced;
+  // Candidates
+  logic job_busy;
+  logic [NeedWidth-1:0] job_need_now;
+  logic host_scan_open;
+  fence_state_e fence_state;
 
   // Message for this cluster
   logic msg_here;
   logic credit_msg;
   logic unit_msg;
   logic scan_msg;
+  logic heartbeat_msg;
   credit_fields_t credit_fields;
 
   // End-to-end credits
@@ -51,6 +69,7 @@ module hw_sched_cluster
   logic [SumWidth-1:0] scan_credit_sum;
   logic ctrl_spend;
   logic scan_spend;
+  logic host_scan_spend;
 
   // Commands outstanding per unit
   logic [NumUnits-1:0] outstanding_q, outstanding_d;
@@ -62,6 +81,7 @@ module hw_sched_cluster
   // Uncredited SCAN packets, oldest at scan_head_q
   logic [NeedWidth-1:0] scan_left_q[ScanWindow];
   logic [NeedWidth-1:0] scan_left_d[ScanWindow];
+  logic [ScanWindow-1:0] scan_job_q, scan_job_d;
   logic [ScanPtrWidth-1:0] scan_head_q, scan_head_d;
   logic [ScanCountWidth-1:0] scan_count_q, scan_count_d;
   logic [ScanCountWidth-1:0] scan_pops;
@@ -71,46 +91,57 @@ module hw_sched_cluster
   logic [ScanPtrWidth-1:0] scan_age[ScanWindow];
   logic [ScanPtrWidth-1:0] scan_tail;
   logic scan_matched;
-  logic [ReleaseWidth-1:0] scan_release;
+  logic [ReleaseWidth-1:0] scan_release_host;
+  logic [ReleaseWidth-1:0] scan_release_job;
+
+  // Fence
+  logic [NumUnits-1:0] running;
+  logic [NumUnits-1:0] restart;
+  logic drained;
+  logic job_present;
+  logic release_pending;
+  fence_causes_t causes;
+  logic [NumUnits-1:0] expired;
 
   // ==========================================================================
-  // Candidate
+  // Host candidates
   // ==========================================================================
 
-  // Fencing is not in this release, so a cluster is never fenced and
-  // pwr_ok only shows in the status
-  assign fenced = 1'b0;
+  // A host SCAN packet waits while the cluster has an admitted job, and no
+  // host packet goes to a draining cluster
+  assign job_busy = (job_state_i == JOB_ADMITTED) || (job_state_i == JOB_ENDING);
 
   always_comb begin
     for (int unsigned h = 0; h < NumHosts; h++) begin
-      host_eligible[h] = host_desc_i[h].valid && room_ok_i[h] && !fenced &&
-                         (host_desc_i[h].cluster == ClusterWidth'(Cluster));
+      host_ok_o[h] = host_desc_i[h].valid && room_ok_i[h] &&
+                     (fence_state != FENCE_DRAINING) &&
+                     (host_desc_i[h].cluster == ClusterWidth'(Cluster));
       if (host_desc_i[h].vnet == VNET_CTRL) begin
-        host_eligible[h] = host_eligible[h] && (ctrl_credits_q != '0) &&
-                           !outstanding_q[host_desc_i[h].unit];
+        host_ok_o[h] = host_ok_o[h] && (ctrl_credits_q != '0) &&
+                       !outstanding_q[host_desc_i[h].unit];
       end else begin
-        host_eligible[h] = host_eligible[h] && (scan_credits_q != '0);
+        host_ok_o[h] = host_ok_o[h] && (scan_credits_q != '0) && !job_busy;
       end
     end
   end
 
-  // First eligible host at or after host_first_i
-  always_comb begin
-    logic [HostIndexWidth-1:0] index;
-    cand_valid_o = 1'b0;
-    cand_host_o  = host_first_i;
-    for (int i = NumHosts - 1; i >= 0; i--) begin
-      index = host_first_i + HostIndexWidth'(i);
-      if (host_eligible[index]) begin
-        cand_valid_o = 1'b1;
-        cand_host_o  = index;
-      end
-    end
-  end
+  assign ctrl_spend = host_grant_i && (host_grant_desc_i.vnet == VNET_CTRL);
+  assign host_scan_spend = host_grant_i && (host_grant_desc_i.vnet == VNET_SCAN);
+  assign scan_spend = host_scan_spend || job_grant_i;
 
-  assign grant_desc = host_desc_i[cand_host_o];
-  assign ctrl_spend = grant_i && (grant_desc.vnet == VNET_CTRL);
-  assign scan_spend = grant_i && (grant_desc.vnet == VNET_SCAN);
+  // ==========================================================================
+  // Job candidate
+  // ==========================================================================
+
+  // A job packet also waits for the credits of host SCAN packets sent before
+  // the job. Answers are charged to the oldest uncredited packet with entries
+  // left, so a job answer that overtook a host packet's credit would
+  // otherwise be charged to the host packet.
+  assign host_scan_open = ((scan_live & ~scan_job_q) != '0);
+  assign job_need_now = job_need(pkt_info_i.len, pkt_info_i.answers);
+  assign job_eligible_o = (fence_state == FENCE_ACTIVE) && (job_state_i == JOB_ADMITTED) &&
+                          pkt_valid_i && (scan_credits_q != '0) && !host_scan_open &&
+                          (JqCountWidth'(job_need_now) <= jq_free_i);
 
   // ==========================================================================
   // Inbound message
@@ -121,11 +152,12 @@ module hw_sched_cluster
   assign credit_msg = msg_here && (msg_i.kind == KIND_CREDIT);
   assign unit_msg = msg_here && (msg_i.kind == KIND_UNIT);
   assign scan_msg = msg_here && (msg_i.kind == KIND_SCAN);
+  assign heartbeat_msg = msg_here && (msg_i.kind == KIND_HEARTBEAT);
   assign credit_fields = credit_fields_t'(msg_i.entry.fields);
 
   logic unused_fields;
-  assign unused_fields = ^{credit_fields.zero, grant_desc.valid, grant_desc.cluster,
-                           grant_desc.length};
+  assign unused_fields = ^{credit_fields.zero, host_grant_desc_i.valid,
+                           host_grant_desc_i.cluster, host_grant_desc_i.length, pkt_info_i.last};
 
   // ==========================================================================
   // End-to-end credits
@@ -174,8 +206,8 @@ module hw_sched_cluster
     end
 
     if (ctrl_spend) begin
-      outstanding_d[grant_desc.unit] = 1'b1;
-      unit_left_d[grant_desc.unit]   = grant_desc.need;
+      outstanding_d[host_grant_desc_i.unit] = 1'b1;
+      unit_left_d[host_grant_desc_i.unit]   = host_grant_desc_i.need;
     end
   end
 
@@ -227,11 +259,17 @@ module hw_sched_cluster
 
   assign scan_matched = (scan_charge != '0);
 
+  // Remainders of the credited packets go back to the queue each was
+  // reserved in
   always_comb begin
-    scan_release = '0;
+    scan_release_host = '0;
+    scan_release_job  = '0;
     for (int unsigned i = 0; i < ScanWindow; i++) begin
-      if (scan_popped[i]) begin
-        scan_release = scan_release + ReleaseWidth'(scan_left_q[i]);
+      if (scan_popped[i] && scan_job_q[i]) begin
+        scan_release_job = scan_release_job + ReleaseWidth'(scan_left_q[i]);
+      end
+      if (scan_popped[i] && !scan_job_q[i]) begin
+        scan_release_host = scan_release_host + ReleaseWidth'(scan_left_q[i]);
       end
     end
   end
@@ -240,15 +278,22 @@ module hw_sched_cluster
 
   always_comb begin
     scan_left_d = scan_left_q;
+    scan_job_d  = scan_job_q;
     for (int unsigned i = 0; i < ScanWindow; i++) begin
       if (scan_popped[i]) begin
         scan_left_d[i] = '0;
+        scan_job_d[i]  = 1'b0;
       end else if (scan_charge[i]) begin
         scan_left_d[i] = scan_left_q[i] - 1'b1;
       end
     end
-    if (scan_spend) begin
-      scan_left_d[scan_tail] = grant_desc.need;
+    if (host_scan_spend) begin
+      scan_left_d[scan_tail] = host_grant_desc_i.need;
+      scan_job_d[scan_tail]  = 1'b0;
+    end
+    if (job_grant_i) begin
+      scan_left_d[scan_tail] = job_need_now;
+      scan_job_d[scan_tail]  = 1'b1;
     end
   end
 
@@ -259,32 +304,94 @@ module hw_sched_cluster
     if (!rst_ni) begin
       scan_head_q  <= '0;
       scan_count_q <= '0;
+      scan_job_q   <= '0;
       for (int unsigned i = 0; i < ScanWindow; i++) begin
         scan_left_q[i] <= '0;
       end
     end else begin
       scan_head_q  <= scan_head_d;
       scan_count_q <= scan_count_d;
+      scan_job_q   <= scan_job_d;
       scan_left_q  <= scan_left_d;
     end
   end
+
+  assign job_open_o = ((scan_live & scan_job_q) != '0);
+
+  // ==========================================================================
+  // Fence
+  // ==========================================================================
+
+  // The scan timer runs while a SCAN packet is uncredited, the others while
+  // their unit has a command outstanding. The LRC has no timer, because a
+  // repair chain load can outlast the timeout and the LRC is never fenced.
+  always_comb begin
+    running            = outstanding_q;
+    running[UNIT_SCAN] = (scan_count_q != '0);
+    running[UNIT_LRC]  = 1'b0;
+    for (int unsigned u = 0; u < NumUnits; u++) begin
+      restart[u] = (unit_msg && (msg_i.unit == unit_e'(u))) ||
+                   (heartbeat_msg && (msg_i.unit == unit_e'(u)));
+    end
+    restart[UNIT_SCAN] = scan_msg || (heartbeat_msg && (msg_i.unit == UNIT_SCAN)) ||
+                         (credit_msg && (credit_fields.scan != '0));
+  end
+
+  // An LRC command is answered by the LRC itself and does not hold the drain
+  assign drained = (ctrl_credits_q == CreditWidth'(CtrlQueuePackets)) &&
+                   (scan_credits_q == CreditWidth'(ScanQueuePackets)) &&
+                   ((outstanding_q & ~(NumUnits'(1) << UNIT_LRC)) == '0);
+  assign job_present = (job_state_i != JOB_NONE);
+
+  hw_sched_fence u_fence (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pwr_ok_i          (pwr_ok_i),
+      .chain_loaded_i    (chain_loaded_i),
+      .progress_timeout_i(progress_timeout_i),
+      .job_timeout_i     (job_timeout_i),
+      .host_fence_i      (host_fence_i),
+      .host_release_i    (host_release_i),
+      .running_i         (running),
+      .restart_i         (restart),
+      .job_running_i     (job_busy),
+      .job_present_i     (job_present),
+      .drained_i         (drained),
+      .state_o           (fence_state),
+      .fenced_now_o      (fenced_now_o),
+      .release_pending_o (release_pending),
+      .causes_o          (causes),
+      .expired_o         (expired)
+  );
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  assign matched_o = unit_matched || scan_matched;
-  assign release_o = unit_release | scan_release;
-  assign fence_o   = fenced;
+  assign matched_cq_o  = unit_matched || (scan_matched && ((scan_charge & scan_job_q) == '0));
+  assign matched_jq_o  = scan_matched && ((scan_charge & scan_job_q) != '0);
+  assign release_cq_o  = unit_release | scan_release_host;
+  assign release_jq_o  = scan_release_job;
+  assign fence_state_o = fence_state;
+  assign fence_o       = (fence_state != FENCE_ACTIVE);
 
   always_comb begin
     status_o              = '0;
     status_o.pwr_ok       = pwr_ok_i;
     status_o.chain_loaded = chain_loaded_i;
-    status_o.fenced       = fenced;
+    status_o.fenced       = (fence_state == FENCE_FENCED);
     status_o.ctrl_credits = ctrl_credits_q;
     status_o.scan_credits = scan_credits_q;
     status_o.outstanding  = outstanding_q;
+  end
+
+  always_comb begin
+    ctrl_o                 = '0;
+    ctrl_o.state           = fence_state;
+    ctrl_o.release_pending = release_pending;
+    ctrl_o.causes          = causes;
+    ctrl_o.expired         = expired;
+    ctrl_o.job             = job_state_i;
   end
 
   // ==========================================================================
@@ -297,12 +404,22 @@ module hw_sched_cluster
   `HW_ASSERT(ClusterScanSpendWithCredit_A, scan_spend |-> scan_credits_q != '0)
   `HW_ASSERT(ClusterScanWindow_A,
              SumWidth'(scan_credits_q) + SumWidth'(scan_count_q) == SumWidth'(ScanWindow))
-  `HW_ASSERT(ClusterOneCommandPerUnit_A, ctrl_spend |-> !outstanding_q[grant_desc.unit])
+  `HW_ASSERT(ClusterOneCommandPerUnit_A, ctrl_spend |-> !outstanding_q[host_grant_desc_i.unit])
   `HW_ASSERT(ClusterNoScanCommand_A, !outstanding_q[UNIT_SCAN])
-  `HW_ASSERT(ClusterGrantHasCandidate_A, grant_i |-> cand_valid_o)
-  `HW_ASSERT(ClusterOneRelease_A, !((unit_release != '0) && (scan_release != '0)))
+  `HW_ASSERT(ClusterOneRelease_A, !((unit_release != '0) && (scan_release_host != '0)))
   `HW_ASSERT(ClusterScanPopsCredited_A,
              credit_msg |-> ScanCountWidth'(credit_fields.scan) <= scan_count_q)
+  `HW_ASSERT(ClusterOneGrant_A, !(host_grant_i && job_grant_i))
+  `HW_ASSERT(ClusterHostGrantEligible_A,
+             host_grant_i |-> host_grant_desc_i.cluster == ClusterWidth'(Cluster))
+  `HW_ASSERT(ClusterJobGrantEligible_A, job_grant_i |-> job_eligible_o)
+  `HW_ASSERT(ClusterJobOnlyActive_A, job_grant_i |-> fence_state == FENCE_ACTIVE)
+  `HW_ASSERT(ClusterNoHostScanWithJob_A, host_scan_spend |-> !job_busy)
+  `HW_ASSERT(ClusterJobEntriesLive_A, (scan_job_q & ~scan_live) == '0)
+  `HW_ASSERT(ClusterWindowOneSource_A, !(host_scan_open && job_open_o))
+  `HW_ASSERT(ClusterFenceMatchesState_A, fence_o == (fence_state != FENCE_ACTIVE))
+  `HW_ASSERT(ClusterNothingToDraining_A,
+             fence_state == FENCE_DRAINING |-> !host_grant_i && !job_grant_i)
 
   for (genvar u = 0; u < NumUnits; u++) begin : gen_unit_assert
     `HW_ASSERT(ClusterUnitLeftBound_A, unit_left_q[u] <= NeedWidth'(MaxAnswers))

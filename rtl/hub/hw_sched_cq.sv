@@ -12,6 +12,8 @@ module hw_sched_cq
     // Inbound message and its reservation
     input  rx_msg_t                          msg_i,
     input  logic                             matched_i,
+    // Answer charged to a job packet, which goes to the job event queue
+    input  logic                             job_answer_i,
     input  logic          [ReleaseWidth-1:0] release_i,
     // Packet chosen this cycle
     input  logic          [   NeedWidth-1:0] reserve_i,
@@ -45,14 +47,14 @@ module hw_sched_cq
   // Queue
   // ==========================================================================
 
-  assign answer = msg_i.valid && (msg_i.kind != KIND_CREDIT) && (msg_i.kind != KIND_HEARTBEAT);
+  assign answer = msg_i.valid && (msg_i.kind != KIND_CREDIT) && (msg_i.kind != KIND_HEARTBEAT) &&
+                  !job_answer_i;
 
   // An answer without a reservation is queued only while more entries are
   // free than one packet can reserve, so that a packet chosen in the same
   // cycle still finds its room
-  assign push   = answer && push_ready &&
-                  (matched_i || (free_q > CqCountWidth'(MaxAnswers)));
-  assign pop    = pop_i && head_valid;
+  assign push = answer && push_ready && (matched_i || (free_q > CqCountWidth'(MaxAnswers)));
+  assign pop = pop_i && head_valid;
 
   hw_fifo #(
       .Width($bits(cq_entry_t)),
@@ -137,5 +139,6 @@ module hw_sched_cq
   `HW_ASSERT(CqMatchedHasRoom_A, answer && matched_i |-> push_ready)
   `HW_ASSERT(CqReserveFits_A, CqCountWidth'(reserve_i) <= free_q)
   `HW_ASSERT(CqOnlyAnswersMatch_A, matched_i |-> answer)
+  `HW_ASSERT(CqJobAnswerNotHere_A, !(matched_i && job_answer_i))
 
 endmodule

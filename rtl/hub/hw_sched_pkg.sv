@@ -18,7 +18,6 @@ package hw_sched_pkg;
   localparam int unsigned CqCountWidth = $clog2(CqDepth + 1);
   localparam int unsigned CreditWidth = $clog2(CtrlQueuePackets + 1);
   localparam int unsigned WordIndexWidth = $clog2(InjectWords);
-  localparam int unsigned FlitIndexWidth = $clog2(MaxPacketFlits);
   localparam int unsigned InjCountWidth = 8;
   localparam int unsigned ErrorCountWidth = 8;
   localparam int unsigned TimeoutWidth = 16;
@@ -37,6 +36,26 @@ package hw_sched_pkg;
 
   // Reservation released at once by one message, up to a full SCAN window
   localparam int unsigned ReleaseWidth = $clog2(ScanWindow * ScanDataAnswers + 1);
+
+  // Job event queue: answer entries and their count
+  localparam int unsigned JqCountWidth = $clog2(JobAnswerEntries + 1);
+
+  // Weighted sharing: clusters first, the host class last
+  localparam int unsigned QuantumWidth = 8;
+  localparam int unsigned DeficitWidth = 8;
+  localparam int unsigned DeficitCarry = MaxPacketFlits - 1;
+  localparam int unsigned DeficitMax = ((1 << WeightWidth) - 1) * QuantumFlits + DeficitCarry;
+  localparam int unsigned HostWeightReset = 1;
+  localparam int unsigned ClusterWeightReset = 1;
+
+  // Jobs and fencing
+  localparam int unsigned BudgetReset = (1 << JobCostWidth) - 1;
+  localparam int unsigned JobTimeoutWidth = 32;
+  localparam int unsigned JobCountWidth = $clog2(MaxClusters + 1);
+
+  // A packet streamed while the next one waits chosen
+  localparam int unsigned ChoiceDepth = 2;
+  localparam int unsigned SkidDepth = 2;
 
   // ==========================================================================
   // Pending host packet
@@ -60,6 +79,24 @@ package hw_sched_pkg;
   } inj_status_t;
 
   // ==========================================================================
+  // Stream choices
+  // ==========================================================================
+
+  // An idle choice holds the link for its length in cycles
+  typedef enum logic [1:0] {
+    SOURCE_HOST = 2'd0,
+    SOURCE_DMA  = 2'd1,
+    SOURCE_IDLE = 2'd2
+  } source_e;
+
+  typedef struct packed {
+    source_e                   source;
+    logic [HostIndexWidth-1:0] host;
+    vnet_e                     vnet;
+    logic [QuantumWidth-1:0]   length;
+  } choice_t;
+
+  // ==========================================================================
   // Status registers
   // ==========================================================================
 
@@ -80,6 +117,56 @@ package hw_sched_pkg;
     logic                   fenced;
     logic                   pwr_ok;
   } cl_status_t;
+
+  // Job event as queued. An end event keeps its status and cause in the
+  // field bits, so that the queue is no wider than an answer.
+  typedef struct packed {
+    job_event_kind_e         kind;
+    logic [ClusterWidth-1:0] cluster;
+    msg_type_e               mtype;
+    logic [TagWidth-1:0]     tag;
+    logic [FieldsWidth-1:0]  fields;
+  } jq_entry_t;
+
+  typedef struct packed {
+    logic [15:0] zero_high;
+    job_cause_e  cause;
+    logic [4:0]  zero_low;
+    status_e     status;
+  } jq_end_fields_t;
+
+  typedef struct packed {
+    logic [2:0]                 zero_high;
+    logic [JobCountWidth-1:0]   ready;
+    logic [2:0]                 zero_mid;
+    logic [JobCountWidth-1:0]   admitted;
+    logic [2:0]                 zero_low;
+    logic [JobCostSumWidth-1:0] sum;
+  } job_status_t;
+
+  // Fence causes since the last release, CL_CTRL bits 7 to 4
+  typedef struct packed {
+    logic host;
+    logic job_timer;
+    logic progress;
+    logic power;
+  } fence_causes_t;
+
+  typedef struct packed {
+    logic [17:0]         zero_high;
+    job_state_e          job;
+    logic [NumUnits-1:0] expired;
+    fence_causes_t       causes;
+    logic                zero_low;
+    logic                release_pending;
+    fence_state_e        state;
+  } cl_ctrl_t;
+
+  typedef struct packed {
+    logic [29:0] zero;
+    logic        fence;
+    logic        release_fence;
+  } cl_ctrl_wr_t;
 
   // ==========================================================================
   // Inbound messages
@@ -122,6 +209,18 @@ package hw_sched_pkg;
 
   function automatic host_e host_of_index(logic [HostIndexWidth-1:0] index);
     return (index == HostIndexWidth'(1)) ? HOST_APB : HOST_JTAG;
+  endfunction
+
+  // Quantum of a class, 9 flits for each unit of weight
+  function automatic logic [QuantumWidth-1:0] quantum_of(logic [WeightWidth-1:0] weight);
+    return (QuantumWidth'(weight) << 3) + QuantumWidth'(weight);
+  endfunction
+
+  // Job event entries reserved by a job packet: a SCAN_SETUP causes at most
+  // one answer, a SCAN_DATA packet the count that the DMA gives
+  function automatic logic [NeedWidth-1:0] job_need(logic [LengthWidth-1:0] length,
+                                                    logic [NeedWidth-1:0] answers);
+    return (length == LengthWidth'(1)) ? NeedWidth'(1) : answers;
   endfunction
 
 endpackage

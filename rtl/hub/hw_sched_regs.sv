@@ -30,7 +30,16 @@ module hw_sched_regs
     input sched_status_t sched_status_i,
     // Clusters
     input cl_status_t [Clusters-1:0] cl_status_i,
+    input cl_ctrl_t [Clusters-1:0] cl_ctrl_i,
+    output logic [Clusters-1:0] host_fence_o,
+    output logic [Clusters-1:0] host_release_o,
+    output logic [Clusters-1:0][WeightWidth-1:0] cl_weight_o,
+    output logic [WeightWidth-1:0] host_weight_o,
     output logic [TimeoutWidth-1:0] progress_timeout_o,
+    // Jobs
+    output logic [JobCostWidth-1:0] budget_o,
+    output logic [JobTimeoutWidth-1:0] job_timeout_o,
+    input job_status_t job_status_i,
     output logic inj_error_o
 );
 
@@ -47,13 +56,24 @@ module hw_sched_regs
   logic owner_write;
   logic [WordIndexWidth-1:0] word_index;
   logic [ClusterWidth-1:0] cluster_index;
+  logic cluster_in_build;
   cq_info_t cq_info;
   logic [RegDataWidth-1:0] staged_word;
   cl_status_t cluster_status;
+  cl_ctrl_t cluster_ctrl;
+  logic [WeightWidth-1:0] cluster_weight;
+  logic [MaxClusters-1:0] fenced;
+  logic [MaxClusters-1:0] draining;
+  cl_ctrl_wr_t ctrl_write;
 
   // Register selects
   logic sel_sched_status;
   logic sel_timeout;
+  logic sel_budget;
+  logic sel_host_weight;
+  logic sel_job_timeout;
+  logic sel_job_status;
+  logic sel_fence_status;
   logic sel_data;
   logic sel_commit;
   logic sel_inj_status;
@@ -63,11 +83,18 @@ module hw_sched_regs
   logic sel_cq_data;
   logic sel_cq_pop;
   logic sel_cl_status;
+  logic sel_cl_weight;
+  logic sel_cl_ctrl;
   logic mapped;
   logic refused;
+  logic value_refused;
 
   reg_rsp_t rsp_d, rsp_q;
   logic [TimeoutWidth-1:0] timeout_q;
+  logic [JobCostWidth-1:0] budget_q;
+  logic [WeightWidth-1:0] host_weight_q;
+  logic [JobTimeoutWidth-1:0] job_timeout_q;
+  logic [Clusters-1:0][WeightWidth-1:0] cl_weight_q;
   logic inj_error_q;
 
   // ==========================================================================
@@ -80,9 +107,16 @@ module hw_sched_regs
   assign aligned = (req.addr[1:0] == 2'b00);
   assign word_index = req.addr[DataWindowLsb-1:2];
   assign cluster_index = req.addr[ClusterWindowLsb-1:ClusterIndexLsb];
+  assign cluster_in_build = aligned &&
+      ((ClusterWidth + 1)'(cluster_index) < (ClusterWidth + 1)'(Clusters));
 
   assign sel_sched_status = (req.addr == REG_SCHED_STATUS);
   assign sel_timeout = (req.addr == REG_PROGRESS_TIMEOUT);
+  assign sel_budget = (req.addr == REG_POWER_BUDGET);
+  assign sel_host_weight = (req.addr == REG_HOST_WEIGHT);
+  assign sel_job_timeout = (req.addr == REG_JOB_TIMEOUT);
+  assign sel_job_status = (req.addr == REG_JOB_STATUS);
+  assign sel_fence_status = (req.addr == REG_FENCE_STATUS);
   assign sel_data = aligned && (word_index < WordIndexWidth'(InjectWords)) &&
       (req.addr[RegAddrWidth-1:DataWindowLsb] == REG_INJ_DATA[RegAddrWidth-1:DataWindowLsb]);
   assign sel_commit = (req.addr == REG_INJ_COMMIT);
@@ -92,26 +126,76 @@ module hw_sched_regs
   assign sel_cq_info = (req.addr == REG_CQ_INFO);
   assign sel_cq_data = (req.addr == REG_CQ_DATA);
   assign sel_cq_pop = (req.addr == REG_CQ_POP);
-  assign sel_cl_status = aligned &&
-      ((ClusterWidth + 1)'(cluster_index) < (ClusterWidth + 1)'(Clusters)) &&
+  assign sel_cl_status = cluster_in_build &&
       (req.addr[RegAddrWidth-1:ClusterWindowLsb] ==
        REG_CL_STATUS[RegAddrWidth-1:ClusterWindowLsb]);
+  assign sel_cl_weight = cluster_in_build &&
+      (req.addr[RegAddrWidth-1:ClusterWindowLsb] ==
+       REG_CL_WEIGHT[RegAddrWidth-1:ClusterWindowLsb]);
+  assign sel_cl_ctrl = cluster_in_build &&
+      (req.addr[RegAddrWidth-1:ClusterWindowLsb] ==
+       REG_CL_CTRL[RegAddrWidth-1:ClusterWindowLsb]);
 
-  assign mapped = host_known && (sel_sched_status || sel_timeout || sel_data || sel_commit ||
-      sel_inj_status || sel_cq_status || sel_cq_fields || sel_cq_info || sel_cq_data ||
-      sel_cq_pop || sel_cl_status);
+  assign mapped = host_known && (sel_sched_status || sel_timeout || sel_budget ||
+      sel_host_weight || sel_job_timeout || sel_job_status || sel_fence_status || sel_data ||
+      sel_commit || sel_inj_status || sel_cq_status || sel_cq_fields || sel_cq_info ||
+      sel_cq_data || sel_cq_pop || sel_cl_status || sel_cl_weight || sel_cl_ctrl);
 
   // hw_access already refuses writes from a host without the lock, and the
   // check is repeated here so that no write can bypass it
   assign owner_write = req.valid && req.write && mapped && (req.host == lock_owner_i);
 
   // ==========================================================================
-  // Writes
+  // Cluster entries
   // ==========================================================================
 
   always_comb begin
-    data_write_o = '0;
-    commit_o     = '0;
+    cluster_status = '0;
+    cluster_ctrl   = '0;
+    cluster_weight = '0;
+    fenced         = '0;
+    draining       = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      if (cluster_index == ClusterWidth'(c)) begin
+        cluster_status = cl_status_i[c];
+        cluster_ctrl   = cl_ctrl_i[c];
+        cluster_weight = cl_weight_q[c];
+      end
+      fenced[c]   = (cl_ctrl_i[c].state == FENCE_FENCED);
+      draining[c] = (cl_ctrl_i[c].state == FENCE_DRAINING);
+    end
+  end
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+
+  assign ctrl_write = cl_ctrl_wr_t'(req.wdata);
+
+  logic unused_write;
+  assign unused_write = ^ctrl_write.zero;
+
+  // Values that a register refuses: the write answers with an error and
+  // changes nothing
+  always_comb begin
+    value_refused = 1'b0;
+    if (sel_timeout) begin
+      value_refused = (req.wdata[TimeoutWidth-1:0] < TimeoutWidth'(MinProgressTimeout));
+    end
+    if (sel_host_weight || sel_cl_weight) begin
+      value_refused = (req.wdata[WeightWidth-1:0] == '0);
+    end
+    if (sel_cl_ctrl) begin
+      value_refused = (ctrl_write.fence && ctrl_write.release_fence) ||
+                      (ctrl_write.release_fence && (cluster_ctrl.state != FENCE_FENCED));
+    end
+  end
+
+  always_comb begin
+    data_write_o   = '0;
+    commit_o       = '0;
+    host_fence_o   = '0;
+    host_release_o = '0;
     if (owner_write && sel_data) begin
       data_write_o[host] = 1'b1;
     end
@@ -120,27 +204,57 @@ module hw_sched_regs
     if (req.valid && req.write && host_known && sel_commit) begin
       commit_o[host] = 1'b1;
     end
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      if (owner_write && sel_cl_ctrl && !value_refused && (cluster_index == ClusterWidth'(c))) begin
+        host_fence_o[c]   = ctrl_write.fence;
+        host_release_o[c] = ctrl_write.release_fence;
+      end
+    end
   end
 
   assign data_index_o  = word_index;
   assign data_o        = req.wdata;
   assign commit_data_o = inj_commit_t'(req.wdata);
   assign cq_pop_o      = owner_write && sel_cq_pop;
-  assign refused       = |(commit_o & commit_refused_i);
+  assign refused       = |(commit_o & commit_refused_i) || (owner_write && value_refused);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timeout_q   <= TimeoutWidth'(ProgressTimeout);
-      inj_error_q <= 1'b0;
+      timeout_q     <= TimeoutWidth'(ProgressTimeout);
+      budget_q      <= JobCostWidth'(BudgetReset);
+      host_weight_q <= WeightWidth'(HostWeightReset);
+      job_timeout_q <= '0;
+      cl_weight_q   <= '{default: WeightWidth'(ClusterWeightReset)};
+      inj_error_q   <= 1'b0;
     end else begin
-      if (owner_write && sel_timeout) begin
-        timeout_q <= req.wdata[TimeoutWidth-1:0];
+      if (owner_write && !value_refused) begin
+        if (sel_timeout) begin
+          timeout_q <= req.wdata[TimeoutWidth-1:0];
+        end
+        if (sel_budget) begin
+          budget_q <= req.wdata[JobCostWidth-1:0];
+        end
+        if (sel_host_weight) begin
+          host_weight_q <= req.wdata[WeightWidth-1:0];
+        end
+        if (sel_job_timeout) begin
+          job_timeout_q <= req.wdata[JobTimeoutWidth-1:0];
+        end
+        for (int unsigned c = 0; c < Clusters; c++) begin
+          if (sel_cl_weight && (cluster_index == ClusterWidth'(c))) begin
+            cl_weight_q[c] <= req.wdata[WeightWidth-1:0];
+          end
+        end
       end
-      inj_error_q <= refused;
+      inj_error_q <= |(commit_o & commit_refused_i);
     end
   end
 
   assign progress_timeout_o = timeout_q;
+  assign budget_o           = budget_q;
+  assign host_weight_o      = host_weight_q;
+  assign job_timeout_o      = job_timeout_q;
+  assign cl_weight_o        = cl_weight_q;
   assign inj_error_o        = inj_error_q;
 
   // ==========================================================================
@@ -159,15 +273,6 @@ module hw_sched_regs
   end
 
   always_comb begin
-    cluster_status = '0;
-    for (int unsigned c = 0; c < Clusters; c++) begin
-      if (cluster_index == ClusterWidth'(c)) begin
-        cluster_status = cl_status_i[c];
-      end
-    end
-  end
-
-  always_comb begin
     cq_info         = '0;
     cq_info.mtype   = cq_head_i.mtype;
     cq_info.tag     = cq_head_i.tag;
@@ -181,6 +286,11 @@ module hw_sched_regs
       unique case (1'b1)
         sel_sched_status: rsp_d.rdata = RegDataWidth'(sched_status_i);
         sel_timeout:      rsp_d.rdata = RegDataWidth'(timeout_q);
+        sel_budget:       rsp_d.rdata = RegDataWidth'(budget_q);
+        sel_host_weight:  rsp_d.rdata = RegDataWidth'(host_weight_q);
+        sel_job_timeout:  rsp_d.rdata = RegDataWidth'(job_timeout_q);
+        sel_job_status:   rsp_d.rdata = RegDataWidth'(job_status_i);
+        sel_fence_status: rsp_d.rdata = {draining, fenced};
         sel_data:         rsp_d.rdata = staged_word;
         sel_inj_status:   rsp_d.rdata = RegDataWidth'(inj_status_i[host]);
         sel_cq_status:    rsp_d.rdata = RegDataWidth'(cq_count_i);
@@ -188,6 +298,8 @@ module hw_sched_regs
         sel_cq_info:      rsp_d.rdata = (cq_count_i != '0) ? RegDataWidth'(cq_info) : '0;
         sel_cq_data:      rsp_d.rdata = (cq_count_i != '0) ? cq_head_i.data : '0;
         sel_cl_status:    rsp_d.rdata = RegDataWidth'(cluster_status);
+        sel_cl_weight:    rsp_d.rdata = RegDataWidth'(cluster_weight);
+        sel_cl_ctrl:      rsp_d.rdata = RegDataWidth'(cluster_ctrl);
         default:          ;
       endcase
     end
@@ -207,12 +319,19 @@ module hw_sched_regs
   // Assertions
   // ==========================================================================
 
-  `HW_ASSERT(RegsOneSelect_A, $onehot0({sel_sched_status, sel_timeout, sel_data, sel_commit,
-                                        sel_inj_status, sel_cq_status, sel_cq_fields, sel_cq_info,
-                                        sel_cq_data, sel_cq_pop, sel_cl_status}))
-  `HW_ASSERT(RegsWriteByOwner_A, (data_write_o != '0) || cq_pop_o |-> req.host == lock_owner_i)
+  `HW_ASSERT(RegsOneSelect_A, $onehot0({sel_sched_status, sel_timeout, sel_budget, sel_host_weight,
+                                        sel_job_timeout, sel_job_status, sel_fence_status,
+                                        sel_data, sel_commit, sel_inj_status, sel_cq_status,
+                                        sel_cq_fields, sel_cq_info, sel_cq_data, sel_cq_pop,
+                                        sel_cl_status, sel_cl_weight, sel_cl_ctrl}))
+  `HW_ASSERT(
+      RegsWriteByOwner_A,
+      (data_write_o != '0) || cq_pop_o || (host_fence_o != '0) || (host_release_o != '0) |-> req.host == lock_owner_i)
   `HW_ASSERT(RegsOneHostCommit_A, $onehot0(commit_o))
   `HW_ASSERT(RegsCommitNeedsOwner_A, (commit_o & ~commit_refused_i) != '0 |-> owner_write)
+  `HW_ASSERT(RegsTimeoutLegal_A, timeout_q >= TimeoutWidth'(MinProgressTimeout))
+  `HW_ASSERT(RegsWeightsLegal_A, host_weight_q != '0)
+  `HW_ASSERT(RegsOneControl_A, $onehot0({host_fence_o, host_release_o}))
   `HW_ASSERT_KNOWN(RegsRspKnown_A, reg_rsp_o)
 
 endmodule

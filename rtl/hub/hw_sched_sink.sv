@@ -103,7 +103,10 @@ module hw_sched_sink
 
     unique case (head.mtype)
       MSG_CREDIT:      msg_d.kind = KIND_CREDIT;
-      MSG_HEARTBEAT:   msg_d.kind = KIND_HEARTBEAT;
+      MSG_HEARTBEAT: begin
+        msg_d.kind = KIND_HEARTBEAT;
+        msg_d.unit = unit_e'(head.fields[1:0]);
+      end
       MSG_SCAN_RESULT: msg_d.kind = KIND_SCAN;
       MSG_COMPL: begin
         if (compl_fields.unit == UNIT_SCAN) begin

@@ -8,73 +8,169 @@ module hw_sched_stream
 (
     input  logic                                                                 clk_i,
     input  logic                                                                 rst_ni,
-    // Chosen packet
-    input  logic                                                                 grant_i,
-    input  logic      [HostIndexWidth-1:0]                                       grant_host_i,
-    input  vnet_e                                                                grant_vnet_i,
-    input  logic      [   LengthWidth-1:0]                                       grant_length_i,
-    output logic                                                                 grant_ready_o,
+    // Chosen packet or idle time
+    input  logic                                                                 push_i,
+    input  choice_t                                                              choice_i,
+    output logic                                                                 slot_free_o,
     input  logic      [      NumHosts-1:0][MaxPacketFlits-1:0][PayloadWidth-1:0] payload_i,
+    // Flits of packets taken from the DMA
+    input  logic                                                                 dma_valid_i,
+    output logic                                                                 dma_ready_o,
+    input  pkt_flit_t                                                            dma_flit_i,
     // NI client side
     output logic      [      NumVnets-1:0]                                       tx_valid_o,
     input  logic      [      NumVnets-1:0]                                       tx_ready_i,
     output pkt_flit_t [      NumVnets-1:0]                                       tx_flit_o,
-    // Tail accepted
+    // Tail of a host packet accepted
     output logic                                                                 sent_o,
     output logic      [HostIndexWidth-1:0]                                       sent_host_o
 );
 
   `include "hw_assert.svh"
 
-  // Packet being read out
-  logic current_valid_q;
-  logic [HostIndexWidth-1:0] current_host_q;
-  vnet_e current_vnet_q;
-  logic [FlitIndexWidth-1:0] current_last_q;
-  logic [FlitIndexWidth-1:0] current_index_q;
+  localparam int unsigned ChoiceCountWidth = $clog2(ChoiceDepth + 1);
+  localparam int unsigned SkidCountWidth = $clog2(SkidDepth + 1);
+  localparam int unsigned OpenWidth = $clog2(ChoiceDepth + 1);
+
+  // Choices, the oldest being streamed
+  logic choice_ready;
+  logic current_valid;
+  choice_t current;
+  logic [ChoiceCountWidth-1:0] choice_count;
+  logic [QuantumWidth-1:0] index_q;
+  logic [QuantumWidth-1:0] last;
+  logic advance;
   logic current_done;
+
+  // DMA flits
+  logic out_of_reset_q;
+  logic skid_push;
+  logic skid_ready;
+  logic skid_valid;
+  logic skid_pop;
+  pkt_flit_t skid_flit;
+  logic [SkidCountWidth-1:0] skid_count;
+  logic [OpenWidth-1:0] dma_open_q;
+  logic dma_take;
+  logic dma_tail;
 
   // Output flit
   logic out_valid_q;
   vnet_e out_vnet_q;
+  source_e out_source_q;
   logic [HostIndexWidth-1:0] out_host_q;
   pkt_flit_t out_flit_q;
-  logic [PayloadWidth-1:0] payload;
+  logic [PayloadWidth-1:0] host_payload;
+  logic flit_ready;
   logic out_accept;
   logic out_load;
+  logic load_flit;
 
   // Whole-packet check
   logic open_q;
   vnet_e open_vnet_q;
 
   // ==========================================================================
-  // Packet being read out
+  // Choices
   // ==========================================================================
 
-  assign out_accept    = out_valid_q && tx_ready_i[out_vnet_q];
-  assign out_load      = !out_valid_q || out_accept;
-  assign current_done  = current_valid_q && out_load && (current_index_q == current_last_q);
-  assign grant_ready_o = !current_valid_q || current_done;
+  // Two choices at most: the one being streamed and the next, which the DMA
+  // has had time to present by the time the first one ends
+  hw_fifo #(
+      .Width($bits(choice_t)),
+      .Depth(ChoiceDepth)
+  ) u_choices (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (push_i),
+      .in_ready_o (choice_ready),
+      .in_data_i  (choice_i),
+      .out_valid_o(current_valid),
+      .out_ready_i(current_done),
+      .out_data_o (current),
+      .count_o    (choice_count)
+  );
+
+  assign slot_free_o = choice_ready;
+
+  // ==========================================================================
+  // DMA flits
+  // ==========================================================================
+
+  // Flits are buffered ahead of need, so the DMA sees a ready that depends
+  // on no link input. Nothing is taken before the first cycle after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign skid_push   = dma_valid_i && out_of_reset_q;
+  assign dma_ready_o = skid_ready && out_of_reset_q;
+
+  hw_fifo #(
+      .Width($bits(pkt_flit_t)),
+      .Depth(SkidDepth)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (skid_push),
+      .in_ready_o (skid_ready),
+      .in_data_i  (dma_flit_i),
+      .out_valid_o(skid_valid),
+      .out_ready_i(skid_pop),
+      .out_data_o (skid_flit),
+      .count_o    (skid_count)
+  );
+
+  // Packets taken and not yet fully received from the DMA
+  assign dma_take = push_i && (choice_i.source == SOURCE_DMA);
+  assign dma_tail = dma_valid_i && dma_ready_o && dma_flit_i.tail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      current_valid_q <= 1'b0;
-      current_host_q  <= '0;
-      current_vnet_q  <= VNET_CTRL;
-      current_last_q  <= '0;
-      current_index_q <= '0;
+      dma_open_q <= '0;
     end else begin
-      if (grant_i) begin
-        current_valid_q <= 1'b1;
-        current_host_q  <= grant_host_i;
-        current_vnet_q  <= grant_vnet_i;
-        current_last_q  <= FlitIndexWidth'(grant_length_i - 1'b1);
-        current_index_q <= '0;
-      end else if (current_done) begin
-        current_valid_q <= 1'b0;
-      end else if (current_valid_q && out_load) begin
-        current_index_q <= current_index_q + 1'b1;
-      end
+      dma_open_q <= dma_open_q + OpenWidth'(dma_take) - OpenWidth'(dma_tail);
+    end
+  end
+
+  // ==========================================================================
+  // Packet being read out
+  // ==========================================================================
+
+  assign out_accept = out_valid_q && tx_ready_i[out_vnet_q];
+  assign out_load   = !out_valid_q || out_accept;
+
+  always_comb begin
+    flit_ready = 1'b0;
+    unique case (current.source)
+      SOURCE_HOST: flit_ready = 1'b1;
+      SOURCE_DMA:  flit_ready = skid_valid;
+      default:     flit_ready = 1'b0;
+    endcase
+  end
+
+  // Packets run one count a flit. Idle time runs one count a cycle from the
+  // cycle in which the NI takes the tail before it, so a slot never overlaps
+  // the backpressure on the packet chosen before it.
+  assign load_flit = current_valid && out_load && flit_ready;
+  assign advance = load_flit || (current_valid && (current.source == SOURCE_IDLE) && out_load);
+  assign last = current.length - 1'b1;
+  assign current_done = advance && (index_q == last);
+  assign skid_pop = load_flit && (current.source == SOURCE_DMA);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '0;
+    end else if (current_done) begin
+      index_q <= '0;
+    end else if (advance) begin
+      index_q <= index_q + 1'b1;
     end
   end
 
@@ -83,28 +179,30 @@ module hw_sched_stream
   // ==========================================================================
 
   always_comb begin
-    payload = '0;
+    host_payload = '0;
     for (int unsigned i = 0; i < MaxPacketFlits; i++) begin
-      if (current_index_q == FlitIndexWidth'(i)) begin
-        payload = payload_i[current_host_q][i];
+      if (index_q == QuantumWidth'(i)) begin
+        host_payload = payload_i[current.host][i];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_vnet_q  <= VNET_CTRL;
-      out_host_q  <= '0;
-      out_flit_q  <= '0;
+      out_valid_q  <= 1'b0;
+      out_vnet_q   <= VNET_CTRL;
+      out_source_q <= SOURCE_HOST;
+      out_host_q   <= '0;
+      out_flit_q   <= '0;
     end else if (out_load) begin
-      out_valid_q <= current_valid_q;
-      if (current_valid_q) begin
-        out_vnet_q         <= current_vnet_q;
-        out_host_q         <= current_host_q;
-        out_flit_q.head    <= (current_index_q == '0);
-        out_flit_q.tail    <= (current_index_q == current_last_q);
-        out_flit_q.payload <= payload;
+      out_valid_q <= load_flit;
+      if (load_flit) begin
+        out_vnet_q <= current.vnet;
+        out_source_q <= current.source;
+        out_host_q <= current.host;
+        out_flit_q.head <= (index_q == '0);
+        out_flit_q.tail <= (index_q == last);
+        out_flit_q.payload <= (current.source == SOURCE_DMA) ? skid_flit.payload : host_payload;
       end
     end
   end
@@ -116,8 +214,11 @@ module hw_sched_stream
     end
   end
 
-  assign sent_o      = out_accept && out_flit_q.tail;
+  assign sent_o      = out_accept && out_flit_q.tail && (out_source_q == SOURCE_HOST);
   assign sent_host_o = out_host_q;
+
+  logic unused_count;
+  assign unused_count = ^{choice_count, skid_count};
 
   // ==========================================================================
   // Assertions
@@ -137,9 +238,21 @@ module hw_sched_stream
     `HW_ASSERT_HANDSHAKE(StreamTxHandshake_A, tx_valid_o[v], tx_ready_i[v], tx_flit_o[v])
   end
 
-  `HW_ASSERT(StreamGrantWhenReady_A, grant_i |-> grant_ready_o)
-  `HW_ASSERT(StreamGrantLength_A, grant_i |-> grant_length_i inside {[1 : MaxPacketFlits]})
-  `HW_ASSERT(StreamGrantVnet_A, grant_i |-> grant_vnet_i inside {VNET_CTRL, VNET_SCAN})
+  `HW_ASSERT_HANDSHAKE(StreamDmaHandshake_A, dma_valid_i, dma_ready_o, dma_flit_i)
+  `HW_ASSERT(StreamPushWhenFree_A, push_i |-> slot_free_o)
+  `HW_ASSERT(
+      StreamPushLength_A,
+      push_i && choice_i.source != SOURCE_IDLE |-> choice_i.length inside {[1 : MaxPacketFlits]})
+  `HW_ASSERT(StreamPushIdleLength_A,
+             push_i && choice_i.source == SOURCE_IDLE |-> choice_i.length != '0)
+  `HW_ASSERT(StreamPushVnet_A, push_i |-> choice_i.vnet inside {VNET_CTRL, VNET_SCAN})
+  `HW_ASSERT(StreamDmaScan_A,
+             push_i && choice_i.source == SOURCE_DMA |-> choice_i.vnet == VNET_SCAN)
+  `HW_ASSERT(StreamTwoTakes_A, dma_open_q <= OpenWidth'(ChoiceDepth))
+  `HW_ASSERT(StreamDmaFlitTaken_A, dma_valid_i |-> dma_open_q != '0)
+  `HW_ASSERT(
+      StreamDmaTailMatches_A,
+      skid_pop |-> (skid_flit.tail == (index_q == last)) && (skid_flit.head == (index_q == '0)))
   `HW_ASSERT(StreamHeadOpens_A, out_valid_q && !open_q |-> out_flit_q.head)
   `HW_ASSERT(StreamWholePacket_A,
              out_valid_q && open_q |-> !out_flit_q.head && (out_vnet_q == open_vnet_q))

@@ -1,0 +1,232 @@
+// ============================================================================
+// hw_sched_drr.sv  Deficit round robin over the packet classes
+// ============================================================================
+
+module hw_sched_drr
+  import hw_pkg::*;
+  import hw_sched_pkg::*;
+#(
+    parameter int unsigned Classes = 5,
+    parameter int unsigned IndexWidth = $clog2(Classes)
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // Class state, read from flops
+    input  logic [     Classes-1:0]                  eligible_i,
+    input  logic [     Classes-1:0]                  backlog_i,
+    input  logic [     Classes-1:0]                  idle_i,
+    input  logic [     Classes-1:0][LengthWidth-1:0] length_i,
+    input  logic [     Classes-1:0][WeightWidth-1:0] weight_i,
+    // The streamer can take a choice
+    input  logic                                     slot_free_i,
+    output logic                                     serve_o,
+    output logic                                     idle_o,
+    output logic [     Classes-1:0]                  class_o,
+    output logic [  IndexWidth-1:0]                  index_o,
+    output logic [QuantumWidth-1:0]                  idle_length_o
+);
+
+  `include "hw_assert.svh"
+
+  // Round-robin position, one-hot, and whether its quantum has been added
+  logic [Classes-1:0] current_q, current_d;
+  logic visit_q, visit_d;
+  logic [DeficitWidth-1:0] deficit_q[Classes];
+  logic [DeficitWidth-1:0] deficit_d[Classes];
+  logic [DeficitWidth-1:0] topped[Classes];
+  logic [Classes-1:0][QuantumWidth-1:0] quantum;
+
+  // Class at the current position
+  logic [Classes-1:0] fits;
+  logic [Classes-1:0] serve_ok;
+  logic here_serve_ok;
+  logic here_idle;
+  logic [LengthWidth-1:0] here_length;
+  logic [QuantumWidth-1:0] here_quantum;
+  logic [DeficitWidth-1:0] here_deficit;
+  logic leave;
+
+  // Next stop
+  logic move;
+  logic [Classes-1:0] stop;
+  logic [Classes-1:0] above;
+  logic [Classes-1:0] stop_above;
+  logic [Classes-1:0] stop_below;
+  logic [Classes-1:0] reach_above;
+  logic [Classes-1:0] reach_below;
+  logic [Classes-1:0] reach;
+  logic [Classes-1:0] target;
+  logic [Classes-1:0] below_target;
+  logic [Classes-1:0] passed;
+  logic found;
+
+  // Bit i is set when any bit at or below i is set. Each bit is its own OR
+  // tree, which keeps the search shallow for 17 classes.
+  function automatic logic [Classes-1:0] prefix_or(logic [Classes-1:0] vector);
+    logic [Classes-1:0] result;
+    for (int unsigned i = 0; i < Classes; i++) begin
+      result[i] = |(vector & ((Classes'(1) << i) | ((Classes'(1) << i) - 1'b1)));
+    end
+    return result;
+  endfunction
+
+  // Deficit plus quantum. What a class keeps from earlier visits is capped
+  // at 8 flits, one less than the longest packet.
+  function automatic logic [DeficitWidth-1:0] add_quantum(logic [DeficitWidth-1:0] deficit,
+                                                          logic [QuantumWidth-1:0] add);
+    logic [DeficitWidth-1:0] kept;
+    kept = (deficit > DeficitWidth'(DeficitCarry)) ? DeficitWidth'(DeficitCarry) : deficit;
+    return DeficitWidth'(add) + kept;
+  endfunction
+
+  // ==========================================================================
+  // Current class
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned k = 0; k < Classes; k++) begin
+      quantum[k]  = quantum_of(weight_i[k]);
+      topped[k]   = add_quantum(deficit_q[k], quantum[k]);
+      fits[k]     = (deficit_q[k] >= DeficitWidth'(length_i[k]));
+      serve_ok[k] = eligible_i[k] && fits[k] && !idle_i[k];
+    end
+  end
+
+  always_comb begin
+    here_length  = '0;
+    here_quantum = '0;
+    here_deficit = '0;
+    for (int unsigned k = 0; k < Classes; k++) begin
+      here_length  = here_length | (current_q[k] ? length_i[k] : '0);
+      here_quantum = here_quantum | (current_q[k] ? quantum[k] : '0);
+      here_deficit = here_deficit | (current_q[k] ? deficit_q[k] : '0);
+    end
+  end
+
+  assign here_serve_ok = ((current_q & serve_ok) != '0);
+  assign here_idle     = ((current_q & idle_i) != '0);
+
+  // A class is served while it is eligible and its deficit covers its next
+  // packet. A class that is fenced holds the link idle for one quantum.
+  assign serve_o       = visit_q && here_serve_ok && slot_free_i;
+  assign idle_o        = visit_q && here_idle && slot_free_i;
+  assign leave         = visit_q && !here_idle && !here_serve_ok;
+  assign move          = !visit_q || leave;
+
+  assign class_o       = current_q;
+  assign idle_length_o = here_quantum;
+
+  always_comb begin
+    index_o = '0;
+    for (int unsigned k = 0; k < Classes; k++) begin
+      if (current_q[k]) begin
+        index_o = IndexWidth'(k);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Next stop
+  // ==========================================================================
+
+  // The next class after the current one, in index order and wrapping, that
+  // is eligible or fenced. The current class itself comes last. Classes that
+  // are passed on the way get their quantum, or lose their deficit when they
+  // have nothing to send.
+  assign stop         = eligible_i | idle_i;
+  assign above        = prefix_or(current_q << 1);
+  assign stop_above   = stop & above;
+  assign stop_below   = stop & ~above;
+  assign reach_above  = prefix_or(stop_above);
+  assign reach_below  = prefix_or(stop_below);
+  assign reach        = (stop_above != '0) ? reach_above : reach_below;
+  assign target       = reach & ~(reach << 1);
+  assign below_target = ~reach;
+  assign found        = (stop != '0);
+  assign passed       = (stop_above != '0) ? (above & below_target) : (above | below_target);
+
+  always_comb begin
+    current_d = current_q;
+    visit_d   = visit_q;
+    deficit_d = deficit_q;
+
+    // Leaving the current class, or idle time chosen for it
+    if (leave) begin
+      visit_d = 1'b0;
+      for (int unsigned k = 0; k < Classes; k++) begin
+        if (current_q[k] && !backlog_i[k]) begin
+          deficit_d[k] = '0;
+        end
+      end
+    end
+    if (idle_o) begin
+      visit_d = 1'b0;
+      for (int unsigned k = 0; k < Classes; k++) begin
+        if (current_q[k]) begin
+          deficit_d[k] = '0;
+        end
+      end
+    end
+
+    // Arrival at the next stop
+    if (move && found) begin
+      current_d = target;
+      visit_d   = 1'b1;
+      for (int unsigned k = 0; k < Classes; k++) begin
+        if (passed[k]) begin
+          deficit_d[k] = backlog_i[k] ? topped[k] : '0;
+        end
+        if (target[k]) begin
+          deficit_d[k] = idle_i[k] ? '0 : topped[k];
+        end
+      end
+    end
+
+    // Served packet
+    if (serve_o) begin
+      for (int unsigned k = 0; k < Classes; k++) begin
+        if (current_q[k]) begin
+          deficit_d[k] = deficit_q[k] - DeficitWidth'(length_i[k]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_q <= Classes'(1) << (Classes - 1);
+      visit_q   <= 1'b0;
+      for (int unsigned k = 0; k < Classes; k++) begin
+        deficit_q[k] <= '0;
+      end
+    end else begin
+      current_q <= current_d;
+      visit_q   <= visit_d;
+      deficit_q <= deficit_d;
+    end
+  end
+
+  logic unused_here;
+  assign unused_here = ^{here_length, here_deficit};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HW_ASSERT(DrrOneCurrent_A, $onehot(current_q))
+  `HW_ASSERT(DrrServeFits_A, serve_o |-> here_deficit >= DeficitWidth'(here_length))
+  `HW_ASSERT(DrrServeEligible_A, serve_o |-> (class_o & eligible_i) != '0)
+  `HW_ASSERT(DrrNotBoth_A, !(serve_o && idle_o))
+  `HW_ASSERT(DrrServeWhenFree_A, serve_o || idle_o |-> slot_free_i)
+  `HW_ASSERT(DrrTargetIsStop_A, move && found |-> $onehot(target) && (target & stop) != '0)
+  `HW_ASSERT(DrrPassedNotStop_A, move && found |-> (passed & stop) == '0)
+  `HW_ASSERT(DrrLengthLegal_A, serve_o |-> here_length inside {[1 : MaxPacketFlits]})
+
+  for (genvar k = 0; k < Classes; k++) begin : gen_assert
+    `HW_ASSERT(DrrWeightLegal_A, weight_i[k] != '0)
+    `HW_ASSERT(DrrDeficitBound_A, deficit_q[k] <= DeficitWidth'(DeficitMax))
+    `HW_ASSERT(DrrToppedBound_A,
+               topped[k] <= DeficitWidth'(quantum[k]) + DeficitWidth'(DeficitCarry))
+  end
+
+endmodule
