@@ -7,6 +7,7 @@
 -f ${HW_ROOT}/rtl/tile/lrc.f
 -f ${HW_ROOT}/rtl/hub/access.f
 -f ${HW_ROOT}/rtl/hub/sched.f
+-f ${HW_ROOT}/rtl/hub/pdma.f
 -f ${HW_ROOT}/rtl/hub/alloc.f
 ${HW_ROOT}/rtl/top/hw_tile.sv
 ${HW_ROOT}/rtl/top/hw_hub.sv

@@ -20,6 +20,8 @@ module hw_ram_1p #(
   localparam int unsigned FlopLimitBits = 4096;
   localparam int unsigned MacroDepth = 128;
   localparam int unsigned MacroWidth = 64;
+  localparam int unsigned WideMacroDepth = 64;
+  localparam int unsigned WideMacroWidth = 256;
 
   if (Width * Depth <= FlopLimitBits) begin : gen_flops
     logic [Width-1:0] mem_q[Depth];
@@ -47,6 +49,16 @@ module hw_ram_1p #(
           .rd_out (rdata_o[slice*MacroWidth+:MacroWidth])
       );
     end
+  end else if (Depth == WideMacroDepth && Width == WideMacroWidth) begin : gen_wide_macro
+    // A 64 x 256 array fills one macro of the kit
+    fakeram7_64x256 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (write_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
   end else begin : gen_unsupported
     $error("hw_ram_1p: no macro mapping for this size");
   end

@@ -1,5 +1,5 @@
 // ============================================================================
-// hw_hub.sv  Hub: host access, scheduler, allocator and endpoints
+// hw_hub.sv  Hub: host access, scheduler, DMA, allocator, endpoints
 // ============================================================================
 
 module hw_hub
@@ -68,9 +68,10 @@ module hw_hub
   logic     [NumIrqs-1:0] irq_event;
   logic     [NumIrqs-1:0] sched_irq_event;
   logic     [NumIrqs-1:0] alloc_irq_event;
+  logic     [NumIrqs-1:0] pdma_irq_event;
 
   // Each unit drives its own interrupt bits
-  assign irq_event = sched_irq_event | alloc_irq_event;
+  assign irq_event = sched_irq_event | alloc_irq_event | pdma_irq_event;
 
   hw_access #(
       .MeshX      (MeshX),
@@ -157,6 +158,22 @@ module hw_hub
   // Scheduler
   // ==========================================================================
 
+  // Jobs, packets and job events between the scheduler and the DMA
+  logic      [Clusters-1:0]      job_valid_vec;
+  logic      [Clusters-1:0][JobCostWidth-1:0] job_cost;
+  logic      [Clusters-1:0]      job_admit;
+  logic      [Clusters-1:0]      job_stop;
+  logic      [Clusters-1:0]      pkt_valid;
+  pdma_pkt_t [Clusters-1:0]      pkt_info;
+  logic                          take_valid;
+  logic      [ClusterWidth-1:0]  take_cluster;
+  logic                          dma_flit_valid;
+  logic                          dma_flit_ready;
+  pkt_flit_t                     dma_flit;
+  logic                          event_valid;
+  logic                          event_ready;
+  job_event_t                    job_event;
+
   hw_sched #(
       .MeshX(MeshX),
       .MeshY(MeshY)
@@ -175,6 +192,20 @@ module hw_hub
       .pwr_ok_i      (pwr_ok_i),
       .chain_loaded_i(chain_loaded_i),
       .fence_o       (fence_o),
+      .job_valid_i   (job_valid_vec),
+      .job_cost_i    (job_cost),
+      .job_admit_o   (job_admit),
+      .job_stop_i    (job_stop),
+      .pkt_valid_i   (pkt_valid),
+      .pkt_info_i    (pkt_info),
+      .take_valid_o  (take_valid),
+      .take_cluster_o(take_cluster),
+      .dma_valid_i   (dma_flit_valid),
+      .dma_ready_o   (dma_flit_ready),
+      .dma_flit_i    (dma_flit),
+      .event_valid_o (event_valid),
+      .event_ready_i (event_ready),
+      .event_o       (job_event),
       .irq_event_o   (sched_irq_event)
   );
 
@@ -263,11 +294,36 @@ module hw_hub
   );
 
   // ==========================================================================
-  // Pattern DMA, not built yet
+  // Pattern DMA
   // ==========================================================================
 
-  assign axi_req_o                 = '0;
-  assign unit_rsp[HUB_UNIT_PDMA]   = '{error: 1'b1, rdata: '0};
+  hw_pdma #(
+      .MeshX(MeshX),
+      .MeshY(MeshY)
+  ) u_pdma (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reg_req_i     (unit_req[HUB_UNIT_PDMA]),
+      .reg_rsp_o     (unit_rsp[HUB_UNIT_PDMA]),
+      .lock_owner_i  (lock_owner),
+      .axi_req_o     (axi_req_o),
+      .axi_rsp_i     (axi_rsp_i),
+      .job_valid_o   (job_valid_vec),
+      .job_cost_o    (job_cost),
+      .job_admit_i   (job_admit),
+      .job_stop_o    (job_stop),
+      .pkt_valid_o   (pkt_valid),
+      .pkt_info_o    (pkt_info),
+      .take_valid_i  (take_valid),
+      .take_cluster_i(take_cluster),
+      .flit_valid_o  (dma_flit_valid),
+      .flit_ready_i  (dma_flit_ready),
+      .flit_o        (dma_flit),
+      .event_valid_i (event_valid),
+      .event_ready_o (event_ready),
+      .event_i       (job_event),
+      .irq_event_o   (pdma_irq_event)
+  );
 
   // ==========================================================================
   // Unused
@@ -275,10 +331,10 @@ module hw_hub
 
   assign unit_rsp[HUB_UNIT_ACCESS] = '0;
 
-  // Stand-in inputs and the cluster-mode ports of the hub endpoints
+  // Cluster-mode ports of the hub endpoints
   logic unused_hub;
-  assign unused_hub = ^{unit_req[HUB_UNIT_ACCESS], unit_req[HUB_UNIT_PDMA], ctrl_abort,
-                        alloc_rx_valid, alloc_rx_flit, alloc_tx_ready, alloc_abort, axi_rsp_i,
+  assign unused_hub = ^{unit_req[HUB_UNIT_ACCESS], ctrl_abort,
+                        alloc_rx_valid, alloc_rx_flit, alloc_tx_ready, alloc_abort,
                         ctrl_cmd_valid, ctrl_cmd, ctrl_msg_ready, ctrl_reg_req, alloc_cmd_valid,
                         alloc_cmd, alloc_msg_ready, alloc_reg_req};
 

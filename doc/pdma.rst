@@ -1,0 +1,449 @@
+=======================
+hw_pdma Pattern DMA
+=======================
+
+1. Design
+=========
+
+hw_pdma runs the test jobs of the clusters. It fetches job descriptors from
+one ring per cluster, checks them and offers the well-formed ones to the
+scheduler. For an admitted job it reads the pattern data over its AXI4
+master into a staging buffer and hands the job's ``SCAN_SETUP`` and
+``SCAN_DATA`` packets to the scheduler, which chooses and streams them. It
+takes the scheduler's job events, counts each job's results, writes every
+failing result to the miscompare log and, at the end of the job, writes the
+job's status into its descriptor. The rules it follows are those of the
+Interface Specification (sections 9.2 and 14).
+
+Each cluster has a ring engine with the ring registers, the job in progress
+and its counts. The engines share one read path, one staging buffer of 32
+slots, one flit output and one write path. Reads and writes use AXI ID 0, so
+responses return in issue order and a FIFO of the transfers in flight tells
+each beat where it belongs. A slot holds the 64 bytes of one ``SCAN_DATA``
+packet. Slots are linked into one list per cluster in read order, and since
+the reads return in that order, the ready slots of a cluster are always the
+oldest of its list.
+
+The unit is split into the modules listed below.
+
+=====================  ===================================================================
+Module                 Contents
+=====================  ===================================================================
+``hw_pdma``            Unit top, take decode, interface assertions
+``hw_pdma_regs``       Register window, log ring registers, counts, interrupt events
+``hw_pdma_ring``       Ring registers and job of one cluster: fetch, job offer, packet
+                       offer, results, end status, status write request, head advance
+``hw_pdma_read``       AR choice and register, read tracker (``hw_fifo``, 16 entries),
+                       R routing, descriptor check pipeline
+``hw_pdma_slots``      Slot states, per-cluster slot lists, slot share, free slot search
+``hw_pdma_stage``      Staging RAM (``hw_ram_1p``, 64 x 256 bits), its access schedule,
+                       word FIFO, taken-packet queues and the flit register
+``hw_pdma_log``        Job event register, result and end decode, log ring tail, log
+                       record queue (``hw_fifo``, 2 entries), records not yet answered
+``hw_pdma_write``      AW and W registers, write tracker (``hw_fifo``, 4 entries), B routing
+``hw_pdma_pkg``        Sizes, internal formats, register formats, the answers and slot
+                       share tables
+=====================  ===================================================================
+
+2. Ports
+========
+
+The parameters are ``MeshX`` and ``MeshY``, with ``Clusters`` their
+product. The ports are listed below. All are synchronous to ``clk_i``.
+
+==================  ====  ===============================  ===================================================
+Port                Dir   Type                             Description
+==================  ====  ===============================  ===================================================
+``clk_i``           in    logic                            Fabric clock, 360 MHz
+``rst_ni``          in    logic                            Reset, asynchronous assert, synchronized release
+``reg_req_i``       in    ``reg_req_t``                    Register request for the window 0x600 to 0x7FF
+``reg_rsp_o``       out   ``reg_rsp_t``                    Answer in the cycle after the request, from a flop
+``lock_owner_i``    in    ``host_e``                       Current lock owner
+``axi_req_o``       out   ``axi_req_t``                    AXI4 master requests, valids from flops
+``axi_rsp_i``       in    ``axi_rsp_t``                    AXI4 master responses
+``job_valid_o``     out   logic [C-1:0]                    Well-formed job offered for admission
+``job_cost_o``      out   logic [C-1:0][11:0]              Its cost
+``job_admit_i``     in    logic [C-1:0]                    The job is admitted
+``job_stop_o``      out   logic [C-1:0]                    No further packet of the job, from a flop
+``pkt_valid_o``     out   logic [C-1:0]                    Next packet of the admitted job ready
+``pkt_info_o``      out   ``pdma_pkt_t`` [C-1:0]           Its length, answers and last flag
+``take_valid_i``    in    logic                            Take the next packet of ``take_cluster_i``
+``take_cluster_i``  in    logic [3:0]                      Cluster of the take
+``flit_valid_o``    out   logic                            Flit of a taken packet, from a flop
+``flit_ready_i``    in    logic                            The scheduler takes the flit
+``flit_o``          out   ``pkt_flit_t``                   Flit, from a flop
+``event_valid_i``   in    logic                            Job event from the scheduler
+``event_ready_o``   out   logic                            The event is taken
+``event_i``         in    ``job_event_t``                  Answer or end of a job
+``irq_event_o``     out   logic [7:0]                      Bits 4 and 5, one-cycle pulses from flops
+==================  ====  ===============================  ===================================================
+
+``job_valid_o``, ``pkt_valid_o``, ``pkt_info_o``, ``event_ready_o`` and
+``r_ready`` are decoded from flops only, so no input reaches an output in
+the same cycle. While ``rst_ni`` is low every valid and ready output is low
+and ``reg_rsp_o`` is zero.
+
+3. Ring engine
+==============
+
+3.1 States
+----------
+
+Each ring engine steps through the states listed below. ``RING_CTRL[10]``
+(job in progress) is set in every state but IDLE.
+
+===========  =====================================================================
+State        Work
+===========  =====================================================================
+IDLE         Asks for a descriptor read while the ring is enabled, not stopped
+             and the head differs from the tail
+FETCH        Waits for the checked descriptor. A well-formed one goes to READY,
+             a malformed one or one whose read failed goes to STATUS with status
+             ERROR and cause MALFORMED or AXI_DESC.
+READY        Offers the job with ``job_valid_o`` and its cost. An admission goes
+             to RUN, an end event to ENDING.
+RUN          Offers the ``SCAN_SETUP`` from the cycle after admission, then the
+             ``SCAN_DATA`` packets as their slots become ready, and asks for data
+             reads until all are issued. An end event goes to ENDING.
+ENDING       Frees the job's slots, then waits until every log record of the job
+             is answered and fixes the end status (section 3.2).
+STATUS       Asks for the status write of words 4 and 5
+WAIT_B       Waits for its response, then advances the head, updates
+             ``RING_CTRL``, raises the job's interrupt and returns to IDLE
+===========  =====================================================================
+
+The next descriptor is fetched only after the head has advanced, so a job
+never becomes ready before the previous one has ended. The address of the
+descriptor at the head is kept in a register one cycle behind the base and
+the head. No fetch is made in the first IDLE cycle after a job, so the
+register is always current when it is used.
+
+3.2 End status
+--------------
+
+The end status is fixed when the job's last log record is answered. The
+first row of the table below that applies decides.
+
+===  ===========================================================  ========  ==================
+#    Condition                                                    Status    Cause
+===  ===========================================================  ========  ==================
+1    The descriptor is malformed                                  ERROR     MALFORMED
+2    The descriptor read had an error response                    ERROR     AXI_DESC
+3    The end event carries ERROR (a job above the budget)         ERROR     from the event
+4    A data read or a log write of the job had an error response  ERROR     AXI_DATA or
+                                                                            AXI_LOG, the first
+5    The end event carries FENCED                                 FENCED    NONE
+6    A ``COMPL`` with status ERROR was charged to the job         ERROR     SCAN_ERROR
+7    The results received differ from ``N``                       ERROR     RESULTS
+8    A result failed                                              FAIL      NONE
+9    Otherwise                                                    OK        NONE
+===  ===========================================================  ========  ==================
+
+Row 4 comes before row 5 because the job had already failed when the
+scheduler fenced its cluster. A ``COMPL`` of another status counts neither as
+a result nor as an error. An error response on the status write itself
+leaves the descriptor as it was. ``RING_CTRL`` then shows status ERROR, cause
+AXI_STATUS and bit 24, the job counts as ended ERROR and interrupt bit 5 is
+raised instead of bit 4.
+
+The ring stops after a job whose end status is ERROR, after a failed status
+write and after a job whose descriptor has the stop bit. A restart written
+in the cycle in which such a job ends is overtaken by the stop, so the ring
+never runs past a job that asked it to stop.
+
+3.3 Errors during a job
+-----------------------
+
+A data or log write error in RUN or ENDING stops the job's reads and its
+packet offer at once. If the job still has a packet to offer, ``job_stop_o``
+pulses once, in the cycle after the error. A take in the cycle of the error
+is still served. An error after the last take raises no ``job_stop_o``, since
+the scheduler has already sent the job's last packet. The job's ERROR status
+is written when its end event arrives.
+
+4. Reads
+========
+
+4.1 Issue
+---------
+
+One AR register is loaded while it is empty and the tracker has room. The
+tracker entry is taken at the load, so the AR register and the reads in
+flight never pass 16 together. A round-robin arbiter over the clusters
+chooses among their requests. A cluster requests a descriptor read in IDLE,
+or a data read while its job has reads left, its list holds fewer slots than
+its share (section 5.3) and a slot is free. Descriptor reads and clusters
+holding fewer than two slots are served first, so clusters admitted together
+fill evenly.
+
+Each entry of the tracker names the cluster, the slot and whether the read
+is a descriptor. A beat counter finds each beat's place in the burst, and
+the last beat frees the entry. An error response on a data beat is charged
+to the job unless the slot was freed by the job's end. Late data of such a
+slot is written and the slot is freed when it completes.
+
+``PDMA_STATUS[4:0]`` counts reads from the AR handshake to the last beat, as
+the Interface Specification counts them, and ``[12:8]`` keeps the largest
+count since the last clear.
+
+4.2 Descriptor check
+--------------------
+
+Beat 0 of a descriptor read holds words 0 to 3 and is registered. The second
+beat is used for its response only. Two pipeline stages follow the last
+beat. The first computes ``N + 1``, ``L``, the end address and the checks of
+the zero fields, the alignment, ``N`` and the cost. The second multiplies
+``(N + 1) * L``, a 17 by 12 bit product, and rounds the packet count up from
+the length. The length comparison and the verdict follow from the second
+stage's registers. A descriptor completes at most every other cycle, so the
+pipeline never stalls.
+
+5. Staging buffer
+=================
+
+5.1 Organisation
+----------------
+
+The buffer is one ``hw_ram_1p`` of 64 words of 256 bits, mapped to the
+kit's 64 x 256 RAM macro, with one access a cycle and read data in the next
+cycle. Slot ``s`` holds words ``2s`` and ``2s + 1``. Slice ``i`` of a packet
+sits in word ``i / 4``, bits ``[64 (i mod 4) + 63 : 64 (i mod 4)]``. The
+write path collects beats 0 and 1 (or 2 and 3) of a data read into one word
+and writes it once. A read gives four flits.
+
+5.2 Access schedule
+-------------------
+
+Reads of taken packets have the port first. A complete word waits in a
+write queue of two entries for a cycle without a read, and the R channel's
+``r_ready`` is held low only while the queue is full and the low half of the
+next word is already held. The budget of the port at full rates is given in
+the next table.
+
+==============================================  ==========================  ===============
+Stream                                          Rate                        Port cycles
+==============================================  ==========================  ===============
+R data at one 128-bit beat a cycle              one word every 2 cycles     1 in 2
+Flits at one a cycle, 9-flit packets            2 words every 9 cycles      2 in 9
+Both                                                                        13 in 18
+==============================================  ==========================  ===============
+
+Reads are issued while the word FIFO, together with a word on its way, holds
+fewer than two words, so at most two reads follow each other. The write queue
+holds the two words that can complete meanwhile, so neither stream waits at
+these rates. The following nine cycles of a run with 8 clusters show R beats
+arriving every cycle while a packet leaves at full rate (Rd is a read of a
+word of the packet being streamed, Wr the write of a completed word).
+
+=====  ========  =========  ===================
+Cycle  R beat    RAM port   Flit
+=====  ========  =========  ===================
+0      2         Rd         tail of packet A
+1      3         Wr         head of packet B
+2      0         Wr         body
+3      1         idle       body
+4      2         Wr         body
+5      3         Rd         body
+6      0         Wr         body
+7      1         idle       body
+8      2         Wr         body
+=====  ========  =========  ===================
+
+The write of cycle 1 had waited one cycle behind the read of cycle 0. A slot
+counts as ready only after its second word has been written, so a read of a
+taken packet always finds its data in the RAM.
+
+5.3 Slots and refill
+--------------------
+
+A slot is free, reading, ready (on its cluster's list) or taken. A data read
+takes the lowest free slot and appends it to the cluster's list. The take of
+a packet moves the list's head slot to the stream, and the slot is freed when
+its last word has been read. Each cluster may hold on its list at most the
+share given in the next table, which depends on the number of clusters with
+an admitted job that still has reads left.
+
+==================  ======  ==================  ======
+Clusters reading    Share   Clusters reading    Share
+==================  ======  ==================  ======
+1 or 2              16      7 or 8              4
+3                   10      9 or 10             3
+4                   8       11 to 16            2
+5                   6
+6                   5
+==================  ======  ==================  ======
+
+With 8 clusters sharing the link evenly each takes a packet every 72 cycles,
+and a refill takes about 110 cycles from the take to the last word written.
+A share of 4 therefore holds two ready packets and two on their way. A
+cluster that holds more than its share after the share fell keeps its slots
+until they are taken.
+
+6. Packet output
+================
+
+A take pushes the packet's head and slice count into a packet queue and, for
+a ``SCAN_DATA``, its slot into a read queue. Both hold two entries. The
+packet's head comes from the ring engine. ``SCAN_SETUP`` carries the
+descriptor's ``setup`` word, length 1 and answers 1, and every ``SCAN_DATA``
+carries zero fields, length ``slices + 1`` and answers ``1 + floor(7 / L)``
+capped at 8. Every head carries ``dst`` the cluster's endpoint, ``src``
+(0,0,``EP_CTRL``), the ring index as tag and ``la_port`` zero.
+
+The flit register loads the next packet's head when it is empty or its tail
+is taken, and then the packet's slices from the word FIFO, one a cycle. A
+taken packet's head is therefore shown in the second cycle after the take,
+or in the cycle after the previous tail is taken if the take came earlier.
+Packets leave back to back, and a packet never waits for a word once its
+head has been shown. The scheduler keeps at most two taken packets that are
+not fully streamed, and both queues assert that.
+
+7. Job events and the log
+=========================
+
+Events are registered first and leave the register in the next cycle, so
+one event is taken every cycle. Only a failing result whose record finds the
+log record queue full holds the register. An end event withdraws the
+cluster's ``job_valid_o`` and ``pkt_valid_o`` from the cycle after its take.
+
+A ``SCAN_RESULT`` counts a result, and a failing one counts a failing
+pattern and takes the next sequence number. If the log ring has room, its
+record is queued with the address ``LOG_BASE + 16 * LOG_TAIL`` and the tail
+advances at once. Otherwise the record is dropped and counted in
+``LOG_DROPPED``. Word 2 of the record is the ``addr`` field (word 0) of the
+job's descriptor. Each cluster counts its records that are queued or written
+and not yet answered, and its job leaves ENDING only when that count is
+zero.
+
+8. Writes
+=========
+
+The AW and W registers are loaded together, only when both are empty and the
+write tracker has room, and each valid stays up until its own handshake. A
+log record (one beat, strobe 0xFFFF) and a status write (one beat at
+``descriptor + 16``, words 4 and 5 in the low 64 bits, strobe 0x00FF) take
+turns when both wait. Status requests of the rings are chosen by round
+robin. The tracker entry of a write names the cluster and the kind, and its
+response is routed to the log counts or to the ring. ``b_ready`` is high
+outside reset.
+
+9. Registers
+============
+
+The register window follows the Interface Specification, section 14.7. The
+answer to each access follows the rules below.
+
+* An address that is not in the map, not word aligned, or a ring entry of a
+  cluster at or above ``Clusters`` answers with ``error`` and changes
+  nothing.
+* A write from a host that does not own the lock answers with ``error`` and
+  changes nothing.
+* A refused write answers with ``error`` and changes nothing. Besides the
+  refusals of section 14.7, ``RING_BASE`` and ``RING_SIZE`` are refused while
+  a job of the ring is in progress, also after a disable, because the job's
+  status write and head advance use them. A ``RING_CTRL`` write with both the
+  enable and the disable bit is refused.
+* A write to a read-only register is ignored without error, and a read of
+  ``PDMA_CTRL`` returns zero. Bits of a written word outside the register's
+  fields are ignored.
+
+``PDMA_COUNTS[7:0]`` counts each error response, one for every R beat and
+every B response that carries SLVERR or DECERR. The counts of
+``PDMA_COUNTS`` saturate. ``PDMA_CTRL[0]`` clears them and ``LOG_DROPPED``,
+and sets the largest read count to the current one. ``PDMA_JOBS`` counts
+every job that reached the status write, malformed ones included.
+
+Interrupt bit 4 pulses when a job whose descriptor asks for it ends with a
+status other than ERROR, and bit 5 when a job ends ERROR or its status write
+fails. The pulses are registered, two cycles after the status write's
+response.
+
+10. Reset
+=========
+
+``rst_ni`` clears every ring to disabled with base 0, size 2, head and tail
+0, every job, slot and count, the log registers and the sequence number.
+Every AXI valid and ready output is low from the assertion of ``rst_ni`` and
+in the first cycle after its release. The memory side must be reset with
+the fabric, so no response of a transfer issued before the reset arrives
+after it. The staging RAM and the data registers of the FIFOs keep their
+contents, which are never read before they are written again.
+
+11. Assertions
+==============
+
+The concurrent assertions of the unit are listed below. They are written
+with the project's assertion macros and run in every simulation.
+
+=====================  =====================================================================
+Module                 Properties
+=====================  =====================================================================
+``hw_pdma``            Takes only of a valid packet of a cluster of the build, at most two
+                       taken packets not fully streamed, admissions only of offered jobs,
+                       AXI and scheduler outputs known
+``hw_pdma_regs``       One register selected, writes by the owner, requests in the window,
+                       one job end a cycle, log head inside the ring, answer known
+``hw_pdma_ring``       Admission only when ready, job offer held with its cost until the
+                       admission or the end, offer withdrawn at the end, end only of a
+                       ready or running job, takes only of an offered packet and never after
+                       a stop, one stop a job, answers only of a running job, reads and
+                       takes within the job, head and tail inside the ring, size in range,
+                       base and size written only when idle, descriptor address current
+``hw_pdma_read``       AR valid held and stable until ready, at most 16 reads outstanding,
+                       tracker equal to the reads outstanding plus the AR register, R only
+                       with a read outstanding, last flag on the expected beat, ID zero, one
+                       grant, data read only with a slot, beats always taken
+``hw_pdma_slots``      Slots conserved (free, listed, taken or discarded), allocation of a
+                       free slot, completion of a reading slot, take of the cluster's ready
+                       head slot, release of a taken slot, one discard a cycle and never with
+                       an allocation or a take of that cluster, ready slots within the list,
+                       list within 16, free flag exact
+``hw_pdma_stage``      Flit valid held and stable until ready, whole packets, room in both
+                       take queues, the word FIFO and the write queue, one RAM access a cycle,
+                       beats in order, no bubble inside a packet
+``hw_pdma_log``        Event valid held and stable until ready, events of clusters of the
+                       build, answers only of running jobs, one decoded event a cycle, queue
+                       room, answers only of pending records, tail inside the ring
+``hw_pdma_write``      AW and W valids held and stable until ready and raised together, at
+                       most 4 writes, B only with a write in flight, ID zero, one grant
+=====================  =====================================================================
+
+12. Verification status
+=======================
+
+The unit was linted with Verilator (``-Wall``) and slang and passed the
+synthesis lint for latches, loops and undriven or multiply driven nets, alone
+for the small and the large build. The whole design, with the scheduler as it
+stood, was linted with Verilator and slang for both builds.
+
+Synthesized alone at the slow ASAP7 corner with 700 ps input and output
+delays, the unit met the 2.78 ns clock in both builds. The figures are given
+in the next table.
+
+==================================  ================  ================
+Figure                              Large build       Small build
+==================================  ================  ================
+Cells                               43,548            19,881
+Registers                           8,755             4,413
+Worst setup slack                   139 ps            238 ps
+==================================  ================  ================
+
+In the large build the longest path runs from a ring's fetch request through
+the request choice and the arbiter to the data read counters of the granted
+ring. The ring engines hold 23,608 of the cells.
+
+A unit smoke test, kept outside the project's test list, ran in both
+simulators for both builds, from a random initial state in the team's
+simulator. It drives a simple AXI memory with 100-cycle read latency and a
+scheduler stand-in, and checks every flit against the memory, the head
+timing after each take, the end status of every job in its descriptor, the
+log records, the interrupt pulses, AXI handshakes and limits, and a set of
+refused register writes. It covers descriptors with chain lengths of 1 to
+64, a malformed descriptor, error responses on a descriptor read, a data
+read, a log write and a status write, a fenced job with reads in flight, a
+job above the budget, a job with a missing result and ring restarts. With 8
+clusters streaming under a weighted round robin of weights 1 to 4, the link
+carried a flit in every one of 30,000 cycles, and every cluster had a packet
+ready at each of its turns, at read latencies up to 130 cycles. At 160
+cycles the 16 reads in flight no longer cover the link. Reads in flight
+reached 16.

@@ -1,0 +1,297 @@
+// ============================================================================
+// hw_pdma_slots.sv  Staging slot states and per-cluster packet lists
+// ============================================================================
+
+module hw_pdma_slots
+  import hw_pkg::*;
+  import hw_pdma_pkg::*;
+#(
+    parameter int unsigned Clusters = 4
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // A data read takes the lowest free slot for its cluster
+    input  logic                      alloc_i,
+    input  logic [  ClusterWidth-1:0] alloc_cluster_i,
+    output logic                      free_any_o,
+    output logic [     SlotWidth-1:0] alloc_slot_o,
+    // Last staging word of a slot written
+    input  logic                      complete_i,
+    input  logic [     SlotWidth-1:0] complete_slot_i,
+    // Data packet taken, oldest ready slot of the cluster
+    input  logic                      take_i,
+    input  logic [  ClusterWidth-1:0] take_cluster_i,
+    output logic [     SlotWidth-1:0] take_slot_o,
+    // Last staging word of a taken slot read
+    input  logic                      release_i,
+    input  logic [     SlotWidth-1:0] release_slot_i,
+    // Job ended or failed, ready slots freed at once and reading ones on
+    // arrival
+    input  logic [      Clusters-1:0] discard_i,
+    output logic [      Clusters-1:0] can_alloc_o,
+    output logic [      Clusters-1:0] ready_o,
+    output logic [  StagingSlots-1:0] discarded_o,
+    output logic [SlotCountWidth-1:0] used_o
+);
+
+  `include "hw_assert.svh"
+
+  localparam int unsigned ClusterIndexWidth = (Clusters > 1) ? $clog2(Clusters) : 1;
+
+  slot_state_e [StagingSlots-1:0] state_q, state_d;
+  logic [StagingSlots-1:0][ClusterWidth-1:0] owner_q;
+  logic [StagingSlots-1:0][SlotWidth-1:0] next_q;
+  logic [StagingSlots-1:0] discarded_q, discarded_d;
+  logic [StagingSlots-1:0] free;
+  logic [StagingSlots-1:0] free_first;
+  logic [StagingSlots-1:0] free_next;
+  logic [StagingSlots-1:0] owner_discarding;
+  logic free_any_q;
+
+  logic [Clusters-1:0][SlotWidth-1:0] list_head_q;
+  logic [Clusters-1:0][SlotWidth-1:0] list_tail_q;
+  logic [Clusters-1:0][SlotCountWidth-1:0] list_count_q;
+  logic [Clusters-1:0][SlotCountWidth-1:0] ready_count_q;
+
+  logic [ClusterIndexWidth-1:0] alloc_index;
+  logic [ClusterIndexWidth-1:0] take_index;
+  logic [ClusterWidth-1:0] complete_owner;
+  logic complete_kept;
+  logic [SlotCountWidth-1:0] used;
+  logic [SlotCountWidth-1:0] used_q;
+
+  // ==========================================================================
+  // Free slot
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned s = 0; s < StagingSlots; s++) begin
+      free[s] = (state_q[s] == SLOT_FREE);
+    end
+  end
+
+  assign free_first = free & (~free + 1'b1);
+  // Registered from the next state, so that the request choice of the read
+  // side starts from a flop
+  always_comb begin
+    for (int unsigned s = 0; s < StagingSlots; s++) begin
+      free_next[s] = (state_d[s] == SLOT_FREE);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_any_q <= 1'b1;
+    end else begin
+      free_any_q <= (free_next != '0);
+    end
+  end
+
+  assign free_any_o = free_any_q;
+
+  always_comb begin
+    alloc_slot_o = '0;
+    for (int unsigned s = 0; s < StagingSlots; s++) begin
+      if (free_first[s]) begin
+        alloc_slot_o = SlotWidth'(s);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot states
+  // ==========================================================================
+
+  // Several clusters can discard in one cycle, one at its end event and
+  // another at an error
+  always_comb begin
+    for (int unsigned s = 0; s < StagingSlots; s++) begin
+      owner_discarding[s] = discard_i[ClusterIndexWidth'(owner_q[s])];
+    end
+  end
+
+  assign complete_owner = owner_q[complete_slot_i];
+  assign complete_kept  = complete_i && !discarded_q[complete_slot_i] &&
+                          !owner_discarding[complete_slot_i];
+
+  // The four events of a cycle never meet on one slot, because an allocation
+  // takes a free slot, a completion a reading one, a take a ready one and a
+  // release a taken one
+  always_comb begin
+    state_d     = state_q;
+    discarded_d = discarded_q;
+    for (int unsigned s = 0; s < StagingSlots; s++) begin
+      if (owner_discarding[s]) begin
+        if (state_q[s] == SLOT_READY) begin
+          state_d[s] = SLOT_FREE;
+        end
+        if (state_q[s] == SLOT_READING) begin
+          discarded_d[s] = 1'b1;
+        end
+      end
+      if (complete_i && (complete_slot_i == SlotWidth'(s))) begin
+        state_d[s]     = complete_kept ? SLOT_READY : SLOT_FREE;
+        discarded_d[s] = 1'b0;
+      end
+      if (take_i && (take_slot_o == SlotWidth'(s))) begin
+        state_d[s] = SLOT_TAKEN;
+      end
+      if (release_i && (release_slot_i == SlotWidth'(s))) begin
+        state_d[s] = SLOT_FREE;
+      end
+      if (alloc_i && free_first[s]) begin
+        state_d[s]     = SLOT_READING;
+        discarded_d[s] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= '{default: SLOT_FREE};
+      discarded_q <= '0;
+      owner_q     <= '0;
+      next_q      <= '0;
+    end else begin
+      state_q     <= state_d;
+      discarded_q <= discarded_d;
+      if (alloc_i) begin
+        owner_q[alloc_slot_o] <= alloc_cluster_i;
+        if (list_count_q[alloc_index] != '0) begin
+          next_q[list_tail_q[alloc_index]] <= alloc_slot_o;
+        end
+      end
+    end
+  end
+
+  assign discarded_o = discarded_q;
+
+  // ==========================================================================
+  // Packet lists
+  // ==========================================================================
+
+  // Slots join their cluster's list in read order, and the reads return in
+  // that order, so the ready slots are always the oldest ones of the list
+  assign alloc_index = ClusterIndexWidth'(alloc_cluster_i);
+  assign take_index  = ClusterIndexWidth'(take_cluster_i);
+  assign take_slot_o = list_head_q[take_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_head_q   <= '0;
+      list_tail_q   <= '0;
+      list_count_q  <= '0;
+      ready_count_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Clusters; c++) begin
+        logic alloc_here;
+        logic take_here;
+        logic complete_here;
+        alloc_here    = alloc_i && (alloc_cluster_i == ClusterWidth'(c));
+        take_here     = take_i && (take_cluster_i == ClusterWidth'(c));
+        complete_here = complete_kept && (complete_owner == ClusterWidth'(c));
+
+        if (discard_i[c]) begin
+          list_count_q[c]  <= '0;
+          ready_count_q[c] <= '0;
+        end else begin
+          list_count_q[c]  <= list_count_q[c] + SlotCountWidth'(alloc_here) -
+                              SlotCountWidth'(take_here);
+          ready_count_q[c] <= ready_count_q[c] + SlotCountWidth'(complete_here) -
+                              SlotCountWidth'(take_here);
+        end
+
+        // An allocation into an empty list, or into a list whose last slot
+        // is taken in the same cycle, becomes the head
+        if (take_here) begin
+          if (list_count_q[c] == SlotCountWidth'(1)) begin
+            list_head_q[c] <= alloc_slot_o;
+          end else begin
+            list_head_q[c] <= next_q[list_head_q[c]];
+          end
+        end else if (alloc_here && (list_count_q[c] == '0)) begin
+          list_head_q[c] <= alloc_slot_o;
+        end
+        if (alloc_here) begin
+          list_tail_q[c] <= alloc_slot_o;
+        end
+      end
+    end
+  end
+
+  // A cluster below its refill target asks for a slot, so a take is
+  // followed by a read as soon as a slot is free
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      can_alloc_o[c] = (list_count_q[c] < SlotCountWidth'(RefillTarget));
+      ready_o[c]     = (ready_count_q[c] != '0);
+    end
+  end
+
+  // ==========================================================================
+  // Slots in use
+  // ==========================================================================
+
+  always_comb begin
+    used = '0;
+    for (int unsigned s = 0; s < StagingSlots; s++) begin
+      used = used + SlotCountWidth'(!free[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      used_q <= used;
+    end
+  end
+
+  assign used_o = used_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  logic [SlotCountWidth-1:0] taken_count;
+  logic [SlotCountWidth-1:0] orphan_count;
+  logic [SlotCountWidth-1:0] listed_total;
+
+  // Every slot is free, on exactly one list, taken, or a discarded read
+  always_comb begin
+    taken_count  = '0;
+    orphan_count = '0;
+    listed_total = '0;
+    for (int unsigned s = 0; s < StagingSlots; s++) begin
+      if (state_q[s] == SLOT_TAKEN) begin
+        taken_count = taken_count + 1'b1;
+      end
+      if (state_q[s] == SLOT_READING && discarded_q[s]) begin
+        orphan_count = orphan_count + 1'b1;
+      end
+    end
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      listed_total = listed_total + list_count_q[c];
+    end
+  end
+
+  `HW_ASSERT(SlotsConserved_A, used == listed_total + taken_count + orphan_count)
+  `HW_ASSERT(SlotsAllocFree_A, alloc_i |-> free_any_o && (free != '0))
+  `HW_ASSERT(SlotsFreeAnyExact_A, free_any_o == (free != '0))
+  `HW_ASSERT(SlotsCompleteReading_A, complete_i |-> state_q[complete_slot_i] == SLOT_READING)
+  logic take_ok;
+
+  assign take_ok = (state_q[take_slot_o] == SLOT_READY) && (owner_q[take_slot_o] == take_cluster_i)
+                   && (ready_count_q[take_index] != '0);
+
+  `HW_ASSERT(SlotsTakeReady_A, take_i |-> take_ok)
+  `HW_ASSERT(SlotsReleaseTaken_A, release_i |-> state_q[release_slot_i] == SLOT_TAKEN)
+  `HW_ASSERT(SlotsNoAllocAtDiscard_A, alloc_i |-> !discard_i[alloc_index])
+  `HW_ASSERT(SlotsNoTakeAtDiscard_A, take_i |-> !discard_i[take_index])
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_list_checks
+    `HW_ASSERT(SlotsReadyInList_A, ready_count_q[c] <= list_count_q[c])
+    `HW_ASSERT(SlotsListWithinTarget_A, list_count_q[c] <= SlotCountWidth'(RefillTarget))
+  end
+
+endmodule
