@@ -14,5 +14,7 @@ package hw_ref_pkg;
   `include "hw_ref_bira.svh"
   `include "hw_ref_alloc.svh"
   `include "hw_ref_repair.svh"
+  `include "hw_ref_job.svh"
+  `include "hw_ref_pdma.svh"
 
 endpackage

@@ -1,0 +1,2 @@
++incdir+${HW_ROOT}/dv/pdma
+${HW_ROOT}/dv/pdma/tb_pdma.sv
