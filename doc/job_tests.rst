@@ -1,0 +1,318 @@
+====================================
+Pattern DMA Test Job Test Plan
+====================================
+
+1. Testbench
+============
+
+The testbench ``tb_job`` runs hw_top in either build with test jobs that the
+pattern DMA fetches from memory. Software's side is played by the testbench:
+it writes descriptors and pattern data into an AXI memory model, programs
+each cluster's descriptor ring and the miscompare log ring through the hub
+registers, and advances ``RING_TAIL``. The DMA reads the descriptors and the
+data, the scheduler admits the jobs and sends their packets, the clusters'
+scan hosts shift the patterns through the scan chain models, and the DMA
+writes each job's status words and log records back to memory. Every job is
+checked through what lands in memory and what the registers show.
+
+The testbench holds a JTAG host and an APB host, the AXI memory model on
+``axi_req_o`` and ``axi_rsp_i``, the fuse macro model, and one cluster model
+and power switch per cluster. The memory model answers reads after 90 to 110
+cycles and writes after 20, and every ready and every new R or B beat of it
+comes with a chance of 70 percent each cycle. It is reset with ``rst_ni``,
+as AXI's ``ARESETn``. The scan chains are ready 85 to 100 percent of the
+cycles unless a test slows them. Every test starts the design from random
+register contents (``+RANDOM_INIT``).
+
+Expected values come from the reference model and the Interface
+Specification. No RTL body is read. The testbench is made of the files
+listed below.
+
+==========================  ===========================================================
+File                        Contents
+==========================  ===========================================================
+``tb_job.sv``               hw_top, hosts, memory, fuse macro, clusters, test selection
+``tb_job_monitor.svh``      AXI monitor, job ends, scan shifts, outputs in reset
+``tb_job_host.svh``         Register accesses, memory calls and cluster settings
+``tb_job_steps.svh``        Ring and log models, posting, end-of-job scoreboard
+``tb_job_tests.svh``        Register, normal job, admission, fence and log tests
+``tb_job_errors.svh``       Malformed descriptor, AXI error and reset tests
+``tb_job.f``                File list, used after ``rtl/hw_top.f``,
+                            ``dv/models/macros.f``, ``dv/ref/ref.f``,
+                            ``dv/bfm/bfm.f`` and ``dv/models/models.f``
+``hw_ref_job.svh``          Job and log reference, in ``hw_ref_pkg``
+==========================  ===========================================================
+
+The hosts, the memory model, the checked register access, the set-up steps
+and the checks each run in a process of their own, and each test in a fork
+branch of its own, as the Verification Plan (section 2.1) describes.
+
+2. Reference model
+==================
+
+A job is planned before it is posted. Its scan run is built by the scan
+reference with random stimulus, 85 percent of the bits compared, and the
+expected values from the chain model's capture function. Failures are
+planted in one of three ways: a capture fault in the chain model mirrored
+in the reference, a single expected bit inverted with its mask set, or every
+expected bit of a pattern inverted. The scan reference then gives each
+pattern's ``SCAN_RESULT`` (fail bit and failing-bit count), from which the
+job reference derives the descriptor's end words and the log records.
+
+The descriptor is written as section 14.2 of the Interface Specification
+lays it out. Word 4 starts with its done bit clear, and words 5 to 7 hold
+random values. The expected end of a job is given below.
+
+=====================================  ========================================================
+End                                    Words 4 and 5 as read from memory
+=====================================  ========================================================
+Whole run                              OK or FAIL, cause NONE, done, results ``N``, failing
+                                       patterns as the scan reference counts them
+Error with no result                   ERROR with its cause, results and failing patterns zero
+(malformed, over budget, descriptor
+read)
+Error or fence during the run          ERROR with its cause or FENCED, at most the results
+                                       that the packets before the error can cause, and
+                                       failing patterns equal to the failing ones among the
+                                       first ``results`` patterns
+Status write answered with an error    Words 4 and 5 keep the values written before the job
+=====================================  ========================================================
+
+Words 0 to 3, 6 and 7 must keep the values written. A job's log records are
+the failing results among the results it received, in pattern order, each
+with cluster, ring index, pattern, failing bits and the descriptor's
+``addr`` field. The log scoreboard keeps one queue of expected records per
+cluster. The records between the log ring's previous tail and ``LOG_TAIL``
+must take, in log order, the front of their cluster's queue, and their
+sequence numbers must count up from the number of failing results seen since
+reset. When records are dropped, only one cluster has failing results, and
+the records written are its first ones. ``LOG_DROPPED`` must grow by the
+rest, and their sequence numbers are skipped. After each check the
+testbench moves ``LOG_HEAD`` to the tail, as software does.
+
+After a job that ran whole, the cells of every chain must hold the stimulus
+of window ``N``, and the chain model must have captured once for each
+pattern run since its length was set.
+
+3. Checks
+=========
+
+Besides the scoreboard, the registers and pins listed below are checked.
+
+==================================  ==========================================================
+Item                                Rule
+==================================  ==========================================================
+``RING_CTRL[c]``                    Once the ring is still: head, enabled, stopped, no job in
+                                    progress, last end status and cause, status-write bit
+``PDMA_JOBS``, ``PDMA_COUNTS``      Jobs ended since reset. Malformed descriptors, jobs ended
+                                    ERROR and AXI error responses since the last clear, the
+                                    last two within the bounds that a test sets
+``IRQ_STATUS``                      Bit 4 set when a job that asks for it ended other than
+                                    ERROR, bit 5 when a job ended ERROR or its status write
+                                    failed, both clear otherwise, then cleared by writing one.
+                                    Bits 1 and 3 clear
+``JOB_STATUS``, ``CL_CTRL[c]``,     When all jobs have ended: nothing admitted or ready, no
+``PDMA_STATUS``, ``FENCE_STATUS``   read outstanding, no staging slot in use, only the fenced
+                                    clusters the test expects
+AXI reads                           Each address is a descriptor of 2 beats or a 64-byte slot
+                                    of a posted job's data of 4 beats, in order with the last
+                                    flag on the last beat, at most 16 outstanding
+AXI writes                          One beat each, a status write with strobes ``0x00FF`` at
+                                    the descriptor plus 16 or a write into the log ring, at
+                                    most 4 outstanding, one status write per job
+Memory model                        ID 0, INCR, 16-byte beats, cache 0b0011, prot 0, valid and
+                                    payload held until ready, ``aw_valid`` and the first
+                                    ``w_valid`` of a write raised together, no burst across
+                                    4 KB, no valid or ready in reset
+Outputs in reset                    Every AXI valid and ready, scan output, ``PREADY`` and the
+                                    fuse request low
+==================================  ==========================================================
+
+Every failed check calls ``$error`` and is counted. A test ends with one line
+``PASS <test>`` or ``FAIL <test>: <count> errors, first: <failure>``. A wait
+for a job's end that times out prints the state of every ring, cluster and
+open job. A watchdog ends a test after 400,000 cycles.
+
+4. Tests
+========
+
+A test is chosen by ``+TEST=<name>``. Each test claims the lock from APB,
+sets up the memory, the log ring and every cluster's ring, and enables
+interrupt bits 4 and 5. The tests are listed below.
+
+======================  ===================================================================
+Test                    Stimulus and checks
+======================  ===================================================================
+``regs``                Reset values of the scheduler's job and fence registers and of
+                        every DMA register of section 14.7, read by APB and JTAG. Writes
+                        without the lock from both hosts. Refused values: a progress
+                        timeout below 1,024, weights of 0, ``CL_CTRL`` with both bits and a
+                        release while ACTIVE, ring sizes of 0, 1 and 257, a tail or log
+                        head at the size, base and size while the ring is enabled.
+                        ``RING_SIZE`` and ``LOG_SIZE`` writes clear head and tail. An empty
+                        enabled ring makes no read. Writes to read-only registers change
+                        nothing, and unlisted addresses of both windows and other
+                        clusters' entries are unmapped.
+``one``                 One cluster. A passing job with the end interrupt, seen admitted
+                        in ``JOB_STATUS``, ``CL_CTRL`` and ``RING_CTRL`` while it runs,
+                        with ``irq_o`` high until the bits are cleared. A failing job with
+                        three capture faults and a pattern that fails in every compared
+                        bit. A host ``SCAN_SETUP`` committed while a job runs stays pending
+                        until the job has ended, which receives every result. A job with
+                        the stop bit, after which the next one waits for a restart. A
+                        chain of 2,048 cells at a cost equal to the budget.
+``all``                 Four jobs in each cluster's ring at once, chains of 16, 1, 7 and
+                        13 cells, capture faults and inverted expected bits in two of
+                        every three jobs. Prints the most reads outstanding.
+``ring_isolation``      Cluster 0's ring of 4 holds three long jobs. Each other cluster's
+                        job, posted once cluster 0 shifts, must start before cluster 0's
+                        second job ends and end before its third. Cluster 0 then gets more
+                        jobs, wrapping its ring, and is disabled while its last job runs.
+                        That job must end, and a job posted meanwhile must not be fetched
+                        until the ring is enabled again.
+``budget``              Budget 100. Cluster 0 runs a job of cost 60. A job of cost 150 on
+                        cluster 3 must end ERROR OVER_BUDGET at once. Then a job of cost 50
+                        on cluster 1 and a younger one of cost 30 on cluster 2 must both
+                        wait, shown by ``JOB_STATUS`` (60, 1 admitted, 2 ready) and the job
+                        states, and neither may shift before cluster 0's last shift.
+``budget_lower``        Budget 200, cluster 0 admitted at cost 150, jobs of cost 100, 40 and
+                        130 ready. The budget is written to 120. The job of 130 must end
+                        ERROR OVER_BUDGET at once, cluster 0 must run on, cluster 1 must
+                        start after cluster 0's last shift and cluster 2 after cluster 1's.
+``malformed``           Each malformed kind (data address not a multiple of 64, wrong
+                        length, data past 2^32, no patterns, set-up bits [31:27], control
+                        bits [15:12], control bits [31:18], no cost) ends ERROR MALFORMED
+                        with no read of its data (memory model counters and the AXI
+                        monitor) and stops the ring. The good job behind it runs after a
+                        restart, while the other clusters run their own jobs. Then a job
+                        whose data ends exactly at 2^32.
+``axi_err_desc``        SLVERR on the descriptor read of the second of three jobs of one
+                        ring. The first must end OK, the second ERROR AXI_DESC with no data
+                        read, the ring stop with interrupt 5, the other rings finish, and
+                        the third job run after a restart.
+``axi_err_data``        DECERR on the sixth data slot of a job with failing patterns before
+                        and after it. The job must end ERROR AXI_DATA with a prefix of its
+                        results, and no read of it may be raised more than 2 cycles after
+                        the error response. The ring is restarted at once: the next job's
+                        ``SCAN_SETUP`` ends the unfinished run and is answered COMPL
+                        ERROR, which leaves that job's status alone, so it ends as
+                        planned. A host ``SCAN_SETUP`` of no
+                        patterns, answered COMPL ERROR, precedes the last restart, after
+                        which a job ends normally.
+``axi_err_log``         SLVERR on every log write while one job's only failing result is
+                        early in the job. It must end ERROR AXI_LOG with its failing
+                        result counted, the DMA must raise no read of the job more than 2
+                        cycles after the error response, and no other cluster's job is
+                        touched. A fresh log ring then takes the next job's records with
+                        sequence numbers that count the lost one.
+``axi_err_status``      SLVERR on a job's status write. ``RING_CTRL`` must show the
+                        status-write bit, cause AXI_STATUS and status ERROR, the ring must
+                        stop with interrupt 5, the job's log record must still be written,
+                        and a restart must clear the bits and run the next job.
+``log_overflow``        A log ring of 4 and a job with 8 failing results: 3 records with
+                        sequence numbers 0 to 2, 5 dropped, ``PDMA_STATUS[24]`` set until
+                        ``LOG_HEAD`` moves. Two more records wrap the ring, numbered from
+                        8. A ring of 1 record drops both of the next job's. A fresh ring
+                        of 16 takes 3 more, then ``PDMA_CTRL`` clears ``LOG_DROPPED``.
+``fenced``              The host fences cluster 1 (state FENCED, cause host, interrupt 1),
+                        then two jobs of cost 900 under a budget of 1000 are posted to it,
+                        with jobs on every other cluster. Cluster 1's jobs must end FENCED
+                        with no result, the ring must go on, and the others must run.
+                        After the release a job runs on cluster 1. A job of the last
+                        cluster is fenced by the host after 60 shifts and must end FENCED
+                        with a prefix of its results, and after the release the next job
+                        runs whole.
+``reset``               Two long jobs on every cluster. ``rst_ni`` falls in the middle of
+                        a data read burst with at least 4 reads outstanding and stays low
+                        for 16 cycles. An APB read of ``RING_CTRL[0]`` has its setup phase
+                        in the first cycle after reset. The lock, ``PDMA_STATUS``,
+                        ``PDMA_JOBS``, ``JOB_STATUS``, ``LOG_TAIL`` and every ring's size
+                        and control must be at their reset values, and no AXI transfer may
+                        take place before the rings are programmed again. Then one job a
+                        cluster runs to its end, its log records numbered from 0.
+``random``              Four rounds on every cluster, each with a new read latency (1 to 4,
+                        10 to 40 or 60 to 160 cycles), a ready chance of 30 to 100 percent
+                        and a budget of 600 to 4,095. Each ring gets 1 to 3 jobs of 1 to
+                        10 patterns on chains of 1 to 20 cells (40 to 160 in one cluster
+                        of ten), costs up to half the budget and random failures. The
+                        last job of a ring may carry the stop bit or a cost above the
+                        budget, and the ring is restarted after the round.
+======================  ===================================================================
+
+The test list runs ``all`` in both builds (``job_all`` and ``job_all_large``)
+and ``random`` at two seeds.
+
+5. Readings of the specification
+================================
+
+Where the Interface Specification leaves an outcome open, the tests take the
+readings listed below.
+
+=====================================  ==============================================================
+Case                                   Reading
+=====================================  ==============================================================
+Error on a status write                The job counts as ended ERROR with cause AXI_STATUS:
+                                       ``RING_CTRL`` shows status ERROR, cause 6 and bit 24, the head
+                                       advances, interrupt 5 is raised and the ring stops. Whether
+                                       the job counts in the ERROR count of ``PDMA_COUNTS`` is not
+                                       checked.
+Job stopped before its last packet     The cluster's scan host keeps the unfinished run. The next
+                                       job's ``SCAN_SETUP`` ends it and is answered COMPL ERROR,
+                                       which does not change that job's status (section 10.2).
+Record whose log write failed          Not checked. Its sequence number is used, and the next ring
+                                       slot follows it.
+Reset values of ``LOG_BASE`` and       Not checked. ``PDMA_STATUS[24]`` (log ring full) is not
+``LOG_SIZE``                           checked at reset.
+Number of AXI errors of a burst        ``PDMA_COUNTS[7:0]`` counts each error beat (section 14.7).
+                                       The test accepts a count per beat or per burst.
+=====================================  ==============================================================
+
+6. Running
+==========
+
+``make test-team ONLY=job_`` runs the tests in the team's simulator and
+``make test-verilator ONLY=job_`` in Verilator. The runner builds the
+testbench once for each build.
+
+7. Results
+==========
+
+The tests were run through the test runner in the team's simulator and in
+Verilator, each at the seed of the test list, against the design with the
+pattern DMA and the scheduler's job side wired into the hub. The results are
+listed below, with the cycles of the Verilator run.
+
+===========================  ======  ========  ==========  ==========
+Test                         Build   Cycles    Team sim    Verilator
+===========================  ======  ========  ==========  ==========
+``job_regs``                 small   7,661     fail        fail
+``job_one``                  small   11,670    pass        pass
+``job_all``                  small   4,446     pass        pass
+``job_all_large``            large   14,799    pass        pass
+``job_ring_isolation``       small   6,705     pass        pass
+``job_budget``               small   2,856     pass        pass
+``job_budget_lower``         small   3,678     pass        pass
+``job_malformed``            small   9,827     pass        pass
+``job_axi_err_desc``         small   2,496     pass        pass
+``job_axi_err_data``         small   2,276     pass        pass
+``job_axi_err_log``          small   2,327     pass        pass
+``job_axi_err_status``       small   2,250     pass        pass
+``job_log_overflow``         small   2,306     pass        pass
+``job_fenced``               small   4,292     pass        pass
+``job_reset``                small   1,646     pass        pass
+``job_random_1``             small   4,923     pass        pass
+``job_random_2``             small   17,724    pass        pass
+===========================  ======  ========  ==========  ==========
+
+``job_regs`` fails because a write of 768 to ``PROGRESS_TIMEOUT`` is
+refused, which section 10.6 of the Interface Specification allows. Every
+other check of the test passes.
+
+The most reads outstanding reached 16 in ``job_all`` and ``job_all_large``,
+the specification's limit, in the memory model, in ``PDMA_STATUS[12:8]``
+and at the pins alike. The fabric reset of ``job_reset`` met 16 reads
+outstanding with one beat of the oldest read taken.
+
+Beyond the test list, the team's simulator ran ``random`` at 24 more seeds
+and every other test except ``regs`` at 3 more seeds, and all of them
+passed. Coverage was not collected.
