@@ -1,0 +1,345 @@
+=============================================
+Weighted Sharing and Fencing Test Plan
+=============================================
+
+1. Testbench
+============
+
+The testbench ``tb_share`` runs hw_top in the large build (4 x 4 mesh, 16
+clusters of 64 SRAMs, 128 fuse records) with test jobs taken from the
+pattern DMA's descriptor rings. It measures the requirement's fairness and
+isolation targets on the injection link and drives the fence, drain and
+timeout cases of the scheduler (Interface Specification, sections 10.4 and
+10.5) from the hosts and the cluster pins. Expected values come from the
+Interface Specification and from the reference model (scan scoreboard, March
+engine, hub register model). The RTL bodies are not read.
+
+The testbench contains the following parts:
+
+* hw_top, with the APB host, which makes every access, and the JTAG host,
+  which only takes the TAP through its reset at power-up.
+* The AXI memory model on ``axi_req_o`` and ``axi_rsp_i``, reset with the
+  fabric, with a read latency of 100 cycles.
+* A blank fuse macro model, so the allocator boots every cache empty.
+* For every cluster a power switch and a cluster model with the 16 scan
+  chains and cell models of SRAMs 0 and 1. The repair chain still takes its
+  full length of shifts, and the wrapper of SRAM ``s`` in the model holds the
+  word that the cache shifted for SRAM ``s``.
+* A link monitor on the controller's link into router (0,0), described in
+  section 2.1.
+
+The files of the testbench are listed below.
+
+============================  =====================================================
+File                          Contents
+============================  =====================================================
+``tb_share.sv``               Design, hosts, memory, fuse macro, clusters, pin
+                              monitors, watchdog and test selection
+``tb_share_monitor.sv``       Injection link monitor
+``tb_share_jobs.svh``         Pattern block, rings, descriptors, job ends, scheduler
+                              register helpers and the job step process
+``tb_share_tests.svh``        Sharing and isolation measurements
+``tb_share_fence.svh``        Directed fencing cases
+``tb_share.f``                File list, used after ``rtl/hw_top.f``,
+                              ``dv/models/macros.f``, ``dv/ref/ref.f``,
+                              ``dv/bfm/bfm.f`` and ``dv/models/models.f``
+============================  =====================================================
+
+The host access, injection and completion-queue steps are those of the path
+testbench (Host-to-Cluster Path Test Plan), taken by include. The path
+model's status sweeps are turned off, because they assume host packets alone.
+The job steps that the tests call most run in a process of their own, as the
+host accesses do, which keeps every function of the Verilator build under
+6,000 lines of C++ (Verification Plan, section 2.1).
+
+1.1 Jobs
+--------
+
+Every job is one descriptor in its cluster's ring, with a chain length of
+2,048 cells and a cost of 100. All jobs read a prefix of one pattern block of
+19 patterns (40,960 slices), built by the scan scoreboard with random
+stimulus and 85 percent of the bits compared. A job of ``N`` patterns reads
+the first ``(N+1) * 2048`` slices. Its last window shifts the stimulus of
+pattern ``N``, which is never captured, and compares pattern ``N-1``, so the
+prefix is a run of its own. In the sharing tests the chains of cluster 5 flip
+one captured bit of pattern 2, and the bit is a compared bit in the shared
+data. That job must end FAIL with one failing pattern and one log record,
+every other job OK with ``N`` results. Descriptor words 6 and 7 hold a marker
+that must come back unchanged.
+
+A job's end is read from its descriptor in the memory model, which costs no
+bus cycle. A job that ends OK or FAIL must show ``done``, cause NONE, ``N``
+results and the scoreboard's failing count. A job that ends FENCED must show
+cause NONE, fewer than ``N`` results and no failing pattern.
+
+2. Measurements
+===============
+
+2.1 Link monitor
+----------------
+
+The monitor watches the link from the controller's network interface into
+the west port of router (0,0) and the credits coming back on it. It names the
+cluster of every packet by the destination of its head, and counts for each
+cluster the flits, the SCAN payload flits (body and tail flits of
+``SCAN_DATA``), the ``SCAN_SETUP`` and ``SCAN_DATA`` packets and the cycle of
+the last head. It also checks the link itself: a flit on a VC only with a
+credit (at most 4 flits without credit), no head inside an open packet, no
+body flit outside one, a tail exactly at the length of the head, and every
+destination a cluster of the build.
+
+For the analysis of a missed figure the monitor also counts the idle link
+cycles, those of them in which an open packet's VC had no credit, the idle
+cycles between a tail and the next head and between the head and the tail of
+each packet. The testbench counts the flits handed from the DMA to the
+scheduler and from the scheduler to the controller's network interface, and
+the cycles in which each of these hand-overs was held.
+
+2.2 Figures
+-----------
+
+The figures are computed as listed below.
+
+=====================  ==============================================================
+Figure                 Definition
+=====================  ==============================================================
+Share of a cluster     Flits to the cluster over the flits to all measured clusters,
+                       in the window. Its error is the difference from
+                       weight / sum of weights, relative to that target.
+Link utilisation       Link cycles with a flit over the window's cycles
+SCAN payload rate      SCAN payload flits over the window's cycles. Full link rate
+                       less packet overheads is 8/9 of the cycles, less one flit for
+                       every ``SCAN_SETUP`` in the window.
+Rate of a cluster      Flits to the cluster over the window's cycles
+Fence time             Cycles from the stop (the first cycle of the chains' hold,
+                       the power switch turned off, or the first ``SCAN_DATA`` of a
+                       job whose chains are never ready) to the rise of ``irq_o``
+                       with only interrupt bit 1 enabled, the cycle in which the
+                       cluster became FENCED. The rise of ``fence_o`` (the start of
+                       DRAINING) is printed beside it.
+=====================  ==============================================================
+
+The sharing tests wait until every measured cluster has had 16
+``SCAN_DATA`` packets and then 2,000 more cycles before the first window
+opens. Every job is sized to outlast its windows at full link rate, and the
+tests check that no ``SCAN_SETUP`` was sent and no measured job ended inside
+a window, so every cluster stays backlogged. The DMA keeps its own packets
+ready, which is the design review's finding on the staging buffer (Design
+Review Findings, row 7). A window that a cluster could not fill would show as
+a missed share.
+
+Each figure is printed on a ``MEASURE`` line beside its target, and a missed
+target is a failed check.
+
+3. Tests
+========
+
+A test is chosen by ``+TEST=<name>``. ``+LINK_TRACE=<cycles>`` prints the
+monitor's counts at that period, and ``+WINDOW=<cycles>`` sets the window of
+``share_isolation``. The tests are listed below.
+
+=======================  ======================================================
+Test                     Stimulus and checks
+=======================  ======================================================
+``share_fair``           Eight clusters (0, 5, 10, 15, 3, 6, 9, 12) with
+                         weights 1, 2, 3, 4, 1, 2, 3, 4 run jobs of 4, 9, 14
+                         and 19 patterns, so all of them end together. After
+                         the warm-up ``JOB_STATUS`` must show 8 jobs admitted
+                         at a cost of 800. Over 200,000 cycles each share must
+                         be within 3 percent of its target, and the SCAN
+                         payload must reach full link rate less packet
+                         overheads. The memory model and ``PDMA_STATUS`` must
+                         show 16 reads in flight. Every job must end with its
+                         expected status and the log must hold the one failing
+                         result. No cluster may be fenced.
+``share_isolation``      The same clusters and weights. After a window of
+                         100,000 cycles (shares checked) cluster 15 (weight 4)
+                         holds its chains not ready. It must be FENCED within
+                         2,048 cycles of the stop by its scan progress timer
+                         (``CL_CTRL`` causes and unit bits, ``FENCE_STATUS``,
+                         every credit home in ``CL_STATUS``). The rate of every
+                         other cluster over 100,000 cycles from the fence must
+                         differ from its rate before the stop by less than 2
+                         percent, and no flit may go to cluster 15. Its job
+                         ends FENCED and the others OK or FAIL.
+``share_weights``        The same clusters with weights 1, 2, 3, 4, 1, 2, 3, 4
+                         for 50,000 cycles (shares checked), then 4, 3, 2, 1,
+                         4, 3, 2, 1 written while the jobs run. After 2,000
+                         cycles the shares over 100,000 cycles must follow the
+                         new weights within 3 percent.
+``fence_power_vc``       Jobs on clusters 15, 0, 5 and 10. In the cycle after a
+                         ``SCAN_DATA`` head to cluster 15 leaves the
+                         controller, the power switch of cluster 15 is turned
+                         off, so the packet's body flits are in the mesh. The
+                         cluster must be FENCED within 2,048 cycles with cause
+                         power and every credit home. No head may go to it
+                         after it is FENCED. The other clusters must receive
+                         flits in the 5,000 cycles after the fence and their
+                         jobs must end OK. After power returns and a release,
+                         a new job on cluster 15 must end OK.
+``fence_hung_polled``    A job on cluster 9. ``REG_RD`` packets of ``NI_ID`` are
+                         injected every 500 cycles, and the chains hold ready
+                         low just after one of them. The cluster must be
+                         FENCED within 2,048 cycles of the stall by its scan
+                         timer alone. At least two reads committed during the
+                         stall must be answered with data, at least two later
+                         ones with ``COMPL`` FENCED from REGS, and no read
+                         after a FENCED answer with data. The job ends FENCED.
+``fence_slow_axi``       ``PROGRESS_TIMEOUT`` at its minimum of 1,024 and a
+                         memory read latency of 1,536 cycles. A job of 2
+                         patterns on cluster 2 must end OK with the cluster
+                         never fenced, while the longest wait between two of
+                         its ``SCAN_DATA`` packets exceeds the timeout.
+``fence_mbist_long``     ``PROGRESS_TIMEOUT`` at 1,024. March C- over 1,024 rows
+                         of 8 words on cluster 1 (81,920 operations) with a
+                         checkerboard run queued behind it. Meanwhile a job
+                         on cluster 4 whose chains are never ready must be
+                         FENCED within 2,048 cycles of its first
+                         ``SCAN_DATA`` by the scan timer. Both MBIST runs must
+                         be answered as the March model predicts, the second
+                         after the first left the bus, and cluster 1 never
+                         fenced.
+``fence_release``        A job on cluster 7. A release of the ACTIVE cluster
+                         and a write of both bits must be refused. Its power
+                         falls, it must be FENCED with cause power and its job
+                         end FENCED. A fence bit then changes nothing. A
+                         release while the power is off must be held pending
+                         with the cluster FENCED. When the power returns the
+                         cluster must turn ACTIVE only after its repair chain
+                         is loaded (at least 2,560 shifts), with no cause
+                         left. A host fence and release follow, then a job
+                         that must end OK.
+``fence_lrc``            After the allocator's boot and a quota of 4 for every
+                         cluster, three failing bits in one word of SRAM 1 of
+                         cluster 15 make its cache request spare row 0. The
+                         host fences the cluster when the request leaves the
+                         tile. The fence must rise before the grant can reach
+                         the cluster, that is before the grant's head leaves
+                         the allocator plus 2 cycles for each of the 7 routers
+                         on its way. While FENCED the
+                         wrapper of SRAM 1 must receive the spare row through
+                         the repair chain. After the release ``LRC_STATUS``
+                         must show one entry and nothing outstanding,
+                         ``LRC_ENTRY[0]`` the soft row, ``LRC_ENTRY[1]``
+                         nothing, and ``ALLOC_ACTIVE`` one record owned. March
+                         C- must then pass on the repaired SRAM.
+``fence_job_timer``      ``JOB_TIMEOUT`` of 20,000 and a job of 19 patterns on
+                         cluster 6. DRAINING must start 20,000 cycles after
+                         admission (checked against the ``SCAN_SETUP`` on the
+                         link, within 32 cycles before and 8 after), the
+                         cluster must be FENCED with cause job timer alone and
+                         every credit home, and the job end FENCED with job
+                         state none in ``CL_CTRL``. After the release a job
+                         must end OK.
+=======================  ======================================================
+
+Every test ends with the whole-run checks: no SRAM bus error in the cluster
+models, no unexpected completion entry, no link rule broken, no AXI or fuse
+interface protocol error, no APB time-out, every output idle in reset and
+every cluster output idle three cycles after its power fell.
+
+4. Running
+==========
+
+``make test-team ONLY='^(share|fence)_'`` runs the tests in the team's
+simulator and ``make test-verilator ONLY='^(share|fence)_'`` in Verilator.
+All of them run in the large build, which Verilator builds once for the ten
+tests.
+
+5. Results
+==========
+
+5.1 Tests
+---------
+
+The tests were last run at the seeds of the test list on the design with
+the pattern DMA, the scheduler's job side, weighted sharing and fencing, on
+an 8-core machine shared with other work, at a load average of about 13. The verdicts, the
+cycles run and the run times are listed below. Both simulators ran the same
+number of cycles and printed the same figures in every test.
+
+=======================  ==========  ==========  =======  ========  =========
+Test                     Team sim    Verilator   Cycles   Team sim  Verilator
+=======================  ==========  ==========  =======  ========  =========
+``share_fair``           fail        fail        380,876  70 s      294 s
+``share_isolation``      fail        fail        395,799  74 s      307 s
+``share_weights``        pass        pass        353,756  66 s      273 s
+``fence_power_vc``       pass        pass        125,476  30 s      103 s
+``fence_hung_polled``    pass        pass        11,808   7 s       10 s
+``fence_slow_axi``       pass        pass        76,304   19 s      60 s
+``fence_mbist_long``     pass        pass        82,746   13 s      54 s
+``fence_release``        pass        pass        26,773   12 s      18 s
+``fence_lrc``            pass        pass        11,333   7 s       8 s
+``fence_job_timer``      pass        pass        38,343   14 s      33 s
+=======================  ==========  ==========  =======  ========  =========
+
+The Verilator build took 70 s of verilation and 138 s of compilation on 2
+cores. The team's simulator compiles the design in every run, and its times
+include that. Earlier runs of the same tests at a load average of about 22
+took up to 190 s in the team's simulator and 389 s in Verilator, within the
+runner's limit of 900 s.
+
+5.2 Figures
+-----------
+
+The measured figures are listed below beside their targets.
+
+==================================================  =================  ===============  ========
+Figure                                              Measured           Target           Met
+==================================================  =================  ===============  ========
+Largest share error over 200,000 cycles, weights    0.1 %              3 %              yes
+1 to 4 (``share_fair``)
+Largest share error after a weight change           0.2 %              3 %              yes
+(``share_weights``, 100,000 cycles)
+SCAN payload rate, 8 clusters admitted              0.5387             0.8889           no
+(``share_fair``)
+Link utilisation (``share_fair``)                   0.6061             --               --
+Reads in flight, memory model and ``PDMA_STATUS``   16                 16               yes
+Fence time of a cluster that stops accepting        1,107 cycles       2,048 cycles     yes
+(``share_isolation``)
+Largest rate change of the other clusters           17.5 %             2 %              no
+(``share_isolation``)
+Fence time of a hung, polled scan host              1,110 cycles       2,048 cycles     yes
+Fence time of a stalled scan job                    1,066 cycles       2,048 cycles     yes
+(``fence_mbist_long``)
+Fence time after power off behind a head            106 cycles         2,048 cycles     yes
+Longest wait for pattern data, not fenced           1,259 cycles       over 1,024       yes
+(``fence_slow_axi``)
+MBIST run without a fence (``fence_mbist_long``)    81,929 cycles      over 51,200      yes
+Release after power good, chain of 2,560 bits       2,568 cycles       2,560 or more    yes
+Drain start after the job timer's start, from the   19,993 cycles      19,968 to        yes
+``SCAN_SETUP`` (``fence_job_timer``)                                   20,008
+==================================================  =================  ===============  ========
+
+Every share of ``share_fair`` lies within 0.1 percent of its target, and
+before the stop of ``share_isolation`` within 0.2 percent.
+
+5.3 Missed targets
+------------------
+
+The SCAN payload misses full link rate because every ``SCAN_DATA`` packet
+takes about 15 link cycles for its 9 flits. The link carried 13,468 packets
+in the window of ``share_fair``, with no idle cycle between a tail and the
+next head, and with 6 idle cycles between head and tail in 12,794 of them and
+3 in the others. The DMA offered a flit in every cycle of the window and the
+scheduler offered a SCAN flit to the controller's network interface in every
+cycle, which took one in 121,213 cycles and held the stream in 78,787. Of the
+78,787 idle link cycles, 39,731 fell while the open packet's VC had 4 flits
+without credit into router (0,0), and in the others its VC still had credit.
+
+The rates of the other clusters rise by 17.2 to 17.5 percent when the
+cluster of weight 4 is fenced. In the 100,000 cycles after the fence the link
+shows each of the fenced cluster's 395 idle slots as exactly 16 idle cycles
+between two packets, while its four packets of a visit had taken about 59
+link cycles before the stop. Link utilisation drops from 0.6061 to 0.5692.
+Both misses come from the pace of the link. A slot of the quantum's 36
+cycles would still leave the other rates about 9 percent higher, because
+each packet takes about 15 cycles and not 9.
+
+5.4 Not tested
+--------------
+
+A release written while a cluster is DRAINING is not tested. In every case
+built here the drain lasts 2 to 103 cycles, and its start is known only
+after the fact, so the cycle of the write cannot be placed in it. The JTAG host makes no access and no test starts
+from random register contents.

@@ -1,0 +1,430 @@
+// ============================================================================
+// tb_share_tests.svh  Weighted sharing and isolation measurements
+// ============================================================================
+
+// ============================================================================
+// Measured set-up
+// ============================================================================
+
+localparam int unsigned ShareCount = 8;
+
+// Eight clusters spread over the mesh, the farthest ones among the heaviest
+localparam int unsigned ShareClusters[ShareCount] = '{0, 5, 10, 15, 3, 6, 9, 12};
+localparam int unsigned ShareWeights[ShareCount]  = '{1, 2, 3, 4, 1, 2, 3, 4};
+localparam int unsigned TurnedWeights[ShareCount] = '{4, 3, 2, 1, 4, 3, 2, 1};
+
+// The second job carries the capture fault
+localparam int unsigned FaultySlot = 1;
+
+// Figures of the requirements
+localparam longint unsigned FairWindow    = 200_000;
+localparam real             ShareLimit    = 0.03;
+localparam real             RateLimit     = 0.02;
+localparam longint unsigned FenceLimit    = 2048;
+localparam int unsigned     ReadsInFlight = 16;
+
+// Warm-up: every measured cluster has had this many SCAN_DATA packets
+localparam int unsigned     WarmPackets = 16;
+localparam longint unsigned WarmCycles  = 2_000;
+
+typedef longint unsigned link_counts_t[MaxClusters];
+typedef longint unsigned gap_counts_t[LinkGapBins+1];
+
+typedef struct {
+  gap_counts_t     gaps;
+  gap_counts_t     stalls;
+  link_counts_t    flits;
+  link_counts_t    payload;
+  int unsigned     setups;
+  longint unsigned busy;
+  longint unsigned idle;
+  longint unsigned sendable;
+  longint unsigned starved;
+  longint unsigned dma_moved;
+  longint unsigned dma_held;
+  longint unsigned tx_moved;
+  longint unsigned tx_held;
+  longint unsigned at;
+} link_sample_t;
+
+share_job_t share_jobs[ShareCount];
+
+// Counts of the link monitor between clock edges
+task automatic sample_link(output link_sample_t sample);
+  @(negedge clk);
+  sample.flits     = u_link.flits;
+  sample.payload   = u_link.payload;
+  sample.setups    = 0;
+  foreach (u_link.setups[c]) sample.setups += u_link.setups[c];
+  sample.gaps      = u_link.gaps;
+  sample.stalls    = u_link.stalls;
+  sample.busy      = u_link.busy_cycles;
+  sample.idle      = u_link.idle_cycles;
+  sample.sendable  = u_link.idle_sendable;
+  sample.starved   = u_link.idle_credit_stall;
+  sample.dma_moved = dma_moved;
+  sample.dma_held  = dma_held;
+  sample.tx_moved  = tx_moved;
+  sample.tx_held   = tx_held;
+  sample.at        = cycle;
+endtask
+
+function automatic real ratio(longint unsigned part, longint unsigned whole);
+  return (whole == 0) ? 0.0 : real'(part) / real'(whole);
+endfunction
+
+function automatic real relative(real value, real target);
+  real difference;
+  difference = value - target;
+  if (difference < 0.0) difference = -difference;
+  return (target == 0.0) ? 0.0 : difference / target;
+endfunction
+
+// Patterns that keep a cluster backlogged for the given flits at full link
+// rate, at least two and at most the pattern block
+function automatic int unsigned patterns_for(real flits);
+  real         windows;
+  int unsigned patterns;
+  windows  = flits * 1.15 / (real'(ShareLength) * 9.0 / 8.0);
+  patterns = int'(windows) + 1;
+  if (patterns < 2) patterns = 2;
+  if (patterns > SharePatterns) patterns = SharePatterns;
+  return patterns;
+endfunction
+
+// Weights, log ring, one job for each measured cluster and the warm-up
+task automatic start_share(input int unsigned weights[ShareCount],
+                           input int unsigned patterns[ShareCount]);
+  int unsigned     ready;
+  longint unsigned start;
+  logic [31:0]     value;
+
+  check(Clusters == MaxClusters, "the sharing tests need the large build");
+  claim(HOST_APB);
+  patterns_init();
+  log_init();
+  for (int k = 0; k < ShareCount; k++) set_weight(ShareClusters[k], weights[k]);
+  for (int k = 0; k < ShareCount; k++) begin
+    share_jobs[k] = make_job(ShareClusters[k], patterns[k], k == FaultySlot);
+    chains_for(share_jobs[k]);
+  end
+  cluster_settle();
+  for (int k = 0; k < ShareCount; k++) ring_init(ShareClusters[k]);
+  for (int k = 0; k < ShareCount; k++) post_job(share_jobs[k]);
+
+  // Every job admitted and streaming
+  start = cycle;
+  do begin
+    repeat (100) @(posedge clk);
+    ready = 0;
+    for (int k = 0; k < ShareCount; k++) begin
+      if (u_link.data_packets[ShareClusters[k]] >= WarmPackets) ready++;
+    end
+  end while (ready < ShareCount && cycle - start < 100_000);
+  check(ready == ShareCount, $sformatf("%0d of %0d clusters streaming %0d cycles after the jobs",
+                                       ready, ShareCount, cycle - start));
+  host_read(HOST_APB, REG_JOB_STATUS, value, "JOB_STATUS");
+  check(value[12:0] == 13'(ShareCount * JobCost) && value[20:16] == 5'(ShareCount) &&
+        value[28:24] == 0, $sformatf("JOB_STATUS %08h, expected %0d jobs admitted of cost %0d",
+                                     value, ShareCount, ShareCount * JobCost));
+  repeat (WarmCycles) @(posedge clk);
+  note($sformatf("warm-up done at cycle %0d", cycle));
+endtask
+
+// Shares of the flits to the measured clusters against weight over sum
+task automatic check_shares(input string what, input link_sample_t first,
+                            input link_sample_t last, input int unsigned weights[ShareCount]);
+  longint unsigned counts[ShareCount];
+  longint unsigned total;
+  int unsigned     weight_sum;
+  real             share;
+  real             target;
+  real             error;
+  total      = 0;
+  weight_sum = 0;
+  for (int k = 0; k < ShareCount; k++) begin
+    counts[k] = last.flits[ShareClusters[k]] - first.flits[ShareClusters[k]];
+    total += counts[k];
+    weight_sum += weights[k];
+  end
+  note($sformatf("%s: %0d flits to the measured clusters in %0d cycles", what, total,
+                 last.at - first.at));
+  for (int k = 0; k < ShareCount; k++) begin
+    share  = ratio(counts[k], total);
+    target = real'(weights[k]) / real'(weight_sum);
+    error  = relative(share, target);
+    $display("MEASURE share cluster %0d = %.4f target %.4f error %.1f%% (limit %.0f%%) weight %0d, %s",
+             ShareClusters[k], share, target, 100.0 * error, 100.0 * ShareLimit, weights[k],
+             what);
+    check(error <= ShareLimit, $sformatf("%s: cluster %0d share %.4f, target %.4f, error %.1f%%",
+                                         what, ShareClusters[k], share, target, 100.0 * error));
+  end
+endtask
+
+// Link use over a window, and where the idle cycles fell
+task automatic report_link(input string what, input link_sample_t first,
+                           input link_sample_t last);
+  longint unsigned cycles;
+  cycles = last.at - first.at;
+  $display("MEASURE link utilisation = %.4f flits per cycle over %0d cycles, %s",
+           ratio(last.busy - first.busy, cycles), cycles, what);
+  $display("MEASURE idle link cycles = %0d of %0d: %0d with an open packet's VC out of credit, %0d with some SCAN VC free to send, %s",
+           last.idle - first.idle, cycles, last.starved - first.starved,
+           last.sendable - first.sendable, what);
+  gap_text(first, last);
+  $display("MEASURE hub hand-overs: DMA to scheduler %0d flits, %0d cycles held; scheduler to controller NI %0d SCAN flits, %0d cycles held, %s",
+           last.dma_moved - first.dma_moved, last.dma_held - first.dma_held,
+           last.tx_moved - first.tx_moved, last.tx_held - first.tx_held, what);
+endtask
+
+// SCAN payload over a window with every measured cluster admitted
+task automatic check_payload(input string what, input link_sample_t first,
+                             input link_sample_t last);
+  longint unsigned cycles;
+  longint unsigned payload;
+  longint unsigned setups;
+  longint unsigned floor_flits;
+  real             target;
+  cycles  = last.at - first.at;
+  payload = 0;
+  foreach (last.payload[c]) payload += last.payload[c] - first.payload[c];
+  setups  = last.setups - first.setups;
+
+  // Eight of every nine flits at full rate, less one flit of each set-up;
+  // the window may cut one packet of each cluster at each end
+  target      = (real'(cycles) - real'(setups)) * 8.0 / 9.0 / real'(cycles);
+  floor_flits = longint'((real'(cycles) - real'(setups)) * 8.0 / 9.0) - 2 * 8 * ShareCount;
+  report_link(what, first, last);
+  $display("MEASURE scan payload rate = %.4f target %.4f (8/9 of %0d cycles less %0d SCAN_SETUP flits), %s",
+           ratio(payload, cycles), target, cycles, setups, what);
+  check(payload >= floor_flits,
+        $sformatf("%s: %0d SCAN payload flits in %0d cycles, full link rate gives %0d", what,
+                  payload, cycles, floor_flits));
+endtask
+
+// Idle cycles from each tail to the next head, as a histogram
+task automatic gap_text(input link_sample_t first, input link_sample_t last);
+  string           text;
+  longint unsigned heads;
+  longint unsigned idle;
+  heads = 0;
+  idle  = 0;
+  text  = "";
+  foreach (last.gaps[g]) begin
+    heads += last.gaps[g] - first.gaps[g];
+    idle += (last.gaps[g] - first.gaps[g]) * g;
+    if (last.gaps[g] != first.gaps[g]) begin
+      text = {text, $sformatf(" %0d:%0d", g, last.gaps[g] - first.gaps[g])};
+      if (g == LinkGapBins) text = {text, " or longer"};
+    end
+  end
+  $display("MEASURE packet gaps: %0d heads, mean %.2f idle cycles after the previous tail, by length%s",
+           heads, ratio(idle, heads), text);
+  heads = 0;
+  idle  = 0;
+  text  = "";
+  foreach (last.stalls[g]) begin
+    heads += last.stalls[g] - first.stalls[g];
+    idle += (last.stalls[g] - first.stalls[g]) * g;
+    if (last.stalls[g] != first.stalls[g]) begin
+      text = {text, $sformatf(" %0d:%0d", g, last.stalls[g] - first.stalls[g])};
+      if (g == LinkGapBins) text = {text, " or longer"};
+    end
+  end
+  $display("MEASURE packet stalls: %0d tails, mean %.2f idle cycles between head and tail, by length%s",
+           heads, ratio(idle, heads), text);
+endtask
+
+// Every measured job still running at the end of a window
+task automatic check_backlogged(input string what, input link_sample_t first,
+                                input link_sample_t last);
+  job_end_t image;
+  check(last.setups == first.setups, $sformatf("%s: %0d SCAN_SETUP packets in the window", what,
+                                               last.setups - first.setups));
+  for (int k = 0; k < ShareCount; k++) begin
+    read_job_end(share_jobs[k], image);
+    check(!image.done, $sformatf("%s: cluster %0d job ended inside the window", what,
+                                 ShareClusters[k]));
+  end
+endtask
+
+// Most reads in flight, from the memory model and PDMA_STATUS
+task automatic check_reads_in_flight();
+  logic [31:0] value;
+  host_read(HOST_APB, REG_PDMA_STATUS, value, "PDMA_STATUS");
+  $display("MEASURE reads_outstanding_max = %0d (target %0d), PDMA_STATUS most reads %0d",
+           u_mem.reads_outstanding_max, ReadsInFlight, value[12:8]);
+  check(u_mem.reads_outstanding_max == ReadsInFlight && value[12:8] == 5'(ReadsInFlight),
+        $sformatf("most reads in flight %0d in memory, %0d in PDMA_STATUS, expected %0d",
+                  u_mem.reads_outstanding_max, value[12:8], ReadsInFlight));
+endtask
+
+// Every job ends with its expected status, then credits and fences are quiet
+task automatic finish_share(input longint unsigned limit, input int skip = -1,
+                            input status_e skip_status = STATUS_FENCED);
+  bit ended;
+  for (int k = 0; k < ShareCount; k++) begin
+    wait_job_end(share_jobs[k], limit, ended);
+    if (!ended) continue;
+    check_job_end(share_jobs[k], (k == skip) ? skip_status : STATUS_OK, "share job");
+  end
+  check_fault_log(share_jobs[FaultySlot], 1);
+  note($sformatf("all measured jobs ended by cycle %0d", cycle));
+endtask
+
+// ============================================================================
+// Shares of eight clusters over 200,000 cycles
+// ============================================================================
+
+task automatic test_share_fair();
+  int unsigned  patterns[ShareCount];
+  link_sample_t first;
+  link_sample_t last;
+  logic [31:0]  value;
+
+  // Each job outlasts the window at full link rate, and all end together
+  for (int k = 0; k < ShareCount; k++) begin
+    patterns[k] = 5 * ShareWeights[k] - 1;
+  end
+  start_share(ShareWeights, patterns);
+
+  sample_link(first);
+  repeat (FairWindow) @(posedge clk);
+  sample_link(last);
+  check_shares("fair", first, last, ShareWeights);
+  check_payload("fair", first, last);
+  check_backlogged("fair", first, last);
+  check_reads_in_flight();
+
+  finish_share(600_000);
+  host_read(HOST_APB, REG_FENCE_STATUS, value, "FENCE_STATUS");
+  check(value == 0, $sformatf("FENCE_STATUS %08h after the fair run", value));
+  host_read(HOST_APB, REG_IRQ_STATUS, value, "IRQ_STATUS");
+  check(value[IRQ_FENCE] == 1'b0, $sformatf("fence interrupt set, IRQ_STATUS %08h", value));
+  for (int k = 0; k < ShareCount; k++) begin
+    check(fence_rises[ShareClusters[k]] == 0, $sformatf("cluster %0d was fenced",
+                                                         ShareClusters[k]));
+  end
+  release_lock(HOST_APB);
+endtask
+
+// ============================================================================
+// One cluster stops accepting
+// ============================================================================
+
+task automatic test_share_isolation();
+  int unsigned     patterns[ShareCount];
+  int unsigned     stopped_slot;
+  int unsigned     stopped;
+  int unsigned     rises;
+  longint unsigned window;
+  longint unsigned stop_at;
+  longint unsigned fence_time;
+  link_sample_t    first;
+  link_sample_t    middle;
+  link_sample_t    after;
+  link_sample_t    last;
+  real             before_rate;
+  real             after_rate;
+  real             change;
+  bit              seen;
+
+  // The heaviest cluster stops, and its share becomes idle link time
+  stopped_slot = 3;
+  stopped      = ShareClusters[stopped_slot];
+  if (!$value$plusargs("WINDOW=%d", window)) window = 100_000;
+  for (int k = 0; k < ShareCount; k++) begin
+    patterns[k] = patterns_for(real'(ShareWeights[k]) / 20.0 * real'(2 * window + 6_000));
+  end
+  start_share(ShareWeights, patterns);
+  host_write(HOST_APB, REG_IRQ_ENABLE, 32'(1 << IRQ_FENCE), "IRQ_ENABLE");
+
+  sample_link(first);
+  repeat (window) @(posedge clk);
+  sample_link(middle);
+  check_shares("before the stop", first, middle, ShareWeights);
+  report_link("before the stop", first, middle);
+
+  // Chains of the stopped cluster hold ready low from the next edge
+  rises = irq_rises;
+  cluster_op(stopped, CL_OP_SCAN_HOLD, 1);
+  @(posedge clk);
+  @(negedge clk);
+  stop_at = hold_cycle[stopped];
+  note($sformatf("cluster %0d stops accepting at cycle %0d", stopped, stop_at));
+  wait_fence_irq(rises, 20_000, seen);
+  check(seen, $sformatf("cluster %0d not fenced 20,000 cycles after it stopped", stopped));
+  fence_time = irq_rise - stop_at;
+  $display("MEASURE fence time cluster %0d = %0d cycles target %0d (stop to interrupt bit 1), drain started after %0d",
+           stopped, fence_time, FenceLimit, fence_rise[stopped] - stop_at);
+  check(fence_time <= FenceLimit, $sformatf("cluster %0d fenced %0d cycles after it stopped",
+                                            stopped, fence_time));
+
+  // Rates of the others over an equal window from the fence on
+  sample_link(after);
+  repeat (window) @(posedge clk);
+  sample_link(last);
+  report_link("after the fence", after, last);
+  for (int k = 0; k < ShareCount; k++) begin
+    if (k == stopped_slot) continue;
+    before_rate = ratio(middle.flits[ShareClusters[k]] - first.flits[ShareClusters[k]],
+                        middle.at - first.at);
+    after_rate  = ratio(last.flits[ShareClusters[k]] - after.flits[ShareClusters[k]],
+                        last.at - after.at);
+    change      = relative(after_rate, before_rate);
+    $display("MEASURE rate cluster %0d = %.5f before, %.5f after, change %.2f%% (limit %.0f%%)",
+             ShareClusters[k], before_rate, after_rate, 100.0 * change, 100.0 * RateLimit);
+    check(change < RateLimit, $sformatf("cluster %0d rate %.5f before and %.5f after the fence",
+                                        ShareClusters[k], before_rate, after_rate));
+  end
+  check(last.flits[stopped] - after.flits[stopped] == 0,
+        $sformatf("%0d flits sent to fenced cluster %0d", last.flits[stopped] -
+                  after.flits[stopped], stopped));
+  check_fenced(stopped, CauseProgress, 4'(1 << UNIT_SCAN), "stopped cluster");
+  check_credits_home(stopped, 1'b1, "stopped cluster");
+  clear_fence_irq();
+
+  finish_share(800_000, stopped_slot, STATUS_FENCED);
+  release_lock(HOST_APB);
+endtask
+
+// ============================================================================
+// Weights changed while traffic runs
+// ============================================================================
+
+task automatic test_share_weights();
+  int unsigned     patterns[ShareCount];
+  link_sample_t    first;
+  link_sample_t    middle;
+  link_sample_t    second;
+  link_sample_t    last;
+  longint unsigned first_window;
+  longint unsigned second_window;
+  real             flits;
+
+  first_window  = 50_000;
+  second_window = 100_000;
+  for (int k = 0; k < ShareCount; k++) begin
+    flits = real'(ShareWeights[k]) / 20.0 * real'(first_window + 6_000) +
+            real'(TurnedWeights[k]) / 20.0 * real'(second_window + 2_000);
+    patterns[k] = patterns_for(flits);
+  end
+  start_share(ShareWeights, patterns);
+
+  sample_link(first);
+  repeat (first_window) @(posedge clk);
+  sample_link(middle);
+  check_shares("first weights", first, middle, ShareWeights);
+
+  // New weights take effect at each class's next quantum
+  for (int k = 0; k < ShareCount; k++) set_weight(ShareClusters[k], TurnedWeights[k]);
+  repeat (2_000) @(posedge clk);
+  sample_link(second);
+  repeat (second_window) @(posedge clk);
+  sample_link(last);
+  check_shares("turned weights", second, last, TurnedWeights);
+  check_backlogged("turned weights", second, last);
+
+  finish_share(800_000);
+  release_lock(HOST_APB);
+endtask
