@@ -39,7 +39,7 @@ lint:
 # Every test runs in both simulators. Verilator builds each testbench once
 # per parameter set, the largest first, and a top-level build takes about 1
 # to 2 minutes. test-verilator-top runs the top-level tests in Verilator alone.
-VERILATOR_TOP ?= ^(top_|path_|repair_)
+VERILATOR_TOP ?= ^(top_|path_|repair_|job_|share_|fence_)
 
 test: test-team test-verilator
 
