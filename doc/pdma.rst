@@ -13,16 +13,23 @@ master into a staging buffer and hands the job's ``SCAN_SETUP`` and
 takes the scheduler's job events, counts each job's results, writes every
 failing result to the miscompare log and, at the end of the job, writes the
 job's status into its descriptor. The rules it follows are those of the
-Interface Specification (sections 9.2 and 14).
+Interface Specification (sections 9.2, 10.2, 10.3 and 14).
 
 Each cluster has a ring engine with the ring registers, the job in progress
 and its counts. The engines share one read path, one staging buffer of 32
 slots, one flit output and one write path. Reads and writes use AXI ID 0, so
 responses return in issue order and a FIFO of the transfers in flight tells
-each beat where it belongs. A slot holds the 64 bytes of one ``SCAN_DATA``
-packet. Slots are linked into one list per cluster in read order, and since
-the reads return in that order, the ready slots of a cluster are always the
-oldest of its list.
+each beat where it belongs. Every read has its destination reserved when it
+is issued, a staging slot for pattern data or the descriptor buffer for a
+descriptor, so ``r_ready`` is never low outside reset. A slot holds the 64
+bytes of one ``SCAN_DATA`` packet. Slots are linked into one list per
+cluster in read order, and since the reads return in that order, the ready
+slots of a cluster are always the oldest of its list.
+
+Job events are taken one every cycle. Nothing in the event path waits for
+the AXI write channel. Failing results queue for it in a buffer of 8
+records and are dropped when it is full, and the end of each job (its log
+answers and status write) is handled by its own ring engine.
 
 The unit is split into the modules listed below.
 
@@ -32,17 +39,18 @@ Module                 Contents
 ``hw_pdma``            Unit top, take decode, interface assertions
 ``hw_pdma_regs``       Register window, log ring registers, counts, interrupt events
 ``hw_pdma_ring``       Ring registers and job of one cluster: fetch, job offer, packet
-                       offer, results, end status, status write request, head advance
+                       offer, results, errors, end status, status write request, head
+                       advance
 ``hw_pdma_read``       AR choice and register, read tracker (``hw_fifo``, 16 entries),
-                       R routing, descriptor check pipeline
-``hw_pdma_slots``      Slot states, per-cluster slot lists, slot share, free slot search
+                       R routing, descriptor buffer and check pipeline
+``hw_pdma_slots``      Slot states, per-cluster slot lists, refill requests, free slot
+                       search
 ``hw_pdma_stage``      Staging RAM (``hw_ram_1p``, 64 x 256 bits), its access schedule,
-                       word FIFO, taken-packet queues and the flit register
-``hw_pdma_log``        Job event register, result and end decode, log ring tail, log
-                       record queue (``hw_fifo``, 2 entries), records not yet answered
+                       write queue, word FIFO, taken-packet queues and the flit register
+``hw_pdma_log``        Job event register, answer and end decode, log ring tail, log
+                       record buffer (``hw_fifo``, 8 entries), records not yet answered
 ``hw_pdma_write``      AW and W registers, write tracker (``hw_fifo``, 4 entries), B routing
-``hw_pdma_pkg``        Sizes, internal formats, register formats, the answers and slot
-                       share tables
+``hw_pdma_pkg``        Sizes, internal formats, register formats, the answers table
 =====================  ===================================================================
 
 2. Ports
@@ -59,7 +67,7 @@ Port                Dir   Type                             Description
 ``reg_req_i``       in    ``reg_req_t``                    Register request for the window 0x600 to 0x7FF
 ``reg_rsp_o``       out   ``reg_rsp_t``                    Answer in the cycle after the request, from a flop
 ``lock_owner_i``    in    ``host_e``                       Current lock owner
-``axi_req_o``       out   ``axi_req_t``                    AXI4 master requests, valids from flops
+``axi_req_o``       out   ``axi_req_t``                    AXI4 master requests, valids and readies from flops
 ``axi_rsp_i``       in    ``axi_rsp_t``                    AXI4 master responses
 ``job_valid_o``     out   logic [C-1:0]                    Well-formed job offered for admission
 ``job_cost_o``      out   logic [C-1:0][11:0]              Its cost
@@ -73,7 +81,7 @@ Port                Dir   Type                             Description
 ``flit_ready_i``    in    logic                            The scheduler takes the flit
 ``flit_o``          out   ``pkt_flit_t``                   Flit, from a flop
 ``event_valid_i``   in    logic                            Job event from the scheduler
-``event_ready_o``   out   logic                            The event is taken
+``event_ready_o``   out   logic                            High in every cycle outside reset
 ``event_i``         in    ``job_event_t``                  Answer or end of a job
 ``irq_event_o``     out   logic [7:0]                      Bits 4 and 5, one-cycle pulses from flops
 ==================  ====  ===============================  ===================================================
@@ -113,10 +121,10 @@ WAIT_B       Waits for its response, then advances the head, updates
 ===========  =====================================================================
 
 The next descriptor is fetched only after the head has advanced, so a job
-never becomes ready before the previous one has ended. The address of the
-descriptor at the head is kept in a register one cycle behind the base and
-the head. No fetch is made in the first IDLE cycle after a job, so the
-register is always current when it is used.
+is offered only after the status write of the ring's previous job has been
+answered. The address of the descriptor at the head is kept in a register
+one cycle behind the base and the head. No fetch is made in the first IDLE
+cycle after a job, so the register is always current when it is used.
 
 3.2 End status
 --------------
@@ -129,37 +137,48 @@ first row of the table below that applies decides.
 ===  ===========================================================  ========  ==================
 1    The descriptor is malformed                                  ERROR     MALFORMED
 2    The descriptor read had an error response                    ERROR     AXI_DESC
-3    The end event carries ERROR (a job above the budget)         ERROR     from the event
-4    A data read or a log write of the job had an error response  ERROR     AXI_DATA or
-                                                                            AXI_LOG, the first
-5    The end event carries FENCED                                 FENCED    NONE
-6    A ``COMPL`` with status ERROR was charged to the job         ERROR     SCAN_ERROR
-7    The results received differ from ``N``                       ERROR     RESULTS
-8    A result failed                                              FAIL      NONE
-9    Otherwise                                                    OK        NONE
+3    An error was recorded for the job                            ERROR     of the first error
+4    The end event carries FENCED                                 FENCED    NONE
+5    The results received differ from ``N``                       ERROR     RESULTS
+6    A result failed                                              FAIL      NONE
+7    Otherwise                                                    OK        NONE
 ===  ===========================================================  ========  ==================
 
-Row 4 comes before row 5 because the job had already failed when the
-scheduler fenced its cluster. A ``COMPL`` of another status counts neither as
-a result nor as an error. An error response on the status write itself
-leaves the descriptor as it was. ``RING_CTRL`` then shows status ERROR, cause
-AXI_STATUS and bit 24, the job counts as ended ERROR and interrupt bit 5 is
-raised instead of bit 4.
+The errors recorded for a job, with their causes, are an error response on
+a data read (AXI_DATA) or a log write (AXI_LOG), a ``COMPL`` with status
+ERROR for one of its ``SCAN_DATA`` packets (SCAN_ERROR) and an end event
+with status ERROR (its cause, OVER_BUDGET). Errors of one cycle are taken in
+that order. Since the first answer that a job can receive is the one of its
+``SCAN_SETUP``, a ``COMPL`` with status ERROR that arrives as the job's first
+answer is taken as the set-up's. It ended a run that was in progress and
+does not change the job's status. A ``COMPL`` of another status counts
+neither as a result nor as an error.
 
+An error response on the status write itself leaves the descriptor as it
+was. ``RING_CTRL`` then shows status ERROR, cause AXI_STATUS and bit 24, the
+job counts as ended ERROR and interrupt bit 5 is raised instead of bit 4.
 The ring stops after a job whose end status is ERROR, after a failed status
 write and after a job whose descriptor has the stop bit. A restart written
-in the cycle in which such a job ends is overtaken by the stop, so the ring
-never runs past a job that asked it to stop.
+in the cycle in which such a job ends is overtaken by the stop.
 
 3.3 Errors during a job
 -----------------------
 
-A data or log write error in RUN or ENDING stops the job's reads and its
-packet offer at once. If the job still has a packet to offer, ``job_stop_o``
-pulses once, in the cycle after the error. A take in the cycle of the error
-is still served. An error after the last take raises no ``job_stop_o``, since
-the scheduler has already sent the job's last packet. The job's ERROR status
-is written when its end event arrives.
+A data read error counts while the job is in RUN, and a log write error in
+RUN or ENDING. The first one stops the job's reads and its packet offer at
+once and frees its ready slots in the next cycle. Its slots still reading
+are freed when their data arrives, and the data is dropped. A read loaded
+into the AR register in the cycle of the error response is still issued, so
+the last new read of the job can be raised in the cycle after the error.
+
+If the job still has a packet to offer and its end event has not been taken,
+``job_stop_o`` pulses once, in the cycle after the error, when
+``pkt_valid_o`` of the cluster is already low. A take in the cycle of the
+error is still served, and its packet is streamed whole. An error after the
+last take raises no ``job_stop_o``, since the scheduler has already sent the
+job's last packet. The job's ERROR status is written when its end event
+arrives. An error response on a read that returns after the job's end event
+is counted in ``PDMA_COUNTS`` only.
 
 4. Reads
 ========
@@ -170,17 +189,14 @@ is written when its end event arrives.
 One AR register is loaded while it is empty and the tracker has room. The
 tracker entry is taken at the load, so the AR register and the reads in
 flight never pass 16 together. A round-robin arbiter over the clusters
-chooses among their requests. A cluster requests a descriptor read in IDLE,
-or a data read while its job has reads left, its list holds fewer slots than
-its share (section 5.3) and a slot is free. Descriptor reads and clusters
-holding fewer than two slots are served first, so clusters admitted together
-fill evenly.
-
-Each entry of the tracker names the cluster, the slot and whether the read
-is a descriptor. A beat counter finds each beat's place in the burst, and
-the last beat frees the entry. An error response on a data beat is charged
-to the job unless the slot was freed by the job's end. Late data of such a
-slot is written and the slot is freed when it completes.
+chooses among their requests, with no priority between descriptor and data
+reads. A cluster requests a descriptor read in IDLE, or a data read while
+its job has reads left, its list holds fewer than 4 slots and a slot is
+free. The free slot is reserved for the read at the load. Each entry of the
+tracker names the cluster, the slot and whether the read is a descriptor. A
+beat counter finds each beat's place in the burst, and the last beat frees
+the entry. An error response on a data beat is charged to the job unless the
+slot was freed by the job's end or error.
 
 ``PDMA_STATUS[4:0]`` counts reads from the AR handshake to the last beat, as
 the Interface Specification counts them, and ``[12:8]`` keeps the largest
@@ -189,14 +205,14 @@ count since the last clear.
 4.2 Descriptor check
 --------------------
 
-Beat 0 of a descriptor read holds words 0 to 3 and is registered. The second
-beat is used for its response only. Two pipeline stages follow the last
-beat. The first computes ``N + 1``, ``L``, the end address and the checks of
-the zero fields, the alignment, ``N`` and the cost. The second multiplies
+A descriptor read is one beat, which holds words 0 to 3. The beat is
+registered in the descriptor buffer, and two pipeline stages follow. The
+first computes ``N + 1``, ``L``, the end address and the checks of the zero
+fields, the alignment, ``N`` and the cost. The second multiplies
 ``(N + 1) * L``, a 17 by 12 bit product, and rounds the packet count up from
 the length. The length comparison and the verdict follow from the second
-stage's registers. A descriptor completes at most every other cycle, so the
-pipeline never stalls.
+stage's registers. The buffer and the stages take a descriptor every cycle,
+so the check never holds the R channel.
 
 5. Staging buffer
 =================
@@ -215,10 +231,8 @@ and writes it once. A read gives four flits.
 -------------------
 
 Reads of taken packets have the port first. A complete word waits in a
-write queue of two entries for a cycle without a read, and the R channel's
-``r_ready`` is held low only while the queue is full and the low half of the
-next word is already held. The budget of the port at full rates is given in
-the next table.
+write queue of three entries for a cycle without a read. The budget of the
+port at full rates is given in the next table.
 
 ==============================================  ==========================  ===============
 Stream                                          Rate                        Port cycles
@@ -229,11 +243,15 @@ Both                                                                        13 i
 ==============================================  ==========================  ===============
 
 Reads are issued while the word FIFO, together with a word on its way, holds
-fewer than two words, so at most two reads follow each other. The write queue
-holds the two words that can complete meanwhile, so neither stream waits at
-these rates. The following nine cycles of a run with 8 clusters show R beats
-arriving every cycle while a packet leaves at full rate (Rd is a read of a
-word of the packet being streamed, Wr the write of a completed word).
+fewer than two words. Words arrive at most every other cycle, and a word
+waits only while reads hold the port. A search over every sequence of R
+beats, takes of packets of 0 to 8 slices and flit stalls at this schedule
+found at most three words waiting, counting the word that arrives, and no
+cycle inside a packet without a word. The write queue therefore never fills
+and ``r_ready`` is never held low. The following nine cycles of a run with 8
+clusters show R beats arriving every cycle while a packet leaves at full
+rate (Rd is a read of a word of the packet being streamed, Wr the write of a
+completed word).
 
 =====  ========  =========  ===================
 Cycle  R beat    RAM port   Flit
@@ -259,25 +277,23 @@ taken packet always finds its data in the RAM.
 A slot is free, reading, ready (on its cluster's list) or taken. A data read
 takes the lowest free slot and appends it to the cluster's list. The take of
 a packet moves the list's head slot to the stream, and the slot is freed when
-its last word has been read. Each cluster may hold on its list at most the
-share given in the next table, which depends on the number of clusters with
-an admitted job that still has reads left.
-
-==================  ======  ==================  ======
-Clusters reading    Share   Clusters reading    Share
-==================  ======  ==================  ======
-1 or 2              16      7 or 8              4
-3                   10      9 or 10             3
-4                   8       11 to 16            2
-5                   6
-6                   5
-==================  ======  ==================  ======
+its last word has been read. Refill keeps each admitted cluster at 4 slots
+reading or ready while its job has reads left. A take drops the cluster's
+list to 3, so the cluster asks for a read in the next cycle, and free slots
+go to the clusters that ask in turn.
 
 With 8 clusters sharing the link evenly each takes a packet every 72 cycles,
 and a refill takes about 110 cycles from the take to the last word written.
-A share of 4 therefore holds two ready packets and two on their way. A
-cluster that holds more than its share after the share fell keeps its slots
-until they are taken.
+Four slots therefore hold two ready packets and two on their way, and the 8
+clusters fill the 32 slots. A cluster can take at most 4 packets in each
+read round trip whatever the number of admitted clusters. With fewer
+clusters admitted, each is therefore limited to about a third of the link at
+a read latency of 100 cycles, and with 4 clusters at weights 1 to 4 the two
+heaviest cannot take their full share.
+
+A job's ready slots are freed at its end event and at its first data or log
+error. Its slots still reading are marked and freed when their last word
+arrives, without joining a list.
 
 6. Packet output
 ================
@@ -301,19 +317,19 @@ not fully streamed, and both queues assert that.
 7. Job events and the log
 =========================
 
-Events are registered first and leave the register in the next cycle, so
-one event is taken every cycle. Only a failing result whose record finds the
-log record queue full holds the register. An end event withdraws the
-cluster's ``job_valid_o`` and ``pkt_valid_o`` from the cycle after its take.
+Events are registered first and decoded in the next cycle. ``event_ready_o``
+is high in every cycle outside reset, so one event is taken every cycle. An
+end event withdraws the cluster's ``job_valid_o`` and ``pkt_valid_o`` from
+the cycle after its take and moves the ring engine to ENDING.
 
 A ``SCAN_RESULT`` counts a result, and a failing one counts a failing
-pattern and takes the next sequence number. If the log ring has room, its
-record is queued with the address ``LOG_BASE + 16 * LOG_TAIL`` and the tail
-advances at once. Otherwise the record is dropped and counted in
-``LOG_DROPPED``. Word 2 of the record is the ``addr`` field (word 0) of the
-job's descriptor. Each cluster counts its records that are queued or written
-and not yet answered, and its job leaves ENDING only when that count is
-zero.
+pattern and takes the next sequence number. Its record is queued with the
+address ``LOG_BASE + 16 * LOG_TAIL`` and the tail advances at once, unless
+the log ring is full or the record buffer holds 8 records. Such a record is
+dropped and counted in ``LOG_DROPPED``, and its sequence number is not used
+again. Word 2 of the record is the ``addr`` field (word 0) of the job's
+descriptor. Each cluster counts its records that are queued or written and
+not yet answered, and its job leaves ENDING only when that count is zero.
 
 8. Writes
 =========
@@ -338,11 +354,10 @@ answer to each access follows the rules below.
   nothing.
 * A write from a host that does not own the lock answers with ``error`` and
   changes nothing.
-* A refused write answers with ``error`` and changes nothing. Besides the
-  refusals of section 14.7, ``RING_BASE`` and ``RING_SIZE`` are refused while
-  a job of the ring is in progress, also after a disable, because the job's
-  status write and head advance use them. A ``RING_CTRL`` write with both the
-  enable and the disable bit is refused.
+* A refused write answers with ``error`` and changes nothing. ``RING_BASE``
+  and ``RING_SIZE`` are refused while the ring is enabled or a job of it is
+  in progress (``RING_CTRL[10]``), also after a disable, because the job's
+  status write and head advance use them.
 * A write to a read-only register is ignored without error, and a read of
   ``PDMA_CTRL`` returns zero. Bits of a written word outside the register's
   fields are ignored.
@@ -386,24 +401,28 @@ Module                 Properties
 ``hw_pdma_ring``       Admission only when ready, job offer held with its cost until the
                        admission or the end, offer withdrawn at the end, end only of a
                        ready or running job, takes only of an offered packet and never after
-                       a stop, one stop a job, answers only of a running job, reads and
-                       takes within the job, head and tail inside the ring, size in range,
-                       base and size written only when idle, descriptor address current
+                       a stop, one stop a job, stop never with an offered packet, no packet
+                       offer or read request after a data or log error, answers only of a
+                       running job, reads and takes within the job, head and tail inside the
+                       ring, size in range, base and size written only when idle, descriptor
+                       address current
 ``hw_pdma_read``       AR valid held and stable until ready, at most 16 reads outstanding,
                        tracker equal to the reads outstanding plus the AR register, R only
-                       with a read outstanding, last flag on the expected beat, ID zero, one
-                       grant, data read only with a slot, beats always taken
+                       with a read outstanding, last flag on the expected beat, a descriptor
+                       read of one beat, ID zero, one grant, data read only with a free
+                       slot, nothing issued or accepted in reset
 ``hw_pdma_slots``      Slots conserved (free, listed, taken or discarded), allocation of a
                        free slot, completion of a reading slot, take of the cluster's ready
-                       head slot, release of a taken slot, one discard a cycle and never with
-                       an allocation or a take of that cluster, ready slots within the list,
-                       list within 16, free flag exact
+                       head slot, release of a taken slot, no allocation or take of a
+                       cluster that discards, ready slots within the list, list within the
+                       refill target of 4, free flag exact
 ``hw_pdma_stage``      Flit valid held and stable until ready, whole packets, room in both
                        take queues, the word FIFO and the write queue, one RAM access a cycle,
                        beats in order, no bubble inside a packet
 ``hw_pdma_log``        Event valid held and stable until ready, events of clusters of the
-                       build, answers only of running jobs, one decoded event a cycle, queue
-                       room, answers only of pending records, tail inside the ring
+                       build, answers only of running jobs, one decoded event a cycle, buffer
+                       room for every queued record, answers only of pending records, tail
+                       inside the ring
 ``hw_pdma_write``      AW and W valids held and stable until ready and raised together, at
                        most 4 writes, B only with a write in flight, ID zero, one grant
 =====================  =====================================================================
@@ -411,10 +430,9 @@ Module                 Properties
 12. Verification status
 =======================
 
-The unit was linted with Verilator (``-Wall``) and slang and passed the
-synthesis lint for latches, loops and undriven or multiply driven nets, alone
-for the small and the large build. The whole design, with the scheduler as it
-stood, was linted with Verilator and slang for both builds.
+The unit was linted alone with Verilator (``-Wall``) and slang for the
+small and the large build, and the whole design passed the project's lint
+and synthesis lint targets for both builds.
 
 Synthesized alone at the slow ASAP7 corner with 700 ps input and output
 delays, the unit met the 2.78 ns clock in both builds. The figures are given
@@ -423,27 +441,44 @@ in the next table.
 ==================================  ================  ================
 Figure                              Large build       Small build
 ==================================  ================  ================
-Cells                               43,548            19,881
-Registers                           8,755             4,413
-Worst setup slack                   139 ps            238 ps
+Cells                               47,646            23,439
+Registers                           9,765             5,435
+Worst setup slack                   350 ps            345 ps
 ==================================  ================  ================
 
-In the large build the longest path runs from a ring's fetch request through
-the request choice and the arbiter to the data read counters of the granted
-ring. The ring engines hold 23,608 of the cells.
+In the large build the longest path runs from a ring's head register
+through the fetch request, the request choice and the arbiter to the link
+registers of the slot lists. The next is the descriptor check's multiply
+(350 ps). The ring engines hold 23,959 of the cells and the log record
+buffer most of the 4,759 of ``hw_pdma_log``.
 
 A unit smoke test, kept outside the project's test list, ran in both
-simulators for both builds, from a random initial state in the team's
-simulator. It drives a simple AXI memory with 100-cycle read latency and a
-scheduler stand-in, and checks every flit against the memory, the head
-timing after each take, the end status of every job in its descriptor, the
-log records, the interrupt pulses, AXI handshakes and limits, and a set of
-refused register writes. It covers descriptors with chain lengths of 1 to
-64, a malformed descriptor, error responses on a descriptor read, a data
-read, a log write and a status write, a fenced job with reads in flight, a
-job above the budget, a job with a missing result and ring restarts. With 8
-clusters streaming under a weighted round robin of weights 1 to 4, the link
-carried a flit in every one of 30,000 cycles, and every cluster had a packet
-ready at each of its turns, at read latencies up to 130 cycles. At 160
-cycles the 16 reads in flight no longer cover the link. Reads in flight
-reached 16.
+simulators for both builds on seeds 1 to 4, from a random initial state in
+the team's simulator, and passed. It drives a simple AXI memory with
+100-cycle read latency and a scheduler stand-in, and checks every flit
+against the memory, the head timing after each take, the end status of
+every job in its descriptor, the log records by their sequence numbers with
+``LOG_TAIL`` and ``LOG_DROPPED``, the interrupt pulses, AXI handshakes and
+limits, one-beat descriptor reads, ``r_ready`` and ``event_ready_o`` high
+whenever a beat or an event is offered, no descriptor read of a ring before
+its last status write is answered, and a set of refused register writes. It
+covers descriptors with chain lengths of 1 to 64, a malformed descriptor,
+error responses on a descriptor read, a data read, a log write and a status
+write, a fenced job with reads in flight, a job above the budget, a job with
+a missing result, a ``COMPL`` ERROR as a job's first answer and later in a
+job, a ``COMPL`` ERROR before a FENCED end, ``COMPL`` answers of other
+status, ``RING_BASE`` and ``RING_SIZE`` writes during a job of a disabled
+ring, and ring restarts. In the large build 11 to 14 of 160 log records
+were dropped with the record buffer full. With 8 clusters streaming under a
+weighted round robin of weights 1 to 4, the link carried a flit in every one
+of 30,000 cycles and every cluster had a packet ready at each of its turns,
+at read latencies of 100 and 130 cycles. At 160 cycles the 16 reads in
+flight no longer cover the link (0.87 flits a cycle). With the 4 clusters of
+the small build at weights 1 to 4 the link was full in both simulators, but
+the clusters of weights 3 and 4 missed their turns and took about a quarter
+of the link each (section 5.3). Reads in flight reached 16.
+
+The unit testbench (Pattern DMA unit testbench) passed 21 of its 22 tests in
+both simulators. ``pdma_staging`` fails in the small build, where one take
+of the first refill round, 19 cycles into its measuring window, found the
+cluster's next packet not yet ready (section 5.3).
