@@ -910,8 +910,7 @@ An admitted job's first packet is its ``SCAN_SETUP``, followed by its
 ``SCAN_DATA`` packets in order (section 14.3). The ``SCAN_SETUP`` waits
 while a host SCAN packet of the cluster is not yet credited. A ``COMPL`` with
 status ERROR charged to a job's ``SCAN_SETUP`` means that the set-up ended a
-run that was in progress. It is counted but does not change the job's
-status. Its job timer starts at
+run that was in progress. It does not change the job's status. Its job timer starts at
 admission. The job enters Ending when its last packet has been sent, or when
 the DMA stops it after an error. It ends when every packet sent for it is
 credited and every answer to them has arrived, and its cost is released in
@@ -1330,8 +1329,11 @@ Each 64 bytes of pattern data is read by one AXI read of four beats into a
 staging slot, and each slot becomes the payload of one ``SCAN_DATA`` packet.
 The staging buffer has 32 slots of 64 bytes. A data read is issued only
 with a free slot reserved for it. Refill keeps every admitted cluster at 4
-packets landed or being fetched whenever its job has data left to read,
-with free slots given to such clusters in turn, so every admitted cluster has
+or more packets landed or being fetched whenever its job has data left to
+read. Clusters below 4 are served first, then clusters with a taken packet
+not yet replaced by a read, then the remaining free slots go in turn to
+admitted clusters with data left, up to 16 each, so every admitted cluster
+has
 two or more ready packets when the round robin reaches it once the staging
 buffer has filled, that is once every admitted cluster holds its 4 slots
 and their first reads have landed. A read is issued
@@ -1391,8 +1393,8 @@ An AXI error response (SLVERR or DECERR) on any beat of a descriptor or
 data read, or on a log write, ends the job of that descriptor, data or record
 with status ERROR and the access's cause. An error on a descriptor read ends
 that descriptor's job without a data read, after any job of the ring before
-it has ended. After a data or log error the DMA issues no further
-read for the job, frees its staged slots and offers no further packet of
+it has ended. From the cycle after a data or log error response the DMA
+issues no further read for the job, frees its staged slots and offers no further packet of
 it. ``job_stop`` is pulsed only while a packet of the job remains to be
 offered, it is never high in a cycle in which ``pkt_valid`` of the cluster
 is high, and a packet taken before it is streamed whole. The job then ends as
@@ -1401,7 +1403,10 @@ status ERROR with cause AXI_STATUS and bit 24. It counts as an ERROR end,
 raises bit 5 instead of bit 4 and stops the ring. After any job that ends
 ERROR, and after a job with the stop bit, the ring stops until software
 restarts it, and a restart written in the cycle in which such a job ends
-is overridden by the stop. Other rings go on. A ``COMPL`` of unit SCAN with
+is overridden by the stop. Other rings go on. A data read error that
+returns after the job's end event is only counted in ``PDMA_COUNTS``. A log
+write error that returns after the end event still ends the job ERROR,
+because its status is written only after its log writes are answered. A ``COMPL`` of unit SCAN with
 a status other than ERROR counts neither as a result nor as an error. A
 ``COMPL`` with status ERROR that is a job's first answer is the answer to
 its ``SCAN_SETUP`` (section 10.2), because the scan host answers a set-up

@@ -43,7 +43,7 @@ Module                 Contents
                        advance
 ``hw_pdma_read``       AR choice and register, read tracker (``hw_fifo``, 16 entries),
                        R routing, descriptor buffer and check pipeline
-``hw_pdma_slots``      Slot states, per-cluster slot lists, refill requests, free slot
+``hw_pdma_slots``      Slot states, per-cluster slot lists, refill levels, free slot
                        search
 ``hw_pdma_stage``      Staging RAM (``hw_ram_1p``, 64 x 256 bits), its access schedule,
                        write queue, word FIFO, taken-packet queues and the flit register
@@ -188,11 +188,13 @@ is counted in ``PDMA_COUNTS`` only.
 
 One AR register is loaded while it is empty and the tracker has room. The
 tracker entry is taken at the load, so the AR register and the reads in
-flight never pass 16 together. A round-robin arbiter over the clusters
-chooses among their requests, with no priority between descriptor and data
-reads. A cluster requests a descriptor read in IDLE, or a data read while
-its job has reads left, its list holds fewer than 4 slots and a slot is
-free. The free slot is reserved for the read at the load. Each entry of the
+flight never pass 16 together. A cluster requests a descriptor read in
+IDLE, or a data read while its job has reads left and a slot is free. The
+requests are sorted into the three levels of section 5.3, each level has a
+round-robin arbiter over the clusters, and the highest level with a request
+is served. The three arbiters work side by side and only the grant is
+selected after them. Descriptor reads stand in the first level. The free
+slot is reserved for the read at the load. Each entry of the
 tracker names the cluster, the slot and whether the read is a descriptor. A
 beat counter finds each beat's place in the burst, and the last beat frees
 the entry. An error response on a data beat is charged to the job unless the
@@ -277,19 +279,38 @@ taken packet always finds its data in the RAM.
 A slot is free, reading, ready (on its cluster's list) or taken. A data read
 takes the lowest free slot and appends it to the cluster's list. The take of
 a packet moves the list's head slot to the stream, and the slot is freed when
-its last word has been read. Refill keeps each admitted cluster at 4 slots
-reading or ready while its job has reads left. A take drops the cluster's
-list to 3, so the cluster asks for a read in the next cycle, and free slots
-go to the clusters that ask in turn.
+its last word has been read. A cluster's list holds its slots reading or
+ready, that is its packets being fetched or landed. A free slot goes to a
+cluster whose job has reads left by the first of the following levels that
+has a request.
+
+=====  ====================================================================
+Level  Clusters served
+=====  ====================================================================
+1      Lists below 4 slots (and descriptor reads)
+2      Clusters owed a read for a take, with lists below 16 slots
+3      Lists below 16 slots
+=====  ====================================================================
+
+Each cluster counts its takes that have not yet been followed by one of its
+own reads. A take adds one and a data read of the cluster removes one, so
+every take is replaced by the next free slot that no cluster below 4 claims,
+however many slots the cluster holds. A list plus its count never exceeds
+16. Level 3 hands the remaining slots out in turn, so the lists grow until
+the 32 slots are in use or each list holds 16.
 
 With 8 clusters sharing the link evenly each takes a packet every 72 cycles,
 and a refill takes about 110 cycles from the take to the last word written.
-Four slots therefore hold two ready packets and two on their way, and the 8
-clusters fill the 32 slots. A cluster can take at most 4 packets in each
-read round trip whatever the number of admitted clusters. With fewer
-clusters admitted, each is therefore limited to about a third of the link at
-a read latency of 100 cycles, and with 4 clusters at weights 1 to 4 the two
-heaviest cannot take their full share.
+Four slots already hold two ready packets and two on their way. With fewer
+clusters admitted the lists grow beyond 4, so a lone cluster holds 16 slots
+and can keep the 16 reads in flight that cover the link at a read latency
+of 100 cycles.
+
+Level 2 serves the Interface Specification's rule that a read is issued for
+a cluster as soon as one of its packets is taken. Without it a take from a
+list above 4 would wait for its turn in level 3, and a cluster that the
+scheduler drains quickly while the lists are still growing could find its
+next packet not yet landed.
 
 A job's ready slots are freed at its end event and at its first data or log
 error. Its slots still reading are marked and freed when their last word
@@ -410,12 +431,13 @@ Module                 Properties
                        tracker equal to the reads outstanding plus the AR register, R only
                        with a read outstanding, last flag on the expected beat, a descriptor
                        read of one beat, ID zero, one grant, data read only with a free
-                       slot, nothing issued or accepted in reset
+                       slot and below the cap of 16, level 1 served first and level 2
+                       before level 3, nothing issued or accepted in reset
 ``hw_pdma_slots``      Slots conserved (free, listed, taken or discarded), allocation of a
                        free slot, completion of a reading slot, take of the cluster's ready
                        head slot, release of a taken slot, no allocation or take of a
-                       cluster that discards, ready slots within the list, list within the
-                       refill target of 4, free flag exact
+                       cluster that discards, ready slots within the list, list and owed
+                       reads within the cap of 16, free flag exact
 ``hw_pdma_stage``      Flit valid held and stable until ready, whole packets, room in both
                        take queues, the word FIFO and the write queue, one RAM access a cycle,
                        beats in order, no bubble inside a packet
@@ -441,19 +463,21 @@ in the next table.
 ==================================  ================  ================
 Figure                              Large build       Small build
 ==================================  ================  ================
-Cells                               47,646            23,439
-Registers                           9,765             5,435
-Worst setup slack                   350 ps            345 ps
+Cells                               48,358            23,697
+Registers                           9,893             5,467
+Worst setup slack                   365 ps            382 ps
 ==================================  ================  ================
 
-In the large build the longest path runs from a ring's head register
-through the fetch request, the request choice and the arbiter to the link
+In the large build the longest path runs from a ring's count of reads left
+through the read request, the refill levels and the arbiters to the link
 registers of the slot lists. The next is the descriptor check's multiply
-(350 ps). The ring engines hold 23,959 of the cells and the log record
-buffer most of the 4,759 of ``hw_pdma_log``.
+(368 ps). The ring engines hold 23,593 of the cells and the log record
+buffer most of the 4,778 of ``hw_pdma_log``.
 
 A unit smoke test, kept outside the project's test list, ran in both
-simulators for both builds on seeds 1 to 4, from a random initial state in
+simulators for both builds on seeds 1 to 4 while every cluster was held at 4
+slots, before the refill levels of section 5.3, and has not been repeated
+since. It ran from a random initial state in
 the team's simulator, and passed. It drives a simple AXI memory with
 100-cycle read latency and a scheduler stand-in, and checks every flit
 against the memory, the head timing after each take, the end status of
@@ -473,12 +497,19 @@ were dropped with the record buffer full. With 8 clusters streaming under a
 weighted round robin of weights 1 to 4, the link carried a flit in every one
 of 30,000 cycles and every cluster had a packet ready at each of its turns,
 at read latencies of 100 and 130 cycles. At 160 cycles the 16 reads in
-flight no longer cover the link (0.87 flits a cycle). With the 4 clusters of
-the small build at weights 1 to 4 the link was full in both simulators, but
-the clusters of weights 3 and 4 missed their turns and took about a quarter
-of the link each (section 5.3). Reads in flight reached 16.
+flight no longer cover the link (0.87 flits a cycle). Reads in flight
+reached 16.
 
-The unit testbench (Pattern DMA unit testbench) passed 21 of its 22 tests in
-both simulators. ``pdma_staging`` fails in the small build, where one take
-of the first refill round, 19 cycles into its measuring window, found the
-cluster's next packet not yet ready (section 5.3).
+The unit testbench (Pattern DMA unit testbench) passed all 22 of its tests
+in both simulators. In ``pdma_staging`` every one of the 225 takes in the
+measuring window of the small build, and of the 424 in the large build,
+found the cluster's next packet ready, and the link carried a flit in every
+cycle. The top-level job tests (``job_`` rows) passed all 17 in the team's
+simulator; they were not run in Verilator after the refill change.
+
+The weighted sharing test ``share_fair`` (large build, 8 clusters at weights
+1 to 4, 200,000 cycles) was run in the team's simulator. Every cluster got
+its weighted share within 0.1%, and reads in flight reached 16. The test
+fails on the SCAN payload rate, 0.539 flits a cycle against 8/9. In each of
+the 78,789 idle link cycles the unit's flit output was valid and held by the
+scheduler, so the shortfall lies beyond the unit.

@@ -78,7 +78,9 @@ module hw_pdma
   logic [ClusterWidth-1:0] alloc_cluster;
   logic free_any;
   logic [SlotWidth-1:0] alloc_slot;
-  logic [Clusters-1:0] can_alloc;
+  logic [Clusters-1:0] below_target;
+  logic [Clusters-1:0] refill_owed;
+  logic [Clusters-1:0] below_cap;
   logic [Clusters-1:0] packet_ready;
   logic [StagingSlots-1:0] discarded;
   logic [SlotCountWidth-1:0] slots_used;
@@ -272,7 +274,9 @@ module hw_pdma
       .read_req_i     (read_req),
       .read_block_i   (read_block),
       .read_grant_o   (read_grant),
-      .can_alloc_i    (can_alloc),
+      .below_target_i (below_target),
+      .owed_i         (refill_owed),
+      .below_cap_i    (below_cap),
       .free_any_i     (free_any),
       .alloc_slot_i   (alloc_slot),
       .alloc_o        (alloc),
@@ -312,7 +316,9 @@ module hw_pdma
       .release_i      (release_slot),
       .release_slot_i (released_slot),
       .discard_i      (discard),
-      .can_alloc_o    (can_alloc),
+      .below_target_o (below_target),
+      .owed_o         (refill_owed),
+      .below_cap_o    (below_cap),
       .ready_o        (packet_ready),
       .discarded_o    (discarded),
       .used_o         (slots_used)

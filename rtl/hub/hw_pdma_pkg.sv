@@ -52,8 +52,10 @@ package hw_pdma_pkg;
   localparam int unsigned ByteCountWidth = 8;
   localparam int unsigned JobCountWidth = 16;
 
-  // Packets landed or being fetched per admitted cluster
+  // Packets landed or being fetched per admitted cluster: served first
+  // below the target, then in turn up to the cap
   localparam int unsigned RefillTarget = 4;
+  localparam int unsigned RefillCap = 16;
 
   // Log records queued ahead of the write channel, and per cluster those
   // queued or written but not yet answered

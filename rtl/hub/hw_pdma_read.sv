@@ -25,7 +25,9 @@ module hw_pdma_read
     input  logic          [      Clusters-1:0][   BlockWidth-1:0] read_block_i,
     output logic          [      Clusters-1:0]                    read_grant_o,
     // Staging slots
-    input  logic          [      Clusters-1:0]                    can_alloc_i,
+    input  logic          [      Clusters-1:0]                    below_target_i,
+    input  logic          [      Clusters-1:0]                    owed_i,
+    input  logic          [      Clusters-1:0]                    below_cap_i,
     input  logic                                                  free_any_i,
     input  logic          [     SlotWidth-1:0]                    alloc_slot_i,
     output logic                                                  alloc_o,
@@ -56,7 +58,18 @@ module hw_pdma_read
   localparam int unsigned ProductWidth = AxiAddrWidth - SliceLsb;
 
   // Request choice
-  logic [Clusters-1:0] request;
+  logic [Clusters-1:0] urgent;
+  logic [Clusters-1:0] owed;
+  logic [Clusters-1:0] spare;
+  logic [Clusters-1:0] urgent_grant;
+  logic [Clusters-1:0] owed_grant;
+  logic [Clusters-1:0] spare_grant;
+  logic [ClusterIndexWidth-1:0] urgent_index;
+  logic [ClusterIndexWidth-1:0] owed_index;
+  logic [ClusterIndexWidth-1:0] spare_index;
+  logic urgent_valid;
+  logic owed_valid;
+  logic spare_valid;
   logic [Clusters-1:0] arb_grant;
   logic [ClusterIndexWidth-1:0] arb_index;
   logic arb_valid;
@@ -105,12 +118,16 @@ module hw_pdma_read
   // Request choice
   // ==========================================================================
 
-  // Descriptor fetches and data reads share one round robin, so free slots
-  // go to the clusters below their refill target in turn. A cluster never
-  // asks for both, since data is read only for an admitted job.
+  // Descriptor fetches and the data reads of clusters below their refill
+  // target go first, then the reads that replace taken packets. Free slots
+  // left over go to the clusters below the cap. Each level takes its turns
+  // by round robin. A cluster never asks for both a fetch and a data read,
+  // since data is read only for an admitted job.
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
-      request[c] = fetch_req_i[c] || (read_req_i[c] && can_alloc_i[c] && free_any_i);
+      urgent[c] = fetch_req_i[c] || (read_req_i[c] && below_target_i[c] && free_any_i);
+      owed[c]   = read_req_i[c] && owed_i[c] && below_cap_i[c] && free_any_i;
+      spare[c]  = read_req_i[c] && below_cap_i[c] && free_any_i;
     end
   end
 
@@ -118,17 +135,57 @@ module hw_pdma_read
   // R channel for four cycles, so one AR every other cycle is ample.
   assign load = run_q && !ar_valid_q && track_in_ready && arb_valid;
 
+  // The levels are arbitrated side by side and the grant picked after
   hw_rr_arb #(
       .Num(Clusters)
-  ) u_arb (
+  ) u_urgent_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (request),
-      .advance_i(load),
-      .grant_o  (arb_grant),
-      .index_o  (arb_index),
-      .valid_o  (arb_valid)
+      .req_i    (urgent),
+      .advance_i(load && urgent_valid),
+      .grant_o  (urgent_grant),
+      .index_o  (urgent_index),
+      .valid_o  (urgent_valid)
   );
+
+  hw_rr_arb #(
+      .Num(Clusters)
+  ) u_owed_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (owed),
+      .advance_i(load && !urgent_valid && owed_valid),
+      .grant_o  (owed_grant),
+      .index_o  (owed_index),
+      .valid_o  (owed_valid)
+  );
+
+  hw_rr_arb #(
+      .Num(Clusters)
+  ) u_spare_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (spare),
+      .advance_i(load && !urgent_valid && !owed_valid),
+      .grant_o  (spare_grant),
+      .index_o  (spare_index),
+      .valid_o  (spare_valid)
+  );
+
+  assign arb_valid = urgent_valid || spare_valid;
+
+  always_comb begin
+    if (urgent_valid) begin
+      arb_grant = urgent_grant;
+      arb_index = urgent_index;
+    end else if (owed_valid) begin
+      arb_grant = owed_grant;
+      arb_index = owed_index;
+    end else begin
+      arb_grant = spare_grant;
+      arb_index = spare_index;
+    end
+  end
 
   assign grant_cluster   = ClusterWidth'(arb_index);
   assign load_desc       = ((arb_grant & fetch_req_i) != '0);
@@ -357,7 +414,10 @@ module hw_pdma_read
   `HW_ASSERT(ReadLastFlag_A, beat |-> (r_i.last == beat_last))
   `HW_ASSERT(ReadIdZero_A, beat |-> (r_i.id == '0))
   `HW_ASSERT(ReadOneGrant_A, $onehot0({fetch_grant_o, read_grant_o}))
-  `HW_ASSERT(ReadDataNeedsSlot_A, alloc_o |-> free_any_i && can_alloc_i[arb_index])
+  `HW_ASSERT(ReadDataNeedsSlot_A, alloc_o |-> free_any_i && below_cap_i[arb_index])
+  `HW_ASSERT(ReadUrgentFirst_A, alloc_o && !below_target_i[arb_index] |-> (urgent == '0))
+  `HW_ASSERT(ReadOwedNext_A,
+             alloc_o && !below_target_i[arb_index] && !owed_i[arb_index] |-> (owed == '0))
   `HW_ASSERT(ReadNothingInReset_A, !run_q |-> !ar_valid_o && !r_ready_o)
   `HW_ASSERT(ReadDescOneBeat_A, beat && track.desc |-> r_i.last)
 

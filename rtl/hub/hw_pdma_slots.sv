@@ -28,7 +28,9 @@ module hw_pdma_slots
     // Job ended or failed, ready slots freed at once and reading ones on
     // arrival
     input  logic [      Clusters-1:0] discard_i,
-    output logic [      Clusters-1:0] can_alloc_o,
+    output logic [      Clusters-1:0] below_target_o,
+    output logic [      Clusters-1:0] owed_o,
+    output logic [      Clusters-1:0] below_cap_o,
     output logic [      Clusters-1:0] ready_o,
     output logic [  StagingSlots-1:0] discarded_o,
     output logic [SlotCountWidth-1:0] used_o
@@ -52,6 +54,7 @@ module hw_pdma_slots
   logic [Clusters-1:0][SlotWidth-1:0] list_tail_q;
   logic [Clusters-1:0][SlotCountWidth-1:0] list_count_q;
   logic [Clusters-1:0][SlotCountWidth-1:0] ready_count_q;
+  logic [Clusters-1:0][SlotCountWidth-1:0] owed_count_q;
 
   logic [ClusterIndexWidth-1:0] alloc_index;
   logic [ClusterIndexWidth-1:0] take_index;
@@ -182,6 +185,7 @@ module hw_pdma_slots
       list_tail_q   <= '0;
       list_count_q  <= '0;
       ready_count_q <= '0;
+      owed_count_q  <= '0;
     end else begin
       for (int unsigned c = 0; c < Clusters; c++) begin
         logic alloc_here;
@@ -190,6 +194,15 @@ module hw_pdma_slots
         alloc_here    = alloc_i && (alloc_cluster_i == ClusterWidth'(c));
         take_here     = take_i && (take_cluster_i == ClusterWidth'(c));
         complete_here = complete_kept && (complete_owner == ClusterWidth'(c));
+
+        // Takes not yet followed by a read of the cluster
+        if (discard_i[c]) begin
+          owed_count_q[c] <= '0;
+        end else if (take_here && !alloc_here) begin
+          owed_count_q[c] <= owed_count_q[c] + 1'b1;
+        end else if (alloc_here && !take_here && (owed_count_q[c] != '0)) begin
+          owed_count_q[c] <= owed_count_q[c] - 1'b1;
+        end
 
         if (discard_i[c]) begin
           list_count_q[c]  <= '0;
@@ -219,12 +232,15 @@ module hw_pdma_slots
     end
   end
 
-  // A cluster below its refill target asks for a slot, so a take is
-  // followed by a read as soon as a slot is free
+  // Refill levels. A cluster below its target goes first, then one that
+  // owes a read for a take, then any cluster below the cap. A take is
+  // therefore replaced by the next free slot whatever the cluster holds.
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
-      can_alloc_o[c] = (list_count_q[c] < SlotCountWidth'(RefillTarget));
-      ready_o[c]     = (ready_count_q[c] != '0);
+      below_target_o[c] = (list_count_q[c] < SlotCountWidth'(RefillTarget));
+      owed_o[c]         = (owed_count_q[c] != '0);
+      below_cap_o[c]    = (list_count_q[c] < SlotCountWidth'(RefillCap));
+      ready_o[c]        = (ready_count_q[c] != '0);
     end
   end
 
@@ -291,7 +307,8 @@ module hw_pdma_slots
 
   for (genvar c = 0; c < Clusters; c++) begin : gen_list_checks
     `HW_ASSERT(SlotsReadyInList_A, ready_count_q[c] <= list_count_q[c])
-    `HW_ASSERT(SlotsListWithinTarget_A, list_count_q[c] <= SlotCountWidth'(RefillTarget))
+    `HW_ASSERT(SlotsListWithinCap_A, list_count_q[c] <= SlotCountWidth'(RefillCap))
+    `HW_ASSERT(SlotsOwedWithinCap_A, 32'(list_count_q[c]) + 32'(owed_count_q[c]) <= 32'(RefillCap))
   end
 
 endmodule
