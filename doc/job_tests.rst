@@ -114,7 +114,7 @@ Item                                Rule
 ``JOB_STATUS``, ``CL_CTRL[c]``,     When all jobs have ended: nothing admitted or ready, no
 ``PDMA_STATUS``, ``FENCE_STATUS``   read outstanding, no staging slot in use, only the fenced
                                     clusters the test expects
-AXI reads                           Each address is a descriptor of 2 beats or a 64-byte slot
+AXI reads                           Each address is a descriptor of 1 beat or a 64-byte slot
                                     of a posted job's data of 4 beats, in order with the last
                                     flag on the last beat, at most 16 outstanding
 AXI writes                          One beat each, a status write with strobes ``0x00FF`` at

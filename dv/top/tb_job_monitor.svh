@@ -129,7 +129,7 @@ always @(posedge clk) begin : axi_monitor
       if (read.is_desc) begin
         read.job = desc_job[read.addr];
         desc_reads[read.job] = desc_reads.exists(read.job) ? desc_reads[read.job] + 1 : 1;
-        if (read.len != 8'd1) axi_fault($sformatf("descriptor read at %08h of %0d beats", read.addr,
+        if (read.len != 8'd0) axi_fault($sformatf("descriptor read at %08h of %0d beats", read.addr,
                                                   read.len + 1));
       end else if (slot_job.exists(read.addr)) begin
         read.job = slot_job[read.addr];
