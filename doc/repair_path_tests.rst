@@ -112,6 +112,47 @@ Wrapper repair registers               Every SRAM of every cluster equal to the
                                        cleared. Bit 6 never set
 =====================================  ==============================================
 
+A cluster whose power falls while the fabric runs is fenced (Interface
+Specification, section 10.5). Every test that switches a cluster off while
+the fabric runs follows the fence through the steps listed below, with the
+values that the specification gives. A cluster that is off when the fabric
+leaves reset and has no job is never fenced. ``CL_CTRL`` is read as FENCED
+with the power cause (0x12), and with the release pending (0x16).
+
+===========================  ===================================================================
+Step                         Checks
+===========================  ===================================================================
+Drain                        ``CL_CTRL`` polled until FENCED, then equal to FENCED with the
+                             power cause alone. ``CL_STATUS`` shows the fence, power good and
+                             chain loaded low, every credit home and no REGS or MBIST command
+                             outstanding. ``FENCE_STATUS`` shows the cluster alone FENCED.
+                             ``IRQ_STATUS`` bit 1 is set, and a write clears it.
+Commands while fenced        ``REG_RD``, ``MBIST_RUN`` and ``LRC_CMD`` are each answered by
+                             one ``COMPL`` with status FENCED, the unit of the command and
+                             info zero (section 8.5)
+Release before the load      A release written while power is low, or after power good but
+                             before the chain is loaded, is accepted and reads back pending
+                             with the cluster FENCED
+Load after power good        Once the repair chain shifts after power good and before its
+                             update pulse, ``CL_CTRL`` still reads FENCED with the release
+                             pending, and ``CL_STATUS`` shows power good high, the fence and
+                             chain loaded low
+Release                      Every read before ACTIVE shows FENCED with the release pending.
+                             ACTIVE is seen only after the repair chain pins have pulsed
+                             update since power good. Then ``CL_CTRL`` reads zero,
+                             ``CL_STATUS`` shows chain loaded and no fence,
+                             ``FENCE_STATUS`` is zero and ``IRQ_STATUS`` bit 1 stays clear
+Never fenced                 ``CL_CTRL`` reads zero, ``CL_STATUS`` and ``FENCE_STATUS`` show
+                             no fence, ``IRQ_STATUS`` bit 1 is clear, and a release is refused
+                             with PSLVERR. With power off, a ``REG_RD`` is answered by
+                             ``COMPL`` ABORTED from REGS.
+===========================  ===================================================================
+
+Cluster registers of a fenced cluster cannot be read, so the waits for the
+cache and the state checks of that cluster come after the release. The
+fence steps run in a process of their own, like the other waits and
+checks, so that Verilator expands their register accesses once.
+
 The cluster model reports a chain update after any number of shifts other
 than the chain length, a shift and update in one cycle, and an access to an
 SRAM without a cell model. Pin monitors check that every output is idle in
@@ -146,17 +187,23 @@ Test                         Build   Stimulus and checks
                                      (section 5): 64 refusals, then 64 grants after a commit
                                      of quota 4, each under 400 cycles. Reports, records,
                                      programming and state checked after each phase.
-``repair_power_boot``        small   Cluster 2 gets a record, is switched off and the fabric
-                                     reset. The boot reaches its cache while it is off, its
-                                     chain never shifts and its wrappers read zero.
-                                     ``CL_STATUS[2]`` shows power and chain loaded low. After
-                                     power-up the load puts the repair into the wrappers,
-                                     ``CL_STATUS[2]`` shows both high, and the SRAM passes.
+``repair_power_boot``        small   Cluster 2 gets a record and is switched off, which
+                                     fences it, and the fabric is reset. The boot reaches
+                                     its cache while it is off, its chain never shifts and
+                                     its wrappers read zero. ``CL_STATUS[2]`` shows power and
+                                     chain loaded low, and the cluster is never fenced: a
+                                     ``REG_RD`` is answered ABORTED. After power-up, still
+                                     not fenced and with no release, the load puts the
+                                     repair into the wrappers, ``CL_STATUS[2]`` shows both
+                                     high, and the SRAM passes.
 ``repair_power_request``     small   Cluster 1 needs four spares. Power falls 60 cycles after
                                      its run leaves the SRAM bus, while a request is
-                                     outstanding (confirmed by the monitor). All four are
-                                     answered while it is off, and the load after power-up
-                                     puts all four into the wrapper.
+                                     outstanding (confirmed by the monitor), and the cluster
+                                     is fenced. A ``REG_RD`` and an ``LRC_CMD`` CLEAR are
+                                     answered FENCED. All four requests are answered while it
+                                     is off. The release is written after power good and
+                                     held until the load after power-up has put all four
+                                     into the wrapper.
 ``repair_unrepairable``      small   Three rows of three stuck bits in one SRAM: report
                                      UNREPAIRABLE, ``LRC_UNREPAIRED`` set, no request, no
                                      record. ``LRC_CMD`` CLEAR clears the mark.
@@ -167,12 +214,18 @@ Test                         Build   Stimulus and checks
                                      granted.
 ``repair_power_shift``       small   The last SRAM of cluster 3 holds a repair. ``LRC_CMD``
                                      RELOAD, and power falls after 100 shifts:
-                                     answered ABORTED, no update, wrapper cleared. On
-                                     power-up the pending load restores the repair. A second
-                                     RELOAD answers OK and returns the ones of the repair.
+                                     answered ABORTED, no update, wrapper cleared, cluster
+                                     fenced. A ``REG_RD`` and a second RELOAD are answered
+                                     FENCED. A release written while power is off stays
+                                     pending through the pending load that power-up starts,
+                                     which restores the repair. A RELOAD after the release
+                                     answers OK and returns the ones of the repair.
 ``repair_mbist_abort``       small   Power falls 40 cycles into a March C- run, in its first
-                                     element: ``COMPL`` ABORTED, one discarded analysis in
-                                     ``LRC_COUNTS``, no request. A whole run then repairs the
+                                     element: ``COMPL`` ABORTED, cluster fenced, one
+                                     discarded analysis in ``LRC_COUNTS``, no request. An
+                                     ``MBIST_RUN`` and a ``REG_RD`` are answered FENCED. A
+                                     release written while power is off stays pending through
+                                     the load after power-up. A whole run then repairs the
                                      SRAM.
 ``repair_retry_cross``       small   ``LRC_RETRY_TIMEOUT`` of 6 cycles, below the answer time:
                                      every resend is answered again and dropped, resends
@@ -239,24 +292,25 @@ small build are the following. The large build adds ``-GMeshX=4 -GMeshY=4
 
 The tests were run in the team's simulator and in Verilator through the
 test runner, each at the seed of the test list, against the design with the
-allocator, analyser and cache wired into the top level and the cache's
-``chain_loaded`` wired to ``CL_STATUS[12]``. Both simulators ran every test
-for the same number of cycles. The results are listed below.
+allocator, analyser and cache wired into the top level, the cache's
+``chain_loaded`` wired to ``CL_STATUS[12]`` and the scheduler's fence state
+machine in place. Both simulators ran every test for the same number of
+cycles. The results are listed below.
 
 ===========================  ======  ========  ==========  ==========
 Test                         Build   Cycles    Team sim    Verilator
 ===========================  ======  ========  ==========  ==========
-``repair_boot_small``        small   219,340   pass        pass
-``repair_boot_large``        large   426,291   pass        pass
-``repair_latency_large``     large   119,973   pass        pass
-``repair_power_boot``        small   36,572    pass        pass
-``repair_power_request``     small   23,637    pass        pass
-``repair_unrepairable``      small   17,584    pass        pass
-``repair_refuse``            small   20,092    pass        pass
-``repair_power_shift``       small   28,790    pass        pass
-``repair_mbist_abort``       small   24,060    pass        pass
-``repair_retry_cross``       small   11,198    pass        pass
-``repair_first_shift``       small   21,106    pass        pass
+``repair_boot_small``        small   219,557   pass        pass
+``repair_boot_large``        large   429,411   pass        pass
+``repair_latency_large``     large   121,397   pass        pass
+``repair_power_boot``        small   36,938    pass        pass
+``repair_power_request``     small   23,868    pass        pass
+``repair_unrepairable``      small   17,672    pass        pass
+``repair_refuse``            small   20,180    pass        pass
+``repair_power_shift``       small   29,207    pass        pass
+``repair_mbist_abort``       small   24,343    pass        pass
+``repair_retry_cross``       small   11,242    pass        pass
+``repair_first_shift``       small   21,195    pass        pass
 ===========================  ======  ========  ==========  ==========
 
 In ``repair_power_request`` power fell with one request answered and the
@@ -265,15 +319,35 @@ cycles, the cache resent the request 6 times and dropped 6 answers. In
 ``repair_first_shift`` every cache started its load 8 cycles after
 ``rst_ni`` rose.
 
-The Verilator builds of the testbench, through the test runner with two
-compile jobs on a shared machine, are listed below. Both are within the
-5 minutes that a testbench build may take.
+The fence times seen in the power tests are listed below. The release
+always took effect after the update pulse of the chain load that followed
+power good, with the release written while power was off
+(``repair_power_shift``, ``repair_mbist_abort``) and after power good
+(``repair_power_request``).
+
+===========================  ===================  =====================  ===================
+Test                         FENCED after fall    ACTIVE after power     Update to ACTIVE
+                                                  good                   seen within
+===========================  ===================  =====================  ===================
+``repair_power_boot``        31 cycles            not fenced             not fenced
+``repair_power_request``     227 cycles           667 cycles             21 cycles
+``repair_power_shift``       67 cycles            675 cycles             29 cycles
+``repair_mbist_abort``       67 cycles            675 cycles             29 cycles
+===========================  ===================  =====================  ===================
+
+Each time is that of the first register read that showed the new state.
+Polling starts only after the completion queue has been read and goes in
+steps of 20 cycles, so the times are upper bounds.
+
+The Verilator builds of the testbench, in a fresh build folder through the
+test runner with two compile jobs on a shared machine, are listed below.
+Both are within the 5 minutes that a testbench build may take.
 
 =======  ============  ============  ==========
 Build    Verilation    C++ compile   Total
 =======  ============  ============  ==========
-small    26.8 s        62.3 s        89.1 s
-large    106.9 s       144.0 s       250.9 s
+small    20.3 s        58.1 s        78.4 s
+large    62.2 s        103.5 s       165.7 s
 =======  ============  ============  ==========
 
 Coverage was not collected, and each test ran at one seed.

@@ -7,11 +7,15 @@
 // ============================================================================
 
 // The records reach the cache while its cluster is off, the chain stays idle,
-// and the power-up load puts the repair into the wrappers
+// and the power-up load puts the repair into the wrappers. The cluster was
+// fenced by its power fall, and the fabric reset clears the fence. Off at
+// reset and with no job, it is never fenced, so the NI answers its commands
+// ABORTED and no release is needed.
 task automatic test_power_boot();
-  int unsigned cluster;
-  int unsigned sram;
-  logic [31:0] value;
+  int unsigned   cluster;
+  int unsigned   sram;
+  logic [31:0]   value;
+  hw_path_packet packets[$];
 
   cluster = 2 % Clusters;
   sram    = 0;
@@ -20,10 +24,10 @@ task automatic test_power_boot();
   repair_run(HOST_APB, cluster, sram, 4, 2);
   wait_fuse(HOST_APB);
   check_state(HOST_APB, "after the repair");
-  release_lock(HOST_APB);
 
   power_off(cluster);
-  repeat (20) @(posedge clk);
+  wait_fenced(HOST_APB, cluster, "power off before the reboot");
+  release_lock(HOST_APB);
   fabric_reset();
   wait_alloc_boot();
   claim(HOST_APB);
@@ -35,6 +39,9 @@ task automatic test_power_boot();
   check(value[0] == 1'b0 && value[12] == 1'b0,
         $sformatf("cluster %0d off: CL_STATUS %08h, expected power good and chain loaded low",
                   cluster, value));
+  check_unfenced(HOST_APB, cluster, "off after the reboot");
+  packets.push_back(sunk_read(cluster, lrc_reg(CREG_LRC_STATUS), STATUS_ABORTED));
+  run_packets(HOST_APB, packets);
 
   power_up(cluster);
   wait_lrc_idle(HOST_APB, one_cluster(cluster));
@@ -43,6 +50,7 @@ task automatic test_power_boot();
   check(value[0] == 1'b1 && value[12] == 1'b1,
         $sformatf("cluster %0d on: CL_STATUS %08h, expected power good and chain loaded", cluster,
                   value));
+  check_unfenced(HOST_APB, cluster, "after power-up");
   pass_run(HOST_APB, cluster, sram, 4, 2);
   check_state(HOST_APB, "after the rerun");
   quiet(HOST_APB, "after power-up");
@@ -56,12 +64,13 @@ endtask
 localparam int unsigned PowerFallDelay = 60;
 
 task automatic test_power_request();
-  int unsigned   cluster;
-  int unsigned   sram;
-  int unsigned   ends;
-  int unsigned   outstanding;
-  int unsigned   answered;
-  hw_path_packet packet;
+  int unsigned     cluster;
+  int unsigned     sram;
+  int unsigned     ends;
+  int unsigned     outstanding;
+  int unsigned     answered;
+  hw_path_packet   packet;
+  hw_path_packet   packets[$];
   longint unsigned start;
 
   cluster = 1 % Clusters;
@@ -88,12 +97,21 @@ task automatic test_power_request();
                  outstanding));
   check(outstanding == 1, "no request outstanding when power fell; the test needs another delay");
   finish_all(HOST_APB);
+  wait_fenced(HOST_APB, cluster, "power off with a request outstanding");
+
+  // The NI answers commands of the fenced cluster, LRC_CMD included
+  packets.push_back(sunk_read(cluster, lrc_reg(CREG_LRC_STATUS), STATUS_FENCED));
+  packets.push_back(lrc_cmd_packet(cluster, LRC_OP_CLEAR, STATUS_FENCED));
+  run_packets(HOST_APB, packets);
   repeat (3000) @(posedge clk);
   check(u_latency.measured[cluster] == 4 && u_latency.open_all() == 0,
         $sformatf("cluster %0d off: %0d of 4 requests answered", cluster,
                   u_latency.measured[cluster]));
 
+  // A release written after power-up but before the chain is loaded is held
   power_up(cluster);
+  write_release(HOST_APB, cluster, "power good, chain not loaded");
+  wait_active(HOST_APB, cluster, "after power-up");
   wait_lrc_idle(HOST_APB, one_cluster(cluster));
   wait_fuse(HOST_APB);
   check_state(HOST_APB, "after power-up");
@@ -200,6 +218,16 @@ task automatic test_power_shift();
         $sformatf("power fell after %0d shifts of a load of %0d", shifts_at_fall,
                   Srams * RepairWordWidth));
   finish_all(HOST_APB);
+  wait_fenced(HOST_APB, cluster, "power off in mid-shift");
+
+  // The NI answers commands of the fenced cluster, a RELOAD included
+  packets.push_back(sunk_read(cluster, lrc_reg(CREG_LRC_STATUS), STATUS_FENCED));
+  packets.push_back(lrc_cmd_packet(cluster, LRC_OP_RELOAD, STATUS_FENCED));
+  run_packets(HOST_APB, packets);
+  packets.delete();
+
+  // A release written while power is low is held
+  write_release(HOST_APB, cluster, "power off");
   repeat (500) @(posedge clk);
   check(last_update_cycle[cluster] == updates_at_fall,
         "the wrappers were updated by the load that power cut");
@@ -207,8 +235,10 @@ task automatic test_power_shift();
   cluster_settle();
   check(active_words[cluster][sram] == '0, "wrapper repair register kept without power");
 
-  // The pending load runs on power-up
+  // The pending load runs on power-up, and only then is the cluster ACTIVE
   power_up(cluster);
+  check_release_held(HOST_APB, cluster, "pending load after power-up");
+  wait_active(HOST_APB, cluster, "after power-up");
   wait_lrc_idle(HOST_APB, one_cluster(cluster));
   check_state(HOST_APB, "after the load that followed power-up");
 
@@ -237,6 +267,7 @@ task automatic test_mbist_abort();
   logic [TagWidth-1:0] tag;
   mbist_run_fields_t   fields;
   hw_path_packet       packet;
+  hw_path_packet       packets[$];
   longint unsigned     start;
 
   cluster = 1 % Clusters;
@@ -265,9 +296,22 @@ task automatic test_mbist_abort();
   repeat (40) @(posedge clk);
   check(sram_req[cluster].test_en === 1'b1, "MBIST run not on the bus when power falls");
   power_off(cluster);
-  repeat (200) @(posedge clk);
-  power_up(cluster);
   finish_all(HOST_APB);
+  wait_fenced(HOST_APB, cluster, "power off in mid-run");
+
+  // The NI answers commands of the fenced cluster, and a release is held
+  // while power is low
+  packets.push_back(sunk_mbist(cluster, sram, STATUS_FENCED));
+  packets.push_back(sunk_read(cluster, cluster_reg(UNIT_MBIST, CREG_MBIST_STATUS),
+                              STATUS_FENCED));
+  run_packets(HOST_APB, packets);
+  write_release(HOST_APB, cluster, "power off");
+  repeat (200) @(posedge clk);
+
+  // The chain load of power-up ends before the cluster is ACTIVE
+  power_up(cluster);
+  check_release_held(HOST_APB, cluster, "load after power-up");
+  wait_active(HOST_APB, cluster, "after power-up");
   expect_discards[cluster] = 1;
   wait_lrc_idle(HOST_APB, one_cluster(cluster));
   check(u_latency.requests[cluster] == 0,

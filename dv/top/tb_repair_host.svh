@@ -30,17 +30,23 @@ int unsigned      fuse_done_cleared;
 // Values of the last batch of cluster register reads
 logic [31:0]      batch_values[$];
 
+// Cycles of the last power fall and of the last power good at each cluster's pins
+longint unsigned  power_fall_cycle[Clusters];
+longint unsigned  power_rise_cycle[Clusters];
+
 task automatic repair_init();
   image = new(FuseRecords);
   alloc = new(MeshX, MeshY, Srams, FuseRecords);
   rules = new();
   solver = new();
   for (int c = 0; c < Clusters; c++) begin
-    lrc[c]             = new(c, Srams);
-    expect_dropped[c]  = 0;
-    expect_resends[c]  = 0;
-    expect_discards[c] = 0;
-    loads_at_reset[c]  = 0;
+    lrc[c]              = new(c, Srams);
+    expect_dropped[c]   = 0;
+    expect_resends[c]   = 0;
+    expect_discards[c]  = 0;
+    loads_at_reset[c]   = 0;
+    power_fall_cycle[c] = 0;
+    power_rise_cycle[c] = 0;
   end
   reports_total     = 0;
   reports_dropped   = 0;
@@ -127,7 +133,8 @@ endfunction
 task automatic power_off(input int unsigned cluster);
   @(posedge clk);
   #0.7;
-  power_on[cluster] = 1'b0;
+  power_on[cluster]         = 1'b0;
+  power_fall_cycle[cluster] = cycle;
   for (int s = 0; s < Srams; s++) begin
     if (march_models.exists(cluster * MaxSrams + s)) march_models[cluster * MaxSrams + s].forget_contents();
   end
@@ -139,6 +146,7 @@ task automatic power_up(input int unsigned cluster);
   #0.9;
   power_on[cluster] = 1'b1;
   wait (pwr_ok[cluster] === 1'b1);
+  power_rise_cycle[cluster] = cycle;
   note($sformatf("cluster %0d power good at cycle %0d", cluster, cycle));
 endtask
 
@@ -373,6 +381,172 @@ task automatic quiet(input host_e host, input string where);
   step_run(STEP_QUIET);
 endtask
 
+// Fence steps of one cluster. They call only register accesses, and run in
+// a process of their own to keep the sequencing process short.
+typedef enum int unsigned {
+  FENCE_WAIT_FENCED,
+  FENCE_RELEASE,
+  FENCE_RELEASE_HELD,
+  FENCE_WAIT_ACTIVE,
+  FENCE_CHECK_UNFENCED
+} fence_step_e;
+
+fence_step_e fence_kind;
+host_e       fence_host;
+int unsigned fence_cluster;
+string       fence_where;
+int unsigned fence_calls = 0;
+int unsigned fence_returns = 0;
+
+initial begin : fence_process
+  forever begin
+    wait (fence_calls != fence_returns);
+    case (fence_kind)
+      FENCE_WAIT_FENCED:  do_wait_fenced(fence_host, fence_cluster, fence_where);
+      FENCE_RELEASE:      do_release(fence_host, fence_cluster, fence_where);
+      FENCE_RELEASE_HELD: do_release_held(fence_host, fence_cluster, fence_where);
+      FENCE_WAIT_ACTIVE:  do_wait_active(fence_host, fence_cluster, fence_where);
+      default:            do_check_unfenced(fence_host, fence_cluster, fence_where);
+    endcase
+    fence_returns++;
+  end
+end
+
+task automatic fence_step(input fence_step_e kind, input host_e host, input int unsigned cluster,
+                          input string where);
+  int unsigned ticket;
+  while (fence_returns != fence_calls) wait (fence_returns == fence_calls);
+  fence_kind    = kind;
+  fence_host    = host;
+  fence_cluster = cluster;
+  fence_where   = where;
+  ticket        = ++fence_calls;
+  wait (fence_returns >= ticket);
+endtask
+
+// Drained and FENCED by the power fall, with the fence interrupt cleared
+task automatic wait_fenced(input host_e host, input int unsigned cluster, input string where);
+  fence_step(FENCE_WAIT_FENCED, host, cluster, where);
+endtask
+
+// Release written before the chain is loaded, so it must stay pending
+task automatic write_release(input host_e host, input int unsigned cluster, input string where);
+  fence_step(FENCE_RELEASE, host, cluster, where);
+endtask
+
+// Release still pending while the load that follows power-up shifts
+task automatic check_release_held(input host_e host, input int unsigned cluster,
+                                  input string where);
+  fence_step(FENCE_RELEASE_HELD, host, cluster, where);
+endtask
+
+task automatic wait_active(input host_e host, input int unsigned cluster, input string where);
+  fence_step(FENCE_WAIT_ACTIVE, host, cluster, where);
+endtask
+
+// ACTIVE with no cause, and a release refused
+task automatic check_unfenced(input host_e host, input int unsigned cluster, input string where);
+  fence_step(FENCE_CHECK_UNFENCED, host, cluster, where);
+endtask
+
+// ============================================================================
+// Fencing
+// ============================================================================
+
+// CL_CTRL[c] as read
+typedef struct packed {
+  logic [17:0]  zero_high;
+  job_state_e   job_state;
+  logic [3:0]   units;
+  logic [3:0]   causes;
+  logic         zero_low;
+  logic         pending;
+  fence_state_e state;
+} cl_ctrl_read_t;
+
+localparam logic [3:0]  CausePower    = 4'b0001;
+localparam logic [31:0] ReleaseBit    = 32'h0000_0001;
+localparam int unsigned FenceLimit    = 20_000;
+localparam int unsigned ReleaseLimit  = 40_000;
+localparam int unsigned LoadStartWait = 1_000;
+localparam int unsigned FencePollGap  = 20;
+
+function automatic logic [31:0] fence_word(fence_state_e state, bit pending, logic [3:0] causes);
+  cl_ctrl_read_t word;
+  word         = '0;
+  word.state   = state;
+  word.pending = pending;
+  word.causes  = causes;
+  return word;
+endfunction
+
+function automatic logic [RegAddrWidth-1:0] cl_ctrl_reg(int unsigned cluster);
+  return REG_CL_CTRL + RegAddrWidth'(4 * cluster);
+endfunction
+
+function automatic logic [RegAddrWidth-1:0] cl_status_reg(int unsigned cluster);
+  return REG_CL_STATUS + RegAddrWidth'(4 * cluster);
+endfunction
+
+// The chain load that power good started has pulsed update at the pins
+function automatic bit chain_reloaded(int unsigned cluster);
+  return power_on[cluster] && pwr_ok[cluster] === 1'b1 &&
+         last_update_cycle[cluster] > power_rise_cycle[cluster];
+endfunction
+
+// CL_STATUS of a cluster with nothing in flight. An x for loaded leaves bit
+// 12 uncompared. The SCAN bit of the units is not a command unit.
+function automatic string cl_status_problem(int unsigned cluster, logic [31:0] value, bit power,
+                                            bit fenced, logic loaded);
+  bit [3:0] units;
+  units = value[11:8];
+  if (value[0] !== power) return $sformatf("power good %b, expected %b", value[0], power);
+  if (value[1] !== fenced) return $sformatf("fenced %b, expected %b", value[1], fenced);
+  if (loaded !== 1'bx && value[12] !== loaded) begin
+    return $sformatf("chain loaded %b, expected %b", value[12], loaded);
+  end
+  if (path.cluster_idle(cluster) &&
+      (value[4:2] != 3'(CtrlQueuePackets) || value[7:5] != 3'(ScanQueuePackets))) begin
+    return $sformatf("credits CTRL %0d SCAN %0d, expected all home", value[4:2], value[7:5]);
+  end
+  if ((units & ~path.units_open(cluster) & 4'b1101) != 0) begin
+    return $sformatf("units %04b outstanding, model has %04b open", units,
+                     path.units_open(cluster));
+  end
+  if (value[31:13] != '0) return "bits above [12] set";
+  return "";
+endfunction
+
+// A command that the NI answers itself while its cluster is fenced or off
+function automatic hw_path_packet sunk_command(int unsigned cluster, msg_type_e mtype,
+                                               unit_e unit, logic [FieldsWidth-1:0] fields,
+                                               int unsigned max_answers, status_e status);
+  logic [TagWidth-1:0] tag;
+  hw_path_packet       packet;
+  tag    = new_tag(cluster);
+  packet = path.command($sformatf("%s c%0d answered %s by the NI", mtype.name(), cluster,
+                                  status.name()), cluster, mtype, tag, unit, fields, 1,
+                        max_answers);
+  packet.answers.push_back(hw_ref_path::expect_entry(cluster, MSG_COMPL, tag,
+                                                     hw_ref_path::compl_word(unit, status)));
+  return packet;
+endfunction
+
+function automatic hw_path_packet sunk_read(int unsigned cluster, logic [RegAddrWidth-1:0] addr,
+                                            status_e status);
+  reg_cmd_fields_t fields;
+  fields      = '0;
+  fields.addr = addr;
+  return sunk_command(cluster, MSG_REG_RD, UNIT_REGS, fields, 1, status);
+endfunction
+
+function automatic hw_path_packet sunk_mbist(int unsigned cluster, int unsigned sram,
+                                             status_e status);
+  return sunk_command(cluster, MSG_MBIST_RUN, UNIT_MBIST,
+                      hw_ref_path::mbist_fields(sram, 4, 2, MARCH_C_MINUS, 1),
+                      MbistFailReports + 1, status);
+endfunction
+
 // ============================================================================
 // Step bodies
 // ============================================================================
@@ -577,6 +751,172 @@ task automatic do_plan(input int unsigned cluster, input int unsigned sram,
                  analysis.col[0], analysis.col[1]));
   if (decide) decide_requests(cluster);
   sync_reports(cluster);
+endtask
+
+// ============================================================================
+// Fence steps
+// ============================================================================
+
+task automatic do_wait_fenced(input host_e host, input int unsigned cluster, input string where);
+  logic [31:0]     value;
+  cl_ctrl_read_t   ctrl;
+  longint unsigned start;
+  string           problem;
+
+  // Drain, then FENCED
+  start = cycle;
+  forever begin
+    host_read(host, cl_ctrl_reg(cluster), value, "CL_CTRL");
+    ctrl = cl_ctrl_read_t'(value);
+    if (ctrl.state == FENCE_FENCED || cycle - start > FenceLimit) break;
+    repeat (FencePollGap) @(posedge clk);
+  end
+  note($sformatf("%s: cluster %0d FENCED by cycle %0d, %0d cycles after power fell", where,
+                 cluster, cycle, cycle - power_fall_cycle[cluster]));
+  check(value == fence_word(FENCE_FENCED, 1'b0, CausePower),
+        $sformatf("%s: cluster %0d CL_CTRL %08h, expected %08h (FENCED by power)", where,
+                  cluster, value, fence_word(FENCE_FENCED, 1'b0, CausePower)));
+  host_read(host, cl_status_reg(cluster), value, "CL_STATUS");
+  problem = cl_status_problem(cluster, value, power_on[cluster], 1'b1,
+                              power_on[cluster] ? 1'bx : 1'b0);
+  check(problem == "", $sformatf("%s: cluster %0d CL_STATUS %08h: %s", where, cluster, value,
+                                 problem));
+  host_read(host, REG_FENCE_STATUS, value, "FENCE_STATUS");
+  check(value == (32'(1) << cluster),
+        $sformatf("%s: FENCE_STATUS %08h, expected cluster %0d alone FENCED", where, value,
+                  cluster));
+
+  // Fence interrupt raised, then cleared
+  host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
+  check(value[IRQ_FENCE], $sformatf("%s: IRQ_STATUS %08h without the fence bit", where, value));
+  host_write(host, REG_IRQ_STATUS, 32'(1) << IRQ_FENCE, "IRQ_STATUS clear");
+  host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
+  check(!value[IRQ_FENCE], $sformatf("%s: IRQ_STATUS %08h, fence bit not cleared", where, value));
+endtask
+
+task automatic do_release(input host_e host, input int unsigned cluster, input string where);
+  logic [31:0] value;
+  host_write(host, cl_ctrl_reg(cluster), ReleaseBit, "CL_CTRL release");
+  host_read(host, cl_ctrl_reg(cluster), value, "CL_CTRL");
+  check(!chain_reloaded(cluster),
+        $sformatf("%s: cluster %0d chain loaded before CL_CTRL was read; the release must come earlier",
+                  where, cluster));
+  check(value == fence_word(FENCE_FENCED, 1'b1, CausePower),
+        $sformatf("%s: cluster %0d CL_CTRL %08h after the release, expected %08h (FENCED, release pending)",
+                  where, cluster, value, fence_word(FENCE_FENCED, 1'b1, CausePower)));
+endtask
+
+task automatic do_release_held(input host_e host, input int unsigned cluster,
+                               input string where);
+  logic [31:0]     value;
+  logic [31:0]     status;
+  longint unsigned start;
+  string           problem;
+
+  // The load that power good starts
+  start = cycle;
+  while (last_shift_cycle[cluster] <= power_rise_cycle[cluster] &&
+         cycle - start < LoadStartWait) begin
+    @(posedge clk);
+  end
+  check(last_shift_cycle[cluster] > power_rise_cycle[cluster],
+        $sformatf("%s: cluster %0d chain not shifting %0d cycles after power good", where,
+                  cluster, LoadStartWait));
+
+  host_read(host, cl_ctrl_reg(cluster), value, "CL_CTRL");
+  host_read(host, cl_status_reg(cluster), status, "CL_STATUS");
+  check(!chain_reloaded(cluster),
+        $sformatf("%s: cluster %0d chain loaded before CL_CTRL was read; the check must come earlier",
+                  where, cluster));
+  check(value == fence_word(FENCE_FENCED, 1'b1, CausePower),
+        $sformatf("%s: cluster %0d CL_CTRL %08h while the chain loads, expected %08h (FENCED, release pending)",
+                  where, cluster, value, fence_word(FENCE_FENCED, 1'b1, CausePower)));
+  problem = cl_status_problem(cluster, status, 1'b1, 1'b1, 1'b0);
+  check(problem == "", $sformatf("%s: cluster %0d CL_STATUS %08h while the chain loads: %s",
+                                 where, cluster, status, problem));
+endtask
+
+task automatic do_wait_active(input host_e host, input int unsigned cluster, input string where);
+  logic [31:0]     value;
+  logic [31:0]     held;
+  cl_ctrl_read_t   ctrl;
+  longint unsigned start;
+  int unsigned     wrong;
+  string           problem;
+
+  // Every read before the release takes effect shows it pending
+  held  = fence_word(FENCE_FENCED, 1'b1, CausePower);
+  start = cycle;
+  wrong = 0;
+  forever begin
+    host_read(host, cl_ctrl_reg(cluster), value, "CL_CTRL");
+    ctrl = cl_ctrl_read_t'(value);
+    if (ctrl.state == FENCE_ACTIVE) break;
+    if (value != held) begin
+      if (wrong == 0) begin
+        fail($sformatf("%s: cluster %0d CL_CTRL %08h before the release took effect, expected %08h",
+                       where, cluster, value, held));
+      end
+      wrong++;
+    end
+    if (cycle - start > ReleaseLimit) break;
+    repeat (FencePollGap) @(posedge clk);
+  end
+  checks++;
+  check(ctrl.state == FENCE_ACTIVE,
+        $sformatf("%s: cluster %0d CL_CTRL %08h, not ACTIVE %0d cycles after power good", where,
+                  cluster, value, cycle - power_rise_cycle[cluster]));
+  if (ctrl.state != FENCE_ACTIVE) return;
+  note($sformatf("%s: cluster %0d ACTIVE by cycle %0d, %0d cycles after power good, chain updated at cycle %0d",
+                 where, cluster, cycle, cycle - power_rise_cycle[cluster],
+                 last_update_cycle[cluster]));
+
+  // The release waits for the chain load that power good started
+  check(chain_reloaded(cluster),
+        $sformatf("%s: cluster %0d ACTIVE before its chain was loaded after power good (power good at cycle %0d, last update at cycle %0d)",
+                  where, cluster, power_rise_cycle[cluster], last_update_cycle[cluster]));
+  check(value == '0, $sformatf("%s: cluster %0d CL_CTRL %08h after the release, expected 0",
+                               where, cluster, value));
+  host_read(host, cl_status_reg(cluster), value, "CL_STATUS");
+  problem = cl_status_problem(cluster, value, 1'b1, 1'b0, 1'b1);
+  check(problem == "", $sformatf("%s: cluster %0d CL_STATUS %08h after the release: %s", where,
+                                 cluster, value, problem));
+  host_read(host, REG_FENCE_STATUS, value, "FENCE_STATUS");
+  check(value == '0, $sformatf("%s: FENCE_STATUS %08h after the release", where, value));
+  host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
+  check(!value[IRQ_FENCE], $sformatf("%s: IRQ_STATUS %08h with the fence bit after the release",
+                                     where, value));
+endtask
+
+task automatic do_check_unfenced(input host_e host, input int unsigned cluster,
+                                 input string where);
+  logic [31:0] value;
+  access_e     result;
+  string       problem;
+  host_read(host, cl_ctrl_reg(cluster), value, "CL_CTRL");
+  check(value == '0, $sformatf("%s: cluster %0d CL_CTRL %08h, expected 0 (ACTIVE, no cause)",
+                               where, cluster, value));
+  host_read(host, cl_status_reg(cluster), value, "CL_STATUS");
+  problem = cl_status_problem(cluster, value, power_on[cluster], 1'b0,
+                              power_on[cluster] ? 1'bx : 1'b0);
+  check(problem == "", $sformatf("%s: cluster %0d CL_STATUS %08h: %s", where, cluster, value,
+                                 problem));
+  host_read(host, REG_FENCE_STATUS, value, "FENCE_STATUS");
+  check(value == '0, $sformatf("%s: FENCE_STATUS %08h, expected no cluster fenced", where,
+                               value));
+  host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
+  check(!value[IRQ_FENCE], $sformatf("%s: IRQ_STATUS %08h with the fence bit", where, value));
+
+  // A release of an ACTIVE cluster is refused with an error
+  if (host == HOST_APB) begin
+    host_access(host, 1'b1, cl_ctrl_reg(cluster), ReleaseBit, value, result);
+    check(result == ACCESS_ERROR,
+          $sformatf("%s: release of ACTIVE cluster %0d answered %s, expected PSLVERR", where,
+                    cluster, result.name()));
+    host_read(host, cl_ctrl_reg(cluster), value, "CL_CTRL");
+    check(value == '0, $sformatf("%s: cluster %0d CL_CTRL %08h after the refused release",
+                                 where, cluster, value));
+  end
 endtask
 
 // ============================================================================
