@@ -45,6 +45,7 @@ Module                   Contents
 ``hw_sched_job``         Job state of every cluster, admission, admitted cost, end events
 ``hw_sched_age``         Age matrix, used for the ready jobs and for the end events
 ``hw_sched_drr``         Deficit round robin over the classes
+``hw_sched_pace``        SCAN flits held by the controller NI, its rate, idle slot length
 ``hw_sched_stream``      Choice queue, DMA flit buffer and streamer with a registered flit
 ``hw_sched_sink``        Inbound CTRL reassembly and message decode
 ``hw_sched_cq``          Completion queue (``hw_fifo``) and its reservation count
@@ -73,6 +74,8 @@ Port                Dir   Type                               Description
 ``rx_valid_i``      in    logic [3:0]                        Inbound stream from the controller NI
 ``rx_ready_o``      out   logic [3:0]                        CTRL high from the first cycle after reset
 ``rx_flit_i``       in    ``pkt_flit_t`` [3:0]               Inbound flit
+``ni_scan_sent_i``  in    logic                              The controller NI sent a SCAN flit into the mesh
+                                                             (its link output valid with VNET SCAN)
 ``pwr_ok_i``        in    logic [C-1:0]                      Synchronized cluster power good
 ``chain_loaded_i``  in    logic [C-1:0]                      Repair chain of each cluster loaded (from the LRCs)
 ``fence_o``         out   logic [C-1:0]                      Fence to the cluster NIs, high in DRAINING and
@@ -288,9 +291,10 @@ OK for a normal end (the DMA decides between OK and FAIL), FENCED, or ERROR
 with cause OVER_BUDGET. A pending end event is queued in the next cycle at
 the earliest, one a cycle, in the order in which the jobs ended and, for
 jobs that ended in one cycle, by cluster index. A second age matrix keeps
-this order. An end event has type ``MSG_NONE``, tag 0 and fields 0. The job
-event queue has an entry for the end event of every cluster, so an end
-event never waits for room.
+this order. An end event has type ``MSG_NONE``, tag 0 and fields 0, and
+an answer event has status OK and cause NONE. The job event queue has an
+entry for the end event of every cluster, so an end event never waits for
+room.
 
 6. Weighted sharing
 ===================
@@ -352,18 +356,42 @@ three decisions, which the one-ahead choice queue hides.
 --------------
 
 When the position arrives at an idle cluster, the next decision places an
-idle slot as long as the cluster's quantum in the choice queue, as soon as
-the queue has a free entry, and the cluster loses its deficit. The round
-robin then moves on. The streamer sends nothing while the slot is at the
-head of the queue. It counts the slot's cycles from the cycle in which the
-NI takes the tail of the packet chosen before it, so the slot never overlaps
-the backpressure on that packet, and the next packet's head follows the
-slot's last cycle. A weight written while traffic runs is used at the
+idle slot in the choice queue, as soon as the queue has a free entry, and
+the cluster loses its deficit. The round robin then moves on. The slot
+carries its length, computed in that cycle from the cluster's weight and
+the average below. A weight written while traffic runs is used at the
 class's next arrival.
 
-The slot keeps the other clusters' rates only while the NI takes a flit
-every cycle. Flits that the NI has already taken but not yet sent into the
-mesh still leave during the slot.
+A slot must keep the mesh idle for as long as the cluster's packets would
+have taken, also while the mesh limits the rate at which the controller NI
+sends. The NI holds up to two SCAN packets and sends a packet only once it
+holds all of it, so flits that the streamer handed over before a slot
+would still leave during it. ``hw_sched_pace`` therefore counts the SCAN
+flits handed to the NI and not yet sent into the mesh (``ni_scan_sent_i``),
+and measures the rate at which the NI sends them. Its figures are listed
+below.
+
+============================  ===============================================================
+Item                          Value
+============================  ===============================================================
+Sample                        Cycles in which the NI holds a SCAN flit, up to and including
+                              the cycle of every ninth flit sent, saturating at 255
+Average ``A``                 Cycles per 9 flits, with 8 fraction bits, 9 after reset
+Update on each sample         ``A = A - A/16 + sample/16`` (shifts, truncated)
+Slot ``L`` at weight ``w``    ``w * A`` rounded to whole cycles, less 9
+============================  ===============================================================
+
+Because the quantum is 9 flits for each unit of weight, ``w * A`` is the
+quantum times the average cycles per flit, and the 9 cycles taken off are
+the time in which the next packet enters the NI. The average never falls
+below 9, so ``L`` is never negative.
+
+While a slot is at the head of the choice queue the streamer sends nothing.
+The slot starts in the first cycle in which the streamer's output register
+is empty and the NI holds no SCAN flit, and the next packet's head is handed
+to the NI ``L`` cycles later (2 cycles later when ``L`` is below 2). The
+NI sends that packet once its tail is in, so the injection link stays idle
+for about ``L + 10`` cycles.
 
 7. Injection
 ============
@@ -502,11 +530,15 @@ The causes are the following.
 * Host: a ``CL_CTRL`` write with the fence bit while the cluster is ACTIVE.
 
 Causes that come while the cluster is DRAINING or FENCED are recorded and
-change nothing else. A DRAINING cluster becomes FENCED in the cycle after
-the first cycle in which its 4 CTRL and 4 SCAN credits are home and no REGS
-or MBIST command is outstanding. An LRC command does not hold the drain,
+change nothing else. A fence bit written to a cluster that is not ACTIVE is
+not a cause and is not recorded. A DRAINING cluster becomes FENCED in the
+cycle after the first cycle in which its 4 CTRL and 4 SCAN credits are home
+and no REGS or MBIST command is outstanding. An LRC command does not hold the drain,
 because the LRC answers it itself. In the cycle of that decision the
 cluster's ADMITTED or ENDING job ends FENCED and its cost is released.
+Packets chosen before the cycle in which the cluster became DRAINING stay in
+the choice queue and are streamed whole, because the streamer does not look
+at the fence state.
 
 A release written while the cluster is FENCED is held pending. The cluster
 becomes ACTIVE in the cycle after the first cycle in which the release is
@@ -561,6 +593,9 @@ Module                         Properties
 ``hw_sched_drr``               One position, a served packet fits its deficit, eligible and a free
                                entry, targets are stops and passed classes are not, deficit bound,
                                quantum plus 8 flits on arrival, weights not zero
+``hw_sched_pace``              A flit sent only while one is held, at most 19 flits held (two
+                               packets and the NI's link register), average at least 9 cycles per
+                               9 flits, weight and slot length not zero
 ``hw_sched_stream``            Handshake on every VNET and on the DMA flits, pushes legal and only
                                into a free entry, at most two takes open, DMA flits only of taken
                                packets with matching head and tail, whole packets
@@ -576,21 +611,29 @@ Module                         Properties
 11. Verification status
 =======================
 
-The unit was linted with Verilator (``-Wall``) and slang, alone and in the
-whole design, and passed the synthesis lint for latches, loops and undriven
-or multiply driven nets, for the small and the large build. Synthesized
-alone for the large build at the slow ASAP7 corner, with 700 ps of input and
-output delay, it met the 2.78 ns clock with 293 ps to spare in 53,537 cells.
-Its longest path runs from the budget register through the budget check of
-the ready jobs and the admission into the admitted sum. The round robin has
-353 ps to spare, and ``take_valid_o`` leaves the unit 1.58 ns after the
-clock.
+11.1 Lint and synthesis
+-----------------------
 
-A unit smoke test ran in both simulators for both builds, with stand-ins
-for the DMA, the controller NI and the clusters, and with assertions on.
-The table below lists its cases, each of which passed in both simulators and
-both builds. Two of them also ran in the team's simulator from a random
-initial state.
+The unit was linted with Verilator (``-Wall``) and slang, alone and in the
+whole design, for the small and the large build, without warnings. The
+synthesis lint of the whole design found no latch, loop, undriven or
+multiply driven net in either build.
+
+Synthesized alone for the large build at the slow ASAP7 corner, with 700 ps
+of input and output delay on every port but the clock and the reset, the
+unit met the 2.78 ns clock with 236 ps to spare in 53,911 cells, of which
+``hw_sched_pace`` takes 320. The longest path runs from ``pkt_info_i``
+through a cluster's eligibility into the deficits of the round robin, so it
+assumes that the DMA drives ``pkt_valid`` and ``pkt_info`` from flops.
+
+11.2 Unit smoke test
+--------------------
+
+A smoke test of the unit ran in both simulators for both builds, with
+stand-ins for the DMA, the clusters and the controller NI, and with
+assertions on. The NI stand-in holds 18 SCAN flits and sends each packet
+once it holds all of it, over two VCs of 4 credits each, as the NI does.
+The DMA stand-in checks every job event. The cases are listed below.
 
 ============  ==================================================================================
 Case          Checks
@@ -598,33 +641,70 @@ Case          Checks
 admit         Oldest first with cluster order in one cycle, a younger job that fits held behind
               an older one that does not, over-budget job ended at once, a lower budget ending
               a waiting job, ``JOB_STATUS``, results and end events, a stopped job
-regs          Reset values, refused values, unmapped entries, host fence of an idle cluster,
-              host CTRL and SCAN packets, a host SCAN packet held until the job ends
-power         Power fall with a running job, job offered to a fenced cluster, host command to a
-              fenced cluster answered FENCED, release held until power and chain, job timer
+regs          Reset values, refused values, unmapped entries, host fence of an idle cluster, a
+              second fence that changes nothing, host CTRL and SCAN packets, a host SCAN packet
+              held until the job ends
+power         Power fall with a running job, jobs offered to a fenced cluster ended FENCED (one
+              of them over the budget), host command to a fenced cluster answered FENCED,
+              release held until power and chain, job timer, power fall recorded while FENCED
 random        Four jobs a cluster under random backpressure on the link, the DMA flits and the
               job events, every result and end event
 share         Shares at weights 1 to 4 over 40,000 cycles, payload rate, fence of a cluster that
-              stops accepting, the others' rates after it, release and a new job
+              stops accepting, the others' rates over 40,000 cycles after it, release and a new
+              job. Run with the NI sending a flit every cycle (cluster 1 stops), with the NI
+              limited to 9 flits in 15 cycles by a 7-cycle credit loop (cluster 3 stops), and
+              with the DMA showing each head at the latest time that Interface Specification,
+              section 14.8 allows (cluster 3 stops)
 timers        Heartbeats holding a fence off, a muted REGS unit fenced, an LRC command that
               neither fences nor holds a drain, power low from reset with a job
 end_order     End events of jobs that end in one cycle in cluster order
 reset         Reset in mid-traffic, then registers, outputs and a new job
 ============  ==================================================================================
 
-In the share case the link carried 8 payload flits in every 9 cycles,
-each share was within 0.35% of its weight (8 clusters in the large build),
-the stopped cluster was fenced 1,024 to 1,170 cycles after it stopped, and
-the other clusters' rates moved by at most 0.35%. The smoke test is not in
-the project's test list.
+Both simulators gave the same results. Every case passed in the large
+build. In the small build every case passed except the three runs of the
+share case, whose rate check failed. The share figures are listed below,
+as the change of each other cluster's rate after the fence.
 
-The 37 top-level tests of the register access, the host path and the repair
-path ran in the team's simulator with the unit in place. 34 passed, and the
-three that failed are described in section 12. Seven of them (``top_regs``,
-``top_random``, ``path_scan_multi``, ``path_all_clusters``,
-``path_reset_fabric``, ``repair_boot_small`` and ``repair_first_shift``)
-also ran in Verilator and passed. The top-level tests of jobs and sharing
-were not part of these runs.
+========================  ========================  ==================
+Share run                 Small build               Large build
+========================  ========================  ==================
+NI at one flit a cycle    -3.2% to -3.3% (failed)   -0.9% to -1.8%
+NI limited by the mesh    -4.1% to -4.6% (failed)   -0.7% to -1.5%
+DMA heads at the latest   -7.1% to -7.2% (failed)   -1.4% to -1.9%
+========================  ========================  ==================
+
+In every run each share was within 0.5% of its weight, the stopped cluster
+was fenced 1,023 to 1,190 cycles after it stopped, and where the NI sent a
+flit every cycle the link carried 8 payload flits in every 9 cycles, also
+with the DMA's heads at the latest time. The random and mesh-limited share
+cases of the large build also ran in the team's simulator from a random
+initial state and passed. The smoke test is not in the project's test list.
+
+11.3 Top-level tests
+--------------------
+
+The top-level tests that ran with the unit in place are listed below with
+their results. The first group holds the tests named ``top_`` and
+``path_``, of which the 22 of the small build ran in Verilator.
+
+==========================================  =====  ===============  ===============
+Tests                                       Count  Team simulator   Verilator
+==========================================  =====  ===============  ===============
+Register access and host path               26     26 passed        22 passed
+Jobs through the DMA                        17     17 passed        17 passed
+Weighted sharing and fencing, large build   10     9 passed         9 passed
+==========================================  =====  ===============  ===============
+
+``share_fair`` failed in both simulators on its payload check (107,743
+payload flits in 200,000 cycles against 177,650). Its shares were within
+0.1% of the weights. The link carried 0.606 flits a cycle, because each
+9-flit packet took 15 cycles in the mesh, and the NI held the streamer back
+in the other cycles. In ``share_isolation`` the other clusters' rates fell
+by 0.59% to 0.87% in both simulators, where the idle slot of the earlier
+design, which counted its cycles from the tail handed to the NI, had let
+them rise by 17.2% to 17.5%. The stopped cluster was fenced 1,067 cycles
+after it stopped.
 
 12. Known limits
 ================
@@ -634,8 +714,16 @@ working (``repair_power_request``, ``repair_power_shift`` and
 ``repair_mbist_abort``) expect the cluster to run commands again after power
 returns. The cluster is FENCED by the fall and stays so until a release is
 written (Interface Specification, section 10.5), so these tests fail until
-they release the fence and clear interrupt bit 1 after power-up.
+they release the fence and clear interrupt bit 1 after power-up. They were
+not run with this version.
 
-The idle slot of a fenced cluster keeps the other clusters' rates only
-while the controller NI takes one flit every cycle and sends it on at once
-(section 6.3).
+The average of section 6.3 also counts the cycles in which the NI holds the
+first packet after a slot but cannot send it yet, about 10 cycles in every
+round. The average is therefore too long by about 10 cycles divided by the
+samples of a round, and a slot at weight ``w`` is too long by ``w`` times
+that. With 8 clusters at weights 1 to 4 the other clusters lose less than
+1% of their rate, but with few clusters and a heavy fenced one the loss
+passes 2% (section 11.2). The rule also assumes that the NI sends at its
+measured rate as soon as it holds a whole packet again. An NI that sends
+two SCAN packets at once on its two VCs loses that overlap after each slot,
+and the slot does not make up for it.

@@ -23,6 +23,8 @@ module hw_sched
     input  logic       [    NumVnets-1:0]                   rx_valid_i,
     output logic       [    NumVnets-1:0]                   rx_ready_o,
     input  pkt_flit_t  [    NumVnets-1:0]                   rx_flit_i,
+    // The controller NI sent a SCAN flit into the mesh
+    input  logic                                            ni_scan_sent_i,
     // Clusters
     input  logic       [    Clusters-1:0]                   pwr_ok_i,
     input  logic       [    Clusters-1:0]                   chain_loaded_i,
@@ -118,7 +120,9 @@ module hw_sched
   logic serve_idle;
   logic [Classes-1:0] serve_class;
   logic [ClassIndexWidth-1:0] serve_index;
-  logic [QuantumWidth-1:0] idle_length;
+  logic [WeightWidth-1:0] idle_weight;
+  logic [SlotWidth-1:0] idle_length;
+  logic ni_empty;
   logic host_serve;
   logic job_take;
 
@@ -351,7 +355,7 @@ module hw_sched
       .idle_o       (serve_idle),
       .class_o      (serve_class),
       .index_o      (serve_index),
-      .idle_length_o(idle_length)
+      .idle_weight_o(idle_weight)
   );
 
   assign host_serve     = serve && serve_class[HostClassIndex];
@@ -365,6 +369,16 @@ module hw_sched
   // Injection
   // ==========================================================================
 
+  hw_sched_pace u_pace (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .handed_i(tx_valid_o[VNET_SCAN] && tx_ready_i[VNET_SCAN]),
+      .sent_i  (ni_scan_sent_i),
+      .weight_i(idle_weight),
+      .slot_o  (idle_length),
+      .empty_o (ni_empty)
+  );
+
   always_comb begin
     choice        = '0;
     choice.source = SOURCE_IDLE;
@@ -374,11 +388,11 @@ module hw_sched
       choice.source = SOURCE_HOST;
       choice.host   = grant_host;
       choice.vnet   = grant_desc.vnet;
-      choice.length = QuantumWidth'(grant_desc.length);
+      choice.length = SlotWidth'(grant_desc.length);
     end else if (job_take) begin
       choice.source = SOURCE_DMA;
       choice.vnet   = VNET_SCAN;
-      choice.length = QuantumWidth'(take_info.len);
+      choice.length = SlotWidth'(take_info.len);
     end
   end
 
@@ -397,6 +411,7 @@ module hw_sched
       .tx_valid_o (tx_valid_o),
       .tx_ready_i (tx_ready_i),
       .tx_flit_o  (tx_flit_o),
+      .ni_empty_i (ni_empty),
       .sent_o     (sent),
       .sent_host_o(sent_host)
   );

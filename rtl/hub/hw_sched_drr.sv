@@ -9,21 +9,21 @@ module hw_sched_drr
     parameter int unsigned Classes = 5,
     parameter int unsigned IndexWidth = $clog2(Classes)
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // Class state, read from flops
-    input  logic [     Classes-1:0]                  eligible_i,
-    input  logic [     Classes-1:0]                  backlog_i,
-    input  logic [     Classes-1:0]                  idle_i,
-    input  logic [     Classes-1:0][LengthWidth-1:0] length_i,
-    input  logic [     Classes-1:0][WeightWidth-1:0] weight_i,
+    input  logic [    Classes-1:0]                  eligible_i,
+    input  logic [    Classes-1:0]                  backlog_i,
+    input  logic [    Classes-1:0]                  idle_i,
+    input  logic [    Classes-1:0][LengthWidth-1:0] length_i,
+    input  logic [    Classes-1:0][WeightWidth-1:0] weight_i,
     // The streamer can take a choice
-    input  logic                                     slot_free_i,
-    output logic                                     serve_o,
-    output logic                                     idle_o,
-    output logic [     Classes-1:0]                  class_o,
-    output logic [  IndexWidth-1:0]                  index_o,
-    output logic [QuantumWidth-1:0]                  idle_length_o
+    input  logic                                    slot_free_i,
+    output logic                                    serve_o,
+    output logic                                    idle_o,
+    output logic [    Classes-1:0]                  class_o,
+    output logic [ IndexWidth-1:0]                  index_o,
+    output logic [WeightWidth-1:0]                  idle_weight_o
 );
 
   `include "hw_assert.svh"
@@ -42,7 +42,7 @@ module hw_sched_drr
   logic here_serve_ok;
   logic here_idle;
   logic [LengthWidth-1:0] here_length;
-  logic [QuantumWidth-1:0] here_quantum;
+  logic [WeightWidth-1:0] here_weight;
   logic [DeficitWidth-1:0] here_deficit;
   logic leave;
 
@@ -94,11 +94,11 @@ module hw_sched_drr
 
   always_comb begin
     here_length  = '0;
-    here_quantum = '0;
+    here_weight  = '0;
     here_deficit = '0;
     for (int unsigned k = 0; k < Classes; k++) begin
       here_length  = here_length | (current_q[k] ? length_i[k] : '0);
-      here_quantum = here_quantum | (current_q[k] ? quantum[k] : '0);
+      here_weight  = here_weight | (current_q[k] ? weight_i[k] : '0);
       here_deficit = here_deficit | (current_q[k] ? deficit_q[k] : '0);
     end
   end
@@ -107,14 +107,14 @@ module hw_sched_drr
   assign here_idle     = ((current_q & idle_i) != '0);
 
   // A class is served while it is eligible and its deficit covers its next
-  // packet. A class that is fenced holds the link idle for one quantum.
+  // packet. A class that is fenced holds the link idle for its share.
   assign serve_o       = visit_q && here_serve_ok && slot_free_i;
   assign idle_o        = visit_q && here_idle && slot_free_i;
   assign leave         = visit_q && !here_idle && !here_serve_ok;
   assign move          = !visit_q || leave;
 
   assign class_o       = current_q;
-  assign idle_length_o = here_quantum;
+  assign idle_weight_o = here_weight;
 
   always_comb begin
     index_o = '0;

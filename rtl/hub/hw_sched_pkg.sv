@@ -57,6 +57,21 @@ package hw_sched_pkg;
   localparam int unsigned ChoiceDepth = 2;
   localparam int unsigned SkidDepth = 2;
 
+  // Idle slot pacing. The average is kept in cycles per 9 SCAN flits, with
+  // 8 fraction bits, so that a weight times the average is the cluster's
+  // share in cycles. Each sample moves it a sixteenth of the way. SCAN flits
+  // held by the controller NI fit its queue of 2 packets and its link
+  // register.
+  localparam int unsigned HeldWidth = 5;
+  localparam int unsigned HeldMax = 2 * MaxPacketFlits + 1;
+  localparam int unsigned SampleFlits = MaxPacketFlits;
+  localparam int unsigned SampleWidth = 8;
+  localparam int unsigned AverageFraction = 8;
+  localparam int unsigned AverageShift = 4;
+  localparam int unsigned AverageWidth = SampleWidth + AverageFraction;
+  localparam int unsigned SlotWidth = 12;
+  localparam int unsigned SlotEntry = MaxPacketFlits;
+
   // ==========================================================================
   // Pending host packet
   // ==========================================================================
@@ -82,7 +97,7 @@ package hw_sched_pkg;
   // Stream choices
   // ==========================================================================
 
-  // An idle choice holds the link for its length in cycles
+  // An idle choice holds the streamer for its length in cycles
   typedef enum logic [1:0] {
     SOURCE_HOST = 2'd0,
     SOURCE_DMA  = 2'd1,
@@ -93,7 +108,7 @@ package hw_sched_pkg;
     source_e                   source;
     logic [HostIndexWidth-1:0] host;
     vnet_e                     vnet;
-    logic [QuantumWidth-1:0]   length;
+    logic [SlotWidth-1:0]      length;
   } choice_t;
 
   // ==========================================================================

@@ -17,10 +17,11 @@ module hw_sched_stream
     input  logic                                                                 dma_valid_i,
     output logic                                                                 dma_ready_o,
     input  pkt_flit_t                                                            dma_flit_i,
-    // NI client side
+    // NI client side, and the NI holding no SCAN flit
     output logic      [      NumVnets-1:0]                                       tx_valid_o,
     input  logic      [      NumVnets-1:0]                                       tx_ready_i,
     output pkt_flit_t [      NumVnets-1:0]                                       tx_flit_o,
+    input  logic                                                                 ni_empty_i,
     // Tail of a host packet accepted
     output logic                                                                 sent_o,
     output logic      [HostIndexWidth-1:0]                                       sent_host_o
@@ -37,8 +38,9 @@ module hw_sched_stream
   logic current_valid;
   choice_t current;
   logic [ChoiceCountWidth-1:0] choice_count;
-  logic [QuantumWidth-1:0] index_q;
-  logic [QuantumWidth-1:0] last;
+  logic [SlotWidth-1:0] index_q;
+  logic [SlotWidth-1:0] last;
+  logic idle_run;
   logic advance;
   logic current_done;
 
@@ -155,11 +157,12 @@ module hw_sched_stream
     endcase
   end
 
-  // Packets run one count a flit. Idle time runs one count a cycle from the
-  // cycle in which the NI takes the tail before it, so a slot never overlaps
-  // the backpressure on the packet chosen before it.
+  // Packets run one count a flit. Idle time runs one count a cycle once the
+  // NI has sent every SCAN flit handed to it, so that a slot holds the mesh
+  // idle also while the mesh limits the rate at which the NI sends.
   assign load_flit = current_valid && out_load && flit_ready;
-  assign advance = load_flit || (current_valid && (current.source == SOURCE_IDLE) && out_load);
+  assign idle_run = current_valid && (current.source == SOURCE_IDLE) && !out_valid_q && ni_empty_i;
+  assign advance = load_flit || idle_run;
   assign last = current.length - 1'b1;
   assign current_done = advance && (index_q == last);
   assign skid_pop = load_flit && (current.source == SOURCE_DMA);
@@ -181,7 +184,7 @@ module hw_sched_stream
   always_comb begin
     host_payload = '0;
     for (int unsigned i = 0; i < MaxPacketFlits; i++) begin
-      if (index_q == QuantumWidth'(i)) begin
+      if (index_q == SlotWidth'(i)) begin
         host_payload = payload_i[current.host][i];
       end
     end

@@ -6,6 +6,7 @@ ${HW_ROOT}/rtl/hub/hw_sched_age.sv
 ${HW_ROOT}/rtl/hub/hw_sched_job.sv
 ${HW_ROOT}/rtl/hub/hw_sched_jq.sv
 ${HW_ROOT}/rtl/hub/hw_sched_drr.sv
+${HW_ROOT}/rtl/hub/hw_sched_pace.sv
 ${HW_ROOT}/rtl/hub/hw_sched_stream.sv
 ${HW_ROOT}/rtl/hub/hw_sched_sink.sv
 ${HW_ROOT}/rtl/hub/hw_sched_cq.sv

@@ -173,6 +173,10 @@ module hw_hub
   logic                          event_valid;
   logic                          event_ready;
   job_event_t                    job_event;
+  logic                          ctrl_scan_sent;
+
+  // The scheduler paces idle slots by the SCAN flits that leave the NI
+  assign ctrl_scan_sent = ctrl_out_flit_o.valid && (ctrl_out_flit_o.flit.ctrl.vnet == VNET_SCAN);
 
   hw_sched #(
       .MeshX(MeshX),
@@ -189,6 +193,7 @@ module hw_hub
       .rx_valid_i    (ctrl_rx_valid),
       .rx_ready_o    (ctrl_rx_ready),
       .rx_flit_i     (ctrl_rx_flit),
+      .ni_scan_sent_i(ctrl_scan_sent),
       .pwr_ok_i      (pwr_ok_i),
       .chain_loaded_i(chain_loaded_i),
       .fence_o       (fence_o),
