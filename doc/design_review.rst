@@ -24,11 +24,14 @@ The findings of the first review are listed below.
 1    A cluster powered off at boot, or fenced with a     critical  REQ, RSP and the LRC are never fenced. The LRC      ``repair_power_boot``, ``repair_power_request``,
      spare request outstanding, lost its boot records              reloads the repair chain on every rise of pwr_ok,   ``repair_power_shift``, ``lrc_power_request``,
      or its grant, and later ran its SRAMs unrepaired              and a release completes only once the chain is      ``lrc_power_shift``. REQ and RSP passing a fence
-     while the allocator counted the records as owned.             loaded.                                             at the NI: ``tile_ni``. The fence release waits
-                                                                                                                       for scheduler fencing, which is not built.
-2    One descriptor ring in order with one job per       critical  One ring per cluster, admission oldest ready first  Not covered yet: the pattern DMA and job
-     cluster left cluster B idle behind A's jobs, and              under the power budget, jobs for a fenced cluster   admission are not built.
-     for ever if A was fenced.                                     end at once.
+     while the allocator counted the records as owned.             loaded.                                             at the NI: ``tile_ni``, ``tile_ni_fence``. A
+                                                                                                                       release waits for the chain: ``fence_release``,
+                                                                                                                       ``repair_power_shift``, ``repair_mbist_abort``,
+                                                                                                                       ``repair_power_request``; a grant at the fence:
+                                                                                                                       ``fence_lrc``.
+2    One descriptor ring in order with one job per       critical  One ring per cluster, admission oldest ready first  ``job_ring_isolation`` (a ring of many jobs
+     cluster left cluster B idle behind A's jobs, and              under the power budget, jobs for a fenced cluster   beside other clusters' jobs), ``job_fenced``
+     for ever if A was fenced.                                     end at once.                                        (jobs of a fenced cluster end FENCED).
 3    The quota check ignored records already owned and   critical  Settings accepted only after the boot read and      ``alloc_settings_reject``, ``alloc_pool_reserve``,
      records lost at boot, so a cluster inside its                 only if the sum of max(quota, owned) fits the       ``alloc_pool_exhausted``, ``alloc_verify_no_spare``,
      quota was refused or an owned record handed out.              usable records. Pool grants stop on a lost record.  the ownership proof (``make formal``) and the
@@ -36,11 +39,12 @@ The findings of the first review are listed below.
 4    Host-injected packets needed an admitted job, so a  major     Host packets are a class of their own with a        ``path_mbist_jtag``, ``path_mbist_apb``
      JTAG MBIST command with no DMA job was never sent.            weight, no power cost and the target's credits.
 5    A command queued behind a long MBIST run held the   major     Per-unit one-deep command buffers, one command      ``path_long_mbist`` (command held and both
-     NI's CTRL queue and tripped the progress timer.               outstanding per unit, heartbeats, per-unit timers.  answered). The timer part waits for fencing.
+     NI's CTRL queue and tripped the progress timer.               outstanding per unit, heartbeats, per-unit timers.  answered), ``fence_mbist_long`` (not fenced at
+                                                                                                                       the minimum timeout), ``tile_mbist_heartbeat``.
 6    An APB lock break while JTAG had staged half a      critical  Per-host staging, a commit checked against the      ``top_staging``, ``path_lock_break_staging``
      packet mixed JTAG's header with APB's payload.                owner, and the loser's staging cleared.
-7    Sixteen staging slots could not keep 8 clusters     critical  32 staging slots, refill of two ready packets per   Not covered yet: the fairness measurement
-     backlogged, so the DMA set the shares.                        cluster, an NI SCAN queue of 4 packets.             needs the pattern DMA and weighted sharing.
+7    Sixteen staging slots could not keep 8 clusters     critical  32 staging slots, refill of two ready packets per   ``share_fair`` (shares of 8 clusters over
+     backlogged, so the DMA set the shares.                        cluster, an NI SCAN queue of 4 packets.             200,000 cycles), ``pdma_staging_large``.
 8    The bypass credit loop counted from the upstream    major     Credit set at the lookahead's grant and used in     Credit conservation proof (``make formal``)
      grant was 5 to 6 cycles, too long for one VC to               the cycle it arrives, a 4-cycle loop.               and ``rtr_measure_4x4`` for the buffered path.
      stream.                                                                                                           Bypass is not built yet.
@@ -68,7 +72,7 @@ S1   Two packets of one flow waited on the two VCs of a  critical  Heads of one 
      virtual network. The later one won the freed VC               for one output, take a VC in arrival order. The NI  ``tile_ni``. The boot count is in the mailbox
      and passed the earlier one, so a boot marker or a             delivers packets of one network in head order. The  model.
      scan slice arrived early.                                     end-of-boot marker carries the record count.
-S2   A ready job whose power cost exceeds the budget     critical  Such a job ends at once with an error and an        Not covered yet: job admission is not built.
+S2   A ready job whose power cost exceeds the budget     critical  Such a job ends at once with an error and an        ``job_budget``, ``job_budget_lower``
      blocked admission of every other cluster for good.            interrupt, checked again when the budget changes.
 S3   A fuse record left half programmed, with its valid  critical  The valid marker is stored three times and blown    ``alloc_half_programmed``,
      marker blown, was corrected by SEC-DED into a                 last. A nonblank record without a raw marker        ``alloc_reset_programming``, ``alloc_weak_supply``,
@@ -76,8 +80,60 @@ S3   A fuse record left half programmed, with its valid  critical  The valid mar
 S4   Reads of a collapsing power domain failed before    major     The MBIST holds its completion past the             ``tile_mbist``, ``bira_power``, ``bira_fence``,
      the fall was seen, so an aborted MBIST burned a               synchronizer delay, ends ABORTED if power fell,     ``bira_abort``, ``repair_mbist_abort``
      fuse for good memory.                                         and passes no result. A fence clears the analysis.
-S5   A healthy scan host waiting for pattern data from   major     The scan progress timer does not run while every    Not covered yet: fencing is not built.
+S5   A healthy scan host waiting for pattern data from   major     The scan progress timer does not run while every    ``fence_slow_axi``
      the hub was fenced by its progress timer.                     SCAN credit of the cluster is home.
-S6   Register reads of a hung cluster restarted its      major     One progress timer per unit, restarted only by      Not covered yet: fencing is not built.
+S6   Register reads of a hung cluster restarted its      major     One progress timer per unit, restarted only by      ``fence_hung_polled``
      progress timer, so it was never fenced.                       that unit's own answers, credits and heartbeats.
 ===  ==================================================  ========  ==================================================  ==============================================
+
+4. Review of jobs, sharing, fencing and the DMA
+===============================================
+
+The scheduler's job, sharing and fencing rules and the pattern DMA's
+section of the Interface Specification were reviewed before their RTL was
+written, by a reviewer who had the requirements, the plan and those
+sections only. The findings below were fixed in the specification.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+R1   Refill that kept only two packets per cluster       critical  Four packets landed or in flight per cluster, a     ``share_fair``, ``pdma_staging_large``
+     left a weight-4 cluster without a packet in its               read issued at each take, and a deficit kept while
+     visit, its deficit was zeroed and shares moved to             a packet is being fetched.
+     14% for 20%.
+R2   A fenced cluster's idle share overlapped packets    major     The idle slot is placed in take order, starts once  ``share_isolation``
+     already taken, so other rates rose by 4 to 9%.                the controller NI holds no SCAN flit and lasts the
+                                                                   quantum at the mesh's measured pace.
+R3   One cluster's failing patterns filled the job       major     Event intake never waits on AXI. Records wait in a  ``pdma_log_wrap``
+     event queue behind slow log writes and stalled                buffer of 8 and are dropped and counted when it is
+     every cluster.                                                full.
+R4   Reads with no slot to land in, a full event queue   major     A data read needs a reserved slot, descriptor data  Not covered by a directed test
+     and a descriptor read behind them deadlocked.                 has its own buffer, intake never waits on a read.
+R5   An LRC chain reload outlasted the progress timer    major     The LRC has no progress timer and its command does  Not covered: no test holds a long load
+     and fenced a healthy cluster, then held the drain.            not hold the drain.
+R6   A packet taken in the cycle a fence started could   major     Packets taken before the drain are sent whole, and  ``fence_power_vc``, ``tile_ni_fence_midpacket``
+     be dropped, so its credit never came home.                    ``job_stop`` never meets an offered packet.
+R7   Heartbeats every 512 cycles against a 768-cycle     major     The minimum progress timeout is 1,024 cycles.       ``fence_mbist_long``
+     minimum timeout left too little time for network
+     delay at load.
+R8   A cluster off from reset was never fenced, so its   major     Low power with a ready or admitted job fences the   Not covered by a test
+     jobs ran on a dead cluster and ended as errors.               cluster.
+R9   Rewriting a ring while its job ran moved the head   major     Base and size writes are refused while a job of     ``job_regs`` (enabled ring only)
+     and the status address.                                       the ring is in progress.
+R10  A late log error of a finished job met the next     major     The next job is offered only after the status       Not covered by a test
+     job, already admitted.                                        write is answered.
+R11  A host scan run and a job on one cluster ended      minor     A job's set-up waits for host SCAN packets to be    ``job_one``, ``job_axi_err_data``
+     each other.                                                   credited, and an error for a set-up that ended an
+                                                                   older run does not fail the job.
+R12  The deficit of a waiting class grew without         minor     The deficit is capped at the quantum plus 8 flits.  Not covered by a test
+     bound.
+R13  A two-beat descriptor read contradicted the words   minor     The descriptor read is one beat of words 0 to 3.    Every ``pdma_`` test
+     that the DMA reads.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The reviewer also listed outcomes that two designs could read differently:
+the order of end statuses, status write errors, a release while a packet is
+being sunk, an ``LRC_CMD`` to a fenced cluster, a command in a unit's buffer
+at the fence, timeouts lowered below a running count and end events made in
+one cycle. Each is now stated in sections 8.5, 10 and 14 of the
+specification.

@@ -721,8 +721,8 @@ timer start.
 Both hosts reach one register file in the ``clk_i`` domain. Reads are always
 allowed. Writes to any register other than ``LOCK`` are refused unless the
 writing host owns the lock. A refused write changes nothing and returns
-PSLVERR on APB or status DENIED on JTAG. An unmapped address returns PSLVERR
-or status ERROR.
+PSLVERR on APB or status DENIED on JTAG. An unmapped address, and a write
+that a unit refuses for any other reason, returns PSLVERR or status ERROR.
 
 A host claims the lock by writing ``LOCK`` with op CLAIM. The claim is
 granted only when the lock is free. The owner frees it with op RELEASE. APB

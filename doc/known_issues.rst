@@ -6,33 +6,26 @@ Haworth-PSN Known Issues
 =====================
 
 The block is built in releases. The features below are specified but not yet
-built. Their outputs are driven idle in the top level and their register
-windows answer with an error.
+built, or built without a check that the requirements ask for.
 
 =====================================  ================================================================
 Feature                                Reason
 =====================================  ================================================================
-Pattern DMA (hw_pdma)                  Later work. The AXI master is idle and jobs come only from the hosts.
-Job admission under the power budget   Needs the pattern DMA. The rule for a job whose cost exceeds the
-                                       budget is in the Interface Specification, section 10.
-Weighted sharing of the injection      Host packets are chosen round robin over clusters.
-link
-Fencing and progress timers            ``fence_o`` is low. A powered-off cluster is still sunk and
-                                       answered by its NI, but the scheduler does not fence it. The
-                                       LRC's ``chain_loaded`` is shown in ``CL_STATUS[12]`` and waits
-                                       for the fence release that will use it.
 Router lookahead routing, VC           Second release. The router runs the plain five-stage pipeline.
 selection, speculative allocation and
 lookahead bypass
 Fuse programming by host commit,       Third release. A granted record is programmed at once behind the
 timing registers and pulse retry       answer, with one pulse a bit and fixed macro timing.
-Fairness and isolation targets         Need weighted sharing, fencing and the DMA.
 Large build through layout             Third release. The large build is linted, simulated, and
                                        synthesized and timed whole before placement (``make synth``).
                                        Place and route, equivalence of a netlist and a gate-level test
                                        are not run.
-Line and branch coverage               Joins when every unit runs at the top level. No coverage run of
-                                       the whole suite has been made.
+Line and branch coverage               Every unit now runs at the top level, so coverage of 90% of lines
+                                       and branches is due in CI. No coverage run of the whole suite has
+                                       been made, and there is no make target for it yet.
+Formal proofs of the scheduler and     The job event queue, the admission sum and the DMA's slot
+the DMA                                accounting carry concurrent assertions only. No SymbiYosys proof
+                                       of them has been written.
 =====================================  ================================================================
 
 2. Missed targets
@@ -47,13 +40,31 @@ Target                                 Best figure and reason
 Zero-load latency of 2 cycles a hop    6.00 cycles a hop for heads (``rtr_measure_4x4``). The plain
 bypassed, at most 4 buffered           five-stage pipeline has no lookahead bypass, which is second-
                                        release work.
+SCAN payload at full link rate less    0.5387 payload flits a cycle against 0.8889 with 8 clusters
+packet overheads, 8 clusters admitted  admitted (``share_fair``). The DMA offers a flit every cycle and
+                                       the scheduler hands one to the controller NI every cycle, but
+                                       each 9-flit packet takes about 15 cycles on the link. The NI
+                                       injects one SCAN packet at a time on one VC, whose credit loop
+                                       in the plain router pipeline allows about 0.6 flits a cycle. A
+                                       trial hub NI that kept one packet open on each SCAN VC raised
+                                       the rate to 0.6867, limited then by router (0,0)'s buffers, but
+                                       moved the other clusters' rates by 3% at a fence under the
+                                       scheduler's pacing rule, so it was not taken in. Two attempts,
+                                       best figure 0.6867 (trial), 0.5387 as shipped. The full rate
+                                       needs the router's lookahead bypass.
 =====================================  ================================================================
 
 3. Failing tests
 ================
 
-No test of ``make test`` is known to fail. Tests that are listed here with a
-``test`` entry run in ``make test`` but do not fail it.
+The tests below fail. They run in ``make test`` but do not fail it.
+
+=====================================  ================================================================
+Test                                   Reason
+=====================================  ================================================================
+test ``share_fair``                    Fails its SCAN payload check only (section 2). Every share is
+                                       within 0.1% of its weight's, against 3%.
+=====================================  ================================================================
 
 4. Weaknesses
 =============
@@ -96,9 +107,36 @@ Top-level testbenches model few SRAMs  ``tb_path`` instantiates at most 10 SRAM 
                                        build of ``tb_repair`` gives a cell model only to SRAM 1 of each
                                        cluster and SRAM 63 of cluster 15. Every SRAM wrapper's repair
                                        register is modelled on the chain.
-RAM wrapper macro path is not          ``hw_ram_1p`` maps arrays over 4,096 bits to the kit's 128x64
-simulated                              macro, but no unit uses such an array yet, so the macro branch
-                                       has no simulation model and no test.
+RAM wrapper's 128x64 macro path is    ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
+not simulated                          macro, whose model (dv/models) runs in every top-level test. Its
+                                       128x64 mapping is used by no unit and has no model or test.
+Weights above 4 are not served in      A cluster holds at most 4 SCAN packets in flight, so a class
+proportion                             whose quantum is more than 4 packets waits for credits within
+                                       its visit and moves on. Only weights 1 to 4 are measured.
+Jobs with chains under 8 cells are     A data packet of such a job reserves up to 8 job event entries
+limited by answer reservations         until its credit, and 32 entries are shared by all clusters.
+Idle-slot pacing with few clusters     With 4 clusters in the scheduler's own smoke bench, a fenced
+                                       cluster moved the others' rates by 3.2% to 7.2%, because the
+                                       running average counts the cycles in which the NI holds the
+                                       first packet after a slot but cannot yet send it. The top-level
+                                       measurement with 8 clusters (``share_isolation``) is within 1%.
+                                       A closed-loop rule was tried outside the product and is not in.
+Review findings without a test         R4 (reads with no slot beside a full event queue), R5 (a long
+                                       chain load behind an LRC command), R8 (a cluster off at reset
+                                       with a ready job), R10 (a late log error of an ended job) and
+                                       R12 (the deficit cap) of the design review are met by the rules
+                                       and assertions only.
+Log records dropped under slow writes  Failing results wait for the AXI write channel in a buffer of 8
+                                       and are dropped, counted and given sequence numbers when it is
+                                       full, so a slow memory can cost log records.
+A cluster off at reset is not fenced   Power that is low from reset fences a cluster only once a job is
+until a job is ready                   ready for it. Until then its NI answers commands ABORTED.
+Top-level harnesses are repeated       ``tb_top``, ``tb_path``, ``tb_repair``, ``tb_job`` and
+                                       ``tb_share`` each instantiate hw_top with its host, memory and
+                                       cluster models. One shared harness could serve them.
+``tb_share`` observes internal nets    The link monitor reads hw_top's mesh and hub link nets and the
+                                       hub's hand-over signals by hierarchical names, so a rename
+                                       inside hw_top or hw_hub breaks the testbench.
 Allocator verify failure meeting a     The allocator tests plant fuse faults only while no request is in
 grant is not tested                    flight. A relocation takes the lowest free record in a cycle
                                        without a request, so the record it takes while grants stream in

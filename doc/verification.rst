@@ -9,7 +9,9 @@ The block has one transaction-level reference model, the package
 ``hw_ref_pkg`` in dv/ref. It holds the scan scoreboard, an independent March
 engine over its own SRAM model, the hub register and lock model, and the
 scheduler's path model (packets, credits, reservations and expected
-completion-queue entries). The router testbench keeps its own delivery
+completion-queue entries), the allocator's accounting, an exhaustive repair
+solver, and the job models of the pattern DMA (descriptors, packets, status
+words and log records). The router testbench keeps its own delivery
 scoreboard. The model and the tests were written from the Interface
 Specification and the unit documents' port tables, without reading the RTL
 bodies. Where a test and the RTL disagreed, the specification decided which
@@ -47,6 +49,12 @@ Testbench             Device under test         Document
 ``tb_path``           hw_top, main path         Main path test plan
 ``tb_repair``         hw_top, test, repair and  Test, Repair and Reboot Test Plan
                       reboot
+``tb_pdma``           hw_pdma with the AXI      Pattern DMA unit testbench
+                      memory model
+``tb_job``            hw_top, test jobs through Pattern DMA Test Job Test Plan
+                      the DMA
+``tb_share``          hw_top (large build),     Weighted Sharing and Fencing Test Plan
+                      shares and fencing
 ====================  ========================  ===============================================
 
 The test list, dv/tests.list, names each test with its testbench, file
@@ -111,9 +119,8 @@ Corner case                                        Test or state
 =================================================  ====================================================
 Two lookaheads for one output in one cycle while   Not built yet: lookahead bypass is second-release
 a buffered flit waits                              work.
-A cluster powered off while its body flits hold    ``tile_ni`` (fence and power loss during a packet's
-a VC                                               delivery, sunk to its tail). A top-level case waits
-                                                   for fencing in the scheduler.
+A cluster powered off while its body flits hold    ``fence_power_vc`` (top level, large build),
+a VC                                               ``tile_ni_fence_midpacket`` and ``tile_ni``
 A retry crossing its own late grant                ``repair_retry_cross`` (top level), ``lrc_retry_cross``,
                                                    ``alloc_retry_cross`` and the mailbox model
                                                    (``make model``)
@@ -146,7 +153,7 @@ hw_sched      3      3      3 killed
 hw_bira       3      3      3 killed
 hw_lrc        2      2      2 killed
 hw_alloc      3      4      3 killed, 1 removed (row 29, did not build)
-hw_pdma       1      0      unit not built
+hw_pdma       1      1      1 killed
 ============  =====  =====  ==========================================
 
 Row 17 narrows the width of a cast of a one-bit value in a comparison, from
