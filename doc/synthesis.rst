@@ -137,38 +137,39 @@ path between the clocks falls under one of these exceptions.
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               1,485,167
-Registers                           361,270
-Cell area                           218,978 um2
-Worst setup slack, ``clk_i``        152 ps, hw_alloc, record state through the find-first of the
-                                    grant stage to a record state (``u_store.state_q``)
-Worst setup slack, ``tck_i``        2,577 ps, answer data into the TAP status (maximum delay)
-Slack, layout estimate              474 ps (wires, clock tree and port buffers estimated)
-Run time                            147 s
+Cells                               1,552,114
+Registers                           376,045
+Cell area                           231,397 um2
+Worst setup slack, ``clk_i``        22 ps, hw_sched, a host's pending descriptor through the
+                                    class eligibility and the deficit sum to a deficit counter of
+                                    the round robin (``u_drr.deficit_q``)
+Worst setup slack, ``tck_i``        2,579 ps, answer data into the TAP status (maximum delay)
+Slack, layout estimate              235 ps (wires, clock tree and port buffers estimated)
+Run time                            112 s
 ==================================  ==============================================================
 
 The cells and worst setup slack of each unit are listed below. Cells are
 summed over the instances of a unit, and its slack is the worst of them. A
-dash marks a unit without endpoints in that clock. The pattern DMA (hw_pdma) is not yet in the design.
+dash marks a unit without endpoints in that clock.
 
 ==============  =========  =========  ===========  ===========
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,530      1,218        2,577
-hw_sched        1          27,130     378          \-
-hw_pdma         absent     \-         \-           \-
-hw_alloc        1          34,224     152          \-
-hw_ni           18         269,411    789          \-
-hw_rtr          16         763,760    815          \-
-hw_scanhost     16         71,584     227          \-
-hw_mbist        16         80,576     866          \-
-hw_bira         16         118,048    462          \-
-hw_lrc          16         108,672    1,046        \-
-hw_hub          1          0          \-           \-
-hw_tile         16         9,888      \-           \-
-hw_top          1          344        479          7,900
-Total                      1,485,167
+hw_access       1          1,664      1,216        2,579
+hw_sched        1          51,667     22           \-
+hw_pdma         1          46,697     219          \-
+hw_alloc        1          34,948     298          \-
+hw_ni           18         264,708    1,100        \-
+hw_rtr          16         764,640    855          \-
+hw_scanhost     16         70,992     703          \-
+hw_mbist        16         81,248     1,080        \-
+hw_bira         16         117,696    514          \-
+hw_lrc          16         107,872    960          \-
+hw_hub          1          4          \-           \-
+hw_tile         16         9,840      \-           \-
+hw_top          1          138        1,228        7,900
+Total                      1,552,114
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
@@ -188,13 +189,13 @@ clock was not relaxed. The tightest paths are listed below.
 ==============  ====================================================================
 Unit            Path
 ==============  ====================================================================
+hw_sched        A host's pending descriptor through the host class's eligibility,
+                the round robin's choice and the deficit subtraction to a deficit
+                counter (``u_drr.deficit_q``), slack 22 ps.
+hw_pdma         The descriptor's chain length through the multiplier of the
+                descriptor check (``u_read.product_q``), slack 219 ps.
 hw_alloc        Record state of the fuse store through the find-first of the grant
-                stage to a record state (``u_store.state_q``), arrival 2,591 ps.
-hw_scanhost     The scan response (``scan_rsp_i``, 700 ps input delay) to the issue
-                register (``u_issue.issue_q``), arrival 2,513 ps.
-hw_sched        A host's pending descriptor through the injection grant and the
-                reservation sum to the completion queue's free count
-                (``u_cq.free_q``), arrival 2,367 ps.
+                stage to a record state (``u_store.state_q``), slack 298 ps.
 hw_bira         The fail list's column match to its entries (``u_list.entry_q``),
-                arrival 2,279 ps.
+                slack 514 ps.
 ==============  ====================================================================

@@ -13,13 +13,13 @@ cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
 ## Block diagram
 
 ```
-             JTAG   APB4        AXI4 (idle)   fuse macro
+             JTAG   APB4          AXI4          fuse macro
                |     |              |              |
         +------+-----+--------------+--------------+-------+
         | hub  |     |              |              |       |
         |   hw_access (TAP, APB, lock, IRQ)   hw_pdma  hw_alloc
-        |        |                           (not built)   |
-        |   hw_sched (host injection, credits, CQ)         |
+        |        |                      (rings, staging)   |
+        |   hw_sched (jobs, DRR, fencing, credits, CQ)     |
         |        |                                         |
         |   hw_ni (controller)               hw_ni (allocator)
         +--------+-----------------------------------------+
@@ -65,11 +65,22 @@ The features below are built and tested.
   28 records per cluster, idempotent answers, boot read with SEC-DED
   correction, boot distribution, and fuse programming with read-back and
   relocation behind the answer.
+- Pattern DMA with a 128-bit AXI4 master, one descriptor ring per cluster,
+  up to 16 reads of 64 bytes outstanding into a 32-slot staging buffer of
+  2 KB on a single-port macro, a miscompare log ring and status write-back,
+  and error handling that stops only the failing cluster's ring.
+- Job admission oldest ready first under a programmable shift-power budget,
+  with over-budget and fenced jobs ended at once.
+- Weighted deficit round robin over the clusters and the host class, with
+  a fenced cluster's share kept as idle time paced by the mesh.
+- Per-cluster fence, drain and timeout state machine with a progress timer
+  per unit, a job timer, heartbeats from the scan host and MBIST, and a
+  release that waits for power and the repair chain.
 - Murphi models of the spare-request mailbox and of the allocator pipeline.
 
-The pattern DMA, job admission, weighted sharing, fencing by the scheduler
-and the router's second-release pipeline are not built yet.
-doc/known_issues.rst lists them.
+The router's second-release pipeline and line and branch coverage are not
+built yet, and the SCAN payload target is missed. doc/known_issues.rst
+lists them.
 
 ## Measured results
 
@@ -84,11 +95,17 @@ Each figure names the make target that measured it.
 | Spare requests of all 16 clusters back to back, answer time | worst 98, mean 61.2 cycles | every request within 400 cycles | `make test` (repair_latency_large) |
 | Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
 | hw_rtr at 360 MHz, ASAP7 slow corner | 471 ps slack, 52,774 cells | slack >= 0 | `make synth-rtr` |
-| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 152 ps worst slack (hw_alloc), 1,485,167 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
+| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 22 ps worst slack (hw_sched), 1,552,114 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
 | Credit conservation and no interleaving, one router, router-to-router and NI-to-router links | proved (k-induction) | proved | `make formal` |
 | Allocator ownership, quota and answer properties | one owner a record and no refusal inside a quota proved; one answer per request checked to 28 cycles only | proved | `make formal` |
 | Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
-| Mutants of the built units | 28 killed, 1 proved equal, of 29 rows (the pattern DMA's row is not drawn) | all killed or proved equal | `make mutants` |
+| Weighted shares of 8 clusters at weights 1 to 4 over 200,000 cycles, large build | worst error 0.1% | within 3% | `make test` (share_fair) |
+| Shares after the weights change while traffic runs | worst error 0.2% | within 3% | `make test` (share_weights) |
+| A cluster that stops accepting, time to fenced | 1,067 cycles | within 2,048 | `make test` (share_isolation) |
+| Other clusters' rates after the fence | 0.59% to 0.87% | move by less than 2% | `make test` (share_isolation) |
+| SCAN payload on the injection link, 8 clusters admitted | 0.5387 flits a cycle | 8/9 (0.8889): not met | `make test` (share_fair) |
+| DMA reads outstanding | 16 | 16 | `make test` (job_all, pdma_reads_in_flight) |
+| Mutants of every unit | 29 killed, 1 proved equal, of 30 rows | all killed or proved equal | `make mutants` |
 
 `make synth` gave the cells and worst setup slack of each unit below, for
 the large build at the ASAP7 slow corner before placement (clk_i at 360 MHz,
@@ -96,20 +113,19 @@ TCK at 50 MHz). doc/synthesis.rst gives the constraints and paths.
 
 | Unit | Instances | Cells | Slack clk_i | Slack TCK |
 |---|---|---|---|---|
-| hw_access | 1 | 1,530 | 1,218 ps | 2,577 ps |
-| hw_sched | 1 | 27,130 | 378 ps | - |
-| hw_alloc | 1 | 34,224 | 152 ps | - |
-| hw_ni | 18 | 269,411 | 789 ps | - |
-| hw_rtr | 16 | 763,760 | 815 ps | - |
-| hw_scanhost | 16 | 71,584 | 227 ps | - |
-| hw_mbist | 16 | 80,576 | 866 ps | - |
-| hw_bira | 16 | 118,048 | 462 ps | - |
-| hw_lrc | 16 | 108,672 | 1,046 ps | - |
-| hw_hub, hw_tile glue and hw_top | 33 | 10,232 | 479 ps | 7,900 ps |
-| Total | | 1,485,167 | 152 ps | 2,577 ps |
+| hw_access | 1 | 1,664 | 1,216 ps | 2,579 ps |
+| hw_sched | 1 | 51,667 | 22 ps | - |
+| hw_pdma | 1 | 46,697 | 219 ps | - |
+| hw_alloc | 1 | 34,948 | 298 ps | - |
+| hw_ni | 18 | 264,708 | 1,100 ps | - |
+| hw_rtr | 16 | 764,640 | 855 ps | - |
+| hw_scanhost | 16 | 70,992 | 703 ps | - |
+| hw_mbist | 16 | 81,248 | 1,080 ps | - |
+| hw_bira | 16 | 117,696 | 514 ps | - |
+| hw_lrc | 16 | 107,872 | 960 ps | - |
+| hw_hub, hw_tile glue and hw_top | 33 | 9,982 | 1,228 ps | 7,900 ps |
+| Total | | 1,552,114 | 22 ps | 2,579 ps |
 
-The fairness and isolation targets are not measured yet, because weighted
-sharing, fencing and the pattern DMA are not built.
 
 ## Running
 
