@@ -159,21 +159,21 @@ module hw_hub
   // ==========================================================================
 
   // Jobs, packets and job events between the scheduler and the DMA
-  logic      [Clusters-1:0]      job_valid_vec;
-  logic      [Clusters-1:0][JobCostWidth-1:0] job_cost;
-  logic      [Clusters-1:0]      job_admit;
-  logic      [Clusters-1:0]      job_stop;
-  logic      [Clusters-1:0]      pkt_valid;
-  pdma_pkt_t [Clusters-1:0]      pkt_info;
-  logic                          take_valid;
-  logic      [ClusterWidth-1:0]  take_cluster;
-  logic                          dma_flit_valid;
-  logic                          dma_flit_ready;
-  pkt_flit_t                     dma_flit;
-  logic                          event_valid;
-  logic                          event_ready;
-  job_event_t                    job_event;
-  logic                          ctrl_scan_sent;
+  logic       [    Clusters-1:0]                   job_valid_vec;
+  logic       [    Clusters-1:0][JobCostWidth-1:0] job_cost;
+  logic       [    Clusters-1:0]                   job_admit;
+  logic       [    Clusters-1:0]                   job_stop;
+  logic       [    Clusters-1:0]                   pkt_valid;
+  pdma_pkt_t  [    Clusters-1:0]                   pkt_info;
+  logic                                            take_valid;
+  logic       [ClusterWidth-1:0]                   take_cluster;
+  logic                                            dma_flit_valid;
+  logic                                            dma_flit_ready;
+  pkt_flit_t                                       dma_flit;
+  logic                                            event_valid;
+  logic                                            event_ready;
+  job_event_t                                      job_event;
+  logic                                            ctrl_scan_sent;
 
   // The scheduler paces idle slots by the SCAN flits that leave the NI
   assign ctrl_scan_sent = ctrl_out_flit_o.valid && (ctrl_out_flit_o.flit.ctrl.vnet == VNET_SCAN);
