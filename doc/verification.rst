@@ -99,15 +99,17 @@ The build of ``tb_repair`` takes about 90 s for the small build and about
 250 s for the large one, which models every SRAM wrapper's repair register
 on the chain of each of its 16 clusters.
 
-``make test`` took 853 s on the 8-core machine of the last run, for 127
-tests in each simulator and 14 Verilator builds, while other work loaded the
-machine. This is over the 10-minute aim of a landing's CI, because every
-test runs in both simulators, as coverage will be read from Verilator. The
-longest items are the large build of ``tb_repair`` and its
-``repair_boot_large`` run of 426,291 cycles, about 260 s in Verilator. No
-test is left out of either simulator to shorten the run. The run used 64
-minutes of processor time, so a machine with 2 cores needs at least 32
-minutes for it.
+A rehearsal of the CI script on a clean clone with an empty home folder ran
+``make test`` in about 16 minutes on the 8-core machine, for 180 tests in
+each simulator and 23 Verilator builds: about 7 minutes in the team's
+simulator and 9 in Verilator. The whole script, with lint, synthesis lint,
+OpenOCD and mutants, took about 19 minutes. This is over the ten-minute aim
+of a landing's CI and within the half hour that applies once every unit runs
+at the top level. The longest items are the 200,000-cycle measurements of
+``tb_share`` (about 250 s each in Verilator) and ``repair_boot_large``. No
+test is left out of either simulator to shorten the run. The script used
+about 107 minutes of processor time, so a machine with 2 cores needs well
+over half an hour for it.
 
 3. Corner cases of the requirements
 ===================================
