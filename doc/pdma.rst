@@ -37,7 +37,8 @@ The unit is split into the modules listed below.
 Module                 Contents
 =====================  ===================================================================
 ``hw_pdma``            Unit top, take decode, interface assertions
-``hw_pdma_regs``       Register window, log ring registers, counts, interrupt events
+``hw_pdma_regs``       Register window, log ring registers, counts, interrupt events, with
+                       the answer register and write permission in ``hw_reg_answer``
 ``hw_pdma_ring``       Ring registers and job of one cluster: fetch, job offer, packet
                        offer, results, errors, end status, status write request, head
                        advance

@@ -37,7 +37,8 @@ The unit is split into the modules listed below.
 Module                   Contents
 =======================  ===================================================================
 ``hw_sched``             Unit top, host turn, class vectors, choice, interrupt events
-``hw_sched_regs``        Register decode, answer register, timeouts, budget and weights
+``hw_sched_regs``        Register decode, timeouts, budget and weights, with the answer
+                         register and write permission in ``hw_reg_answer``
 ``hw_sched_host``        Staging, commit check and pending packet of one host
 ``hw_sched_cluster``     Credits, outstanding commands, uncredited SCAN packets, host and
                          job candidates of one cluster

@@ -8,5 +8,6 @@ ${HW_ROOT}/rtl/common/hw_ram_1p.sv
 ${HW_ROOT}/rtl/common/hw_fifo.sv
 ${HW_ROOT}/rtl/common/hw_rr_arb.sv
 ${HW_ROOT}/rtl/common/hw_credit_cnt.sv
+${HW_ROOT}/rtl/common/hw_reg_answer.sv
 ${HW_ROOT}/rtl/common/hw_secded_enc.sv
 ${HW_ROOT}/rtl/common/hw_secded_dec.sv

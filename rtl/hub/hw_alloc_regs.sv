@@ -91,7 +91,7 @@ module hw_alloc_regs
   logic reserve_set;
   logic alloc_error_q;
   logic fuse_done_q;
-  reg_rsp_t rsp_d, rsp_q;
+  logic [RegDataWidth-1:0] read_word;
 
   // ==========================================================================
   // Decode
@@ -123,10 +123,6 @@ module hw_alloc_regs
 
   assign mapped = sel_status || sel_ctrl || sel_counts || sel_fuse || sel_setting || sel_active
       || sel_shadow || sel_state;
-
-  // hw_access refuses writes from a host without the lock, and the check is
-  // repeated here so that no write can bypass it
-  assign owner_write = req.valid && req.write && mapped && (req.host == lock_owner_i);
 
   // ==========================================================================
   // Writes
@@ -243,37 +239,44 @@ module hw_alloc_regs
   end
 
   always_comb begin
-    rsp_d       = '0;
-    rsp_d.error = req.valid && (!mapped || (req.write && (req.host != lock_owner_i)));
+    read_word = '0;
     if (req.valid && !req.write && mapped) begin
       unique case (1'b1)
-        sel_status: rsp_d.rdata = RegDataWidth'(status);
+        sel_status: read_word = RegDataWidth'(status);
         sel_counts:
-        rsp_d.rdata = {
+        read_word = {
           waiting_count_i[ByteCountWidth-1:0],
           stale_count_q,
           lost_count_i[ByteCountWidth-1:0],
           free_count_i[ByteCountWidth-1:0]
         };
-        sel_fuse: rsp_d.rdata = RegDataWidth'({verify_fail_count_q, programmed_count_q});
-        sel_setting: rsp_d.rdata = RegDataWidth'(staged_word);
-        sel_active: rsp_d.rdata = RegDataWidth'(active_word);
-        sel_shadow: rsp_d.rdata = RegDataWidth'(shadow_i[record_index]);
-        sel_state: rsp_d.rdata = state_word;
+        sel_fuse: read_word = RegDataWidth'({verify_fail_count_q, programmed_count_q});
+        sel_setting: read_word = RegDataWidth'(staged_word);
+        sel_active: read_word = RegDataWidth'(active_word);
+        sel_shadow: read_word = RegDataWidth'(shadow_i[record_index]);
+        sel_state: read_word = state_word;
         default: ;
       endcase
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q <= rsp_d;
-    end
-  end
-
-  assign reg_rsp_o = rsp_q;
+  // hw_access refuses writes from a host without the lock, and the check is
+  // repeated here so that no write can bypass it
+  hw_reg_answer #(
+      .DataWidth(RegDataWidth)
+  ) u_answer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (req.valid),
+      .write_i      (req.write),
+      .host_i       (req.host),
+      .lock_owner_i (lock_owner_i),
+      .mapped_i     (mapped),
+      .refused_i    (1'b0),
+      .rdata_i      (read_word),
+      .owner_write_o(owner_write),
+      .reg_rsp_o    (reg_rsp_o)
+  );
 
   // ==========================================================================
   // Assertions
@@ -284,6 +287,5 @@ module hw_alloc_regs
   `HW_ASSERT(AllocRegsWriteByOwner_A,
              commit_o || clear || setting_write_o |-> req.host == lock_owner_i)
   `HW_ASSERT(AllocRegsInWindow_A, req.valid |-> req.addr[RegAddrWidth-1] == 1'b1)
-  `HW_ASSERT_KNOWN(AllocRegsRspKnown_A, reg_rsp_o)
 
 endmodule

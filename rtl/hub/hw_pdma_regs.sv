@@ -57,7 +57,7 @@ module hw_pdma_regs
 
   reg_req_t req;
   logic aligned;
-  logic owner;
+  logic owner_write;
   logic [ClusterIndexWidth-1:0] cluster;
   logic [1:0] ring_word;
   logic in_rings;
@@ -89,7 +89,7 @@ module hw_pdma_regs
   logic [JobCountWidth-1:0] jobs_q;
   logic job_done_q;
   logic job_error_q;
-  reg_rsp_t rsp_d, rsp_q;
+  logic [RegDataWidth-1:0] read_word;
 
   // ==========================================================================
   // Decode
@@ -162,8 +162,7 @@ module hw_pdma_regs
     end
   end
 
-  assign owner       = (req.host == lock_owner_i);
-  assign write_ok    = req.valid && req.write && mapped && owner && !refused;
+  assign write_ok    = owner_write && !refused;
 
   // ==========================================================================
   // Writes
@@ -278,36 +277,41 @@ module hw_pdma_regs
   end
 
   always_comb begin
-    rsp_d       = '0;
-    rsp_d.error = req.valid && (!mapped || (req.write && (!owner || refused)));
+    read_word = '0;
     if (req.valid && !req.write && mapped) begin
       unique case (1'b1)
-        sel_status:    rsp_d.rdata = RegDataWidth'(status);
-        sel_counts:    rsp_d.rdata = RegDataWidth'(counts);
-        sel_jobs:      rsp_d.rdata = RegDataWidth'(jobs_q);
-        sel_log_base:  rsp_d.rdata = {log_base_q, LogLsb'(0)};
-        sel_log_size:  rsp_d.rdata = RegDataWidth'(log_size_q);
-        sel_log_head:  rsp_d.rdata = RegDataWidth'(log_head_q);
-        sel_log_tail:  rsp_d.rdata = RegDataWidth'(log_tail_i);
-        sel_dropped:   rsp_d.rdata = RegDataWidth'(log_dropped_i);
-        sel_ring_base: rsp_d.rdata = {base_i[cluster], DescLsb'(0)};
-        sel_ring_size: rsp_d.rdata = RegDataWidth'(size_i[cluster]);
-        sel_ring_tail: rsp_d.rdata = RegDataWidth'(tail_i[cluster]);
-        sel_ring_ctrl: rsp_d.rdata = RegDataWidth'(ctrl_i[cluster]);
+        sel_status:    read_word = RegDataWidth'(status);
+        sel_counts:    read_word = RegDataWidth'(counts);
+        sel_jobs:      read_word = RegDataWidth'(jobs_q);
+        sel_log_base:  read_word = {log_base_q, LogLsb'(0)};
+        sel_log_size:  read_word = RegDataWidth'(log_size_q);
+        sel_log_head:  read_word = RegDataWidth'(log_head_q);
+        sel_log_tail:  read_word = RegDataWidth'(log_tail_i);
+        sel_dropped:   read_word = RegDataWidth'(log_dropped_i);
+        sel_ring_base: read_word = {base_i[cluster], DescLsb'(0)};
+        sel_ring_size: read_word = RegDataWidth'(size_i[cluster]);
+        sel_ring_tail: read_word = RegDataWidth'(tail_i[cluster]);
+        sel_ring_ctrl: read_word = RegDataWidth'(ctrl_i[cluster]);
         default:       ;
       endcase
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q <= rsp_d;
-    end
-  end
-
-  assign reg_rsp_o = rsp_q;
+  hw_reg_answer #(
+      .DataWidth(RegDataWidth)
+  ) u_answer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (req.valid),
+      .write_i      (req.write),
+      .host_i       (req.host),
+      .lock_owner_i (lock_owner_i),
+      .mapped_i     (mapped),
+      .refused_i    (refused),
+      .rdata_i      (read_word),
+      .owner_write_o(owner_write),
+      .reg_rsp_o    (reg_rsp_o)
+  );
 
   // ==========================================================================
   // Assertions
@@ -328,6 +332,5 @@ module hw_pdma_regs
   `HW_ASSERT(PdmaRegsInWindow_A, req.valid |-> (window == 4'h6) || (window == 4'h7))
   `HW_ASSERT(PdmaRegsOneJobEnd_A, $onehot0(finish_i))
   `HW_ASSERT(PdmaRegsHeadInLog_A, (log_head_q == '0) || (log_head_q < log_size_q))
-  `HW_ASSERT_KNOWN(PdmaRegsRspKnown_A, reg_rsp_o)
 
 endmodule

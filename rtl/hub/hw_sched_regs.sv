@@ -89,7 +89,7 @@ module hw_sched_regs
   logic refused;
   logic value_refused;
 
-  reg_rsp_t rsp_d, rsp_q;
+  logic [RegDataWidth-1:0] read_word;
   logic [TimeoutWidth-1:0] timeout_q;
   logic [JobCostWidth-1:0] budget_q;
   logic [WeightWidth-1:0] host_weight_q;
@@ -140,10 +140,6 @@ module hw_sched_regs
       sel_host_weight || sel_job_timeout || sel_job_status || sel_fence_status || sel_data ||
       sel_commit || sel_inj_status || sel_cq_status || sel_cq_fields || sel_cq_info ||
       sel_cq_data || sel_cq_pop || sel_cl_status || sel_cl_weight || sel_cl_ctrl);
-
-  // hw_access already refuses writes from a host without the lock, and the
-  // check is repeated here so that no write can bypass it
-  assign owner_write = req.valid && req.write && mapped && (req.host == lock_owner_i);
 
   // ==========================================================================
   // Cluster entries
@@ -280,40 +276,47 @@ module hw_sched_regs
   end
 
   always_comb begin
-    rsp_d       = '0;
-    rsp_d.error = req.valid && (!mapped || (req.write && (req.host != lock_owner_i)) || refused);
+    read_word = '0;
     if (req.valid && !req.write && mapped) begin
       unique case (1'b1)
-        sel_sched_status: rsp_d.rdata = RegDataWidth'(sched_status_i);
-        sel_timeout:      rsp_d.rdata = RegDataWidth'(timeout_q);
-        sel_budget:       rsp_d.rdata = RegDataWidth'(budget_q);
-        sel_host_weight:  rsp_d.rdata = RegDataWidth'(host_weight_q);
-        sel_job_timeout:  rsp_d.rdata = RegDataWidth'(job_timeout_q);
-        sel_job_status:   rsp_d.rdata = RegDataWidth'(job_status_i);
-        sel_fence_status: rsp_d.rdata = {draining, fenced};
-        sel_data:         rsp_d.rdata = staged_word;
-        sel_inj_status:   rsp_d.rdata = RegDataWidth'(inj_status_i[host]);
-        sel_cq_status:    rsp_d.rdata = RegDataWidth'(cq_count_i);
-        sel_cq_fields:    rsp_d.rdata = (cq_count_i != '0) ? cq_head_i.fields : '0;
-        sel_cq_info:      rsp_d.rdata = (cq_count_i != '0) ? RegDataWidth'(cq_info) : '0;
-        sel_cq_data:      rsp_d.rdata = (cq_count_i != '0) ? cq_head_i.data : '0;
-        sel_cl_status:    rsp_d.rdata = RegDataWidth'(cluster_status);
-        sel_cl_weight:    rsp_d.rdata = RegDataWidth'(cluster_weight);
-        sel_cl_ctrl:      rsp_d.rdata = RegDataWidth'(cluster_ctrl);
+        sel_sched_status: read_word = RegDataWidth'(sched_status_i);
+        sel_timeout:      read_word = RegDataWidth'(timeout_q);
+        sel_budget:       read_word = RegDataWidth'(budget_q);
+        sel_host_weight:  read_word = RegDataWidth'(host_weight_q);
+        sel_job_timeout:  read_word = RegDataWidth'(job_timeout_q);
+        sel_job_status:   read_word = RegDataWidth'(job_status_i);
+        sel_fence_status: read_word = {draining, fenced};
+        sel_data:         read_word = staged_word;
+        sel_inj_status:   read_word = RegDataWidth'(inj_status_i[host]);
+        sel_cq_status:    read_word = RegDataWidth'(cq_count_i);
+        sel_cq_fields:    read_word = (cq_count_i != '0) ? cq_head_i.fields : '0;
+        sel_cq_info:      read_word = (cq_count_i != '0) ? RegDataWidth'(cq_info) : '0;
+        sel_cq_data:      read_word = (cq_count_i != '0) ? cq_head_i.data : '0;
+        sel_cl_status:    read_word = RegDataWidth'(cluster_status);
+        sel_cl_weight:    read_word = RegDataWidth'(cluster_weight);
+        sel_cl_ctrl:      read_word = RegDataWidth'(cluster_ctrl);
         default:          ;
       endcase
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q <= rsp_d;
-    end
-  end
-
-  assign reg_rsp_o = rsp_q;
+  // hw_access already refuses writes from a host without the lock, and the
+  // check is repeated here so that no write can bypass it
+  hw_reg_answer #(
+      .DataWidth(RegDataWidth)
+  ) u_answer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (req.valid),
+      .write_i      (req.write),
+      .host_i       (req.host),
+      .lock_owner_i (lock_owner_i),
+      .mapped_i     (mapped),
+      .refused_i    (refused),
+      .rdata_i      (read_word),
+      .owner_write_o(owner_write),
+      .reg_rsp_o    (reg_rsp_o)
+  );
 
   // ==========================================================================
   // Assertions
@@ -332,6 +335,5 @@ module hw_sched_regs
   `HW_ASSERT(RegsTimeoutLegal_A, timeout_q >= TimeoutWidth'(MinProgressTimeout))
   `HW_ASSERT(RegsWeightsLegal_A, host_weight_q != '0)
   `HW_ASSERT(RegsOneControl_A, $onehot0({host_fence_o, host_release_o}))
-  `HW_ASSERT_KNOWN(RegsRspKnown_A, reg_rsp_o)
 
 endmodule
