@@ -15,11 +15,12 @@ scan hosts shift the patterns through the scan chain models, and the DMA
 writes each job's status words and log records back to memory. Every job is
 checked through what lands in memory and what the registers show.
 
-The testbench holds a JTAG host and an APB host, the AXI memory model on
-``axi_req_o`` and ``axi_rsp_i``, the fuse macro model, and one cluster model
-and power switch per cluster. The memory model answers reads after 90 to 110
-cycles and writes after 20, and every ready and every new R or B beat of it
-comes with a chance of 70 percent each cycle. It is reset with ``rst_ni``,
+The testbench instantiates the top-level harness (Host Access Path
+Top-Level Tests, section 1.1), which holds the JTAG and APB hosts, the AXI
+memory model on ``axi_req_o`` and ``axi_rsp_i``, the fuse macro model, and
+one cluster model and power switch per cluster. The memory model answers
+reads after 90 to 110 cycles and writes after 20, and every ready and every
+new R or B beat of it comes with a chance of 70 percent each cycle. It is reset with ``rst_ni``,
 as AXI's ``ARESETn``. The scan chains are ready 85 to 100 percent of the
 cycles unless a test slows them. Every test starts the design from random
 register contents (``+RANDOM_INIT``).
@@ -31,7 +32,7 @@ listed below.
 ==========================  ===========================================================
 File                        Contents
 ==========================  ===========================================================
-``tb_job.sv``               hw_top, hosts, memory, fuse macro, clusters, test selection
+``tb_job.sv``               Harness, clock, reset, test selection
 ``tb_job_monitor.svh``      AXI monitor, job ends, scan shifts, outputs in reset
 ``tb_job_host.svh``         Register accesses, memory calls and cluster settings
 ``tb_job_steps.svh``        Ring and log models, posting, end-of-job scoreboard

@@ -102,11 +102,6 @@ testbenches take up to two minutes     section 2.1), and about 250 s for the lar
                                        through the processes described there. Verilator copies a task
                                        into every call, so a testbench that calls the models' tasks
                                        directly from many places builds for tens of minutes.
-Top-level testbenches model few SRAMs  ``tb_path`` instantiates at most 10 SRAM models per cluster, so
-                                       ``path_large_smoke`` tests SRAM 9 rather than 63. The large
-                                       build of ``tb_repair`` gives a cell model only to SRAM 1 of each
-                                       cluster and SRAM 63 of cluster 15. Every SRAM wrapper's repair
-                                       register is modelled on the chain.
 RAM wrapper's 128x64 macro path is    ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
 not simulated                          macro, whose model (dv/models) runs in every top-level test. Its
                                        128x64 mapping is used by no unit and has no model or test.
@@ -131,12 +126,6 @@ Log records dropped under slow writes  Failing results wait for the AXI write ch
                                        full, so a slow memory can cost log records.
 A cluster off at reset is not fenced   Power that is low from reset fences a cluster only once a job is
 until a job is ready                   ready for it. Until then its NI answers commands ABORTED.
-Top-level harnesses are repeated       ``tb_top``, ``tb_path``, ``tb_repair``, ``tb_job`` and
-                                       ``tb_share`` each instantiate hw_top with its host, memory and
-                                       cluster models. One shared harness could serve them.
-``tb_share`` observes internal nets    The link monitor reads hw_top's mesh and hub link nets and the
-                                       hub's hand-over signals by hierarchical names, so a rename
-                                       inside hw_top or hw_hub breaks the testbench.
 Allocator verify failure meeting a     The allocator tests plant fuse faults only while no request is in
 grant is not tested                    flight. A relocation takes the lowest free record in a cycle
                                        without a request, so the record it takes while grants stream in

@@ -5,15 +5,17 @@ Host-to-Cluster Path Test Plan
 1. Testbench
 ============
 
-The path testbench ``tb_path`` instantiates hw_top in either build with a
-JTAG host, an APB host and one cluster model per cluster. Every test drives
+The path testbench ``tb_path`` instantiates the top-level harness (Host
+Access Path Top-Level Tests, section 1.1) in either build, with a JTAG host,
+an APB host and one cluster model per cluster. Every test drives
 the main test path from a host register interface: packets are staged in
 ``INJ_DATA``, committed by ``INJ_COMMIT``, injected by the scheduler, carried
 by the routers to a cluster's network interface and executed by its register
 unit, scan host or MBIST. The answers are read back from the completion queue
 through ``CQ_STATUS``, ``CQ_INFO``, ``CQ_FIELDS``, ``CQ_DATA`` and
-``CQ_POP``. No pattern DMA job is used. The AXI, fuse and repair-chain pins
-are held idle and their units are not tested here.
+``CQ_POP``. No pattern DMA job is used. The fuse macro is left unanswered,
+so the allocator stays in its boot read and the repair caches stay idle, and
+the DMA, allocator and caches are not tested here.
 
 Expected values come from the reference model and from the Interface
 Specification alone. The RTL of the hub, the network interface, the routers
@@ -23,8 +25,7 @@ below.
 ==========================  ====================================================
 File                        Contents
 ==========================  ====================================================
-``tb_path.sv``              Design, hosts, cluster models, monitors, watchdog,
-                            test selection
+``tb_path.sv``              Harness, monitors, watchdog, test selection
 ``tb_path_host.svh``        Register access, injection, completion reads,
                             status sweeps, packet and cluster helpers
 ``tb_path_mbist.svh``       MBIST tests
@@ -96,9 +97,8 @@ Quiet                After the last answer: 4 CTRL and 4 SCAN credits and no
 3. Checks of the testbench
 ==========================
 
-The cluster models hold the first 10 SRAMs of each cluster, which is every
-SRAM that the tests address, and report an access to any other. A monitor
-counts MBIST runs on each cluster's SRAM test bus by the rising and
+The cluster models hold a cell model on every SRAM of every cluster. A
+monitor counts MBIST runs on each cluster's SRAM test bus by the rising and
 falling edges of ``test_en``. Another checks at every clock edge inside the
 fabric reset that every scan, SRAM and repair output, every AXI valid and the
 fuse request are zero and that ``PREADY`` is low. The cluster models report
@@ -200,7 +200,7 @@ Test                     Stimulus and checks
                          read their reset values, followed by scratch,
                          MBIST and scan traffic.
 ``large_smoke``          Large build only: ``BUILD``, ``NI_ID``, scratch,
-                         March C- on SRAM 9 and a scan run with one fault,
+                         March C- on SRAM 63 and a scan run with one fault,
                          all to cluster 15.
 =======================  ======================================================
 

@@ -12,14 +12,13 @@ asks the allocator for them over the mailbox, the allocator grants fuse
 records and programs them, and the cache loads the repair chain. A fabric
 reset then reads the records back from the fuse macro into the caches.
 
-The testbench holds a JTAG host and an APB host, one cluster model and one
-power switch per cluster, and a fuse macro model that keeps its contents
-across fabric resets. Each cluster model carries the whole repair chain of
-its build, one 40-bit wrapper per SRAM in SRAM order. SRAMs 0 and 1 of
-every cluster (SRAM 1 alone in the large build) and the last SRAM of the last
-cluster have cell models with stuck-at, transition and coupling defects
-behind their wrappers, and the other wrappers hold only their repair
-registers. The power switch raises power good 7.3 ns after it is switched on
+The testbench instantiates the top-level harness (Host Access Path
+Top-Level Tests, section 1.1), which holds a JTAG host and an APB host, one
+cluster model and one power switch per cluster, and a fuse macro model that
+keeps its contents across fabric resets. Each cluster model carries the whole
+repair chain of its build, one 40-bit wrapper per SRAM in SRAM order, and
+every SRAM has a cell model with stuck-at, transition and coupling defects
+behind its wrapper. The power switch raises power good 7.3 ns after it is switched on
 and drops it at once, between clock edges.
 
 Expected values come from the reference model and the Interface
@@ -31,8 +30,7 @@ state. The testbench is made of the files listed below.
 ==============================  ====================================================
 File                            Contents
 ==============================  ====================================================
-``tb_repair.sv``                hw_top, hosts, fuse macro, clusters, power
-                                switches, pin monitors, test selection
+``tb_repair.sv``                Harness, pin monitors, test selection
 ``tb_repair_host.svh``          Repair models, waits, settings, state checks
 ``tb_repair_tests.svh``         Boot, repair and reboot test and answer-time test
 ``tb_repair_cases.svh``         Directed cases
@@ -40,7 +38,7 @@ File                            Contents
 ``tb_repair.f``                 File list, used after ``rtl/hw_top.f``,
                                 ``dv/ref/ref.f``, ``dv/bfm/bfm.f`` and
                                 ``dv/models/models.f``
-``hw_repair_cluster_model.sv``  Cluster SRAMs and wrappers on the repair chain
+``hw_cluster_model.sv``         Cluster SRAMs and wrappers on the repair chain
 ``hw_power_switch.sv``          Cluster power switch
 ``hw_ref_repair.svh``           Analyser rules, cache model and report
                                 scoreboard, in ``hw_ref_pkg``
@@ -155,7 +153,7 @@ checks, so that Verilator expands their register accesses once.
 
 The cluster model reports a chain update after any number of shifts other
 than the chain length, a shift and update in one cycle, and an access to an
-SRAM without a cell model. Pin monitors check that every output is idle in
+SRAM that does not exist. Pin monitors check that every output is idle in
 reset, and that a cluster's scan, SRAM and repair outputs are idle from the
 fourth clock edge after its power good falls, which leaves room for the
 two-flop synchronizer.

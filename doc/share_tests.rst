@@ -14,7 +14,8 @@ timeout cases of the scheduler (Interface Specification, sections 10.4 and
 Interface Specification and from the reference model (scan scoreboard, March
 engine, hub register model). The RTL bodies are not read.
 
-The testbench contains the following parts:
+The testbench instantiates the top-level harness (Host Access Path
+Top-Level Tests, section 1.1), which contains the following parts:
 
 * hw_top, with the APB host, which makes every access, and the JTAG host,
   which only takes the TAP through its reset at power-up.
@@ -22,19 +23,19 @@ The testbench contains the following parts:
   fabric, with a read latency of 100 cycles.
 * A blank fuse macro model, so the allocator boots every cache empty.
 * For every cluster a power switch and a cluster model with the 16 scan
-  chains and cell models of SRAMs 0 and 1. The repair chain still takes its
-  full length of shifts, and the wrapper of SRAM ``s`` in the model holds the
-  word that the cache shifted for SRAM ``s``.
-* A link monitor on the controller's link into router (0,0), described in
-  section 2.1.
+  chains, a cell model on each of its 64 SRAMs and the whole repair chain.
+
+A link monitor on the controller's link into router (0,0), described in
+section 2.1, and the pin monitors are part of the testbench. The monitors
+take the mesh and hub links from the harness, whose probes are bound to the
+routers' flit and credit ports, so no monitor names a net inside hw_top.
 
 The files of the testbench are listed below.
 
 ============================  =====================================================
 File                          Contents
 ============================  =====================================================
-``tb_share.sv``               Design, hosts, memory, fuse macro, clusters, pin
-                              monitors, watchdog and test selection
+``tb_share.sv``               Harness, pin monitors, watchdog and test selection
 ``tb_share_monitor.sv``       Injection link monitor
 ``tb_share_jobs.svh``         Pattern block, rings, descriptors, job ends, scheduler
                               register helpers and the job step process
@@ -91,9 +92,7 @@ destination a cluster of the build.
 For the analysis of a missed figure the monitor also counts the idle link
 cycles, those of them in which an open packet's VC had no credit, the idle
 cycles between a tail and the next head and between the head and the tail of
-each packet. The testbench counts the flits handed from the DMA to the
-scheduler and from the scheduler to the controller's network interface, and
-the cycles in which each of these hand-overs was held.
+each packet.
 
 2.2 Figures
 -----------

@@ -27,29 +27,34 @@ as ``+seed=N``. A testbench runs its default sequence, or the one named by
 2.1 Cluster model
 -----------------
 
-``hw_cluster_model`` holds ``Srams`` SRAM models on one test bus, the repair
-chain through them in SRAM order and the scan chains. Its ports are listed
-below.
+``hw_cluster_model`` holds ``Srams`` SRAM cell arrays on one test bus, the
+wrappers' repair registers as one chain in SRAM order and the scan chains.
+Every SRAM of the build has its cells, in the unit tests and at the top
+level alike. Its ports are listed below.
 
-==================  ====  ========================  ==========================================
-Port                Dir   Type                      Description
-==================  ====  ========================  ==========================================
-``clk_i``           in    logic                     Fabric clock
-``pwr_i``           in    logic                     Power switch of the cluster
-``scan_req_i``      in    ``scan_req_t``            Scan port
-``scan_rsp_o``      out   ``scan_rsp_t``            Ready and last cells of the chains
-``sram_req_i``      in    ``sram_req_t``            SRAM test bus
-``sram_rdata_o``    out   logic [31:0]              Read data after the programmed latency
-``repair_req_i``    in    ``repair_req_t``          Repair chain shift, data and update
-``repair_data_o``   out   logic                     Repair chain return
-==================  ====  ========================  ==========================================
+====================  ====  ==========================  ==========================================
+Port                  Dir   Type                        Description
+====================  ====  ==========================  ==========================================
+``clk_i``             in    logic                       Fabric clock
+``pwr_i``             in    logic                       Power switch of the cluster
+``scan_req_i``        in    ``scan_req_t``              Scan port
+``scan_rsp_o``        out   ``scan_rsp_t``              Ready and last cells of the chains
+``sram_req_i``        in    ``sram_req_t``              SRAM test bus
+``sram_rdata_o``      out   logic [31:0]                Read data after the programmed latency
+``repair_req_i``      in    ``repair_req_t``            Repair chain shift, data and update
+``repair_data_o``     out   logic                       Repair chain return
+``repair_active_o``   out   ``repair_word_t`` [Srams]   Active repair word of each wrapper
+====================  ====  ==========================  ==========================================
 
 The testbench sets the geometry of each SRAM, the read latency of the
 cluster and the defects with the tasks ``set_geometry``, ``set_latency``,
 ``add_defect`` and ``clear_defects``. These must be called after time zero.
 Read data in a cycle without a returning read is random, so a sample at the
 wrong edge miscompares. A request without ``test_en`` and a request to a
-missing SRAM are reported as errors.
+missing SRAM are reported as errors. So is a chain update after any number of
+shifts other than the chain length (``Srams`` times 40), and a shift and an
+update in one cycle. ``forget_partial`` starts the count afresh after a
+fabric reset, which ends a load without a loss of power.
 
 When ``pwr_i`` falls, every output is held at zero, the SRAM contents become
 random, the repair registers clear at the next edge and the chains are
@@ -58,9 +63,10 @@ refilled with random bits.
 2.2 SRAM model
 --------------
 
-``hw_sram_model`` stores 1,024 rows of 8 words of 32 bits, two spare rows
-and two spare columns. A read at edge ``n`` is returned for the sample at
-edge ``n + L``. The defect kinds are listed below. Each names one main-array
+The class ``hw_sram_cells`` (``hw_sram_pkg``) stores 1,024 rows of 8 words
+of 32 bits, two spare rows and two spare columns. A main word takes a random
+value at its first access after power-up. The cluster model returns a read
+at edge ``n`` for the sample at edge ``n + L``. The defect kinds are listed below. Each names one main-array
 cell by row, column and bit.
 
 ==================  ============================================================

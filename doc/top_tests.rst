@@ -7,13 +7,14 @@ Host Access Path Top-Level Tests
 
 The testbench ``tb_top`` drives hw_top from a JTAG host and an APB host and
 checks every answer against the hub part of the transaction-level reference
-model. The clusters, the AXI slave and the fuse macro are held idle: power
-good high, scan ready low, SRAM read data, repair data and fuse
-acknowledge zero. The expected values come from the Interface
-Specification (sections 3, 4, 9 and 11) and no design internals are read.
-``tb_top`` takes the build parameters of hw_top (``MeshX``, ``MeshY``,
-``Srams``, ``FuseRecords``) and passes them down, so both builds are run
-from one testbench by parameter overrides.
+model. It instantiates the top-level harness (section 1.1) with the fuse
+macro left unanswered, so the allocator stays in its boot read and the
+repair caches stay idle, and no test sends a packet to a cluster. The
+expected values come from the Interface Specification (sections 3, 4, 9
+and 11) and no design internals are read. ``tb_top`` takes the build
+parameters of hw_top (``MeshX``, ``MeshY``, ``Srams``, ``FuseRecords``) and
+passes them down, so both builds are run from one testbench by parameter
+overrides.
 
 The fabric clock runs at 2.78 ns. TCK runs at 20 ns by default with its
 edges 333 ps off the fabric grid, a ratio of 7.19 that walks the phase of
@@ -25,18 +26,79 @@ and ends with ``$finish``.
 
 The testbench is made of the files listed below.
 
-============================  =====================================================
-File                          Contents
-============================  =====================================================
-``dv/top/tb_top.sv``          hw_top, both hosts, clocks, resets, checks, watchdog
-``dv/top/tb_top_access.svh``  TAP, register, lock, same-cycle and interrupt tests
-``dv/top/tb_top_reset.svh``   Reset tests and the random-start smoke test
-``dv/top/tb_top.f``           File list of the testbench
-``dv/bfm/hw_jtag_host.sv``    JTAG host
-``dv/bfm/hw_apb_host.sv``     APB host
-``dv/bfm/bfm.f``              File list of the hosts
-``dv/ref/hw_ref_hub.svh``     Hub register file, lock and interrupt model
-============================  =====================================================
+================================  =====================================================
+File                              Contents
+================================  =====================================================
+``dv/top/tb_top.sv``              Harness, clocks, resets, checks, watchdog
+``dv/top/tb_top_access.svh``      TAP, register, lock, same-cycle and interrupt tests
+``dv/top/tb_top_reset.svh``       Reset tests and the random-start smoke test
+``dv/top/tb_top.f``               File list of the testbench
+``dv/top/hw_top_harness.sv``      Top-level harness
+``dv/top/tb_harness_pins.svh``    Harness instance and its pins, in every testbench
+``dv/top/hw_harness_pkg.sv``      Cluster model settings and the sampled links
+``dv/top/hw_rtr_probe.sv``        Probe bound to every router's flit and credit ports
+``dv/top/hw_tile_probe.sv``       Probe bound to every tile's fence and chain status
+``dv/bfm/hw_jtag_host.sv``        JTAG host
+``dv/bfm/hw_apb_host.sv``         APB host
+``dv/bfm/bfm.f``                  File list of the hosts
+``dv/ref/hw_ref_hub.svh``         Hub register file, lock and interrupt model
+================================  =====================================================
+
+1.1 Top-level harness
+---------------------
+
+Every top-level testbench (``tb_top``, ``tb_path``, ``tb_repair``, ``tb_job``
+and ``tb_share``) instantiates one harness, ``hw_top_harness``, which holds
+hw_top with everything on its pins. The testbench keeps the clock, the
+fabric reset, the power switch controls and the checks. The harness takes
+the parameters listed below.
+
+===============  ==============  ============================================================
+Parameter        Default         Meaning
+===============  ==============  ============================================================
+``MeshX``        2               Mesh columns
+``MeshY``        2               Mesh rows
+``Srams``        16              SRAMs of each cluster
+``FuseRecords``  32              Records of the fuse store
+``MaxDefects``   16              Defects that each SRAM model holds
+``FuseIdle``     0               1 leaves the fuse macro unanswered (``tb_top``, ``tb_path``)
+===============  ==============  ============================================================
+
+The harness contains the following models:
+
+* the JTAG host (``u_jtag``) and the APB host (``u_apb``),
+* the AXI memory (``u_mem``), reset with the fabric, with a read latency of
+  100 cycles and a write latency of 20,
+* the fuse macro (``u_fuse``), blank and kept across fabric resets,
+* for every cluster a power switch and a cluster model with a cell model on
+  every SRAM, the whole repair chain and the 16 scan chains.
+
+The memory and the cluster models are clocked from the third edge inside
+the power-up reset, so that outputs that start from random values are reset
+first. A fabric reset ends a repair chain load in the cluster models without
+power loss, so the next load counts its shifts afresh. The testbench sets
+the cluster models through a queue of settings per cluster, applied at the
+next falling edge, and reads their bus and chain errors, scan counts, chain
+cells and repair words from the harness.
+
+The harness shows every pin of hw_top to the testbench, and the links that
+the monitors need. These are taken by probes bound to the flit and credit
+ports of every router and to the fence and chain status ports of every
+tile, which sample them at each falling edge, so no monitor names a net
+inside hw_top. The links shown are listed below.
+
+====================  ========================================================
+Port                  Link
+====================  ========================================================
+``ctrl_flit_o``       Controller to router (0,0) west
+``ctrl_credit_o``     Credits of router (0,0) west to the controller
+``ctrl_in_flit_o``    Router (0,0) west to the controller
+``alloc_in_flit_o``   Router (0,0) south to the allocator
+``alloc_out_flit_o``  Allocator to router (0,0) south
+``tile_out_flit_o``   Every output port of every router
+``fence_o``           Fence of every tile
+``chain_loaded_o``    Repair chain loaded, of every tile
+====================  ========================================================
 
 2. Host models
 ==============

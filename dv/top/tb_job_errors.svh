@@ -316,7 +316,7 @@ task automatic test_reset();
   irq_error_due = 1'b0;
   counts_cleared();
   repeat (20) @(posedge clk);
-  check(!u_mem.first_transfer_after_reset_seen, "AXI transfer before the rings were programmed");
+  check(!u_harness.u_mem.first_transfer_after_reset_seen, "AXI transfer before the rings were programmed");
   reg_expect(REG_LOCK, 32'h0, 32'h3, "LOCK after reset");
   reg_expect(REG_PDMA_STATUS, 32'd0, 32'h003F_1F1F, "PDMA_STATUS after reset");
   reg_expect(REG_PDMA_JOBS, 32'd0, 32'h0000_FFFF, "PDMA_JOBS after reset");
@@ -347,7 +347,7 @@ task automatic test_reset();
   end
   enable_all();
   wait_all();
-  check(u_mem.first_transfer_after_reset_seen, "no AXI transfer after the reset");
+  check(u_harness.u_mem.first_transfer_after_reset_seen, "no AXI transfer after the reset");
   check_all();
   for (int c = 0; c < Clusters; c++) check_chains(c);
 endtask

@@ -186,30 +186,30 @@ initial begin : mem_process
     case (mem_kind)
       MEM_WRITE_JOB: begin
         for (int w = 0; w < int'(JobDescWords); w++) begin
-          u_mem.write32(mem_job.desc_addr + 32'(4 * w), mem_job.words[w]);
+          u_harness.u_mem.write32(mem_job.desc_addr + 32'(4 * w), mem_job.words[w]);
         end
         if (mem_job.form == JOB_FORM_GOOD) begin
           for (int unsigned i = 0; i < mem_job.slices(); i++) begin
             slice = mem_job.slice_word(i);
-            u_mem.write32(mem_job.data_addr + 32'(8 * i), slice[31:0]);
-            u_mem.write32(mem_job.data_addr + 32'(8 * i + 4), slice[63:32]);
+            u_harness.u_mem.write32(mem_job.data_addr + 32'(8 * i), slice[31:0]);
+            u_harness.u_mem.write32(mem_job.data_addr + 32'(8 * i + 4), slice[63:32]);
           end
         end
       end
       MEM_READ_WORDS: begin
         mem_words.delete();
         for (int unsigned i = 0; i < mem_count; i++) begin
-          u_mem.read32(mem_addr + 32'(4 * i), word);
+          u_harness.u_mem.read32(mem_addr + 32'(4 * i), word);
           mem_words.push_back(word);
         end
       end
-      MEM_WRITE_WORD:     u_mem.write32(mem_addr, mem_words[0]);
-      MEM_READ_LATENCY:   u_mem.set_read_latency(mem_count);
-      MEM_READY_CHANCE:   u_mem.set_ready_chance(mem_count);
-      MEM_ADD_ERROR:      u_mem.add_error(mem_addr, mem_addr_hi, mem_resp, mem_is_write);
-      MEM_CLEAR_ERRORS:   u_mem.clear_errors();
-      MEM_READS_TOUCHING: mem_count = u_mem.reads_touching(mem_addr, mem_addr_hi);
-      default:            u_mem.clear_counters();
+      MEM_WRITE_WORD:     u_harness.u_mem.write32(mem_addr, mem_words[0]);
+      MEM_READ_LATENCY:   u_harness.u_mem.set_read_latency(mem_count);
+      MEM_READY_CHANCE:   u_harness.u_mem.set_ready_chance(mem_count);
+      MEM_ADD_ERROR:      u_harness.u_mem.add_error(mem_addr, mem_addr_hi, mem_resp, mem_is_write);
+      MEM_CLEAR_ERRORS:   u_harness.u_mem.clear_errors();
+      MEM_READS_TOUCHING: mem_count = u_harness.u_mem.reads_touching(mem_addr, mem_addr_hi);
+      default:            u_harness.u_mem.clear_counters();
     endcase
     mem_returns++;
   end
@@ -287,7 +287,7 @@ task automatic cluster_op(input int unsigned cluster, input cluster_op_e kind,
   op.first  = first;
   op.second = second;
   op.third  = third;
-  cluster_ops[cluster].push_back(op);
+  u_harness.cluster_ops[cluster].push_back(op);
 endtask
 
 task automatic cluster_settle();

@@ -571,13 +571,13 @@ task automatic do_check_chains(input int unsigned cluster);
   cluster_settle();
   mismatches = 0;
   for (int unsigned i = 0; i < job.length; i++) begin
-    if (chain_cells[cluster][i] !== job.final_cell(i)) mismatches++;
+    if (u_harness.chain_cells[cluster][i] !== job.final_cell(i)) mismatches++;
   end
   check(mismatches == 0, $sformatf("cluster %0d: %0d of %0d chain positions differ after %s",
                                    cluster, mismatches, job.length, job.name));
   if (captures_known[cluster]) begin
-    check(chain_captures[cluster] == capture_base[cluster],
-          $sformatf("cluster %0d: %0d captures, want %0d", cluster, chain_captures[cluster],
+    check(u_harness.scan_captures[cluster] == capture_base[cluster],
+          $sformatf("cluster %0d: %0d captures, want %0d", cluster, u_harness.scan_captures[cluster],
                     capture_base[cluster]));
   end
 endtask
@@ -600,7 +600,7 @@ task automatic do_diagnose(input int unsigned cluster);
     reg_read(REG_CL_CTRL + 12'(4 * c), control, "CL_CTRL");
     reg_read(REG_CL_STATUS + 12'(4 * c), status, "CL_STATUS");
     note($sformatf("cluster %0d: RING_CTRL %08h CL_CTRL %08h CL_STATUS %08h, %0d shifts, %0d captures",
-                   c, ring, control, status, pin_shifts[c], chain_captures[c]));
+                   c, ring, control, status, pin_shifts[c], u_harness.scan_captures[c]));
     for (int i = 0; i < ring_posted[c].size(); i++) begin
       number = job_number(ring_posted[c][i]);
       note($sformatf("  %s: %0d descriptor reads, %0d data reads of %0d, ended %0b",

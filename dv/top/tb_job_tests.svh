@@ -76,11 +76,11 @@ task automatic measure_reads(input string where);
   logic [31:0] value;
   reg_read(REG_PDMA_STATUS, value, "PDMA_STATUS");
   $display("MEASURE reads_outstanding_max = %0d (target 16) %s: memory model %0d, PDMA_STATUS %0d, pins %0d",
-           u_mem.reads_outstanding_max, where, u_mem.reads_outstanding_max, value[12:8],
+           u_harness.u_mem.reads_outstanding_max, where, u_harness.u_mem.reads_outstanding_max, value[12:8],
            axi_reads_max);
-  check(32'(value[12:8]) == axi_reads_max && u_mem.reads_outstanding_max == axi_reads_max,
+  check(32'(value[12:8]) == axi_reads_max && u_harness.u_mem.reads_outstanding_max == axi_reads_max,
         $sformatf("most reads outstanding: PDMA_STATUS %0d, memory model %0d, pins %0d",
-                  value[12:8], u_mem.reads_outstanding_max, axi_reads_max));
+                  value[12:8], u_harness.u_mem.reads_outstanding_max, axi_reads_max));
 endtask
 
 // ============================================================================
@@ -138,7 +138,7 @@ task automatic run_reg_ops(input reg_op_t ops[$]);
       REG_OP_CLAIM:    claim();
       default: begin
         repeat (ops[i].value) @(posedge clk);
-        check(u_mem.reads_issued == 0, $sformatf("%0d reads from empty rings", u_mem.reads_issued));
+        check(u_harness.u_mem.reads_issued == 0, $sformatf("%0d reads from empty rings", u_harness.u_mem.reads_issued));
       end
     endcase
   end

@@ -600,7 +600,7 @@ task automatic cluster_op(input int unsigned cluster, input cluster_op_e kind,
   op.second = second;
   op.third  = third;
   op.defect = defect;
-  cluster_ops[cluster].push_back(op);
+  u_harness.cluster_ops[cluster].push_back(op);
 endtask
 
 // Settings take effect at the next falling edge

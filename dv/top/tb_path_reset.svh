@@ -303,8 +303,8 @@ task automatic jtag_read_retry(input logic [11:0] addr, output logic [31:0] rdat
   jtag_status_e status;
   int unsigned  saved_polls;
   int unsigned  busy;
-  saved_polls      = u_jtag.max_polls;
-  u_jtag.max_polls = 4;
+  saved_polls      = u_harness.u_jtag.max_polls;
+  u_harness.u_jtag.max_polls = 4;
   busy             = 0;
   for (int attempt = 0; attempt < 24; attempt++) begin
     jtag_fabric_start(1'b0, addr, '0);
@@ -313,7 +313,7 @@ task automatic jtag_read_retry(input logic [11:0] addr, output logic [31:0] rdat
     if (status != JTAG_BUSY) break;
     busy++;
   end
-  u_jtag.max_polls = saved_polls;
+  u_harness.u_jtag.max_polls = saved_polls;
   note($sformatf("%s: JTAG read after TAP reset answered %s after %0d BUSY", what,
                  status.name(), busy));
   check(status == JTAG_OK, $sformatf("%s: JTAG read after TAP reset ended %s", what,
@@ -467,7 +467,7 @@ task automatic test_large_smoke();
   string          problem;
 
   cluster = Clusters - 1;
-  sram    = ModelSrams - 1;
+  sram    = Srams - 1;
   foreach (none[i]) none[i] = '0;
   check(MeshX == 4 && MeshY == 4 && Srams == 64, "large_smoke needs the large build");
   host_read(HOST_APB, REG_BUILD, value, "BUILD");

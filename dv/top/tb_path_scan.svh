@@ -38,9 +38,9 @@ task automatic test_scan_multi();
   for (int k = 0; k < 3; k++) begin
     check(runs[k].all_results_seen(), $sformatf("cluster %0d: %0d of %0d results", targets[k],
                                                 runs[k].next_result, runs[k].patterns));
-    check(cluster_captures[targets[k]] == counts[k],
+    check(u_harness.scan_captures[targets[k]] == counts[k],
           $sformatf("cluster %0d: %0d captures, expected %0d", targets[k],
-                    cluster_captures[targets[k]], counts[k]));
+                    u_harness.scan_captures[targets[k]], counts[k]));
   end
   check(runs[1].fail_patterns == 2 && runs[0].fail_patterns == 0 && runs[2].fail_patterns == 0,
         "scoreboard fail counts differ from the planted faults");
@@ -62,7 +62,7 @@ task automatic test_scan_multi();
     packets.push_back(read_reg(targets[0], cluster_reg(UNIT_SCAN, CREG_SCAN_STATUS), 32'h0,
                                32'h0000_0003));
     run_packets(HOST_APB, packets);
-    check(cluster_captures[targets[0]] == counts[0], "refused scan packets moved the chains");
+    check(u_harness.scan_captures[targets[0]] == counts[0], "refused scan packets moved the chains");
   end
 
   scan_credit_limit(2 % Clusters);

@@ -8,6 +8,7 @@ module tb_repair
   import hw_pkg::*;
   import hw_reg_pkg::*;
   import hw_ref_pkg::*;
+  import hw_harness_pkg::*;
 #(
   parameter int unsigned MeshX       = 2,
   parameter int unsigned MeshY       = 2,
@@ -16,15 +17,7 @@ module tb_repair
 );
 
   localparam int unsigned Clusters = MeshX * MeshY;
-
-  // Cell models sit at SRAMs 0 and 1 of each cluster (SRAM 1 alone in the
-  // large build, to keep its Verilator build short) and at the last SRAM of
-  // the last cluster. Every other wrapper holds only its repair registers,
-  // so the chain has its full length.
-  localparam int unsigned FirstModel = (Srams > SmallSrams) ? 1 : 0;
-  localparam int unsigned LowSrams   = (Srams > SmallSrams) ? 1 : 2;
-  localparam int unsigned HighSrams  = 1;
-  localparam int unsigned MaxDefects = 10;
+  localparam bit FuseIdle = 1'b0;
 
   // Fabric clock of 2.78 ns on a 1.39 ns grid of edges
   localparam longint ClkHalfPs = 1390;
@@ -72,212 +65,11 @@ module tb_repair
   end
 
   // ==========================================================================
-  // Design under test
+  // Design under test, hosts and models
   // ==========================================================================
 
-  logic                              tck;
-  logic                              trst_n;
-  logic                              tms;
-  logic                              tdi;
-  logic                              tdo;
-  logic                              tdo_oe;
-  logic                              psel;
-  logic                              penable;
-  logic                              pwrite;
-  logic        [              11:0]  paddr;
-  logic        [              31:0]  pwdata;
-  logic        [               3:0]  pstrb;
-  logic        [               2:0]  pprot;
-  logic        [              31:0]  prdata;
-  logic                              pready;
-  logic                              pslverr;
-  axi_req_t                          axi_req;
-  axi_rsp_t                          axi_rsp;
-  logic                              irq;
-  fuse_req_t                         fuse_req;
-  fuse_rsp_t                         fuse_rsp;
-  logic        [  Clusters-1:0]      pwr_ok;
-  scan_req_t   [  Clusters-1:0]      scan_req;
-  scan_rsp_t   [  Clusters-1:0]      scan_rsp;
-  sram_req_t   [  Clusters-1:0]      sram_req;
-  logic        [  Clusters-1:0][31:0] sram_rdata;
-  repair_req_t [  Clusters-1:0]      repair_req;
-  logic        [  Clusters-1:0]      repair_data;
-
-  // No pattern DMA job runs in these tests
-  assign axi_rsp = '0;
-
-  hw_top #(
-    .MeshX      (MeshX),
-    .MeshY      (MeshY),
-    .Srams      (Srams),
-    .FuseRecords(FuseRecords)
-  ) u_dut (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .test_mode_i  (1'b0),
-    .tck_i        (tck),
-    .trst_ni      (trst_n),
-    .tms_i        (tms),
-    .tdi_i        (tdi),
-    .tdo_o        (tdo),
-    .tdo_oe_o     (tdo_oe),
-    .psel_i       (psel),
-    .penable_i    (penable),
-    .pwrite_i     (pwrite),
-    .paddr_i      (paddr),
-    .pwdata_i     (pwdata),
-    .pstrb_i      (pstrb),
-    .pprot_i      (pprot),
-    .prdata_o     (prdata),
-    .pready_o     (pready),
-    .pslverr_o    (pslverr),
-    .axi_req_o    (axi_req),
-    .axi_rsp_i    (axi_rsp),
-    .irq_o        (irq),
-    .fuse_req_o   (fuse_req),
-    .fuse_rsp_i   (fuse_rsp),
-    .pwr_ok_i     (pwr_ok),
-    .scan_req_o   (scan_req),
-    .scan_rsp_i   (scan_rsp),
-    .sram_req_o   (sram_req),
-    .sram_rdata_i (sram_rdata),
-    .repair_req_o (repair_req),
-    .repair_data_i(repair_data)
-  );
-
-  // ==========================================================================
-  // Hosts
-  // ==========================================================================
-
-  hw_jtag_host u_jtag (
-    .tck_o   (tck),
-    .trst_no (trst_n),
-    .tms_o   (tms),
-    .tdi_o   (tdi),
-    .tdo_i   (tdo),
-    .tdo_oe_i(tdo_oe)
-  );
-
-  hw_apb_host u_apb (
-    .clk_i    (clk),
-    .psel_o   (psel),
-    .penable_o(penable),
-    .pwrite_o (pwrite),
-    .paddr_o  (paddr),
-    .pwdata_o (pwdata),
-    .pstrb_o  (pstrb),
-    .pprot_o  (pprot),
-    .prdata_i (prdata),
-    .pready_i (pready),
-    .pslverr_i(pslverr)
-  );
-
+  `include "tb_harness_pins.svh"
   `include "tb_top_hosts.svh"
-
-  // ==========================================================================
-  // Fuse macro, kept across fabric resets
-  // ==========================================================================
-
-  hw_fuse_model #(
-    .Records(FuseRecords)
-  ) u_fuse (
-    .clk_i      (clk),
-    .host_rst_ni(rst_n),
-    .fuse_req_i (fuse_req),
-    .fuse_rsp_o (fuse_rsp)
-  );
-
-  // ==========================================================================
-  // Clusters and their power switches
-  // ==========================================================================
-
-  // The first names are those the shared host steps use
-  typedef enum int unsigned {
-    CL_OP_LATENCY,
-    CL_OP_GEOMETRY,
-    CL_OP_DEFECT,
-    CL_OP_CLEAR_DEFECTS,
-    CL_OP_SCAN_LENGTH,
-    CL_OP_SCAN_READY,
-    CL_OP_SCAN_HOLD,
-    CL_OP_SCAN_FAULT,
-    CL_OP_SCAN_CLEAR,
-    CL_OP_SNAPSHOT,
-    CL_OP_FORGET_PARTIAL
-  } cluster_op_e;
-
-  typedef struct {
-    cluster_op_e  kind;
-    int unsigned  first;
-    int unsigned  second;
-    int unsigned  third;
-    sram_defect_t defect;
-  } cluster_op_t;
-
-  // Settings for each cluster model, applied at the next falling edge
-  cluster_op_t  cluster_ops[Clusters][$];
-  int unsigned  cluster_bus_errors[Clusters];
-  int unsigned  cluster_chain_errors[Clusters];
-  string        cluster_chain_error[Clusters];
-  int unsigned  cluster_loads[Clusters];
-  int unsigned  cluster_last_ones[Clusters];
-  int unsigned  cluster_shifts[Clusters];
-
-  // Wrapper repair registers as last copied from the models
-  repair_word_t active_words[Clusters][Srams];
-
-  logic [Clusters-1:0] power_on;
-
-  initial power_on = '1;
-
-  for (genvar c = 0; c < Clusters; c++) begin : g_cluster
-    hw_power_switch u_switch (
-      .on_i    (power_on[c]),
-      .pwr_ok_o(pwr_ok[c])
-    );
-
-    hw_repair_cluster_model #(
-      .Srams     (Srams),
-      .FirstModel(FirstModel),
-      .LowSrams  (LowSrams),
-      .HighSrams ((c == Clusters - 1) ? HighSrams : 0),
-      .MaxDefects(MaxDefects)
-    ) u_model (
-      .clk_i        (clk),
-      .pwr_i        (pwr_ok[c]),
-      .scan_req_i   (scan_req[c]),
-      .scan_rsp_o   (scan_rsp[c]),
-      .sram_req_i   (sram_req[c]),
-      .sram_rdata_o (sram_rdata[c]),
-      .repair_req_i (repair_req[c]),
-      .repair_data_o(repair_data[c])
-    );
-
-    always @(negedge clk) begin
-      cluster_op_t op;
-      while (cluster_ops[c].size() != 0) begin
-        op = cluster_ops[c].pop_front();
-        case (op.kind)
-          CL_OP_LATENCY:        u_model.set_latency(op.first);
-          CL_OP_GEOMETRY:       u_model.set_geometry(op.first, op.second, op.third);
-          CL_OP_DEFECT:         u_model.add_defect(op.first, op.defect);
-          CL_OP_CLEAR_DEFECTS:  u_model.clear_defects();
-          CL_OP_FORGET_PARTIAL: u_model.forget_partial();
-          CL_OP_SNAPSHOT: begin
-            for (int s = 0; s < Srams; s++) active_words[c][s] = u_model.active_repair(s);
-          end
-          default: ;
-        endcase
-      end
-      cluster_bus_errors[c]   = u_model.bus_errors;
-      cluster_chain_errors[c] = u_model.chain_errors;
-      cluster_chain_error[c]  = u_model.first_chain_error;
-      cluster_loads[c]        = u_model.loads;
-      cluster_last_ones[c]    = u_model.last_ones;
-      cluster_shifts[c]       = u_model.shifts;
-    end
-  end
 
   // ==========================================================================
   // Probes of the caches' mailbox streams, for the answer-time monitor
@@ -291,12 +83,12 @@ module tb_repair
   pkt_flit_t [Clusters-1:0] lrc_rsp_flit;
 
   for (genvar c = 0; c < Clusters; c++) begin : g_probe
-    assign lrc_req_valid[c] = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_valid_o;
-    assign lrc_req_ready[c] = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_ready_i;
-    assign lrc_req_flit[c]  = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_flit_o;
-    assign lrc_rsp_valid[c] = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_valid_i;
-    assign lrc_rsp_ready[c] = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_ready_o;
-    assign lrc_rsp_flit[c]  = u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_flit_i;
+    assign lrc_req_valid[c] = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_valid_o;
+    assign lrc_req_ready[c] = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_ready_i;
+    assign lrc_req_flit[c]  = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_flit_o;
+    assign lrc_rsp_valid[c] = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_valid_i;
+    assign lrc_rsp_ready[c] = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_ready_o;
+    assign lrc_rsp_flit[c]  = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_flit_i;
   end
 
   tb_repair_latency #(
@@ -466,7 +258,7 @@ module tb_repair
     repair_init();
 
     // Both resets at power-up, outputs checked idle by the monitor
-    u_jtag.trst_assert();
+    u_harness.u_jtag.trst_assert();
     repeat (8) @(posedge clk);
     #(real'(ClkHalfPs) / 1000.0);
     rst_n = 1'b1;
@@ -490,19 +282,13 @@ module tb_repair
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
     // Whole-run checks
-    for (int c = 0; c < Clusters; c++) begin
-      check(cluster_bus_errors[c] == 0,
-            $sformatf("cluster %0d: %0d SRAM bus errors", c, cluster_bus_errors[c]));
-      check(cluster_chain_errors[c] == 0,
-            $sformatf("cluster %0d: %0d repair chain errors, first: %s", c,
-                      cluster_chain_errors[c], cluster_chain_error[c]));
-    end
+    check(u_harness.model_errors() == "", $sformatf("cluster models:%s", u_harness.model_errors()));
     check(path.unexpected == 0, $sformatf("%0d unexpected completion entries", path.unexpected));
-    check(u_fuse.protocol_errors == 0,
-          $sformatf("%0d fuse interface protocol errors", u_fuse.protocol_errors));
-    if (u_jtag.protocol_errors != 0 || u_apb.timeouts != 0) begin
-      fail($sformatf("%0d JTAG protocol errors, %0d APB time-outs", u_jtag.protocol_errors,
-                     u_apb.timeouts));
+    check(u_harness.u_fuse.protocol_errors == 0,
+          $sformatf("%0d fuse interface protocol errors", u_harness.u_fuse.protocol_errors));
+    if (u_harness.u_jtag.protocol_errors != 0 || u_harness.u_apb.timeouts != 0) begin
+      fail($sformatf("%0d JTAG protocol errors, %0d APB time-outs", u_harness.u_jtag.protocol_errors,
+                     u_harness.u_apb.timeouts));
     end
     if (errors == 0 && checks == 0) fail("no check ran");
 

@@ -233,7 +233,7 @@ task automatic test_power_shift();
         "the wrappers were updated by the load that power cut");
   cluster_op(cluster, CL_OP_SNAPSHOT);
   cluster_settle();
-  check(active_words[cluster][sram] == '0, "wrapper repair register kept without power");
+  check(u_harness.active_words[cluster][sram] == '0, "wrapper repair register kept without power");
 
   // The pending load runs on power-up, and only then is the cluster ACTIVE
   power_up(cluster);
@@ -246,9 +246,9 @@ task automatic test_power_shift();
   packets.push_back(lrc_cmd_packet(cluster, LRC_OP_RELOAD, STATUS_OK));
   run_packets(HOST_APB, packets);
   wait_lrc_idle(HOST_APB, one_cluster(cluster));
-  check(cluster_last_ones[cluster] == $countones(lrc[cluster].chain_word(sram)),
+  check(u_harness.chain_last_ones[cluster] == $countones(lrc[cluster].chain_word(sram)),
         $sformatf("cluster %0d: %0d ones came back from the chain, the loaded words hold %0d",
-                  cluster, cluster_last_ones[cluster],
+                  cluster, u_harness.chain_last_ones[cluster],
                   $countones(lrc[cluster].chain_word(sram))));
   check_state(HOST_APB, "after RELOAD");
   pass_run(HOST_APB, cluster, sram, 4, 2);

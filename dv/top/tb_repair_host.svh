@@ -168,10 +168,10 @@ task automatic fabric_reset(input int unsigned low_cycles = 16);
   fuse_done_cleared = 0;
   repeat (low_cycles) @(posedge clk);
   for (int c = 0; c < Clusters; c++) begin
-    loads_at_reset[c] = cluster_loads[c];
+    loads_at_reset[c] = u_harness.chain_loads[c];
     shift_seen[c]     = 1'b0;
   end
-  u_fuse.clear_log();
+  u_harness.u_fuse.clear_log();
   expect_boot();
   #(real'(ClkHalfPs) / 1000.0);
   rst_n = 1'b1;
@@ -567,13 +567,13 @@ task automatic do_wait_alloc_boot();
                  cycle - reset_release_cycle));
 
   // The boot read is one read of every record, in record order
-  in_order = (u_fuse.ops.size() == FuseRecords);
-  foreach (u_fuse.ops[i]) begin
-    if (u_fuse.ops[i].write || u_fuse.ops[i].record != RecordWidth'(i)) in_order = 1'b0;
+  in_order = (u_harness.u_fuse.ops.size() == FuseRecords);
+  foreach (u_harness.u_fuse.ops[i]) begin
+    if (u_harness.u_fuse.ops[i].write || u_harness.u_fuse.ops[i].record != RecordWidth'(i)) in_order = 1'b0;
   end
   check(in_order, $sformatf("boot read of %0d records: %0d fuse operations, not one read of each in order",
-                            FuseRecords, u_fuse.ops.size()));
-  u_fuse.clear_log();
+                            FuseRecords, u_harness.u_fuse.ops.size()));
+  u_harness.u_fuse.clear_log();
   check_alloc_registers(HOST_APB, "after the boot read");
 endtask
 
@@ -666,25 +666,25 @@ task automatic do_wait_fuse(input host_e host);
                   counts));
 
   alloc.program_all(image, expected);
-  same = (expected.size() == u_fuse.ops.size());
+  same = (expected.size() == u_harness.u_fuse.ops.size());
   foreach (expected[i]) begin
-    if (i >= u_fuse.ops.size()) break;
-    if (expected[i].write != u_fuse.ops[i].write || expected[i].record != u_fuse.ops[i].record ||
-        (expected[i].write && expected[i].bit_index != u_fuse.ops[i].bit_index)) begin
+    if (i >= u_harness.u_fuse.ops.size()) break;
+    if (expected[i].write != u_harness.u_fuse.ops[i].write || expected[i].record != u_harness.u_fuse.ops[i].record ||
+        (expected[i].write && expected[i].bit_index != u_harness.u_fuse.ops[i].bit_index)) begin
       if (same) begin
         fail($sformatf("fuse operation %0d: %s record %0d bit %0d, expected %s record %0d bit %0d",
-                       i, u_fuse.ops[i].write ? "write" : "read", u_fuse.ops[i].record,
-                       u_fuse.ops[i].bit_index, expected[i].write ? "write" : "read",
+                       i, u_harness.u_fuse.ops[i].write ? "write" : "read", u_harness.u_fuse.ops[i].record,
+                       u_harness.u_fuse.ops[i].bit_index, expected[i].write ? "write" : "read",
                        expected[i].record, expected[i].bit_index));
       end
       same = 1'b0;
     end
   end
-  check(same, $sformatf("fuse programming: %0d operations, the model expects %0d", u_fuse.ops.size(),
+  check(same, $sformatf("fuse programming: %0d operations, the model expects %0d", u_harness.u_fuse.ops.size(),
                         expected.size()));
   note($sformatf("fuse programming done by cycle %0d: %0d operations, %0d records programmed",
-                 cycle, u_fuse.ops.size(), alloc.programmed));
-  u_fuse.clear_log();
+                 cycle, u_harness.u_fuse.ops.size(), alloc.programmed));
+  u_harness.u_fuse.clear_log();
 
   // Interrupt bit 7 raised once programming ends; bit 6 never in these tests
   host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
@@ -964,10 +964,10 @@ task automatic do_check_state(input host_e host, input string where);
   check_alloc_registers(host, where);
   fuse_wrong = 0;
   for (int r = 0; r < FuseRecords; r++) begin
-    if (u_fuse.contents(r) != image.read(r)) begin
+    if (u_harness.u_fuse.contents(r) != image.read(r)) begin
       if (fuse_wrong == 0) begin
         fail($sformatf("%s: fuse record %0d holds %08h, expected %08h", where, r,
-                       u_fuse.contents(r), image.read(r)));
+                       u_harness.u_fuse.contents(r), image.read(r)));
       end
       fuse_wrong++;
     end
@@ -1012,11 +1012,11 @@ task automatic do_check_state(input host_e host, input string where);
           $sformatf("%s: cluster %0d LRC_COUNTS %08h, expected dropped %0d resends %0d discarded %0d",
                     where, c, value, expect_dropped[c], expect_resends[c], expect_discards[c]));
     value = batch_values[at+3];
-    loads = cluster_loads[c] - loads_at_reset[c];
+    loads = u_harness.chain_loads[c] - loads_at_reset[c];
     check(value[15:0] == 16'((loads > 16'hFFFF) ? 16'hFFFF : loads) &&
-          (loads == 0 || value[31:16] == 16'(cluster_last_ones[c])),
+          (loads == 0 || value[31:16] == 16'(u_harness.chain_last_ones[c])),
           $sformatf("%s: cluster %0d LRC_CHAIN %08h, the wrappers saw %0d loads since reset, %0d ones returned in the last",
-                    where, c, value, loads, cluster_last_ones[c]));
+                    where, c, value, loads, u_harness.chain_last_ones[c]));
     check(batch_values[at+4] == lrc[c].unrepaired[31:0],
           $sformatf("%s: cluster %0d LRC_UNREPAIRED0 %08h, expected %08h", where, c,
                     batch_values[at+4], lrc[c].unrepaired[31:0]));
@@ -1061,10 +1061,10 @@ task automatic do_check_state(input host_e host, input string where);
     for (int s = 0; s < Srams; s++) begin
       repair_word_t want;
       want = power_on[c] ? lrc[c].chain_word(s) : '0;
-      if (active_words[c][s] != want) begin
+      if (u_harness.active_words[c][s] != want) begin
         if (wrong == 0) begin
           fail($sformatf("%s: cluster %0d SRAM %0d wrapper repair register %010h, expected %010h",
-                         where, c, s, active_words[c][s], want));
+                         where, c, s, u_harness.active_words[c][s], want));
         end
         wrong++;
       end

@@ -195,7 +195,7 @@ task automatic test_latency();
   longint unsigned    start;
 
   wait_alloc_boot();
-  u_fuse.set_latency(SlowFuseRead, 6);
+  u_harness.u_fuse.set_latency(SlowFuseRead, 6);
   fabric_reset();
 
   for (int c = 0; c < Clusters; c++) begin
@@ -222,7 +222,7 @@ task automatic test_latency();
     end
   end
   wait_alloc_boot();
-  u_fuse.set_latency(2, 6);
+  u_harness.u_fuse.set_latency(2, 6);
   note($sformatf("last MBIST run ended at cycle %0d, boot done by cycle %0d", last_run_end, cycle));
 
   // Refusals, whose reports may be dropped by a full completion queue

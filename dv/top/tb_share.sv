@@ -8,6 +8,7 @@ module tb_share
   import hw_pkg::*;
   import hw_reg_pkg::*;
   import hw_ref_pkg::*;
+  import hw_harness_pkg::*;
 #(
   parameter int unsigned MeshX       = LargeMeshDim,
   parameter int unsigned MeshY       = LargeMeshDim,
@@ -16,11 +17,7 @@ module tb_share
 );
 
   localparam int unsigned Clusters = MeshX * MeshY;
-
-  // Cell models for SRAMs 0 and 1 of each cluster. The repair chain still
-  // takes its full length of shifts, and wrapper s of the model ends up with
-  // the word of SRAM s, because the word of SRAM 0 is shifted last.
-  localparam int unsigned ModelSrams = 2;
+  localparam bit FuseIdle = 1'b0;
 
   // Fabric clock of 2.78 ns on a 1.39 ns grid of edges
   localparam longint ClkHalfPs = 1390;
@@ -68,231 +65,11 @@ module tb_share
   end
 
   // ==========================================================================
-  // Design under test
+  // Design under test, hosts and models
   // ==========================================================================
 
-  logic                              tck;
-  logic                              trst_n;
-  logic                              tms;
-  logic                              tdi;
-  logic                              tdo;
-  logic                              tdo_oe;
-  logic                              psel;
-  logic                              penable;
-  logic                              pwrite;
-  logic        [              11:0]  paddr;
-  logic        [              31:0]  pwdata;
-  logic        [               3:0]  pstrb;
-  logic        [               2:0]  pprot;
-  logic        [              31:0]  prdata;
-  logic                              pready;
-  logic                              pslverr;
-  axi_req_t                          axi_req;
-  axi_rsp_t                          axi_rsp;
-  logic                              irq;
-  fuse_req_t                         fuse_req;
-  fuse_rsp_t                         fuse_rsp;
-  logic        [  Clusters-1:0]      pwr_ok;
-  scan_req_t   [  Clusters-1:0]      scan_req;
-  scan_rsp_t   [  Clusters-1:0]      scan_rsp;
-  sram_req_t   [  Clusters-1:0]      sram_req;
-  logic        [  Clusters-1:0][31:0] sram_rdata;
-  repair_req_t [  Clusters-1:0]      repair_req;
-  logic        [  Clusters-1:0]      repair_data;
-
-  hw_top #(
-    .MeshX      (MeshX),
-    .MeshY      (MeshY),
-    .Srams      (Srams),
-    .FuseRecords(FuseRecords)
-  ) u_dut (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .test_mode_i  (1'b0),
-    .tck_i        (tck),
-    .trst_ni      (trst_n),
-    .tms_i        (tms),
-    .tdi_i        (tdi),
-    .tdo_o        (tdo),
-    .tdo_oe_o     (tdo_oe),
-    .psel_i       (psel),
-    .penable_i    (penable),
-    .pwrite_i     (pwrite),
-    .paddr_i      (paddr),
-    .pwdata_i     (pwdata),
-    .pstrb_i      (pstrb),
-    .pprot_i      (pprot),
-    .prdata_o     (prdata),
-    .pready_o     (pready),
-    .pslverr_o    (pslverr),
-    .axi_req_o    (axi_req),
-    .axi_rsp_i    (axi_rsp),
-    .irq_o        (irq),
-    .fuse_req_o   (fuse_req),
-    .fuse_rsp_i   (fuse_rsp),
-    .pwr_ok_i     (pwr_ok),
-    .scan_req_o   (scan_req),
-    .scan_rsp_i   (scan_rsp),
-    .sram_req_o   (sram_req),
-    .sram_rdata_i (sram_rdata),
-    .repair_req_o (repair_req),
-    .repair_data_i(repair_data)
-  );
-
-  // ==========================================================================
-  // Hosts, pattern memory and fuse macro
-  // ==========================================================================
-
-  hw_jtag_host u_jtag (
-    .tck_o   (tck),
-    .trst_no (trst_n),
-    .tms_o   (tms),
-    .tdi_o   (tdi),
-    .tdo_i   (tdo),
-    .tdo_oe_i(tdo_oe)
-  );
-
-  hw_apb_host u_apb (
-    .clk_i    (clk),
-    .psel_o   (psel),
-    .penable_o(penable),
-    .pwrite_o (pwrite),
-    .paddr_o  (paddr),
-    .pwdata_o (pwdata),
-    .pstrb_o  (pstrb),
-    .pprot_o  (pprot),
-    .prdata_i (prdata),
-    .pready_i (pready),
-    .pslverr_i(pslverr)
-  );
-
+  `include "tb_harness_pins.svh"
   `include "tb_top_hosts.svh"
-
-  // Reset with the fabric, as AXI's ARESETn
-  hw_axi_mem #(
-    .ReadLatency (100),
-    .WriteLatency(20),
-    .Seed        (7)
-  ) u_mem (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .axi_req_i(axi_req),
-    .axi_rsp_o(axi_rsp)
-  );
-
-  // Blank fuses: the allocator boots every cache empty
-  hw_fuse_model #(
-    .Records(FuseRecords)
-  ) u_fuse (
-    .clk_i      (clk),
-    .host_rst_ni(rst_n),
-    .fuse_req_i (fuse_req),
-    .fuse_rsp_o (fuse_rsp)
-  );
-
-  // ==========================================================================
-  // Clusters and their power switches
-  // ==========================================================================
-
-  // The first names are those the shared host steps use
-  typedef enum int unsigned {
-    CL_OP_LATENCY,
-    CL_OP_GEOMETRY,
-    CL_OP_DEFECT,
-    CL_OP_CLEAR_DEFECTS,
-    CL_OP_SCAN_LENGTH,
-    CL_OP_SCAN_READY,
-    CL_OP_SCAN_HOLD,
-    CL_OP_SCAN_FAULT,
-    CL_OP_SCAN_CLEAR
-  } cluster_op_e;
-
-  typedef struct {
-    cluster_op_e  kind;
-    int unsigned  first;
-    int unsigned  second;
-    int unsigned  third;
-    sram_defect_t defect;
-  } cluster_op_t;
-
-  // Settings for each cluster model, applied at the next falling edge
-  cluster_op_t     cluster_ops[Clusters][$];
-  int unsigned     cluster_bus_errors[Clusters];
-  int unsigned     cluster_captures[Clusters];
-  int unsigned     cluster_shifts[Clusters];
-  repair_word_t    cluster_repair[Clusters][ModelSrams];
-
-  // Cycle at whose falling edge the chains of a cluster last changed their hold
-  longint unsigned hold_cycle[Clusters];
-
-  logic [Clusters-1:0] power_on;
-
-  initial power_on = '1;
-
-  // The models are clocked from the third edge inside the power-up reset.
-  // From random start values a reset net that starts low gives no falling
-  // edge in simulation, so outputs may keep those values until the first edge.
-  logic model_clk;
-  logic model_clk_en;
-
-  initial begin
-    model_clk_en = 1'b0;
-    repeat (2) @(posedge clk);
-    @(negedge clk);
-    model_clk_en = 1'b1;
-  end
-
-  assign model_clk = clk & model_clk_en;
-
-  for (genvar c = 0; c < Clusters; c++) begin : g_cluster
-    hw_power_switch u_switch (
-      .on_i    (power_on[c]),
-      .pwr_ok_o(pwr_ok[c])
-    );
-
-    hw_cluster_model #(
-      .Srams(ModelSrams)
-    ) u_model (
-      .clk_i        (model_clk),
-      .pwr_i        (pwr_ok[c]),
-      .scan_req_i   (scan_req[c]),
-      .scan_rsp_o   (scan_rsp[c]),
-      .sram_req_i   (sram_req[c]),
-      .sram_rdata_o (sram_rdata[c]),
-      .repair_req_i (repair_req[c]),
-      .repair_data_o(repair_data[c])
-    );
-
-    initial hold_cycle[c] = 0;
-
-    always @(negedge clk) begin
-      cluster_op_t op;
-      while (cluster_ops[c].size() != 0) begin
-        op = cluster_ops[c].pop_front();
-        case (op.kind)
-          CL_OP_LATENCY:       u_model.set_latency(op.first);
-          CL_OP_GEOMETRY:      u_model.set_geometry(op.first, op.second, op.third);
-          CL_OP_DEFECT:        u_model.add_defect(op.first, op.defect);
-          CL_OP_CLEAR_DEFECTS: u_model.clear_defects();
-          CL_OP_SCAN_LENGTH: begin
-            u_model.u_chains.set_length(op.first);
-            u_model.u_chains.clear_faults();
-          end
-          CL_OP_SCAN_READY:    u_model.u_chains.set_ready(op.first);
-          CL_OP_SCAN_HOLD: begin
-            u_model.u_chains.hold_ready_low(op.first != 0);
-            hold_cycle[c] = cycle;
-          end
-          CL_OP_SCAN_FAULT:    u_model.u_chains.add_fault(op.first, op.second, op.third);
-          default:             u_model.u_chains.clear_faults();
-        endcase
-      end
-      cluster_bus_errors[c] = u_model.bus_errors;
-      cluster_captures[c]   = u_model.u_chains.captures;
-      cluster_shifts[c]     = u_model.u_chains.shifts;
-      for (int s = 0; s < int'(ModelSrams); s++) cluster_repair[c][s] = u_model.active_repair(s);
-    end
-  end
 
   // ==========================================================================
   // Monitors
@@ -308,34 +85,9 @@ module tb_share
     .clk_i   (clk),
     .rst_ni  (rst_n),
     .cycle_i (cycle),
-    .link_i  (u_dut.ctrl_to_mesh),
-    .credit_i(u_dut.ctrl_from_mesh_credit)
+    .link_i  (ctrl_flit),
+    .credit_i(ctrl_credit)
   );
-
-  // Hand-overs inside the hub on the way to the link, to tell which step
-  // leaves the link idle: DMA to scheduler, scheduler to controller NI
-  longint unsigned dma_moved;
-  longint unsigned dma_held;
-  longint unsigned tx_moved;
-  longint unsigned tx_held;
-
-  initial begin
-    dma_moved = 0;
-    dma_held  = 0;
-    tx_moved  = 0;
-    tx_held   = 0;
-  end
-
-  always @(posedge clk) begin
-    if (u_dut.u_hub.dma_flit_valid === 1'b1) begin
-      if (u_dut.u_hub.dma_flit_ready === 1'b1) dma_moved++;
-      else dma_held++;
-    end
-    if (u_dut.u_hub.ctrl_tx_valid[VNET_SCAN] === 1'b1) begin
-      if (u_dut.u_hub.ctrl_tx_ready[VNET_SCAN] === 1'b1) tx_moved++;
-      else tx_held++;
-    end
-  end
 
   // Flits to each cluster at a fixed period, with +LINK_TRACE=<cycles>
   initial begin : link_trace
@@ -396,14 +148,14 @@ module tb_share
 
   always @(posedge clk) begin
     for (int c = 0; c < Clusters; c++) begin
-      if (u_dut.fence[c] === 1'b1 && !fence_q[c]) begin
+      if (fence[c] === 1'b1 && !fence_q[c]) begin
         fence_rises[c]++;
         fence_rise[c] = cycle;
       end
-      if (u_dut.fence[c] !== 1'b1 && fence_q[c]) fence_fall[c] = cycle;
-      if (u_dut.chain_loaded[c] === 1'b1 && !loaded_q[c]) loaded_rise[c] = cycle;
-      fence_q[c]  = (u_dut.fence[c] === 1'b1);
-      loaded_q[c] = (u_dut.chain_loaded[c] === 1'b1);
+      if (fence[c] !== 1'b1 && fence_q[c]) fence_fall[c] = cycle;
+      if (chain_loaded[c] === 1'b1 && !loaded_q[c]) loaded_rise[c] = cycle;
+      fence_q[c]  = (fence[c] === 1'b1);
+      loaded_q[c] = (chain_loaded[c] === 1'b1);
     end
     if (irq === 1'b1 && !irq_q) begin
       irq_rises++;
@@ -437,10 +189,10 @@ module tb_share
     int    cluster;
     for (int c = 0; c < Clusters; c++) begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (rst_n && u_dut.tile_out_flit[c][p].valid === 1'b1 &&
-            u_dut.tile_out_flit[c][p].flit.ctrl.ftype[0] === 1'b1 &&
-            u_dut.tile_out_flit[c][p].flit.ctrl.vnet == VNET_REQ) begin
-          head = head_t'(u_dut.tile_out_flit[c][p].flit.payload);
+        if (rst_n && tile_out_flit[c][p].valid === 1'b1 &&
+            tile_out_flit[c][p].flit.ctrl.ftype[0] === 1'b1 &&
+            tile_out_flit[c][p].flit.ctrl.vnet == VNET_REQ) begin
+          head = head_t'(tile_out_flit[c][p].flit.payload);
           if (int'(head.src.y) * int'(MeshX) + int'(head.src.x) == c) begin
             req_left[c]++;
             req_left_cycle[c] = cycle;
@@ -448,20 +200,20 @@ module tb_share
         end
       end
     end
-    if (rst_n && u_dut.mesh_to_alloc.valid === 1'b1 &&
-        u_dut.mesh_to_alloc.flit.ctrl.ftype[0] === 1'b1 &&
-        u_dut.mesh_to_alloc.flit.ctrl.vnet == VNET_REQ) begin
-      head    = head_t'(u_dut.mesh_to_alloc.flit.payload);
+    if (rst_n && alloc_in_flit.valid === 1'b1 &&
+        alloc_in_flit.flit.ctrl.ftype[0] === 1'b1 &&
+        alloc_in_flit.flit.ctrl.vnet == VNET_REQ) begin
+      head    = head_t'(alloc_in_flit.flit.payload);
       cluster = int'(head.src.y) * int'(MeshX) + int'(head.src.x);
       if (cluster < int'(Clusters)) begin
         req_heads[cluster]++;
         req_head_cycle[cluster] = cycle;
       end
     end
-    if (rst_n && u_dut.alloc_to_mesh.valid === 1'b1 &&
-        u_dut.alloc_to_mesh.flit.ctrl.ftype[0] === 1'b1 &&
-        u_dut.alloc_to_mesh.flit.ctrl.vnet == VNET_RSP) begin
-      head    = head_t'(u_dut.alloc_to_mesh.flit.payload);
+    if (rst_n && alloc_out_flit.valid === 1'b1 &&
+        alloc_out_flit.flit.ctrl.ftype[0] === 1'b1 &&
+        alloc_out_flit.flit.ctrl.vnet == VNET_RSP) begin
+      head    = head_t'(alloc_out_flit.flit.payload);
       cluster = int'(head.dst.y) * int'(MeshX) + int'(head.dst.x);
       if (cluster < int'(Clusters) && head.mtype == MSG_SPARE_GRANT) begin
         grant_heads[cluster]++;
@@ -576,7 +328,7 @@ module tb_share
     jobs_init();
 
     // Both resets at power-up, outputs checked idle by the monitor
-    u_jtag.trst_assert();
+    u_harness.u_jtag.trst_assert();
     repeat (8) @(posedge clk);
     #(real'(ClkHalfPs) / 1000.0);
     rst_n = 1'b1;
@@ -600,19 +352,16 @@ module tb_share
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
     // Whole-run checks
-    for (int c = 0; c < Clusters; c++) begin
-      check(cluster_bus_errors[c] == 0,
-            $sformatf("cluster %0d: %0d SRAM bus errors", c, cluster_bus_errors[c]));
-    end
+    check(u_harness.model_errors() == "", $sformatf("cluster models:%s", u_harness.model_errors()));
     check(path.unexpected == 0, $sformatf("%0d unexpected completion entries", path.unexpected));
     check(u_link.errors == 0, $sformatf("%0d injection link errors, first: %s", u_link.errors,
                                         u_link.first_error));
-    check(u_mem.protocol_errors == 0, $sformatf("%0d AXI protocol errors", u_mem.protocol_errors));
-    check(u_fuse.protocol_errors == 0,
-          $sformatf("%0d fuse interface protocol errors", u_fuse.protocol_errors));
-    if (u_jtag.protocol_errors != 0 || u_apb.timeouts != 0) begin
-      fail($sformatf("%0d JTAG protocol errors, %0d APB time-outs", u_jtag.protocol_errors,
-                     u_apb.timeouts));
+    check(u_harness.u_mem.protocol_errors == 0, $sformatf("%0d AXI protocol errors", u_harness.u_mem.protocol_errors));
+    check(u_harness.u_fuse.protocol_errors == 0,
+          $sformatf("%0d fuse interface protocol errors", u_harness.u_fuse.protocol_errors));
+    if (u_harness.u_jtag.protocol_errors != 0 || u_harness.u_apb.timeouts != 0) begin
+      fail($sformatf("%0d JTAG protocol errors, %0d APB time-outs", u_harness.u_jtag.protocol_errors,
+                     u_harness.u_apb.timeouts));
     end
     if (errors == 0 && checks == 0) fail("no check ran");
 

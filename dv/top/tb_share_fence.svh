@@ -229,7 +229,7 @@ task automatic test_fence_hung_polled();
       if (stop_at == 0 && cycle - start >= 3 * Period) begin
         cluster_op(Cluster, CL_OP_SCAN_HOLD, 1);
         cluster_settle();
-        stop_at   = hold_cycle[Cluster];
+        stop_at   = u_harness.hold_cycle[Cluster];
         next_poll = stop_at;
         note($sformatf("cluster %0d chains hold ready low from cycle %0d", Cluster, stop_at));
       end
@@ -423,7 +423,7 @@ task automatic test_fence_release();
   host_write(HOST_APB, cl_reg(REG_CL_CTRL, Cluster), 32'h1, "release while off");
   repeat (2_000) @(posedge clk);
   read_cl_ctrl(Cluster, ctrl);
-  check(ctrl.state == FENCE_FENCED && ctrl.pending && u_dut.fence[Cluster] === 1'b1,
+  check(ctrl.state == FENCE_FENCED && ctrl.pending && fence[Cluster] === 1'b1,
         $sformatf("CL_CTRL %08h with power off and a release written, expected FENCED and pending",
                   ctrl));
 
@@ -431,8 +431,8 @@ task automatic test_fence_release();
   power_up(Cluster);
   up_at = cycle;
   start = cycle;
-  while (u_dut.fence[Cluster] === 1'b1 && cycle - start < 40_000) @(posedge clk);
-  check(u_dut.fence[Cluster] !== 1'b1, "fence held 40,000 cycles after power returned");
+  while (fence[Cluster] === 1'b1 && cycle - start < 40_000) @(posedge clk);
+  check(fence[Cluster] !== 1'b1, "fence held 40,000 cycles after power returned");
   repeat (2) @(posedge clk);
   $display("MEASURE release after power good cluster %0d = %0d cycles, chain loaded after %0d, repair chain %0d bits",
            Cluster, fence_fall[Cluster] - up_at, loaded_rise[Cluster] - up_at,
@@ -626,11 +626,11 @@ task automatic test_fence_lrc();
   want.row0_en = 1'b1;
   want.row0    = RowWidth'(Row);
   start = cycle;
-  while (cluster_repair[Cluster][Sram] != want && cycle - start < 20_000) @(posedge clk);
-  check(cluster_repair[Cluster][Sram] == want,
+  while (u_harness.repair_words[Cluster][Sram] != want && cycle - start < 20_000) @(posedge clk);
+  check(u_harness.repair_words[Cluster][Sram] == want,
         $sformatf("SRAM %0d repair word %010h while fenced, expected %010h", Sram,
-                  cluster_repair[Cluster][Sram], want));
-  check(u_dut.fence[Cluster] === 1'b1, "fence fell before the release");
+                  u_harness.repair_words[Cluster][Sram], want));
+  check(fence[Cluster] === 1'b1, "fence fell before the release");
 
   // Released: one soft entry, owned once by the allocator
   release_fence(Cluster, "request outstanding");

@@ -86,14 +86,14 @@ initial begin : mem_process
   forever begin
     wait (mem_calls != mem_returns);
     case (mem_kind)
-      MEM_WRITE32: u_mem.write32(mem_addr, mem_data);
-      MEM_READ32:  u_mem.read32(mem_addr, mem_data);
+      MEM_WRITE32: u_harness.u_mem.write32(mem_addr, mem_data);
+      MEM_READ32:  u_harness.u_mem.read32(mem_addr, mem_data);
       MEM_PATTERNS: begin
         for (int unsigned i = 0; i < pattern_run.total_slices(); i++) begin
-          u_mem.write64(PatternBase + 32'(8 * i), 64'(pattern_run.slice(i)));
+          u_harness.u_mem.write64(PatternBase + 32'(8 * i), 64'(pattern_run.slice(i)));
         end
       end
-      default:     u_mem.set_read_latency(mem_value);
+      default:     u_harness.u_mem.set_read_latency(mem_value);
     endcase
     mem_returns++;
   end

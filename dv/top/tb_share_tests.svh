@@ -40,10 +40,6 @@ typedef struct {
   longint unsigned idle;
   longint unsigned sendable;
   longint unsigned starved;
-  longint unsigned dma_moved;
-  longint unsigned dma_held;
-  longint unsigned tx_moved;
-  longint unsigned tx_held;
   longint unsigned at;
 } link_sample_t;
 
@@ -62,10 +58,6 @@ task automatic sample_link(output link_sample_t sample);
   sample.idle      = u_link.idle_cycles;
   sample.sendable  = u_link.idle_sendable;
   sample.starved   = u_link.idle_credit_stall;
-  sample.dma_moved = dma_moved;
-  sample.dma_held  = dma_held;
-  sample.tx_moved  = tx_moved;
-  sample.tx_held   = tx_held;
   sample.at        = cycle;
 endtask
 
@@ -172,9 +164,6 @@ task automatic report_link(input string what, input link_sample_t first,
            last.idle - first.idle, cycles, last.starved - first.starved,
            last.sendable - first.sendable, what);
   gap_text(first, last);
-  $display("MEASURE hub hand-overs: DMA to scheduler %0d flits, %0d cycles held; scheduler to controller NI %0d SCAN flits, %0d cycles held, %s",
-           last.dma_moved - first.dma_moved, last.dma_held - first.dma_held,
-           last.tx_moved - first.tx_moved, last.tx_held - first.tx_held, what);
 endtask
 
 // SCAN payload over a window with every measured cluster admitted
@@ -253,10 +242,10 @@ task automatic check_reads_in_flight();
   logic [31:0] value;
   host_read(HOST_APB, REG_PDMA_STATUS, value, "PDMA_STATUS");
   $display("MEASURE reads_outstanding_max = %0d (target %0d), PDMA_STATUS most reads %0d",
-           u_mem.reads_outstanding_max, ReadsInFlight, value[12:8]);
-  check(u_mem.reads_outstanding_max == ReadsInFlight && value[12:8] == 5'(ReadsInFlight),
+           u_harness.u_mem.reads_outstanding_max, ReadsInFlight, value[12:8]);
+  check(u_harness.u_mem.reads_outstanding_max == ReadsInFlight && value[12:8] == 5'(ReadsInFlight),
         $sformatf("most reads in flight %0d in memory, %0d in PDMA_STATUS, expected %0d",
-                  u_mem.reads_outstanding_max, value[12:8], ReadsInFlight));
+                  u_harness.u_mem.reads_outstanding_max, value[12:8], ReadsInFlight));
 endtask
 
 // Every job ends with its expected status, then credits and fences are quiet
@@ -350,7 +339,7 @@ task automatic test_share_isolation();
   cluster_op(stopped, CL_OP_SCAN_HOLD, 1);
   @(posedge clk);
   @(negedge clk);
-  stop_at = hold_cycle[stopped];
+  stop_at = u_harness.hold_cycle[stopped];
   note($sformatf("cluster %0d stops accepting at cycle %0d", stopped, stop_at));
   wait_fence_irq(rises, 20_000, seen);
   check(seen, $sformatf("cluster %0d not fenced 20,000 cycles after it stopped", stopped));

@@ -8,6 +8,7 @@ module tb_top
   import hw_pkg::*;
   import hw_reg_pkg::*;
   import hw_ref_pkg::*;
+  import hw_harness_pkg::*;
 #(
     parameter int unsigned MeshX       = 2,
     parameter int unsigned MeshY       = 2,
@@ -16,6 +17,10 @@ module tb_top
 );
 
   localparam int unsigned Clusters = MeshX * MeshY;
+
+  // The allocator is left in its boot read, as these tests model the host
+  // registers alone
+  localparam bit FuseIdle = 1'b1;
 
   // Fabric clock of 2.78 ns on a 1.39 ns grid of edges
   localparam longint ClkHalfPs = 1390;
@@ -56,112 +61,10 @@ module tb_top
   end
 
   // ==========================================================================
-  // Design under test
+  // Design under test, hosts and models
   // ==========================================================================
 
-  logic                             tck;
-  logic                             trst_n;
-  logic                             tms;
-  logic                             tdi;
-  logic                             tdo;
-  logic                             tdo_oe;
-  logic                             psel;
-  logic                             penable;
-  logic                             pwrite;
-  logic        [        11:0]       paddr;
-  logic        [        31:0]       pwdata;
-  logic        [         3:0]       pstrb;
-  logic        [         2:0]       pprot;
-  logic        [        31:0]       prdata;
-  logic                             pready;
-  logic                             pslverr;
-  axi_req_t                         axi_req;
-  axi_rsp_t                         axi_rsp;
-  logic                             irq;
-  fuse_req_t                        fuse_req;
-  fuse_rsp_t                        fuse_rsp;
-  logic        [Clusters-1:0]       pwr_ok;
-  scan_req_t   [Clusters-1:0]       scan_req;
-  scan_rsp_t   [Clusters-1:0]       scan_rsp;
-  sram_req_t   [Clusters-1:0]       sram_req;
-  logic        [Clusters-1:0][31:0] sram_rdata;
-  repair_req_t [Clusters-1:0]       repair_req;
-  logic        [Clusters-1:0]       repair_data;
-
-  // Clusters, memory and fuse macro idle
-  assign axi_rsp     = '0;
-  assign fuse_rsp    = '0;
-  assign pwr_ok      = '1;
-  assign scan_rsp    = '0;
-  assign sram_rdata  = '0;
-  assign repair_data = '0;
-
-  hw_top #(
-      .MeshX      (MeshX),
-      .MeshY      (MeshY),
-      .Srams      (Srams),
-      .FuseRecords(FuseRecords)
-  ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .test_mode_i  (1'b0),
-      .tck_i        (tck),
-      .trst_ni      (trst_n),
-      .tms_i        (tms),
-      .tdi_i        (tdi),
-      .tdo_o        (tdo),
-      .tdo_oe_o     (tdo_oe),
-      .psel_i       (psel),
-      .penable_i    (penable),
-      .pwrite_i     (pwrite),
-      .paddr_i      (paddr),
-      .pwdata_i     (pwdata),
-      .pstrb_i      (pstrb),
-      .pprot_i      (pprot),
-      .prdata_o     (prdata),
-      .pready_o     (pready),
-      .pslverr_o    (pslverr),
-      .axi_req_o    (axi_req),
-      .axi_rsp_i    (axi_rsp),
-      .irq_o        (irq),
-      .fuse_req_o   (fuse_req),
-      .fuse_rsp_i   (fuse_rsp),
-      .pwr_ok_i     (pwr_ok),
-      .scan_req_o   (scan_req),
-      .scan_rsp_i   (scan_rsp),
-      .sram_req_o   (sram_req),
-      .sram_rdata_i (sram_rdata),
-      .repair_req_o (repair_req),
-      .repair_data_i(repair_data)
-  );
-
-  // ==========================================================================
-  // Hosts
-  // ==========================================================================
-
-  hw_jtag_host u_jtag (
-      .tck_o   (tck),
-      .trst_no (trst_n),
-      .tms_o   (tms),
-      .tdi_o   (tdi),
-      .tdo_i   (tdo),
-      .tdo_oe_i(tdo_oe)
-  );
-
-  hw_apb_host u_apb (
-      .clk_i    (clk),
-      .psel_o   (psel),
-      .penable_o(penable),
-      .pwrite_o (pwrite),
-      .paddr_o  (paddr),
-      .pwdata_o (pwdata),
-      .pstrb_o  (pstrb),
-      .pprot_o  (pprot),
-      .prdata_i (prdata),
-      .pready_i (pready),
-      .pslverr_i(pslverr)
-  );
-
+  `include "tb_harness_pins.svh"
   `include "tb_top_hosts.svh"
 
   // ==========================================================================
@@ -343,7 +246,7 @@ module tb_top
     model = new(MeshX, MeshY, Srams, FuseRecords);
 
     // Both resets at power-up
-    u_jtag.trst_assert();
+    u_harness.u_jtag.trst_assert();
     repeat (8) @(posedge clk);
     fabric_reset();
     jtag_trst_release();
@@ -366,9 +269,9 @@ module tb_top
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
-    if (u_jtag.protocol_errors != 0 || u_apb.timeouts != 0)
+    if (u_harness.u_jtag.protocol_errors != 0 || u_harness.u_apb.timeouts != 0)
       fail($sformatf(
-           "%0d JTAG protocol errors, %0d APB time-outs", u_jtag.protocol_errors, u_apb.timeouts));
+           "%0d JTAG protocol errors, %0d APB time-outs", u_harness.u_jtag.protocol_errors, u_harness.u_apb.timeouts));
     if (errors == 0 && checks == 0) fail("no check ran");
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors == 0) $display("PASS %s", test_name);

@@ -40,7 +40,7 @@ task automatic test_ir_walk();
 
   for (int value = 0; value < 2 ** JtagIrWidth; value++) begin
     code            = JtagIrWidth'(value);
-    u_jtag.ir_known = 1'b0;
+    u_harness.u_jtag.ir_known = 1'b0;
     jtag_measure_dr(code, length, captured);
     check(length == int'(jtag_dr_width(code)), $sformatf(
           "IR %4b selects a DR of %0d bits, expected %0d", code, length, jtag_dr_width(code)));
@@ -186,14 +186,14 @@ task automatic race(
     input int unsigned delay, output jtag_status_e jtag_status, output logic [31:0] jtag_rdata,
     output logic apb_error, output logic [31:0] apb_rdata);
   longint unsigned shifts;
-  shifts = u_jtag.shift_count;
+  shifts = u_harness.u_jtag.shift_count;
   fork
     begin
       jtag_fabric_start(jtag_is_write, jtag_addr, jtag_wdata);
       jtag_fabric_wait(jtag_status, jtag_rdata);
     end
     begin
-      wait (u_jtag.shift_count != shifts);
+      wait (u_harness.u_jtag.shift_count != shifts);
       apb_transfer(apb_is_write, apb_addr, apb_wdata, apb_is_write ? 4'hF : 4'h0, apb_rdata,
                      apb_error, delay);
     end
@@ -202,7 +202,7 @@ endtask
 
 // Fabric clock edges from the end of the JTAG shift until irq_o is high
 task automatic edges_to_irq(input longint unsigned shifts, output int edges);
-  wait (u_jtag.shift_count != shifts);
+  wait (u_harness.u_jtag.shift_count != shifts);
   edges = 0;
   do begin
     @(posedge clk);
@@ -262,7 +262,7 @@ task automatic test_race();
   check_irq("calibration start");
 
   // Cycle of a JTAG write, seen on irq_o
-  shifts = u_jtag.shift_count;
+  shifts = u_harness.u_jtag.shift_count;
   fork
     begin
       jtag_fabric_start(1'b1, REG_IRQ_ENABLE, 32'h4);
@@ -279,14 +279,14 @@ task automatic test_race();
   check_irq("calibration middle");
 
   // Cycle of an APB write started CalibrationDelay edges later
-  shifts = u_jtag.shift_count;
+  shifts = u_harness.u_jtag.shift_count;
   fork
     begin
       jtag_fabric_start(1'b0, REG_ID, 32'h0);
       jtag_fabric_wait(status, rdata);
     end
     begin
-      wait (u_jtag.shift_count != shifts);
+      wait (u_harness.u_jtag.shift_count != shifts);
       apb_transfer(1'b1, REG_IRQ_ENABLE, 32'h4, 4'hF, rdata, error, CalibrationDelay);
     end
     edges_to_irq(shifts, apb_edges);

@@ -30,7 +30,7 @@ int unsigned apb_returns = 0;
 initial begin : apb_process
   forever begin
     wait (apb_calls != apb_returns);
-    u_apb.transfer(apb_request.write, apb_request.addr, apb_request.wdata, apb_request.strb,
+    u_harness.u_apb.transfer(apb_request.write, apb_request.addr, apb_request.wdata, apb_request.strb,
                    apb_request.rdata, apb_request.error, apb_request.delay);
     apb_returns++;
   end
@@ -94,20 +94,20 @@ initial begin : jtag_process
     wait (jtag_calls != jtag_returns);
     case (jtag_request.kind)
       JTAG_CALL_FABRIC_START:
-      u_jtag.fabric_start(jtag_request.write, jtag_request.addr, jtag_request.wdata,
+      u_harness.u_jtag.fabric_start(jtag_request.write, jtag_request.addr, jtag_request.wdata,
                           jtag_request.cut_at);
-      JTAG_CALL_FABRIC_WAIT: u_jtag.fabric_wait(jtag_request.status, jtag_request.rdata);
-      JTAG_CALL_READ_IDCODE: u_jtag.read_idcode(jtag_request.rdata);
+      JTAG_CALL_FABRIC_WAIT: u_harness.u_jtag.fabric_wait(jtag_request.status, jtag_request.rdata);
+      JTAG_CALL_READ_IDCODE: u_harness.u_jtag.read_idcode(jtag_request.rdata);
       JTAG_CALL_IR_SCAN: begin
-        u_jtag.ir_scan(jtag_request.ir, captured_ir);
+        u_harness.u_jtag.ir_scan(jtag_request.ir, captured_ir);
         jtag_request.captured = JtagMaxDrWidth'(captured_ir);
       end
       JTAG_CALL_MEASURE_DR:
-      u_jtag.measure_dr(jtag_request.ir, jtag_request.length, jtag_request.captured);
-      JTAG_CALL_RESET_BY_TMS: u_jtag.reset_by_tms();
-      JTAG_CALL_RESET_BY_TRST: u_jtag.reset_by_trst(jtag_request.period_ps);
-      JTAG_CALL_TRST_RELEASE: u_jtag.trst_release();
-      default: u_jtag.set_tck(jtag_request.period_ps, jtag_request.start_ps);
+      u_harness.u_jtag.measure_dr(jtag_request.ir, jtag_request.length, jtag_request.captured);
+      JTAG_CALL_RESET_BY_TMS: u_harness.u_jtag.reset_by_tms();
+      JTAG_CALL_RESET_BY_TRST: u_harness.u_jtag.reset_by_trst(jtag_request.period_ps);
+      JTAG_CALL_TRST_RELEASE: u_harness.u_jtag.trst_release();
+      default: u_harness.u_jtag.set_tck(jtag_request.period_ps, jtag_request.start_ps);
     endcase
     jtag_returns++;
   end

@@ -97,8 +97,8 @@ task automatic jtag_retry_write(input logic [11:0] addr, input logic [31:0] wdat
                                 output int unsigned busy_seen);
   logic [31:0] unused_rdata;
   int unsigned saved_polls;
-  saved_polls      = u_jtag.max_polls;
-  u_jtag.max_polls = polls;
+  saved_polls      = u_harness.u_jtag.max_polls;
+  u_harness.u_jtag.max_polls = polls;
   busy_seen        = 0;
   for (int attempt = 0; attempt < 16; attempt++) begin
     jtag_fabric_start(1'b1, addr, wdata);
@@ -106,7 +106,7 @@ task automatic jtag_retry_write(input logic [11:0] addr, input logic [31:0] wdat
     if (status != JTAG_BUSY) break;
     busy_seen++;
   end
-  u_jtag.max_polls = saved_polls;
+  u_harness.u_jtag.max_polls = saved_polls;
 endtask
 
 // SCRATCH must go from old to new, through the cut value at most once
@@ -273,13 +273,13 @@ task automatic test_first_cycle();
   for (int variant = 0; variant < 2; variant++) begin
     rst_n = 1'b0;
     model.reset();
-    updates = u_jtag.update_count;
-    shifts  = u_jtag.shift_count;
+    updates = u_harness.u_jtag.update_count;
+    shifts  = u_harness.u_jtag.shift_count;
     fork
       jtag_fabric_start(1'b1, REG_LOCK, lock_word(LOCK_OP_CLAIM));
       begin
-        if (variant == 0) wait (u_jtag.update_count != updates);
-        else wait (u_jtag.shift_count != shifts);
+        if (variant == 0) wait (u_harness.u_jtag.update_count != updates);
+        else wait (u_harness.u_jtag.shift_count != shifts);
         rst_n = 1'b1;
       end
     join
