@@ -80,7 +80,7 @@ S3   A fuse record left half programmed, with its valid  critical  The valid mar
 S4   Reads of a collapsing power domain failed before    major     The MBIST holds its completion past the             ``tile_mbist``, ``bira_power``, ``bira_fence``,
      the fall was seen, so an aborted MBIST burned a               synchronizer delay, ends ABORTED if power fell,     ``bira_abort``, ``repair_mbist_abort``
      fuse for good memory.                                         and passes no result. A fence clears the analysis.
-S5   A healthy scan host waiting for pattern data from   major     The scan progress timer does not run while every    ``fence_slow_axi``
+S5   A healthy scan host waiting for pattern data from   major     The scan progress timer does not run while every    ``fence_slow_axi``, ``fence_slow_axi_1100``
      the hub was fenced by its progress timer.                     SCAN credit of the cluster is home.
 S6   Register reads of a hung cluster restarted its      major     One progress timer per unit, restarted only by      ``fence_hung_polled``
      progress timer, so it was never fenced.                       that unit's own answers, credits and heartbeats.
@@ -107,25 +107,25 @@ R2   A fenced cluster's idle share overlapped packets    major     The idle slot
 R3   One cluster's failing patterns filled the job       major     Event intake never waits on AXI. Records wait in a  ``pdma_log_wrap``
      event queue behind slow log writes and stalled                buffer of 8 and are dropped and counted when it is
      every cluster.                                                full.
-R4   Reads with no slot to land in, a full event queue   major     A data read needs a reserved slot, descriptor data  Not covered by a directed test
+R4   Reads with no slot to land in, a full event queue   major     A data read needs a reserved slot, descriptor data  ``job_slots_full``
      and a descriptor read behind them deadlocked.                 has its own buffer, intake never waits on a read.
-R5   An LRC chain reload outlasted the progress timer    major     The LRC has no progress timer and its command does  Not covered: no test holds a long load
+R5   An LRC chain reload outlasted the progress timer    major     The LRC has no progress timer and its command does  ``fence_lrc_load``
      and fenced a healthy cluster, then held the drain.            not hold the drain.
 R6   A packet taken in the cycle a fence started could   major     Packets taken before the drain are sent whole, and  ``fence_power_vc``, ``tile_ni_fence_midpacket``
      be dropped, so its credit never came home.                    ``job_stop`` never meets an offered packet.
 R7   Heartbeats every 512 cycles against a 768-cycle     major     The minimum progress timeout is 1,024 cycles.       ``fence_mbist_long``
      minimum timeout left too little time for network
      delay at load.
-R8   A cluster off from reset was never fenced, so its   major     Low power with a ready or admitted job fences the   Not covered by a test
+R8   A cluster off from reset was never fenced, so its   major     Low power with a ready or admitted job fences the   ``job_off_at_reset``
      jobs ran on a dead cluster and ended as errors.               cluster.
 R9   Rewriting a ring while its job ran moved the head   major     Base and size writes are refused while a job of     ``job_regs`` (enabled ring only)
      and the status address.                                       the ring is in progress.
-R10  A late log error of a finished job met the next     major     The next job is offered only after the status       Not covered by a test
+R10  A late log error of a finished job met the next     major     The next job is offered only after the status       ``job_late_log``
      job, already admitted.                                        write is answered.
 R11  A host scan run and a job on one cluster ended      minor     A job's set-up waits for host SCAN packets to be    ``job_one``, ``job_axi_err_data``
      each other.                                                   credited, and an error for a set-up that ended an
                                                                    older run does not fail the job.
-R12  The deficit of a waiting class grew without         minor     The deficit is capped at the quantum plus 8 flits.  Not covered by a test
+R12  The deficit of a waiting class grew without         minor     The deficit is capped at the quantum plus 8 flits.  ``share_deficit_cap``
      bound.
 R13  A two-beat descriptor read contradicted the words   minor     The descriptor read is one beat of words 0 to 3.    Every ``pdma_`` test
      that the DMA reads.

@@ -38,6 +38,7 @@ File                        Contents
 ``tb_job_steps.svh``        Ring and log models, posting, end-of-job scoreboard
 ``tb_job_tests.svh``        Register, normal job, admission, fence and log tests
 ``tb_job_errors.svh``       Malformed descriptor, AXI error and reset tests
+``tb_job_review.svh``       Tests of design review findings R4, R8 and R10
 ``tb_job.f``                File list, used after ``rtl/hw_top.f``,
                             ``dv/models/macros.f``, ``dv/ref/ref.f``,
                             ``dv/bfm/bfm.f`` and ``dv/models/models.f``
@@ -231,6 +232,33 @@ Test                    Stimulus and checks
                         and control must be at their reset values, and no AXI transfer may
                         take place before the rings are programmed again. Then one job a
                         cluster runs to its end, its log records numbered from 0.
+``slots_full``          Chains of 1 cell, ready 10 percent of the cycles, on every
+                        cluster. Each data packet can cause 8 results, so four packets in
+                        flight reserve all 32 answer entries of the job event queue, and
+                        the staging buffer fills. Clusters 1 to 3 run one job of 800
+                        patterns, cluster 0 four jobs of 16, so its next descriptors are
+                        read behind the data reads of the others. ``PDMA_STATUS`` is read
+                        back to back. At least one sample must show all 32 slots in use,
+                        at least one descriptor read must be issued between two samples
+                        that both show 32 slots, no R beat may wait for ``r_ready`` (every
+                        read has a reserved destination, section 14.3), and every job must
+                        end as planned (design review, R4).
+``late_log``            Writes answered after 1,500 cycles. The last pattern of a job
+                        fails, so its one log write is answered more than 500 cycles after
+                        its last shift. The status write must follow that answer, and the
+                        next job of the ring must make no data read before the status write
+                        is answered. Then the same late log write is answered SLVERR: the
+                        job must end ERROR AXI_LOG with all its results, its status written
+                        after the error, the ring stopped with interrupt 5, and the job
+                        behind it must make no data read until the ring is restarted
+                        (design review, R10).
+``off_at_reset``        Cluster 3 is switched off and the fabric is reset, so it leaves
+                        reset powered off. For 3,000 cycles with no job it must stay ACTIVE
+                        with no fence and no fence interrupt. A job posted to it must fence
+                        it (``CL_CTRL`` FENCED, cause power alone, interrupt 1) and end
+                        FENCED with no result, while a job of cluster 0 ends as planned.
+                        After power returns and a release a job runs whole (design review,
+                        R8).
 ``random``              Four rounds on every cluster, each with a new read latency (1 to 4,
                         10 to 40 or 60 to 160 cycles), a ready chance of 30 to 100 percent
                         and a budget of 600 to 4,095. Each ring gets 1 to 3 jobs of 1 to

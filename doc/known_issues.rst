@@ -116,11 +116,14 @@ Idle-slot pacing with few clusters     With 4 clusters in the scheduler's own sm
                                        first packet after a slot but cannot yet send it. The top-level
                                        measurement with 8 clusters (``share_isolation``) is within 1%.
                                        A closed-loop rule was tried outside the product and is not in.
-Review findings without a test         R4 (reads with no slot beside a full event queue), R5 (a long
-                                       chain load behind an LRC command), R8 (a cluster off at reset
-                                       with a ready job), R10 (a late log error of an ended job) and
-                                       R12 (the deficit cap) of the design review are met by the rules
-                                       and assertions only.
+Review tests observe from outside     ``job_slots_full`` infers the full job event queue from the answer
+                                       reservations of chains of one cell, and reads the staging slots
+                                       by polling ``PDMA_STATUS``, so a descriptor read counts as behind
+                                       full staging only between two samples that both show 32 slots.
+                                       ``share_deficit_cap`` takes the other three clusters to be
+                                       eligible at every visit. None of the tests of R4, R5, R8, R10 and
+                                       R12 has been run against a design with the finding's fault
+                                       planted.
 Log records dropped under slow writes  Failing results wait for the AXI write channel in a buffer of 8
                                        and are dropped, counted and given sequence numbers when it is
                                        full, so a slow memory can cost log records.

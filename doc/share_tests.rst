@@ -41,6 +41,8 @@ File                          Contents
                               register helpers and the job step process
 ``tb_share_tests.svh``        Sharing and isolation measurements
 ``tb_share_fence.svh``        Directed fencing cases
+``tb_share_review.svh``       Deficit cap and chain loads behind LRC commands
+                              (design review, R5 and R12)
 ``tb_share.f``                File list, used after ``rtl/hw_top.f``,
                               ``dv/models/macros.f``, ``dv/ref/ref.f``,
                               ``dv/bfm/bfm.f`` and ``dv/models/models.f``
@@ -92,7 +94,8 @@ destination a cluster of the build.
 For the analysis of a missed figure the monitor also counts the idle link
 cycles, those of them in which an open packet's VC had no credit, the idle
 cycles between a tail and the next head and between the head and the tail of
-each packet.
+each packet. While a test asks for it, the monitor also keeps the cluster
+and cycle of every ``SCAN_DATA`` head in link order.
 
 2.2 Figures
 -----------
@@ -189,6 +192,9 @@ Test                     Stimulus and checks
                          patterns on cluster 2 must end OK with the cluster
                          never fenced, while the longest wait between two of
                          its ``SCAN_DATA`` packets exceeds the timeout.
+``fence_slow_axi_1100``  The same at a read latency of 1,100 cycles, where
+                         the wait from the job's ``SCAN_SETUP`` to its first
+                         ``SCAN_DATA`` must exceed the timeout.
 ``fence_mbist_long``     ``PROGRESS_TIMEOUT`` at 1,024. March C- over 1,024 rows
                          of 8 words on cluster 1 (81,920 operations) with a
                          checkerboard run queued behind it. Meanwhile a job
@@ -222,6 +228,26 @@ Test                     Stimulus and checks
                          ``LRC_ENTRY[0]`` the soft row, ``LRC_ENTRY[1]``
                          nothing, and ``ALLOC_ACTIVE`` one record owned. March
                          C- must then pass on the repaired SRAM.
+``fence_lrc_load``       ``PROGRESS_TIMEOUT`` at 1,024. Two ``LRC_CMD`` RELOAD
+                         to cluster 11 back to back, each answered after a
+                         whole load of the 2,560-bit chain. Both must be
+                         answered OK more than two loads after the first
+                         commit, with the cluster never fenced. Then a
+                         RELOAD is outstanding when the host fences the
+                         cluster: it must be FENCED (cause host, every
+                         credit home) before the RELOAD's ``COMPL`` reaches
+                         the controller, and the ``COMPL`` must be OK. After
+                         the release a job must end OK (design review, R5).
+``share_deficit_cap``    Clusters 0, 5, 10 and 15 at weight 1 with jobs of 2
+                         patterns and ``PROGRESS_TIMEOUT`` at 65,535. Once all
+                         stream, the chains of cluster 0 are held for 6,000
+                         cycles, so its job stays backlogged without credits.
+                         In the 4,000 cycles after they run again, cluster 0
+                         must never take two ``SCAN_DATA`` packets with no
+                         packet to another cluster between them, because at
+                         most 8 flits of its deficit are kept when a quantum
+                         of 9 is added. No cluster may be fenced and every
+                         job must end OK (design review, R12).
 ``fence_job_timer``      ``JOB_TIMEOUT`` of 20,000 and a job of 19 patterns on
                          cluster 6. DRAINING must start 20,000 cycles after
                          admission (checked against the ``SCAN_SETUP`` on the

@@ -97,6 +97,7 @@ module tb_job
   `include "tb_job_steps.svh"
   `include "tb_job_tests.svh"
   `include "tb_job_errors.svh"
+  `include "tb_job_review.svh"
 
   // ==========================================================================
   // Test selection
@@ -151,6 +152,9 @@ module tb_job
       if (selected("axi_err_log")) test_axi_err_log();
       if (selected("axi_err_status")) test_axi_err_status();
       if (selected("reset")) test_reset();
+      if (selected("slots_full")) test_slots_full();
+      if (selected("late_log")) test_late_log();
+      if (selected("off_at_reset")) test_off_at_reset();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 

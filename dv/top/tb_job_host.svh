@@ -160,6 +160,7 @@ typedef enum int unsigned {
   MEM_READ_WORDS,
   MEM_WRITE_WORD,
   MEM_READ_LATENCY,
+  MEM_WRITE_LATENCY,
   MEM_READY_CHANCE,
   MEM_ADD_ERROR,
   MEM_CLEAR_ERRORS,
@@ -205,6 +206,7 @@ initial begin : mem_process
       end
       MEM_WRITE_WORD:     u_harness.u_mem.write32(mem_addr, mem_words[0]);
       MEM_READ_LATENCY:   u_harness.u_mem.set_read_latency(mem_count);
+      MEM_WRITE_LATENCY:  u_harness.u_mem.set_write_latency(mem_count);
       MEM_READY_CHANCE:   u_harness.u_mem.set_ready_chance(mem_count);
       MEM_ADD_ERROR:      u_harness.u_mem.add_error(mem_addr, mem_addr_hi, mem_resp, mem_is_write);
       MEM_CLEAR_ERRORS:   u_harness.u_mem.clear_errors();

@@ -53,6 +53,16 @@ int unsigned     log_writes;
 int unsigned     log_write_errors;
 longint unsigned log_error_cycle;
 
+// Cycles of descriptor reads (AR), of each job's status write (AW and W
+// taken) and first data read (AR), and of every log write's response
+longint unsigned desc_read_cycles[$];
+longint unsigned status_write_cycle[int];
+longint unsigned first_data_read[int];
+longint unsigned log_response_cycles[$];
+
+// Cycles in which an R beat waited for r_ready
+int unsigned     r_waits;
+
 // Scan shifts at the cluster pins since the last mark
 int unsigned     pin_shifts[MaxClusters];
 bit              shift_seen[MaxClusters];
@@ -69,6 +79,7 @@ initial begin
   log_writes      = 0;
   log_write_errors = 0;
   log_error_cycle  = 0;
+  r_waits          = 0;
   log_lo          = 32'hFFFF_FFFF;
   log_hi          = 32'h0;
   foreach (ends_seen[c]) begin
@@ -129,11 +140,13 @@ always @(posedge clk) begin : axi_monitor
       if (read.is_desc) begin
         read.job = desc_job[read.addr];
         desc_reads[read.job] = desc_reads.exists(read.job) ? desc_reads[read.job] + 1 : 1;
+        desc_read_cycles.push_back(cycle);
         if (read.len != 8'd0) axi_fault($sformatf("descriptor read at %08h of %0d beats", read.addr,
                                                   read.len + 1));
       end else if (slot_job.exists(read.addr)) begin
         read.job = slot_job[read.addr];
         data_reads[read.job] = data_reads.exists(read.job) ? data_reads[read.job] + 1 : 1;
+        if (!first_data_read.exists(read.job)) first_data_read[read.job] = cycle;
         last_data_raise[read.job] = ar_raised;
         if (read.len != 8'd3) axi_fault($sformatf("data read at %08h of %0d beats", read.addr,
                                                   read.len + 1));
@@ -149,6 +162,7 @@ always @(posedge clk) begin : axi_monitor
     end
 
     // Read data, in order with the single ID
+    if (axi_rsp.r_valid && !axi_req.r_ready) r_waits++;
     if (axi_rsp.r_valid && axi_req.r_ready) begin
       if (reads_open.size() == 0) begin
         axi_fault("R beat with no read outstanding");
@@ -189,6 +203,7 @@ always @(posedge clk) begin : axi_monitor
         if (beat.strb != 16'h00FF) begin
           axi_fault($sformatf("status write at %08h with strobes %04h", address.addr, beat.strb));
         end
+        status_write_cycle[desc_job[address.addr-JobStatusOffset]] = cycle;
       end else if (address.addr >= log_lo && address.addr <= log_hi) begin
         log_writes++;
       end else begin
@@ -218,9 +233,12 @@ always @(posedge clk) begin : axi_monitor
           end_cycle[job] = cycle;
           end_resp[job]  = axi_rsp.b.resp;
           ends_seen[all_jobs[job].cluster]++;
-        end else if (axi_rsp.b.resp != 2'b00) begin
-          if (log_write_errors == 0) log_error_cycle = cycle;
-          log_write_errors++;
+        end else begin
+          log_response_cycles.push_back(cycle);
+          if (axi_rsp.b.resp != 2'b00) begin
+            if (log_write_errors == 0) log_error_cycle = cycle;
+            log_write_errors++;
+          end
         end
       end
     end

@@ -106,21 +106,6 @@ function automatic logic [31:0] setting_value(int unsigned quota, int unsigned c
   return setting;
 endfunction
 
-function automatic hw_path_packet lrc_cmd_packet(int unsigned cluster, lrc_op_e op,
-                                                 status_e status);
-  lrc_cmd_fields_t fields;
-  hw_path_packet   packet;
-  logic [TagWidth-1:0] tag;
-  fields    = '0;
-  fields.op = op;
-  tag       = new_tag(cluster);
-  packet    = path.command($sformatf("LRC_CMD %s c%0d", op.name(), cluster), cluster,
-                           MSG_LRC_CMD, tag, UNIT_LRC, fields, 1, 1);
-  packet.answers.push_back(hw_ref_path::expect_entry(cluster, MSG_COMPL, tag,
-                                                     hw_ref_path::compl_word(UNIT_LRC, status)));
-  return packet;
-endfunction
-
 function automatic logic [RegAddrWidth-1:0] lrc_reg(logic [7:0] offset);
   return cluster_reg(UNIT_LRC, offset);
 endfunction

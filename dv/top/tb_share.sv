@@ -285,6 +285,7 @@ module tb_share
   `include "tb_share_jobs.svh"
   `include "tb_share_tests.svh"
   `include "tb_share_fence.svh"
+  `include "tb_share_review.svh"
 
   // ==========================================================================
   // Test selection
@@ -343,11 +344,16 @@ module tb_share
       if (selected("share_weights")) test_share_weights();
       if (selected("fence_power_vc")) test_fence_power_vc();
       if (selected("fence_hung_polled")) test_fence_hung_polled();
-      if (selected("fence_slow_axi")) test_fence_slow_axi();
+      // Read latencies half as long again as the shortest progress timeout,
+      // and just above it
+      if (selected("fence_slow_axi")) test_fence_slow_axi(MinProgressTimeout * 3 / 2, 1'b1);
+      if (selected("fence_slow_axi_1100")) test_fence_slow_axi(1_100, 1'b0);
       if (selected("fence_mbist_long")) test_fence_mbist_long();
       if (selected("fence_release")) test_fence_release();
       if (selected("fence_lrc")) test_fence_lrc();
       if (selected("fence_job_timer")) test_fence_job_timer();
+      if (selected("fence_lrc_load")) test_fence_lrc_load();
+      if (selected("share_deficit_cap")) test_share_deficit_cap();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 

@@ -283,27 +283,37 @@ endtask
 // Pattern data held back by slow reads
 // ============================================================================
 
-task automatic test_fence_slow_axi();
+// The scan host must wait longer than the timeout with its credits home,
+// between two SCAN_DATA packets or, with a shorter latency, before the first
+task automatic test_fence_slow_axi(input int unsigned latency, input bit between_packets);
   localparam int unsigned Cluster = 2;
-  // Half as long again as the shortest progress timeout, so that the scan
-  // host waits for data longer than any timeout it may have
-  localparam int unsigned Latency = MinProgressTimeout * 3 / 2;
-  share_job_t  job;
-  logic [31:0] value;
-  bit          ended;
+  share_job_t      job;
+  logic [31:0]     value;
+  longint unsigned first_wait;
+  bit              ended;
 
   fence_setup();
   set_progress_timeout(MinProgressTimeout);
-  mem_latency(Latency);
+  mem_latency(latency);
   job = make_job(Cluster, 2);
   start_job(job);
   wait_job_end(job, 300_000, ended);
   if (ended) check_job_end(job, STATUS_OK, "slow reads");
-  $display("MEASURE longest wait for pattern data cluster %0d = %0d cycles between SCAN_DATA packets, PROGRESS_TIMEOUT %0d, read latency %0d",
-           Cluster, u_link.max_data_gap[Cluster], MinProgressTimeout, Latency);
-  check(u_link.max_data_gap[Cluster] > MinProgressTimeout,
-        $sformatf("longest wait for data %0d cycles, not past the timeout",
-                  u_link.max_data_gap[Cluster]));
+
+  // The wait from the SCAN_SETUP to the first SCAN_DATA, and the longest
+  // between two SCAN_DATA packets. Every SCAN credit is home while the scan
+  // host waits, so its timer does not run.
+  first_wait = u_link.first_data[Cluster] - u_link.last_setup[Cluster];
+  $display("MEASURE longest wait for pattern data cluster %0d = %0d cycles between SCAN_DATA packets, %0d from the SCAN_SETUP to the first, PROGRESS_TIMEOUT %0d, read latency %0d",
+           Cluster, u_link.max_data_gap[Cluster], first_wait, MinProgressTimeout, latency);
+  if (between_packets) begin
+    check(u_link.max_data_gap[Cluster] > MinProgressTimeout,
+          $sformatf("longest wait for data %0d cycles, not past the timeout",
+                    u_link.max_data_gap[Cluster]));
+  end else begin
+    check(first_wait > MinProgressTimeout,
+          $sformatf("wait for the first data %0d cycles, not past the timeout", first_wait));
+  end
   check(fence_rises[Cluster] == 0, $sformatf("cluster %0d fenced while it waited for data",
                                              Cluster));
   host_read(HOST_APB, REG_FENCE_STATUS, value, "FENCE_STATUS");

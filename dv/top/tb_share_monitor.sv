@@ -52,6 +52,11 @@ module tb_share_monitor
   longint unsigned head_cycle        [     NumVcs];
   int unsigned     head_length       [     NumVcs];
 
+  // Cluster and cycle of every SCAN_DATA head while order_on is set
+  bit              order_on;
+  int              order_cluster     [$];
+  longint unsigned order_cycle       [$];
+
   // Link rule violations, with the first one kept
   int unsigned     errors;
   string           first_error;
@@ -104,6 +109,7 @@ module tb_share_monitor
   initial begin
     errors      = 0;
     first_error = "";
+    order_on    = 1'b0;
     clear();
   end
 
@@ -192,6 +198,10 @@ module tb_share_monitor
             end
             last_data[cluster] = cycle_i;
             data_packets[cluster]++;
+            if (order_on) begin
+              order_cluster.push_back(cluster);
+              order_cycle.push_back(cycle_i);
+            end
           end
         end else if (open_cluster[vc] < 0) begin
           violation($sformatf("body flit on VC %0d with no open packet", vc));
