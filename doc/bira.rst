@@ -207,6 +207,14 @@ analysis, because an earlier request of the LRC has taken it since the
 snapshot. ``pwr_ok_i`` and ``fence_i`` are checked in every cycle from the
 cycle of ``start_i`` to the cycle in which the result is taken.
 
+Soft repair needs nothing further from the analyser. The LRC marks in
+``spare_used_i`` the spare of every entry that is not free, soft entries
+included whether or not a record backs them, and holds ``lrc_busy_i`` high
+while it writes the soft entries of a result. ``busy_o`` goes to the LRC,
+which keeps its ``repair_ready`` low while an analysis is in progress, so the
+MBIST's ``COMPL`` waits until the analysis of its run has been taken or
+discarded.
+
 ``result_valid_o`` stays high with ``result_o`` stable until
 ``result_ready_i``. It is gated by ``start_i``, ``fence_i`` and ``pwr_ok_i``
 in the same cycle, so a result is never handed over in a cycle of a fence,

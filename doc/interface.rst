@@ -435,7 +435,8 @@ Address    Name                   Type  Contents
                                         [9:8] row spares chosen, [11:10] column spares chosen
 0x31C      ``LRC_CHAIN``          RO    [15:0] chain loads completed, saturating; [31:16]
                                         ones seen on ``repair_data_i`` during the last load
-0x380+4i   ``LRC_ENTRY[i]``       RO    Entry i of 32: [17:0] repair (``repair_t``), [19:18]
+0x320      ``LRC_CONFIG``         RW    [0] soft-repair enable, reset 0
+0x380+4i   ``LRC_ENTRY[i]``       RO    Entry i of 32: [17:0] repair (``repair_t``), [20:18]
                                         state (``lrc_entry_state_e``)
 =========  =====================  ====  ===================================================
 
@@ -508,14 +509,32 @@ the last compare and ends the run ABORTED if power fell at any time from its
 start to that point. A run that does not end OK or FAIL passes no result to
 the BIRA.
 
+A run tests the SRAMs only while their repair registers hold every repair of
+the LRC, so it is gated by the LRC's ``repair_ready`` (section 8.7). A
+command that is not refused waits in the MBIST's command buffer until a
+cycle in which ``repair_ready`` is high, and the run starts in that cycle. A
+command that waits in a cycle with ``abort_o`` high or ``pwr_ok_i`` low
+starts in that cycle instead, issues no operation and ends ABORTED. A run
+command sent during the boot distribution therefore waits for the chain load
+that follows the boot. At the end of the 4-cycle hold the status is decided
+and the BIRA is told that the run ended. The ``COMPL`` is then held until the
+first cycle from the next edge on in which ``repair_ready`` is high, so a run
+whose analysis produced a repair ends only after the chain load that the
+repair caused. A cycle with ``abort_o`` high or ``pwr_ok_i`` low ends this
+wait at once, and the ``COMPL`` keeps the status decided at the hold. The
+MBIST is busy (``MBIST_STATUS[0]``) while a command waits and until its
+``COMPL`` is loaded.
+
 8.5 Heartbeats and fencing at the tile
 --------------------------------------
 
 A unit that works on a long command sends a ``HEARTBEAT`` naming itself
-every 512 cycles of progress. The MBIST counts every cycle from the start of
-a run to the end of its 4-cycle completion hold, and the scan host every
-shift of a run, so a scan host whose chains are held not
-ready sends none. The count restarts at the start of each run. A heartbeat
+every 512 cycles of progress. The MBIST counts every cycle in which a run
+command waits for ``repair_ready`` and every cycle from the start of a run to
+the end of the wait for ``repair_ready`` after its hold, and the scan host
+every shift of a run, so a scan host whose chains are held not ready sends
+none. The count restarts at the start of each run that did not wait, and at
+the first waiting cycle of a run that did. A heartbeat
 that falls due while the unit's message port is busy is sent once the port
 is free, and two that fall due before it is free are sent as one. While
 ``fence_i`` is high or ``pwr_ok_i`` is low, the NI sinks every inbound CTRL
@@ -567,11 +586,14 @@ Signal                      From    Type                    Description
 ``result_valid``            BIRA    logic                   Analysis result offered to the LRC
 ``result_ready``            LRC     logic                   LRC takes the result
 ``result``                  BIRA    ``bira_result_t``       Chosen spares by spare index, or unrepairable
-``lrc_busy``                LRC     logic                   Requests of an earlier result still pending,
-                                                            or the LRC's boot not finished
+``lrc_busy``                LRC     logic                   Boot not finished, soft entries being
+                                                            entered, or requests of an earlier result
+                                                            pending with the soft-repair enable clear
 ``discard``                 BIRA    logic                   One-cycle pulse for each analysis discarded
 ``busy``                    BIRA    logic                   An analysis is running, searching, held or
                                                             offered
+``repair_ready``            LRC     logic                   Chain holds every repair and no repair is in
+                                                            progress (section 8.7), gates MBIST runs
 ==========================  ======  ======================  ==============================================
 
 The MBIST has no back-pressure, so the BIRA takes one failing word in every
@@ -613,7 +635,9 @@ not been taken. While ``lrc_busy`` is high a new result waits, and a new run
 that starts meanwhile discards it. The LRC shows in ``spare_used`` every spare
 taken for an earlier result from the first cycle in which ``lrc_busy`` is
 low. A result that chooses a spare marked in ``spare_used`` when it would be
-offered is discarded, so a spare is never requested twice.
+offered is discarded, so a spare is never requested twice. Every entry that
+is not free marks its spare in ``spare_used``, so a spare held by a soft entry
+is taken whether or not a record backs it.
 
 Once offered, ``result_valid`` stays high and ``result`` stable until
 ``result_ready``. ``result_valid`` is low in every cycle in which the cluster
@@ -624,11 +648,33 @@ discards its analysis. Each discarded analysis pulses ``discard`` once.
 8.7 Local repair cache
 ----------------------
 
-The LRC holds 32 entries. Each holds a repair (``repair_t``) and a state:
-free, reserved for an outstanding request, soft (granted in this boot) or fuse
-(loaded at boot). ``LRC_ENTRY`` shows them. A new repair takes the lowest
-free entry, and a freed entry reads as zero. The LRC is never fenced. It works
-while its cluster is off, except that it does not shift the repair chain.
+The LRC holds 32 entries. Each holds a repair (``repair_t``) and one of the
+states listed below, which ``LRC_ENTRY`` shows. A new repair takes the lowest
+free entry, and a freed entry reads as zero. An entry is applied when the
+repair chain loads its repair into the SRAM wrappers. The LRC is never
+fenced. It works while its cluster is off, except that it does not shift the
+repair chain, and it keeps its entries across a power cycle of the cluster.
+
+===================  ====  =======  =====================================================
+State                Code  Applied  Meaning
+===================  ====  =======  =====================================================
+free                 0     no       Unused
+reserved             1     no       Set aside for the outstanding request of a result
+                                    taken with the soft-repair enable clear
+granted              2     yes      Backed by a record granted since the last reset
+fuse                 3     yes      Loaded from a ``BOOT_RECORD``
+soft queued          4     yes      Soft entry whose request is not yet sent
+soft requested       5     yes      Soft entry whose request is outstanding
+soft refused         6     yes      Soft entry refused by the allocator, no record backs
+                                    it
+===================  ====  =======  =====================================================
+
+Code 7 is not used. Every state other than free marks its spare in
+``spare_used``. A soft entry is never written to the fuse store, so a soft
+repair that no record backs is lost at reset and found again by the next
+boot's test. Because the allocator's ceiling is 28 records per cluster
+(Mailbox Protocol, section 4.2), at least 4 entries always remain for soft
+entries that no record backs.
 
 Boot. After reset the LRC loads each ``BOOT_RECORD`` into a free entry as
 fuse-loaded. Its boot is finished when it has received ``BOOT_END`` and
@@ -641,40 +687,116 @@ the boot is finished, a second ``BOOT_END``, and a ``BOOT_RECORD`` that finds
 no free entry (which still counts towards the boot) set the protocol-error
 bit and are dropped. The LRC then loads the repair chain.
 
-Requests. The LRC takes an analysis result from the BIRA only after its boot
-is finished and while no request is outstanding. For each chosen spare, in the
-order row spare 0, row spare 1, column spare 0, column spare 1, it reserves a
-free entry and sends one ``SPARE_REQ`` (Mailbox Protocol, section 3), and it
-takes the next result only when the last of them is answered. A grant turns
-the reserved entry soft and reloads the chain. A refusal frees it, marks the
-SRAM in ``LRC_UNREPAIRED`` and sends ``LRC_REPORT`` event REFUSED with the
-reason. A result marked unrepairable sends no request, marks the SRAM and
-sends event UNREPAIRABLE. A chosen spare that finds no free entry sends no
-request, marks the SRAM, sets ``no_entry`` and sends event NO_ENTRY. The
-retry timer, the retry limit and the acceptance of answers follow the Mailbox
-Protocol, section 3. At the retry limit the LRC sends event RETRY_LIMIT with
-the sequence number. Resends by the timer and by RESTART are counted in
-``LRC_COUNTS``. ``LRC_LAST`` gives the chosen spares as masks, bit ``k`` for
-spare ``k``.
+Results. The LRC takes an analysis result from the BIRA only after its boot
+is finished, while no soft entry is being entered, no spare of a result
+taken with the enable clear is pending or outstanding, and its report queue
+has room, and not in a cycle in which it accepts an answer or its retry timer
+expires. It samples the soft-repair enable (``LRC_CONFIG[0]``) when it takes
+the result, so a write to the enable applies to later results only.
+``LRC_LAST`` gives the chosen spares as masks, bit ``k`` for spare ``k``. A
+result marked unrepairable enters nothing, sends no request, marks the SRAM
+in ``LRC_UNREPAIRED`` and sends event UNREPAIRABLE. A result without fail
+changes nothing else.
+
+Requests with the enable clear. For each chosen spare, in the order row
+spare 0, row spare 1, column spare 0, column spare 1, the LRC reserves a free
+entry and sends one ``SPARE_REQ`` (Mailbox Protocol, section 3), and it takes
+the next result only when the last of them is answered. A grant turns the
+reserved entry granted and reloads the chain. A refusal frees it, marks the
+SRAM in ``LRC_UNREPAIRED`` and sends event REFUSED with the reason. A chosen
+spare that finds no free entry sends no request, marks the SRAM, sets
+``no_entry`` and sends event NO_ENTRY.
+
+Soft repair with the enable set. A result taken at edge ``t`` that chooses
+``k`` spares needs ``k`` free entries. With fewer free entries, nothing is
+entered or requested, the SRAM is marked in ``LRC_UNREPAIRED``, ``no_entry``
+is set and one event NO_ENTRY is sent. Otherwise the chosen spares are
+entered at edges ``t + 1`` to ``t + k``, one an edge in the order row spare
+0, row spare 1, column spare 0, column spare 1, each into the lowest free
+entry in state soft queued. Edge ``t + k`` also requests a chain load, which
+runs as a load after a grant does (table below, with ``g = t + k``). The
+LRC then sends one ``SPARE_REQ`` for each soft queued entry without waiting
+for anything but the mailbox. In each cycle with no request outstanding, the
+request register empty and no spare of a result taken with the enable clear
+pending, the lowest soft queued entry is requested and becomes soft
+requested. Its ``SPARE_REQ`` is offered from the second edge after the edge
+that wrote the entry at the earliest, and from ``a + 1`` after the edge ``a``
+that accepted the previous answer. A grant turns a soft requested entry
+granted, loads no chain and sends no report. A refusal turns it soft
+refused, which it stays until reset, and sends event SOFT_REFUSED with the
+reason. The SRAM stays repaired, so it is not marked in ``LRC_UNREPAIRED``.
+
+The retry timer, the retry limit and the acceptance of answers follow the
+Mailbox Protocol, section 3, for both kinds of request. At the retry limit
+the LRC sends event RETRY_LIMIT with the sequence number, and the request
+stays outstanding (an entry in state soft requested stays applied). Resends
+by the timer and by RESTART are counted in ``LRC_COUNTS``.
 
 Repair chain. A load shifts ``Srams`` words of 40 bits, the word of the last
 SRAM first and most significant bit first, one bit a cycle, then pulses
 ``update`` for one cycle. The word of SRAM ``s`` has ``rowk_en`` and ``rowk``
-from the entry in state soft or fuse with that SRAM, kind row and spare
-``k``, and likewise for the columns (address bits [7:0]). Entries in state
-free or reserved give nothing, and of two entries for one spare the lower
-one is used. A load starts after the boot, after each accepted grant, on each
-rise of the synchronized ``pwr_ok_i``, and on an ``LRC_CMD`` RELOAD. Power
-that is good in the first cycle after reset counts as a rise, so a load also
-runs before the boot is finished. A request for a load that arrives during a
-load starts another load after it. No load shifts while ``pwr_ok_i`` is low.
-A fall of ``pwr_ok_i`` in mid-shift ends the shift at once without ``update``
-and leaves a load pending, which runs when power returns. ``LRC_CHAIN`` counts
+from the applied entry with that SRAM, kind row and spare ``k``, and likewise
+for the columns (address bits [7:0]). Entries in state free or reserved give
+nothing, and of two applied entries for one spare the lower one is used. A
+load starts after the boot, after each accepted grant of a reserved entry,
+after the last soft entry of a result is entered, on each rise of the
+synchronized ``pwr_ok_i``, and on an ``LRC_CMD`` RELOAD. Power that is good
+in the first cycle after reset counts as a rise, so a load also runs before
+the boot is finished. A request for a load that arrives during a load starts
+another load after it. No load shifts while ``pwr_ok_i`` is low. A fall of
+``pwr_ok_i`` in mid-shift ends the shift at once without ``update`` and
+leaves a load pending, which runs when power returns. ``LRC_CHAIN`` counts
 the loads and the ones that came back on ``repair_data_i`` during the last
 completed load, which are the previous contents of the chain.
 ``chain_loaded`` is high while the last load completed, no load is pending or
 running, and ``pwr_ok_i`` is high. It goes to the scheduler
 (``CL_STATUS[12]``) for the release of a fence.
+
+Repair ready. ``repair_ready`` tells the MBIST that a run may start or end
+(section 8.4). It is high in a cycle in which all of the following hold, and
+it is not registered after them:
+
+* The boot is finished and ``chain_loaded`` is high.
+* No soft entry of a result is still to be entered.
+* No spare of a result taken with the enable clear is pending, and no
+  request for a reserved entry is outstanding, unless the outstanding
+  request has reached the retry limit.
+* The BIRA's ``busy`` is low, unless the outstanding request has reached the
+  retry limit (its result could then wait without end).
+
+A request has reached the retry limit from the edge that raises its
+RETRY_LIMIT report until an answer is accepted or a RESTART resends it. Soft
+requested entries do not hold ``repair_ready`` low, because their grant
+changes no chain word.
+
+The outcome where requests meet is listed below.
+
+===============================================  ===========================================================
+Case                                             Outcome
+===============================================  ===========================================================
+Grant for an entry in state soft requested       Entry granted. No chain load, no report
+Refusal of an entry in state soft requested      Entry soft refused until reset, event SOFT_REFUSED, SRAM
+                                                 not marked unrepaired, no chain load
+Result taken while a load runs                   Entries are written while it runs. The last entry's load
+                                                 request leaves a load pending, which starts after the
+                                                 running one completes and carries every entry.
+                                                 ``repair_ready`` stays low until that load completes
+Result taken while a soft request is             Taken. With the enable set its entries are written and
+outstanding                                      loaded at once and queued for requests. With it clear its
+                                                 spares wait for the answer and are requested before any
+                                                 soft queued entry
+MBIST run command while a load is pending or     The command waits in the MBIST until ``repair_ready`` is
+running, or before the boot is finished          high (section 8.4)
+``pwr_ok_i`` falls during the load after a soft  The load ends without ``update`` and stays pending. The
+entry                                            entries stay, requests go on, and the load runs on the
+                                                 next rise. A ``COMPL`` waiting for ``repair_ready`` is
+                                                 released with its status
+``RELOAD`` while a soft load is pending          One pending load serves both. ``RELOAD`` answers after the
+                                                 first load that starts after the command
+Enable written while a result is in progress     The result keeps the enable sampled when it was taken
+Answer accepted in a cycle of an entry write     Both take effect. The answered entry is never the one
+                                                 being written
+===============================================  ===========================================================
 
 Commands. ``LRC_CMD`` carries an operation in ``lrc_cmd_fields_t``. Each is
 answered by one ``COMPL`` with unit LRC, as listed below.
@@ -691,26 +813,36 @@ RELOAD (2)   Loads the repair chain. OK when the first load that starts
              low at the command or falls before that (the load stays
              pending).
 CLEAR (3)    Clears the sticky bits of ``LRC_STATUS``, ``no_entry`` and
-             ``LRC_UNREPAIRED``, OK.
+             ``LRC_UNREPAIRED``, OK. Entries are not changed.
 other        ERROR
 ===========  ==============================================================
 
 ``LRC_REPORT`` is a one-flit message to the controller with tag zero, sent
 without a command. Its fields (``lrc_report_fields_t``) give the event, the
-sequence number of the request concerned, the SRAM and, for REFUSED, the
-refusal reason. Events without a request (UNREPAIRABLE, NO_ENTRY and
-BOOT_COUNT) carry the number of the next request, and BOOT_COUNT carries
-SRAM zero.
+sequence number of the request concerned, the SRAM and, for REFUSED and
+SOFT_REFUSED, the refusal reason. The events are listed below.
+
+==============  ====  ========================================  ====================  ======  ========
+Event           Code  Cause                                     ``seq``               SRAM    Reason
+==============  ====  ========================================  ====================  ======  ========
+RETRY_LIMIT     0     Expiry at the retry limit                 Outstanding number    Yes     0
+REFUSED         1     Refusal of a reserved entry               Refused number        Yes     Yes
+UNREPAIRABLE    2     Result marked unrepairable                Next number           Yes     0
+NO_ENTRY        3     Spare or soft result without free entry   Next number           Yes     0
+BOOT_COUNT      4     ``BOOT_END`` below the records received   Next number           0       0
+SOFT_REFUSED    5     Refusal of a soft requested entry         Refused number        Yes     Yes
+==============  ====  ========================================  ====================  ======  ========
 
 The fields of ``LRC_STATUS`` (``lrc_status_t``) are: [0] boot finished, [1]
 ``chain_loaded``, [2] request outstanding, [3] busy (a result being analysed,
-held or requested), [4] retry limit reached (sticky), [5] protocol error
-(sticky), [6] boot count mismatch (sticky), [7] chain load pending or
+held, entered or requested), [4] retry limit reached (sticky), [5] protocol
+error (sticky), [6] boot count mismatch (sticky), [7] chain load pending or
 running, [15:8] sequence number of the next or outstanding request, [21:16]
-entries not free, [22] ``no_entry`` (sticky). Sticky bits are cleared by
-``LRC_CMD`` CLEAR, and an event in the cycle of the CLEAR leaves its bit set.
-The retry registers can be written at any time and take effect at the next
-timer start.
+entries not free, [22] ``no_entry`` (sticky), [23] ``repair_ready``. Sticky
+bits are cleared by ``LRC_CMD`` CLEAR, and an event in the cycle of the CLEAR
+leaves its bit set. The retry registers can be written at any time and take
+effect at the next timer start. ``LRC_CONFIG[0]`` is the soft-repair enable,
+clear after reset, and can be written at any time.
 
 9. Hub access
 =============

@@ -9,7 +9,8 @@ hw_lrc keeps the repairs of its cluster and loads them into the SRAM
 wrappers over the cluster's repair chain. It holds 32 entries, fills them
 with the fuse records that the allocator sends at boot, turns the analysis
 results of the BIRA into spare requests to the allocator and enters every
-granted spare as a soft repair. The behaviour seen at its ports is specified
+granted spare. With the soft-repair enable set, a result is entered and loaded
+into the chain before its requests are sent. The behaviour seen at its ports is specified
 in the Interface Specification, section 8.7, and in the Mailbox Protocol.
 This document gives the internal design and the cycle timing.
 
@@ -78,6 +79,7 @@ Port                  Dir   Type                    Description
 ``repair_req_o``      out   ``repair_req_t``        Repair chain shift, data and update
 ``repair_data_i``     in    logic                   Repair chain return
 ``chain_loaded_o``    out   logic                   Last load completed, none pending, power good
+``repair_ready_o``    out   logic                   MBIST run may start or end, not registered
 ====================  ====  ======================  ==================================================
 
 ``cmd_ready_o`` and ``rsp_ready_o`` are low in reset and in the first cycle
@@ -92,25 +94,31 @@ gates them again at the pins.
 Each entry holds a repair (``repair_t``) and one of the states listed below.
 Entries are flops and are reset to free with a zero repair.
 
-==============  ====  ===========================================================
-State           Code  Meaning
-==============  ====  ===========================================================
-free            0     Unused, reads as zero
-reserved        1     Set aside for the outstanding request
-soft            2     Granted since the last reset
-fuse            3     Loaded from a ``BOOT_RECORD``
-==============  ====  ===========================================================
+==================  ====  ===========================================================
+State               Code  Meaning
+==================  ====  ===========================================================
+free                0     Unused, reads as zero
+reserved            1     Set aside for the outstanding request, not applied
+granted             2     Granted since the last reset
+fuse                3     Loaded from a ``BOOT_RECORD``
+soft queued         4     Soft entry, request not yet sent
+soft requested      5     Soft entry, request outstanding
+soft refused        6     Soft entry that the allocator refused
+==================  ====  ===========================================================
 
-A boot record and a new request both take the lowest free entry, found by a
-32-bit priority encoder in the cycle of the write. Only a reserved entry ever
-changes again. A grant makes it soft, and a refusal frees it and clears its
-repair. Soft and fuse entries stay until reset. A counter of the entries in
-use feeds ``LRC_STATUS[21:16]``.
+A boot record, a reserved entry and a soft entry all take the lowest free
+entry, found by a 32-bit priority encoder in the cycle of the write. Only
+reserved, soft queued and soft requested entries ever change again. A grant
+makes a reserved or soft requested entry granted. A refusal frees a reserved
+entry and clears its repair, and makes a soft requested entry soft refused.
+Granted, fuse and soft refused entries stay until reset. A counter of the
+entries in use feeds ``LRC_STATUS[21:16]``. The applied states are those
+above reserved, so the chain tests bits 2 and 1 of the state.
 
 The spare lookup compares the SRAM field of every entry that is not free
 with ``bira_sram_i`` and sets the bit of the entry's kind and spare. Reserved
-entries count, so the BIRA never picks a spare that a request in flight may
-still be granted.
+and soft entries count, so the BIRA never picks a spare that a request in
+flight may still be granted, nor one that a soft entry holds.
 
 4. Mailbox side
 ===============
@@ -136,33 +144,72 @@ checked.
 4.2 Requests
 ------------
 
-A result is taken while the boot is finished, no request is outstanding, no
-spare of an earlier result is left and the report queue has room. Its chosen
-spares become a four-bit pending mask in the order row 0, row 1, column 0,
-column 1, and ``LRC_LAST`` is written. An unrepairable result queues no spare
-and reports UNREPAIRABLE at once.
+A result is taken while the boot is finished, no spare of an earlier result
+is left to enter or to request, no request for a reserved entry is
+outstanding, the report queue has room, and no answer is accepted and no
+timer expires in that cycle. ``LRC_LAST`` is written and the
+soft-repair enable is sampled. An unrepairable result queues no spare and
+reports UNREPAIRABLE at once.
 
-In each cycle with no request outstanding and the request register empty,
-the lowest pending spare is handled (a spare that finds no free entry also
-waits for room in the report queue). With a free entry, the entry is
-reserved, the request becomes outstanding and the register is loaded with
-the ``SPARE_REQ`` head: destination (0,0) port ``EP_ALLOC``, source
-``(x_i, y_i)`` port ``EP_CLUSTER``, length 1, tag the sequence number, and
+With the enable clear, the chosen spares become a four-bit pending mask in
+the order row 0, row 1, column 0, column 1. In each cycle with no request
+outstanding and the request register empty, the lowest pending spare is
+handled (a spare that finds no free entry also waits for room in the report
+queue). With a free entry, the entry is reserved, the request becomes
+outstanding and the register is loaded with the ``SPARE_REQ`` head:
+destination (0,0) port ``EP_ALLOC``, source ``(x_i, y_i)`` port
+``EP_CLUSTER``, length 1, tag the sequence number, and
 ``spare_req_fields_t`` with ``cluster_i`` and the repair. A column repair
 carries the physical column in address bits [7:0]. Without a free entry the
 spare is dropped with ``no_entry``, the SRAM is marked unrepaired and
-NO_ENTRY is reported. ``lrc_busy_o`` is high until the boot is finished and
-while a spare is pending or a request is outstanding, so a result waits in the
-BIRA until every fuse record is in the table.
+NO_ENTRY is reported.
+
+With the enable set, the chosen spares become a four-bit enter mask if the
+free entries, 32 less the entry count, are at least as many as the chosen
+spares. Otherwise nothing is queued, ``no_entry`` is set, the SRAM is marked
+and one NO_ENTRY is reported. The lowest spare of the enter mask is written
+in every cycle as a soft queued entry into the lowest free entry, and the
+cycle that writes the last one requests a chain load. No other writer takes
+a free entry meanwhile, because boot records end before the first result
+and reservations need a pending spare, so the count checked at intake holds.
+
+A registered scan keeps the lowest soft queued entry and its index. It lags
+the table by one cycle, which is safe because an entry leaves soft queued
+only by being requested, and no further request follows before the answer.
+In each cycle with no request outstanding, the request register empty and no
+pending spare, a valid scan loads the register from the scanned entry's
+repair, the entry becomes soft requested and the request becomes
+outstanding. The index of the entry behind the outstanding request is kept,
+and a flag tells whether it is reserved or soft.
+
+``lrc_busy_o`` is high until the boot is finished, while a spare is pending
+or being entered, and while a request for a reserved entry is outstanding,
+so a result waits in the BIRA until every fuse record is in the table.
 
 A ``SPARE_GRANT`` or ``SPARE_REFUSE`` is accepted when a request is
 outstanding and the tag equals the sequence number. Every other answer is
 dropped and counted. On acceptance the sequence number is incremented, the
-timer stops and the retry count clears. A grant makes the reserved entry soft
-and requests a chain load. A refusal frees the entry, marks the SRAM and
-reports REFUSED with the reason.
+timer stops and the retry count clears. A grant makes the entry granted, and
+requests a chain load only when the entry was reserved. A refusal of a
+reserved entry frees it, marks the SRAM and reports REFUSED with the reason.
+A refusal of a soft requested entry makes it soft refused and reports
+SOFT_REFUSED with the reason.
 
-4.3 Retry
+4.3 Repair ready
+----------------
+
+``repair_ready_o`` is a shallow AND of flops: boot finished,
+``chain_loaded_o``, an empty enter mask, and then either a request at its
+retry limit outstanding, or no pending spare, no reserved request
+outstanding and ``bira_busy_i`` low. The flag of a request at its retry
+limit is set with the RETRY_LIMIT report and cleared by an accepted answer
+and by a RESTART resend. Every event that makes the signal fall (a result
+taken, the last soft entry written, an accepted grant of a reserved entry)
+changes one of these flops at the same edge as the load request that
+follows, and the chain's pending flag is set at that edge, so the signal has
+no high cycle between a repair and its load.
+
+4.4 Retry
 ---------
 
 The timer starts at 1 when the NI takes the packet and counts every cycle.
@@ -179,7 +226,7 @@ and nothing more is sent. The timer starts again when the NI takes the
 packet. The meeting points are resolved in the order accepted answer,
 ``RESTART``, timer expiry.
 
-4.4 Timing
+4.5 Timing
 ----------
 
 The timing of the mailbox side with a ready NI is given below. A signal high
@@ -189,7 +236,10 @@ from edge ``e`` is high in the cycle that follows ``e``.
 Event                                               Edge
 ==================================================  ==========================
 Result taken                                        ``t``
-``SPARE_REQ`` for the first chosen spare offered    from ``t + 1``
+``SPARE_REQ`` for the first chosen spare offered    from ``t + 1``, enable clear
+Soft entry ``j`` of ``k`` written, enable set       ``t + j``
+Chain load requested, enable set                    ``t + k``
+``SPARE_REQ`` for the first soft entry offered      from ``t + 3``, none outstanding
 Answer taken from ``rsp_flit_i``                    ``a``
 Next ``SPARE_REQ`` of the same result offered       from ``a + 1``
 ``LRC_REPORT`` for a refusal offered                from ``a + 1``
@@ -197,12 +247,13 @@ Next ``SPARE_REQ`` of the same result offered       from ``a + 1``
 Resend offered, timeout ``T``                       from ``e + T``
 ==================================================  ==========================
 
-4.5 Reports
+4.6 Reports
 -----------
 
 At most one report arises in a cycle, because boot ends before the first
-result, answers and expiries need a request outstanding and results and
-spare steps need none. Every source waits while the two-entry report queue
+result, answers and expiries need a request outstanding, spare steps need
+none, and a result is not taken in a cycle of an accepted answer or an
+expiry. Every source waits while the two-entry report queue
 is full, and ``rsp_ready_o`` is low meanwhile, so no report is lost. The
 queue drains at the rate the controller takes messages, which is link rate.
 The report fields are listed below.
@@ -211,10 +262,11 @@ The report fields are listed below.
 Event           Cause                      ``seq``             SRAM    Reason
 ==============  =========================  ==================  ======  ========
 RETRY_LIMIT     Expiry at the limit        Outstanding number  Yes     0
-REFUSED         Accepted refusal           Refused number      Yes     Yes
+REFUSED         Refusal, reserved entry    Refused number      Yes     Yes
 UNREPAIRABLE    Unrepairable result        Next number         Yes     0
 NO_ENTRY        Spare without an entry     Next number         Yes     0
 BOOT_COUNT      Marker below the records   Next number         0       0
+SOFT_REFUSED    Refusal, soft entry        Refused number      Yes     Yes
 ==============  =========================  ==================  ======  ========
 
 5. Repair chain
@@ -223,7 +275,8 @@ BOOT_COUNT      Marker below the records   Next number         0       0
 5.1 Loads
 ---------
 
-A load is requested by the end of boot, an accepted grant, a rise of
+A load is requested by the end of boot, an accepted grant of a reserved
+entry, the write of the last soft entry of a result, a rise of
 ``pwr_ok_i`` (power good in the first cycle after reset counts as one) and
 ``RELOAD``. A rise always finds the loader idle and starts a load in its own
 cycle. The other requests set a pending flag. A load starts in a cycle with
@@ -232,11 +285,11 @@ request in the start cycle sets it again, because an entry written in that
 cycle may miss the first word.
 
 The word of SRAM ``s`` is built in three stages. The first registers which
-soft and fuse entries name SRAM ``s``. The second registers, for each of the
+applied entries name SRAM ``s``. The second registers, for each of the
 four spares, the lowest of those entries with that kind and spare. The third
 selects the address of each such entry and registers the 40-bit word. The
-later stages read the live table, which is safe because soft and fuse entries
-never change. The last SRAM's word is built during the fill, and every other
+later stages read the live table, which is safe because an applied entry
+never changes its repair and never stops being applied. The last SRAM's word is built during the fill, and every other
 word while the word before it shifts.
 
 A fall of ``pwr_ok_i`` in any cycle of a load returns the loader to idle,
@@ -296,7 +349,8 @@ Offset          Name                    Type  Contents
                                               [11:10] column spare mask
 ``0x1C``        ``LRC_CHAIN``           RO    [15:0] loads completed, saturating, and [31:16] ones of
                                               the last completed load
-``0x80+4i``     ``LRC_ENTRY[i]``        RO    [17:0] repair, [19:18] state
+``0x20``        ``LRC_CONFIG``          RW    [0] soft-repair enable, reset 0
+``0x80+4i``     ``LRC_ENTRY[i]``        RO    [17:0] repair, [20:18] state
 ==============  ======================  ====  ==========================================================
 
 ``LRC_LAST`` verdicts are 0 before the first result, 1 no fail, 2 repair
@@ -337,7 +391,11 @@ They check the valid and ready handshakes of the command, message and REQ
 streams, that an offered result holds its data while it stays offered (the
 BIRA may withdraw a result that it discards), one command in the buffer at a
 time and one ``COMPL`` for it, that a request is made only with none outstanding and only after boot,
-that an accepted answer's tag equals the outstanding number, that the timer
+that an accepted answer's tag equals the outstanding number, that the entry
+behind an outstanding request is reserved or soft requested and that a soft
+request names a soft queued entry, that a soft result is entered only with
+enough free entries, that ``repair_ready_o`` is low while a soft entry waits
+to be entered or its load is pending, that the timer
 runs only with a request outstanding and the packet taken, that at most one
 report arises a cycle and only with room, that entries are filled only into
 a free entry and updated only from reserved, that the entry count stays at

@@ -11,7 +11,10 @@ elements, issues one read or write per cycle, compares every read with its
 expected word when the data arrives, and reports failing words to the
 controller, to its registers and to the redundancy analyser.
 
-A run starts from the one-deep command buffer. The sequencer holds the
+A run starts from the one-deep command buffer once the local repair cache
+reports on ``repair_ready_i`` that the repair chain holds every repair, and
+its ``COMPL`` waits for the same signal, so no run tests an SRAM during or
+before a chain load. The sequencer holds the
 current March element, the next one already fetched, the address and the
 operation index, and steps them every cycle, so there is no idle cycle
 between operations, addresses or elements. Each operation is registered onto
@@ -64,6 +67,7 @@ Port                   Dir   Type                  Description
 ``bira_fail_o``        out   ``fail_word_t``       SRAM, row, column and failing bits
 ``bira_end_o``         out   logic                 One-cycle pulse when a run ends
 ``bira_usable_o``      out   logic                 With ``bira_end_o``: the run's result is usable
+``repair_ready_i``     in    logic                 LRC chain loaded and no repair in progress
 =====================  ====  ====================  ===============================================
 
 3. Operation
@@ -102,16 +106,19 @@ cycle that follows ``e``.
 Event                                         Edge
 ============================================  =====================================
 Command taken into the buffer                 ``c``
-``bira_start_o`` high                         from ``c + 1``, one cycle
-First operation and ``test_en`` on the bus    from ``c + 2``
+Run started                                   ``s``, ``c + 1`` when not waiting
+``bira_start_o`` high                         from ``s``, one cycle
+First operation and ``test_en`` on the bus    from ``s + 1``
 Read sampled by the SRAM                      ``n``
 Read data sampled from ``sram_rdata_i``       ``n + L``
 Failing word on ``bira_fail_o``               from ``n + L + 2``, one cycle
 Data of the run's last read sampled           ``m``
 ``bira_end_o`` high                           from ``m + 7``, one cycle
 ``test_en`` low                               from ``m + 8``
-``COMPL`` on ``msg_o`` (earliest)             from ``m + 8``
-First ``HEARTBEAT`` on ``msg_o`` (earliest)   from ``c + 514``
+First edge after ``m + 7`` that ends a cycle  ``r``
+with ``repair_ready_i`` high
+``COMPL`` on ``msg_o`` (earliest)             from ``r + 1``
+First ``HEARTBEAT`` on ``msg_o`` (earliest)   from ``s + 513``
 ============================================  =====================================
 
 3.3 Failing words and reports
@@ -130,10 +137,12 @@ reports, then the ``COMPL``, which always follows the last report.
 -------------
 
 A ``HEARTBEAT`` with ``fields[1:0] = UNIT_MBIST``, the other field bits zero
-and tag zero falls due after every 512 cycles of a run. The count restarts
-when a run starts and covers every cycle from edge ``c + 1`` of section 3.2
-to the end of the hold (section 3.5), whether or not the sequence is
-issuing. The first heartbeat therefore falls due at edge ``c + 513``. A
+and tag zero falls due after every 512 counted cycles. A run counts every
+cycle in which its command waits, the start cycle after a wait, and every
+cycle from edge ``s`` of section 3.2 to edge ``r``, whether or not the
+sequence is issuing. The count restarts at the start of a run that did not
+wait and in the first waiting cycle of one that did. The first heartbeat of
+a run that did not wait therefore falls due at edge ``s + 512``. A
 refused command starts no run and causes no heartbeat.
 
 A heartbeat that falls due is loaded into the message register as soon as
@@ -148,8 +157,11 @@ The sequence stops at once when ``abort_i`` is high or ``pwr_ok_i`` is low.
 Once no read is left in flight, which is two cycles after the last read
 data was sampled, the run is held for 4 cycles, because
 ``pwr_ok_i`` is synchronized and a fall can trail the last reads. The status
-is then decided as below, ``bira_end_o`` pulses and the ``COMPL`` follows
-the remaining reports. The ``COMPL`` carries ``unit = UNIT_MBIST``, the
+is then decided as below and ``bira_end_o`` pulses. The ``COMPL`` follows
+the remaining reports and waits for the first cycle after that edge in which
+``repair_ready_i`` is high, or ``abort_i`` is high or ``pwr_ok_i`` low, which
+end the wait without changing the status. The analysis of the run and any
+chain load that its repair causes therefore end before the ``COMPL``. The ``COMPL`` carries ``unit = UNIT_MBIST``, the
 command's tag and, in ``info``, the failing-word count saturated at 65,535.
 
 =====================================================  ========  ===================
@@ -172,6 +184,11 @@ without analyser pulses, in the cases below.
 
 The SRAM number is not checked against the build, so a run on an SRAM that
 the cluster does not have reads back whatever the cluster returns.
+
+A command that is not refused waits in the buffer while ``repair_ready_i``
+is low, and starts its run in the first cycle in which it is high. The
+MBIST is busy meanwhile, so its program cannot be written. A cycle with
+``abort_i`` high or ``pwr_ok_i`` low starts the run at once instead.
 
 The command buffer keeps taking commands while ``abort_i`` is high, so the
 network interface can hand over a command that it decided on before a fence
@@ -211,7 +228,9 @@ written only while empty, that every operation lies inside the programmed
 geometry and on the run's SRAM with ``test_en`` high, that a running
 sequence issues an operation in every cycle, that the operation index stays
 inside its element, that the read latency is stable while reads are in
-flight, that reports never outnumber the log and precede the ``COMPL``, that
+flight, that a run starts only with ``repair_ready_i`` high, ``abort_i``
+high or ``pwr_ok_i`` low, that a ``COMPL`` of a run is loaded only after such
+a cycle that follows ``bira_end_o``, that reports never outnumber the log and precede the ``COMPL``, that
 ``MBIST_PROGRAM`` is written only while idle, and that ``bira_usable_o`` is
 high only with ``bira_end_o``.
 
@@ -222,9 +241,9 @@ separate 32-bit counter, which is left out of synthesis.
 ===========================  ===================================================
 Assertion                    Property
 ===========================  ===================================================
-``MbistBeatPeriod_A``        Heartbeats due in a run equal its cycles divided
-                             by 512, rounded down
-``MbistBeatInRun_A``         A heartbeat falls due only in a run
+``MbistBeatPeriod_A``        Heartbeats due in a run equal its counted cycles
+                             divided by 512, rounded down
+``MbistBeatInRun_A``         A heartbeat falls due only in a run or its wait
 ``MbistBeatWhenFree_A``      A waiting heartbeat is loaded whenever the message
                              register is free
 ``MbistBeatBeforeCompl_A``   No ``COMPL`` is loaded while a heartbeat waits

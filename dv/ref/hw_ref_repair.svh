@@ -398,7 +398,7 @@ class hw_ref_lrc;
   endfunction
 
   function void granted();
-    state[reserved] = ENTRY_SOFT;
+    state[reserved] = ENTRY_GRANTED;
     reserved        = -1;
     seq++;
   endfunction
@@ -461,7 +461,7 @@ class hw_ref_lrc;
     end
     foreach (state[i]) begin
       int unsigned k;
-      if (state[i] != ENTRY_SOFT && state[i] != ENTRY_FUSE) continue;
+      if (state[i] != ENTRY_GRANTED && state[i] != ENTRY_FUSE) continue;
       if (repair[i].sram != SramWidth'(sram)) continue;
       k = repair[i].spare;
       if (repair[i].kind == REPAIR_ROW && !row_set[k]) begin

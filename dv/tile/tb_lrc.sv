@@ -323,7 +323,7 @@ module tb_lrc #(
     foreach (entries[i]) begin
       repair_t repair;
       repair = entries[i].repair;
-      if (entries[i].state != ENTRY_SOFT && entries[i].state != ENTRY_FUSE) continue;
+      if (entries[i].state != ENTRY_GRANTED && entries[i].state != ENTRY_FUSE) continue;
       if (repair.sram != SramWidth'(sram)) continue;
       // Of two entries for one spare the lower one is used
       if (repair.kind == REPAIR_ROW && repair.spare == 1'b0) begin
@@ -498,7 +498,7 @@ module tb_lrc #(
           int index;
           index = entry_of(out_repair, ENTRY_RESERVED);
           if (head.mtype == MSG_SPARE_GRANT) begin
-            entries[index].state = ENTRY_SOFT;
+            entries[index].state = ENTRY_GRANTED;
             entries_version++;
           end else begin
             spare_refuse_fields_t fields;

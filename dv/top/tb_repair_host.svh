@@ -1034,7 +1034,7 @@ task automatic do_check_state(input host_e host, input string where);
       if (lrc[c].state[i] == ENTRY_FUSE) begin
         fuse_want.push_back(lrc[c].entry_word(i));
         fuse_seen.push_back(value);
-        check(value[19:18] == 2'(ENTRY_FUSE),
+        check(value[20:18] == 3'(ENTRY_FUSE),
               $sformatf("%s: cluster %0d LRC_ENTRY[%0d] %08h, expected a fuse-loaded entry", where,
                         c, i, value));
       end else begin

@@ -641,7 +641,7 @@ task automatic test_fence_lrc();
         !status.no_entry, $sformatf("LRC_STATUS %08h after the fenced grant", value));
   read_cluster_reg(Cluster, cluster_reg(UNIT_LRC, CREG_LRC_ENTRY), value);
   entry = repair_t'(value[RepairWidth-1:0]);
-  check(value[19:18] == ENTRY_SOFT && entry.sram == SramWidth'(Sram) && entry.kind == REPAIR_ROW &&
+  check(value[20:18] == ENTRY_GRANTED && entry.sram == SramWidth'(Sram) && entry.kind == REPAIR_ROW &&
         entry.spare == 1'b0 && entry.address == RowWidth'(Row) && value[31:20] == '0,
         $sformatf("LRC_ENTRY[0] %08h, expected soft row spare 0 at row %0d", value, Row));
   read_cluster_reg(Cluster, cluster_reg(UNIT_LRC, CREG_LRC_ENTRY + 8'h4), value);

@@ -303,7 +303,8 @@ package hw_pkg;
     LRC_EV_REFUSED      = 3'd1,
     LRC_EV_UNREPAIRABLE = 3'd2,
     LRC_EV_NO_ENTRY     = 3'd3,
-    LRC_EV_BOOT_COUNT   = 3'd4
+    LRC_EV_BOOT_COUNT   = 3'd4,
+    LRC_EV_SOFT_REFUSED = 3'd5
   } lrc_event_e;
 
   typedef struct packed {

@@ -164,6 +164,7 @@ package hw_reg_pkg;
   localparam logic [7:0] CREG_LRC_UNREPAIRED = 8'h10;
   localparam logic [7:0] CREG_LRC_LAST = 8'h18;
   localparam logic [7:0] CREG_LRC_CHAIN = 8'h1C;
+  localparam logic [7:0] CREG_LRC_CONFIG = 8'h20;
   localparam logic [7:0] CREG_LRC_ENTRY = 8'h80;
 
   // ==========================================================================
@@ -211,7 +212,8 @@ package hw_reg_pkg;
   } record_state_e;
 
   typedef struct packed {
-    logic [8:0]  zero;
+    logic [7:0]  zero;
+    logic        repair_ready;
     logic        no_entry;
     logic [5:0]  entries;
     logic [7:0]  seq;
@@ -225,11 +227,20 @@ package hw_reg_pkg;
     logic        boot_done;
   } lrc_status_t;
 
-  typedef enum logic [1:0] {
-    ENTRY_FREE     = 2'd0,
-    ENTRY_RESERVED = 2'd1,
-    ENTRY_SOFT     = 2'd2,
-    ENTRY_FUSE     = 2'd3
+  // Every state above reserved is applied to the chain
+  typedef enum logic [2:0] {
+    ENTRY_FREE           = 3'd0,
+    ENTRY_RESERVED       = 3'd1,
+    ENTRY_GRANTED        = 3'd2,
+    ENTRY_FUSE           = 3'd3,
+    ENTRY_SOFT_QUEUED    = 3'd4,
+    ENTRY_SOFT_REQUESTED = 3'd5,
+    ENTRY_SOFT_REFUSED   = 3'd6
   } lrc_entry_state_e;
+
+  typedef struct packed {
+    logic [30:0] zero;
+    logic        soft_enable;
+  } lrc_config_t;
 
 endpackage

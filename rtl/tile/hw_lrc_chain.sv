@@ -142,7 +142,7 @@ module hw_lrc_chain
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < LrcEntries; e++) begin
-      match_q[e] <= ((entries_i[e].state == ENTRY_SOFT) || (entries_i[e].state == ENTRY_FUSE)) &&
+      match_q[e] <= ((entries_i[e].state == ENTRY_GRANTED) || (entries_i[e].state == ENTRY_FUSE)) &&
                     (entries_i[e].repair.sram == build_index_q);
     end
   end

@@ -379,7 +379,7 @@ module hw_lrc_mailbox
 
   assign update_o       = accept;
   assign update_index_o = reserved_q;
-  assign update_state_o = accept_grant ? ENTRY_SOFT : ENTRY_FREE;
+  assign update_state_o = accept_grant ? ENTRY_GRANTED : ENTRY_FREE;
 
   assign load_req_o     = boot_finish || accept_grant;
 

@@ -14,7 +14,7 @@ package hw_lrc_pkg;
   localparam int unsigned EntryIndexWidth = $clog2(LrcEntries);
   localparam int unsigned EntryCountWidth = EntryIndexWidth + 1;
 
-  // Layout of LRC_ENTRY: [19:18] state, [17:0] repair
+  // Layout of LRC_ENTRY: [20:18] state, [17:0] repair
   typedef struct packed {
     lrc_entry_state_e state;
     repair_t          repair;

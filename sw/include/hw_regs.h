@@ -287,6 +287,7 @@ static inline uint64_t hw_head(uint32_t dst, uint32_t src, uint32_t type, uint32
 #define HW_CREG_LRC_UNREPAIRED1   0x14u
 #define HW_CREG_LRC_LAST          0x18u
 #define HW_CREG_LRC_CHAIN         0x1Cu
+#define HW_CREG_LRC_CONFIG        0x20u
 #define HW_CREG_LRC_ENTRY(i)      (0x80u + 4u * (i))
 
 #define HW_LRC_STATUS_BOOT_DONE      (1u << 0)
@@ -300,17 +301,31 @@ static inline uint64_t hw_head(uint32_t dst, uint32_t src, uint32_t type, uint32
 #define HW_LRC_STATUS_SEQ(v)         (((v) >> 8) & 0xFFu)
 #define HW_LRC_STATUS_ENTRIES(v)     (((v) >> 16) & 0x3Fu)
 #define HW_LRC_STATUS_NO_ENTRY       (1u << 22)
+#define HW_LRC_STATUS_REPAIR_READY   (1u << 23)
+
+#define HW_LRC_CONFIG_SOFT_ENABLE    (1u << 0)
 
 #define HW_LRC_OP_RESTART         1u
 #define HW_LRC_OP_RELOAD          2u
 #define HW_LRC_OP_CLEAR           3u
 
 #define HW_LRC_ENTRY_REPAIR(v)    ((v) & 0x3FFFFu)
-#define HW_LRC_ENTRY_STATE(v)     (((v) >> 18) & 0x3u)
-#define HW_LRC_ENTRY_FREE         0u
-#define HW_LRC_ENTRY_RESERVED     1u
-#define HW_LRC_ENTRY_SOFT         2u
-#define HW_LRC_ENTRY_FUSE         3u
+#define HW_LRC_ENTRY_STATE(v)          (((v) >> 18) & 0x7u)
+#define HW_LRC_ENTRY_FREE              0u
+#define HW_LRC_ENTRY_RESERVED          1u
+#define HW_LRC_ENTRY_GRANTED           2u
+#define HW_LRC_ENTRY_FUSE              3u
+#define HW_LRC_ENTRY_SOFT_QUEUED       4u
+#define HW_LRC_ENTRY_SOFT_REQUESTED    5u
+#define HW_LRC_ENTRY_SOFT_REFUSED      6u
+
+/* LRC_REPORT events */
+#define HW_LRC_EV_RETRY_LIMIT          0u
+#define HW_LRC_EV_REFUSED              1u
+#define HW_LRC_EV_UNREPAIRABLE         2u
+#define HW_LRC_EV_NO_ENTRY             3u
+#define HW_LRC_EV_BOOT_COUNT           4u
+#define HW_LRC_EV_SOFT_REFUSED         5u
 
 /* Repair field of the mailbox and of an LRC entry */
 #define HW_REPAIR(sram, column, spare, address) \
