@@ -517,10 +517,10 @@ command that waits in a cycle with ``abort_o`` high or ``pwr_ok_i`` low
 starts in that cycle instead, issues no operation and ends ABORTED. A run
 command sent during the boot distribution therefore waits for the chain load
 that follows the boot. At the end of the 4-cycle hold the status is decided
-and the BIRA is told that the run ended. The ``COMPL`` is then held until the
-first cycle from the next edge on in which ``repair_ready`` is high, so a run
-whose analysis produced a repair ends only after the chain load that the
-repair caused. A cycle with ``abort_o`` high or ``pwr_ok_i`` low ends this
+and the BIRA is told that the run ended. Unless the run ended ABORTED, the
+``COMPL`` is then held until the first cycle from the next edge on in which
+``repair_ready`` is high, so a run whose analysis produced a repair ends only
+after the chain load that the repair caused. A cycle with ``abort_o`` high or ``pwr_ok_i`` low ends this
 wait at once, and the ``COMPL`` keeps the status decided at the hold. The
 MBIST is busy (``MBIST_STATUS[0]``) while a command waits and until its
 ``COMPL`` is loaded.

@@ -115,8 +115,8 @@ Failing word on ``bira_fail_o``               from ``n + L + 2``, one cycle
 Data of the run's last read sampled           ``m``
 ``bira_end_o`` high                           from ``m + 7``, one cycle
 ``test_en`` low                               from ``m + 8``
-First edge after ``m + 7`` that ends a cycle  ``r``
-with ``repair_ready_i`` high
+First edge after ``m + 7`` that ends a cycle  ``r``, or ``m + 7`` for a run that
+with ``repair_ready_i`` high                  ends ABORTED
 ``COMPL`` on ``msg_o`` (earliest)             from ``r + 1``
 First ``HEARTBEAT`` on ``msg_o`` (earliest)   from ``s + 513``
 ============================================  =====================================
@@ -158,7 +158,8 @@ Once no read is left in flight, which is two cycles after the last read
 data was sampled, the run is held for 4 cycles, because
 ``pwr_ok_i`` is synchronized and a fall can trail the last reads. The status
 is then decided as below and ``bira_end_o`` pulses. The ``COMPL`` follows
-the remaining reports and waits for the first cycle after that edge in which
+the remaining reports. Unless the status is ABORTED, it also waits for the
+first cycle after that edge in which
 ``repair_ready_i`` is high, or ``abort_i`` is high or ``pwr_ok_i`` low, which
 end the wait without changing the status. The analysis of the run and any
 chain load that its repair causes therefore end before the ``COMPL``. The ``COMPL`` carries ``unit = UNIT_MBIST``, the

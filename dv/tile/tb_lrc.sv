@@ -60,6 +60,7 @@ module tb_lrc #(
   repair_req_t          chain_req;
   logic                 repair_data;
   logic                 chain_loaded;
+  logic                 repair_ready;
 
   hw_lrc #(
       .Srams(Srams)
@@ -94,7 +95,8 @@ module tb_lrc #(
       .bira_busy_i   (bira_busy),
       .repair_req_o  (repair_req),
       .repair_data_i (repair_data),
-      .chain_loaded_o(chain_loaded)
+      .chain_loaded_o(chain_loaded),
+      .repair_ready_o(repair_ready)
   );
 
   // The tile holds the chain pins at zero while power is low
@@ -159,6 +161,8 @@ module tb_lrc #(
   int unsigned boot_count;
   int unsigned records_seen;
   bit          outstanding;
+  bit          out_soft;
+  bit          soft_enable;
   repair_t     out_repair;
   logic [7:0]  seq;
   bit          busy;
@@ -191,6 +195,8 @@ module tb_lrc #(
     boot_count      = 0;
     records_seen    = 0;
     outstanding     = 1'b0;
+    out_soft        = 1'b0;
+    soft_enable     = 1'b0;
     out_repair      = '0;
     seq             = 8'h00;
     busy            = 1'b0;
@@ -266,7 +272,8 @@ module tb_lrc #(
     end
   endfunction
 
-  // Next chosen spare: an entry is set aside and a request becomes due
+  // Next chosen spare: an entry is set aside and a request becomes due. With
+  // no spare pending, the lowest soft queued entry is requested.
   function automatic void next_spare();
     while (!outstanding && pending.size() != 0) begin
       repair_t repair;
@@ -282,12 +289,32 @@ module tb_lrc #(
       entries[index].repair = repair;
       entries[index].state  = ENTRY_RESERVED;
       outstanding   = 1'b1;
+      out_soft      = 1'b0;
       out_repair    = repair;
       retries       = 0;
       limit_reached = 1'b0;
       last_send     = 0;
     end
-    if (!outstanding && pending.size() == 0) busy = 1'b0;
+    if (!outstanding && pending.size() == 0) begin
+      foreach (entries[i]) begin
+        if (entries[i].state == ENTRY_SOFT_QUEUED) begin
+          entries[i].state = ENTRY_SOFT_REQUESTED;
+          entries_version++;
+          outstanding   = 1'b1;
+          out_soft      = 1'b1;
+          out_repair    = entries[i].repair;
+          retries       = 0;
+          limit_reached = 1'b0;
+          last_send     = 0;
+          break;
+        end
+      end
+    end
+    busy = (pending.size() != 0) || (outstanding && !out_soft);
+  endfunction
+
+  function automatic bit applied(lrc_entry_state_e state);
+    return state != ENTRY_FREE && state != ENTRY_RESERVED;
   endfunction
 
   function automatic void take_result(bira_result_t chosen);
@@ -308,7 +335,24 @@ module tb_lrc #(
       return;
     end
     last_word[7:6] = 2'd2;
-    busy    = 1'b1;
+    if (soft_enable) begin
+      // A soft result is entered whole, lowest free entries first, or not at all
+      if (LrcEntries - entries_used() < list.size()) begin
+        no_entry = 1'b1;
+        unrepaired[chosen.sram] = 1'b1;
+        expect_report(LRC_EV_NO_ENTRY, chosen.sram, seq, '0);
+        return;
+      end
+      foreach (list[k]) begin
+        int index;
+        index = free_entry();
+        entries[index].repair = list[k];
+        entries[index].state  = ENTRY_SOFT_QUEUED;
+      end
+      entries_version++;
+      next_spare();
+      return;
+    end
     pending = list;
     next_spare();
   endfunction
@@ -323,7 +367,7 @@ module tb_lrc #(
     foreach (entries[i]) begin
       repair_t repair;
       repair = entries[i].repair;
-      if (entries[i].state != ENTRY_GRANTED && entries[i].state != ENTRY_FUSE) continue;
+      if (!applied(entries[i].state)) continue;
       if (repair.sram != SramWidth'(sram)) continue;
       // Of two entries for one spare the lower one is used
       if (repair.kind == REPAIR_ROW && repair.spare == 1'b0) begin
@@ -496,10 +540,18 @@ module tb_lrc #(
           dropped++;
         end else begin
           int index;
-          index = entry_of(out_repair, ENTRY_RESERVED);
-          if (head.mtype == MSG_SPARE_GRANT) begin
+          index = entry_of(out_repair, out_soft ? ENTRY_SOFT_REQUESTED : ENTRY_RESERVED);
+          if (index < 0) begin
+            fail($sformatf("no entry for the answered repair %05h", out_repair));
+          end else if (head.mtype == MSG_SPARE_GRANT) begin
             entries[index].state = ENTRY_GRANTED;
             entries_version++;
+          end else if (out_soft) begin
+            spare_refuse_fields_t fields;
+            fields = head.fields;
+            entries[index].state = ENTRY_SOFT_REFUSED;
+            entries_version++;
+            expect_report(LRC_EV_SOFT_REFUSED, out_repair.sram, seq, fields.reason);
           end else begin
             spare_refuse_fields_t fields;
             fields = head.fields;
@@ -509,6 +561,7 @@ module tb_lrc #(
             expect_report(LRC_EV_REFUSED, out_repair.sram, seq, fields.reason);
           end
           outstanding = 1'b0;
+          out_soft    = 1'b0;
           seq++;
           next_spare();
         end
@@ -680,6 +733,9 @@ module tb_lrc #(
 
   bira_result_t result_fifo[$];
   int unsigned  results_taken;
+  head_t        rsp_head;
+
+  assign rsp_head = rsp_flit.payload;
 
   function automatic void offer_result(bira_result_t chosen);
     result_fifo.push_back(chosen);
@@ -702,6 +758,10 @@ module tb_lrc #(
     if (rst_ni && result_valid && result_ready) begin
       if (!boot_done) fail("result taken before the boot finished");
       if (busy) fail("result taken while an earlier result is requested");
+      if (rsp_valid && rsp_ready && outstanding && rsp_head.tag == seq &&
+          rsp_head.mtype inside {MSG_SPARE_GRANT, MSG_SPARE_REFUSE}) begin
+        fail("result taken in the cycle of an accepted answer");
+      end
       results_taken++;
       take_result(result);
     end
@@ -1059,7 +1119,8 @@ module tb_lrc #(
     read_reg(CREG_LRC_STATUS, data);
     status = data;
     if (status.boot_done != boot_done || status.outstanding != outstanding ||
-        status.busy != (busy || bira_busy) || status.retry_limit_hit != retry_limit_hit ||
+        status.busy != (busy || outstanding || bira_busy) ||
+        status.retry_limit_hit != retry_limit_hit ||
         status.protocol_error != protocol_error || status.boot_mismatch != boot_mismatch ||
         status.seq != seq || status.entries != 6'(entries_used()) ||
         status.no_entry != no_entry || status.zero != '0) begin
@@ -1074,6 +1135,12 @@ module tb_lrc #(
     end
     if (status.chain_loaded != chain_loaded) begin
       fail($sformatf("chain_loaded_o %0b, LRC_STATUS %08h", chain_loaded, data));
+    end
+    if (status.repair_ready != repair_ready ||
+        repair_ready != (boot_done && chain_loaded &&
+                         ((outstanding && limit_reached) || (!busy && !bira_busy)))) begin
+      fail($sformatf("repair_ready_o %0b, LRC_STATUS %08h, limit %0b", repair_ready, data,
+                     limit_reached));
     end
     if (lrc_busy != (busy || !boot_done) && (boot_done || check_boot_busy)) begin
       fail($sformatf("lrc_busy_o %0b, want %0b", lrc_busy, busy || !boot_done));
@@ -1107,7 +1174,7 @@ module tb_lrc #(
     for (int i = 0; i < LrcEntries; i++) begin
       logic [31:0] want_word;
       read_reg(CREG_LRC_ENTRY + 8'(4 * i), data);
-      want_word = {12'h000, 2'(entries[i].state), 18'(entries[i].repair)};
+      want_word = {11'h000, 3'(entries[i].state), 18'(entries[i].repair)};
       if (data != want_word) fail($sformatf("LRC_ENTRY[%0d] %08h, want %08h", i, data, want_word));
     end
 
@@ -1225,6 +1292,10 @@ module tb_lrc #(
   `TB_LRC_TEST("first_cycle", test_first_cycle())
   `TB_LRC_TEST("reset_request", test_reset_request())
   `TB_LRC_TEST("random", test_random())
+  `TB_LRC_TEST("soft", test_soft())
+  `TB_LRC_TEST("soft_refuse", test_soft_refuse())
+  `TB_LRC_TEST("soft_no_entry", test_soft_no_entry())
+  `TB_LRC_TEST("soft_power", test_soft_power())
 
   initial begin
     int unsigned seed;
@@ -1251,7 +1322,8 @@ module tb_lrc #(
     if (!(name inside {"boot", "boot_overtake", "requests", "late_answer", "retry_limit",
                        "retry_cross", "refuse", "unrepairable", "no_entry", "power_idle",
                        "power_shift", "power_request", "commands", "regs", "protocol",
-                       "first_cycle", "reset_request", "random"})) begin
+                       "first_cycle", "reset_request", "random", "soft", "soft_refuse",
+                       "soft_no_entry", "soft_power"})) begin
       fail($sformatf("unknown test %s", name));
     end
     selected = name;

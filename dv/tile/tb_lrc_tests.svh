@@ -490,7 +490,7 @@ task automatic test_regs();
   phase = "unmapped addresses";
   for (int k = 0; k < 4; k++) begin
     logic [7:0] offset;
-    offset = (k == 0) ? 8'h20 : (k == 1) ? 8'h3C : (k == 2) ? 8'h40 : 8'h7C;
+    offset = (k == 0) ? 8'h24 : (k == 1) ? 8'h3C : (k == 2) ? 8'h40 : 8'h7C;
     reg_access(1'b0, offset, '0, data, error);
     if (!error) fail($sformatf("read of unmapped LRC offset %02h answered without error", offset));
     reg_access(1'b1, offset, 32'h1, data, error);
@@ -645,6 +645,8 @@ endtask
 
 task automatic test_random();
   logic [7:0] reload_tags[$];
+  bit         soft_mix;
+  soft_mix = $test$plusargs("SOFT");
   standard_boot($urandom_range(10));
 
   for (int epoch = 0; epoch < 30; epoch++) begin
@@ -655,6 +657,9 @@ task automatic test_random();
     limit   = $urandom_range(6, 1);
     write_reg(CREG_LRC_RETRY_TIMEOUT, timeout, 1'b0);
     write_reg(CREG_LRC_RETRY_LIMIT, limit, 1'b0);
+
+    // The enable changes only at the quiet point between epochs
+    if (soft_mix) set_soft(1'($urandom_range(1)));
 
     // Answers keep 25 cycles clear of every timer expiry, so the outcome of
     // each request does not depend on a race with its timer
@@ -739,4 +744,214 @@ task automatic test_random();
     compls.delete();
     check_state();
   end
+endtask
+
+// ==========================================================================
+// Soft repair
+// ==========================================================================
+
+task automatic set_soft(bit on);
+  logic [31:0] data;
+  write_reg(CREG_LRC_CONFIG, 32'(on), 1'b0);
+  soft_enable = on;
+  read_reg(CREG_LRC_CONFIG, data);
+  if (data != 32'(on)) fail($sformatf("LRC_CONFIG reads %08h, want %0b", data, on));
+endtask
+
+// Waits for the next chain update and fails if repair_ready_o is high in any
+// cycle before it. Both are sampled at the edge that ends each cycle.
+task automatic wait_update_not_ready(int unsigned bound = 20000);
+  int unsigned waited;
+  bit          done;
+  waited = 0;
+  done   = 1'b0;
+  while (!done && waited < bound) begin
+    @(posedge clk_i);
+    waited++;
+    if (pwr_ok && repair_req.update) done = 1'b1;
+    else if (repair_ready) fail("repair_ready_o high before the soft load completed");
+  end
+  if (!done) fail("no chain load after a soft entry");
+endtask
+
+task automatic wait_taken(int unsigned count, int unsigned bound = 4000);
+  int unsigned waited;
+  waited = 0;
+  while (results_taken < count && waited < bound) begin
+    @(posedge clk_i);
+    waited++;
+  end
+  if (results_taken < count) fail($sformatf("%0d results taken, want %0d", results_taken, count));
+endtask
+
+task automatic test_soft();
+  int unsigned loads_before;
+  int unsigned sram;
+  logic [31:0] data;
+  standard_boot(4);
+
+  phase = "enable reset value and reserved bits";
+  read_reg(CREG_LRC_CONFIG, data);
+  if (data != '0) fail($sformatf("LRC_CONFIG %08h after reset", data));
+  write_reg(CREG_LRC_CONFIG, 32'hFFFF_FFFF, 1'b0);
+  read_reg(CREG_LRC_CONFIG, data);
+  if (data != 32'h1) fail($sformatf("LRC_CONFIG reads %08h after writing ones", data));
+  set_soft(1'b1);
+
+  // The grants come long after the load, so the load cannot have waited
+  phase = "soft entries loaded before their grants";
+  alloc_mode    = ALLOC_GRANT;
+  alloc_latency = ChainBits + 300;
+  loads_before  = updates;
+  sram          = unused_sram();
+  offer_result(make_result(sram, 2'b11, 2'b01));
+  wait_taken(1);
+  wait_update_not_ready();
+  wait_cycles(3);
+  if (seq != 8'h00) fail("a grant was accepted before the soft load completed");
+  if (u_chain.active(sram) != expected_word(sram)) begin
+    fail($sformatf("repair register of SRAM %0d holds %010h after the soft load, want %010h",
+                   sram, u_chain.active(sram), expected_word(sram)));
+  end
+  if (!repair_ready) fail("repair_ready_o low after the soft load with requests outstanding");
+  check_state();
+  if (updates != loads_before + 1) fail("a grant of a soft entry loaded the chain");
+
+  phase = "soft result taken while soft requests are outstanding";
+  alloc_mode = ALLOC_SILENT;
+  offer_result(make_result(unused_sram(), 2'b01, 2'b00));
+  wait_requests(requests_seen + 1);
+  sram = unused_sram();
+  offer_result(make_result(sram, 2'b00, 2'b11));
+  wait_taken(3);
+  check_state();
+  rsp_push(grant_packet(seq, out_repair, 20));
+  check_state();
+  rsp_push(grant_packet(seq, out_repair, 21));
+  check_state();
+  rsp_push(grant_packet(seq, out_repair, 22));
+  check_state();
+  if (outstanding) fail("a soft request is still outstanding");
+
+  phase = "enable clear again";
+  set_soft(1'b0);
+  alloc_mode    = ALLOC_GRANT;
+  alloc_latency = 30;
+  offer_result(make_result(unused_sram(), 2'b01, 2'b01));
+  check_state();
+endtask
+
+task automatic test_soft_refuse();
+  int unsigned sram;
+  standard_boot(3);
+  set_soft(1'b1);
+
+  phase = "refused soft entries stay applied";
+  alloc_mode   = ALLOC_REFUSE;
+  alloc_reason = REFUSE_CEILING;
+  sram         = unused_sram();
+  offer_result(make_result(sram, 2'b01, 2'b10));
+  check_state();
+  if (unrepaired != '0) fail("a refused soft entry marked its SRAM unrepaired");
+
+  phase = "grant after refusals";
+  alloc_mode = ALLOC_GRANT;
+  offer_result(make_result(unused_sram(), 2'b10, 2'b00));
+  check_state();
+
+  phase = "soft request at the retry limit";
+  alloc_mode = ALLOC_SILENT;
+  write_reg(CREG_LRC_RETRY_TIMEOUT, 60, 1'b0);
+  write_reg(CREG_LRC_RETRY_LIMIT, 1, 1'b0);
+  retry_timeout = 60;
+  retry_limit   = 1;
+  offer_result(make_result(unused_sram(), 2'b01, 2'b00));
+  check_state();
+  if (!limit_reached) fail("retry limit not reached");
+
+  phase = "soft result queued behind a stalled request";
+  offer_result(make_result(unused_sram(), 2'b00, 2'b01));
+  wait_taken(4);
+  check_state();
+
+  phase = "RESTART and the answers";
+  alloc_mode    = ALLOC_GRANT;
+  alloc_latency = 20;
+  restart_sent  = 1'b1;
+  send_cmd(LRC_OP_RESTART, 8'h31);
+  wait_compl(8'h31, STATUS_OK);
+  check_state();
+  if (outstanding) fail("soft requests still outstanding");
+endtask
+
+task automatic test_soft_no_entry();
+  repair_t records[$];
+
+  // Records fill SRAMs 0 to 6 and two spares of SRAM 7, 30 entries in all
+  phase = "boot with 30 records";
+  for (int s = 0; s < 7; s++) begin
+    for (int k = 0; k < 4; k++) records.push_back(make_repair(s, k[1], k[0], 3 * s + k));
+  end
+  records.push_back(make_repair(7, 0, 0, 1));
+  records.push_back(make_repair(7, 0, 1, 2));
+  boot(records);
+  check_state();
+  set_soft(1'b1);
+  alloc_mode   = ALLOC_REFUSE;
+  alloc_reason = REFUSE_CEILING;
+
+  phase = "soft result larger than the free entries";
+  offer_result(make_result(8, 2'b11, 2'b01));
+  check_state();
+  if (entries_used() != 30) fail("a soft result without room entered entries");
+
+  phase = "soft result that fills the table";
+  offer_result(make_result(9, 2'b01, 2'b01));
+  check_state();
+
+  phase = "soft result with the table full";
+  offer_result(make_result(10, 2'b00, 2'b01));
+  check_state();
+  if (requests_seen != 2) fail($sformatf("%0d requests, want 2", requests_seen));
+endtask
+
+task automatic test_soft_power();
+  int unsigned sram;
+  standard_boot(4);
+  set_soft(1'b1);
+  alloc_mode    = ALLOC_GRANT;
+  alloc_latency = 3 * ChainBits;
+
+  phase = "power falls during the soft load";
+  offer_result(make_result(unused_sram(), 2'b10, 2'b01));
+  wait_taken(1);
+  wait_mid_shift();
+  set_power(1'b0);
+  wait_cycles(40);
+  if (repair_ready || chain_loaded) fail("repair ready with power off");
+  set_power(1'b1);
+  wait_update_not_ready();
+  check_state();
+
+  phase = "soft result while a load runs";
+  send_cmd(LRC_OP_RELOAD, 8'h41);
+  wait_mid_shift();
+  sram = unused_sram();
+  offer_result(make_result(sram, 2'b01, 2'b00));
+  wait_taken(2);
+  wait_update_not_ready();
+  wait_update_not_ready();
+  wait_cycles(3);
+  if (u_chain.active(sram) != expected_word(sram)) fail("second load lacks the soft entry");
+  wait_compl(8'h41, STATUS_OK);
+  check_state();
+
+  phase = "repair_ready follows the analyser";
+  bira_busy <= 1'b1;
+  wait_cycles(3);
+  if (repair_ready) fail("repair_ready_o high while the analyser is busy");
+  bira_busy <= 1'b0;
+  wait_cycles(3);
+  if (!repair_ready) fail("repair_ready_o low when idle");
+  check_state();
 endtask

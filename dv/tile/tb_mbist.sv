@@ -43,6 +43,7 @@ module tb_mbist;
   fail_word_t  bira_fail;
   logic        bira_end;
   logic        bira_usable;
+  logic        repair_ready;
 
   repair_req_t repair_req;
   logic        repair_data;
@@ -69,7 +70,8 @@ module tb_mbist;
       .bira_fail_valid_o(bira_fail_valid),
       .bira_fail_o      (bira_fail),
       .bira_end_o       (bira_end),
-      .bira_usable_o    (bira_usable)
+      .bira_usable_o    (bira_usable),
+      .repair_ready_i   (repair_ready)
   );
 
   hw_cluster_model #(
@@ -811,6 +813,63 @@ module tb_mbist;
   // Heartbeat sequence
   // ==========================================================================
 
+  // Runs wait for the repair chain on repair_ready_i, at the start and before the COMPL
+  task automatic gate_tests();
+    cmd_t        command;
+    logic [31:0] data;
+    logic        error;
+
+    phase = "gate run waits";
+    clear_defects();
+    repair_ready <= 1'b0;
+    start_run(3, 4, 2, 1, MARCH_C_MINUS, command);
+    repeat (1300) @(posedge clk_i);
+    if (bira_starts != 0 || ops[3] != 0) fail("run started while repair_ready_i was low");
+    if (compls != 0) fail("COMPL while the command waits");
+    if (heartbeats != 2) fail($sformatf("%0d heartbeats in a wait of 1,300 cycles", heartbeats));
+    reg_access(1'b0, MbistBase + CREG_MBIST_STATUS, '0, data, error);
+    if (error || !data[0]) fail($sformatf("MBIST_STATUS %08h while a command waits", data));
+
+    phase = "gate COMPL waits";
+    repair_ready <= 1'b1;
+    while (bira_starts == 0) @(posedge clk_i);
+    repair_ready <= 1'b0;
+    while (bira_ends == 0) @(posedge clk_i);
+    repeat (700) @(posedge clk_i);
+    if (compls != 0) fail("COMPL before repair_ready_i rose");
+    if (ops[3] != 640) fail($sformatf("%0d operations, want 640", ops[3]));
+    repair_ready <= 1'b1;
+    wait_compl(20);
+    check_compl(messages[messages.size()-1], command.tag, STATUS_OK, 16'd0);
+    expect_run_beats(4, 6);
+
+    phase = "gate abort while waiting";
+    repair_ready <= 1'b0;
+    start_run(3, 4, 2, 1, MARCH_C_MINUS, command);
+    repeat (100) @(posedge clk_i);
+    abort <= 1'b1;
+    repeat (2) @(posedge clk_i);
+    abort <= 1'b0;
+    check_aborted(command);
+    if (ops[3] != 0) fail("an aborted waiting run issued operations");
+
+    phase = "gate abort while the COMPL waits";
+    repair_ready <= 1'b1;
+    start_run(3, 4, 2, 1, MARCH_C_MINUS, command);
+    while (bira_starts == 0) @(posedge clk_i);
+    repair_ready <= 1'b0;
+    while (bira_ends == 0) @(posedge clk_i);
+    repeat (50) @(posedge clk_i);
+    if (compls != 0) fail("COMPL before repair_ready_i rose");
+    abort <= 1'b1;
+    repeat (2) @(posedge clk_i);
+    abort <= 1'b0;
+    wait_compl(20);
+    check_compl(messages[messages.size()-1], command.tag, STATUS_OK, 16'd0);
+    repair_ready <= 1'b1;
+    repeat (20) @(posedge clk_i);
+  endtask
+
   task automatic heartbeat_tests();
     cmd_t command;
 
@@ -908,6 +967,7 @@ module tb_mbist;
     cmd        = '0;
     reg_req    = '0;
     abort      = 1'b0;
+    repair_ready = 1'b1;
     repair_req = '0;
     foreach (program_regs[i]) program_regs[i] = '0;
     clear_monitors();
@@ -917,6 +977,7 @@ module tb_mbist;
     clear_defects();
 
     if (test_name == "heartbeat") heartbeat_tests();
+    else if (test_name == "gate") gate_tests();
     else default_tests();
 
     phase = "end";

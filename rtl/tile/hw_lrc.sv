@@ -43,7 +43,9 @@ module hw_lrc
     // Cluster repair chain
     output repair_req_t                     repair_req_o,
     input  logic                            repair_data_i,
-    output logic                            chain_loaded_o
+    output logic                            chain_loaded_o,
+    // MBIST gate
+    output logic                            repair_ready_o
 );
 
   `include "hw_assert.svh"
@@ -61,21 +63,27 @@ module hw_lrc
   lrc_entry_state_e                       update_state;
   lrc_entry_t       [     LrcEntries-1:0] entries;
   logic             [EntryCountWidth-1:0] used;
+  logic                                   queued_valid;
+  logic             [EntryIndexWidth-1:0] queued_index;
+  repair_t                                queued_repair;
 
   hw_lrc_table u_table (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .free_valid_o  (free_valid),
-      .free_index_o  (free_index),
-      .fill_i        (fill),
-      .fill_entry_i  (fill_entry),
-      .update_i      (update),
-      .update_index_i(update_index),
-      .update_state_i(update_state),
-      .entries_o     (entries),
-      .used_o        (used),
-      .lookup_sram_i (bira_sram_i),
-      .lookup_used_o (spare_used_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .free_valid_o   (free_valid),
+      .free_index_o   (free_index),
+      .fill_i         (fill),
+      .fill_entry_i   (fill_entry),
+      .update_i       (update),
+      .update_index_i (update_index),
+      .update_state_i (update_state),
+      .queued_valid_o (queued_valid),
+      .queued_index_o (queued_index),
+      .queued_repair_o(queued_repair),
+      .entries_o      (entries),
+      .used_o         (used),
+      .lookup_sram_i  (bira_sram_i),
+      .lookup_used_o  (spare_used_o)
   );
 
   // ==========================================================================
@@ -84,6 +92,7 @@ module hw_lrc
 
   logic                [RetryTimeoutWidth-1:0] retry_timeout;
   logic                [  RetryLimitWidth-1:0] retry_limit;
+  logic                                        soft_enable;
   logic                                        restart;
   logic                                        restart_ok;
   logic                                        clear;
@@ -110,11 +119,16 @@ module hw_lrc
       .result_i       (result_i),
       .free_valid_i   (free_valid),
       .free_index_i   (free_index),
+      .used_i         (used),
+      .queued_valid_i (queued_valid),
+      .queued_index_i (queued_index),
+      .queued_repair_i(queued_repair),
       .fill_o         (fill),
       .fill_entry_o   (fill_entry),
       .update_o       (update),
       .update_index_o (update_index),
       .update_state_o (update_state),
+      .soft_enable_i  (soft_enable),
       .retry_timeout_i(retry_timeout),
       .retry_limit_i  (retry_limit),
       .restart_i      (restart),
@@ -129,7 +143,7 @@ module hw_lrc
 
   // A result waits in the BIRA until the boot is finished, so that the
   // spares it chose were checked against every fuse record
-  assign lrc_busy_o = !mailbox_status.boot_done || mailbox_status.requesting;
+  assign lrc_busy_o = !mailbox_status.boot_done || mailbox_status.held || mailbox_status.entering;
 
   // ==========================================================================
   // Repair chain
@@ -162,6 +176,16 @@ module hw_lrc
   );
 
   // ==========================================================================
+  // MBIST gate
+  // ==========================================================================
+
+  // A request stuck at its retry limit would hold its result, and with it the
+  // MBIST, for ever, so it opens the gate once the chain is loaded
+  assign repair_ready_o = mailbox_status.boot_done && chain_loaded_o &&
+                          !mailbox_status.entering &&
+                          (mailbox_status.stalled || (!mailbox_status.held && !bira_busy_i));
+
+  // ==========================================================================
   // Commands, messages and registers
   // ==========================================================================
 
@@ -185,6 +209,7 @@ module hw_lrc
       .reload_o        (reload),
       .reload_ok_i     (reload_ok),
       .reload_aborted_i(reload_aborted),
+      .soft_enable_o   (soft_enable),
       .retry_timeout_o (retry_timeout),
       .retry_limit_o   (retry_limit),
       .mailbox_i       (mailbox_status),
@@ -193,6 +218,7 @@ module hw_lrc
       .bira_busy_i     (bira_busy_i),
       .bira_discard_i  (bira_discard_i),
       .chain_loaded_i  (chain_loaded_o),
+      .repair_ready_i  (repair_ready_o),
       .chain_busy_i    (chain_busy),
       .chain_loads_i   (chain_loads),
       .chain_ones_i    (chain_ones)
@@ -206,6 +232,12 @@ module hw_lrc
   `HW_ASSERT(LrcEntriesBound_A, used <= EntryCountWidth'(LrcEntries))
   `HW_ASSERT(LrcBusyWithResult_A, result_valid_i && result_ready_o |-> !lrc_busy_o)
   `HW_ASSERT(LrcLoadedPower_A, chain_loaded_o |-> pwr_ok_i)
+  `HW_ASSERT(LrcReadyLoaded_A, repair_ready_o |-> chain_loaded_o && mailbox_status.boot_done)
+  `HW_ASSERT(
+      LrcSoftRequestQueued_A,
+      update && update_state == ENTRY_SOFT_REQUESTED |-> entries[update_index].state == ENTRY_SOFT_QUEUED)
+  // A soft load is pending from the edge that wrote the last entry
+  `HW_ASSERT(LrcReadyAfterSoft_A, fill && fill_entry.state == ENTRY_SOFT_QUEUED |=> !repair_ready_o)
   `HW_ASSERT_KNOWN(LrcBusyKnown_A, lrc_busy_o)
   `HW_ASSERT_KNOWN(LrcLoadedKnown_A, chain_loaded_o)
 

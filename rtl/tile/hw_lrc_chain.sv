@@ -130,9 +130,9 @@ module hw_lrc_chain
   // ==========================================================================
 
   // Three stages per word: entry match against the SRAM index, lowest
-  // matching entry per spare, and the address select. Only soft and fuse
-  // entries match, and those are never rewritten, so the later stages may
-  // read the live table.
+  // matching entry per spare, and the address select. Only applied entries
+  // match, and those never change their repair or stop being applied, so the
+  // later stages may read the live table.
   logic [LrcEntries-1:0] match_q;
   logic [NumSlots-1:0][LrcEntries-1:0] first_q;
   logic [NumSlots-1:0][LrcEntries-1:0] slot_hit;
@@ -142,8 +142,8 @@ module hw_lrc_chain
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < LrcEntries; e++) begin
-      match_q[e] <= ((entries_i[e].state == ENTRY_GRANTED) || (entries_i[e].state == ENTRY_FUSE)) &&
-                    (entries_i[e].repair.sram == build_index_q);
+      match_q[e] <= entry_applied(entries_i[e].state) &&
+          (entries_i[e].repair.sram == build_index_q);
     end
   end
 

@@ -27,12 +27,17 @@ module hw_lrc_mailbox
     // Entry table
     input  logic                                        free_valid_i,
     input  logic                [  EntryIndexWidth-1:0] free_index_i,
+    input  logic                [  EntryCountWidth-1:0] used_i,
+    input  logic                                        queued_valid_i,
+    input  logic                [  EntryIndexWidth-1:0] queued_index_i,
+    input  repair_t                                     queued_repair_i,
     output logic                                        fill_o,
     output lrc_entry_t                                  fill_entry_o,
     output logic                                        update_o,
     output logic                [  EntryIndexWidth-1:0] update_index_o,
     output lrc_entry_state_e                            update_state_o,
     // Settings and commands
+    input  logic                                        soft_enable_i,
     input  logic                [RetryTimeoutWidth-1:0] retry_timeout_i,
     input  logic                [  RetryLimitWidth-1:0] retry_limit_i,
     input  logic                                        restart_i,
@@ -173,26 +178,55 @@ module hw_lrc_mailbox
   // Analysis results and request order
   // ==========================================================================
 
-  bira_result_t                 result_q;
-  logic         [ NumSlots-1:0] pending_q;
-  logic         [ NumSlots-1:0] pending_d;
-  logic         [SlotWidth-1:0] slot;
-  repair_t                      slot_repair;
-  logic                         result_take;
-  logic                         step;
-  logic                         step_request;
-  logic                         step_no_entry;
-  logic                         req_valid_q;
+  bira_result_t                       result_q;
+  logic         [       NumSlots-1:0] pending_q;
+  logic         [       NumSlots-1:0] pending_d;
+  logic         [       NumSlots-1:0] enter_q;
+  logic         [       NumSlots-1:0] enter_d;
+  logic         [       NumSlots-1:0] chosen;
+  logic         [EntryCountWidth-1:0] chosen_count;
+  logic         [      SlotWidth-1:0] slot;
+  repair_t                            slot_repair;
+  logic                               result_take;
+  logic                               soft_take;
+  logic                               soft_no_entry;
+  logic                               enter;
+  logic                               enter_last;
+  logic                               step;
+  logic                               step_request;
+  logic                               step_no_entry;
+  logic                               soft_step;
+  logic                               held;
+  logic                               expire;
+  logic                               req_valid_q;
+  logic                               out_soft_q;
 
-  assign result_ready_o = awake_q && boot_done_q && !outstanding_q && (pending_q == '0) &&
-                          report_room_i;
+  // Requests for reserved entries hold the next result back, soft requests do
+  // not. A result never meets an answer or an expiry, so reports stay one a
+  // cycle.
+  assign held = (pending_q != '0) || (outstanding_q && !out_soft_q);
+  assign result_ready_o = awake_q && boot_done_q && !held && (enter_q == '0) && report_room_i &&
+                          !accept && !expire;
   assign result_take = result_valid_i && result_ready_o;
 
-  // Lowest pending slot: row 0, row 1, column 0, column 1
+  // A soft result is entered whole or not at all
+  assign chosen = {result_i.col_en, result_i.row_en};
+
+  always_comb begin
+    chosen_count = '0;
+    for (int k = 0; k < NumSlots; k++) begin
+      chosen_count = chosen_count + EntryCountWidth'(chosen[k]);
+    end
+  end
+
+  assign soft_take     = result_take && soft_enable_i && !result_i.unrepairable && (chosen != '0);
+  assign soft_no_entry = soft_take && (used_i > EntryCountWidth'(LrcEntries) - chosen_count);
+
+  // Lowest pending or entering slot: row 0, row 1, column 0, column 1
   always_comb begin
     slot = '0;
     for (int k = NumSlots - 1; k >= 0; k--) begin
-      if (pending_q[k]) begin
+      if (pending_q[k] || enter_q[k]) begin
         slot = SlotWidth'(k);
       end
     end
@@ -217,22 +251,39 @@ module hw_lrc_mailbox
   assign step_request = step && free_valid_i;
   assign step_no_entry = step && !free_valid_i;
 
+  // Soft entries go in one a cycle, and the last one asks for the chain load
+  assign enter = (enter_q != '0);
+  assign enter_last = enter && ((enter_q & (enter_q - NumSlots'(1))) == '0);
+
+  // Soft queued entries are requested lowest first, after any pending spare
+  assign soft_step = !outstanding_q && (pending_q == '0) && !req_valid_q && queued_valid_i;
+
   always_comb begin
     pending_d = pending_q;
+    enter_d   = enter_q;
     if (step) begin
       pending_d[slot] = 1'b0;
     end
+    if (enter) begin
+      enter_d[slot] = 1'b0;
+    end
     if (result_take && !result_i.unrepairable) begin
-      pending_d = {result_i.col_en, result_i.row_en};
+      if (!soft_enable_i) begin
+        pending_d = chosen;
+      end else if (!soft_no_entry) begin
+        enter_d = chosen;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
+      enter_q   <= '0;
       result_q  <= '0;
     end else begin
       pending_q <= pending_d;
+      enter_q   <= enter_d;
       if (result_take) begin
         result_q <= result_i;
       end
@@ -245,13 +296,13 @@ module hw_lrc_mailbox
 
   logic      [  EntryIndexWidth-1:0] reserved_q;
   logic      [        SramWidth-1:0] request_sram_q;
+  logic                              stalled_q;
   logic      [RetryTimeoutWidth-1:0] timer_q;
   logic      [RetryTimeoutWidth-1:0] timeout_q;
   logic      [  RetryLimitWidth-1:0] limit_q;
   logic      [  RetryLimitWidth-1:0] retries_q;
   logic                              timer_run_q;
   logic                              handed;
-  logic                              expire;
   logic                              restart;
   logic                              resend;
   logic                              limit_reached;
@@ -272,6 +323,8 @@ module hw_lrc_mailbox
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q  <= 1'b0;
+      out_soft_q     <= 1'b0;
+      stalled_q      <= 1'b0;
       seq_q          <= '0;
       reserved_q     <= '0;
       request_sram_q <= '0;
@@ -283,8 +336,15 @@ module hw_lrc_mailbox
     end else begin
       if (step_request) begin
         outstanding_q  <= 1'b1;
+        out_soft_q     <= 1'b0;
         reserved_q     <= free_index_i;
         request_sram_q <= result_q.sram;
+        retries_q      <= '0;
+      end else if (soft_step) begin
+        outstanding_q  <= 1'b1;
+        out_soft_q     <= 1'b1;
+        reserved_q     <= queued_index_i;
+        request_sram_q <= queued_repair_i.sram;
         retries_q      <= '0;
       end
 
@@ -301,16 +361,19 @@ module hw_lrc_mailbox
 
       if (accept) begin
         outstanding_q <= 1'b0;
+        stalled_q     <= 1'b0;
         seq_q         <= seq_q + 1'b1;
         timer_run_q   <= 1'b0;
         retries_q     <= '0;
       end else if (restart) begin
+        stalled_q   <= 1'b0;
         timer_run_q <= 1'b0;
         retries_q   <= '0;
       end else if (resend) begin
         timer_run_q <= 1'b0;
         retries_q   <= retries_q + 1'b1;
       end else if (limit_reached) begin
+        stalled_q   <= 1'b1;
         timer_run_q <= 1'b0;
       end
     end
@@ -326,7 +389,7 @@ module hw_lrc_mailbox
   always_comb begin
     req_fields         = '0;
     req_fields.cluster = cluster_i;
-    req_fields.repair  = slot_repair;
+    req_fields.repair  = step_request ? slot_repair : queued_repair_i;
 
     req_head           = '0;
     req_head.dst       = '{x: '0, y: '0, port: EP_ALLOC};
@@ -343,7 +406,7 @@ module hw_lrc_mailbox
       req_valid_q <= 1'b0;
       req_flit_q  <= '0;
     end else begin
-      if (step_request) begin
+      if (step_request || soft_step) begin
         req_valid_q        <= 1'b1;
         req_flit_q.head    <= 1'b1;
         req_flit_q.tail    <= 1'b1;
@@ -374,27 +437,46 @@ module hw_lrc_mailbox
       fill_o              = 1'b1;
       fill_entry_o.state  = ENTRY_RESERVED;
       fill_entry_o.repair = slot_repair;
+    end else if (enter) begin
+      fill_o              = 1'b1;
+      fill_entry_o.state  = ENTRY_SOFT_QUEUED;
+      fill_entry_o.repair = slot_repair;
     end
   end
 
-  assign update_o       = accept;
-  assign update_index_o = reserved_q;
-  assign update_state_o = accept_grant ? ENTRY_GRANTED : ENTRY_FREE;
+  // A refused soft entry stays applied without a record
+  always_comb begin
+    update_o       = accept || soft_step;
+    update_index_o = soft_step ? queued_index_i : reserved_q;
+    if (soft_step) begin
+      update_state_o = ENTRY_SOFT_REQUESTED;
+    end else if (accept_grant) begin
+      update_state_o = ENTRY_GRANTED;
+    end else if (out_soft_q) begin
+      update_state_o = ENTRY_SOFT_REFUSED;
+    end else begin
+      update_state_o = ENTRY_FREE;
+    end
+  end
 
-  assign load_req_o     = boot_finish || accept_grant;
+  // A grant for a soft entry changes no chain word
+  assign load_req_o = boot_finish || (accept_grant && !out_soft_q) || enter_last;
 
   // ==========================================================================
   // Reports
   // ==========================================================================
 
   logic refused;
+  logic soft_refused;
   logic unrepairable;
 
-  assign refused      = accept && !accept_grant;
+  assign refused      = accept && !accept_grant && !out_soft_q;
+  assign soft_refused = accept && !accept_grant && out_soft_q;
   assign unrepairable = result_take && result_i.unrepairable;
 
   // The sources never meet in one cycle: boot ends before the first result,
-  // answers and expiries need a request outstanding, results and steps none
+  // answers and expiries need a request outstanding, spare steps none, and a
+  // result waits out the cycles of answers and expiries
   always_comb begin
     report_valid_o = 1'b1;
     report_o       = '0;
@@ -403,6 +485,10 @@ module hw_lrc_mailbox
       report_o.event_code = LRC_EV_BOOT_COUNT;
     end else if (refused) begin
       report_o.event_code = LRC_EV_REFUSED;
+      report_o.sram       = request_sram_q;
+      report_o.reason     = refuse_fields.reason;
+    end else if (soft_refused) begin
+      report_o.event_code = LRC_EV_SOFT_REFUSED;
       report_o.sram       = request_sram_q;
       report_o.reason     = refuse_fields.reason;
     end else if (limit_reached) begin
@@ -414,6 +500,9 @@ module hw_lrc_mailbox
     end else if (step_no_entry) begin
       report_o.event_code = LRC_EV_NO_ENTRY;
       report_o.sram       = result_q.sram;
+    end else if (soft_no_entry) begin
+      report_o.event_code = LRC_EV_NO_ENTRY;
+      report_o.sram       = result_i.sram;
     end else begin
       report_valid_o = 1'b0;
     end
@@ -457,13 +546,13 @@ module hw_lrc_mailbox
       if (boot_short) begin
         boot_mismatch_q <= 1'b1;
       end
-      if (step_no_entry) begin
+      if (step_no_entry || soft_no_entry) begin
         no_entry_q <= 1'b1;
       end
       if (refused) begin
         unrepaired_q[request_sram_q] <= 1'b1;
       end
-      if (unrepairable) begin
+      if (unrepairable || soft_no_entry) begin
         unrepaired_q[result_i.sram] <= 1'b1;
       end
       if (step_no_entry) begin
@@ -503,7 +592,10 @@ module hw_lrc_mailbox
     status_o                 = '0;
     status_o.boot_done       = boot_done_q;
     status_o.outstanding     = outstanding_q;
-    status_o.requesting      = outstanding_q || (pending_q != '0);
+    status_o.requesting      = outstanding_q || (pending_q != '0) || enter;
+    status_o.entering        = enter;
+    status_o.held            = held;
+    status_o.stalled         = stalled_q;
     status_o.retry_limit_hit = retry_limit_hit_q;
     status_o.protocol_error  = protocol_error_q;
     status_o.boot_mismatch   = boot_mismatch_q;
@@ -531,12 +623,19 @@ module hw_lrc_mailbox
   // discards, so only the data of a result still offered must hold
   `HW_ASSERT(LrcResultStable_A, result_valid_i && !result_ready_o |=> !result_valid_i || $stable
                                 (result_i))
-  `HW_ASSERT(LrcOneOutstanding_A, step_request |-> !outstanding_q)
+  `HW_ASSERT(LrcOneOutstanding_A, step_request || soft_step |-> !outstanding_q)
+  `HW_ASSERT(LrcOneRequest_A, !(step_request && soft_step))
+  `HW_ASSERT(LrcPendingOrEnter_A, (pending_q == '0) || (enter_q == '0))
+  `HW_ASSERT(LrcEnterFree_A, enter |-> free_valid_i)
+  `HW_ASSERT(LrcEnterNoBoot_A, enter |-> boot_done_q && !boot_record)
+  `HW_ASSERT(LrcSoftRoom_A,
+             soft_take && !soft_no_entry |-> used_i + chosen_count <= EntryCountWidth'(LrcEntries))
+  `HW_ASSERT(LrcStalledOutstanding_A, stalled_q |-> outstanding_q)
   `HW_ASSERT(LrcAcceptTag_A, accept |-> outstanding_q && rsp_head.tag == seq_q)
   `HW_ASSERT(LrcReportRoom_A, report_valid_o |-> report_room_i)
-  `HW_ASSERT(LrcReportOneSource_A, $onehot0({boot_short, refused, limit_reached, unrepairable,
-                                             step_no_entry}))
-  `HW_ASSERT(LrcRequestsAfterBoot_A, step |-> boot_done_q)
+  `HW_ASSERT(LrcReportOneSource_A, $onehot0({boot_short, refused, soft_refused, limit_reached,
+                                             unrepairable, step_no_entry, soft_no_entry}))
+  `HW_ASSERT(LrcRequestsAfterBoot_A, step || soft_step |-> boot_done_q)
   `HW_ASSERT(LrcTimerOutstanding_A, timer_run_q |-> outstanding_q && !req_valid_q)
   `HW_ASSERT(LrcReqFlitSingle_A, req_valid_o |-> req_flit_o.head && req_flit_o.tail)
   `HW_ASSERT(LrcBootCount_A, boot_finish |-> !boot_done_q)

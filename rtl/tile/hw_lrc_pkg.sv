@@ -20,6 +20,11 @@ package hw_lrc_pkg;
     repair_t          repair;
   } lrc_entry_t;
 
+  // Granted, fuse and soft entries drive the chain, free and reserved do not
+  function automatic logic entry_applied(lrc_entry_state_e state);
+    return (state != ENTRY_FREE) && (state != ENTRY_RESERVED);
+  endfunction
+
   // Spare slot of an SRAM, {kind, spare}: row 0, row 1, column 0, column 1
   localparam int unsigned NumSlots = 2 * SparesPerKind;
   localparam int unsigned SlotWidth = $clog2(NumSlots);
@@ -58,6 +63,9 @@ package hw_lrc_pkg;
     logic                  boot_done;
     logic                  outstanding;
     logic                  requesting;
+    logic                  entering;
+    logic                  held;
+    logic                  stalled;
     logic                  retry_limit_hit;
     logic                  protocol_error;
     logic                  boot_mismatch;

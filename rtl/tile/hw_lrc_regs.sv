@@ -31,6 +31,7 @@ module hw_lrc_regs
     input  logic                                        reload_ok_i,
     input  logic                                        reload_aborted_i,
     // Settings
+    output logic                                        soft_enable_o,
     output logic                [RetryTimeoutWidth-1:0] retry_timeout_o,
     output logic                [  RetryLimitWidth-1:0] retry_limit_o,
     // Register contents
@@ -40,6 +41,7 @@ module hw_lrc_regs
     input  logic                                        bira_busy_i,
     input  logic                                        bira_discard_i,
     input  logic                                        chain_loaded_i,
+    input  logic                                        repair_ready_i,
     input  logic                                        chain_busy_i,
     input  logic                [  ChainCountWidth-1:0] chain_loads_i,
     input  logic                [  ChainCountWidth-1:0] chain_ones_i
@@ -213,18 +215,25 @@ module hw_lrc_regs
   // Settings and counts
   // ==========================================================================
 
-  logic [RetryTimeoutWidth-1:0] retry_timeout_q;
-  logic [  RetryLimitWidth-1:0] retry_limit_q;
-  logic [       CountWidth-1:0] discards_q;
-  logic                         timeout_write;
-  logic                         limit_write;
+  logic        [RetryTimeoutWidth-1:0] retry_timeout_q;
+  logic        [  RetryLimitWidth-1:0] retry_limit_q;
+  logic        [       CountWidth-1:0] discards_q;
+  logic                                soft_enable_q;
+  lrc_config_t                         config_read;
+  logic                                timeout_write;
+  logic                                limit_write;
+  logic                                config_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_timeout_q <= RetryTimeoutReset;
       retry_limit_q   <= RetryLimitReset;
       discards_q      <= '0;
+      soft_enable_q   <= 1'b0;
     end else begin
+      if (config_write) begin
+        soft_enable_q <= reg_req_i.wdata[0];
+      end
       if (timeout_write) begin
         retry_timeout_q <= reg_req_i.wdata[RetryTimeoutWidth-1:0];
       end
@@ -239,6 +248,12 @@ module hw_lrc_regs
 
   assign retry_timeout_o = retry_timeout_q;
   assign retry_limit_o   = retry_limit_q;
+  assign soft_enable_o   = soft_enable_q;
+
+  always_comb begin
+    config_read             = '0;
+    config_read.soft_enable = soft_enable_q;
+  end
 
   // ==========================================================================
   // Register reads and writes
@@ -263,6 +278,7 @@ module hw_lrc_regs
     status.seq             = mailbox_i.seq;
     status.entries         = used_i;
     status.no_entry        = mailbox_i.no_entry;
+    status.repair_ready    = repair_ready_i;
   end
 
   assign reg_hit     = reg_req_i.valid && (reg_req_i.addr[11:8] == 4'(UNIT_LRC));
@@ -274,6 +290,7 @@ module hw_lrc_regs
     reg_rsp_d     = '0;
     timeout_write = 1'b0;
     limit_write   = 1'b0;
+    config_write  = 1'b0;
     if (reg_hit) begin
       reg_rsp_d.error = 1'b0;
       if (reg_offset[1:0] != 2'b00) begin
@@ -284,6 +301,9 @@ module hw_lrc_regs
       end else if (reg_offset == CREG_LRC_RETRY_LIMIT) begin
         reg_rsp_d.rdata = 32'(retry_limit_q);
         limit_write     = reg_req_i.write;
+      end else if (reg_offset == CREG_LRC_CONFIG) begin
+        reg_rsp_d.rdata = config_read;
+        config_write    = reg_req_i.write;
       end else if (reg_req_i.write) begin
         reg_rsp_d.error = 1'b1;
       end else if (reg_offset == CREG_LRC_STATUS) begin
@@ -318,6 +338,7 @@ module hw_lrc_regs
 
   logic unused_fields;
   assign unused_fields = ^{reg_req_i.host, reg_req_i.wdata[31:RetryTimeoutWidth],
+                           mailbox_i.entering, mailbox_i.held, mailbox_i.stalled,
                            cmd_fields.zero, report_count};
 
   // ==========================================================================

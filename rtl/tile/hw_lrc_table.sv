@@ -18,6 +18,10 @@ module hw_lrc_table
     input  logic                                   update_i,
     input  logic             [EntryIndexWidth-1:0] update_index_i,
     input  lrc_entry_state_e                       update_state_i,
+    // Lowest soft queued entry, one cycle behind the table
+    output logic                                   queued_valid_o,
+    output logic             [EntryIndexWidth-1:0] queued_index_o,
+    output repair_t                                queued_repair_o,
     // Contents
     output lrc_entry_t       [     LrcEntries-1:0] entries_o,
     output logic             [EntryCountWidth-1:0] used_o,
@@ -86,11 +90,49 @@ module hw_lrc_table
   end
 
   // ==========================================================================
+  // Lowest soft queued entry
+  // ==========================================================================
+
+  // Registered to keep the encoder off the request path. The lag is safe: an
+  // entry leaves soft queued only by being requested, and the next request
+  // waits for the answer to that one.
+  logic                       queued_valid_q;
+  logic                       queued_valid_d;
+  logic [EntryIndexWidth-1:0] queued_index_q;
+  logic [EntryIndexWidth-1:0] queued_index_d;
+
+  always_comb begin
+    queued_valid_d = 1'b0;
+    queued_index_d = '0;
+    for (int i = LrcEntries - 1; i >= 0; i--) begin
+      if (entries_q[i].state == ENTRY_SOFT_QUEUED) begin
+        queued_valid_d = 1'b1;
+        queued_index_d = EntryIndexWidth'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_valid_q <= 1'b0;
+      queued_index_q <= '0;
+    end else begin
+      queued_valid_q <= queued_valid_d;
+      queued_index_q <= queued_index_d;
+    end
+  end
+
+  // The repair of a soft entry never changes, so it is read live
+  assign queued_valid_o  = queued_valid_q;
+  assign queued_index_o  = queued_index_q;
+  assign queued_repair_o = entries_q[queued_index_q].repair;
+
+  // ==========================================================================
   // Spare lookup
   // ==========================================================================
 
-  // Reserved entries count as taken, so an analysis never picks a spare that
-  // a request in flight may still be granted
+  // Reserved and soft entries count as taken, so an analysis never picks a
+  // spare that a request in flight may still be granted
   always_comb begin
     lookup_used_o = '0;
     for (int i = 0; i < LrcEntries; i++) begin
@@ -114,10 +156,21 @@ module hw_lrc_table
   end
 
   `HW_ASSERT(LrcTableFillFree_A, fill_i |-> free_valid_o)
-  `HW_ASSERT(LrcTableOneWrite_A, !(fill_i && update_i))
+  `HW_ASSERT(LrcTableOneWrite_A, fill_i && update_i |-> free_index_o != update_index_i)
   `HW_ASSERT(LrcTableUsedBound_A, used_q <= EntryCountWidth'(LrcEntries))
   `HW_ASSERT(LrcTableUsedCount_A, used_q == used_count)
-  `HW_ASSERT(LrcTableUpdateTaken_A, update_i |-> entries_q[update_index_i].state == ENTRY_RESERVED)
+  `HW_ASSERT(
+      LrcTableUpdateTaken_A,
+      update_i |-> entries_q[update_index_i].state inside {ENTRY_RESERVED, ENTRY_SOFT_QUEUED, ENTRY_SOFT_REQUESTED})
+  `HW_ASSERT(
+      LrcTableUpdateOrder_A,
+      update_i |-> (entries_q[update_index_i].state == ENTRY_SOFT_QUEUED) == (update_state_i == ENTRY_SOFT_REQUESTED))
+  `HW_ASSERT(
+      LrcTableSoftKeeps_A,
+      update_i && (entries_q[update_index_i].state != ENTRY_RESERVED) |-> update_state_i inside {ENTRY_SOFT_REQUESTED, ENTRY_GRANTED, ENTRY_SOFT_REFUSED})
+  `HW_ASSERT(
+      LrcTableQueuedState_A,
+      queued_valid_o |-> entries_q[queued_index_o].state inside {ENTRY_SOFT_QUEUED, ENTRY_SOFT_REQUESTED})
   `HW_ASSERT(LrcTableFillState_A, fill_i |-> fill_entry_i.state != ENTRY_FREE)
 
 endmodule

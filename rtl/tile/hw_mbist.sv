@@ -26,7 +26,8 @@ module hw_mbist
     output logic                           bira_fail_valid_o,
     output fail_word_t                     bira_fail_o,
     output logic                           bira_end_o,
-    output logic                           bira_usable_o
+    output logic                           bira_usable_o,
+    input  logic                           repair_ready_i
 );
 
   `include "hw_assert.svh"
@@ -71,6 +72,8 @@ module hw_mbist
   logic              run_error;
   logic              start;
   logic              stop;
+  logic              waiting;
+  logic              waited_q;
   logic              running;
   logic              drained;
   logic              compl_load;
@@ -118,6 +121,10 @@ module hw_mbist
   assign stop    = abort_i || !pwr_ok_i;
   assign drained = !running && !mbist_busy;
 
+  // A run command waits until the repair chain holds every repair
+  assign waiting = (state_q == MBIST_IDLE) && cmd_full_q && !run_error && !repair_ready_i &&
+                   !stop;
+
   always_comb begin
     state_d       = state_q;
     tag_d         = tag_q;
@@ -136,7 +143,7 @@ module hw_mbist
 
     unique case (state_q)
       MBIST_IDLE: begin
-        if (cmd_full_q) begin
+        if (cmd_full_q && !waiting) begin
           cmd_take = 1'b1;
           tag_d    = cmd_q.tag;
           if (run_error) begin
@@ -175,7 +182,15 @@ module hw_mbist
           bira_end_d    = 1'b1;
           bira_usable_d = !aborted_d;
           test_en_d     = 1'b0;
-          state_d       = MBIST_REPORT;
+          state_d       = aborted_d ? MBIST_REPORT : MBIST_SETTLE;
+        end
+      end
+
+      // The analysis and the chain load that its repair causes end before the
+      // COMPL. Power or an abort end the wait, since no load runs without power.
+      MBIST_SETTLE: begin
+        if (repair_ready_i || stop) begin
+          state_d = MBIST_REPORT;
         end
       end
 
@@ -306,22 +321,29 @@ module hw_mbist
   logic                      beat_pending_q;
   logic                      beat_load;
   logic                      beat_due;
+  logic                      beat_restart;
   logic                      active;
+  logic                      counted;
 
-  assign active   = (state_q == MBIST_RUN) || (state_q == MBIST_HOLD);
-  assign beat_due = active && (beat_count_q == '1);
+  // A run that waited keeps the count of its wait, so no gap opens at start
+  assign active = (state_q == MBIST_RUN) || (state_q == MBIST_HOLD) || (state_q == MBIST_SETTLE);
+  assign counted = active || waiting || (start && waited_q);
+  assign beat_restart = (start || waiting) && !waited_q;
+  assign beat_due = counted && !beat_restart && (beat_count_q == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_count_q   <= '0;
       beat_pending_q <= 1'b0;
+      waited_q       <= 1'b0;
     end else begin
-      if (start) begin
+      if (beat_restart) begin
         beat_count_q <= '0;
-      end else if (active) begin
+      end else if (counted) begin
         beat_count_q <= beat_count_q + 1'b1;
       end
       beat_pending_q <= (beat_pending_q && !beat_load) || beat_due;
+      waited_q       <= waiting;
     end
   end
 
@@ -500,7 +522,12 @@ module hw_mbist
   `HW_ASSERT(MbistProgramIdle_A, program_write |-> !busy)
   `HW_ASSERT(MbistBiraEndUsable_A, bira_usable_o |-> bira_end_o)
   `HW_ASSERT(MbistRegKnown_A, reg_hit |-> !$isunknown(reg_req_i))
-  `HW_ASSERT(MbistBeatInRun_A, beat_due |-> active)
+  `HW_ASSERT(MbistBeatInRun_A, beat_due |-> counted)
+  `HW_ASSERT(MbistStartReady_A, start |-> repair_ready_i || stop)
+  `HW_ASSERT(MbistWaitIdle_A, waiting |-> state_q == MBIST_IDLE && !running && !cmd_take)
+  `HW_ASSERT(MbistSettleAfterEnd_A, bira_end_o && bira_usable_o |-> state_q == MBIST_SETTLE)
+  `HW_ASSERT(MbistReportReady_A,
+             state_q == MBIST_SETTLE && state_d == MBIST_REPORT |-> repair_ready_i || stop)
   `HW_ASSERT(MbistBeatWhenFree_A, beat_pending_q && msg_free |-> beat_load)
   `HW_ASSERT(MbistBeatBeforeCompl_A, compl_load |-> !beat_pending_q)
   `HW_ASSERT(MbistBeatMessage_A, beat_load |-> msg_d.mtype == MSG_HEARTBEAT && !msg_d.has_data)
@@ -518,11 +545,11 @@ module hw_mbist
     if (!rst_ni) begin
       run_cycles_q <= '0;
       run_beats_q  <= '0;
-    end else if (start) begin
+    end else if (beat_restart) begin
       run_cycles_q <= '0;
       run_beats_q  <= '0;
     end else begin
-      run_cycles_q <= run_cycles_q + 32'(active);
+      run_cycles_q <= run_cycles_q + 32'(counted);
       run_beats_q  <= run_beats_q + 32'(beat_due);
     end
   end

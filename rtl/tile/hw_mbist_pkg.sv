@@ -56,11 +56,12 @@ package hw_mbist_pkg;
     logic [SramDataWidth-1:0] expected;
   } mbist_probe_t;
 
-  typedef enum logic [1:0] {
-    MBIST_IDLE   = 2'd0,
-    MBIST_RUN    = 2'd1,
-    MBIST_HOLD   = 2'd2,
-    MBIST_REPORT = 2'd3
+  typedef enum logic [2:0] {
+    MBIST_IDLE   = 3'd0,
+    MBIST_RUN    = 3'd1,
+    MBIST_HOLD   = 3'd2,
+    MBIST_REPORT = 3'd3,
+    MBIST_SETTLE = 3'd4
   } mbist_state_e;
 
   // ==========================================================================

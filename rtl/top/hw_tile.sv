@@ -158,6 +158,7 @@ module hw_tile
   fail_word_t                 bira_fail;
   logic                       bira_end;
   logic                       bira_usable;
+  logic                       repair_ready;
 
   hw_mbist u_mbist (
       .clk_i            (clk_i),
@@ -179,7 +180,8 @@ module hw_tile
       .bira_fail_valid_o(bira_fail_valid),
       .bira_fail_o      (bira_fail),
       .bira_end_o       (bira_end),
-      .bira_usable_o    (bira_usable)
+      .bira_usable_o    (bira_usable),
+      .repair_ready_i   (repair_ready)
   );
 
   // ==========================================================================
@@ -257,7 +259,8 @@ module hw_tile
       .bira_busy_i   (bira_busy),
       .repair_req_o  (repair_req),
       .repair_data_i (repair_data_i),
-      .chain_loaded_o(chain_loaded_o)
+      .chain_loaded_o(chain_loaded_o),
+      .repair_ready_o(repair_ready)
   );
 
   // NI-internal and unused streams
@@ -293,5 +296,9 @@ module hw_tile
   `HW_ASSERT(TileIdleWhenOff_A,
              !pwr_ok_i |-> scan_req_o == '0 && sram_req_o == '0 && repair_req_o == '0)
   `HW_ASSERT(TileChainLoadedPower_A, chain_loaded_o |-> pwr_ok_i)
+
+  // A run starts only on a loaded chain, unless it is aborted from the start
+  `HW_ASSERT(TileStartGated_A, bira_start |-> $past(repair_ready || abort || !pwr_ok_i))
+  `HW_COVER(TileShiftInRun_C, sram_req.test_en && repair_req.shift)
 
 endmodule
