@@ -15,7 +15,7 @@ ONLY    ?= .
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team test-verilator test-verilator-top model openocd formal synth synth-rtr mutants clean
+.PHONY: all lint test test-team test-verilator test-verilator-top model openocd formal synth synth-rtr synth-tile mutants clean
 
 all: lint test elab
 
@@ -83,6 +83,18 @@ synth-rtr:
 	@mkdir -p $(BUILD)/syn/hw_rtr
 	@printf -- '-f $${HW_ROOT}/rtl/common.f\n-f $${HW_ROOT}/rtl/rtr/rtr.f\n' > $(BUILD)/syn/hw_rtr/files.f
 	tools/synth_block.sh hw_rtr $(BUILD)/syn/hw_rtr/files.f syn/hw_rtr.sdc $(BUILD)/syn/hw_rtr
+
+# The LRC at the large build's 64 SRAMs and the MBIST, each alone
+synth-tile:
+	@set -e; for unit in lrc mbist; do \
+	  mkdir -p $(BUILD)/syn/hw_$$unit; \
+	  printf -- '-f $${HW_ROOT}/rtl/common.f\n-f $${HW_ROOT}/rtl/tile/%s.f\n' $$unit \
+	    > $(BUILD)/syn/hw_$$unit/files.f; \
+	done
+	tools/synth_block.sh -GSrams=64 hw_lrc $(BUILD)/syn/hw_lrc/files.f syn/hw_tile_unit.sdc \
+	  $(BUILD)/syn/hw_lrc
+	tools/synth_block.sh hw_mbist $(BUILD)/syn/hw_mbist/files.f syn/hw_tile_unit.sdc \
+	  $(BUILD)/syn/hw_mbist
 
 openocd:
 	bash dv/openocd/run.sh

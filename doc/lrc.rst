@@ -409,8 +409,9 @@ good.
 
 The entry table, the compare pipeline and the shift register are flops. The
 widest logic in one cycle is the 32-entry priority encoder that feeds an entry
-write, and the lowest-entry select of the compare pipeline. Synthesis of the
-unit alone for the slow ASAP7 corner at 2.78 ns, with 500 ps of delay on
-every input and output, met the clock with 1,374 ps of worst slack for
-``Srams = 64`` (about 6,600 cells, 1,370 of them registers) and 1,308 ps for
-``Srams = 16``.
+write, and the lowest-entry select of the compare pipeline. The lowest soft
+queued entry is found by a second encoder whose result is registered, so it
+stays off the request path. ``make synth-tile`` synthesizes the unit alone
+for the slow ASAP7 corner at 2.78 ns, with 500 ps of delay on every input and
+output, and met the clock with 962 ps of worst setup slack for ``Srams = 64``
+(7,486 cells, 1,415 of them registers).

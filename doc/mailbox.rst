@@ -216,12 +216,16 @@ every other grant or refusal without an error, because late copies of earlier
 answers are normal. On accepting a grant the LRC enters the repair in the
 entry that it set aside when it sent the request and reloads the repair
 chain. On accepting a refusal it frees that entry and reports the SRAM as not
-repaired to the hub. In both cases the request is no longer outstanding and
-the sequence number is incremented.
+repaired to the hub. With the soft-repair enable set, the entry already holds
+the repair and the chain already carries it when the request is sent. A grant
+then only marks the entry as backed by a record, and a refusal leaves the
+repair in place until reset and reports it. In every case the request is no
+longer outstanding and the sequence number is incremented.
 
 The LRC sets an entry aside before it sends a request, and the allocator never
 lets a cluster own more than 28 records (section 4.2), so a grant always finds
-an entry.
+an entry, and at least 4 of the 32 entries are left for soft repairs that no
+record backs.
 
 3.4 Retry and retry limit
 -------------------------

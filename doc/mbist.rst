@@ -257,8 +257,8 @@ Assertion                    Property
 
 The element fetch is a 16-to-1 multiplexer read one element ahead, so the
 change of element costs no cycle. The 32-bit compare is split into an xor
-with 8-bit group reductions and a final 4-bit reduction. Synthesis of the
-unit alone for the slow ASAP7 corner at 2.78 ns, with 500 ps of delay on
-every input and output, met the clock with an estimated 1,526 ps of slack in
-about 4,700 cells, 1,177 of them registers. The assertion counters are not
+with 8-bit group reductions and a final 4-bit reduction. ``make synth-tile``
+synthesizes the unit alone for the slow ASAP7 corner at 2.78 ns, with 500 ps
+of delay on every input and output, and met the clock with 1,287 ps of worst
+setup slack in 4,686 cells, 1,179 of them registers. The assertion counters are not
 synthesized.

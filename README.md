@@ -143,6 +143,7 @@ The test command is `make test`. The other targets are listed below.
 | `make openocd` | OpenOCD reads IDCODE and walks the instruction register over remote_bitbang |
 | `make synth` | Synthesis and timing of the large build, whole, with cells and slack per unit |
 | `make synth-rtr` | Synthesis and timing of hw_rtr alone |
+| `make synth-tile` | Synthesis and timing of hw_lrc and hw_mbist, each alone |
 
 `make test ONLY=regex` runs a subset. The tools each step uses, with their
 versions and commands, are described in tools/README.rst.
