@@ -446,6 +446,7 @@ class hw_ref_lrc;
     status.seq          = seq;
     status.entries      = 6'(entries_used());
     status.no_entry     = no_entry;
+    status.repair_ready = boot_done;
     return status;
   endfunction
 

@@ -173,4 +173,12 @@ module hw_lrc_table
       queued_valid_o |-> entries_q[queued_index_o].state inside {ENTRY_SOFT_QUEUED, ENTRY_SOFT_REQUESTED})
   `HW_ASSERT(LrcTableFillState_A, fill_i |-> fill_entry_i.state != ENTRY_FREE)
 
+  // The chain reads applied entries live, so they never change or go away
+  logic [LrcEntries-1:0] applied;
+
+  for (genvar i = 0; i < LrcEntries; i++) begin : gen_applied
+    assign applied[i] = entry_applied(entries_q[i].state);
+    `HW_ASSERT(LrcTableAppliedKeeps_A, applied[i] |=> applied[i] && $stable(entries_q[i].repair))
+  end
+
 endmodule
