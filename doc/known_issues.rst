@@ -157,10 +157,6 @@ Timing before placement only           ``make synth`` times data pins with ideal
                                        wires, and does not time hold. The synthesis tool warns that a
                                        change of ``test_mode_i`` reaches reset pins by two paths, which
                                        is harmless while test mode is held static.
-No top-level test of soft repair       The soft-repair paths and the MBIST gate are tested in the LRC
-                                       and MBIST testbenches only. The review's top-level cases (a soft
-                                       repair followed at once by a rerun of the same SRAM, and an MBIST
-                                       command during the boot distribution) have no test yet.
 A chain load can still run under an    The gate holds a run's start and its ``COMPL``, not the loads
 MBIST run                              that start during the run. A ``RELOAD`` command sent during a run,
                                        and with the soft-repair enable clear a grant that follows a
