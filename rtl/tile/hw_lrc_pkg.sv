@@ -14,11 +14,16 @@ package hw_lrc_pkg;
   localparam int unsigned EntryIndexWidth = $clog2(LrcEntries);
   localparam int unsigned EntryCountWidth = EntryIndexWidth + 1;
 
-  // Layout of LRC_ENTRY: [19:18] state, [17:0] repair
+  // Layout of LRC_ENTRY: [20:18] state, [17:0] repair
   typedef struct packed {
     lrc_entry_state_e state;
     repair_t          repair;
   } lrc_entry_t;
+
+  // Granted, fuse and soft entries drive the chain, free and reserved do not
+  function automatic logic entry_applied(lrc_entry_state_e state);
+    return (state != ENTRY_FREE) && (state != ENTRY_RESERVED);
+  endfunction
 
   // Spare slot of an SRAM, {kind, spare}: row 0, row 1, column 0, column 1
   localparam int unsigned NumSlots = 2 * SparesPerKind;
@@ -58,6 +63,9 @@ package hw_lrc_pkg;
     logic                  boot_done;
     logic                  outstanding;
     logic                  requesting;
+    logic                  entering;
+    logic                  held;
+    logic                  stalled;
     logic                  retry_limit_hit;
     logic                  protocol_error;
     logic                  boot_mismatch;
