@@ -7,10 +7,12 @@ hw_alloc Spare Allocator and Fuses
 
 hw_alloc owns the repair fuse store. It reads every fuse record at boot,
 rebuilds its accounting from them, sends each cluster its records and an
-end-of-boot marker, answers the clusters' spare requests and programs every
-granted record into the fuse macro behind the answer. The rules it follows
-are those of the Interface Specification (sections 3.4, 9.2, 12 and 13) and
-of the Mailbox Protocol document.
+end-of-boot marker and answers the clusters' spare requests. Granted records
+are programmed into the fuse macro behind the answers, either at once
+(program on grant) or when a host writes a fuse commit, and every bit that
+does not read back blown is pulsed again up to a retry limit. The rules it
+follows are those of the Interface Specification (sections 3.4, 9.2, 12 and
+13) and of the Mailbox Protocol document.
 
 A copy of every record (the shadow) is kept in flops, next to a two-bit state
 per record (free, owned, lost or waiting). The free bitmap is decoded from the
@@ -19,8 +21,10 @@ counts records. Per cluster the unit keeps the records owned, the active
 quota and cap, the last sequence number and the stored answer. The total
 unused quota is a counter as well. Requests go through a three-stage
 pipeline that takes one request every cycle. A fuse controller works behind
-it on the records marked waiting, and takes the pipeline's find-first only in
-a cycle in which the allocate stage holds no new request.
+it on the records marked waiting, while program on grant is set or a fuse
+commit runs, and takes the pipeline's find-first only in a cycle in which the
+allocate stage holds no new request. The controller times each macro access
+itself from the fuse timing register.
 
 The unit is split into the modules listed below.
 
@@ -33,11 +37,12 @@ Module                   Contents
                          unused-quota counter, answer packets
 ``hw_alloc_settings``    Settings commit: drain, sum, check and apply
 ``hw_alloc_store``       Record shadow, record states, free, lost and waiting counts
-``hw_alloc_fuse``        Fuse macro access, boot read and classification, programming,
-                         verify and relocation
+``hw_alloc_fuse``        Boot read and classification, fuse commit, programming, retry
+                         rounds, judgement and relocation
+``hw_alloc_fuse_port``   Macro access: setup, strobe or pulse, hold and recovery cycles
 ``hw_alloc_dist``        Boot distribution of owned records and markers
-``hw_alloc_regs``        Register window, staged settings, sticky status, counts and
-                         interrupt events
+``hw_alloc_regs``        Register window, staged settings, fuse control and timing, sticky
+                         status, counts and interrupt events
 ``hw_alloc_find``        Find-first set bit with a log-depth prefix, for any width
 ``hw_alloc_pkg``         Sizes, stage contents and the head and endpoint helpers
 ``hw_secded_enc``        SEC-DED encoder of a record (common piece)
@@ -65,8 +70,8 @@ Port                Dir   Type                Description
 ``rsp_valid_o``     out   logic               Outbound RSP flit to the allocator NI
 ``rsp_ready_i``     in    logic               NI takes the flit
 ``rsp_flit_o``      out   ``pkt_flit_t``      One-flit packet, head fully formed, from the queue
-``fuse_req_o``      out   ``fuse_req_t``      Fuse macro request, from a flop
-``fuse_rsp_i``      in    ``fuse_rsp_t``      Fuse macro answer
+``fuse_req_o``      out   ``fuse_req_t``      Fuse macro strobe and fields, from flops
+``fuse_rsp_i``      in    ``fuse_rsp_t``      Fuse macro read data
 ``irq_event_o``     out   logic [7:0]         Bits 6 and 7 only, one-cycle pulses from flops
 ==================  ====  ==================  ==============================================
 
@@ -213,10 +218,9 @@ count so far with 28. The shadow receives the corrected record of an owned
 record and the raw record of the others, and the free, lost and owned counts
 are updated as each record is written.
 
-A record takes the macro's read time (the cycles ``req`` is high, the ack
-cycle included) plus two cycles. With ``req`` high for 4 cycles a read, as
-with the unit testbench's fuse model at its default latencies, the boot read
-of the small build takes 193 cycles.
+A record takes the read access (section 7.1) plus two cycles, so the boot
+read runs at the reset timing unless a host changes ``ALLOC_FUSE_TIMING``
+while it runs.
 
 6.2 Boot distribution
 ---------------------
@@ -234,12 +238,25 @@ constant grid of the mesh, without a divider.
 7. Fuse controller
 ==================
 
-7.1 States
+7.1 Macro access
+----------------
+
+``hw_alloc_fuse_port`` runs one access at a time through the states IDLE,
+SETUP, STROBE, HOLD and RECOVER. The start of an access loads the fields into
+the request flops with the strobe low and copies the strobe or pulse length
+and the recovery from ``ALLOC_FUSE_TIMING``, so a later write changes only
+the next access. SETUP raises the strobe, STROBE holds it for the loaded
+number of cycles, and HOLD keeps the fields with the strobe low and
+registers ``rdata`` at its end. The access is reported done in the next
+cycle. After a pulse, RECOVER adds cycles until the strobe has been low for
+at least the recovery time by the time the next strobe rises. The next
+access can start in the cycle in which the last one is reported done, so
+the strobe is low for at least 3 cycles between two accesses.
+
+7.2 States
 ----------
 
-The fuse controller's state machine is listed below. A request to the macro
-is registered. It is held until the ack, dropped at the ack and raised again
-at the earliest one cycle later.
+The fuse controller's state machine is listed below.
 
 ==============  ============================================================================
 State           Work
@@ -248,39 +265,60 @@ BOOT_START      Starts the read of record 0
 BOOT_READ       Waits for the decoded record, classifies it and starts the next read;
                 after the last record goes to DISTRIBUTE
 DISTRIBUTE      Waits until the boot distribution has ended
-IDLE            Picks the lowest waiting record with a find-first
-LOAD            Copies the record's shadow into the target and the bits to blow, all
-                ones of the target except [24:22]
-BLOW            Blows the lowest bit left, one write request each, then reads the record
-                back. With the data bits done and verified, the bits to blow are
-                [24:22] and the same state blows them in ascending order.
-VERIFY          After the data bits: fails if any bit but [24:22] differs from the
-                target, else loads the marker bits and returns to BLOW. After the
-                markers: the record must classify as owned (rows 1 to 4 of the boot
-                read) with exactly the target record, else it fails.
+IDLE            While program on grant is set or a fuse commit runs, picks the lowest
+                waiting record with a find-first
+LOAD            Copies the record's shadow into the target, the bits to pulse (all ones of
+                the target except [24:22]) and the retry limit, and clears the round count
+BLOW            Pulses the lowest bit left, one access each, then reads the record back
+VERIFY          Waits for the decoded read and decides the next step (section 7.3)
 RELOCATE        Asks the pipeline for a free record and holds the request until the
                 pipeline takes it
 ==============  ============================================================================
 
-A record that verifies is marked owned and counted in ``ALLOC_FUSE[7:0]``. A
-failure is counted in ``ALLOC_FUSE[15:8]`` when it is found. In RELOCATE the
-failed record is marked lost, with the record read back as its shadow, in the
-same cycle in which the pipeline takes the replacement and marks it waiting
-with the target record, so the waiting count never passes through zero in
-between. The pipeline takes the request in a cycle in which S2 holds no new
-request and no commit is in SUM or CHECK. If no record is free, the repair
-stays unprogrammed, ``fuse_no_spare`` is set and the repair's owner keeps its
-count. Interrupt bit 7 is raised when a record ends and no record is left
-waiting.
+7.3 Rounds and judgement
+------------------------
 
-7.2 Programming time
+In the data phase VERIFY compares the record read with the target outside
+[24:22]. A bit blown that the target has clear ends the phase. Bits of the
+target still unblown are loaded as the bits to pulse and BLOW runs again
+while the round count is below the limit, and the round count is
+incremented. When the data bits match, the markers are loaded and the
+marker phase starts. In the marker phase VERIFY pulses the unblown markers
+again in the same way while rounds remain. Every other outcome is judged
+from the boot read's classification of the same read, which the decode
+stage has already made: a record that classifies as owned with exactly the
+target is programmed, and any other fails and goes to RELOCATE.
+
+A programmed record is marked owned and counted in ``ALLOC_FUSE[7:0]``. A
+failure is counted in ``ALLOC_FUSE[15:8]`` when it is found, and a record
+that used a round in ``ALLOC_FUSE[23:16]`` when it ends. In RELOCATE the
+failed record is marked lost, with the record read back as its shadow, in
+the same cycle in which the pipeline takes the replacement and marks it
+waiting, so the waiting count never passes through zero in between. The
+pipeline takes the request in a cycle in which S2 holds no new request and
+no settings commit is in SUM or CHECK. If no record is free, the repair
+stays unprogrammed, ``fuse_no_spare`` is set and the repair's owner keeps its
+count.
+
+7.4 Fuse commit
+---------------
+
+An accepted fuse commit sets the active flag and clears the commit's counts.
+The flag falls in a cycle in which the controller is in IDLE, the waiting
+count is zero and S3 writes no grant, so a grant answered while the commit
+is active is always programmed by it. The end raises interrupt bit 7. Outside
+a commit, bit 7 is raised when a record ends and no record is left waiting.
+The register window refuses a fuse commit before ``boot_done`` or while the
+flag is set, and a timing write while the flag is set.
+
+7.5 Programming time
 --------------------
 
-A record takes one write for each bit of the target that is one outside the
-markers, three marker writes and two reads. Each access takes the macro's
-time plus one cycle, and each read one more for its decode. With ``req`` high
-for 4 cycles a read and 8 a write, a record with 9 ones outside the markers
-took 124 cycles from being marked waiting to being marked owned.
+A record takes one access for each bit of the target that is one outside the
+markers, three marker accesses and two reads, and one access for each bit
+pulsed again and one read for each round. An access takes its strobe or pulse
+plus 3 cycles, a pulse at least the recovery time plus its length, and each
+read 2 more for its decode and decision.
 
 8. Registers and interrupts
 ===========================
@@ -295,22 +333,27 @@ the answer to each access follows the rules below.
 * A write from a host that does not own the lock answers with ``error`` and
   changes nothing.
 * A write to a read-only register is ignored without error, and a read of
-  ``ALLOC_CTRL`` returns zero.
+  ``ALLOC_CTRL`` or ``ALLOC_FUSE_COMMIT`` returns zero.
+* A fuse commit before ``boot_done`` or while one is active, and a write of
+  ``ALLOC_FUSE_TIMING`` while a fuse commit is active or with a zero strobe,
+  a zero pulse or a recovery below 2, answer with ``error`` and change
+  nothing else. The refused fuse commit sets ``fuse_commit_refused``.
 * ``ALLOC_CTRL[1]`` clears the sticky bits. An event in the same cycle sets
   its bit again, and ``reserve_broken`` is set again in the next cycle while
   the free records are below the unused quota.
 
 The interrupt events are registered, so each is one cycle after its cause.
 Bit 6 pulses when ``reserve_broken`` or ``fuse_no_spare`` goes from clear to
-set, and bit 7 as given in section 7.1.
+set, and bit 7 as given in section 7.4.
 
 9. Reset
 ========
 
 ``rst_ni`` clears the shadow, every record state to free, every count, the
-settings, the per-cluster table, the staged settings, the sticky bits, the
-pipeline and the RSP queue, and starts the boot read again. A fuse request in
-flight is dropped at once. The fuse macro keeps its contents.
+settings, the fuse control, timing and commit registers to their reset
+values, the per-cluster table, the staged settings, the sticky bits, the
+pipeline and the RSP queue, and starts the boot read again. A strobe or
+pulse in progress falls at once. The fuse macro keeps its contents.
 
 10. Assertions
 ==============

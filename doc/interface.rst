@@ -69,8 +69,8 @@ Port                Dir   Type                      Description
 ``axi_req_o``       out   ``axi_req_t``             AXI4 master requests, 128-bit data
 ``axi_rsp_i``       in    ``axi_rsp_t``             AXI4 master responses
 ``irq_o``           out   logic                     Level interrupt
-``fuse_req_o``      out   ``fuse_req_t``            Fuse macro request
-``fuse_rsp_i``      in    ``fuse_rsp_t``            Fuse macro response
+``fuse_req_o``      out   ``fuse_req_t``            Fuse macro strobe and fields
+``fuse_rsp_i``      in    ``fuse_rsp_t``            Fuse macro read data
 ``pwr_ok_i``        in    logic [C-1:0]             Cluster power good, asynchronous
 ``scan_req_o``      out   ``scan_req_t`` [C-1:0]    Scan port to the cluster's 16 chains
 ``scan_rsp_i``      in    ``scan_rsp_t`` [C-1:0]    Scan port from the chains
@@ -120,13 +120,51 @@ significant bit first.
 3.4 Fuse macro
 --------------
 
-The digital interface of the fuse macro takes one request at a time. A
-request is held until ``fuse_rsp_i.ack`` is seen high for one cycle. A read
-(``write`` low) returns the 32-bit record ``record`` in ``fuse_rsp_i.rdata``
-with the ack. A write request (``write`` high) blows bit ``bit_index`` of record ``record``
-and acks when the pulse is over. A blown bit reads as one. The block drops
-``req`` in the cycle after the ack, so ``req`` is low for at least one cycle
-between two requests.
+The digital interface of the fuse macro takes one access at a time, a read
+of a 32-bit record or the program pulse of one bit. The block times every
+access with ``fuse_req_o.strobe``, and the macro has no handshake. The
+fields of ``fuse_req_t`` and ``fuse_rsp_t`` are listed below.
+
+=========================  ===  ========================================================
+Field                      Dir  Description
+=========================  ===  ========================================================
+``fuse_req_o.strobe``      out  Read strobe (``write`` low) or program pulse (``write``
+                                high), high for the whole of its time
+``fuse_req_o.write``       out  Program (high) or read (low)
+``fuse_req_o.record``      out  Record, below ``FuseRecords``
+``fuse_req_o.bit_index``   out  Bit of the record to blow, held but unused in a read
+``fuse_rsp_i.rdata``       in   Record read, valid from the cycle after the last cycle
+                                of a read strobe until the next strobe rises
+=========================  ===  ========================================================
+
+An access has a setup cycle, ``N`` strobe cycles and a hold cycle.
+``write``, ``record`` and ``bit_index`` take their values in the setup cycle,
+in which ``strobe`` is low, and keep them through the strobe cycles and the
+hold cycle, in which ``strobe`` is low again. In a read ``N`` is the read
+strobe time, and the block samples ``rdata`` at the end of the hold cycle. In
+a write ``N`` is the program pulse time, and the pulse blows bit
+``bit_index`` of record ``record``. A blown bit reads as one, and a blank
+record reads as zero. After a program pulse, ``strobe`` stays low for at
+least the recovery time before the next strobe rises, and after a read
+strobe for at least 2 cycles. The times are counted in ``clk_i`` cycles and
+set by ``ALLOC_FUSE_TIMING`` (section 13.4). The macro's limits are given in
+the next table.
+
+=======================  =========  =======  ============================================
+Time                     Minimum    Maximum  Outcome of an access below the minimum
+=======================  =========  =======  ============================================
+Read strobe              4          15       ``rdata`` undefined for that read
+Program pulse            24         63       Bit weak: it may read back blown or unblown
+Recovery after a pulse   6          15       The next access is not guaranteed: a read
+                                             returns undefined data, a pulse leaves its
+                                             bit weak
+Setup and hold           1 each     --       Undefined access
+=======================  =========  =======  ============================================
+
+A weak bit is blown for good by a later pulse of at least the minimum time.
+A pulse never clears a bit. ``strobe`` is low while the fabric is in reset,
+and a fabric reset during a pulse ends the pulse at once, so a cut pulse may
+leave its bit weak. The macro keeps its contents through every reset.
 
 4. Clocks and resets
 ====================
@@ -781,8 +819,14 @@ Address     Name                    Type  Contents
 0x808       ``ALLOC_COUNTS``        RO    [7:0] free records, [15:8] lost records, [23:16] stale
                                           requests dropped (saturating), [31:24] records waiting
                                           for programming
-0x80C       ``ALLOC_FUSE``          RO    [7:0] records programmed, [15:8] verify failures, both
-                                          saturating
+0x80C       ``ALLOC_FUSE``          RO    [7:0] records programmed, [15:8] verify failures,
+                                          [23:16] records retried, all saturating
+0x810       ``ALLOC_FUSE_CTRL``     RW    [0] program on grant, [6:4] retry limit (section 13.4)
+0x814       ``ALLOC_FUSE_COMMIT``   WO    [0] start a fuse commit (section 13.4)
+0x818       ``ALLOC_FUSE_TIMING``   RW    [3:0] read strobe, [13:8] program pulse, [19:16]
+                                          recovery, in cycles (section 13.4)
+0x81C       ``ALLOC_FUSE_RESULT``   RO    Last fuse commit: [7:0] records programmed, [15:8]
+                                          retried, [23:16] relocated (section 13.4)
 0x840+4c    ``ALLOC_SETTING[c]``    RW    Staged setting: [4:0] quota, [12:8] shared-pool cap
 0x880+4c    ``ALLOC_ACTIVE[c]``     RO    Active setting: [4:0] quota, [12:8] cap, [20:16] owned
 0x900+4r    ``ALLOC_SHADOW[r]``     RO    Record r of the shadow, as ``fuse_record_t``
@@ -1079,7 +1123,19 @@ Two jobs ready in one cycle                   Lower cluster index counts as olde
 Release written in the cycle a fence starts   Fence first, the release is refused
 Fence cause while the cluster drains          Cause recorded, state unchanged
 Answer of a job and end of drain in a cycle   Answer queued ahead of the end event
-Host SCAN packet for a cluster with a job    Waits until the job has ended
+Host SCAN packet for a cluster with a job     Waits until the job has ended
+Grant while a fuse commit runs                Record waiting, programmed by the same commit
+Relocation while a fuse commit runs           Replacement programmed by the same commit
+Fuse commit before the boot has ended         Refused with ERROR, ``fuse_commit_refused`` set
+Fuse commit while one runs                    Refused with ERROR, ``fuse_commit_refused`` set,
+                                              the running commit unchanged
+``ALLOC_FUSE_TIMING`` written in a commit     Refused with ERROR, nothing changes
+``ALLOC_FUSE_TIMING`` written in an access    Accepted, used from the next macro access
+Program on grant cleared during a record      The record is finished, no other is started
+Settings commit while a fuse commit runs      Both run, a relocation waits for the check
+Grant answered while a fuse commit is active  The record is programmed by that commit
+Fabric reset while a fuse commit runs         Commit ends, every record blank, complete or
+                                              lost at the next boot (section 12.3)
 ============================================  ================================================
 
 12. Fuse records
@@ -1147,34 +1203,68 @@ queue, and a settings commit before that is rejected.
 12.3 Programming
 ----------------
 
-A granted record is marked waiting in ``ALLOC_STATE`` and programmed behind
-the answer, lowest waiting record first, so answers never wait for fuse
-pulses. Programming a record takes these steps:
+A granted record is owned, counted and distributed in its answer at once,
+and is marked waiting in ``ALLOC_STATE`` until it has been programmed.
+``ALLOC_FUSE_CTRL[0]`` (program on grant) selects when waiting records are
+programmed. With the bit set, they are programmed behind the answers. With
+it clear, which is the reset value, they stay unprogrammed until a host
+starts a fuse commit (section 13.4). Either way the lowest waiting record is
+programmed first, one record at a time, and answers never wait for fuse
+pulses.
 
-1. Blow every bit of the target record that is one, except [24:22], in
-   ascending bit order, one write request each.
-2. Read the record back. If any bit other than [24:22] differs from the
-   target, the verify has failed and no marker is blown.
-3. Blow bits 22, 23 and 24, in that order.
-4. Read the record back and classify it as the boot read would (section
-   12.2). If it is not owned with the target data, the verify has failed.
+Programming a record takes the steps below. The retry limit ``L`` is read
+from ``ALLOC_FUSE_CTRL[6:4]`` when the record starts, and a round count
+starts at zero.
 
-A record whose verify failed is marked lost, counted in ``ALLOC_FUSE`` and
-never used again, and its owner keeps its repair and its count of owned
-records. Its shadow holds the record as read back by the failed verify. The
-repair is then programmed into another record: the allocator
-takes the lowest free record with the find-first of its grant stage in a
-cycle that holds no request, writes the owner and repair into its shadow and
-marks it waiting. If no record is free, the repair stays unprogrammed for
-this boot, the ``fuse_no_spare`` bit is set and interrupt bit 6 is raised.
-Either way the loss counts as a record lost after boot (Mailbox Protocol,
-section 4.1). When the last waiting record has been programmed or failed,
-interrupt bit 7 (fuse programming done) is raised.
+1. Pulse every bit of the target record that is one, except [24:22], in
+   ascending bit order.
+2. Read the record back. If a bit other than [24:22] reads one where the
+   target has zero, go to step 5. If a bit other than [24:22] that the
+   target has at one reads zero, then while the round count is below ``L``
+   increment it, pulse every such bit again in ascending order and repeat
+   step 2, and otherwise go to step 5.
+3. Pulse bits 22, 23 and 24, in that order.
+4. Read the record back. While one of the bits [24:22] reads zero and the
+   round count is below ``L``, increment the round count, pulse every such
+   marker bit again in ascending order and read the record back again.
+5. Classify the last record read as the boot read would (section 12.2, rows
+   1 to 4). If it is owned with data equal to the target after correction,
+   the record is programmed. Otherwise it has failed.
 
-A fabric reset during programming ends it at once. The markers are blown last
-and one at a time, so the next boot reads the record as free (no bit blown),
-lost (fewer than two markers) or owned with its full data (two markers, the
-third corrected by the check code).
+A record is therefore judged as the next boot will read it. A record that
+reaches step 5 from step 2 has no marker blown by its programming and
+normally reads free or lost, so it fails. With one marker bit stuck at zero
+the record reads with two markers and one corrected error, and it is
+programmed and kept. With two stuck it reads lost and fails. A record that
+is programmed is never also relocated, and a failed record is never read at
+the next boot as its target. A record that took at least one retry round is
+counted once in ``ALLOC_FUSE[23:16]``, whether it is then programmed or
+fails.
+
+A programmed record is marked owned and counted in ``ALLOC_FUSE[7:0]``. A
+failed record is marked lost, counted in ``ALLOC_FUSE[15:8]`` and never used
+again, and its owner keeps its repair and its count of owned records. Its
+shadow holds the last record read. The repair is then programmed into
+another record: the allocator takes the lowest free record with the
+find-first of its grant stage in a cycle that holds no request, writes the
+owner and repair into its shadow and marks it waiting. The replacement is
+programmed like any waiting record, by the fuse commit that is running or,
+with program on grant set, behind the answers. If no record is free, the
+repair stays unprogrammed for this boot, the ``fuse_no_spare`` bit is set and
+interrupt bit 6 is raised. Either way the loss counts as a record lost after
+boot (Mailbox Protocol, section 4.1).
+
+A fabric reset ends programming at once, and every record still waiting is
+lost to this boot. A record whose programming had not started is blank, so
+the next boot reads it as free, and its owner's repair is lost with the
+owner's LRC entries. The next boot's test finds the fault again and the
+cluster requests a record again. The markers of a record are blown last, one
+at a time, and only after every other bit has read back as the target, so a
+record whose programming the reset cut reads as free (no bit blown), lost
+(fewer than two markers) or owned with its full data (two markers, the third
+corrected by the check code), and never as a wrong valid record. A pulse cut
+by the reset may leave its bit weak, which changes only which of these three
+the record reads as.
 
 13. Allocator
 =============
@@ -1211,33 +1301,95 @@ owned.
 
 The fields of ``ALLOC_STATUS`` (``alloc_status_t``) are listed below. Sticky
 bits are cleared by ``ALLOC_CTRL[1]``, and a condition that still holds sets
-its bit again in the next cycle.
+its bit again in the next cycle. Bits [31:9] read zero.
 
-======  ===================  ================================================
-Bit     Name                 Meaning
-======  ===================  ================================================
-0       ``boot_done``        Boot read and boot distribution ended
-1       ``settings_reject``  Last commit rejected (sticky)
-2       ``reserve_broken``   Free records fell below the unused quota, or a
-                             grant found no free record (sticky)
-3       ``protocol_error``   Malformed REQ packet dropped (sticky)
-4       ``fuse_no_spare``    A failed record found no replacement (sticky)
-5       ``fuse_busy``        Records waiting for programming
-6       ``commit_pending``   A settings commit waits for the pipeline
-======  ===================  ================================================
+======  =======================  ================================================
+Bit     Name                     Meaning
+======  =======================  ================================================
+0       ``boot_done``            Boot read and boot distribution ended
+1       ``settings_reject``      Last settings commit rejected (sticky)
+2       ``reserve_broken``       Free records fell below the unused quota, or a
+                                 grant found no free record (sticky)
+3       ``protocol_error``       Malformed REQ packet dropped (sticky)
+4       ``fuse_no_spare``        A failed record found no replacement (sticky)
+5       ``fuse_busy``            Records waiting for programming
+6       ``commit_pending``       A settings commit waits for the pipeline
+7       ``fuse_commit_active``   A fuse commit runs
+8       ``fuse_commit_refused``  A fuse commit was refused (sticky)
+======  =======================  ================================================
 
 Interrupt bit 6 (allocator error) is raised when ``reserve_broken`` or
-``fuse_no_spare`` goes from clear to set. Interrupt bit 7 is raised as given in section
-12.3.
+``fuse_no_spare`` goes from clear to set. Interrupt bit 7 (fuse programming
+done) is raised once when a fuse commit ends. Outside a fuse commit it is
+raised when a record's programming ends, as programmed or failed, and no
+record is left waiting. The refusal of a fuse commit raises no interrupt.
 
-13.4 Reset
+13.4 Fuse commit and timing
+---------------------------
+
+The registers of fuse programming are listed below with their fields and
+reset values. Writes need the lock like every other write (section 9.1).
+Reserved bits read zero and ignore what is written to them.
+
+=======================  =======  ======================  =====  ==============================================
+Register                 Bits     Field                   Reset  Description
+=======================  =======  ======================  =====  ==============================================
+``ALLOC_FUSE_CTRL``      [0]      ``program_on_grant``    0      Program waiting records behind the answers
+                         [6:4]    ``retry_limit``         0      Retry rounds a record, 0 to 7
+``ALLOC_FUSE_COMMIT``    [0]      ``start``               --     Start a fuse commit, write only, reads zero
+``ALLOC_FUSE_TIMING``    [3:0]    ``read_strobe``         15     Read strobe in cycles
+                         [13:8]   ``program_pulse``       63     Program pulse in cycles
+                         [19:16]  ``recovery``            15     Strobe low after a pulse, in cycles
+``ALLOC_FUSE_RESULT``    [7:0]    ``programmed``          0      Records programmed by the last commit
+                         [15:8]   ``retried``             0      Records of it that took a retry round
+                         [23:16]  ``relocated``           0      Records of it that failed and were marked lost
+=======================  =======  ======================  =====  ==============================================
+
+A fuse commit is started by a write of ``ALLOC_FUSE_COMMIT`` with bit 0 set.
+Note that it is unrelated to the settings commit of ``ALLOC_CTRL[0]``. The
+fuse commit clears ``ALLOC_FUSE_RESULT``, sets ``fuse_commit_active`` and
+programs every waiting record, lowest first. Records granted or relocated
+while it runs become waiting and are programmed by the same commit. The
+commit ends when no record is waiting and no record is being programmed.
+Then ``fuse_commit_active`` falls, ``ALLOC_FUSE_RESULT`` holds its final
+counts and interrupt bit 7 is raised. A commit that finds no record waiting
+ends within 4 cycles of its write with zero counts. Every record whose
+programming ends while the commit is active is counted in
+``ALLOC_FUSE_RESULT``, and each count saturates at 255. Requests are answered
+as usual while a commit runs, and the commit never holds the request
+pipeline.
+
+A fuse commit written before ``boot_done`` is set, or while another fuse
+commit is active, is refused: the write answers ERROR (PSLVERR on APB),
+``fuse_commit_refused`` is set and nothing else changes. A write of
+``ALLOC_FUSE_COMMIT`` with bit 0 clear has no effect.
+
+``program_on_grant`` is read each time the fuse controller picks the next
+waiting record, so a change leaves a record in progress to finish, and with
+the bit cleared no further record is started outside a commit. A fuse commit
+programs every waiting record whatever the bit. ``retry_limit`` is read when
+a record starts.
+
+``ALLOC_FUSE_TIMING`` gives the macro's times (section 3.4) in ``clk_i``
+cycles. Its reset values are the longest that the macro allows. A write is
+refused with ERROR, and changes nothing, while a fuse commit is active, or if
+it sets ``read_strobe`` or ``program_pulse`` to zero or ``recovery`` below 2.
+Values below the macro's minimum times are accepted, and the macro then
+behaves as section 3.4 gives. An accepted write takes effect at the next
+macro access, so an access in progress keeps its times. This holds for the
+accesses of the boot read and of programming on grant too.
+
+13.5 Reset
 ----------
 
 A fabric reset clears the shadow, the accounting, the settings (every quota
-and cap zero) and the per-cluster mailbox state, stops fuse programming and
-starts the boot read again. The fuse macro keeps its contents. No fuse request
-is issued while the fabric is in reset. Until the boot read has classified a
-record, the record reads as free in ``ALLOC_STATE`` and ``ALLOC_COUNTS``.
+and cap zero) and the per-cluster mailbox state, ends fuse programming and
+any fuse commit, returns ``ALLOC_FUSE_CTRL``, ``ALLOC_FUSE_TIMING`` and
+``ALLOC_FUSE_RESULT`` to their reset values and starts the boot read again.
+The fuse macro keeps its contents, and what the next boot reads of a record
+cut in mid-programming is given in section 12.3. No strobe is raised while
+the fabric is in reset. Until the boot read has classified a record, the
+record reads as free in ``ALLOC_STATE`` and ``ALLOC_COUNTS``.
 
 14. Pattern DMA
 ===============

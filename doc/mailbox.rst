@@ -296,7 +296,8 @@ bitmap returns. A grant that finds no free record is turned into a refusal
 with reason NO_RECORD and sets the reservation-broken error. A grant clears
 the record's bit in the free bitmap, increments owned(c) and writes the
 record's owner and repair into the shadow copy, from which it is programmed
-into the fuse macro behind the answer.
+into the fuse macro behind the answer, at once or at the next fuse commit
+(Interface Specification, section 12.3).
 
 The rule keeps free records >= total unused quota at all times, so the
 reservation is always backed and row 1 always finds a free record. If a

@@ -515,17 +515,25 @@ package hw_pkg;
 
   localparam int unsigned FuseRecordWidth = 32;
 
+  // Limits of the macro's times in fabric cycles; the block's timing
+  // registers reset to the maxima
+  localparam int unsigned FuseReadStrobeMin = 4;
+  localparam int unsigned FuseReadStrobeMax = 15;
+  localparam int unsigned FusePulseMin = 24;
+  localparam int unsigned FusePulseMax = 63;
+  localparam int unsigned FuseRecoveryMin = 6;
+  localparam int unsigned FuseRecoveryMax = 15;
+
+  // Fields are set in the cycle before the strobe rises and held through
+  // the cycle after it falls
   typedef struct packed {
-    logic                   req;
+    logic                   strobe;
     logic                   write;
     logic [RecordWidth-1:0] record;
     logic [4:0]             bit_index;
   } fuse_req_t;
 
-  typedef struct packed {
-    logic                       ack;
-    logic [FuseRecordWidth-1:0] rdata;
-  } fuse_rsp_t;
+  typedef struct packed {logic [FuseRecordWidth-1:0] rdata;} fuse_rsp_t;
 
   // ==========================================================================
   // AXI4 master, 128-bit data

@@ -81,6 +81,10 @@ package hw_reg_pkg;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_CTRL = 12'h804;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_COUNTS = 12'h808;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_FUSE = 12'h80C;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_FUSE_CTRL = 12'h810;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_FUSE_COMMIT = 12'h814;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_FUSE_TIMING = 12'h818;
+  localparam logic [RegAddrWidth-1:0] REG_ALLOC_FUSE_RESULT = 12'h81C;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_SETTING = 12'h840;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_ACTIVE = 12'h880;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_SHADOW = 12'h900;
@@ -171,7 +175,9 @@ package hw_reg_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [24:0] zero;
+    logic [22:0] zero;
+    logic        fuse_commit_refused;
+    logic        fuse_commit_active;
     logic        commit_pending;
     logic        fuse_busy;
     logic        fuse_no_spare;
@@ -186,6 +192,41 @@ package hw_reg_pkg;
     logic        clear;
     logic        commit;
   } alloc_ctrl_t;
+
+  // ALLOC_CTRL commit is the settings commit; fuses have their own command
+  localparam int unsigned RetryLimitWidth = 3;
+  localparam int unsigned ReadStrobeWidth = 4;
+  localparam int unsigned PulseWidth = 6;
+  localparam int unsigned RecoveryWidth = 4;
+  localparam int unsigned RecoveryFloor = 2;
+
+  typedef struct packed {
+    logic [24:0]                zero_hi;
+    logic [RetryLimitWidth-1:0] retry_limit;
+    logic [2:0]                 zero_lo;
+    logic                       program_on_grant;
+  } alloc_fuse_ctrl_t;
+
+  typedef struct packed {
+    logic [30:0] zero;
+    logic        start;
+  } alloc_fuse_commit_t;
+
+  typedef struct packed {
+    logic [11:0]                zero_hi;
+    logic [RecoveryWidth-1:0]   recovery;
+    logic [1:0]                 zero_mid;
+    logic [PulseWidth-1:0]      program_pulse;
+    logic [3:0]                 zero_lo;
+    logic [ReadStrobeWidth-1:0] read_strobe;
+  } alloc_fuse_timing_t;
+
+  typedef struct packed {
+    logic [7:0] zero;
+    logic [7:0] relocated;
+    logic [7:0] retried;
+    logic [7:0] programmed;
+  } alloc_fuse_result_t;
 
   typedef struct packed {
     logic [18:0]            zero_hi;

@@ -186,6 +186,10 @@
 #define HW_REG_ALLOC_CTRL         0x804u
 #define HW_REG_ALLOC_COUNTS       0x808u
 #define HW_REG_ALLOC_FUSE         0x80Cu
+#define HW_REG_ALLOC_FUSE_CTRL    0x810u
+#define HW_REG_ALLOC_FUSE_COMMIT  0x814u
+#define HW_REG_ALLOC_FUSE_TIMING  0x818u
+#define HW_REG_ALLOC_FUSE_RESULT  0x81Cu
 #define HW_REG_ALLOC_SETTING(c)   (0x840u + 4u * (c))
 #define HW_REG_ALLOC_ACTIVE(c)    (0x880u + 4u * (c))
 #define HW_REG_ALLOC_SHADOW(r)    (0x900u + 4u * (r))
@@ -198,6 +202,8 @@
 #define HW_ALLOC_STATUS_FUSE_NO_SPARE   (1u << 4)
 #define HW_ALLOC_STATUS_FUSE_BUSY       (1u << 5)
 #define HW_ALLOC_STATUS_COMMIT_PENDING  (1u << 6)
+#define HW_ALLOC_STATUS_FUSE_COMMIT_ACTIVE  (1u << 7)
+#define HW_ALLOC_STATUS_FUSE_COMMIT_REFUSED (1u << 8)
 
 #define HW_ALLOC_CTRL_COMMIT      (1u << 0)
 #define HW_ALLOC_CTRL_CLEAR       (1u << 1)
@@ -208,6 +214,18 @@
 #define HW_ALLOC_COUNTS_WAITING(v) (((v) >> 24) & 0xFFu)
 #define HW_ALLOC_FUSE_PROGRAMMED(v) ((v) & 0xFFu)
 #define HW_ALLOC_FUSE_FAILED(v)   (((v) >> 8) & 0xFFu)
+#define HW_ALLOC_FUSE_RETRIED(v)  (((v) >> 16) & 0xFFu)
+
+/* Fuse programming: ALLOC_CTRL_COMMIT above commits the settings only */
+#define HW_ALLOC_FUSE_CTRL_PROGRAM_ON_GRANT (1u << 0)
+#define HW_ALLOC_FUSE_CTRL_RETRY_LIMIT(n)   (((uint32_t)(n) & 0x7u) << 4)
+#define HW_ALLOC_FUSE_COMMIT_START          (1u << 0)
+#define HW_ALLOC_FUSE_TIMING_WORD(strobe, pulse, recovery) \
+  ((((uint32_t)(recovery) & 0xFu) << 16) | (((uint32_t)(pulse) & 0x3Fu) << 8) | ((strobe) & 0xFu))
+#define HW_ALLOC_FUSE_TIMING_RESET  HW_ALLOC_FUSE_TIMING_WORD(15u, 63u, 15u)
+#define HW_ALLOC_FUSE_RESULT_PROGRAMMED(v)  ((v) & 0xFFu)
+#define HW_ALLOC_FUSE_RESULT_RETRIED(v)     (((v) >> 8) & 0xFFu)
+#define HW_ALLOC_FUSE_RESULT_RELOCATED(v)   (((v) >> 16) & 0xFFu)
 
 #define HW_ALLOC_SETTING_WORD(quota, cap) ((((uint32_t)(cap) & 0x1Fu) << 8) | ((quota) & 0x1Fu))
 #define HW_ALLOC_ACTIVE_QUOTA(v)  ((v) & 0x1Fu)
