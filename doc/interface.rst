@@ -153,7 +153,7 @@ the next table.
 =======================  =========  =======  ============================================
 Time                     Minimum    Maximum  Outcome of an access below the minimum
 =======================  =========  =======  ============================================
-Read strobe              4          15       ``rdata`` undefined for that read
+Read strobe              4          63       ``rdata`` undefined for that read
 Program pulse            24         63       Bit weak: it may read back blown or unblown
 Recovery after a pulse   6          15       The next access is not guaranteed: a read
                                              returns undefined data, a pulse leaves its
@@ -823,7 +823,7 @@ Address     Name                    Type  Contents
                                           [23:16] records retried, all saturating
 0x810       ``ALLOC_FUSE_CTRL``     RW    [0] program on grant, [6:4] retry limit (section 13.4)
 0x814       ``ALLOC_FUSE_COMMIT``   WO    [0] start a fuse commit (section 13.4)
-0x818       ``ALLOC_FUSE_TIMING``   RW    [3:0] read strobe, [13:8] program pulse, [19:16]
+0x818       ``ALLOC_FUSE_TIMING``   RW    [5:0] read strobe, [13:8] program pulse, [19:16]
                                           recovery, in cycles (section 13.4)
 0x81C       ``ALLOC_FUSE_RESULT``   RO    Last fuse commit: [7:0] records programmed, [15:8]
                                           retried, [23:16] relocated (section 13.4)
@@ -1337,7 +1337,7 @@ Register                 Bits     Field                   Reset  Description
 ``ALLOC_FUSE_CTRL``      [0]      ``program_on_grant``    0      Program waiting records behind the answers
                          [6:4]    ``retry_limit``         0      Retry rounds a record, 0 to 7
 ``ALLOC_FUSE_COMMIT``    [0]      ``start``               --     Start a fuse commit, write only, reads zero
-``ALLOC_FUSE_TIMING``    [3:0]    ``read_strobe``         15     Read strobe in cycles
+``ALLOC_FUSE_TIMING``    [5:0]    ``read_strobe``         63     Read strobe in cycles
                          [13:8]   ``program_pulse``       63     Program pulse in cycles
                          [19:16]  ``recovery``            15     Strobe low after a pulse, in cycles
 ``ALLOC_FUSE_RESULT``    [7:0]    ``programmed``          0      Records programmed by the last commit

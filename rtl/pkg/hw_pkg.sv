@@ -518,7 +518,7 @@ package hw_pkg;
   // Limits of the macro's times in fabric cycles; the block's timing
   // registers reset to the maxima
   localparam int unsigned FuseReadStrobeMin = 4;
-  localparam int unsigned FuseReadStrobeMax = 15;
+  localparam int unsigned FuseReadStrobeMax = 63;
   localparam int unsigned FusePulseMin = 24;
   localparam int unsigned FusePulseMax = 63;
   localparam int unsigned FuseRecoveryMin = 6;

@@ -194,15 +194,15 @@ package hw_reg_pkg;
   } alloc_ctrl_t;
 
   // ALLOC_CTRL commit is the settings commit; fuses have their own command
-  localparam int unsigned RetryLimitWidth = 3;
-  localparam int unsigned ReadStrobeWidth = 4;
-  localparam int unsigned PulseWidth = 6;
-  localparam int unsigned RecoveryWidth = 4;
-  localparam int unsigned RecoveryFloor = 2;
+  localparam int unsigned FuseRetryWidth = 3;
+  localparam int unsigned FuseStrobeWidth = 6;
+  localparam int unsigned FusePulseWidth = 6;
+  localparam int unsigned FuseRecoveryWidth = 4;
+  localparam int unsigned FuseRecoveryFloor = 2;
 
   typedef struct packed {
     logic [24:0]                zero_hi;
-    logic [RetryLimitWidth-1:0] retry_limit;
+    logic [FuseRetryWidth-1:0] retry_limit;
     logic [2:0]                 zero_lo;
     logic                       program_on_grant;
   } alloc_fuse_ctrl_t;
@@ -214,11 +214,11 @@ package hw_reg_pkg;
 
   typedef struct packed {
     logic [11:0]                zero_hi;
-    logic [RecoveryWidth-1:0]   recovery;
+    logic [FuseRecoveryWidth-1:0]   recovery;
     logic [1:0]                 zero_mid;
-    logic [PulseWidth-1:0]      program_pulse;
-    logic [3:0]                 zero_lo;
-    logic [ReadStrobeWidth-1:0] read_strobe;
+    logic [FusePulseWidth-1:0]      program_pulse;
+    logic [1:0]                 zero_lo;
+    logic [FuseStrobeWidth-1:0] read_strobe;
   } alloc_fuse_timing_t;
 
   typedef struct packed {

@@ -221,8 +221,8 @@
 #define HW_ALLOC_FUSE_CTRL_RETRY_LIMIT(n)   (((uint32_t)(n) & 0x7u) << 4)
 #define HW_ALLOC_FUSE_COMMIT_START          (1u << 0)
 #define HW_ALLOC_FUSE_TIMING_WORD(strobe, pulse, recovery) \
-  ((((uint32_t)(recovery) & 0xFu) << 16) | (((uint32_t)(pulse) & 0x3Fu) << 8) | ((strobe) & 0xFu))
-#define HW_ALLOC_FUSE_TIMING_RESET  HW_ALLOC_FUSE_TIMING_WORD(15u, 63u, 15u)
+  ((((uint32_t)(recovery) & 0xFu) << 16) | (((uint32_t)(pulse) & 0x3Fu) << 8) | ((strobe) & 0x3Fu))
+#define HW_ALLOC_FUSE_TIMING_RESET  HW_ALLOC_FUSE_TIMING_WORD(63u, 63u, 15u)
 #define HW_ALLOC_FUSE_RESULT_PROGRAMMED(v)  ((v) & 0xFFu)
 #define HW_ALLOC_FUSE_RESULT_RETRIED(v)     (((v) >> 8) & 0xFFu)
 #define HW_ALLOC_FUSE_RESULT_RELOCATED(v)   (((v) >> 16) & 0xFFu)
