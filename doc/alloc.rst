@@ -53,7 +53,10 @@ Module                   Contents
 ========
 
 The parameters are ``MeshX``, ``MeshY``, ``Srams`` and ``FuseRecords``, with
-``Clusters`` their mesh product. ``FuseRecords`` must be a power of two. The
+``Clusters`` their mesh product. ``FuseRecords`` must be a power of two.
+``StrobeReset``, ``PulseReset`` and ``RecoveryReset`` set the reset value of
+``ALLOC_FUSE_TIMING``. They default to the macro's longest times, and only
+the formal harness shortens them. The
 ports are listed below. All are synchronous to ``clk_i``.
 
 ==================  ====  ==================  ==============================================
@@ -218,9 +221,11 @@ count so far with 28. The shadow receives the corrected record of an owned
 record and the raw record of the others, and the free, lost and owned counts
 are updated as each record is written.
 
-A record takes the read access (section 7.1) plus two cycles, so the boot
-read runs at the reset timing unless a host changes ``ALLOC_FUSE_TIMING``
-while it runs.
+A record takes the read strobe plus 4 cycles: the start, setup and hold
+cycles of the access (section 7.1), and the cycle in which it is reported
+done. At the reset timing of 63 cycles a record takes 67 cycles and the boot
+read of the small build 2,144, unless a host shortens the strobe while it
+runs.
 
 6.2 Boot distribution
 ---------------------
@@ -379,13 +384,19 @@ Module                   Properties
 ``hw_alloc_store``       A take is one-hot on a free record, S3 writes a taken record,
                          programming ends only on a waiting record, the boot read runs alone,
                          free, waiting and lost counts equal the popcounts of their states
-``hw_alloc_fuse``        Request held with stable fields until its ack and low for a cycle
-                         after, markers blown only after the data bits, record in range,
-                         programming only of a waiting record with a valid target
+``hw_alloc_fuse``        Markers pulsed only in the marker phase and only after the data bits
+                         read back exactly, record in range, programming only of a waiting
+                         record with a valid target, rounds within the limit, a record
+                         started only with program on grant or a fuse commit, a commit only
+                         after boot and ending with nothing waiting, one verdict a record
+``hw_alloc_fuse_port``   Start only when idle, fields stable from setup through hold, strobe
+                         high exactly in its state and after a setup cycle, no empty strobe
 ``hw_alloc_dist``        Message handshake, only owned records sent, owners are clusters of the
                          build
 ``hw_alloc_regs``        One register selected, writes by the owner, requests in the window,
-                         answer known
+                         fuse commit accepted only after boot and outside a commit, timing
+                         frozen during a commit and always legal, reserved bits zero, answer
+                         known
 ``hw_alloc_find``        One-hot result, inside the vector, found flag and index consistent
 ``hw_secded_enc/dec``    Code words of even parity, one verdict, at most one bit corrected
 =======================  ===========================================================================
@@ -399,8 +410,8 @@ caches, an abstract host and an abstract fuse macro:
 
 * Each record of the fuse macro starts, by a free choice made once, blank,
   owned by cluster 0 or 1 with a zero repair, or with one marker bit blown.
-  The macro acks a request in any cycle while it is held, and a write blows
-  its bit or, by a free choice, does not.
+  The allocator's timing resets to a one-cycle strobe and pulse. A pulse
+  blows its bit or, by a free choice, does not.
 * Each cache keeps its sequence number, one outstanding request and the
   answer it accepted last. In any cycle it may send its current request (a
   new one when none is outstanding, else a retry), a late copy of the
@@ -502,7 +513,9 @@ synthesis lint for latches, loops and undriven or multiply driven nets, in
 both builds. The top-level tests of the hub in the test list pass with the
 allocator in place.
 
-Synthesized alone for the large build at the slow ASAP7 corner with 700 ps
+The synthesis figures below were measured before the timed fuse port, the
+fuse commit and the retry rounds were added, and have not been measured
+since. Synthesized alone for the large build at the slow ASAP7 corner with 700 ps
 input and output delays, the unit met the 2.78 ns clock with 488 ps to
 spare. Its longest path runs from the distribution's unsent bitmap through
 the 128-bit find-first, the one-hot shadow select and the endpoint of the

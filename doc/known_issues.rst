@@ -14,8 +14,6 @@ Feature                                Reason
 Router lookahead routing, VC           Second release. The router runs the plain five-stage pipeline.
 selection, speculative allocation and
 lookahead bypass
-Fuse programming by host commit,       Third release. A granted record is programmed at once behind the
-timing registers and pulse retry       answer, with one pulse a bit and fixed macro timing.
 Large build through layout             Third release. The large build is linted, simulated, and
                                        synthesized and timed whole before placement (``make synth``).
                                        Place and route, equivalence of a netlist and a gate-level test
@@ -137,6 +135,21 @@ Top-level harnesses are repeated       ``tb_top``, ``tb_path``, ``tb_repair``, `
 ``tb_share`` observes internal nets    The link monitor reads hw_top's mesh and hub link nets and the
                                        hub's hand-over signals by hierarchical names, so a rename
                                        inside hw_top or hw_hub breaks the testbench.
+Fuse commit, timing and retry have no  The allocator and repair tests run with program on grant set, at
+tests of their own                     the macro's minimum times and with no retry round. The fuse
+                                       commit, its refusals and counts, the timing register, retry
+                                       rounds and the judgement of a record with one or two marker bits
+                                       stuck (design review T2) are checked by assertions only. The
+                                       reference model does not model the fuse commit.
+Fuse macro model checks no timing      The testbenches' fuse macro model takes the strobe as the block
+                                       drives it. It does not yet check the setup, hold, strobe, pulse
+                                       and recovery times against the macro's limits, nor weaken a bit
+                                       pulsed for less than the minimum time.
+Allocator proofs partly rerun after    The formal harness drives the timed fuse port, with the timing
+the fuse port change                   reset to one-cycle strobes and pulses. Of its tasks only
+                                       ``induct`` was rerun (proved). Programming now waits for program
+                                       on grant or a fuse commit, which the harness's host must write
+                                       first, so the bounded and cover tasks reach relocation later.
 Allocator verify failure meeting a     The allocator tests plant fuse faults only while no request is in
 grant is not tested                    flight. A relocation takes the lowest free record in a cycle
                                        without a request, so the record it takes while grants stream in

@@ -289,10 +289,10 @@ module tb_alloc
       fuse_open <= 1'b0;
       if (req_ready !== 1'b0) fail("req_ready_o high in reset");
       if (rsp_valid !== 1'b0) fail("rsp_valid_o high in reset");
-      if (fuse_req.req !== 1'b0) fail("fuse request in reset");
+      if (fuse_req.strobe !== 1'b0) fail("fuse strobe in reset");
       if (irq_event !== '0) fail("interrupt event in reset");
     end else begin
-      if ($isunknown({req_ready, rsp_valid, fuse_req.req, irq_event}))
+      if ($isunknown({req_ready, rsp_valid, fuse_req.strobe, irq_event}))
         fail("control output unknown");
       if (rsp_valid && $isunknown(rsp_flit)) fail("RSP flit unknown");
       if ((irq_event & ~(NumIrqs'(1) << IRQ_ALLOC_ERROR | NumIrqs'(1) << IRQ_FUSE_DONE)) != 0) begin
@@ -300,12 +300,16 @@ module tb_alloc
       end
       if (irq_event[IRQ_ALLOC_ERROR]) irq_error_seen++;
       if (irq_event[IRQ_FUSE_DONE]) irq_done_seen++;
-      // A request the macro has taken and not yet acknowledged
-      fuse_open     <= fuse_req.req && !fuse_rsp.ack;
-      fuse_open_req <= fuse_req;
-      if (fuse_req.req && fuse_rsp.ack) begin
+      // An access whose strobe has been seen and not yet seen to fall
+      fuse_open <= fuse_req.strobe;
+      if (fuse_req.strobe) fuse_open_req <= fuse_req;
+      if (fuse_open && !fuse_req.strobe) begin
         alloc_fuse_op_t op;
-        op = '{fuse_req.write, fuse_req.record, fuse_req.write ? fuse_req.bit_index : 5'd0};
+        op = '{
+            fuse_open_req.write,
+            fuse_open_req.record,
+            fuse_open_req.write ? fuse_open_req.bit_index : 5'd0
+        };
         if (boot_reads < FuseRecords) begin
           if (op.write || 32'(op.record) != boot_reads) begin
             fail($sformatf(
@@ -742,6 +746,21 @@ module tb_alloc
       end
     end
     expect_reg(REG_ALLOC_STATUS, 32'h1, 32'h1);
+    fuse_program_on_grant();
+  endtask
+
+  // These tests program behind the grants, at the macro's minimum times
+  task automatic fuse_program_on_grant();
+    alloc_fuse_ctrl_t   ctrl;
+    alloc_fuse_timing_t timing;
+    ctrl                  = '0;
+    ctrl.program_on_grant = 1'b1;
+    timing                = '0;
+    timing.read_strobe    = FuseStrobeWidth'(FuseReadStrobeMin);
+    timing.program_pulse  = FusePulseWidth'(FusePulseMin);
+    timing.recovery       = FuseRecoveryWidth'(FuseRecoveryMin);
+    write_reg(REG_ALLOC_FUSE_TIMING, timing);
+    write_reg(REG_ALLOC_FUSE_CTRL, ctrl);
   endtask
 
   task automatic boot_die_op(logic [31:0] raw[]);
@@ -879,7 +898,7 @@ module tb_alloc
     while (quiet < 3) begin
       read_reg(REG_ALLOC_STATUS, data);
       status = alloc_status_t'(data);
-      if (status.fuse_busy || status.commit_pending || fuse_req.req) quiet = 0;
+      if (status.fuse_busy || status.commit_pending || fuse_req.strobe) quiet = 0;
       else quiet++;
       repeat (8) @(posedge clk_i);
       polls++;

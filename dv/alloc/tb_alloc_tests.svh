@@ -131,7 +131,7 @@ task automatic test_regs();
   check_registers();
 
   phase = "unmapped";
-  expect_unmapped(12'h810);
+  expect_unmapped(12'h820);
   expect_unmapped(12'h83C);
   if (Clusters < 16) begin
     expect_unmapped(REG_ALLOC_SETTING + RegAddrWidth'(4 * Clusters));
@@ -1062,7 +1062,7 @@ task automatic test_half_programmed();
       stop      = (step == 0) ? data_bits / 2 : data_bits + step;
       while (prog_ops.size() < stop) @(posedge clk_i);
       @(posedge clk_i);
-      while (!fuse_req.req) @(posedge clk_i);
+      while (!fuse_req.strobe) @(posedge clk_i);
       fabric_reset(4, 1'b1);
 
       // Markers blown: those acknowledged, and the cut one when it blows

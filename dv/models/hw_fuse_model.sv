@@ -6,8 +6,9 @@ module hw_fuse_model
   import hw_pkg::*;
 #(
     parameter int unsigned Records       = SmallRecords,
-    parameter int unsigned ReadLatency   = 2,
-    parameter int unsigned PulseLatency  = 6,
+    // Minimum times kept for the testbench; the block times every access
+    parameter int unsigned ReadLatency   = FuseReadStrobeMin,
+    parameter int unsigned PulseLatency  = FusePulseMin,
     // Whether a pulse cut short by a host reset blows its bit; set_cut_blows overrides
     parameter bit          CutPulseBlows = 1'b0
 ) (
@@ -144,12 +145,10 @@ module hw_fuse_model
   // ==========================================================================
 
   logic               busy_q;
-  logic               ack_q;
   fuse_req_t          held_q;
   int unsigned        count_q;
   logic        [31:0] rdata_q;
 
-  assign fuse_rsp_o.ack   = ack_q;
   assign fuse_rsp_o.rdata = rdata_q;
 
   function automatic void blow(int unsigned record, int unsigned index);
@@ -174,39 +173,34 @@ module hw_fuse_model
 
   initial begin
     busy_q  = 1'b0;
-    ack_q   = 1'b0;
     held_q  = '0;
     count_q = 0;
     rdata_q = '0;
   end
 
+  // An access ends at the first edge that samples the strobe low. A read
+  // drives the record from the edges that sample its strobe high.
   always @(posedge clk_i) begin
-    if (ack_q) begin
-      // The host has seen the ack at this edge
-      ack_q  <= 1'b0;
-      busy_q <= 1'b0;
-    end else if (busy_q && !host_rst_ni) begin
-      // Request withdrawn by the host reset
-      if (held_q.write && cut_blows) blow(held_q.record, held_q.bit_index);
-      busy_q <= 1'b0;
-    end else if (busy_q) begin
-      if (count_q + 1 >= (held_q.write ? pulse_latency : read_latency)) begin
-        ack_q <= 1'b1;
-        if (held_q.write) begin
-          blow(held_q.record, held_q.bit_index);
-          rdata_q <= $urandom;
-          log_op(held_q, '0);
-        end else begin
-          reads++;
-          rdata_q <= contents(held_q.record);
-          log_op(held_q, contents(held_q.record));
-        end
-      end
+    if (busy_q && fuse_req_i.strobe) begin
       count_q <= count_q + 1;
-    end else if (host_rst_ni && fuse_req_i.req) begin
+      if (!held_q.write) rdata_q <= contents(held_q.record);
+    end else if (busy_q) begin
+      if (!host_rst_ni) begin
+        // Strobe taken away by the host reset
+        if (held_q.write && cut_blows) blow(held_q.record, held_q.bit_index);
+      end else if (held_q.write) begin
+        blow(held_q.record, held_q.bit_index);
+        log_op(held_q, '0);
+      end else begin
+        reads++;
+        log_op(held_q, contents(held_q.record));
+      end
+      busy_q <= 1'b0;
+    end else if (host_rst_ni && fuse_req_i.strobe) begin
       busy_q  <= 1'b1;
       held_q  <= fuse_req_i;
-      count_q <= 0;
+      count_q <= 1;
+      if (!fuse_req_i.write) rdata_q <= contents(fuse_req_i.record);
     end
   end
 
@@ -214,20 +208,19 @@ module hw_fuse_model
   // Protocol checks
   // ==========================================================================
 
-  // A request stays up with stable fields until the edge at which its ack is seen
+  // The fields stay stable while the strobe is high and in the cycle after
   a_held :
   assert property (@(posedge clk_i) disable iff (!host_rst_ni)
-      busy_q |-> fuse_req_i.req && fuse_req_i.write == held_q.write &&
-                 fuse_req_i.record == held_q.record &&
+      busy_q |-> fuse_req_i.write == held_q.write && fuse_req_i.record == held_q.record &&
                  (!held_q.write || fuse_req_i.bit_index == held_q.bit_index))
   else begin
     protocol_errors++;
-    $error("fuse model: request %p changed or dropped before its ack, held %p", fuse_req_i, held_q);
+    $error("fuse model: access %p changed during its strobe or hold, held %p", fuse_req_i, held_q);
   end
 
   a_record :
   assert property (@(posedge clk_i) disable iff (!host_rst_ni)
-      fuse_req_i.req |-> 32'(fuse_req_i.record) < Records)
+      fuse_req_i.strobe |-> 32'(fuse_req_i.record) < Records)
   else begin
     protocol_errors++;
     $error("fuse model: record %0d does not exist", fuse_req_i.record);
@@ -235,8 +228,8 @@ module hw_fuse_model
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!host_rst_ni) !$isunknown(
-      fuse_req_i.req
-  ) && (!fuse_req_i.req || !$isunknown(
+      fuse_req_i.strobe
+  ) && (!fuse_req_i.strobe || !$isunknown(
       fuse_req_i
   )))
   else begin

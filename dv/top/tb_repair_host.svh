@@ -602,9 +602,21 @@ endtask
 task automatic do_commit(input host_e host, input int unsigned quota, input int unsigned cap,
                          input bit accepted);
   logic [31:0]     value;
-  longint unsigned start;
-  bit              ok;
-  alloc_ctrl_t     ctrl;
+  longint unsigned    start;
+  bit                 ok;
+  alloc_ctrl_t        ctrl;
+  alloc_fuse_ctrl_t   fuse_ctrl;
+  alloc_fuse_timing_t timing;
+
+  // Records are programmed behind their grants, at the macro's minimum times
+  timing               = '0;
+  timing.read_strobe   = FuseStrobeWidth'(FuseReadStrobeMin);
+  timing.program_pulse = FusePulseWidth'(FusePulseMin);
+  timing.recovery      = FuseRecoveryWidth'(FuseRecoveryMin);
+  host_write(host, REG_ALLOC_FUSE_TIMING, 32'(timing), "ALLOC_FUSE_TIMING");
+  fuse_ctrl                  = '0;
+  fuse_ctrl.program_on_grant = 1'b1;
+  host_write(host, REG_ALLOC_FUSE_CTRL, 32'(fuse_ctrl), "ALLOC_FUSE_CTRL");
   for (int c = 0; c < Clusters; c++) begin
     host_write(host, REG_ALLOC_SETTING + 12'(4 * c), setting_value(quota, cap),
                $sformatf("ALLOC_SETTING[%0d]", c));

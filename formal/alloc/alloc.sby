@@ -31,8 +31,8 @@ induct8: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS -
 bmc: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_OWNERSHIP -DALLOC_FV_QUOTA -DALLOC_FV_ANSWERS --top hw_alloc_fv \
 cover: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_alloc_fv \
   hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_secded_enc.sv hw_secded_dec.sv \
-  hw_alloc_pkg.sv hw_alloc_find.sv hw_alloc_store.sv hw_alloc_fuse.sv hw_alloc_dist.sv \
-  hw_alloc_pipe.sv hw_alloc_settings.sv hw_alloc_regs.sv hw_alloc.sv \
+  hw_alloc_pkg.sv hw_alloc_find.sv hw_alloc_store.sv hw_alloc_fuse_port.sv hw_alloc_fuse.sv \
+  hw_alloc_dist.sv hw_alloc_pipe.sv hw_alloc_settings.sv hw_alloc_regs.sv hw_alloc.sv \
   hw_alloc_fv.sv
 prep -top hw_alloc_fv
 flatten
@@ -52,6 +52,7 @@ rtl/common/hw_secded_dec.sv
 rtl/hub/hw_alloc_pkg.sv
 rtl/hub/hw_alloc_find.sv
 rtl/hub/hw_alloc_store.sv
+rtl/hub/hw_alloc_fuse_port.sv
 rtl/hub/hw_alloc_fuse.sv
 rtl/hub/hw_alloc_dist.sv
 rtl/hub/hw_alloc_pipe.sv

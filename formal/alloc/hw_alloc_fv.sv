@@ -26,10 +26,9 @@ module hw_alloc_fv
     input logic [             1:0]      reg_select_i,
     input logic [RegAddrWidth-1:0]      reg_addr_i,
     input logic [            31:0]      reg_wdata_i,
-    // Fuse macro choices: the die, taken in reset, ack now, and whether a
-    // pulse blows its bit
+    // Fuse macro choices: the die, taken in reset, and whether a pulse
+    // blows its bit
     input logic [ FuseRecords-1:0][1:0] die_i,
-    input logic                         fuse_ack_i,
     input logic                         fuse_blows_i
 );
 
@@ -91,7 +90,6 @@ module hw_alloc_fv
     endcase
   end
 
-  assign fuse_rsp.ack   = fuse_req.req && fuse_ack_i;
   assign fuse_rsp.rdata = die_code | blown_q[IndexWidth'(fuse_req.record)];
 
   always_ff @(posedge clk_i) begin
@@ -101,7 +99,7 @@ module hw_alloc_fv
         blown_q[r] <= '0;
       end
     end
-    if (fuse_rsp.ack && fuse_req.write && fuse_blows_i) begin
+    if (fuse_req.strobe && fuse_req.write && fuse_blows_i) begin
       blown_q[IndexWidth'(fuse_req.record)][fuse_req.bit_index] <= 1'b1;
     end
   end
@@ -140,11 +138,15 @@ module hw_alloc_fv
   reg_rsp_t reg_rsp;
   logic [NumIrqs-1:0] irq_event;
 
+  // The shortest timing, so that the boot read fits the proof depth
   hw_alloc #(
-      .MeshX      (MeshX),
-      .MeshY      (MeshY),
-      .Srams      (Srams),
-      .FuseRecords(FuseRecords)
+      .MeshX        (MeshX),
+      .MeshY        (MeshY),
+      .Srams        (Srams),
+      .FuseRecords  (FuseRecords),
+      .StrobeReset  (1),
+      .PulseReset   (1),
+      .RecoveryReset(FuseRecoveryFloor)
   ) u_alloc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -521,6 +523,13 @@ module hw_alloc_fv
 
   assign f_booting = u_alloc.u_fuse.state_q <= 3'd1;
 
+  // Macro access in progress, and a read just done
+  logic f_port_busy;
+  logic f_read_done;
+
+  assign f_port_busy = u_alloc.u_fuse.u_port.state_q != 3'd0;
+  assign f_read_done = u_alloc.u_fuse.u_port.done_q && !u_alloc.u_fuse.fuse_req_o.write;
+
   always_comb begin
     f_unread_free = 1'b1;
     for (int unsigned r = 0; r < FuseRecords; r++) begin
@@ -534,22 +543,22 @@ module hw_alloc_fv
   assert property (@(posedge clk_i) f_first || !f_booting || f_unread_free);
   BootStart_L :
   assert property (@(posedge clk_i) f_first || u_alloc.u_fuse.state_q != 3'd0
-      || (u_alloc.u_fuse.index_q == '0 && !u_alloc.u_fuse.request_q.req
-          && !u_alloc.u_fuse.read_q && !u_alloc.u_fuse.decoded_q));
+      || (u_alloc.u_fuse.index_q == '0 && !f_port_busy
+          && !f_read_done && !u_alloc.u_fuse.decoded_q));
   ReadThenDecode_L :
-  assert property (@(posedge clk_i) f_first || !u_alloc.u_fuse.read_q
-      || (!u_alloc.u_fuse.request_q.req && !u_alloc.u_fuse.decoded_q));
+  assert property (@(posedge clk_i) f_first || !f_read_done
+      || (!f_port_busy && !u_alloc.u_fuse.decoded_q));
   DecodeAlone_L :
   assert property (@(posedge clk_i) f_first || !u_alloc.u_fuse.decoded_q
-      || !u_alloc.u_fuse.request_q.req);
+      || !f_port_busy);
   ReadsWhereAwaited_L :
   assert property (@(posedge clk_i) f_first
-      || !(u_alloc.u_fuse.read_q || u_alloc.u_fuse.decoded_q
-           || u_alloc.u_fuse.request_q.req && !u_alloc.u_fuse.request_q.write)
+      || !(f_read_done || u_alloc.u_fuse.decoded_q
+           || f_port_busy && !u_alloc.u_fuse.fuse_req_o.write)
       || u_alloc.u_fuse.state_q == 3'd1 || u_alloc.u_fuse.state_q == 3'd6);
   WritesInBlow_L :
   assert property (@(posedge clk_i) f_first
-      || !(u_alloc.u_fuse.request_q.req && u_alloc.u_fuse.request_q.write)
+      || !(f_port_busy && u_alloc.u_fuse.fuse_req_o.write)
       || u_alloc.u_fuse.state_q == 3'd5);
   BootClosed_L :
   assert property (@(posedge clk_i) f_first || !f_booting

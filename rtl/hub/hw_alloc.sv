@@ -12,6 +12,10 @@ module hw_alloc
     parameter  int unsigned Srams        = 16,
     parameter  int unsigned FuseRecords  = 32,
     parameter  int unsigned Clusters     = MeshX * MeshY,
+    // Reset timing of the macro, shortened only by the formal harness
+    parameter  int unsigned StrobeReset   = FuseReadStrobeMax,
+    parameter  int unsigned PulseReset    = FusePulseMax,
+    parameter  int unsigned RecoveryReset = FuseRecoveryMax,
     localparam int unsigned IndexWidth   = $clog2(FuseRecords),
     localparam int unsigned ClusterIndex = (Clusters > 1) ? $clog2(Clusters) : 1
 ) (
@@ -109,6 +113,15 @@ module hw_alloc
   logic no_spare;
   logic programmed;
   logic verify_fail;
+  logic retried;
+
+  // Fuse programming mode, timing and commit
+  logic program_on_grant;
+  logic [FuseRetryWidth-1:0] retry_limit;
+  alloc_fuse_timing_t fuse_timing;
+  logic fuse_commit;
+  logic fuse_commit_active;
+  logic fuse_commit_end;
 
   // ==========================================================================
   // Records
@@ -154,32 +167,41 @@ module hw_alloc
       .FuseRecords(FuseRecords),
       .Clusters   (Clusters)
   ) u_fuse (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .fuse_req_o       (fuse_req_o),
-      .fuse_rsp_i       (fuse_rsp_i),
-      .boot_write_o     (boot_write),
-      .boot_index_o     (boot_index),
-      .boot_record_o    (boot_record),
-      .boot_state_o     (boot_state),
-      .boot_own_o       (boot_own),
-      .boot_owner_o     (boot_owner),
-      .owned_i          (owned),
-      .boot_read_done_o (boot_read_done),
-      .boot_done_i      (boot_done),
-      .waiting_i        (waiting),
-      .shadow_i         (shadow),
-      .finish_valid_o   (finish_valid),
-      .finish_index_o   (finish_index),
-      .finish_ok_o      (finish_ok),
-      .finish_record_o  (finish_record),
-      .relocate_req_o   (relocate_req),
-      .relocate_record_o(relocate_record),
-      .relocate_ack_i   (relocate_ack),
-      .relocate_found_i (relocate_found),
-      .programmed_o     (programmed),
-      .verify_fail_o    (verify_fail),
-      .no_spare_o       (no_spare)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fuse_req_o        (fuse_req_o),
+      .fuse_rsp_i        (fuse_rsp_i),
+      .timing_i          (fuse_timing),
+      .program_on_grant_i(program_on_grant),
+      .retry_limit_i     (retry_limit),
+      .commit_start_i    (fuse_commit),
+      .grant_write_i     (grant_write),
+      .waiting_count_i   (waiting_count),
+      .commit_active_o   (fuse_commit_active),
+      .commit_end_o      (fuse_commit_end),
+      .boot_write_o      (boot_write),
+      .boot_index_o      (boot_index),
+      .boot_record_o     (boot_record),
+      .boot_state_o      (boot_state),
+      .boot_own_o        (boot_own),
+      .boot_owner_o      (boot_owner),
+      .owned_i           (owned),
+      .boot_read_done_o  (boot_read_done),
+      .boot_done_i       (boot_done),
+      .waiting_i         (waiting),
+      .shadow_i          (shadow),
+      .finish_valid_o    (finish_valid),
+      .finish_index_o    (finish_index),
+      .finish_ok_o       (finish_ok),
+      .finish_record_o   (finish_record),
+      .relocate_req_o    (relocate_req),
+      .relocate_record_o (relocate_record),
+      .relocate_ack_i    (relocate_ack),
+      .relocate_found_i  (relocate_found),
+      .programmed_o      (programmed),
+      .verify_fail_o     (verify_fail),
+      .retried_o         (retried),
+      .no_spare_o        (no_spare)
   );
 
   // ==========================================================================
@@ -306,38 +328,48 @@ module hw_alloc
   // ==========================================================================
 
   hw_alloc_regs #(
-      .FuseRecords(FuseRecords),
-      .Clusters   (Clusters)
+      .FuseRecords  (FuseRecords),
+      .Clusters     (Clusters),
+      .StrobeReset  (StrobeReset),
+      .PulseReset   (PulseReset),
+      .RecoveryReset(RecoveryReset)
   ) u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .reg_req_i       (reg_req_i),
-      .reg_rsp_o       (reg_rsp_o),
-      .lock_owner_i    (lock_owner_i),
-      .staged_quota_o  (staged_quota),
-      .staged_cap_o    (staged_cap),
-      .commit_o        (commit),
-      .setting_write_o (setting_write),
-      .boot_done_i     (boot_done),
-      .commit_pending_i(commit_pending),
-      .quota_i         (quota),
-      .cap_i           (cap),
-      .owned_i         (owned),
-      .shadow_i        (shadow),
-      .state_i         (record_state),
-      .free_count_i    (free_count),
-      .lost_count_i    (lost_count),
-      .waiting_count_i (waiting_count),
-      .reject_i        (reject),
-      .reserve_low_i   (reserve_low),
-      .no_record_i     (no_record),
-      .protocol_error_i(protocol_error),
-      .stale_i         (stale),
-      .no_spare_i      (no_spare),
-      .programmed_i    (programmed),
-      .verify_fail_i   (verify_fail),
-      .fuse_done_i     (fuse_done),
-      .irq_event_o     (irq_event_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .reg_req_i           (reg_req_i),
+      .reg_rsp_o           (reg_rsp_o),
+      .lock_owner_i        (lock_owner_i),
+      .staged_quota_o      (staged_quota),
+      .staged_cap_o        (staged_cap),
+      .commit_o            (commit),
+      .setting_write_o     (setting_write),
+      .program_on_grant_o  (program_on_grant),
+      .retry_limit_o       (retry_limit),
+      .timing_o            (fuse_timing),
+      .fuse_commit_o       (fuse_commit),
+      .fuse_commit_active_i(fuse_commit_active),
+      .fuse_commit_end_i   (fuse_commit_end),
+      .boot_done_i         (boot_done),
+      .commit_pending_i    (commit_pending),
+      .quota_i             (quota),
+      .cap_i               (cap),
+      .owned_i             (owned),
+      .shadow_i            (shadow),
+      .state_i             (record_state),
+      .free_count_i        (free_count),
+      .lost_count_i        (lost_count),
+      .waiting_count_i     (waiting_count),
+      .reject_i            (reject),
+      .reserve_low_i       (reserve_low),
+      .no_record_i         (no_record),
+      .protocol_error_i    (protocol_error),
+      .stale_i             (stale),
+      .no_spare_i          (no_spare),
+      .programmed_i        (programmed),
+      .verify_fail_i       (verify_fail),
+      .retried_i           (retried),
+      .fuse_done_i         (fuse_done),
+      .irq_event_o         (irq_event_o)
   );
 
   // ==========================================================================

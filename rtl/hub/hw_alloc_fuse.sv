@@ -13,37 +13,47 @@ module hw_alloc_fuse
     localparam int unsigned IndexWidth   = $clog2(FuseRecords),
     localparam int unsigned ClusterIndex = (Clusters > 1) ? $clog2(Clusters) : 1
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    // Fuse macro
-    output fuse_req_t                                        fuse_req_o,
-    input  fuse_rsp_t                                        fuse_rsp_i,
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    // Fuse macro and its timing
+    output fuse_req_t                                               fuse_req_o,
+    input  fuse_rsp_t                                               fuse_rsp_i,
+    input  alloc_fuse_timing_t                                      timing_i,
+    // Programming mode and fuse commit
+    input  logic                                                    program_on_grant_i,
+    input  logic               [FuseRetryWidth-1:0]                 retry_limit_i,
+    input  logic                                                    commit_start_i,
+    input  logic                                                    grant_write_i,
+    input  logic               [    CountWidth-1:0]                 waiting_count_i,
+    output logic                                                    commit_active_o,
+    output logic                                                    commit_end_o,
     // Boot read
-    output logic                                             boot_write_o,
-    output logic          [  IndexWidth-1:0]                 boot_index_o,
-    output fuse_record_t                                     boot_record_o,
-    output record_state_e                                    boot_state_o,
-    output logic                                             boot_own_o,
-    output logic          [ClusterWidth-1:0]                 boot_owner_o,
-    input  logic          [    Clusters-1:0][OwnedWidth-1:0] owned_i,
-    output logic                                             boot_read_done_o,
-    input  logic                                             boot_done_i,
+    output logic                                                    boot_write_o,
+    output logic               [    IndexWidth-1:0]                 boot_index_o,
+    output fuse_record_t                                            boot_record_o,
+    output record_state_e                                           boot_state_o,
+    output logic                                                    boot_own_o,
+    output logic               [  ClusterWidth-1:0]                 boot_owner_o,
+    input  logic               [      Clusters-1:0][OwnedWidth-1:0] owned_i,
+    output logic                                                    boot_read_done_o,
+    input  logic                                                    boot_done_i,
     // Programming of waiting records
-    input  logic          [ FuseRecords-1:0]                 waiting_i,
-    input  fuse_record_t  [ FuseRecords-1:0]                 shadow_i,
-    output logic                                             finish_valid_o,
-    output logic          [  IndexWidth-1:0]                 finish_index_o,
-    output logic                                             finish_ok_o,
-    output fuse_record_t                                     finish_record_o,
+    input  logic               [   FuseRecords-1:0]                 waiting_i,
+    input  fuse_record_t       [   FuseRecords-1:0]                 shadow_i,
+    output logic                                                    finish_valid_o,
+    output logic               [    IndexWidth-1:0]                 finish_index_o,
+    output logic                                                    finish_ok_o,
+    output fuse_record_t                                            finish_record_o,
     // Relocation of a failed record
-    output logic                                             relocate_req_o,
-    output fuse_record_t                                     relocate_record_o,
-    input  logic                                             relocate_ack_i,
-    input  logic                                             relocate_found_i,
+    output logic                                                    relocate_req_o,
+    output fuse_record_t                                            relocate_record_o,
+    input  logic                                                    relocate_ack_i,
+    input  logic                                                    relocate_found_i,
     // Events
-    output logic                                             programmed_o,
-    output logic                                             verify_fail_o,
-    output logic                                             no_spare_o
+    output logic                                                    programmed_o,
+    output logic                                                    verify_fail_o,
+    output logic                                                    retried_o,
+    output logic                                                    no_spare_o
 );
 
   `include "hw_assert.svh"
@@ -62,50 +72,54 @@ module hw_alloc_fuse
   } fuse_state_e;
 
   fuse_state_e state_q, state_d;
-  fuse_req_t request_q;
   logic [FuseRecordWidth-1:0] rdata_q;
   logic [IndexWidth-1:0] index_q, index_d;
   fuse_record_t target_q;
   logic [FuseRecordWidth-1:0] blow_q, blow_d;
   logic markers_q, markers_d;
-  logic acked;
-  logic read_q;
+  logic [FuseRetryWidth-1:0] rounds_q, rounds_d;
+  logic [FuseRetryWidth-1:0] limit_q;
+  logic read_valid;
   logic decoded_q;
   logic start;
   logic start_write;
   logic [BitIndexWidth-1:0] start_bit;
+  logic port_ready;
+  logic port_done;
+  logic [FuseRecordWidth-1:0] port_rdata;
 
   // ==========================================================================
   // Access to the macro
   // ==========================================================================
 
-  // A request is held until its ack and then dropped for at least one cycle,
-  // because a new one may start only while the request flop is low. The
-  // record read is decoded in the next cycle and used in the one after.
-  assign acked = request_q.req && fuse_rsp_i.ack;
+  // The port times setup, strobe or pulse, hold and recovery. A record read
+  // is decoded in the cycle after it is done and used in the one after.
+  hw_alloc_fuse_port u_port (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start),
+      .write_i    (start_write),
+      .record_i   (RecordWidth'(index_d)),
+      .bit_index_i(start_bit),
+      .ready_o    (port_ready),
+      .done_o     (port_done),
+      .rdata_o    (port_rdata),
+      .timing_i   (timing_i),
+      .fuse_req_o (fuse_req_o),
+      .fuse_rsp_i (fuse_rsp_i)
+  );
+
+  assign rdata_q = port_rdata;
+
+  assign read_valid = port_done && !fuse_req_o.write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      request_q <= '0;
-      rdata_q   <= '0;
-      read_q    <= 1'b0;
       decoded_q <= 1'b0;
     end else begin
-      read_q    <= acked && !request_q.write;
-      decoded_q <= read_q;
-      if (acked) begin
-        request_q.req <= 1'b0;
-        rdata_q       <= fuse_rsp_i.rdata;
-      end else if (start) begin
-        request_q.req       <= 1'b1;
-        request_q.write     <= start_write;
-        request_q.record    <= RecordWidth'(index_d);
-        request_q.bit_index <= start_bit;
-      end
+      decoded_q <= read_valid;
     end
   end
-
-  assign fuse_req_o = request_q;
 
   // ==========================================================================
   // Classification of the record read
@@ -148,7 +162,7 @@ module hw_alloc_fuse
       fixed_q      <= '0;
       class_free_q <= 1'b0;
       class_lost_q <= 1'b0;
-    end else if (read_q) begin
+    end else if (read_valid) begin
       fixed_q      <= fixed;
       class_free_q <= class_free;
       class_lost_q <= class_lost;
@@ -179,6 +193,7 @@ module hw_alloc_fuse
   assign boot_owner_o     = fixed_q.owner;
   assign boot_read_done_o = (state_q != FUSE_BOOT_START) && (state_q != FUSE_BOOT_READ);
 
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -189,8 +204,16 @@ module hw_alloc_fuse
   logic blow_found;
   logic [FuseRecordWidth-1:0] blow_first;
   logic [BitIndexWidth-1:0] blow_index;
+  logic commit_active_q;
+  logic program_enable;
   logic data_match;
+  logic data_over;
+  logic [FuseRecordWidth-1:0] data_under;
+  logic [FuseRecordWidth-1:0] marker_under;
+  logic rounds_left;
+  logic retry;
   logic final_match;
+  logic judge;
 
   hw_alloc_find #(
       .Width(FuseRecords)
@@ -217,15 +240,26 @@ module hw_alloc_fuse
       .index_o (blow_index)
   );
 
-  // Step 2 compares every bit but the markers, step 4 classifies as the boot
-  assign data_match  = ((rdata_q ^ target_q) & ~MarkerMask) == '0;
+  assign program_enable = program_on_grant_i || commit_active_q;
+
+  // Data phase: a bit blown that should be clear ends it, an unblown one is
+  // pulsed again while rounds are left. Marker phase: unblown markers are
+  // pulsed again. Every other end is judged as the boot read would.
+  assign data_over = ((rdata_q & ~target_q & ~MarkerMask) != '0);
+  assign data_under = target_q & ~rdata_q & ~MarkerMask;
+  assign data_match = !data_over && (data_under == '0);
+  assign marker_under = MarkerMask & ~rdata_q;
+  assign rounds_left = (rounds_q < limit_q);
+  assign retry = markers_q ? ((marker_under != '0) && rounds_left) : (!data_over && rounds_left);
   assign final_match = !class_free_q && !class_lost_q && (fixed_q == target_q);
+  assign judge = (state_q == FUSE_VERIFY) && decoded_q && !retry && (markers_q || !data_match);
 
   always_comb begin
     state_d     = state_q;
     index_d     = index_q;
     blow_d      = blow_q;
     markers_d   = markers_q;
+    rounds_d    = rounds_q;
     start       = 1'b0;
     start_write = 1'b0;
     start_bit   = '0;
@@ -254,7 +288,7 @@ module hw_alloc_fuse
 
       // Programming, lowest waiting record first
       FUSE_IDLE: begin
-        if (waiting_found) begin
+        if (waiting_found && program_enable) begin
           index_d = waiting_index;
           state_d = FUSE_LOAD;
         end
@@ -262,10 +296,11 @@ module hw_alloc_fuse
       FUSE_LOAD: begin
         blow_d    = shadow_i[index_q] & ~MarkerMask;
         markers_d = 1'b0;
+        rounds_d  = '0;
         state_d   = FUSE_BLOW;
       end
       FUSE_BLOW: begin
-        if (!request_q.req) begin
+        if (port_ready) begin
           start = 1'b1;
           if (blow_found) begin
             start_write = 1'b1;
@@ -278,14 +313,14 @@ module hw_alloc_fuse
       end
       FUSE_VERIFY: begin
         if (decoded_q) begin
-          if (!markers_q) begin
-            if (data_match) begin
-              blow_d    = MarkerMask;
-              markers_d = 1'b1;
-              state_d   = FUSE_BLOW;
-            end else begin
-              state_d = FUSE_RELOCATE;
-            end
+          if (retry && (markers_q || !data_match)) begin
+            blow_d   = markers_q ? marker_under : data_under;
+            rounds_d = rounds_q + 1'b1;
+            state_d  = FUSE_BLOW;
+          end else if (!markers_q && data_match) begin
+            blow_d    = MarkerMask;
+            markers_d = 1'b1;
+            state_d   = FUSE_BLOW;
           end else begin
             state_d = final_match ? FUSE_IDLE : FUSE_RELOCATE;
           end
@@ -307,16 +342,44 @@ module hw_alloc_fuse
       target_q  <= '0;
       blow_q    <= '0;
       markers_q <= 1'b0;
+      rounds_q  <= '0;
+      limit_q   <= '0;
     end else begin
       state_q   <= state_d;
       index_q   <= index_d;
       blow_q    <= blow_d;
       markers_q <= markers_d;
+      rounds_q  <= rounds_d;
       if (state_q == FUSE_LOAD) begin
         target_q <= shadow_i[index_q];
+        limit_q  <= retry_limit_i;
       end
     end
   end
+
+  // ==========================================================================
+  // Fuse commit
+  // ==========================================================================
+
+  // A commit ends once nothing waits, with no grant being written and no
+  // record in progress. A relocation keeps the waiting count above zero.
+  logic commit_end;
+
+  assign commit_end = commit_active_q && (state_q == FUSE_IDLE) && (waiting_count_i == '0)
+      && !grant_write_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_active_q <= 1'b0;
+    end else if (commit_start_i) begin
+      commit_active_q <= 1'b1;
+    end else if (commit_end) begin
+      commit_active_q <= 1'b0;
+    end
+  end
+
+  assign commit_active_o = commit_active_q;
+  assign commit_end_o    = commit_end;
 
   // ==========================================================================
   // End of a record
@@ -325,8 +388,8 @@ module hw_alloc_fuse
   logic verified;
   logic failed;
 
-  assign verified = (state_q == FUSE_VERIFY) && decoded_q && markers_q && final_match;
-  assign failed = (state_q == FUSE_VERIFY) && decoded_q && (markers_q ? !final_match : !data_match);
+  assign verified = judge && final_match;
+  assign failed = judge && !final_match;
 
   // A failed record is marked lost together with the take of its
   // replacement, so the waiting count never touches zero in between
@@ -340,25 +403,33 @@ module hw_alloc_fuse
 
   assign programmed_o = verified;
   assign verify_fail_o = failed;
+  assign retried_o = judge && (rounds_q != '0);
   assign no_spare_o = (state_q == FUSE_RELOCATE) && relocate_ack_i && !relocate_found_i;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `HW_ASSERT(FuseRequestHeld_A, request_q.req && !fuse_rsp_i.ack |=> request_q.req && $stable
-                                (request_q))
-  `HW_ASSERT(FuseGapAfterAck_A, acked |=> !request_q.req)
-  `HW_ASSERT(FuseMarkersLast_A,
-             request_q.req && request_q.write |-> MarkerMask[request_q.bit_index] == markers_q)
+  `HW_ASSERT(
+      FuseMarkersLast_A,
+      fuse_req_o.strobe && fuse_req_o.write |-> MarkerMask[fuse_req_o.bit_index] == markers_q)
+  `HW_ASSERT(FuseMarkersAfterData_A,
+             state_q == FUSE_VERIFY && !markers_q && markers_d |-> data_match)
   `HW_ASSERT(
       FuseProgramsWaiting_A,
       (state_q == FUSE_BLOW) || (state_q == FUSE_VERIFY) || (state_q == FUSE_RELOCATE) |-> waiting_i[index_q])
   `HW_ASSERT(
       FuseRecordInRange_A,
-      request_q.req |-> (RecordWidth + 1)'(request_q.record) < (RecordWidth + 1)'(FuseRecords))
+      fuse_req_o.strobe |-> (RecordWidth + 1)'(fuse_req_o.record) < (RecordWidth + 1)'(FuseRecords))
   `HW_ASSERT(FuseTargetOwned_A, state_q == FUSE_BLOW |-> target_q.valid == ValidMarker)
-  `HW_ASSERT(FuseDecodedAfterRead_A, decoded_q |-> !request_q.req)
-  `HW_ASSERT(FuseBootStartIdle_A, state_q == FUSE_BOOT_START |-> !request_q.req)
+  `HW_ASSERT(FuseDecodedAfterRead_A, decoded_q |-> !fuse_req_o.strobe)
+  `HW_ASSERT(FuseBootStartIdle_A, state_q == FUSE_BOOT_START |-> !fuse_req_o.strobe)
+  `HW_ASSERT(FuseRoundsInLimit_A,
+             state_q == FUSE_BLOW || state_q == FUSE_VERIFY |-> rounds_q <= limit_q)
+  `HW_ASSERT(FuseStartsOnlyEnabled_A,
+             state_q == FUSE_IDLE && state_d == FUSE_LOAD |-> program_enable)
+  `HW_ASSERT(FuseCommitAfterBoot_A, commit_start_i |-> boot_done_i && !commit_active_q)
+  `HW_ASSERT(FuseCommitEndsEmpty_A, commit_end |-> waiting_count_i == '0 && !waiting_found)
+  `HW_ASSERT(FuseOneVerdict_A, !(verified && failed))
 
 endmodule

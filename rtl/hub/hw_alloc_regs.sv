@@ -9,40 +9,51 @@ module hw_alloc_regs
 #(
     parameter  int unsigned FuseRecords  = 32,
     parameter  int unsigned Clusters     = 4,
+    parameter  int unsigned StrobeReset  = FuseReadStrobeMax,
+    parameter  int unsigned PulseReset   = FusePulseMax,
+    parameter  int unsigned RecoveryReset = FuseRecoveryMax,
     localparam int unsigned ClusterIndex = (Clusters > 1) ? $clog2(Clusters) : 1
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  reg_req_t                                        reg_req_i,
-    output reg_rsp_t                                        reg_rsp_o,
-    input  host_e                                           lock_owner_i,
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  reg_req_t                                                reg_req_i,
+    output reg_rsp_t                                                reg_rsp_o,
+    input  host_e                                                   lock_owner_i,
     // Staged setting and commands
-    output logic          [   Clusters-1:0][OwnedWidth-1:0] staged_quota_o,
-    output logic          [   Clusters-1:0][OwnedWidth-1:0] staged_cap_o,
-    output logic                                            commit_o,
-    output logic                                            setting_write_o,
+    output logic               [      Clusters-1:0][OwnedWidth-1:0] staged_quota_o,
+    output logic               [      Clusters-1:0][OwnedWidth-1:0] staged_cap_o,
+    output logic                                                    commit_o,
+    output logic                                                    setting_write_o,
+    // Fuse programming
+    output logic                                                    program_on_grant_o,
+    output logic               [FuseRetryWidth-1:0]                 retry_limit_o,
+    output alloc_fuse_timing_t                                      timing_o,
+    output logic                                                    fuse_commit_o,
+    input  logic                                                    fuse_commit_active_i,
+    input  logic                                                    fuse_commit_end_i,
     // State
-    input  logic                                            boot_done_i,
-    input  logic                                            commit_pending_i,
-    input  logic          [   Clusters-1:0][OwnedWidth-1:0] quota_i,
-    input  logic          [   Clusters-1:0][OwnedWidth-1:0] cap_i,
-    input  logic          [   Clusters-1:0][OwnedWidth-1:0] owned_i,
-    input  fuse_record_t  [FuseRecords-1:0]                 shadow_i,
-    input  record_state_e [FuseRecords-1:0]                 state_i,
-    input  logic          [ CountWidth-1:0]                 free_count_i,
-    input  logic          [ CountWidth-1:0]                 lost_count_i,
-    input  logic          [ CountWidth-1:0]                 waiting_count_i,
+    input  logic                                                    boot_done_i,
+    input  logic                                                    commit_pending_i,
+    input  logic               [      Clusters-1:0][OwnedWidth-1:0] quota_i,
+    input  logic               [      Clusters-1:0][OwnedWidth-1:0] cap_i,
+    input  logic               [      Clusters-1:0][OwnedWidth-1:0] owned_i,
+    input  fuse_record_t       [   FuseRecords-1:0]                 shadow_i,
+    input  record_state_e      [   FuseRecords-1:0]                 state_i,
+    input  logic               [    CountWidth-1:0]                 free_count_i,
+    input  logic               [    CountWidth-1:0]                 lost_count_i,
+    input  logic               [    CountWidth-1:0]                 waiting_count_i,
     // Events
-    input  logic                                            reject_i,
-    input  logic                                            reserve_low_i,
-    input  logic                                            no_record_i,
-    input  logic                                            protocol_error_i,
-    input  logic                                            stale_i,
-    input  logic                                            no_spare_i,
-    input  logic                                            programmed_i,
-    input  logic                                            verify_fail_i,
-    input  logic                                            fuse_done_i,
-    output logic          [    NumIrqs-1:0]                 irq_event_o
+    input  logic                                                    reject_i,
+    input  logic                                                    reserve_low_i,
+    input  logic                                                    no_record_i,
+    input  logic                                                    protocol_error_i,
+    input  logic                                                    stale_i,
+    input  logic                                                    no_spare_i,
+    input  logic                                                    programmed_i,
+    input  logic                                                    verify_fail_i,
+    input  logic                                                    retried_i,
+    input  logic                                                    fuse_done_i,
+    output logic               [       NumIrqs-1:0]                 irq_event_o
 );
 
   `include "hw_assert.svh"
@@ -71,6 +82,10 @@ module hw_alloc_regs
   logic sel_ctrl;
   logic sel_counts;
   logic sel_fuse;
+  logic sel_fuse_ctrl;
+  logic sel_fuse_commit;
+  logic sel_fuse_timing;
+  logic sel_fuse_result;
   logic sel_setting;
   logic sel_active;
   logic sel_shadow;
@@ -87,6 +102,16 @@ module hw_alloc_regs
   logic [ByteCountWidth-1:0] stale_count_q;
   logic [ByteCountWidth-1:0] programmed_count_q;
   logic [ByteCountWidth-1:0] verify_fail_count_q;
+  logic [ByteCountWidth-1:0] retried_count_q;
+  logic fuse_commit_refused_q;
+  alloc_fuse_ctrl_t fuse_ctrl_q;
+  alloc_fuse_timing_t fuse_timing_q;
+  alloc_fuse_result_t fuse_result_q;
+  logic fuse_commit_write;
+  logic fuse_commit_refused;
+  logic timing_write;
+  logic timing_refused;
+  logic refused;
   logic clear;
   logic reserve_set;
   logic alloc_error_q;
@@ -110,6 +135,10 @@ module hw_alloc_regs
   assign sel_ctrl = (req.addr == REG_ALLOC_CTRL);
   assign sel_counts = (req.addr == REG_ALLOC_COUNTS);
   assign sel_fuse = (req.addr == REG_ALLOC_FUSE);
+  assign sel_fuse_ctrl = (req.addr == REG_ALLOC_FUSE_CTRL);
+  assign sel_fuse_commit = (req.addr == REG_ALLOC_FUSE_COMMIT);
+  assign sel_fuse_timing = (req.addr == REG_ALLOC_FUSE_TIMING);
+  assign sel_fuse_result = (req.addr == REG_ALLOC_FUSE_RESULT);
   assign sel_setting = aligned
       && ((ClusterWidth + 1)'(cluster_word) < (ClusterWidth + 1)'(Clusters))
       && (req.addr[RegAddrWidth-1:ClusterWindowLsb]
@@ -121,7 +150,8 @@ module hw_alloc_regs
   assign sel_shadow = aligned && (req.addr >= REG_ALLOC_SHADOW) && (req.addr < ShadowEnd);
   assign sel_state = aligned && (req.addr >= REG_ALLOC_STATE) && (req.addr < StateEnd);
 
-  assign mapped = sel_status || sel_ctrl || sel_counts || sel_fuse || sel_setting || sel_active
+  assign mapped = sel_status || sel_ctrl || sel_counts || sel_fuse || sel_fuse_ctrl
+      || sel_fuse_commit || sel_fuse_timing || sel_fuse_result || sel_setting || sel_active
       || sel_shadow || sel_state;
 
   // hw_access refuses writes from a host without the lock, and the check is
@@ -141,8 +171,65 @@ module hw_alloc_regs
   assign clear           = owner_write && sel_ctrl && ctrl.clear;
   assign setting_write_o = owner_write && sel_setting;
 
+  alloc_fuse_ctrl_t   fuse_ctrl;
+  alloc_fuse_commit_t fuse_commit;
+  alloc_fuse_timing_t fuse_timing;
+
+  assign fuse_ctrl   = alloc_fuse_ctrl_t'(req.wdata);
+  assign fuse_commit = alloc_fuse_commit_t'(req.wdata);
+  assign fuse_timing = alloc_fuse_timing_t'(req.wdata);
+
   logic unused_wdata;
-  assign unused_wdata = ^{ctrl.zero, setting.zero_hi, setting.zero_lo};
+  assign unused_wdata = ^{
+    ctrl.zero,
+    setting.zero_hi,
+    setting.zero_lo,
+    fuse_ctrl.zero_hi,
+    fuse_ctrl.zero_lo,
+    fuse_commit.zero,
+    fuse_timing.zero_hi,
+    fuse_timing.zero_mid,
+    fuse_timing.zero_lo
+  };
+
+  // A fuse commit is refused before boot and while one runs, and the timing
+  // is frozen while one runs
+  assign fuse_commit_write = owner_write && sel_fuse_commit && fuse_commit.start;
+  assign fuse_commit_refused = fuse_commit_write && (!boot_done_i || fuse_commit_active_i);
+  assign fuse_commit_o = fuse_commit_write && !fuse_commit_refused;
+
+  assign timing_write = owner_write && sel_fuse_timing;
+  assign timing_refused = timing_write && (fuse_commit_active_i || (fuse_timing.read_strobe == '0)
+      || (fuse_timing.program_pulse == '0)
+      || (fuse_timing.recovery < FuseRecoveryWidth'(FuseRecoveryFloor)));
+
+  assign refused = fuse_commit_refused || timing_refused;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fuse_ctrl_q <= '0;
+      fuse_timing_q <= '{
+          read_strobe: FuseStrobeWidth'(StrobeReset),
+          program_pulse: FusePulseWidth'(PulseReset),
+          recovery: FuseRecoveryWidth'(RecoveryReset),
+          default: '0
+      };
+    end else begin
+      if (owner_write && sel_fuse_ctrl) begin
+        fuse_ctrl_q.program_on_grant <= fuse_ctrl.program_on_grant;
+        fuse_ctrl_q.retry_limit      <= fuse_ctrl.retry_limit;
+      end
+      if (timing_write && !timing_refused) begin
+        fuse_timing_q.read_strobe   <= fuse_timing.read_strobe;
+        fuse_timing_q.program_pulse <= fuse_timing.program_pulse;
+        fuse_timing_q.recovery      <= fuse_timing.recovery;
+      end
+    end
+  end
+
+  assign program_on_grant_o = fuse_ctrl_q.program_on_grant;
+  assign retry_limit_o = fuse_ctrl_q.retry_limit;
+  assign timing_o = fuse_timing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,20 +253,24 @@ module hw_alloc_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settings_reject_q   <= 1'b0;
-      reserve_broken_q    <= 1'b0;
-      protocol_error_q    <= 1'b0;
-      fuse_no_spare_q     <= 1'b0;
-      stale_count_q       <= '0;
-      programmed_count_q  <= '0;
-      verify_fail_count_q <= '0;
-      alloc_error_q       <= 1'b0;
-      fuse_done_q         <= 1'b0;
+      settings_reject_q     <= 1'b0;
+      reserve_broken_q      <= 1'b0;
+      protocol_error_q      <= 1'b0;
+      fuse_no_spare_q       <= 1'b0;
+      stale_count_q         <= '0;
+      programmed_count_q    <= '0;
+      verify_fail_count_q   <= '0;
+      retried_count_q       <= '0;
+      fuse_commit_refused_q <= 1'b0;
+      fuse_result_q         <= '0;
+      alloc_error_q         <= 1'b0;
+      fuse_done_q           <= 1'b0;
     end else begin
       settings_reject_q <= reject_i || (settings_reject_q && !clear);
-      reserve_broken_q  <= reserve_set || (reserve_broken_q && !clear);
-      protocol_error_q  <= protocol_error_i || (protocol_error_q && !clear);
-      fuse_no_spare_q   <= no_spare_i || (fuse_no_spare_q && !clear);
+      reserve_broken_q <= reserve_set || (reserve_broken_q && !clear);
+      protocol_error_q <= protocol_error_i || (protocol_error_q && !clear);
+      fuse_no_spare_q <= no_spare_i || (fuse_no_spare_q && !clear);
+      fuse_commit_refused_q <= fuse_commit_refused || (fuse_commit_refused_q && !clear);
       if (stale_i && (stale_count_q != '1)) begin
         stale_count_q <= stale_count_q + 1'b1;
       end
@@ -189,21 +280,43 @@ module hw_alloc_regs
       if (verify_fail_i && (verify_fail_count_q != '1)) begin
         verify_fail_count_q <= verify_fail_count_q + 1'b1;
       end
+      if (retried_i && (retried_count_q != '1)) begin
+        retried_count_q <= retried_count_q + 1'b1;
+      end
+
+      // Counts of the running fuse commit
+      if (fuse_commit_o) begin
+        fuse_result_q <= '0;
+      end else if (fuse_commit_active_i) begin
+        if (programmed_i && (fuse_result_q.programmed != '1)) begin
+          fuse_result_q.programmed <= fuse_result_q.programmed + 1'b1;
+        end
+        if (retried_i && (fuse_result_q.retried != '1)) begin
+          fuse_result_q.retried <= fuse_result_q.retried + 1'b1;
+        end
+        if (verify_fail_i && (fuse_result_q.relocated != '1)) begin
+          fuse_result_q.relocated <= fuse_result_q.relocated + 1'b1;
+        end
+      end
       // Interrupt bit 6 when an error bit goes from clear to set
       alloc_error_q <= (reserve_set && !reserve_broken_q) || (no_spare_i && !fuse_no_spare_q);
-      fuse_done_q   <= fuse_done_i;
+      // Bit 7 once at the end of a fuse commit, and outside one when the
+      // last waiting record ends
+      fuse_done_q   <= fuse_commit_end_i || (fuse_done_i && !fuse_commit_active_i);
     end
   end
 
   always_comb begin
-    status                 = '0;
-    status.boot_done       = boot_done_i;
-    status.settings_reject = settings_reject_q;
-    status.reserve_broken  = reserve_broken_q;
-    status.protocol_error  = protocol_error_q;
-    status.fuse_no_spare   = fuse_no_spare_q;
-    status.fuse_busy       = (waiting_count_i != '0);
-    status.commit_pending  = commit_pending_i;
+    status                     = '0;
+    status.boot_done           = boot_done_i;
+    status.settings_reject     = settings_reject_q;
+    status.reserve_broken      = reserve_broken_q;
+    status.protocol_error      = protocol_error_q;
+    status.fuse_no_spare       = fuse_no_spare_q;
+    status.fuse_busy           = (waiting_count_i != '0);
+    status.commit_pending      = commit_pending_i;
+    status.fuse_commit_active  = fuse_commit_active_i;
+    status.fuse_commit_refused = fuse_commit_refused_q;
   end
 
   always_comb begin
@@ -244,7 +357,7 @@ module hw_alloc_regs
 
   always_comb begin
     rsp_d       = '0;
-    rsp_d.error = req.valid && (!mapped || (req.write && (req.host != lock_owner_i)));
+    rsp_d.error = req.valid && (!mapped || (req.write && (req.host != lock_owner_i)) || refused);
     if (req.valid && !req.write && mapped) begin
       unique case (1'b1)
         sel_status: rsp_d.rdata = RegDataWidth'(status);
@@ -255,7 +368,11 @@ module hw_alloc_regs
           lost_count_i[ByteCountWidth-1:0],
           free_count_i[ByteCountWidth-1:0]
         };
-        sel_fuse: rsp_d.rdata = RegDataWidth'({verify_fail_count_q, programmed_count_q});
+        sel_fuse:
+        rsp_d.rdata = RegDataWidth'({retried_count_q, verify_fail_count_q, programmed_count_q});
+        sel_fuse_ctrl: rsp_d.rdata = RegDataWidth'(fuse_ctrl_q);
+        sel_fuse_timing: rsp_d.rdata = RegDataWidth'(fuse_timing_q);
+        sel_fuse_result: rsp_d.rdata = RegDataWidth'(fuse_result_q);
         sel_setting: rsp_d.rdata = RegDataWidth'(staged_word);
         sel_active: rsp_d.rdata = RegDataWidth'(active_word);
         sel_shadow: rsp_d.rdata = RegDataWidth'(shadow_i[record_index]);
@@ -280,10 +397,19 @@ module hw_alloc_regs
   // ==========================================================================
 
   `HW_ASSERT(AllocRegsOneSelect_A, $onehot0({sel_status, sel_ctrl, sel_counts, sel_fuse,
-                                             sel_setting, sel_active, sel_shadow, sel_state}))
+                                             sel_fuse_ctrl, sel_fuse_commit, sel_fuse_timing,
+                                             sel_fuse_result, sel_setting, sel_active, sel_shadow,
+                                             sel_state}))
   `HW_ASSERT(AllocRegsWriteByOwner_A,
              commit_o || clear || setting_write_o |-> req.host == lock_owner_i)
   `HW_ASSERT(AllocRegsInWindow_A, req.valid |-> req.addr[RegAddrWidth-1] == 1'b1)
+  `HW_ASSERT(AllocRegsFuseCommitAfterBoot_A, fuse_commit_o |-> boot_done_i && !fuse_commit_active_i)
+  `HW_ASSERT(AllocRegsTimingFrozen_A, fuse_commit_active_i |=> $stable(fuse_timing_q))
+  `HW_ASSERT(
+      AllocRegsTimingLegal_A,
+      fuse_timing_q.read_strobe != '0 && fuse_timing_q.program_pulse != '0 && fuse_timing_q.recovery >= FuseRecoveryWidth'(FuseRecoveryFloor))
+  `HW_ASSERT(AllocRegsFuseReservedZero_A,
+             fuse_ctrl_q.zero_hi == '0 && fuse_ctrl_q.zero_lo == '0 && fuse_result_q.zero == '0)
   `HW_ASSERT_KNOWN(AllocRegsRspKnown_A, reg_rsp_o)
 
 endmodule
