@@ -63,8 +63,9 @@ The features below are built and tested.
   the repair chain reloaded after boot, each grant and each power-up.
 - Spare allocator with reserved quotas, capped shared pools and a ceiling of
   28 records per cluster, idempotent answers, boot read with SEC-DED
-  correction, boot distribution, and fuse programming with read-back and
-  relocation behind the answer.
+  correction, boot distribution, and fuse programming behind the answer, on
+  each grant or by a host's fuse commit, with programmable macro timing,
+  pulse retry, read-back and relocation.
 - Pattern DMA with a 128-bit AXI4 master, one descriptor ring per cluster,
   up to 16 reads of 64 bytes outstanding into a 32-slot staging buffer of
   2 KB on a single-port macro, a miscompare log ring and status write-back,
