@@ -223,9 +223,9 @@ are updated as each record is written.
 
 A record takes the read strobe plus 4 cycles: the start, setup and hold
 cycles of the access (section 7.1), and the cycle in which it is reported
-done. At the reset timing of 63 cycles a record takes 67 cycles and the boot
-read of the small build 2,144, unless a host shortens the strobe while it
-runs.
+done. At the reset timing of 63 cycles a record takes 67 cycles, and the
+boot read of the small build about 2,160 with the recovery wait after reset,
+unless a host shortens the strobe while it runs.
 
 6.2 Boot distribution
 ---------------------
@@ -256,7 +256,9 @@ registers ``rdata`` at its end. The access is reported done in the next
 cycle. After a pulse, RECOVER adds cycles until the strobe has been low for
 at least the recovery time by the time the next strobe rises. The next
 access can start in the cycle in which the last one is reported done, so
-the strobe is low for at least 3 cycles between two accesses.
+the strobe is low for at least 3 cycles between two accesses. The port
+leaves reset in RECOVER with the longest recovery loaded, because the reset
+may have cut a pulse.
 
 7.2 States
 ----------

@@ -161,10 +161,18 @@ Recovery after a pulse   6          15       The next access is not guaranteed: 
 Setup and hold           1 each     --       Undefined access
 =======================  =========  =======  ============================================
 
-A weak bit is blown for good by a later pulse of at least the minimum time.
-A pulse never clears a bit. ``strobe`` is low while the fabric is in reset,
-and a fabric reset during a pulse ends the pulse at once, so a cut pulse may
-leave its bit weak. The macro keeps its contents through every reset.
+The maximum of the read strobe and of the program pulse is the longest
+strobe that the macro allows. The maximum of the recovery is the longest
+that the macro needs, and the strobe may stay low for any longer time. A
+weak bit is blown for good by a later pulse of at least the minimum time. A
+pulse never clears a bit.
+
+``strobe`` is low while the fabric is in reset, and a fabric reset during a
+pulse ends the pulse at once, so a cut pulse may leave its bit weak. After
+the reset ends, the block keeps ``strobe`` low for at least the longest
+recovery (15 cycles) before the first strobe of the boot read, so a cut
+pulse is followed by a full recovery however short the reset. The macro
+keeps its contents through every reset.
 
 4. Clocks and resets
 ====================

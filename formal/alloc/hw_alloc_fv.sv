@@ -523,11 +523,12 @@ module hw_alloc_fv
 
   assign f_booting = u_alloc.u_fuse.state_q <= 3'd1;
 
-  // Macro access in progress, and a read just done
+  // Macro access in progress (recovery aside), and a read just done
   logic f_port_busy;
   logic f_read_done;
 
-  assign f_port_busy = u_alloc.u_fuse.u_port.state_q != 3'd0;
+  assign f_port_busy = u_alloc.u_fuse.u_port.state_q != 3'd0
+      && u_alloc.u_fuse.u_port.state_q != 3'd4;
   assign f_read_done = u_alloc.u_fuse.u_port.done_q && !u_alloc.u_fuse.fuse_req_o.write;
 
   always_comb begin
@@ -549,8 +550,7 @@ module hw_alloc_fv
   assert property (@(posedge clk_i) f_first || !f_read_done
       || (!f_port_busy && !u_alloc.u_fuse.decoded_q));
   DecodeAlone_L :
-  assert property (@(posedge clk_i) f_first || !u_alloc.u_fuse.decoded_q
-      || !f_port_busy);
+  assert property (@(posedge clk_i) f_first || !u_alloc.u_fuse.decoded_q || !f_port_busy);
   ReadsWhereAwaited_L :
   assert property (@(posedge clk_i) f_first
       || !(f_read_done || u_alloc.u_fuse.decoded_q

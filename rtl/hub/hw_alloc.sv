@@ -7,17 +7,17 @@ module hw_alloc
   import hw_reg_pkg::*;
   import hw_alloc_pkg::*;
 #(
-    parameter  int unsigned MeshX        = 2,
-    parameter  int unsigned MeshY        = 2,
-    parameter  int unsigned Srams        = 16,
-    parameter  int unsigned FuseRecords  = 32,
-    parameter  int unsigned Clusters     = MeshX * MeshY,
+    parameter  int unsigned MeshX         = 2,
+    parameter  int unsigned MeshY         = 2,
+    parameter  int unsigned Srams         = 16,
+    parameter  int unsigned FuseRecords   = 32,
+    parameter  int unsigned Clusters      = MeshX * MeshY,
     // Reset timing of the macro, shortened only by the formal harness
     parameter  int unsigned StrobeReset   = FuseReadStrobeMax,
     parameter  int unsigned PulseReset    = FusePulseMax,
     parameter  int unsigned RecoveryReset = FuseRecoveryMax,
-    localparam int unsigned IndexWidth   = $clog2(FuseRecords),
-    localparam int unsigned ClusterIndex = (Clusters > 1) ? $clog2(Clusters) : 1
+    localparam int unsigned IndexWidth    = $clog2(FuseRecords),
+    localparam int unsigned ClusterIndex  = (Clusters > 1) ? $clog2(Clusters) : 1
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -163,9 +163,10 @@ module hw_alloc
   // ==========================================================================
 
   hw_alloc_fuse #(
-      .Srams      (Srams),
-      .FuseRecords(FuseRecords),
-      .Clusters   (Clusters)
+      .Srams        (Srams),
+      .FuseRecords  (FuseRecords),
+      .Clusters     (Clusters),
+      .RecoveryReset(RecoveryReset)
   ) u_fuse (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),

@@ -7,11 +7,12 @@ module hw_alloc_fuse
   import hw_reg_pkg::*;
   import hw_alloc_pkg::*;
 #(
-    parameter  int unsigned Srams        = 16,
-    parameter  int unsigned FuseRecords  = 32,
-    parameter  int unsigned Clusters     = 4,
-    localparam int unsigned IndexWidth   = $clog2(FuseRecords),
-    localparam int unsigned ClusterIndex = (Clusters > 1) ? $clog2(Clusters) : 1
+    parameter  int unsigned Srams         = 16,
+    parameter  int unsigned FuseRecords   = 32,
+    parameter  int unsigned Clusters      = 4,
+    parameter  int unsigned RecoveryReset = FuseRecoveryMax,
+    localparam int unsigned IndexWidth    = $clog2(FuseRecords),
+    localparam int unsigned ClusterIndex  = (Clusters > 1) ? $clog2(Clusters) : 1
 ) (
     input  logic                                                    clk_i,
     input  logic                                                    rst_ni,
@@ -94,7 +95,9 @@ module hw_alloc_fuse
 
   // The port times setup, strobe or pulse, hold and recovery. A record read
   // is decoded in the cycle after it is done and used in the one after.
-  hw_alloc_fuse_port u_port (
+  hw_alloc_fuse_port #(
+      .RecoveryReset(RecoveryReset)
+  ) u_port (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (start),
@@ -267,8 +270,10 @@ module hw_alloc_fuse
       // Boot read, one record at a time in record order. A record is
       // classified in the cycle that starts the read of the next.
       FUSE_BOOT_START: begin
-        start   = 1'b1;
-        state_d = FUSE_BOOT_READ;
+        if (port_ready) begin
+          start   = 1'b1;
+          state_d = FUSE_BOOT_READ;
+        end
       end
       FUSE_BOOT_READ: begin
         if (decoded_q) begin

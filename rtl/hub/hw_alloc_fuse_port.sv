@@ -5,7 +5,9 @@
 module hw_alloc_fuse_port
   import hw_pkg::*;
   import hw_reg_pkg::*;
-(
+#(
+    parameter int unsigned RecoveryReset = FuseRecoveryMax
+) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     // Access
@@ -97,8 +99,9 @@ module hw_alloc_fuse_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= PORT_IDLE;
-      count_q          <= '0;
+      // A reset may cut a pulse, so the first access waits out a recovery
+      state_q          <= PORT_RECOVER;
+      count_q          <= CountWidth'(RecoveryReset);
       request_q        <= '0;
       strobe_cycles_q  <= '0;
       recover_cycles_q <= '0;
@@ -130,6 +133,7 @@ module hw_alloc_fuse_port
   // Assertions
   // ==========================================================================
 
+  `HW_ASSERT(FusePortRecoveryReset_A, RecoveryReset >= 1)
   `HW_ASSERT(FusePortStartIdle_A, start_i |-> ready_o)
   `HW_ASSERT(FusePortFieldsStable_A, state_q != PORT_IDLE && state_q != PORT_RECOVER && $past
                                      (state_q != PORT_IDLE) |-> $stable
