@@ -146,10 +146,13 @@ Fuse macro model checks no timing      The testbenches' fuse macro model takes t
                                        and recovery times against the macro's limits, nor weaken a bit
                                        pulsed for less than the minimum time.
 Allocator proofs partly rerun after    The formal harness drives the timed fuse port, with the timing
-the fuse port change                   reset to one-cycle strobes and pulses. Of its tasks only
-                                       ``induct`` was rerun (proved). Programming now waits for program
-                                       on grant or a fuse commit, which the harness's host must write
-                                       first, so the bounded and cover tasks reach relocation later.
+the fuse port change                   reset to one-cycle strobes and pulses. The boot read of 4
+                                       records now takes 8 more cycles, and programming waits for the
+                                       host to set program on grant or start a fuse commit. ``induct``
+                                       and ``induct8`` were rerun and prove. The ``cover`` task reaches
+                                       a grant at step 35 (was 27) and no longer reaches a relocation
+                                       within its depth of 40, so it fails. ``prove`` and ``bmc`` were
+                                       not rerun, and at 28 cycles ``bmc`` no longer reaches a grant.
 Allocator verify failure meeting a     The allocator tests plant fuse faults only while no request is in
 grant is not tested                    flight. A relocation takes the lowest free record in a cycle
                                        without a request, so the record it takes while grants stream in
