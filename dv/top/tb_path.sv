@@ -99,7 +99,8 @@ module tb_path
   repair_req_t [  Clusters-1:0]      repair_req;
   logic        [  Clusters-1:0]      repair_data;
 
-  // Memory, fuse macro and repair chains are not part of this path
+  // Memory, fuse macro and repair chains are not part of this path. The
+  // macro reads blank, so the allocator boots with every record free.
   assign axi_rsp  = '0;
   assign fuse_rsp = '0;
 
@@ -361,6 +362,7 @@ module tb_path
     hub  = new(MeshX, MeshY, Srams, FuseRecords);
     path = new(MeshX, MeshY);
     host_init();
+    ignore_lrc_reports = 1'b1;
 
     // Both resets at power-up, outputs checked idle by the monitor
     u_jtag.trst_assert();

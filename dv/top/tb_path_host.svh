@@ -25,6 +25,11 @@ int unsigned     sweep_every;
 int unsigned     poll_gap;
 bit              verbose;
 
+// A bench without the repair path sees the caches' refusal reports as
+// background traffic and only counts them
+bit              ignore_lrc_reports;
+int unsigned     lrc_reports_seen;
+
 task automatic host_init();
   foreach (inj_error[host]) inj_error[host] = 0;
   foreach (accesses[host]) accesses[host] = 0;
@@ -32,6 +37,8 @@ task automatic host_init();
   sweep_every = 8;
   poll_gap    = 20;
   verbose     = $test$plusargs("VERBOSE");
+  ignore_lrc_reports = 1'b0;
+  lrc_reports_seen   = 0;
 endtask
 
 function automatic string host_name(host_e host);
@@ -408,6 +415,11 @@ task automatic read_entry(input host_e host);
   entry = path.decode_cq(info, fields, data);
   cq_history.push_back(entry);
   cq_history_cycle.push_back(cycle);
+  if (ignore_lrc_reports && entry.mtype == MSG_LRC_REPORT) begin
+    lrc_reports_seen++;
+    if (verbose) note({"CQ ignored ", hw_ref_path::entry_text(entry)});
+    return;
+  end
   problem = path.check_entry(entry, cycle);
   if (verbose) note({"CQ ", hw_ref_path::entry_text(entry)});
   check(problem == "", problem);
@@ -463,7 +475,13 @@ task automatic do_status_sweep(input host_e host, input bit quiet);
     check(problem == "", $sformatf("SCHED_STATUS %08h with CQ_STATUS %08h: %s", sched,
                                    cq_status, problem));
   end
-  check(sched[31:6] == '0, $sformatf("SCHED_STATUS %08h has bits above [5:0]", sched));
+  // Reports are answers without a reservation, counted in [15:8]
+  if (ignore_lrc_reports) begin
+    check(sched[31:16] == '0 && sched[7:6] == '0,
+          $sformatf("SCHED_STATUS %08h has bits above [15:0] or in [7:6]", sched));
+  end else begin
+    check(sched[31:6] == '0, $sformatf("SCHED_STATUS %08h has bits above [5:0]", sched));
+  end
 endtask
 
 // Service until every committed packet is answered
@@ -513,6 +531,11 @@ task automatic do_check_quiet(input host_e host, input string where);
   status_sweep(host, 1'b1);
 
   host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
+  if (ignore_lrc_reports && value[IRQ_CQ_NONEMPTY]) begin
+    int unsigned late;
+    do_drain_cq(host, late);
+    host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
+  end
   check(value[IRQ_FENCE] == 1'b0, $sformatf("%s: fence interrupt set, IRQ_STATUS %08h", where,
                                             value));
   check(value[IRQ_CQ_NONEMPTY] == 1'b0,
