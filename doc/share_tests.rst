@@ -14,7 +14,8 @@ timeout cases of the scheduler (Interface Specification, sections 10.4 and
 Interface Specification and from the reference model (scan scoreboard, March
 engine, hub register model). The RTL bodies are not read.
 
-The testbench contains the following parts:
+The testbench instantiates the top-level harness (Host Access Path
+Top-Level Tests, section 1.1), which contains the following parts:
 
 * hw_top, with the APB host, which makes every access, and the JTAG host,
   which only takes the TAP through its reset at power-up.
@@ -22,24 +23,26 @@ The testbench contains the following parts:
   fabric, with a read latency of 100 cycles.
 * A blank fuse macro model, so the allocator boots every cache empty.
 * For every cluster a power switch and a cluster model with the 16 scan
-  chains and cell models of SRAMs 0 and 1. The repair chain still takes its
-  full length of shifts, and the wrapper of SRAM ``s`` in the model holds the
-  word that the cache shifted for SRAM ``s``.
-* A link monitor on the controller's link into router (0,0), described in
-  section 2.1.
+  chains, a cell model on each of its 64 SRAMs and the whole repair chain.
+
+A link monitor on the controller's link into router (0,0), described in
+section 2.1, and the pin monitors are part of the testbench. The monitors
+take the mesh and hub links from the harness, whose probes are bound to the
+routers' flit and credit ports, so no monitor names a net inside hw_top.
 
 The files of the testbench are listed below.
 
 ============================  =====================================================
 File                          Contents
 ============================  =====================================================
-``tb_share.sv``               Design, hosts, memory, fuse macro, clusters, pin
-                              monitors, watchdog and test selection
+``tb_share.sv``               Harness, pin monitors, watchdog and test selection
 ``tb_share_monitor.sv``       Injection link monitor
 ``tb_share_jobs.svh``         Pattern block, rings, descriptors, job ends, scheduler
                               register helpers and the job step process
 ``tb_share_tests.svh``        Sharing and isolation measurements
 ``tb_share_fence.svh``        Directed fencing cases
+``tb_share_review.svh``       Deficit cap and chain loads behind LRC commands
+                              (design review, R5 and R12)
 ``tb_share.f``                File list, used after ``rtl/hw_top.f``,
                               ``dv/models/macros.f``, ``dv/ref/ref.f``,
                               ``dv/bfm/bfm.f`` and ``dv/models/models.f``
@@ -91,9 +94,8 @@ destination a cluster of the build.
 For the analysis of a missed figure the monitor also counts the idle link
 cycles, those of them in which an open packet's VC had no credit, the idle
 cycles between a tail and the next head and between the head and the tail of
-each packet. The testbench counts the flits handed from the DMA to the
-scheduler and from the scheduler to the controller's network interface, and
-the cycles in which each of these hand-overs was held.
+each packet. While a test asks for it, the monitor also keeps the cluster
+and cycle of every ``SCAN_DATA`` head in link order.
 
 2.2 Figures
 -----------
@@ -190,6 +192,9 @@ Test                     Stimulus and checks
                          patterns on cluster 2 must end OK with the cluster
                          never fenced, while the longest wait between two of
                          its ``SCAN_DATA`` packets exceeds the timeout.
+``fence_slow_axi_1100``  The same at a read latency of 1,100 cycles, where
+                         the wait from the job's ``SCAN_SETUP`` to its first
+                         ``SCAN_DATA`` must exceed the timeout.
 ``fence_mbist_long``     ``PROGRESS_TIMEOUT`` at 1,024. March C- over 1,024 rows
                          of 8 words on cluster 1 (81,920 operations) with a
                          checkerboard run queued behind it. Meanwhile a job
@@ -223,6 +228,26 @@ Test                     Stimulus and checks
                          ``LRC_ENTRY[0]`` the soft row, ``LRC_ENTRY[1]``
                          nothing, and ``ALLOC_ACTIVE`` one record owned. March
                          C- must then pass on the repaired SRAM.
+``fence_lrc_load``       ``PROGRESS_TIMEOUT`` at 1,024. Two ``LRC_CMD`` RELOAD
+                         to cluster 11 back to back, each answered after a
+                         whole load of the 2,560-bit chain. Both must be
+                         answered OK more than two loads after the first
+                         commit, with the cluster never fenced. Then a
+                         RELOAD is outstanding when the host fences the
+                         cluster: it must be FENCED (cause host, every
+                         credit home) before the RELOAD's ``COMPL`` reaches
+                         the controller, and the ``COMPL`` must be OK. After
+                         the release a job must end OK (design review, R5).
+``share_deficit_cap``    Clusters 0, 5, 10 and 15 at weight 1 with jobs of 2
+                         patterns and ``PROGRESS_TIMEOUT`` at 65,535. Once all
+                         stream, the chains of cluster 0 are held for 6,000
+                         cycles, so its job stays backlogged without credits.
+                         In the 4,000 cycles after they run again, cluster 0
+                         must never take two ``SCAN_DATA`` packets with no
+                         packet to another cluster between them, because at
+                         most 8 flits of its deficit are kept when a quantum
+                         of 9 is added. No cluster may be fenced and every
+                         job must end OK (design review, R12).
 ``fence_job_timer``      ``JOB_TIMEOUT`` of 20,000 and a job of 19 patterns on
                          cluster 6. DRAINING must start 20,000 cycles after
                          admission (checked against the ``SCAN_SETUP`` on the

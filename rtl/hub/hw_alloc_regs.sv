@@ -7,12 +7,12 @@ module hw_alloc_regs
   import hw_reg_pkg::*;
   import hw_alloc_pkg::*;
 #(
-    parameter  int unsigned FuseRecords  = 32,
-    parameter  int unsigned Clusters     = 4,
-    parameter  int unsigned StrobeReset  = FuseReadStrobeMax,
-    parameter  int unsigned PulseReset   = FusePulseMax,
+    parameter  int unsigned FuseRecords   = 32,
+    parameter  int unsigned Clusters      = 4,
+    parameter  int unsigned StrobeReset   = FuseReadStrobeMax,
+    parameter  int unsigned PulseReset    = FusePulseMax,
     parameter  int unsigned RecoveryReset = FuseRecoveryMax,
-    localparam int unsigned ClusterIndex = (Clusters > 1) ? $clog2(Clusters) : 1
+    localparam int unsigned ClusterIndex  = (Clusters > 1) ? $clog2(Clusters) : 1
 ) (
     input  logic                                                    clk_i,
     input  logic                                                    rst_ni,
@@ -116,7 +116,7 @@ module hw_alloc_regs
   logic reserve_set;
   logic alloc_error_q;
   logic fuse_done_q;
-  reg_rsp_t rsp_d, rsp_q;
+  logic [RegDataWidth-1:0] read_word;
 
   // ==========================================================================
   // Decode
@@ -153,10 +153,6 @@ module hw_alloc_regs
   assign mapped = sel_status || sel_ctrl || sel_counts || sel_fuse || sel_fuse_ctrl
       || sel_fuse_commit || sel_fuse_timing || sel_fuse_result || sel_setting || sel_active
       || sel_shadow || sel_state;
-
-  // hw_access refuses writes from a host without the lock, and the check is
-  // repeated here so that no write can bypass it
-  assign owner_write = req.valid && req.write && mapped && (req.host == lock_owner_i);
 
   // ==========================================================================
   // Writes
@@ -356,41 +352,48 @@ module hw_alloc_regs
   end
 
   always_comb begin
-    rsp_d       = '0;
-    rsp_d.error = req.valid && (!mapped || (req.write && (req.host != lock_owner_i)) || refused);
+    read_word = '0;
     if (req.valid && !req.write && mapped) begin
       unique case (1'b1)
-        sel_status: rsp_d.rdata = RegDataWidth'(status);
+        sel_status: read_word = RegDataWidth'(status);
         sel_counts:
-        rsp_d.rdata = {
+        read_word = {
           waiting_count_i[ByteCountWidth-1:0],
           stale_count_q,
           lost_count_i[ByteCountWidth-1:0],
           free_count_i[ByteCountWidth-1:0]
         };
         sel_fuse:
-        rsp_d.rdata = RegDataWidth'({retried_count_q, verify_fail_count_q, programmed_count_q});
-        sel_fuse_ctrl: rsp_d.rdata = RegDataWidth'(fuse_ctrl_q);
-        sel_fuse_timing: rsp_d.rdata = RegDataWidth'(fuse_timing_q);
-        sel_fuse_result: rsp_d.rdata = RegDataWidth'(fuse_result_q);
-        sel_setting: rsp_d.rdata = RegDataWidth'(staged_word);
-        sel_active: rsp_d.rdata = RegDataWidth'(active_word);
-        sel_shadow: rsp_d.rdata = RegDataWidth'(shadow_i[record_index]);
-        sel_state: rsp_d.rdata = state_word;
+        read_word = RegDataWidth'({retried_count_q, verify_fail_count_q, programmed_count_q});
+        sel_fuse_ctrl: read_word = RegDataWidth'(fuse_ctrl_q);
+        sel_fuse_timing: read_word = RegDataWidth'(fuse_timing_q);
+        sel_fuse_result: read_word = RegDataWidth'(fuse_result_q);
+        sel_setting: read_word = RegDataWidth'(staged_word);
+        sel_active: read_word = RegDataWidth'(active_word);
+        sel_shadow: read_word = RegDataWidth'(shadow_i[record_index]);
+        sel_state: read_word = state_word;
         default: ;
       endcase
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q <= rsp_d;
-    end
-  end
-
-  assign reg_rsp_o = rsp_q;
+  // hw_access refuses writes from a host without the lock, and the check is
+  // repeated here so that no write can bypass it
+  hw_reg_answer #(
+      .DataWidth(RegDataWidth)
+  ) u_answer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (req.valid),
+      .write_i      (req.write),
+      .host_i       (req.host),
+      .lock_owner_i (lock_owner_i),
+      .mapped_i     (mapped),
+      .refused_i    (refused),
+      .rdata_i      (read_word),
+      .owner_write_o(owner_write),
+      .reg_rsp_o    (reg_rsp_o)
+  );
 
   // ==========================================================================
   // Assertions
@@ -410,6 +413,5 @@ module hw_alloc_regs
       fuse_timing_q.read_strobe != '0 && fuse_timing_q.program_pulse != '0 && fuse_timing_q.recovery >= FuseRecoveryWidth'(FuseRecoveryFloor))
   `HW_ASSERT(AllocRegsFuseReservedZero_A,
              fuse_ctrl_q.zero_hi == '0 && fuse_ctrl_q.zero_lo == '0 && fuse_result_q.zero == '0)
-  `HW_ASSERT_KNOWN(AllocRegsRspKnown_A, reg_rsp_o)
 
 endmodule
