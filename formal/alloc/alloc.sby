@@ -30,7 +30,7 @@ induct: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS --
 induct8: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS -G FuseRecords=8 --top hw_alloc_fv \
 bmc: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_OWNERSHIP -DALLOC_FV_QUOTA -DALLOC_FV_ANSWERS --top hw_alloc_fv \
 cover: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_alloc_fv \
-  hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_secded_enc.sv hw_secded_dec.sv \
+  hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_secded_enc.sv hw_secded_dec.sv hw_reg_answer.sv \
   hw_alloc_pkg.sv hw_alloc_find.sv hw_alloc_store.sv hw_alloc_fuse_port.sv hw_alloc_fuse.sv \
   hw_alloc_dist.sv hw_alloc_pipe.sv hw_alloc_settings.sv hw_alloc_regs.sv hw_alloc.sv \
   hw_alloc_fv.sv
@@ -49,6 +49,7 @@ rtl/pkg/hw_reg_pkg.sv
 rtl/common/hw_fifo.sv
 rtl/common/hw_secded_enc.sv
 rtl/common/hw_secded_dec.sv
+rtl/common/hw_reg_answer.sv
 rtl/hub/hw_alloc_pkg.sv
 rtl/hub/hw_alloc_find.sv
 rtl/hub/hw_alloc_store.sv
