@@ -512,13 +512,18 @@ assertions and by the unit testbench against the reference model.
 
 The unit is linted with Verilator (``-Wall``) and slang and passes the
 synthesis lint for latches, loops and undriven or multiply driven nets, in
-both builds. The top-level tests of the hub in the test list pass with the
-allocator in place.
+both builds. The unit's own tests (``alloc_``) and the top-level repair
+and path tests (``repair_``, ``path_``) pass with the timed fuse port. They
+run with program on grant set and no retry round, so the fuse commit, the
+retry rounds and the timing register are checked by the assertions of
+section 10 only, and the Known Issues list them. Of the other top-level
+tests only ``top_first_cycle``, ``top_fabric_reset``, ``job_reset`` and
+``fence_lrc`` were run after the port change.
 
 The synthesis figures below were measured before the timed fuse port, the
 fuse commit and the retry rounds were added, and have not been measured
-since. Synthesized alone for the large build at the slow ASAP7 corner with 700 ps
-input and output delays, the unit met the 2.78 ns clock with 488 ps to
+since. Synthesized alone for the large build at the slow ASAP7 corner with
+700 ps input and output delays, the unit met the 2.78 ns clock with 488 ps to
 spare. Its longest path runs from the distribution's unsent bitmap through
 the 128-bit find-first, the one-hot shadow select and the endpoint of the
 owner into the RSP queue. The next are the boot classification into the
