@@ -7,10 +7,12 @@ hw_alloc Spare Allocator and Fuses
 
 hw_alloc owns the repair fuse store. It reads every fuse record at boot,
 rebuilds its accounting from them, sends each cluster its records and an
-end-of-boot marker, answers the clusters' spare requests and programs every
-granted record into the fuse macro behind the answer. The rules it follows
-are those of the Interface Specification (sections 3.4, 9.2, 12 and 13) and
-of the Mailbox Protocol document.
+end-of-boot marker and answers the clusters' spare requests. Granted records
+are programmed into the fuse macro behind the answers, either at once
+(program on grant) or when a host writes a fuse commit, and every bit that
+does not read back blown is pulsed again up to a retry limit. The rules it
+follows are those of the Interface Specification (sections 3.4, 9.2, 12 and
+13) and of the Mailbox Protocol document.
 
 A copy of every record (the shadow) is kept in flops, next to a two-bit state
 per record (free, owned, lost or waiting). The free bitmap is decoded from the
@@ -19,8 +21,10 @@ counts records. Per cluster the unit keeps the records owned, the active
 quota and cap, the last sequence number and the stored answer. The total
 unused quota is a counter as well. Requests go through a three-stage
 pipeline that takes one request every cycle. A fuse controller works behind
-it on the records marked waiting, and takes the pipeline's find-first only in
-a cycle in which the allocate stage holds no new request.
+it on the records marked waiting, while program on grant is set or a fuse
+commit runs, and takes the pipeline's find-first only in a cycle in which the
+allocate stage holds no new request. The controller times each macro access
+itself from the fuse timing register.
 
 The unit is split into the modules listed below.
 
@@ -33,11 +37,12 @@ Module                   Contents
                          unused-quota counter, answer packets
 ``hw_alloc_settings``    Settings commit: drain, sum, check and apply
 ``hw_alloc_store``       Record shadow, record states, free, lost and waiting counts
-``hw_alloc_fuse``        Fuse macro access, boot read and classification, programming,
-                         verify and relocation
+``hw_alloc_fuse``        Boot read and classification, fuse commit, programming, retry
+                         rounds, judgement and relocation
+``hw_alloc_fuse_port``   Macro access: setup, strobe or pulse, hold and recovery cycles
 ``hw_alloc_dist``        Boot distribution of owned records and markers
-``hw_alloc_regs``        Register window, staged settings, sticky status, counts and
-                         interrupt events
+``hw_alloc_regs``        Register window, staged settings, fuse control and timing, sticky
+                         status, counts and interrupt events
 ``hw_alloc_find``        Find-first set bit with a log-depth prefix, for any width
 ``hw_alloc_pkg``         Sizes, stage contents and the head and endpoint helpers
 ``hw_secded_enc``        SEC-DED encoder of a record (common piece)
@@ -48,7 +53,10 @@ Module                   Contents
 ========
 
 The parameters are ``MeshX``, ``MeshY``, ``Srams`` and ``FuseRecords``, with
-``Clusters`` their mesh product. ``FuseRecords`` must be a power of two. The
+``Clusters`` their mesh product. ``FuseRecords`` must be a power of two.
+``StrobeReset``, ``PulseReset`` and ``RecoveryReset`` set the reset value of
+``ALLOC_FUSE_TIMING``. They default to the macro's longest times, and only
+the formal harness shortens them. The
 ports are listed below. All are synchronous to ``clk_i``.
 
 ==================  ====  ==================  ==============================================
@@ -65,8 +73,8 @@ Port                Dir   Type                Description
 ``rsp_valid_o``     out   logic               Outbound RSP flit to the allocator NI
 ``rsp_ready_i``     in    logic               NI takes the flit
 ``rsp_flit_o``      out   ``pkt_flit_t``      One-flit packet, head fully formed, from the queue
-``fuse_req_o``      out   ``fuse_req_t``      Fuse macro request, from a flop
-``fuse_rsp_i``      in    ``fuse_rsp_t``      Fuse macro answer
+``fuse_req_o``      out   ``fuse_req_t``      Fuse macro strobe and fields, from flops
+``fuse_rsp_i``      in    ``fuse_rsp_t``      Fuse macro read data
 ``irq_event_o``     out   logic [7:0]         Bits 6 and 7 only, one-cycle pulses from flops
 ==================  ====  ==================  ==============================================
 
@@ -213,10 +221,11 @@ count so far with 28. The shadow receives the corrected record of an owned
 record and the raw record of the others, and the free, lost and owned counts
 are updated as each record is written.
 
-A record takes the macro's read time (the cycles ``req`` is high, the ack
-cycle included) plus two cycles. With ``req`` high for 4 cycles a read, as
-with the unit testbench's fuse model at its default latencies, the boot read
-of the small build takes 193 cycles.
+A record takes the read strobe plus 4 cycles: the start, setup and hold
+cycles of the access (section 7.1), and the cycle in which it is reported
+done. At the reset timing of 63 cycles a record takes 67 cycles, and the
+boot read of the small build about 2,160 with the recovery wait after reset,
+unless a host shortens the strobe while it runs.
 
 6.2 Boot distribution
 ---------------------
@@ -234,12 +243,27 @@ constant grid of the mesh, without a divider.
 7. Fuse controller
 ==================
 
-7.1 States
+7.1 Macro access
+----------------
+
+``hw_alloc_fuse_port`` runs one access at a time through the states IDLE,
+SETUP, STROBE, HOLD and RECOVER. The start of an access loads the fields into
+the request flops with the strobe low and copies the strobe or pulse length
+and the recovery from ``ALLOC_FUSE_TIMING``, so a later write changes only
+the next access. SETUP raises the strobe, STROBE holds it for the loaded
+number of cycles, and HOLD keeps the fields with the strobe low and
+registers ``rdata`` at its end. The access is reported done in the next
+cycle. After a pulse, RECOVER adds cycles until the strobe has been low for
+at least the recovery time by the time the next strobe rises. The next
+access can start in the cycle in which the last one is reported done, so
+the strobe is low for at least 3 cycles between two accesses. The port
+leaves reset in RECOVER with the longest recovery loaded, because the reset
+may have cut a pulse.
+
+7.2 States
 ----------
 
-The fuse controller's state machine is listed below. A request to the macro
-is registered. It is held until the ack, dropped at the ack and raised again
-at the earliest one cycle later.
+The fuse controller's state machine is listed below.
 
 ==============  ============================================================================
 State           Work
@@ -248,39 +272,60 @@ BOOT_START      Starts the read of record 0
 BOOT_READ       Waits for the decoded record, classifies it and starts the next read;
                 after the last record goes to DISTRIBUTE
 DISTRIBUTE      Waits until the boot distribution has ended
-IDLE            Picks the lowest waiting record with a find-first
-LOAD            Copies the record's shadow into the target and the bits to blow, all
-                ones of the target except [24:22]
-BLOW            Blows the lowest bit left, one write request each, then reads the record
-                back. With the data bits done and verified, the bits to blow are
-                [24:22] and the same state blows them in ascending order.
-VERIFY          After the data bits: fails if any bit but [24:22] differs from the
-                target, else loads the marker bits and returns to BLOW. After the
-                markers: the record must classify as owned (rows 1 to 4 of the boot
-                read) with exactly the target record, else it fails.
+IDLE            While program on grant is set or a fuse commit runs, picks the lowest
+                waiting record with a find-first
+LOAD            Copies the record's shadow into the target, the bits to pulse (all ones of
+                the target except [24:22]) and the retry limit, and clears the round count
+BLOW            Pulses the lowest bit left, one access each, then reads the record back
+VERIFY          Waits for the decoded read and decides the next step (section 7.3)
 RELOCATE        Asks the pipeline for a free record and holds the request until the
                 pipeline takes it
 ==============  ============================================================================
 
-A record that verifies is marked owned and counted in ``ALLOC_FUSE[7:0]``. A
-failure is counted in ``ALLOC_FUSE[15:8]`` when it is found. In RELOCATE the
-failed record is marked lost, with the record read back as its shadow, in the
-same cycle in which the pipeline takes the replacement and marks it waiting
-with the target record, so the waiting count never passes through zero in
-between. The pipeline takes the request in a cycle in which S2 holds no new
-request and no commit is in SUM or CHECK. If no record is free, the repair
-stays unprogrammed, ``fuse_no_spare`` is set and the repair's owner keeps its
-count. Interrupt bit 7 is raised when a record ends and no record is left
-waiting.
+7.3 Rounds and judgement
+------------------------
 
-7.2 Programming time
+In the data phase VERIFY compares the record read with the target outside
+[24:22]. A bit blown that the target has clear ends the phase. Bits of the
+target still unblown are loaded as the bits to pulse and BLOW runs again
+while the round count is below the limit, and the round count is
+incremented. When the data bits match, the markers are loaded and the
+marker phase starts. In the marker phase VERIFY pulses the unblown markers
+again in the same way while rounds remain. Every other outcome is judged
+from the boot read's classification of the same read, which the decode
+stage has already made: a record that classifies as owned with exactly the
+target is programmed, and any other fails and goes to RELOCATE.
+
+A programmed record is marked owned and counted in ``ALLOC_FUSE[7:0]``. A
+failure is counted in ``ALLOC_FUSE[15:8]`` when it is found, and a record
+that used a round in ``ALLOC_FUSE[23:16]`` when it ends. In RELOCATE the
+failed record is marked lost, with the record read back as its shadow, in
+the same cycle in which the pipeline takes the replacement and marks it
+waiting, so the waiting count never passes through zero in between. The
+pipeline takes the request in a cycle in which S2 holds no new request and
+no settings commit is in SUM or CHECK. If no record is free, the repair
+stays unprogrammed, ``fuse_no_spare`` is set and the repair's owner keeps its
+count.
+
+7.4 Fuse commit
+---------------
+
+An accepted fuse commit sets the active flag and clears the commit's counts.
+The flag falls in a cycle in which the controller is in IDLE, the waiting
+count is zero and S3 writes no grant, so a grant answered while the commit
+is active is always programmed by it. The end raises interrupt bit 7. Outside
+a commit, bit 7 is raised when a record ends and no record is left waiting.
+The register window refuses a fuse commit before ``boot_done`` or while the
+flag is set, and a timing write while the flag is set.
+
+7.5 Programming time
 --------------------
 
-A record takes one write for each bit of the target that is one outside the
-markers, three marker writes and two reads. Each access takes the macro's
-time plus one cycle, and each read one more for its decode. With ``req`` high
-for 4 cycles a read and 8 a write, a record with 9 ones outside the markers
-took 124 cycles from being marked waiting to being marked owned.
+A record takes one access for each bit of the target that is one outside the
+markers, three marker accesses and two reads, and one access for each bit
+pulsed again and one read for each round. An access takes its strobe or pulse
+plus 3 cycles, a pulse at least the recovery time plus its length, and each
+read 2 more for its decode and decision.
 
 8. Registers and interrupts
 ===========================
@@ -295,22 +340,27 @@ the answer to each access follows the rules below.
 * A write from a host that does not own the lock answers with ``error`` and
   changes nothing.
 * A write to a read-only register is ignored without error, and a read of
-  ``ALLOC_CTRL`` returns zero.
+  ``ALLOC_CTRL`` or ``ALLOC_FUSE_COMMIT`` returns zero.
+* A fuse commit before ``boot_done`` or while one is active, and a write of
+  ``ALLOC_FUSE_TIMING`` while a fuse commit is active or with a zero strobe,
+  a zero pulse or a recovery below 2, answer with ``error`` and change
+  nothing else. The refused fuse commit sets ``fuse_commit_refused``.
 * ``ALLOC_CTRL[1]`` clears the sticky bits. An event in the same cycle sets
   its bit again, and ``reserve_broken`` is set again in the next cycle while
   the free records are below the unused quota.
 
 The interrupt events are registered, so each is one cycle after its cause.
 Bit 6 pulses when ``reserve_broken`` or ``fuse_no_spare`` goes from clear to
-set, and bit 7 as given in section 7.1.
+set, and bit 7 as given in section 7.4.
 
 9. Reset
 ========
 
 ``rst_ni`` clears the shadow, every record state to free, every count, the
-settings, the per-cluster table, the staged settings, the sticky bits, the
-pipeline and the RSP queue, and starts the boot read again. A fuse request in
-flight is dropped at once. The fuse macro keeps its contents.
+settings, the fuse control, timing and commit registers to their reset
+values, the per-cluster table, the staged settings, the sticky bits, the
+pipeline and the RSP queue, and starts the boot read again. A strobe or
+pulse in progress falls at once. The fuse macro keeps its contents.
 
 10. Assertions
 ==============
@@ -336,13 +386,19 @@ Module                   Properties
 ``hw_alloc_store``       A take is one-hot on a free record, S3 writes a taken record,
                          programming ends only on a waiting record, the boot read runs alone,
                          free, waiting and lost counts equal the popcounts of their states
-``hw_alloc_fuse``        Request held with stable fields until its ack and low for a cycle
-                         after, markers blown only after the data bits, record in range,
-                         programming only of a waiting record with a valid target
+``hw_alloc_fuse``        Markers pulsed only in the marker phase and only after the data bits
+                         read back exactly, record in range, programming only of a waiting
+                         record with a valid target, rounds within the limit, a record
+                         started only with program on grant or a fuse commit, a commit only
+                         after boot and ending with nothing waiting, one verdict a record
+``hw_alloc_fuse_port``   Start only when idle, fields stable from setup through hold, strobe
+                         high exactly in its state and after a setup cycle, no empty strobe
 ``hw_alloc_dist``        Message handshake, only owned records sent, owners are clusters of the
                          build
 ``hw_alloc_regs``        One register selected, writes by the owner, requests in the window,
-                         answer known
+                         fuse commit accepted only after boot and outside a commit, timing
+                         frozen during a commit and always legal, reserved bits zero, answer
+                         known
 ``hw_alloc_find``        One-hot result, inside the vector, found flag and index consistent
 ``hw_secded_enc/dec``    Code words of even parity, one verdict, at most one bit corrected
 =======================  ===========================================================================
@@ -356,8 +412,8 @@ caches, an abstract host and an abstract fuse macro:
 
 * Each record of the fuse macro starts, by a free choice made once, blank,
   owned by cluster 0 or 1 with a zero repair, or with one marker bit blown.
-  The macro acks a request in any cycle while it is held, and a write blows
-  its bit or, by a free choice, does not.
+  The allocator's timing resets to a one-cycle strobe and pulse. A pulse
+  blows its bit or, by a free choice, does not.
 * Each cache keeps its sequence number, one outstanding request and the
   answer it accepted last. In any cycle it may send its current request (a
   new one when none is outstanding, else a retry), a late copy of the
@@ -456,11 +512,18 @@ assertions and by the unit testbench against the reference model.
 
 The unit is linted with Verilator (``-Wall``) and slang and passes the
 synthesis lint for latches, loops and undriven or multiply driven nets, in
-both builds. The top-level tests of the hub in the test list pass with the
-allocator in place.
+both builds. The unit's own tests (``alloc_``) and the top-level repair
+and path tests (``repair_``, ``path_``) pass with the timed fuse port. They
+run with program on grant set and no retry round, so the fuse commit, the
+retry rounds and the timing register are checked by the assertions of
+section 10 only, and the Known Issues list them. Of the other top-level
+tests only ``top_first_cycle``, ``top_fabric_reset``, ``job_reset`` and
+``fence_lrc`` were run after the port change.
 
-Synthesized alone for the large build at the slow ASAP7 corner with 700 ps
-input and output delays, the unit met the 2.78 ns clock with 488 ps to
+The synthesis figures below were measured before the timed fuse port, the
+fuse commit and the retry rounds were added, and have not been measured
+since. Synthesized alone for the large build at the slow ASAP7 corner with
+700 ps input and output delays, the unit met the 2.78 ns clock with 488 ps to
 spare. Its longest path runs from the distribution's unsent bitmap through
 the 128-bit find-first, the one-hot shadow select and the endpoint of the
 owner into the RSP queue. The next are the boot classification into the

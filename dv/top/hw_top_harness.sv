@@ -14,8 +14,8 @@ module hw_top_harness
     parameter int unsigned Srams       = SmallSrams,
     parameter int unsigned FuseRecords = SmallRecords,
     parameter int unsigned MaxDefects  = 16,
-    // The fuse macro never answers, so the allocator stays in its boot read
-    // and the caches stay idle
+    // The fuse macro reads blank and programs nothing, so the caches boot
+    // empty and every repair request is refused
     parameter bit          FuseIdle    = 1'b0,
     parameter int unsigned Clusters    = MeshX * MeshY
 ) (
