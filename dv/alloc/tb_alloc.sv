@@ -274,25 +274,27 @@ module tb_alloc
   // Fuse, interrupt and reset monitors
   // ==========================================================================
 
-  // Fuse request cut short by the reset
-  bit             cut_valid;
-  fuse_req_t      cut_req;
-
   alloc_fuse_op_t prog_ops       [$];
-  bit             fuse_open;
-  fuse_req_t      fuse_open_req;
+  logic           strobe_prev;
+  fuse_req_t      strobe_req;
+  int unsigned    strobe_cycles;
   int unsigned    irq_error_seen;
   int unsigned    irq_done_seen;
 
+  // Strobe and pulse lengths seen since the last check, for the timing tests
+  int unsigned    read_strobes   [$];
+  int unsigned    write_pulses   [$];
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      fuse_open <= 1'b0;
+      strobe_prev   <= 1'b0;
+      strobe_cycles <= 0;
       if (req_ready !== 1'b0) fail("req_ready_o high in reset");
       if (rsp_valid !== 1'b0) fail("rsp_valid_o high in reset");
-      if (fuse_req.req !== 1'b0) fail("fuse request in reset");
+      if (fuse_req.strobe !== 1'b0) fail("fuse strobe in reset");
       if (irq_event !== '0) fail("interrupt event in reset");
     end else begin
-      if ($isunknown({req_ready, rsp_valid, fuse_req.req, irq_event}))
+      if ($isunknown({req_ready, rsp_valid, fuse_req.strobe, irq_event}))
         fail("control output unknown");
       if (rsp_valid && $isunknown(rsp_flit)) fail("RSP flit unknown");
       if ((irq_event & ~(NumIrqs'(1) << IRQ_ALLOC_ERROR | NumIrqs'(1) << IRQ_FUSE_DONE)) != 0) begin
@@ -300,12 +302,17 @@ module tb_alloc
       end
       if (irq_event[IRQ_ALLOC_ERROR]) irq_error_seen++;
       if (irq_event[IRQ_FUSE_DONE]) irq_done_seen++;
-      // A request the macro has taken and not yet acknowledged
-      fuse_open     <= fuse_req.req && !fuse_rsp.ack;
-      fuse_open_req <= fuse_req;
-      if (fuse_req.req && fuse_rsp.ack) begin
+
+      // An access is taken when its strobe falls; one cut by a reset is the macro's to report
+      strobe_prev <= fuse_req.strobe;
+      if (fuse_req.strobe) begin
+        strobe_req    <= fuse_req;
+        strobe_cycles <= strobe_prev ? strobe_cycles + 1 : 1;
+      end else if (strobe_prev) begin
         alloc_fuse_op_t op;
-        op = '{fuse_req.write, fuse_req.record, fuse_req.write ? fuse_req.bit_index : 5'd0};
+        op = '{strobe_req.write, strobe_req.record, strobe_req.write ? strobe_req.bit_index : 5'd0};
+        if (strobe_req.write) write_pulses.push_back(strobe_cycles);
+        else read_strobes.push_back(strobe_cycles);
         if (boot_reads < FuseRecords) begin
           if (op.write || 32'(op.record) != boot_reads) begin
             fail($sformatf(
@@ -330,11 +337,18 @@ module tb_alloc
   // One process drives the register bus, and callers hand it their access.
   // A task is copied into every call site by Verilator, so the bus sequence
   // stays in one place and a call site is only a handshake.
+  typedef enum int unsigned {
+    CALL_PLAIN,
+    CALL_SETTINGS,
+    CALL_FUSE,
+    CALL_TIMING
+  } call_e;
+
   logic                           call_write;
   logic        [RegAddrWidth-1:0] call_addr;
   logic        [            31:0] call_wdata;
   host_e                          call_host;
-  bit                             call_commit;
+  call_e                          call_kind;
   bit                             call_commit_ok;
   logic        [            31:0] call_data;
   logic                           call_error;
@@ -342,25 +356,26 @@ module tb_alloc
   int unsigned                    call_done = 0;
 
   task automatic reg_call(logic write, logic [RegAddrWidth-1:0] address, logic [31:0] wdata,
-                          host_e host, bit is_commit);
+                          host_e host, call_e kind);
     wait (call_done == call_seq);
     call_write  = write;
     call_addr   = address;
     call_wdata  = wdata;
     call_host   = host;
-    call_commit = is_commit;
+    call_kind   = kind;
     call_seq++;
     wait (call_done == call_seq);
   endtask
 
   task automatic reg_access(logic write, logic [RegAddrWidth-1:0] address, logic [31:0] wdata,
                             host_e host, output logic [31:0] data, output logic error);
-    reg_call(write, address, wdata, host, 1'b0);
+    reg_call(write, address, wdata, host, CALL_PLAIN);
     data  = call_data;
     error = call_error;
   endtask
 
-  // The model takes a commit at the edge where the unit samples the write
+  // The model takes a commit or a timing write at the edge where the unit
+  // samples the write
   initial begin
     forever begin
       wait (call_seq != call_done);
@@ -372,7 +387,12 @@ module tb_alloc
       reg_req.addr  <= call_addr;
       reg_req.wdata <= call_wdata;
       @(posedge clk_i);
-      if (call_commit) call_commit_ok = model.commit();
+      case (call_kind)
+        CALL_SETTINGS: call_commit_ok = model.commit();
+        CALL_FUSE:     call_commit_ok = model.fuse_commit();
+        CALL_TIMING:   call_commit_ok = model.write_timing(call_wdata);
+        default:       call_commit_ok = 1'b1;
+      endcase
       reg_req <= '0;
       @(posedge clk_i);
       call_data  = reg_rsp.rdata;
@@ -386,6 +406,10 @@ module tb_alloc
     if (address == REG_ALLOC_COUNTS) return "ALLOC_COUNTS";
     if (address == REG_ALLOC_FUSE) return "ALLOC_FUSE";
     if (address == REG_ALLOC_CTRL) return "ALLOC_CTRL";
+    if (address == REG_ALLOC_FUSE_CTRL) return "ALLOC_FUSE_CTRL";
+    if (address == REG_ALLOC_FUSE_COMMIT) return "ALLOC_FUSE_COMMIT";
+    if (address == REG_ALLOC_FUSE_TIMING) return "ALLOC_FUSE_TIMING";
+    if (address == REG_ALLOC_FUSE_RESULT) return "ALLOC_FUSE_RESULT";
     if (address >= REG_ALLOC_STATE)
       return $sformatf("ALLOC_STATE[%0d]", (address - REG_ALLOC_STATE) / 4);
     if (address >= REG_ALLOC_SHADOW)
@@ -501,7 +525,7 @@ module tb_alloc
     bit ok;
     traffic_pause = 1'b1;
     if (need_idle) wait_driver_idle();
-    reg_call(1'b1, REG_ALLOC_CTRL, 32'h1, HOST_APB, 1'b1);
+    reg_call(1'b1, REG_ALLOC_CTRL, 32'h1, HOST_APB, CALL_SETTINGS);
     ok = call_commit_ok;
     if (call_error !== 1'b0) fail("commit write answered error");
     traffic_pause = 1'b0;
@@ -518,6 +542,64 @@ module tb_alloc
   task automatic clear_sticky();
     write_reg(REG_ALLOC_CTRL, 32'h2);
     model.clear_sticky();
+  endtask
+
+  // ==========================================================================
+  // Fuse controls
+  // ==========================================================================
+
+  // Program on grant after every boot, as the first release did, unless a test clears it
+  bit on_grant_after_boot = 1'b1;
+
+  task automatic fuse_ctrl(bit on_grant, int unsigned limit = 0);
+    alloc_fuse_ctrl_t control;
+    control                  = '0;
+    control.program_on_grant = on_grant;
+    control.retry_limit      = RetryLimitWidth'(limit);
+    write_reg(REG_ALLOC_FUSE_CTRL, control);
+    model.write_fuse_ctrl(control);
+  endtask
+
+  // Fuse commit or timing write, with the outcome the model gives checked
+  // against the unit's answer
+  task automatic model_write(call_e kind, logic [RegAddrWidth-1:0] address, logic [31:0] wdata,
+                             int want_ok);
+    reg_call(1'b1, address, wdata, HOST_APB, kind);
+    if (call_error !== !call_commit_ok) begin
+      fail($sformatf(
+           "write of %08h to %s answered error %0b, the model %s it",
+           wdata,
+           reg_name(
+               address
+           ),
+           call_error,
+           call_commit_ok ? "accepts" : "refuses"
+           ));
+    end
+    if (want_ok >= 0 && call_commit_ok != want_ok[0]) begin
+      fail($sformatf(
+           "the model %s the write to %s that the case needs %s",
+           call_commit_ok ? "accepts" : "refuses",
+           reg_name(
+               address
+           ),
+           want_ok ? "accepted" : "refused"
+           ));
+    end
+  endtask
+
+  task automatic fuse_commit(int want_ok = -1);
+    model_write(CALL_FUSE, REG_ALLOC_FUSE_COMMIT, 32'h1, want_ok);
+  endtask
+
+  task automatic fuse_timing(int unsigned strobe, int unsigned pulse, int unsigned recover,
+                             int want_ok = -1);
+    alloc_fuse_timing_t timing;
+    timing               = '0;
+    timing.read_strobe   = ReadStrobeWidth'(strobe);
+    timing.program_pulse = PulseWidth'(pulse);
+    timing.recovery      = RecoveryWidth'(recover);
+    model_write(CALL_TIMING, REG_ALLOC_FUSE_TIMING, timing, want_ok);
   endtask
 
   // ==========================================================================
@@ -641,6 +723,7 @@ module tb_alloc
   endtask
 
   int unsigned irq_error_base;
+  bit          strict_done = 1'b0;
   int unsigned irq_error_cause_base;
   int unsigned irq_done_base;
 
@@ -670,10 +753,19 @@ module tb_alloc
       if (i < want.size() && prog_ops[i] != want[i]) begin
         fail($sformatf("fuse operation %0d: %p, want %p", i, prog_ops[i], want[i]));
       end
-      if (prog_ops[i].write) image.pulse(prog_ops[i].record, prog_ops[i].bit_index);
+      if (prog_ops[i].write)
+        image.pulse(prog_ops[i].record, prog_ops[i].bit_index, model.pulses_good());
     end
-    if (cut_valid && cut_req.write && u_fuse.cut_blows)
-      image.pulse(cut_req.record, cut_req.bit_index);
+    if (u_fuse.cut_valid) begin
+      alloc_fuse_op_t cut;
+      cut = '{1'b1, u_fuse.cut_op.record, u_fuse.cut_op.bit_index};
+      if (prog_ops.size() < want.size() && cut != want[prog_ops.size()]) begin
+        fail($sformatf("pulse cut by the reset: %p, want %p", cut, want[prog_ops.size()]));
+      end
+      image.pulse(cut.record, cut.bit_index,
+                  u_fuse.cut_blows || u_fuse.cut_op.strobe_cycles >= FusePulseMin);
+      u_fuse.clear_cut();
+    end
     prog_ops.delete();
   endtask
 
@@ -688,9 +780,9 @@ module tb_alloc
 
   task automatic assert_reset_op(bit mid_programming);
     @(negedge clk_i);
-    cut_valid = fuse_open;
-    cut_req   = fuse_open_req;
-    rst_ni    = 1'b0;
+    u_fuse.clear_cut();
+    rst_ni = 1'b0;
+    @(negedge clk_i);
     if (mid_programming) take_partial_programming();
     else if (prog_ops.size() != 0) fail("fuse operations not checked before the reset");
     req_queue.delete();
@@ -742,6 +834,7 @@ module tb_alloc
       end
     end
     expect_reg(REG_ALLOC_STATUS, 32'h1, 32'h1);
+    if (on_grant_after_boot) fuse_ctrl(1'b1);
   endtask
 
   task automatic boot_die_op(logic [31:0] raw[]);
@@ -854,9 +947,13 @@ module tb_alloc
   // ==========================================================================
 
   task automatic check_registers_op();
-    expect_reg(REG_ALLOC_STATUS, model.status_word());
+    expect_reg(REG_ALLOC_STATUS, model.status_word(model.waiting_count() != 0));
     expect_reg(REG_ALLOC_COUNTS, model.counts_word());
-    expect_reg(REG_ALLOC_FUSE, model.fuse_word(), 32'h0000_FFFF);
+    expect_reg(REG_ALLOC_FUSE, model.fuse_word());
+    expect_reg(REG_ALLOC_FUSE_CTRL, model.fuse_ctrl_word());
+    expect_reg(REG_ALLOC_FUSE_COMMIT, 32'h0);
+    expect_reg(REG_ALLOC_FUSE_TIMING, model.timing_word());
+    expect_reg(REG_ALLOC_FUSE_RESULT, model.result_word());
     for (int c = 0; c < Clusters; c++) begin
       expect_reg(REG_ALLOC_SETTING + RegAddrWidth'(4 * c), model.setting_word(c), 32'h0000_1F1F);
       expect_reg(REG_ALLOC_ACTIVE + RegAddrWidth'(4 * c), model.active_word(c), 32'h001F_1F1F);
@@ -879,7 +976,10 @@ module tb_alloc
     while (quiet < 3) begin
       read_reg(REG_ALLOC_STATUS, data);
       status = alloc_status_t'(data);
-      if (status.fuse_busy || status.commit_pending || fuse_req.req) quiet = 0;
+      // Waiting records stay waiting outside a commit with program on grant clear
+      if ((status.fuse_busy && (model.program_on_grant || model.commit_active)) ||
+          status.commit_pending || status.fuse_commit_active || fuse_req.strobe)
+        quiet = 0;
       else quiet++;
       repeat (8) @(posedge clk_i);
       polls++;
@@ -922,6 +1022,13 @@ module tb_alloc
     check_contents();
     if (registers) check_registers_op();
 
+    if (strict_done && irq_done_seen != model.done_raises - irq_done_base) begin
+      fail($sformatf(
+           "%0d fuse-done events, the model raises %0d",
+           irq_done_seen,
+           model.done_raises - irq_done_base
+           ));
+    end
     if (model.done_raises > irq_done_base && irq_done_seen == 0) begin
       fail("no fuse-done event after programming");
     end
@@ -1076,6 +1183,7 @@ module tb_alloc
   // ==========================================================================
 
   `include "tb_alloc_tests.svh"
+  `include "tb_alloc_fuse_tests.svh"
 
   // Each test body runs in its own process, so no single coroutine holds them all
   bit test_started = 1'b0;
@@ -1115,6 +1223,16 @@ module tb_alloc
   `TB_ALLOC_TEST(weak_supply)
   `TB_ALLOC_TEST(burst)
   `TB_ALLOC_TEST(random)
+  `TB_ALLOC_TEST(commit_grant)
+  `TB_ALLOC_TEST(commit_relocate)
+  `TB_ALLOC_TEST(commit_reset)
+  `TB_ALLOC_TEST(marker_stuck)
+  `TB_ALLOC_TEST(retry_weak)
+  `TB_ALLOC_TEST(retry_zero)
+  `TB_ALLOC_TEST(short_pulse)
+  `TB_ALLOC_TEST(retry_behind)
+  `TB_ALLOC_TEST(commit_refused)
+  `TB_ALLOC_TEST(timing_refused)
 
   function automatic bit known_test(string name);
     string names[$];
@@ -1143,7 +1261,17 @@ module tb_alloc
         "verify_no_spare",
         "weak_supply",
         "burst",
-        "random"
+        "random",
+        "commit_grant",
+        "commit_relocate",
+        "commit_reset",
+        "marker_stuck",
+        "retry_weak",
+        "retry_zero",
+        "short_pulse",
+        "retry_behind",
+        "commit_refused",
+        "timing_refused"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -1176,7 +1304,6 @@ module tb_alloc
     offer_in_reset   = 1'b0;
     accepted_packets = 0;
     req_stalls       = 0;
-    cut_valid        = 1'b0;
     boot_reads       = 0;
     boot_left        = 0;
     latency_count    = 0;
@@ -1192,6 +1319,8 @@ module tb_alloc
     phase = "end";
     if (u_fuse.protocol_errors != 0)
       fail($sformatf("%0d fuse protocol errors", u_fuse.protocol_errors));
+    if (u_fuse.timing_violations != 0 && !u_fuse.allow_short)
+      fail($sformatf("%0d fuse timing violations", u_fuse.timing_violations));
     $display("alloc latency: %0d answers, worst %0d cycles, mean %0.1f cycles", latency_count,
              latency_worst, (latency_count == 0) ? 0.0 : real'(latency_sum) / latency_count);
     $display("alloc model: %0d grants, refusals %0d %0d %0d %0d (ceiling cap pool none)",

@@ -131,7 +131,7 @@ task automatic test_regs();
   check_registers();
 
   phase = "unmapped";
-  expect_unmapped(12'h810);
+  expect_unmapped(12'h820);
   expect_unmapped(12'h83C);
   if (Clusters < 16) begin
     expect_unmapped(REG_ALLOC_SETTING + RegAddrWidth'(4 * Clusters));
@@ -171,7 +171,6 @@ task automatic test_first_cycle();
   settle();
 
   phase = "reset";
-  u_fuse.set_latency(6, 6);
   assert_reset();
   repeat (3) @(posedge clk_i);
   prepare_boot();
@@ -220,7 +219,6 @@ task automatic test_first_cycle();
   commit();
   lrc_sync();
   request_and_wait(0);
-  u_fuse.set_latency(2, 6);
   settle();
 endtask
 
@@ -396,7 +394,6 @@ task automatic test_boot_wait();
   settle();
 
   phase = "requests during the boot read";
-  u_fuse.set_latency(12, 6);
   assert_reset();
   repeat (3) @(posedge clk_i);
   prepare_boot();
@@ -411,7 +408,6 @@ task automatic test_boot_wait();
   settle();
 
   phase = "requests during the boot distribution";
-  u_fuse.set_latency(1, 6);
   assert_reset();
   repeat (3) @(posedge clk_i);
   prepare_boot();
@@ -427,7 +423,6 @@ task automatic test_boot_wait();
   commit();
   for (int c = 0; c < Clusters; c++) send_new(c, 0);
   drain();
-  u_fuse.set_latency(2, 6);
   settle();
 endtask
 
@@ -1062,7 +1057,7 @@ task automatic test_half_programmed();
       stop      = (step == 0) ? data_bits / 2 : data_bits + step;
       while (prog_ops.size() < stop) @(posedge clk_i);
       @(posedge clk_i);
-      while (!fuse_req.req) @(posedge clk_i);
+      while (!fuse_req.strobe) @(posedge clk_i);
       fabric_reset(4, 1'b1);
 
       // Markers blown: those acknowledged, and the cut one when it blows

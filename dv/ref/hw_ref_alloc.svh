@@ -59,6 +59,7 @@ class hw_ref_fuse_image;
   logic        [31:0] stuck1     [];
   logic        [31:0] weak_mask  [];
   logic        [31:0] weak_hit   [];
+  logic        [31:0] weakened   [];
   int unsigned        pulses;
   int unsigned        loss_pulse;
   bit                 loss_armed;
@@ -70,6 +71,7 @@ class hw_ref_fuse_image;
     stuck1       = new[records];
     weak_mask    = new[records];
     weak_hit     = new[records];
+    weakened     = new[records];
     pulses       = 0;
     blank();
   endfunction
@@ -78,6 +80,7 @@ class hw_ref_fuse_image;
     foreach (blown[r]) begin
       blown[r]    = '0;
       weak_hit[r] = '0;
+      weakened[r] = '0;
     end
     clear_faults();
   endfunction
@@ -99,6 +102,7 @@ class hw_ref_fuse_image;
     twin.stuck1     = stuck1;
     twin.weak_mask  = weak_mask;
     twin.weak_hit   = weak_hit;
+    twin.weakened   = weakened;
     twin.pulses     = pulses;
     twin.loss_pulse = loss_pulse;
     twin.loss_armed = loss_armed;
@@ -109,15 +113,21 @@ class hw_ref_fuse_image;
     return blown[record] | stuck1[record];
   endfunction
 
-  function void pulse(int unsigned record, int unsigned index);
+  // A pulse below the macro's minimum times leaves its bit weak, reading unblown
+  function void pulse(int unsigned record, int unsigned index, bit good = 1'b1);
     pulses++;
     if (loss_armed && pulses >= loss_pulse) return;
     if (stuck0[record][index]) return;
+    if (!good) begin
+      if (!blown[record][index]) weakened[record][index] = 1'b1;
+      return;
+    end
     if (weak_mask[record][index] && !weak_hit[record][index]) begin
       weak_hit[record][index] = 1'b1;
       return;
     end
-    blown[record][index] = 1'b1;
+    blown[record][index]    = 1'b1;
+    weakened[record][index] = 1'b0;
   endfunction
 
 endclass
@@ -163,6 +173,19 @@ class hw_ref_alloc;
   int unsigned                      stale_count;
   int unsigned                      programmed;
   int unsigned                      verify_failures;
+  int unsigned                      retried;
+
+  // Fuse programming controls, fuse commit and its counts
+  bit                               program_on_grant;
+  int unsigned                      retry_limit;
+  int unsigned                      read_strobe;
+  int unsigned                      program_pulse;
+  int unsigned                      recovery;
+  bit                               commit_active;
+  bit                               commit_refused;
+  int unsigned                      result_programmed;
+  int unsigned                      result_retried;
+  int unsigned                      result_relocated;
 
   // Interrupt events: raises are the least the allocator sends, causes the most
   int unsigned                      error_raises;
@@ -238,6 +261,8 @@ class hw_ref_alloc;
     stale_count     = 0;
     programmed      = 0;
     verify_failures = 0;
+    retried         = 0;
+    fuse_controls_reset();
     error_raises    = 0;
     error_causes    = 0;
     done_raises     = 0;
@@ -595,49 +620,150 @@ class hw_ref_alloc;
     reserve_broken  = 1'b0;
     protocol_error  = 1'b0;
     fuse_no_spare   = 1'b0;
+    commit_refused  = 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Fuse controls and the fuse commit
+  // ==========================================================================
+
+  function void fuse_controls_reset();
+    program_on_grant  = 1'b0;
+    retry_limit       = 0;
+    read_strobe       = FuseReadStrobeMax;
+    program_pulse     = FusePulseMax;
+    recovery          = FuseRecoveryMax;
+    commit_active     = 1'b0;
+    commit_refused    = 1'b0;
+    result_programmed = 0;
+    result_retried    = 0;
+    result_relocated  = 0;
+  endfunction
+
+  function void write_fuse_ctrl(logic [31:0] value);
+    alloc_fuse_ctrl_t control;
+    control          = alloc_fuse_ctrl_t'(value);
+    program_on_grant = control.program_on_grant;
+    retry_limit      = control.retry_limit;
+  endfunction
+
+  // Outcome of a timing write: refused during a commit and for zero or too small values
+  function bit write_timing(logic [31:0] value);
+    alloc_fuse_timing_t timing;
+    timing = alloc_fuse_timing_t'(value);
+    if (commit_active || timing.read_strobe == 0 || timing.program_pulse == 0 ||
+        timing.recovery < RecoveryFloor)
+      return 1'b0;
+    read_strobe   = timing.read_strobe;
+    program_pulse = timing.program_pulse;
+    recovery      = timing.recovery;
+    return 1'b1;
+  endfunction
+
+  // Outcome of a write of ALLOC_FUSE_COMMIT with bit 0 set
+  function bit fuse_commit();
+    if (!boot_done || commit_active) begin
+      commit_refused = 1'b1;
+      return 1'b0;
+    end
+    commit_active     = 1'b1;
+    result_programmed = 0;
+    result_retried    = 0;
+    result_relocated  = 0;
+    return 1'b1;
+  endfunction
+
+  // Whether pulses at the current timing meet the macro's minimum times
+  function bit pulses_good();
+    return program_pulse >= FusePulseMin && recovery >= FuseRecoveryMin;
+  endfunction
+
+  static function int unsigned saturate(int unsigned count);
+    return (count < AllocSaturate) ? count + 1 : count;
   endfunction
 
   // ==========================================================================
   // Fuse programming
   // ==========================================================================
 
-  // Expected operations of one record's programming, applied to the image
+  // Expected operations of one record's programming, applied to the image:
+  // data pulses, read-back rounds, marker pulses and marker rounds, then the
+  // boot read's judgement of the last record read
   function bit program_record(hw_ref_fuse_image image, int unsigned record,
-                              ref alloc_fuse_op_t ops[$]);
+                              ref alloc_fuse_op_t ops[$], output bit took_round,
+                              output logic [31:0] seen);
     logic              [31:0] want;
-    logic              [31:0] seen;
+    logic              [31:0] missing;
     logic              [31:0] fixed;
     alloc_ecc_e               ecc;
     alloc_boot_class_e        kind;
+    int unsigned              rounds;
+    int unsigned              limit;
+    bit                       good;
+    bit                       data_done;
 
-    want = target[record];
-    for (int b = 0; b < 32; b++) begin
-      if (want[b] && !AllocMarkerMask[b]) begin
-        image.pulse(record, b);
-        ops.push_back('{1'b1, RecordWidth'(record), 5'(b)});
+    want       = target[record];
+    limit      = retry_limit;
+    good       = pulses_good();
+    rounds     = 0;
+    took_round = 1'b0;
+    data_done  = 1'b0;
+
+    missing    = want & ~AllocMarkerMask;
+    forever begin
+      for (int b = 0; b < 32; b++) begin
+        if (missing[b]) begin
+          image.pulse(record, b, good);
+          ops.push_back('{1'b1, RecordWidth'(record), 5'(b)});
+        end
+      end
+      ops.push_back('{1'b0, RecordWidth'(record), 5'd0});
+      seen = image.read(record);
+      if ((seen & ~want & ~AllocMarkerMask) != 0) break;
+      missing = want & ~seen & ~AllocMarkerMask;
+      if (missing == 0) begin
+        data_done = 1'b1;
+        break;
+      end
+      if (rounds >= limit) break;
+      rounds++;
+    end
+
+    if (data_done) begin
+      missing = AllocMarkerMask;
+      forever begin
+        for (int b = AllocMarkerLow; b < AllocMarkerLow + 3; b++) begin
+          if (missing[b]) begin
+            image.pulse(record, b, good);
+            ops.push_back('{1'b1, RecordWidth'(record), 5'(b)});
+          end
+        end
+        ops.push_back('{1'b0, RecordWidth'(record), 5'd0});
+        seen    = image.read(record);
+        missing = AllocMarkerMask & ~seen;
+        if (missing == 0 || rounds >= limit) break;
+        rounds++;
       end
     end
-    ops.push_back('{1'b0, RecordWidth'(record), 5'd0});
-    seen = image.read(record);
-    if (((seen ^ want) & ~AllocMarkerMask) != 0) return 1'b0;
 
-    for (int b = AllocMarkerLow; b < AllocMarkerLow + 3; b++) begin
-      image.pulse(record, b);
-      ops.push_back('{1'b1, RecordWidth'(record), 5'(b)});
-    end
-    ops.push_back('{1'b0, RecordWidth'(record), 5'd0});
-    seen = image.read(record);
-    kind = classify_alone(seen, fixed, ecc);
+    took_round = rounds != 0;
+    kind       = classify_alone(seen, fixed, ecc);
     return kind == BOOT_OWNED && fixed[RecordDataWidth-1:0] == want[RecordDataWidth-1:0];
   endfunction
 
   // Program every waiting record, lowest first, with relocation after a
-  // failed verify. Valid when no request meets the programming.
+  // failure. Records are programmed only with program on grant set or a fuse
+  // commit running, and a commit ends here. Valid when no request meets the
+  // programming.
   function void program_all(hw_ref_fuse_image image, ref alloc_fuse_op_t ops[$]);
     bit any;
     any = 1'b0;
+    if (!program_on_grant && !commit_active) return;
     forever begin
-      int record;
+      int          record;
+      bit          took_round;
+      bit          ok;
+      logic [31:0] seen;
       record = -1;
       foreach (state[r]) begin
         if (state[r] == RECORD_PENDING) begin
@@ -647,20 +773,28 @@ class hw_ref_alloc;
       end
       if (record < 0) break;
       any = 1'b1;
-      if (program_record(image, record, ops)) begin
+      ok  = program_record(image, record, ops, took_round, seen);
+      if (took_round) begin
+        retried = saturate(retried);
+        if (commit_active) result_retried = saturate(result_retried);
+      end
+      if (ok) begin
         state[record] = RECORD_OWNED;
-        if (programmed < AllocSaturate) programmed++;
+        programmed    = saturate(programmed);
+        if (commit_active) result_programmed = saturate(result_programmed);
       end else begin
         int spare;
         state[record]       = RECORD_LOST;
-        shadow_mask[record] = '0;
-        if (verify_failures < AllocSaturate) verify_failures++;
+        shadow[record]      = seen;
+        shadow_mask[record] = '1;
+        verify_failures     = saturate(verify_failures);
+        if (commit_active) result_relocated = saturate(result_relocated);
         spare = lowest_free();
         if (spare >= 0) begin
           state[spare]       = RECORD_PENDING;
           owner[spare]       = owner[record];
           target[spare]      = target[record];
-          shadow[spare]      = shadow[record];
+          shadow[spare]      = {10'b0, target[record][21:0]};
           shadow_mask[spare] = 32'h003F_FFFF;
         end else begin
           set_fuse_no_spare();
@@ -668,7 +802,12 @@ class hw_ref_alloc;
         if (free_count() < unused_quota()) set_reserve_broken();
       end
     end
-    if (any) done_raises++;
+    if (commit_active) begin
+      commit_active = 1'b0;
+      done_raises++;
+    end else if (any) begin
+      done_raises++;
+    end
   endfunction
 
   // ==========================================================================
@@ -677,7 +816,9 @@ class hw_ref_alloc;
 
   function logic [31:0] status_word(bit fuse_busy = 1'b0, bit commit_pending = 1'b0);
     alloc_status_t status;
-    status                 = '0;
+    status                     = '0;
+    status.fuse_commit_active  = commit_active;
+    status.fuse_commit_refused = commit_refused;
     status.boot_done       = boot_done;
     status.settings_reject = settings_reject;
     status.reserve_broken  = reserve_broken;
@@ -693,7 +834,33 @@ class hw_ref_alloc;
   endfunction
 
   function logic [31:0] fuse_word();
-    return {16'h0, 8'(verify_failures), 8'(programmed)};
+    return {8'h0, 8'(retried), 8'(verify_failures), 8'(programmed)};
+  endfunction
+
+  function logic [31:0] fuse_ctrl_word();
+    alloc_fuse_ctrl_t control;
+    control                  = '0;
+    control.program_on_grant = program_on_grant;
+    control.retry_limit      = RetryLimitWidth'(retry_limit);
+    return control;
+  endfunction
+
+  function logic [31:0] timing_word();
+    alloc_fuse_timing_t timing;
+    timing               = '0;
+    timing.read_strobe   = ReadStrobeWidth'(read_strobe);
+    timing.program_pulse = PulseWidth'(program_pulse);
+    timing.recovery      = RecoveryWidth'(recovery);
+    return timing;
+  endfunction
+
+  function logic [31:0] result_word();
+    alloc_fuse_result_t result;
+    result            = '0;
+    result.programmed = 8'(result_programmed);
+    result.retried    = 8'(result_retried);
+    result.relocated  = 8'(result_relocated);
+    return result;
   endfunction
 
   function logic [31:0] setting_word(int unsigned cluster);

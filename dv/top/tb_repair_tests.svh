@@ -138,7 +138,6 @@ endtask
 
 localparam int unsigned LatencyTarget = 400;
 localparam int unsigned LatencySram   = 1;
-localparam int unsigned SlowFuseRead  = 150;
 
 // Both phases together
 longint unsigned latency_worst = 0;
@@ -195,7 +194,6 @@ task automatic test_latency();
   longint unsigned    start;
 
   wait_alloc_boot();
-  u_fuse.set_latency(SlowFuseRead, 6);
   fabric_reset();
 
   for (int c = 0; c < Clusters; c++) begin
@@ -222,7 +220,6 @@ task automatic test_latency();
     end
   end
   wait_alloc_boot();
-  u_fuse.set_latency(2, 6);
   note($sformatf("last MBIST run ended at cycle %0d, boot done by cycle %0d", last_run_end, cycle));
 
   // Refusals, whose reports may be dropped by a full completion queue

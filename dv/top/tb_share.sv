@@ -488,7 +488,7 @@ module tb_share
     if (!rst_n && !rst_n_q) begin
       if (scan_req !== '0 || sram_req !== '0 || repair_req !== '0 || pready !== 1'b0 ||
           axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 ||
-          axi_req.w_valid !== 1'b0 || fuse_req.req !== 1'b0) begin
+          axi_req.w_valid !== 1'b0 || fuse_req.strobe !== 1'b0) begin
         reset_violations++;
         if (reset_violations == 1) begin
           fail($sformatf("outputs active in reset: scan %0h sram %0h repair %0h pready %b",

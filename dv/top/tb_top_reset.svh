@@ -309,13 +309,13 @@ task automatic test_smoke();
   repeat (4) @(posedge clk);
   check(scan_req == '0 && sram_req == '0 && repair_req == '0, "cluster outputs active in reset");
   check(!axi_req.aw_valid && !axi_req.w_valid && !axi_req.ar_valid, "AXI request in reset");
-  check(fuse_req.req !== 1'b1, "fuse request in reset");
+  check(fuse_req.strobe !== 1'b1, "fuse request in reset");
   check(pready !== 1'b1, "PREADY high in reset");
   #(real'(clk_half_ps) / 1000.0);
   rst_n = 1'b1;
   repeat (8) @(posedge clk);
   check(!$isunknown({pready, pslverr, irq, tdo_oe}), "control output unknown after reset");
-  check(!$isunknown({axi_req.aw_valid, axi_req.w_valid, axi_req.ar_valid, fuse_req.req}),
+  check(!$isunknown({axi_req.aw_valid, axi_req.w_valid, axi_req.ar_valid, fuse_req.strobe}),
         "request valid unknown after reset");
 
   apb_read(REG_ID);
