@@ -261,6 +261,9 @@ class hw_ref_lrc;
   bit               no_entry;
   int unsigned      boot_records;
 
+  // Soft-repair enable, sampled when a result is taken
+  bit               soft_enable;
+
   // Spares of the result being requested, in request order
   repair_t          to_request  [$];
   int               reserved;
@@ -288,6 +291,7 @@ class hw_ref_lrc;
     boot_done    = 1'b0;
     no_entry     = 1'b0;
     boot_records = 0;
+    soft_enable  = 1'b0;
     to_request.delete();
     reserved     = -1;
     verdict      = LRC_VERDICT_NONE;
@@ -349,7 +353,7 @@ class hw_ref_lrc;
     fields.event_code = code;
     fields.seq        = seq;
     fields.sram       = SramWidth'(sram);
-    if (code == LRC_EV_REFUSED) fields.reason = reason;
+    if (code == LRC_EV_REFUSED || code == LRC_EV_SOFT_REFUSED) fields.reason = reason;
     return fields;
   endfunction
 
@@ -376,6 +380,34 @@ class hw_ref_lrc;
       if (result.col_en[k]) to_request.push_back(make_repair(result.sram, REPAIR_COL, k,
                                                              {2'b00, result.col[k]}));
     end
+    if (soft_enable) enter_soft(result.sram);
+  endfunction
+
+  function int unsigned free_entries();
+    return LrcEntries - entries_used();
+  endfunction
+
+  // Soft repair: every chosen spare entered at once, or none when the free
+  // entries do not hold them all
+  function void enter_soft(int unsigned sram);
+    if (free_entries() < to_request.size()) begin
+      no_entry         = 1'b1;
+      unrepaired[sram] = 1'b1;
+      reports.push_back(report(LRC_EV_NO_ENTRY, sram));
+      to_request.delete();
+      return;
+    end
+    while (to_request.size() != 0) begin
+      int entry;
+      entry         = lowest_free();
+      state[entry]  = ENTRY_SOFT_QUEUED;
+      repair[entry] = to_request.pop_front();
+    end
+  endfunction
+
+  function int lowest_soft_queued();
+    foreach (state[i]) if (state[i] == ENTRY_SOFT_QUEUED) return i;
+    return -1;
   endfunction
 
   // Next request of the current result, with its entry reserved; 0 when none
@@ -394,7 +426,12 @@ class hw_ref_lrc;
       number           = seq;
       return 1'b1;
     end
-    return 1'b0;
+    reserved = lowest_soft_queued();
+    if (reserved < 0) return 1'b0;
+    state[reserved] = ENTRY_SOFT_REQUESTED;
+    value           = repair[reserved];
+    number          = seq;
+    return 1'b1;
   endfunction
 
   function void granted();
@@ -404,6 +441,13 @@ class hw_ref_lrc;
   endfunction
 
   function void refused(refuse_reason_e reason);
+    if (state[reserved] == ENTRY_SOFT_REQUESTED) begin
+      reports.push_back(report(LRC_EV_SOFT_REFUSED, repair[reserved].sram, reason));
+      state[reserved] = ENTRY_SOFT_REFUSED;
+      reserved        = -1;
+      seq++;
+      return;
+    end
     unrepaired[repair[reserved].sram] = 1'b1;
     reports.push_back(report(LRC_EV_REFUSED, repair[reserved].sram, reason));
     state[reserved]  = ENTRY_FREE;
@@ -423,7 +467,7 @@ class hw_ref_lrc;
 
   function logic [31:0] entry_word(int unsigned index);
     if (state[index] == ENTRY_FREE) return '0;
-    return {12'b0, 2'(state[index]), 18'(repair[index])};
+    return {11'b0, 3'(state[index]), 18'(repair[index])};
   endfunction
 
   function logic [31:0] last_word();
@@ -446,7 +490,12 @@ class hw_ref_lrc;
     status.seq          = seq;
     status.entries      = 6'(entries_used());
     status.no_entry     = no_entry;
+    status.repair_ready = boot_done;
     return status;
+  endfunction
+
+  static function bit applied(lrc_entry_state_e value);
+    return value != ENTRY_FREE && value != ENTRY_RESERVED;
   endfunction
 
   // Word that a chain load writes into the wrapper of an SRAM
@@ -461,7 +510,7 @@ class hw_ref_lrc;
     end
     foreach (state[i]) begin
       int unsigned k;
-      if (state[i] != ENTRY_GRANTED && state[i] != ENTRY_FUSE) continue;
+      if (!applied(state[i])) continue;
       if (repair[i].sram != SramWidth'(sram)) continue;
       k = repair[i].spare;
       if (repair[i].kind == REPAIR_ROW && !row_set[k]) begin
