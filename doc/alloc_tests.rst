@@ -45,33 +45,45 @@ keeps the Verilator build of each parameter set to about 80 seconds.
 2.2 Fuse macro model
 --------------------
 
-``hw_fuse_model`` in ``dv/models`` implements the digital interface of
-Interface Specification section 3.4. It takes a request on the first edge at
-which ``req`` is high, acknowledges a read after ``ReadLatency`` cycles with
-the record and a write after ``PulseLatency`` cycles, and blows the bit when
-the pulse ends. A blown bit reads as one and a blank record reads zero. The
+``hw_fuse_model`` in ``dv/models`` implements the strobe port of Interface
+Specification section 3.4. It has no handshake. It follows each access
+through its setup cycle, its strobe or pulse and its hold cycle, counts the
+strobe cycles and the cycles the strobe was low before it, and logs the
+access when its hold cycle ends. Read data is driven from the hold cycle of
+a read until the next strobe rises, and random data at every other time. The
 model has no reset, so a reboot inside one simulation reads what was blown
-before. Its parameters and controls are listed below.
+before.
+
+Every access is checked against the macro's times, which are the package
+constants of the specification's table. A strobe that rises without a setup
+cycle, fields that change before the hold cycle has ended, a strobe in reset
+and a record past the last are protocol errors. A read strobe or a pulse
+outside its minimum and maximum, and a strobe that rises less than the
+recovery time after a pulse, are timing violations. Each calls ``$error``
+unless the test has allowed them, in which case they are only counted. A
+pulse below the minimum, or any access after a short recovery, leaves its
+bit weak: the bit reads unblown until a later pulse of good timing blows it,
+and a read after a short recovery or with a short strobe returns random
+data. A pulse cut by a reset blows its bit if it had run for the minimum
+pulse time, and otherwise leaves it weak. The model's parameters and
+controls are listed below.
 
 ====================================  ==================================================
 Parameter or task                     Effect
 ====================================  ==================================================
 ``Records``                           Records of 32 bits
-``ReadLatency``, ``PulseLatency``     Cycles to the ack of a read and of a write (2, 6)
-``CutPulseBlows``                     A pulse cut short by a host reset blows its bit
-``set_latency``, ``set_cut_blows``    The same at run time
+``CutPulseBlows``, ``set_cut_blows``  A pulse cut short by a host reset blows its bit
+``set_allow_short``                   Timing violations are counted, not errors
 ``preload``, ``blank``                Raw record contents, or a new blank die
-``add_stuck0``                        A bit that never blows
-``add_stuck1``                        A bit that always reads one
-``add_weak``                          A bit that blows only at its second pulse
+``add_stuck0``                        A bit that never blows (stuck unblown)
+``add_stuck1``                        A bit that always reads one (stuck blown)
+``add_weak``                          A bit that blows only at its second good pulse
 ``supply_loss``, ``supply_release``   From pulse number n on, no pulse blows anything
-``contents``, ``pulse_count``         Value a read returns, pulses so far
+``contents``, ``weak_bits``           Value a read returns, bits left weak
+``pulse_count``, ``short_pulses``     Pulses so far, pulses below the minimum
+``ops``, ``cut_op``                   Completed accesses with their strobe and low
+                                      times, and the pulse cut by the last reset
 ====================================  ==================================================
-
-Concurrent assertions check that a request stays up with stable fields until
-the edge at which its ack is seen, that it names an existing record and that
-its fields are known. The host reset input only excuses a request withdrawn
-by a reset.
 
 2.3 Reference model
 -------------------
@@ -85,11 +97,26 @@ the grant rule of Mailbox Protocol section 4.1 in its order, with the cap of
 the cluster in row 3, and takes the lowest free record. A commit is checked
 by the rule of Interface Specification section 13.2.
 
-Programming is predicted by ``program_all``, which takes the waiting records
-lowest first, lists every fuse operation of section 12.3, applies them to
-``hw_ref_fuse_image`` (a copy of the fuse store with the same faults as the
-macro model) and relocates a record whose verify failed. The prediction is
-made at a quiet point, when no request meets the programming.
+The model holds the fuse controls of section 13.4: program on grant, the
+retry limit, the timing register and the fuse commit with its counts. A fuse
+commit is refused before the boot has ended and while one is active, and a
+timing write while a commit is active or with a zero strobe, a zero pulse or
+a recovery below 2.
+
+Programming is predicted by ``program_all`` while program on grant is set or
+a fuse commit is active. It takes the waiting records lowest first and lists
+every fuse access of section 12.3: the data pulses, the read-back, a round of
+pulses of the bits still unblown for each retry the limit allows, the marker
+pulses and their rounds. It judges the last record read by the boot table,
+rows 1 to 4, so a record is relocated exactly when the next boot would not
+read it as its target. The accesses are applied to ``hw_ref_fuse_image`` (a
+copy of the fuse store with the same faults as the macro model, and with
+weak bits for pulses below the macro's minimum), and a failed record is
+relocated to the lowest free record. A commit ends when ``program_all``
+returns, with one fuse-done event. The prediction is made at a quiet point,
+when no request meets the programming. A record granted while a commit is
+active is part of that commit, so the tests that send one check that the
+commit is still active after its answer.
 
 2.4 Checks
 ----------
@@ -105,26 +132,32 @@ RSP packets                     Every flit is a one-flit packet equal to the mod
 REQ acceptance                  No packet is taken before the boot read has read every record
 Boot read                       Reads of records 0 to last, one at a time, after every reset
 Fuse operations                 After boot, the exact sequence the model predicts: data pulses in
-                                ascending order, read, markers 22 to 24, read, and relocation
+                                ascending order, read, retry rounds, markers 22 to 24, read,
+                                marker rounds, and relocation
+Fuse timing                     No protocol error and no timing violation of the macro model in
+                                any test but ``short_pulse``
 Fuse contents                   Every record equals the model's image at each quiet point and
                                 before each boot
-Registers                       ``ALLOC_STATUS``, ``ALLOC_COUNTS``, ``ALLOC_FUSE``, every
+Registers                       ``ALLOC_STATUS``, ``ALLOC_COUNTS``, ``ALLOC_FUSE``,
+                                ``ALLOC_FUSE_CTRL``, ``ALLOC_FUSE_COMMIT``,
+                                ``ALLOC_FUSE_TIMING``, ``ALLOC_FUSE_RESULT``, every
                                 ``ALLOC_SETTING``, ``ALLOC_ACTIVE``, ``ALLOC_SHADOW`` and
                                 ``ALLOC_STATE`` at each quiet point
 Interrupt events                Only bits 6 and 7. A fuse-done event after programming and none
-                                without it, an allocator-error event when an error bit is set, and
-                                no more error events than causes
-Reset                           ``req_ready_o``, ``rsp_valid_o``, the fuse request and the events
+                                without it, exactly one for each fuse commit in the commit tests,
+                                an allocator-error event when an error bit is set, and no more
+                                error events than causes
+Reset                           ``req_ready_o``, ``rsp_valid_o``, the fuse strobe and the events
                                 stay low while ``rst_ni`` is low
 Latency                         Cycles from the REQ tail taken to the RSP taken, worst and mean
 ==============================  ==================================================================
 
-A quiet point waits until every answer is out and ``ALLOC_STATUS`` has shown
-neither ``fuse_busy`` nor ``commit_pending`` in three reads. Fields that the
+A quiet point waits until every answer is out and ``ALLOC_STATUS`` has
+shown, in three reads, no fuse commit active, no settings commit pending, and
+no record waiting unless program on grant is clear. Fields that the
 specification leaves open are not compared: reserved bits of
-``ALLOC_SETTING`` and ``ALLOC_ACTIVE``, bits [31:16] of ``ALLOC_FUSE``, the
-answer of a write to a read-only register, and the shadow of a record lost
-after boot. The shadow of a record granted in the current boot is compared
+``ALLOC_SETTING`` and ``ALLOC_ACTIVE`` and the answer of a write to a
+read-only register. The shadow of a record granted in the current boot is compared
 in bits [21:0] only.
 
 3. Tests
@@ -135,7 +168,9 @@ in bits [21:0] only.
 
 The directed tests are listed below. The Mailbox Protocol tests and
 counterexamples are named by their numbers in that document (section 11 and
-section 10.2).
+section 10.2). The tests up to ``burst`` set program on grant after every
+boot, so their records are programmed behind the answers. The tests of fuse
+commit, retry and timing that follow leave it clear, as after reset.
 
 ========================  ================================================  ================================================
 Test                      Drives                                            Checks, on top of section 2.4
@@ -154,7 +189,7 @@ Test                      Drives                                            Chec
                           errors, triple errors                             lost, triple errors as the model decodes them
 ``boot_ceiling``          29 records of one owner, 28 owned at boot         The 29th is lost, the owner is refused with
                                                                             CEILING inside a quota of 28
-``boot_wait``             Requests during a slow boot read and during a     Taken only after the boot, answered after every
+``boot_wait``             Requests during the boot read and during a        Taken only after the boot, answered after every
                           back-pressured boot distribution                  BOOT_END
 ``retry_twice``           Test 3, counterexample 3: a request, then the     One record granted, identical answers, one
                           same packet after its answer and after            record programmed
@@ -194,6 +229,31 @@ Test                      Drives                                            Chec
                           programming, then power back                      next boot and programmed
 ``burst``                 Every cluster sends its next request as soon as   No request of another cluster is held, worst
                           its answer arrives, 40 each                       latency within 400 cycles
+``commit_grant``          Grants without a commit, a fuse commit, grants    No access before the commit, the grants during
+                          answered while it runs, a grant after it, reboot  it programmed by it, the one after it waiting
+                                                                            and blank at the reboot, then committed
+``commit_relocate``       A stuck-at-0 data bit in a commit, then a         Replacements programmed by the same commit,
+                          stuck-at-1 bit followed by a stuck-at-0 bit       relocation counts, exactly one record boots
+``commit_reset``          Grants never committed, then a reset at a         Uncommitted records boot free; after each cut
+                          random access of a commit, three rounds           commit the records boot blank, lost or owned
+``marker_stuck``          One of three markers stuck unblown, two stuck,    One stuck: kept and corrected, not relocated;
+                          one stuck with two retry rounds, reboot           two stuck: relocated; the repair boots from
+                                                                            exactly one record (review finding T2)
+``retry_weak``            Weak data bit and weak marker at a limit of 1,    Programmed after one round, counted once as
+                          two weak bits at 7, a stuck bit at 7              retried; the stuck bit uses all 7 rounds, fails
+``retry_zero``            Weak data bit and weak marker at a limit of 0,    The data bit fails and relocates, the marker is
+                          then with program on grant                        corrected and kept
+``short_pulse``           Accesses at the reset timing, a pulse below the   Boot read at strobe 15; every pulse of the set
+                          macro's minimum on the last free record, reboot,  length, the record fails with no spare and boots
+                          then pulses at the minimum times                  free; its weak bits are blown by good pulses
+``retry_behind``          Every cluster's request and its copy in           One record a request, identical answers, then
+                          consecutive cycles, three rounds, then a commit   one committed record each (review finding T4)
+``commit_refused``        Fuse commits during the boot read, during a       ERROR and ``fuse_commit_refused``, the running
+                          commit, without the lock and with bit 0 clear;    commit unchanged; the empty commit ends within
+                          a commit with nothing waiting                     4 cycles with zero counts and one event
+``timing_refused``        Timing writes of zero or too small values, by     Refused writes change nothing, reserved bits
+                          the host without the lock, and during a commit    read zero, the commit keeps its timing and the
+                                                                            next uses the new one
 ========================  ================================================  ================================================
 
 3.2 Random tests

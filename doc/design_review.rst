@@ -137,3 +137,29 @@ being sunk, an ``LRC_CMD`` to a fenced cluster, a command in a unit's buffer
 at the fence, timeouts lowered below a running count and end events made in
 one cycle. Each is now stated in sections 8.5, 10 and 14 of the
 specification.
+
+5. Review of the third release
+==============================
+
+The fuse commit and in-flight soft repair of the plan were reviewed before
+their specification was written, by a reviewer who had the requirements and
+the plan only. The findings below were fixed in the plan and the
+specification.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+T2   A record failed programming in its marker phase     major     A record is judged by the boot read's own           ``alloc_marker_stuck``,
+     and was relocated, yet the next boot read it                  classification of the last record read, so it is    ``alloc_marker_stuck_large``
+     (marker majority and single-bit correction) as                relocated only when the next boot would not read
+     valid, so the cluster owned two records for one               it as its target.
+     repair.
+T3   A soft repair started a chain reload and the next   major     An MBIST run starts only while the LRC reports      ``repair_soft_rerun``, ``repair_boot_mbist``
+     MBIST run started at once, so the update landed               repair ready (chain loaded, no reload pending, no
+     in mid-March and a second spare was requested. At             repair in progress), and its completion waits for
+     boot, a run before the first load requested                   the reload that its repair caused.
+     records already in the fuse store.
+T4   A retry queued right behind its original read the   major     A request waits in the first stage while a request  ``alloc_retry_behind``, ``alloc_dup_close``
+     cluster's last sequence number before the original            of its cluster is further along the pipeline.
+     wrote it and was granted a second record.
+===  ==================================================  ========  ==================================================  ==============================================
