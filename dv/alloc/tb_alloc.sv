@@ -548,14 +548,15 @@ module tb_alloc
   // Fuse controls
   // ==========================================================================
 
-  // Program on grant after every boot, as the first release did, unless a test clears it
+  // Program on grant at the macro's minimum times after every boot, as the
+  // first release did, unless a test clears it
   bit on_grant_after_boot = 1'b1;
 
   task automatic fuse_ctrl(bit on_grant, int unsigned limit = 0);
     alloc_fuse_ctrl_t control;
     control                  = '0;
     control.program_on_grant = on_grant;
-    control.retry_limit      = RetryLimitWidth'(limit);
+    control.retry_limit      = FuseRetryWidth'(limit);
     write_reg(REG_ALLOC_FUSE_CTRL, control);
     model.write_fuse_ctrl(control);
   endtask
@@ -596,9 +597,9 @@ module tb_alloc
                              int want_ok = -1);
     alloc_fuse_timing_t timing;
     timing               = '0;
-    timing.read_strobe   = ReadStrobeWidth'(strobe);
-    timing.program_pulse = PulseWidth'(pulse);
-    timing.recovery      = RecoveryWidth'(recover);
+    timing.read_strobe   = FuseStrobeWidth'(strobe);
+    timing.program_pulse = FusePulseWidth'(pulse);
+    timing.recovery      = FuseRecoveryWidth'(recover);
     model_write(CALL_TIMING, REG_ALLOC_FUSE_TIMING, timing, want_ok);
   endtask
 
@@ -834,7 +835,10 @@ module tb_alloc
       end
     end
     expect_reg(REG_ALLOC_STATUS, 32'h1, 32'h1);
-    if (on_grant_after_boot) fuse_ctrl(1'b1);
+    if (on_grant_after_boot) begin
+      fuse_timing(FuseReadStrobeMin, FusePulseMin, FuseRecoveryMin, 1);
+      fuse_ctrl(1'b1);
+    end
   endtask
 
   task automatic boot_die_op(logic [31:0] raw[]);

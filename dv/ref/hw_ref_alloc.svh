@@ -652,7 +652,7 @@ class hw_ref_alloc;
     alloc_fuse_timing_t timing;
     timing = alloc_fuse_timing_t'(value);
     if (commit_active || timing.read_strobe == 0 || timing.program_pulse == 0 ||
-        timing.recovery < RecoveryFloor)
+        timing.recovery < FuseRecoveryFloor)
       return 1'b0;
     read_strobe   = timing.read_strobe;
     program_pulse = timing.program_pulse;
@@ -841,16 +841,16 @@ class hw_ref_alloc;
     alloc_fuse_ctrl_t control;
     control                  = '0;
     control.program_on_grant = program_on_grant;
-    control.retry_limit      = RetryLimitWidth'(retry_limit);
+    control.retry_limit      = FuseRetryWidth'(retry_limit);
     return control;
   endfunction
 
   function logic [31:0] timing_word();
     alloc_fuse_timing_t timing;
     timing               = '0;
-    timing.read_strobe   = ReadStrobeWidth'(read_strobe);
-    timing.program_pulse = PulseWidth'(program_pulse);
-    timing.recovery      = RecoveryWidth'(recovery);
+    timing.read_strobe   = FuseStrobeWidth'(read_strobe);
+    timing.program_pulse = FusePulseWidth'(program_pulse);
+    timing.recovery      = FuseRecoveryWidth'(recovery);
     return timing;
   endfunction
 
