@@ -1323,8 +1323,8 @@ module tb_alloc
     phase = "end";
     if (u_fuse.protocol_errors != 0)
       fail($sformatf("%0d fuse protocol errors", u_fuse.protocol_errors));
-    if (u_fuse.timing_violations != 0 && !u_fuse.allow_short)
-      fail($sformatf("%0d fuse timing violations", u_fuse.timing_violations));
+    if (u_fuse.timing_errors != 0)
+      fail($sformatf("%0d fuse timing violations not allowed", u_fuse.timing_errors));
     $display("alloc latency: %0d answers, worst %0d cycles, mean %0.1f cycles", latency_count,
              latency_worst, (latency_count == 0) ? 0.0 : real'(latency_sum) / latency_count);
     $display("alloc model: %0d grants, refusals %0d %0d %0d %0d (ceiling cap pool none)",

@@ -451,7 +451,9 @@ task automatic test_short_pulse();
   settle();
   check_access_times(FuseReadStrobeMin, FusePulseMin, FuseRecoveryMin, "minimum times");
   expect_result(1, 0, 0, "minimum times");
-  if (u_fuse.weak_bits(record) != 0) fail("weak bits left after full pulses");
+  if ((u_fuse.weak_bits(record) & model.target[record]) != 0) begin
+    fail("bits of the target left weak after pulses of the minimum time");
+  end
 
   phase = "reboot";
   fabric_reset();

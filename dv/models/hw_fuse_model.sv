@@ -45,6 +45,7 @@ module hw_fuse_model
   bit                 loss_armed;
   int unsigned        protocol_errors;
   int unsigned        timing_violations;
+  int unsigned        timing_errors;
   int unsigned        short_pulses;
   bit                 allow_short;
   bit                 cut_blows;
@@ -62,6 +63,7 @@ module hw_fuse_model
     loss_pulse        = 0;
     protocol_errors   = 0;
     timing_violations = 0;
+    timing_errors     = 0;
     short_pulses      = 0;
     allow_short       = 1'b0;
     cut_blows         = CutPulseBlows;
@@ -181,6 +183,7 @@ module hw_fuse_model
   function automatic void violation(string what);
     timing_violations++;
     if (!allow_short) begin
+      timing_errors++;
       $error("fuse model: %s", what);
     end
   endfunction
