@@ -424,6 +424,7 @@ module tb_repair
   `include "tb_repair_host.svh"
   `include "tb_repair_tests.svh"
   `include "tb_repair_cases.svh"
+  `include "tb_repair_soft.svh"
 
   // ==========================================================================
   // Test selection
@@ -486,6 +487,11 @@ module tb_repair
       if (selected("mbist_abort")) test_mbist_abort();
       if (selected("retry_cross")) test_retry_cross();
       if (selected("first_shift")) test_first_shift();
+      if (selected("soft_rerun")) test_soft_rerun();
+      if (selected("soft_refuse")) test_soft_refuse();
+      if (selected("soft_full")) test_soft_full();
+      if (selected("boot_mbist")) test_boot_mbist();
+      if (selected("service")) test_service();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
@@ -498,8 +504,9 @@ module tb_repair
                       cluster_chain_errors[c], cluster_chain_error[c]));
     end
     check(path.unexpected == 0, $sformatf("%0d unexpected completion entries", path.unexpected));
-    check(u_fuse.protocol_errors == 0,
-          $sformatf("%0d fuse interface protocol errors", u_fuse.protocol_errors));
+    check(u_fuse.protocol_errors == 0 && u_fuse.timing_errors == 0,
+          $sformatf("%0d fuse interface protocol errors, %0d timing violations",
+                    u_fuse.protocol_errors, u_fuse.timing_errors));
     if (u_jtag.protocol_errors != 0 || u_apb.timeouts != 0) begin
       fail($sformatf("%0d JTAG protocol errors, %0d APB time-outs", u_jtag.protocol_errors,
                      u_apb.timeouts));

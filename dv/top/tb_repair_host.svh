@@ -940,8 +940,9 @@ endtask
 task automatic do_check_alloc_registers(input host_e host, input string where);
   logic [31:0] value;
   host_read(host, REG_ALLOC_STATUS, value, "ALLOC_STATUS");
-  check(value == alloc.status_word(), $sformatf("%s: ALLOC_STATUS %08h, expected %08h", where,
-                                                value, alloc.status_word()));
+  check(value == alloc.status_word(alloc.waiting_count() != 0),
+        $sformatf("%s: ALLOC_STATUS %08h, expected %08h", where, value,
+                  alloc.status_word(alloc.waiting_count() != 0)));
   host_read(host, REG_ALLOC_COUNTS, value, "ALLOC_COUNTS");
   check(value == alloc.counts_word(), $sformatf("%s: ALLOC_COUNTS %08h, expected %08h", where,
                                                 value, alloc.counts_word()));

@@ -72,6 +72,7 @@ task automatic test_soft_rerun();
   sram    = 1;
 
   bring_up(1'b1, 2, 0);
+  set_program_on_grant(HOST_APB, 1'b0);
   set_soft_enable(HOST_APB, cluster, 1'b1);
   plant_cell(cluster, sram, 7, 3, 17);
   run_and_rerun(HOST_APB, cluster, sram, 4, 2);
@@ -102,7 +103,7 @@ task automatic test_soft_refuse();
   // Settings at zero, so every request is refused
   bring_up(1'b0);
   set_soft_enable(HOST_APB, cluster, 1'b1);
-  plant_cell(cluster, sram, 9, 5, 2);
+  plant_cell(cluster, sram, 9, 3, 2);
   run_and_rerun(HOST_APB, cluster, sram, 4, 2);
   check(lrc[cluster].state[0] == ENTRY_SOFT_REFUSED && !lrc[cluster].unrepaired[sram],
         $sformatf("cluster %0d: the model holds%s, the case needs one soft refused entry", cluster,
@@ -229,6 +230,7 @@ task automatic test_service();
   sram           = 1;
 
   bring_up(1'b1, 2, 1);
+  set_program_on_grant(HOST_APB, 1'b0);
   plant_row(first_cluster, sram, 5, 1, 3);
   plant_cell(second_cluster, sram, 7, 3, 17);
   repair_run(HOST_APB, first_cluster, sram, 5, 2);
