@@ -100,11 +100,6 @@ testbenches take up to two minutes     section 2.1), and about 250 s for the lar
                                        through the processes described there. Verilator copies a task
                                        into every call, so a testbench that calls the models' tasks
                                        directly from many places builds for tens of minutes.
-Top-level testbenches model few SRAMs  ``tb_path`` instantiates at most 10 SRAM models per cluster, so
-                                       ``path_large_smoke`` tests SRAM 9 rather than 63. The large
-                                       build of ``tb_repair`` gives a cell model only to SRAM 1 of each
-                                       cluster and SRAM 63 of cluster 15. Every SRAM wrapper's repair
-                                       register is modelled on the chain.
 RAM wrapper's 128x64 macro path is    ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
 not simulated                          macro, whose model (dv/models) runs in every top-level test. Its
                                        128x64 mapping is used by no unit and has no model or test.
@@ -119,32 +114,19 @@ Idle-slot pacing with few clusters     With 4 clusters in the scheduler's own sm
                                        first packet after a slot but cannot yet send it. The top-level
                                        measurement with 8 clusters (``share_isolation``) is within 1%.
                                        A closed-loop rule was tried outside the product and is not in.
-Review findings without a test         R4 (reads with no slot beside a full event queue), R5 (a long
-                                       chain load behind an LRC command), R8 (a cluster off at reset
-                                       with a ready job), R10 (a late log error of an ended job) and
-                                       R12 (the deficit cap) of the design review are met by the rules
-                                       and assertions only.
+Review tests observe from outside     ``job_slots_full`` infers the full job event queue from the answer
+                                       reservations of chains of one cell, and reads the staging slots
+                                       by polling ``PDMA_STATUS``, so a descriptor read counts as behind
+                                       full staging only between two samples that both show 32 slots.
+                                       ``share_deficit_cap`` takes the other three clusters to be
+                                       eligible at every visit. None of the tests of R4, R5, R8, R10 and
+                                       R12 has been run against a design with the finding's fault
+                                       planted.
 Log records dropped under slow writes  Failing results wait for the AXI write channel in a buffer of 8
                                        and are dropped, counted and given sequence numbers when it is
                                        full, so a slow memory can cost log records.
 A cluster off at reset is not fenced   Power that is low from reset fences a cluster only once a job is
 until a job is ready                   ready for it. Until then its NI answers commands ABORTED.
-Top-level harnesses are repeated       ``tb_top``, ``tb_path``, ``tb_repair``, ``tb_job`` and
-                                       ``tb_share`` each instantiate hw_top with its host, memory and
-                                       cluster models. One shared harness could serve them.
-``tb_share`` observes internal nets    The link monitor reads hw_top's mesh and hub link nets and the
-                                       hub's hand-over signals by hierarchical names, so a rename
-                                       inside hw_top or hw_hub breaks the testbench.
-Fuse commit, timing and retry have no  The allocator and repair tests run with program on grant set, at
-tests of their own                     the macro's minimum times and with no retry round. The fuse
-                                       commit, its refusals and counts, the timing register, retry
-                                       rounds and the judgement of a record with one or two marker bits
-                                       stuck (design review T2) are checked by assertions only. The
-                                       reference model does not model the fuse commit.
-Fuse macro model checks no timing      The testbenches' fuse macro model takes the strobe as the block
-                                       drives it. It does not yet check the setup, hold, strobe, pulse
-                                       and recovery times against the macro's limits, nor weaken a bit
-                                       pulsed for less than the minimum time.
 Allocator proofs partly rerun after    The formal harness drives the timed fuse port, with the timing
 the fuse port change                   reset to one-cycle strobes and pulses. The boot read of 4
                                        records now takes 8 more cycles, and programming waits for the

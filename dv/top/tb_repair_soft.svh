@@ -56,7 +56,7 @@ task automatic preload_records(input int unsigned cluster, input int unsigned co
     value  = hw_ref_lrc::make_repair(2 + r / 4, ((r % 4) < 2) ? REPAIR_ROW : REPAIR_COL, r % 2,
                                      3 + r);
     record = hw_ref_alloc::make_record(cluster, value);
-    u_fuse.preload(r, record);
+    u_harness.u_fuse.preload(r, record);
     image.blown[r] = record;
   end
 endtask
@@ -240,7 +240,7 @@ task automatic test_service();
   check_state(HOST_APB, "with the grants waiting");
   pass_run(HOST_APB, first_cluster, sram, 5, 2);
   pass_run(HOST_APB, second_cluster, sram, 4, 2);
-  check(u_fuse.ops.size() == 0, "fuse accesses before the commit");
+  check(u_harness.u_fuse.ops.size() == 0, "fuse accesses before the commit");
 
   start_fuse_commit(HOST_APB);
   wait_fuse(HOST_APB);

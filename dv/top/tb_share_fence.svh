@@ -229,7 +229,7 @@ task automatic test_fence_hung_polled();
       if (stop_at == 0 && cycle - start >= 3 * Period) begin
         cluster_op(Cluster, CL_OP_SCAN_HOLD, 1);
         cluster_settle();
-        stop_at   = hold_cycle[Cluster];
+        stop_at   = u_harness.hold_cycle[Cluster];
         next_poll = stop_at;
         note($sformatf("cluster %0d chains hold ready low from cycle %0d", Cluster, stop_at));
       end
@@ -283,27 +283,37 @@ endtask
 // Pattern data held back by slow reads
 // ============================================================================
 
-task automatic test_fence_slow_axi();
+// The scan host must wait longer than the timeout with its credits home,
+// between two SCAN_DATA packets or, with a shorter latency, before the first
+task automatic test_fence_slow_axi(input int unsigned latency, input bit between_packets);
   localparam int unsigned Cluster = 2;
-  // Half as long again as the shortest progress timeout, so that the scan
-  // host waits for data longer than any timeout it may have
-  localparam int unsigned Latency = MinProgressTimeout * 3 / 2;
-  share_job_t  job;
-  logic [31:0] value;
-  bit          ended;
+  share_job_t      job;
+  logic [31:0]     value;
+  longint unsigned first_wait;
+  bit              ended;
 
   fence_setup();
   set_progress_timeout(MinProgressTimeout);
-  mem_latency(Latency);
+  mem_latency(latency);
   job = make_job(Cluster, 2);
   start_job(job);
   wait_job_end(job, 300_000, ended);
   if (ended) check_job_end(job, STATUS_OK, "slow reads");
-  $display("MEASURE longest wait for pattern data cluster %0d = %0d cycles between SCAN_DATA packets, PROGRESS_TIMEOUT %0d, read latency %0d",
-           Cluster, u_link.max_data_gap[Cluster], MinProgressTimeout, Latency);
-  check(u_link.max_data_gap[Cluster] > MinProgressTimeout,
-        $sformatf("longest wait for data %0d cycles, not past the timeout",
-                  u_link.max_data_gap[Cluster]));
+
+  // The wait from the SCAN_SETUP to the first SCAN_DATA, and the longest
+  // between two SCAN_DATA packets. Every SCAN credit is home while the scan
+  // host waits, so its timer does not run.
+  first_wait = u_link.first_data[Cluster] - u_link.last_setup[Cluster];
+  $display("MEASURE longest wait for pattern data cluster %0d = %0d cycles between SCAN_DATA packets, %0d from the SCAN_SETUP to the first, PROGRESS_TIMEOUT %0d, read latency %0d",
+           Cluster, u_link.max_data_gap[Cluster], first_wait, MinProgressTimeout, latency);
+  if (between_packets) begin
+    check(u_link.max_data_gap[Cluster] > MinProgressTimeout,
+          $sformatf("longest wait for data %0d cycles, not past the timeout",
+                    u_link.max_data_gap[Cluster]));
+  end else begin
+    check(first_wait > MinProgressTimeout,
+          $sformatf("wait for the first data %0d cycles, not past the timeout", first_wait));
+  end
   check(fence_rises[Cluster] == 0, $sformatf("cluster %0d fenced while it waited for data",
                                              Cluster));
   host_read(HOST_APB, REG_FENCE_STATUS, value, "FENCE_STATUS");
@@ -423,7 +433,7 @@ task automatic test_fence_release();
   host_write(HOST_APB, cl_reg(REG_CL_CTRL, Cluster), 32'h1, "release while off");
   repeat (2_000) @(posedge clk);
   read_cl_ctrl(Cluster, ctrl);
-  check(ctrl.state == FENCE_FENCED && ctrl.pending && u_dut.fence[Cluster] === 1'b1,
+  check(ctrl.state == FENCE_FENCED && ctrl.pending && fence[Cluster] === 1'b1,
         $sformatf("CL_CTRL %08h with power off and a release written, expected FENCED and pending",
                   ctrl));
 
@@ -431,8 +441,8 @@ task automatic test_fence_release();
   power_up(Cluster);
   up_at = cycle;
   start = cycle;
-  while (u_dut.fence[Cluster] === 1'b1 && cycle - start < 40_000) @(posedge clk);
-  check(u_dut.fence[Cluster] !== 1'b1, "fence held 40,000 cycles after power returned");
+  while (fence[Cluster] === 1'b1 && cycle - start < 40_000) @(posedge clk);
+  check(fence[Cluster] !== 1'b1, "fence held 40,000 cycles after power returned");
   repeat (2) @(posedge clk);
   $display("MEASURE release after power good cluster %0d = %0d cycles, chain loaded after %0d, repair chain %0d bits",
            Cluster, fence_fall[Cluster] - up_at, loaded_rise[Cluster] - up_at,
@@ -626,11 +636,11 @@ task automatic test_fence_lrc();
   want.row0_en = 1'b1;
   want.row0    = RowWidth'(Row);
   start = cycle;
-  while (cluster_repair[Cluster][Sram] != want && cycle - start < 20_000) @(posedge clk);
-  check(cluster_repair[Cluster][Sram] == want,
+  while (u_harness.repair_words[Cluster][Sram] != want && cycle - start < 20_000) @(posedge clk);
+  check(u_harness.repair_words[Cluster][Sram] == want,
         $sformatf("SRAM %0d repair word %010h while fenced, expected %010h", Sram,
-                  cluster_repair[Cluster][Sram], want));
-  check(u_dut.fence[Cluster] === 1'b1, "fence fell before the release");
+                  u_harness.repair_words[Cluster][Sram], want));
+  check(fence[Cluster] === 1'b1, "fence fell before the release");
 
   // Released: one soft entry, owned once by the allocator
   release_fence(Cluster, "request outstanding");
