@@ -243,7 +243,7 @@ Test                      Drives                                            Chec
                           two weak bits at 7, a stuck bit at 7              retried; the stuck bit uses all 7 rounds, fails
 ``retry_zero``            Weak data bit and weak marker at a limit of 0,    The data bit fails and relocates, the marker is
                           then with program on grant                        corrected and kept
-``short_pulse``           Accesses at the reset timing, a pulse below the   Boot read at strobe 15; every pulse of the set
+``short_pulse``           Accesses at the reset timing, a pulse below the   Boot read at strobe 63; every pulse of the set
                           macro's minimum on the last free record, reboot,  length, the record fails with no spare and boots
                           then pulses at the minimum times                  free; its weak bits are blown by good pulses
 ``retry_behind``          Every cluster's request and its copy in           One record a request, identical answers, then
@@ -279,7 +279,12 @@ The results of the last run are given below, in the team's simulator
 (``make test-team ONLY=alloc_``) and in Verilator (``make test-verilator
 ONLY=alloc_``). Every test passed in both. A test fails on any failed check
 of the testbench, and on any assertion of the RTL that fails, in either
-simulator.
+simulator. In one earlier run of the team's simulator, made while the
+machine ran at a load of about 80 on 8 cores, ``alloc_burst`` ended without
+a result line and counted as failed. It passed alone and in the full run
+above, and the cause was not found. The Verilator builds of that run took
+561 s (small build) and 526 s (large build), almost all of it C++
+compilation at that load.
 
 ================================  ===========  ===========
 Test                              Team         Verilator
@@ -323,6 +328,19 @@ Test                              Team         Verilator
 ``alloc_weak_supply_large``       pass         pass
 ``alloc_burst_large``             pass         pass
 ``alloc_random_large``            pass         pass
+``alloc_commit_grant``            pass         pass
+``alloc_commit_relocate``         pass         pass
+``alloc_commit_reset``            pass         pass
+``alloc_marker_stuck``            pass         pass
+``alloc_retry_weak``              pass         pass
+``alloc_retry_zero``              pass         pass
+``alloc_short_pulse``             pass         pass
+``alloc_retry_behind``            pass         pass
+``alloc_commit_refused``          pass         pass
+``alloc_timing_refused``          pass         pass
+``alloc_commit_grant_large``      pass         pass
+``alloc_marker_stuck_large``      pass         pass
+``alloc_short_pulse_large``       pass         pass
 ================================  ===========  ===========
 
 4.2 Answer latency

@@ -171,10 +171,12 @@ They are listed below.
 ===========================  ======  ===========================================================
 Test                         Build   Stimulus and checks
 ===========================  ======  ===========================================================
-``repair_boot_small``,       small,  State checked after the first boot. Over JTAG: settings
-``repair_boot_large``        large   of quota 2 and cap 1, MBIST on SRAM 1 of cluster 1 (one
-                                     word with three stuck bits and three stuck cells of one
-                                     column, so a row and a column spare) and on the last
+``repair_boot_small``,       small,  Wafer-sort flow. State checked after the first boot.
+``repair_boot_large``        large   Over JTAG: settings of quota 2 and cap 1 with program on
+                                     grant and the macro's minimum times, MBIST on SRAM 1 of
+                                     cluster 1 (one word with three stuck bits and three
+                                     stuck cells of one column, so a row and a column
+                                     spare) and on the last
                                      SRAM of the last cluster (one cell, a row spare from the
                                      search). Three grants, programming, state check. Both
                                      runs again over JTAG pass and make no request. Fabric
@@ -233,6 +235,40 @@ Test                         Build   Stimulus and checks
                                      load within 16 cycles of ``rst_ni`` rising, each load is
                                      exactly one chain length, and the boot restores the
                                      repair.
+``repair_soft_rerun``,       small,  Settings of quota 2, program on grant clear, soft-repair
+``repair_soft_rerun_large``  large   enable set in cluster 1. A run of SRAM 1 with one stuck
+                                     cell and a rerun of the same SRAM are sent back to back.
+                                     The first run's repair is entered as a soft entry and
+                                     requested, and the rerun waits for the chain load and
+                                     passes. One entry, granted, no other request. The record
+                                     waits until a fuse commit programs it. Design review T3.
+``repair_soft_refuse``,      small,  Settings at zero, enable set in the last cluster. The
+``repair_soft_refuse_large`` large   soft entry for a cell of the last SRAM is refused with
+                                     CAP and stays soft refused, with report SOFT_REFUSED and
+                                     the SRAM not marked. The rerun and a later run pass.
+                                     After a fabric reset the entry is gone, the run fails
+                                     again, and with the enable clear after reset its request
+                                     is refused and the SRAM marked.
+``repair_soft_full``,        small,  28 fuse records of the last cluster, on SRAMs without a
+``repair_soft_full_large``   large   cell model, loaded at boot. With the enable set, two
+                                     rows and two cells of SRAM 1 fill the last four entries
+                                     as soft entries (refused with CEILING) and the rerun
+                                     passes. A cell of the last SRAM then finds no free
+                                     entry: NO_ENTRY, SRAM marked, no request.
+``repair_boot_mbist``,       small,  Wafer sort with program on grant: SRAM 1 of cluster 1 is
+``repair_boot_mbist_large``  large   repaired and its record programmed. The cluster is
+                                     switched off across a fabric reset and on again after
+                                     it, so its first chain load runs before its cache holds
+                                     the record. A run of the SRAM sent during the boot read
+                                     waits for the boot's load, passes and makes no request.
+                                     Design review T3.
+``repair_service``,          small,  Program on grant clear: a row of SRAM 1 in cluster 0 and
+``repair_service_large``     large   a cell of SRAM 1 in the last cluster are granted and
+                                     wait with no fuse access, and their reruns pass on the
+                                     granted entries. A fuse commit programs both (fuse
+                                     operations, ``ALLOC_FUSE_RESULT``, interrupt bit 7).
+                                     After a fabric reset the records return as fuse-loaded
+                                     entries and both SRAMs pass with no request.
 ===========================  ======  ===========================================================
 
 5. Answer times
@@ -247,10 +283,11 @@ which the matching ``SPARE_GRANT`` or ``SPARE_REFUSE`` reaches the cache
 
 In ``repair_latency_large`` every cluster runs March C- on an SRAM whose
 defects force two spare rows and two spare columns, so each cache sends four
-requests, each as soon as the previous one is answered. The fuse macro
-answers reads after 150 cycles during this boot, so the runs of all 16
-clusters end while the boot read still holds every cache. When the boot
-distribution ends, all caches start requesting together. With the settings
+requests, each as soon as the previous one is answered. The runs are sent
+during the boot read. Each waits in its MBIST until its cache reports repair
+ready, which comes with the chain load that every cache starts when the boot
+distribution ends, so the 16 runs start, end and request within a few cycles
+of each other. With the settings
 at zero all 64 requests are refused. After a commit
 of quota 4 the runs are repeated and all 64 are granted, with fuse
 programming running behind the answers.

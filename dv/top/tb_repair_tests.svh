@@ -179,9 +179,9 @@ task automatic latency_report(input string phase, input int unsigned expected);
 endtask
 
 // Every cluster tests an SRAM that needs two spare rows and two spare columns.
-// A slow boot read holds every cache's boot while the runs end, so the
-// analyses wait and all caches start requesting within a few cycles of each
-// other. With the settings at zero every request is refused. After a commit
+// The runs are sent during the boot read and wait for the chain load that
+// follows the boot, which every cache starts in the same few cycles, so all
+// caches start requesting within a few cycles of each other. With the settings at zero every request is refused. After a commit
 // the runs are repeated and every request is granted.
 task automatic test_latency();
   hw_path_packet      packet;
@@ -208,11 +208,12 @@ task automatic test_latency();
   interleave(lists, merged);
   claim(HOST_APB);
   u_latency.clear();
-  run_packets(HOST_APB, merged);
 
-  // Every run must be over while the boot read still holds the caches
+  // Every run is sent while the boot read still holds the caches, so each
+  // waits in its MBIST for the chain load after the boot and all start together
   host_read(HOST_APB, REG_ALLOC_STATUS, value, "ALLOC_STATUS");
-  check(!value[0], "the boot ended before every MBIST run had ended; the test needs a slower boot read");
+  check(!value[0], "the boot ended before the runs were sent; the test needs them during the boot");
+  run_packets(HOST_APB, merged);
   last_run_end = 0;
   for (int c = 0; c < Clusters; c++) begin
     if (run_ends[c].size() != 0 && run_ends[c][run_ends[c].size()-1] > last_run_end) begin
@@ -226,9 +227,7 @@ task automatic test_latency();
   path.drops_allowed = 1'b1;
   wait_lrc_boot(HOST_APB, all_clusters());
   wait_lrc_idle(HOST_APB, all_clusters());
-  check(u_latency.any_request && u_latency.first_request > last_run_end,
-        $sformatf("first request at cycle %0d, before the last run ended at %0d",
-                  u_latency.first_request, last_run_end));
+  check(u_latency.any_request, "no spare request after the runs");
   spread = 0;
   for (int c = 0; c < Clusters; c++) begin
     if (u_latency.first_of[c] - u_latency.first_request > spread) begin
