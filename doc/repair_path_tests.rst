@@ -249,11 +249,11 @@ Test                         Build   Stimulus and checks
                                      After a fabric reset the entry is gone, the run fails
                                      again, and with the enable clear after reset its request
                                      is refused and the SRAM marked.
-``repair_soft_full``,        small,  28 fuse records of the last cluster, on SRAMs without a
-``repair_soft_full_large``   large   cell model, loaded at boot. With the enable set, two
-                                     rows and two cells of SRAM 1 fill the last four entries
-                                     as soft entries (refused with CEILING) and the rerun
-                                     passes. A cell of the last SRAM then finds no free
+``repair_soft_full``,        small,  28 fuse records of the last cluster, on SRAMs 2 to 8,
+``repair_soft_full_large``   large   which hold no defect, loaded at boot. With the enable
+                                     set, two rows and two cells of SRAM 1 fill the last four
+                                     entries as soft entries (refused with CEILING) and the
+                                     rerun passes. A cell of the last SRAM then finds no free
                                      entry: NO_ENTRY, SRAM marked, no request.
 ``repair_boot_mbist``,       small,  Wafer sort with program on grant: SRAM 1 of cluster 1 is
 ``repair_boot_mbist_large``  large   repaired and its record programmed. The cluster is
@@ -269,6 +269,18 @@ Test                         Build   Stimulus and checks
                                      operations, ``ALLOC_FUSE_RESULT``, interrupt bit 7).
                                      After a fabric reset the records return as fuse-loaded
                                      entries and both SRAMs pass with no request.
+``repair_fuse_regs``,        small,  Fuse control, commit, timing and result registers read
+``repair_fuse_regs_large``   large   by both hosts at reset and after writes of all ones and
+                                     of values by each lock owner in turn. Reserved bits read
+                                     zero, writes by the host without the lock and timing
+                                     writes of a zero strobe or a short recovery change
+                                     nothing. A commit with nothing waiting raises interrupt
+                                     bit 7, seen on ``irq_o``, masked by ``IRQ_ENABLE`` and
+                                     cleared by a write of one. Over JTAG a second commit
+                                     and a timing write during a commit of three records
+                                     answer ERROR and set ``fuse_commit_refused``, which
+                                     ``ALLOC_CTRL[1]`` clears. A commit during the boot read
+                                     answers PSLVERR.
 ===========================  ======  ===========================================================
 
 5. Answer times

@@ -76,7 +76,8 @@ endtask
 // steps, so no process waits on itself.
 typedef enum int unsigned {
   CHECK_OK,
-  CHECK_REFUSED
+  CHECK_REFUSED,
+  CHECK_ERROR
 } access_check_e;
 
 access_check_e access_check;
@@ -98,6 +99,11 @@ initial begin : access_process
       check(result == ACCESS_OK, $sformatf("%s %s %03h %s: %s", host_name(access_host),
                                             access_write ? "write" : "read", access_addr,
                                             access_what, result.name()));
+    end else if (access_check == CHECK_ERROR) begin
+      // A write that the unit refuses: PSLVERR on APB, ERROR on JTAG
+      check(result == ACCESS_ERROR, $sformatf("%s write %03h %s refused by the unit: %s",
+                                              host_name(access_host), access_addr, access_what,
+                                              result.name()));
     end else begin
       // A write that the lock refuses: PSLVERR on APB, DENIED on JTAG
       check(result == ((access_host == HOST_JTAG) ? ACCESS_DENIED : ACCESS_ERROR),
@@ -133,6 +139,12 @@ endtask
 task automatic host_read(input host_e host, input logic [11:0] addr, output logic [31:0] rdata,
                          input string what = "");
   checked_access(CHECK_OK, host, 1'b0, addr, '0, rdata, what);
+endtask
+
+task automatic host_write_error(input host_e host, input logic [11:0] addr,
+                                input logic [31:0] wdata, input string what);
+  logic [31:0] unused_rdata;
+  checked_access(CHECK_ERROR, host, 1'b1, addr, wdata, unused_rdata, what);
 endtask
 
 task automatic host_write_refused(input host_e host, input logic [11:0] addr,

@@ -284,6 +284,7 @@ module tb_repair
       if (selected("soft_full")) test_soft_full();
       if (selected("boot_mbist")) test_boot_mbist();
       if (selected("service")) test_service();
+      if (selected("fuse_regs")) test_fuse_regs();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 

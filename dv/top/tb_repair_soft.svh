@@ -48,7 +48,7 @@ task automatic run_and_rerun(input host_e host, input int unsigned cluster, inpu
   wait_lrc_idle(host, one_cluster(cluster));
 endtask
 
-// Fuse records of one cluster on SRAMs that have no cell model
+// Fuse records of one cluster on SRAMs 2 to 8, which hold no defect
 task automatic preload_records(input int unsigned cluster, input int unsigned count);
   for (int r = 0; r < count; r++) begin
     repair_t     value;
@@ -260,6 +260,156 @@ task automatic test_service();
   pass_run(HOST_APB, first_cluster, sram, 5, 2);
   pass_run(HOST_APB, second_cluster, sram, 4, 2);
   check_state(HOST_APB, "after the reruns of the reboot");
+  quiet(HOST_APB, "after the reboot");
+  release_lock(HOST_APB);
+endtask
+
+// ============================================================================
+// Fuse registers from both hosts, refusals and the fuse-done interrupt
+// ============================================================================
+
+task automatic expect_hub_reg(input host_e host, input logic [11:0] addr, input logic [31:0] want,
+                              input string what);
+  logic [31:0] value;
+  host_read(host, addr, value, what);
+  check(value == want, $sformatf("%s read by %s: %08h, expected %08h", what, host_name(host),
+                                 value, want));
+endtask
+
+task automatic expect_fuse_regs(input string where);
+  expect_hub_reg(HOST_APB, REG_ALLOC_FUSE_CTRL, alloc.fuse_ctrl_word(), where);
+  expect_hub_reg(HOST_JTAG, REG_ALLOC_FUSE_CTRL, alloc.fuse_ctrl_word(), where);
+  expect_hub_reg(HOST_APB, REG_ALLOC_FUSE_COMMIT, 32'h0, where);
+  expect_hub_reg(HOST_JTAG, REG_ALLOC_FUSE_TIMING, alloc.timing_word(), where);
+  expect_hub_reg(HOST_APB, REG_ALLOC_FUSE_TIMING, alloc.timing_word(), where);
+  expect_hub_reg(HOST_JTAG, REG_ALLOC_FUSE_RESULT, alloc.result_word(), where);
+endtask
+
+task automatic expect_irq(input bit want, input string where);
+  repeat (4) @(posedge clk);
+  check(irq === want, $sformatf("%s: irq_o %b, expected %0b", where, irq, want));
+endtask
+
+function automatic logic [31:0] timing_value(int unsigned strobe, int unsigned pulse,
+                                             int unsigned recover);
+  alloc_fuse_timing_t timing;
+  timing               = '0;
+  timing.read_strobe   = FuseStrobeWidth'(strobe);
+  timing.program_pulse = FusePulseWidth'(pulse);
+  timing.recovery      = FuseRecoveryWidth'(recover);
+  return timing;
+endfunction
+
+task automatic test_fuse_regs();
+  host_e       hosts[2];
+  logic [31:0] value;
+  int unsigned cluster;
+  hosts[0] = HOST_APB;
+  hosts[1] = HOST_JTAG;
+  cluster  = 1 % Clusters;
+
+  // Reset values, read by both hosts with the lock free
+  wait_alloc_boot();
+  expect_fuse_regs("reset values");
+  expect_hub_reg(HOST_JTAG, REG_ALLOC_FUSE_TIMING,
+                 timing_value(FuseReadStrobeMax, FusePulseMax, FuseRecoveryMax),
+                 "ALLOC_FUSE_TIMING reset value");
+  claim(HOST_APB);
+  wait_lrc_boot(HOST_APB, all_clusters());
+  release_lock(HOST_APB);
+
+  // Each host in turn owns the lock: writes read back by both, reserved bits
+  // read zero, and the other host's writes change nothing
+  foreach (hosts[h]) begin
+    host_e other;
+    other = hosts[1-h];
+    claim(hosts[h]);
+    host_write(hosts[h], REG_ALLOC_FUSE_CTRL, 32'hFFFF_FFFF, "ALLOC_FUSE_CTRL");
+    alloc.write_fuse_ctrl(32'hFFFF_FFFF);
+    host_write(hosts[h], REG_ALLOC_FUSE_TIMING, 32'hFFFF_FFFF, "ALLOC_FUSE_TIMING");
+    check(alloc.write_timing(32'hFFFF_FFFF), "the model refuses the timing write");
+    expect_fuse_regs("all ones written");
+    host_write_refused(other, REG_ALLOC_FUSE_CTRL, 32'h0, "ALLOC_FUSE_CTRL");
+    host_write_refused(other, REG_ALLOC_FUSE_TIMING, timing_value(4, 24, 6), "ALLOC_FUSE_TIMING");
+    host_write_refused(other, REG_ALLOC_FUSE_COMMIT, 32'h1, "ALLOC_FUSE_COMMIT");
+    expect_fuse_regs("writes without the lock");
+    host_write_error(hosts[h], REG_ALLOC_FUSE_TIMING, timing_value(0, 24, 6), "zero strobe");
+    host_write_error(hosts[h], REG_ALLOC_FUSE_TIMING, timing_value(4, 24, 1), "short recovery");
+    value = timing_value(4 + h, 24 + h, 6 + h);
+    host_write(hosts[h], REG_ALLOC_FUSE_TIMING, value, "ALLOC_FUSE_TIMING");
+    check(alloc.write_timing(value), "the model refuses the timing write");
+    host_write(hosts[h], REG_ALLOC_FUSE_CTRL, 32'h0000_0030, "ALLOC_FUSE_CTRL");
+    alloc.write_fuse_ctrl(32'h0000_0030);
+    expect_fuse_regs("values written");
+    release_lock(hosts[h]);
+  end
+
+  // A commit with nothing waiting raises the fuse-done interrupt, which the
+  // enable masks and a write of one clears
+  claim(HOST_APB);
+  host_write(HOST_APB, REG_IRQ_ENABLE, 32'h0000_0080, "IRQ_ENABLE");
+  expect_irq(1'b0, "enable set, no fuse-done");
+  start_fuse_commit(HOST_APB);
+  do begin
+    host_read(HOST_APB, REG_ALLOC_STATUS, value, "ALLOC_STATUS");
+  end while (value[7]);
+  expect_irq(1'b1, "fuse commit ended");
+  host_write(HOST_APB, REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
+  expect_irq(1'b0, "fuse-done masked");
+  host_read(HOST_APB, REG_IRQ_STATUS, value, "IRQ_STATUS");
+  check(value[IRQ_FUSE_DONE], $sformatf("IRQ_STATUS %08h without the fuse-done bit", value));
+  host_write(HOST_APB, REG_IRQ_ENABLE, 32'h0000_0080, "IRQ_ENABLE");
+  expect_irq(1'b1, "fuse-done enabled again");
+  wait_fuse(HOST_APB);
+  expect_irq(1'b0, "fuse-done cleared");
+  host_write(HOST_APB, REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
+
+  // Records to commit, at the slowest timing so that the commit outlasts a
+  // JTAG access
+  commit_settings(HOST_APB, 4, 0);
+  set_program_on_grant(HOST_APB, 1'b0);
+  host_write(HOST_APB, REG_ALLOC_FUSE_TIMING, 32'hFFFF_FFFF, "ALLOC_FUSE_TIMING");
+  check(alloc.write_timing(32'hFFFF_FFFF), "the model refuses the timing write");
+  plant_row(cluster, 1, 5, 1, 3);
+  plant_column(cluster, 1, 2, 6, 10, 10);
+  plant_cell(cluster, 2, 7, 3, 17);
+  repair_run(HOST_APB, cluster, 1, 5, 2);
+  repair_run(HOST_APB, cluster, 2, 4, 2);
+  check(alloc.waiting_count() == 3, $sformatf("%0d records waiting, the case needs 3",
+                                              alloc.waiting_count()));
+  release_lock(HOST_APB);
+
+  // Over JTAG: a second commit and a timing write during the commit are refused
+  claim(HOST_JTAG);
+  start_fuse_commit(HOST_JTAG);
+  host_write_error(HOST_JTAG, REG_ALLOC_FUSE_COMMIT, 32'h1, "second fuse commit");
+  check(!alloc.fuse_commit(), "the model accepts the second fuse commit");
+  value = timing_value(FuseReadStrobeMin, FusePulseMin, FuseRecoveryMin);
+  host_write_error(HOST_JTAG, REG_ALLOC_FUSE_TIMING, value, "timing during a commit");
+  check(!alloc.write_timing(value), "the model accepts the timing write during the commit");
+  host_read(HOST_JTAG, REG_ALLOC_STATUS, value, "ALLOC_STATUS");
+  check(value[8], $sformatf("ALLOC_STATUS %08h after the refused commit", value));
+  wait_fuse(HOST_JTAG);
+  release_lock(HOST_JTAG);
+
+  // Over APB: the sticky refusal is cleared, and a commit during the boot read is refused
+  claim(HOST_APB);
+  check_state(HOST_APB, "after the commit over JTAG");
+  host_write(HOST_APB, REG_ALLOC_CTRL, 32'h2, "ALLOC_CTRL clear");
+  alloc.clear_sticky();
+  check_state(HOST_APB, "after the clear");
+  release_lock(HOST_APB);
+  fabric_reset();
+  claim(HOST_APB);
+  host_read(HOST_APB, REG_ALLOC_STATUS, value, "ALLOC_STATUS");
+  check(!value[0], "the boot ended before the commit; the case needs it during the boot");
+  host_write_error(HOST_APB, REG_ALLOC_FUSE_COMMIT, 32'h1, "fuse commit during the boot");
+  check(!alloc.fuse_commit(), "the model accepts the commit during the boot");
+  release_lock(HOST_APB);
+  wait_alloc_boot();
+  claim(HOST_APB);
+  wait_lrc_boot(HOST_APB, all_clusters());
+  check_state(HOST_APB, "after the reboot");
   quiet(HOST_APB, "after the reboot");
   release_lock(HOST_APB);
 endtask
