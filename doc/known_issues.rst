@@ -135,6 +135,23 @@ the fuse port change                   reset to one-cycle strobes and pulses. Th
                                        a grant at step 35 (was 27) and no longer reaches a relocation
                                        within its depth of 40, so it fails. ``prove`` and ``bmc`` were
                                        not rerun, and at 28 cycles ``bmc`` no longer reaches a grant.
+Registers and interrupts tested in     ``repair_fuse_regs`` reads and writes the allocator's fuse
+part                                   registers from both hosts, with reserved bits, writes without the
+                                       lock and refused writes, and raises interrupt bit 7 on ``irq_o``,
+                                       masked and cleared. A table-driven test of every register of the
+                                       specification from both hosts, and interrupt bits 0 to 6 raised,
+                                       masked and cleared at the top level, are not written.
+Soft repair ahead of the grant is      A soft entry is shown to be applied without a record only through
+seen only through a refusal            a refusal (``repair_soft_refuse``). When a grant follows, the
+                                       tests do not check that the chain load came before it.
+Fuse timing faults other than a short  The fuse macro model returns random data for a read with a short
+pulse are not tested                   strobe or after a short recovery, and weakens a pulse after a
+                                       short recovery. No test sets such a timing, so the allocator's
+                                       handling of a garbled read-back is not exercised.
+One unexplained end of a unit test     In one run of the team's simulator under heavy machine load,
+run                                    ``alloc_burst`` stopped without a result line. It passed alone and
+                                       in the full run that followed (Allocator Unit Testbench, section
+                                       4.1).
 Allocator verify failure meeting a     The allocator tests plant fuse faults only while no request is in
 grant is not tested                    flight. A relocation takes the lowest free record in a cycle
                                        without a request, so the record it takes while grants stream in
