@@ -171,7 +171,6 @@ task automatic test_first_cycle();
   settle();
 
   phase = "reset";
-  u_fuse.set_latency(6, 6);
   assert_reset();
   repeat (3) @(posedge clk_i);
   prepare_boot();
@@ -220,7 +219,6 @@ task automatic test_first_cycle();
   commit();
   lrc_sync();
   request_and_wait(0);
-  u_fuse.set_latency(2, 6);
   settle();
 endtask
 
@@ -396,7 +394,6 @@ task automatic test_boot_wait();
   settle();
 
   phase = "requests during the boot read";
-  u_fuse.set_latency(12, 6);
   assert_reset();
   repeat (3) @(posedge clk_i);
   prepare_boot();
@@ -411,7 +408,6 @@ task automatic test_boot_wait();
   settle();
 
   phase = "requests during the boot distribution";
-  u_fuse.set_latency(1, 6);
   assert_reset();
   repeat (3) @(posedge clk_i);
   prepare_boot();
@@ -427,7 +423,6 @@ task automatic test_boot_wait();
   commit();
   for (int c = 0; c < Clusters; c++) send_new(c, 0);
   drain();
-  u_fuse.set_latency(2, 6);
   settle();
 endtask
 

@@ -216,6 +216,7 @@ module tb_repair
   `include "tb_repair_host.svh"
   `include "tb_repair_tests.svh"
   `include "tb_repair_cases.svh"
+  `include "tb_repair_soft.svh"
 
   // ==========================================================================
   // Test selection
@@ -278,14 +279,21 @@ module tb_repair
       if (selected("mbist_abort")) test_mbist_abort();
       if (selected("retry_cross")) test_retry_cross();
       if (selected("first_shift")) test_first_shift();
+      if (selected("soft_rerun")) test_soft_rerun();
+      if (selected("soft_refuse")) test_soft_refuse();
+      if (selected("soft_full")) test_soft_full();
+      if (selected("boot_mbist")) test_boot_mbist();
+      if (selected("service")) test_service();
+      if (selected("fuse_regs")) test_fuse_regs();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
     // Whole-run checks
     check(u_harness.model_errors() == "", $sformatf("cluster models:%s", u_harness.model_errors()));
     check(path.unexpected == 0, $sformatf("%0d unexpected completion entries", path.unexpected));
-    check(u_harness.u_fuse.protocol_errors == 0,
-          $sformatf("%0d fuse interface protocol errors", u_harness.u_fuse.protocol_errors));
+    check(u_harness.u_fuse.protocol_errors == 0 && u_harness.u_fuse.timing_errors == 0,
+          $sformatf("%0d fuse interface protocol errors, %0d timing violations",
+                    u_harness.u_fuse.protocol_errors, u_harness.u_fuse.timing_errors));
     if (u_harness.u_jtag.protocol_errors != 0 || u_harness.u_apb.timeouts != 0) begin
       fail($sformatf("%0d JTAG protocol errors, %0d APB time-outs", u_harness.u_jtag.protocol_errors,
                      u_harness.u_apb.timeouts));

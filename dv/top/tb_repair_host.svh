@@ -599,9 +599,11 @@ task automatic do_commit(input host_e host, input int unsigned quota, input int 
   timing.program_pulse = FusePulseWidth'(FusePulseMin);
   timing.recovery      = FuseRecoveryWidth'(FuseRecoveryMin);
   host_write(host, REG_ALLOC_FUSE_TIMING, 32'(timing), "ALLOC_FUSE_TIMING");
+  check(alloc.write_timing(32'(timing)), "the model refuses the fuse timing");
   fuse_ctrl                  = '0;
   fuse_ctrl.program_on_grant = 1'b1;
   host_write(host, REG_ALLOC_FUSE_CTRL, 32'(fuse_ctrl), "ALLOC_FUSE_CTRL");
+  alloc.write_fuse_ctrl(32'(fuse_ctrl));
   for (int c = 0; c < Clusters; c++) begin
     host_write(host, REG_ALLOC_SETTING + 12'(4 * c), setting_value(quota, cap),
                $sformatf("ALLOC_SETTING[%0d]", c));
@@ -923,8 +925,9 @@ endtask
 task automatic do_check_alloc_registers(input host_e host, input string where);
   logic [31:0] value;
   host_read(host, REG_ALLOC_STATUS, value, "ALLOC_STATUS");
-  check(value == alloc.status_word(), $sformatf("%s: ALLOC_STATUS %08h, expected %08h", where,
-                                                value, alloc.status_word()));
+  check(value == alloc.status_word(alloc.waiting_count() != 0),
+        $sformatf("%s: ALLOC_STATUS %08h, expected %08h", where, value,
+                  alloc.status_word(alloc.waiting_count() != 0)));
   host_read(host, REG_ALLOC_COUNTS, value, "ALLOC_COUNTS");
   check(value == alloc.counts_word(), $sformatf("%s: ALLOC_COUNTS %08h, expected %08h", where,
                                                 value, alloc.counts_word()));
