@@ -177,7 +177,7 @@ Bits       Field         Meaning
 [51:47]    ``mtype``     Message type (``msg_type_e``)
 [46:43]    ``len``       Packet length in flits, 1 to 9
 [42:35]    ``tag``       Tag, echoed by the answer (sequence number on REQ and RSP)
-[34:32]    ``la_port``   Lookahead output port at the next router, zero until used
+[34:32]    ``la_port``   Output port at the receiving router, written by the sender
 [31:0]     ``fields``    Message fields
 =========  ============  ========================================================
 
@@ -204,22 +204,46 @@ RSP (3)     allocator to LRC       ``SPARE_GRANT``, ``SPARE_REFUSE``, ``BOOT_REC
 5.3 Links
 ---------
 
-Each direction of a link carries ``link_flit_t`` downstream and
-``link_credit_t`` upstream. Both are driven from flops, and nothing on a link
-input reaches a link output of the same unit in the same cycle. Every input
-VC buffer holds 4 flits. The upstream side keeps one credit counter per
-downstream VC, starting at 4 after reset, and sends a flit only with a
-credit. A credit names the VC (``{vnet, vc}``) whose buffer entry was freed.
-The downstream side sets the credit flop in the cycle the flit leaves its
-buffer (its switch grant), so the credit is on the wire the next cycle. The
-upstream side counts it in switch allocation and in VC allocation in the
-cycle it arrives, with no counter stage in between.
+Each direction of a link carries ``link_la_t`` and ``link_flit_t``
+downstream and ``link_credit_t`` upstream. All three are driven from flops,
+and nothing on a link input reaches a link output of the same unit in the
+same cycle. Every input VC buffer holds 4 flits.
+
+Every flit is announced by a lookahead, valid exactly one cycle before the
+flit, with the fields below. A lookahead is never sent without its flit in
+the next cycle.
+
+=========  ============  =============================================================
+Bits       Field         Meaning
+=========  ============  =============================================================
+[8]        ``valid``     A flit follows in the next cycle
+[7:6]      ``ftype``     Flit type of that flit
+[5:4]      ``vnet``      Virtual network of that flit
+[3]        ``vc``        VC of that flit within its virtual network
+[2:0]      ``port``      Output port of that flit at the receiving router (``port_e``)
+=========  ============  =============================================================
+
+The lookahead's ``ftype``, ``vnet`` and ``vc`` equal those of its flit. For a
+head, ``port`` is the XY route at the receiving router, and the head's
+``la_port`` field carries the same value. Every body and tail carries the
+port of its head. A sender whose receiver is an endpoint sends port LOCAL,
+and an endpoint ignores the lookahead it receives. An NI that injects into
+its router computes the route at that router itself.
+
+The upstream side keeps one credit counter per downstream VC, starting at 4
+after reset, and sends a flit only with a credit. A credit names the VC
+(``{vnet, vc}``) whose buffer entry was freed, or which a bypassed flit would
+have used. A router sets the credit flop in the cycle in which it grants the
+flit the switch, which for a bypassed flit is the cycle of its lookahead's
+grant, one cycle before the flit leaves the link register. The credit is on
+the wire the next cycle. The upstream side may spend an arriving credit in
+the cycle after it arrives (a router) or in the cycle it arrives (an NI).
 
 A downstream VC is given to a new packet only after the previous packet's
 tail has been sent and all 4 credits of that VC are back. Packets therefore
 never share a VC buffer, and flits of two packets never interleave within a
-VC. An input that is not connected has ``valid`` and credit ``valid`` tied
-low.
+VC. An input that is not connected has lookahead ``valid``, flit ``valid``
+and credit ``valid`` tied low.
 
 5.4 Routing and order
 ---------------------
@@ -227,17 +251,21 @@ low.
 Routing is XY: a packet first moves east or west until its ``x`` matches,
 then north (``y`` increasing) or south, and at its router leaves by the
 local port for ``EP_CLUSTER``, the west port for ``EP_CTRL`` and the south
-port for ``EP_ALLOC``.
+port for ``EP_ALLOC``. The route at each router is computed one hop ahead
+and carried in the lookahead.
 
 Packets of one source, destination and virtual network are delivered in the
 order in which they were sent. XY routing fixes their path, but a later
 packet on the other VC could otherwise pass an earlier one that waits for a
-downstream VC. Two rules keep the order:
+downstream VC. Three rules keep the order:
 
+* In a router, flits of one VC leave in the order in which they arrived. A
+  flit whose lookahead loses is buffered, and every later flit of its VC is
+  buffered behind it.
 * In a router, a head may take a downstream VC only when every older head of
   the same virtual network in the same input port, bound for the same output
-  port, has left the router. Age is the order of arrival of the heads at the
-  input.
+  port, has left the router. Age is the order of arrival of the heads'
+  lookaheads at the input.
 * An NI delivers inbound packets of one virtual network to its clients in the
   order in which their heads arrived, and injects packets of one virtual
   network in queue order.
@@ -247,13 +275,14 @@ The router test checks the order per source, destination and virtual network.
 5.5 Router pipeline
 -------------------
 
-The router follows the plain virtual-channel pipeline of On-Chip Networks
-(router pipeline): buffer write, route computation, VC allocation, switch
-allocation, switch traversal, then link traversal. A head spends 6 cycles per
-hop and a body flit 4 at zero load. The lookahead routing, VC selection,
-speculative switch allocation and lookahead bypass of the second release are
-added to this pipeline and keep its buffered path. The router document
-gives its internals.
+The router follows the optimized pipeline of On-Chip Networks (router
+pipeline, Pipeline Optimizations), with lookahead routing, VC selection from
+free-VC queues kept per output and virtual network, speculative switch
+allocation and lookahead bypass. A flit whose lookahead wins switch
+allocation while the flit is on the link goes straight to switch traversal
+and spends 2 cycles per hop. A flit whose lookahead loses is buffered and
+spends 4 cycles per hop (buffer write, switch allocation, switch traversal,
+link traversal) at zero load. The router document gives its internals.
 
 6. Messages
 ===========

@@ -59,8 +59,10 @@ Port                  Dir  Type                           Description
 ``rst_ni``            in   logic                          Asynchronous reset, active low
 ``x_i``, ``y_i``      in   logic [1:0]                    Router coordinates
 ``cluster_i``         in   logic [3:0]                    Cluster number, read in ``NI_ID``
+``link_la_i``         in   ``link_la_t``                  Lookaheads from the router, ignored
 ``link_in_i``         in   ``link_flit_t``                Flits from the router
 ``link_credit_o``     out  ``link_credit_t``              Credits to the router, from a flop
+``link_la_o``         out  ``link_la_t``                  Lookaheads to the router, from a flop
 ``link_out_o``        out  ``link_flit_t``                Flits to the router, from a flop
 ``link_credit_i``     in   ``link_credit_t``              Credits from the router
 ``rx_valid_o[v]``     out  logic [3:0]                    Inbound stream valid
@@ -166,8 +168,13 @@ taken when both are free. A credit can be spent in the cycle it arrives on
 ``link_credit_i``, also as the fourth credit that frees a VC. A round-robin
 arbiter chooses one flit a cycle among the virtual networks that are in
 mid-packet with a credit, or hold a whole packet with a free VC. The chosen
-flit is registered into ``link_out_o`` with its flit type, virtual network
-and VC. The ``err`` and ``spare`` bits are zero.
+flit's lookahead is registered into ``link_la_o`` in that cycle, and the flit
+follows one cycle later on ``link_out_o`` with its flit type, virtual network
+and VC. The ``err`` and ``spare`` bits are zero. The lookahead's port is the
+XY route of the packet at the NI's own router (``x_i``, ``y_i``), computed
+from the head's destination and kept for the packet's body and tail, and the
+head's ``la_port`` field is set to it. The router can then bypass the head
+at the first hop.
 
 6. Cluster commands
 ===================

@@ -9,31 +9,37 @@ hw_rtr is the five-port virtual-channel router of the mesh. Every tile uses
 the same module, and the router's coordinates arrive on ``x_i`` and ``y_i``,
 which are tied at the instance. Each input port holds 8 VCs (4 virtual
 networks of 2 VCs) with a 4-flit buffer each. Routing is XY, flow control uses
-credits per downstream VC, and both allocators are separable round-robin
-allocators.
+credits per downstream VC, and switch allocation is separable and input
+first.
 
-The router follows the plain virtual-channel pipeline of On-Chip Networks
-(router pipeline): buffer write, route computation, VC allocation, switch
-allocation, switch traversal and link traversal. A head flit leaves 6 cycles
-after it arrives and a body flit 4, at zero load. Link outputs and credit
-outputs are driven from flops.
+The router follows the optimized pipeline of On-Chip Networks (router
+pipeline, Pipeline Optimizations). Every flit is announced by a lookahead one
+cycle ahead of it on the link. The lookahead names the flit's output port at
+this router (lookahead routing), so route computation is not a pipeline
+stage. The lookahead takes part in switch allocation while its flit crosses
+the link, and a winning flit goes from the link register straight to switch
+traversal (lookahead bypass). A head that wins the switch takes the first VC
+of a free-VC queue kept per output and virtual network (VC selection), so
+there is no VC allocator, and heads request the switch before they hold a VC
+(speculative switch allocation). A flit whose lookahead loses is buffered and
+takes buffer write, switch allocation, switch traversal and link traversal.
+At zero load a bypassed flit spends 2 cycles per hop and a buffered one 4.
+Link, lookahead and credit outputs are driven from flops.
 
 The router is built from the modules listed below.
 
 ===================  ==========================================================
 Module               Contents
 ===================  ==========================================================
-hw_rtr               Wiring of five input units, five output units and the
-                     VC allocator, and the ownership assertions
-hw_rtr_input         Link register, 8 VC buffers (hw_fifo), route register,
-                     VC state, age bits, VC allocation requests, input stage
-                     of switch allocation, switch read register, credit flop
-hw_rtr_route         XY route of one head
-hw_rtr_vc_alloc      Output stage of the VC allocator, one arbiter per
-                     downstream VC
-hw_rtr_output        Output stage of switch allocation, credit counters
-                     (hw_credit_cnt), downstream VC ownership, crossbar
-                     select and link register
+hw_rtr               Wiring of five input units and five output units, and the
+                     ownership assertions
+hw_rtr_input         Lookahead and link registers, 8 VC buffers (hw_fifo), VC
+                     state, route and age registers, input stage of switch
+                     allocation, bypass rule, switch register, credit flop
+hw_rtr_route         XY route of one head at a given router
+hw_rtr_output        Output arbiter, free-VC queues, credit counters
+                     (hw_credit_cnt), downstream VC state, next-hop route,
+                     lookahead register, crossbar select and link register
 ===================  ==========================================================
 
 2. Ports and parameters
@@ -50,8 +56,10 @@ Port              Dir   Type                               Description
 ``rst_ni``        in    logic                              Asynchronous reset, active low
 ``x_i``           in    logic [CoordWidth-1:0]             X coordinate of this router
 ``y_i``           in    logic [CoordWidth-1:0]             Y coordinate of this router
+``in_la_i``       in    ``link_la_t`` [NumPorts-1:0]       Lookaheads arriving on each input
 ``in_flit_i``     in    ``link_flit_t`` [NumPorts-1:0]     Flits arriving on each input
 ``in_credit_o``   out   ``link_credit_t`` [NumPorts-1:0]   Credits returned upstream on each input
+``out_la_o``      out   ``link_la_t`` [NumPorts-1:0]       Lookaheads leaving on each output
 ``out_flit_o``    out   ``link_flit_t`` [NumPorts-1:0]     Flits leaving on each output
 ``out_credit_i``  in    ``link_credit_t`` [NumPorts-1:0]   Credits arriving from downstream
 ================  ====  =================================  ===========================================
@@ -66,207 +74,258 @@ Parameter   Default              Meaning
 ``Depth``   ``VcDepth`` (4)      Flits per VC buffer, and credits per downstream VC
 ==========  ===================  ======================================================
 
-An unconnected input has ``valid`` and credit ``valid`` tied low. While
-``rst_ni`` is low every flit and credit output is low and link inputs are
-ignored.
+An unconnected input has lookahead ``valid``, flit ``valid`` and credit
+``valid`` tied low. While ``rst_ni`` is low every lookahead, flit and credit
+output is low and link inputs are ignored.
 
 3. Pipeline
 ===========
 
+3.1 Stages
+----------
+
 The stages below count from the cycle in which a flit is valid on
-``in_flit_i`` (cycle 0).
+``in_flit_i`` (cycle 0). Its lookahead was valid on ``in_la_i`` in cycle -1
+and sits in the lookahead register in cycle 0. The bypass path is taken when
+the lookahead wins switch allocation in cycle 0.
 
-=====  =====================  ===================================================================
-Cycle  Stage                  Action
-=====  =====================  ===================================================================
-0      Link traversal         Flit on the input wires, captured in the link register
-1      Buffer write (BW)      Flit written into its VC buffer. A head's destination is copied
-                              into the route register. The input stage of switch allocation
-                              chooses the VC that requests the switch in cycle 2 or later
-2      Route computation      XY route of the head computed and stored with its VC
-3      VC allocation          Head requests a downstream VC of its virtual network
-4      Switch allocation      Output arbiter grants one input. The flit is read into the
-                              switch register, the upstream credit flop is set and the
-                              downstream credit is spent
-5      Switch traversal       Crossbar select into the output link register
-6      Link traversal         Flit valid on ``out_flit_o``
-=====  =====================  ===================================================================
+=====  ===========================  ==============================================================
+Cycle  Bypass path                  Buffered path
+=====  ===========================  ==============================================================
+-1     Lookahead on ``in_la_i``     Lookahead on ``in_la_i``
+0      Lookahead switch             Lookahead loses or is not eligible (section 6.3). The VC
+       allocation. Winner takes     counts as occupied from now on. Flit captured in the link
+       its VC, the credit flop is   register
+       set, the next-hop route is
+       computed. Flit captured in
+       the link register
+1      Switch traversal from the    Buffer write. The input stage picks the VC that requests
+       link register. Lookahead     the switch in cycle 2
+       on ``out_la_o``
+2      Flit on ``out_flit_o``       Switch allocation. Winner takes its VC, the credit flop is
+                                    set, the next-hop route is computed, the flit is read into
+                                    the switch register
+3                                   Switch traversal. Lookahead on ``out_la_o``
+4                                   Flit on ``out_flit_o``
+=====  ===========================  ==============================================================
 
-A head therefore leaves in cycle 6. A body or tail flit of a packet that
-already holds its downstream VC skips route computation and VC allocation, so
-it requests the switch in cycle 2 and leaves in cycle 4. Flits that arrive
-back to back behind their head leave one a cycle once the head has left,
-provided credits are available.
+The flit leaves in cycle 2 on the bypass path and in cycle 4 on the buffered
+path. Since the flit on ``out_flit_o`` in cycle 2 is in cycle 0 at the next
+router, a flit that is bypassed at every router spends 2 cycles per hop, and
+one that is buffered at every router 4. A buffered flit that loses switch
+allocation tries again in a later cycle (section 6.2).
+
+3.2 Lookahead
+-------------
+
+A lookahead (``link_la_t``) carries the flit type, virtual network and VC of
+its flit and the flit's output port at the receiving router. It is driven
+from a flop and is valid on the link exactly one cycle before its flit, and
+every flit has one. For a head the port is the route computed by the sender
+(section 4). For a body or tail it is the port of its head, which the sender
+keeps per downstream VC. The sender also writes the port into the head's
+``la_port`` field, so a buffered head carries the same value.
+
+A router sends port LOCAL on a link whose receiver is an endpoint: its LOCAL
+output, and at (0,0) the WEST output (controller) and the SOUTH output
+(allocator). Endpoints ignore the lookahead they receive.
 
 4. Routing
 ==========
 
-The route is computed once for each head, from the destination endpoint in
-the top bits of the head payload (``head_t.dst``). Body and tail flits follow
-their head. The output is chosen in the order given below.
+A router computes the route of a head at the next router, in the cycle in
+which the head wins switch allocation, and sends it in the lookahead. It uses
+the destination endpoint in the top bits of the head payload
+(``head_t.dst``), taken from the link wires on the bypass path and from the
+buffer on the buffered path, and the coordinates of the neighbour behind the
+winning output: (x + 1, y) for EAST, (x - 1, y) for WEST, (x, y + 1) for
+NORTH and (x, y - 1) for SOUTH. The route at a router (x, y) is chosen in the
+order given below.
 
 =====================================================  ==============
 Condition                                              Output
 =====================================================  ==============
-``dst.x > x_i``                                        EAST
-``dst.x < x_i``                                        WEST
-``dst.x == x_i`` and ``dst.y > y_i``                   NORTH
-``dst.x == x_i`` and ``dst.y < y_i``                   SOUTH
+``dst.x > x``                                          EAST
+``dst.x < x``                                          WEST
+``dst.x == x`` and ``dst.y > y``                       NORTH
+``dst.x == x`` and ``dst.y < y``                       SOUTH
 Same router, port ``EP_CLUSTER``                       LOCAL
 Same router, port ``EP_CTRL``                          WEST
 Same router, port ``EP_ALLOC``                         SOUTH
 Same router, port ``EP_NONE``                          LOCAL
 =====================================================  ==============
 
-``EP_CTRL`` and ``EP_ALLOC`` exist only at router (0,0). An assertion fires
-when a head names them at any other router, because such a packet would
-return to the router it came from.
+The first router of a packet gets its route from the injecting NI, which
+computes it with its own router's coordinates (NI document, section 5).
+Body and tail flits follow their head. ``EP_CTRL`` and ``EP_ALLOC`` exist
+only at router (0,0). An assertion fires when a head names them at any other
+router, because such a packet would return to the router it came from.
 
-5. Packet order
-===============
-
-A head may take a downstream VC only when no older head of the same virtual
-network in the same input, bound for the same output, is still waiting. Age
-is the order in which the heads were written at the input. Each input keeps
-one age bit per virtual network, naming the VC whose head arrived first,
-which suffices because a VC buffer holds at most one packet.
-
-An older head counts as waiting until it has won the switch, not only until
-it holds a VC. Switch allocation is a separate stage, so a younger head that
-took its VC one cycle later could otherwise win the switch first and reach
-the next router as the older one. This keeps the order of packets of one
-source, destination and virtual network on every link.
-
-6. Flow control and VC ownership
+5. Flow control and VC selection
 ================================
 
+5.1 Credits and VC ownership
+----------------------------
+
 Each output keeps one credit counter per downstream VC (``hw_credit_cnt``),
-reset to 4. A flit spends a credit at its switch grant. The downstream router
-sets its credit flop in the cycle it grants that flit the switch, so the
-credit is on ``in_credit_o`` in the next cycle. The upstream router counts an
-arriving credit in the cycle it arrives, in both allocators, without waiting
-for the counter. In switch allocation the input stage (section 7.2) offers
-the VC that the credit frees, and the flit takes the output arbiter in the
-next cycle.
+reset to 4. A flit spends a credit at its switch grant, on either path. The
+receiving router sets its credit flop in the cycle in which it grants that
+flit the switch: at the lookahead's grant for a bypassed flit, and at the
+buffered flit's own grant otherwise. The credit is on ``in_credit_o`` in the
+next cycle and is added to the upstream counter at the end of the cycle in
+which it arrives. The input stage of switch allocation (section 6.1) counts
+an arriving credit in that cycle, so a flit that it frees requests the
+switch in the next cycle.
 
-A downstream VC is owned by one input VC from its VC allocation until its
-tail wins the switch. It returns to the free pool only when it is not owned
-and all 4 credits are back, so the downstream buffer is empty when the next
-packet takes it. The last credit counts as back in the cycle it arrives, so a
-head can be allocated the VC in that cycle and win the switch in the next.
-Packets never share a VC buffer and never interleave within a VC.
+Each downstream VC is in one of three states. It is free while it waits in
+its free-VC queue, held from the grant of the head that takes it until the
+grant of its tail, and draining from then until all 4 credits are back. It
+returns to the tail of its queue in the cycle in which its last credit
+arrives, and can be taken by a head from the next cycle. A head-tail packet
+takes and releases its VC at the same grant. Packets therefore never share a
+VC buffer, and the flits of two packets never interleave within a VC.
 
-6.1 Credit loop
----------------
+5.2 Free-VC queues
+------------------
 
-The credit loop of a buffered body flit is given below, counted from the
-upstream switch grant that spends the credit (cycle 0). It is the loop of two
-routers on a mesh link at zero load.
+Each output keeps one free-VC queue per virtual network, holding the free
+downstream VCs of that network in the order in which they became free. After
+reset the queue holds VC 0 and then VC 1. The queue's entries and its
+non-empty flag are registers. A head that wins the output takes the VC at
+the head of its network's queue, which is popped in that cycle. When both VCs
+of a network return in one cycle, VC 0 is placed first. A VC in the queue
+has all 4 credits, so a head never wins without a credit.
+
+5.3 Credit loops
+----------------
+
+The credit loop of a bypassed flit is given below, counted from the upstream
+switch grant that spends the credit (cycle 0). It is the loop of two routers
+on a mesh link at zero load.
 
 =====  ==========  ====================================================================
 Cycle  Router      Action
 =====  ==========  ====================================================================
-0      Upstream    Output arbiter grants the flit. Credit counter decremented, flit
-                   read into the switch register
-1      Upstream    Crossbar into the output link register
-2      Link        Flit valid on ``out_flit_o``
-3      Downstream  Flit in the link register and written into its VC buffer. The input
-                   stage offers the VC to switch allocation
-4      Downstream  Output arbiter grants the flit. It leaves the buffer and the credit
-                   flop is set
-5      Link        Credit valid on ``in_credit_o``. The upstream input stage offers the
-                   VC that it frees
-6      Upstream    Output arbiter grants the next flit, which spends the credit
+0      Upstream    Switch grant. Credit counter decremented, lookahead register loaded
+1      Upstream    Switch traversal. Lookahead on the link
+2      Downstream  Lookahead wins switch allocation and sets the credit flop. Flit on
+                   the link
+3      Link        Credit on ``in_credit_o``, added to the upstream counter
+4      Upstream    Switch grant of the flit that spends the returned credit
 =====  ==========  ====================================================================
 
-One VC therefore streams at most 4 flits in 6 cycles, two thirds of the link
-rate, and the two VCs of a virtual network together can fill the link. Two
-cases take longer.
+The loop is 4 cycles and covers the 4-flit buffer, so one VC streams at the
+full link rate while its flits are bypassed. When the downstream flit is
+buffered its credit is set at its own grant in cycle 4 (section 3.1), on the
+wire in cycle 5, and spent upstream in cycle 6. One VC of buffered flits
+therefore streams at most 4 flits in 6 cycles, and the two VCs of a virtual
+network together can fill the link.
 
-* A head spends route computation and VC allocation in the downstream router,
-  so its credit returns 2 cycles later and its loop is 8 cycles. The flits
-  behind it in the same buffer wait for it, so the first 4 flits of every
-  packet see the 8-cycle loop.
-* A downstream VC passes to the next packet only when all 4 credits are
-  back. The tail's credit arrives in cycle 5 after the tail's grant, the next
-  head is allocated the VC in that cycle and wins the switch in cycle 6.
+A downstream VC is reused one cycle after its last credit arrives. On the
+bypass path the tail's credit arrives in cycle 3 after the tail's grant, the
+VC is in its queue in cycle 4, and a head can win with it in cycle 4.
 
-A link between a router and an endpoint is shorter. The endpoint sends a
-flit in the cycle after a credit arrives and returns a credit in the cycle
-after a flit arrives, so both of its loops are 4 cycles.
+An endpoint's link is shorter. An NI that grants a flit in cycle 0 drives
+its lookahead in cycle 1 and the flit in cycle 2, and spends a credit that
+arrives in the same cycle. A router sends the lookahead to an NI like any
+other, and the NI returns a credit in the cycle after a flit arrives.
 
-6.2 Stream rate
+6. Switch allocation
+====================
+
+6.1 Input stage
 ---------------
 
-The ``measure`` test of the router test plan streams 40 SCAN packets of 9
-flits from the cluster at (0,0) to the cluster at (1,0), on one VC of the
-source or on both. It measures the rate on the injection link and on the
-east link of router (0,0), and the smallest gap on that link between a flit
-and the flit 4 places behind it in the same packet, which is the credit loop.
-The results on the 4 x 4 mesh, in the team's simulator with seeds 1 to 11,
-are given below. The two-VC rate takes one of two values, depending on how
-the source's random choice interleaves its VCs.
+Each input's round-robin arbiter over its 8 VCs runs one cycle before switch
+allocation, in the buffer-write cycle, from registered state and the
+arriving credits. Its choice is registered and becomes the input's buffered
+request in the next cycle. A VC is offered when one of the following holds.
 
-===========================  =================  ==============
-Figure                       Measured           Loop limit
-===========================  =================  ==============
-Body flit loop, one VC       6 cycles           6 cycles
-Head loop                    8 cycles           none
-One source VC, link rate     0.453              0.67
-Two source VCs, link rate    0.789 or 0.822     1.0
-===========================  =================  ==============
+* It holds a downstream VC, and both a flit and a credit remain after the
+  request that is already pending. A flit in buffer write counts.
+* Its head is buffered or in buffer write, no older head of its virtual
+  network at this input waits for the same output (section 7), and the
+  free-VC queue of its network at its output is not empty or gets a VC back
+  in this cycle.
 
-The loop itself has no bubble. The rates stay below the loop's limits because
-every packet is at most 9 flits long, so the costs at its ends are paid every 9
-flits. With one source VC, router (0,0) grants the flits of a packet in
-cycles 0 to 3, 8 to 11 and 14, behind the head's 8-cycle loop and then the
-6-cycle loop. The tail's credit reaches the source in cycle 15, the next head
-is on the link in cycle 16 and takes buffer write, route computation, VC
-allocation and switch allocation, to be granted in cycle 20. That gives 9
-flits in 20 cycles. With two source VCs, the two packets of a pair start
-together, share the link and end within a few cycles of each other. Both
-downstream VCs are then waiting for their last credits and the next heads
-for their route and VC at the same time, so 4 or 5 cycles in 22 or 23 stay
-idle. While both VCs are open, the output of router (1,0) to its cluster serves
-them in turn, which stretches each VC's loop. These limits are listed in the
-known issues.
+A pending request is assumed to win, so its flit and credit are not offered
+twice. A VC whose only flit loses the output arbiter is offered again one
+cycle later.
 
-7. Allocation
-=============
+6.2 Output arbitration
+----------------------
 
-7.1 VC allocation
------------------
+In the switch allocation cycle each input presents at most one request: its
+buffered request if it has one, otherwise its lookahead if that is eligible
+for bypass (section 6.3). Before arbitration a request is masked in two
+cases only.
 
-VC allocation is separable. In the input stage each head that may request
-(section 5) picks the lower-numbered free VC of its virtual network at its
-output, from registered state and the arriving credits (section 6). In the
-output stage every downstream VC has a
-round-robin arbiter over the 5 input ports. The order rule leaves at most one
-requester per input, virtual network and output, so the arbiter needs no VC
-index. A head that loses tries again in the next cycle.
+* A head, buffered or lookahead, is masked when the free-VC queue of its
+  network at its output is empty (the queue's registered non-empty flag).
+* A lookahead body or tail is masked when its downstream VC has no credit in
+  the registered counter.
 
-7.2 Switch allocation
----------------------
+Every other request meets the rest in one round-robin arbiter over the 5
+inputs at each output. Buffered and lookahead requests, heads and bodies have
+equal rank, so a buffered flit that requests in every cycle is granted within
+four grants of its output. Two lookaheads for one output in one cycle are
+resolved by the same rotation. The loser's flit is buffered and requests
+again from the input stage.
 
-Switch allocation is separable and input first. Each input's round-robin
-arbiter over its 8 VCs runs one cycle early, in the cycle of the flit's
-buffer write, from registered state and the arriving credits. Its choice is
-registered, so the switch allocation cycle holds only the round-robin arbiter
-over the 5 inputs at each output. A VC is offered when it holds a downstream
-VC and both a flit and a credit remain after the request that is already
-pending, or when its head is requesting a VC in the same cycle. A head whose
-VC allocation fails drops its request, and the input's switch slot is unused
-for that cycle. A VC whose only flit loses the output arbiter is offered
-again one cycle later, because the input stage assumes that a pending request
-wins.
+A winning head takes the head VC of its free-VC queue (section 5.2). A
+winning body or tail uses the downstream VC of its packet. A buffered head
+that was offered but finds its queue empty is masked, and its input's switch
+slot is unused in that cycle. A buffered body always has a credit, because
+the input stage checked it, and a head's VC has all of its credits, so a
+winner never lacks a credit. An assertion checks this.
+
+6.3 Lookahead bypass
+--------------------
+
+A lookahead of VC v at input i is eligible for bypass in cycle 0 only when
+all of the following hold.
+
+* Input i has no buffered request in cycle 0.
+* VC v is not occupied: its buffer is empty, and the link register holds no
+  flit of v whose lookahead lost.
+* For a head, no head of the same virtual network at input i is buffered or
+  in buffer write and bound for the same output.
+* For a body or tail, VC v holds its downstream VC.
+
+A lookahead that is not eligible, or is masked, or loses the output arbiter,
+loses, and its flit is buffered. VC v counts as occupied from that cycle
+until its buffer is empty, so every later flit of v is buffered behind it.
+
+A bypassed flit leaves the link register in cycle 1, through the crossbar.
+Because an input presents one request a cycle, the crossbar takes at most
+one flit from each input, either its link register or its switch register.
+
+7. Packet order
+===============
+
+Flits of one VC leave a router in the order in which they arrived. A flit
+bypasses only when its VC is not occupied, and a flit that is buffered keeps
+every later flit of its VC in the buffer behind it.
+
+Heads of one virtual network at one input, bound for one output, take
+downstream VCs in the order in which their lookaheads arrived. Each input
+keeps one age bit per virtual network, naming the VC whose head arrived
+first, which suffices because a VC buffer holds at most one packet. A head is
+offered to switch allocation only when the older head of its network, if
+bound for the same output, has won the switch. A lookahead head bypasses only
+when no head of its network at its input waits for the same output. This
+keeps the order of packets of one source, destination and virtual network on
+every link, which the boot end marker and the scan slices rely on.
 
 8. Reset
 ========
 
-``rst_ni`` clears the link registers, VC states, route and age registers,
-credit flops, credit counters (to 4), ownership bits and arbiter pointers.
-VC buffer contents and the switch read registers are data and are not reset.
-The first flit may arrive in the first cycle after reset ends.
+``rst_ni`` clears the lookahead and link registers, VC states, route and age
+registers, credit flops, credit counters (to 4), downstream VC states,
+free-VC queues (to VC 0 then VC 1) and arbiter pointers. VC buffer contents,
+the switch registers and the next-hop ports kept per downstream VC are data
+and are not reset. The first lookahead may arrive in the first cycle after
+reset ends.
 
 9. Assertions
 =============
@@ -291,8 +350,6 @@ Assertion                   Module            Checks
 ``RtrVcOneOwner_A``         hw_rtr            A downstream VC is held by at most one input VC
 ``RtrVcBusyOwned_A``        hw_rtr            A downstream VC is busy exactly while it has an owner
 ``RtrCreditInRange_A``      hw_rtr            Every credit counter is within 0 to 4
-``VaOrderOneRequester_A``   hw_rtr_vc_alloc   Two heads of one input and virtual network never ask for one
-                                              output together
 ``RouteHubEndpoint_A``      hw_rtr_route      Controller and allocator endpoints are named only at (0,0)
 ==========================  ================  ==============================================================
 
@@ -491,44 +548,12 @@ Register-to-register setup slack    850 ps
 Hold                                Not timed before clock tree synthesis
 ==================================  ==============================================================
 
-12. Second-release additions
-============================
-
-The buffered path above stays in place, and each second-release feature is
-added beside it as follows.
-
-=============================  ====================================================================
-Feature                        Where it goes
-=============================  ====================================================================
-Lookahead routing              hw_rtr_route moves from the route register stage to the switch
-                               stage of the upstream router, where it computes the head's output
-                               at the next router into ``head_t.la_port``. The route register is
-                               then loaded in the buffer-write cycle from ``la_port``, and the
-                               route computation stage is removed.
-VC selection                   hw_rtr_output keeps a free-VC queue per virtual network, fed by
-                               the ownership and credit state that sets ``free_o`` today. The
-                               switch winner for a head takes the queue's head VC, and
-                               hw_rtr_vc_alloc is removed.
-Speculative switch allocation  The input stage already offers heads that are requesting a VC.
-                               These requests reach the output arbiter directly, behind requests
-                               of VCs that hold a downstream VC, which win first. A speculative
-                               winner without a VC or credit loses its slot.
-Lookahead bypass               A lookahead field is added to the link, one cycle ahead of its
-                               flit. It joins the output arbiter of hw_rtr_output beside the
-                               buffered requests. A winning flit goes from the link register to
-                               the crossbar, skipping the buffer. The credit flop is set at the
-                               lookahead's grant.
-=============================  ====================================================================
-
-13. Known limitations
+12. Known limitations
 =====================
 
-* A head whose VC allocation fails costs its input one switch slot in that
-  cycle (section 7.2).
-* The VC allocator's input stage picks the lower-numbered free VC, so two
-  inputs can ask for the same VC while the other one is free. The loser
-  retries in the next cycle.
+* A buffered head that is offered while its free-VC queue empties is masked,
+  and its input's switch slot is unused in that cycle (section 6.2).
+* A lookahead loses whenever its input has a buffered request, even for
+  another output (section 6.3).
 * ``EP_NONE`` as a destination is delivered to the local port.
-* A virtual network streams below the credit loop's limits with packets of
-  at most 9 flits (section 6.2).
 * The proofs drive at most two inputs of a router (section 10.4).

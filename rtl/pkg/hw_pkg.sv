@@ -103,6 +103,15 @@ package hw_pkg;
     logic [VcIndexWidth-1:0] vc;
   } link_credit_t;
 
+  // Sent one cycle ahead of its flit
+  typedef struct packed {
+    logic       valid;
+    flit_type_e ftype;
+    vnet_e      vnet;
+    logic       vc;
+    port_e      port;
+  } link_la_t;
+
   // ==========================================================================
   // Messages
   // ==========================================================================
