@@ -14,9 +14,8 @@ module hw_rtr_input_lemmas #(
     input logic          [             Vcs-1:0][           1:0]                 state_i,
     input logic          [             Vcs-1:0][CountWidth-1:0]                 count_i,
     input logic                                                                 in_valid_i,
+    input logic                                                                 bypass_i,
     input hw_pkg::flit_t                                                        in_flit_i,
-    input logic                                                                 rc_valid_i,
-    input logic          [         VcWidth-1:0]                                 rc_vc_i,
     input hw_pkg::port_e [             Vcs-1:0]                                 route_i,
     input logic          [             Vcs-1:0]                                 out_vc_i,
     input logic                                                                 sa_valid_i,
@@ -35,9 +34,8 @@ module hw_rtr_input_lemmas #(
 
   // VC state codes of the input unit
   localparam logic [1:0] StateIdle = 2'd0;
-  localparam logic [1:0] StateWait = 2'd1;
-  localparam logic [1:0] StateHead = 2'd2;
-  localparam logic [1:0] StateActive = 2'd3;
+  localparam logic [1:0] StateHead = 2'd1;
+  localparam logic [1:0] StateActive = 2'd2;
 
   logic [PortSlots-1:0][Vcs-1:0][CountWidth-1:0] count_slots;
   logic [Vcs-1:0] vc_ok;
@@ -52,9 +50,9 @@ module hw_rtr_input_lemmas #(
     logic [CountWidth-1:0] count;
     logic [PtrWidth-1:0] rd_ptr;
     logic in_here;
+    logic in_write;
     logic in_head;
-    logic rc_here;
-    logic holds;
+    logic in_tail;
     logic sa_here;
     logic [Depth-1:0] entry_ok;
     logic [Depth-1:0] entry_last_tail;
@@ -65,14 +63,14 @@ module hw_rtr_input_lemmas #(
     logic link_ok;
     logic switch_ok;
 
-    assign state   = state_i[v];
-    assign count   = count_i[v];
-    assign rd_ptr  = gen_buffer[v].u_buffer.rd_ptr_q;
-    assign in_here = in_valid_i && {in_flit_i.ctrl.vnet, in_flit_i.ctrl.vc} == VcIndexWidth'(v);
-    assign in_head = in_flit_i.ctrl.ftype[0];
-    assign rc_here = rc_valid_i && rc_vc_i == VcWidth'(v);
-    assign holds   = (state == StateHead) || (state == StateActive);
-    assign sa_here = sa_valid_i && sa_vc_i == VcWidth'(v) && holds;
+    assign state    = state_i[v];
+    assign count    = count_i[v];
+    assign rd_ptr   = gen_buffer[v].u_buffer.rd_ptr_q;
+    assign in_here  = in_valid_i && {in_flit_i.ctrl.vnet, in_flit_i.ctrl.vc} == VcIndexWidth'(v);
+    assign in_write = in_here && !bypass_i;
+    assign in_head  = in_flit_i.ctrl.ftype[0];
+    assign in_tail  = in_flit_i.ctrl.ftype[1];
+    assign sa_here  = sa_valid_i && sa_vc_i == VcWidth'(v);
 
     // Buffer entries by their place in the queue, counted from the read pointer
     for (genvar k = 0; k < Depth; k++) begin : gen_entry
@@ -87,10 +85,10 @@ module hw_rtr_input_lemmas #(
       assign head = ctrl.ftype[0];
       assign tail = ctrl.ftype[1];
 
-      // A head only in front of a VC that has not sent one, a tail only last
+      // A head only in front of a VC whose head waits, a tail only last
       assign entry_ok[k] = (position >= (CountWidth + 1)'(count))
           || ({ctrl.vnet, ctrl.vc} == VcIndexWidth'(v)
-              && head == (position == '0 && state != StateActive)
+              && head == (position == '0 && state == StateHead)
               && (!tail || (position == (CountWidth + 1)'(count) - 1'b1 && !in_here)));
       assign entry_last_tail[k] = tail && (position == (CountWidth + 1)'(count) - 1'b1);
     end
@@ -98,25 +96,37 @@ module hw_rtr_input_lemmas #(
     assign last_tail = entry_last_tail != '0;
     assign buffer_ok = &entry_ok;
 
-    // An idle VC holds either nothing or a head waiting for its route
-    assign state_ok = ((state == StateIdle) ? ((count == '0) == !rc_here)
-                                            : (count != '0 || state == StateActive))
-        && (!rc_here || state == StateIdle)
+    // An idle VC is empty, and a waiting head is in the buffer or being written
+    assign state_ok = (state != 2'd3)
+        && (state != StateIdle || (count == '0 && !in_write))
+        && (state != StateHead || count != '0 || (in_write && in_head))
         && (route_i[v] < NumPorts);
 
-    // Packet state as written follows the last entry, or the VC state when empty
-    assign open_ok = (count != '0) ? (open_i[v] == !last_tail) : (open_i[v] == (state == StateActive));
+    // Packet state after the link register follows the last entry, or the VC
+    // state when nothing of the VC is buffered or in the link register
+    assign open_ok = (count != '0) ? (open_i[v] == !last_tail)
+        : (in_here || (open_i[v] == (state == StateActive)));
 
-    assign link_ok = !(in_here && in_head) || (state == StateIdle && count == '0 && !rc_here);
+    // The flit in the link register continues the packet state, a head into an
+    // empty VC, and a bypassed flit has already moved the VC state on
+    assign link_ok = !in_here
+        || ((in_head == !open_i[v])
+            && (!in_head || count == '0)
+            && (!bypass_i || count == '0)
+            && (!bypass_i || state == (in_tail ? StateIdle : StateActive))
+            && (!in_write || count != '0 || state == (in_head ? StateHead : StateActive)));
 
-    // A switch request has its flit and its credit
+    // A buffered request has its flit, and a body its credit
     assign switch_ok = !sa_here
-        || (count != '0 && count_slots[route_i[v]][Vnet*VcsPerVnet+int'(out_vc_i[v])] != '0);
+        || (count != '0 && state != StateIdle
+            && (state != StateActive
+                || count_slots[route_i[v]][Vnet*VcsPerVnet+int'(out_vc_i[v])] != '0));
 
     assign vc_ok[v] = buffer_ok && state_ok && open_ok && link_ok && switch_ok;
   end
 
-  assign unit_ok = (&vc_ok) && (sa_port_i < NumPorts);
+  assign unit_ok = (&vc_ok) && (sa_port_i < NumPorts) && (!bypass_i || in_valid_i)
+      && (!sa_valid_i || sa_port_i == route_i[sa_vc_i]);
 
 `ifdef FORMAL
   InputLemmas_P :
@@ -136,9 +146,8 @@ bind hw_rtr_input hw_rtr_input_lemmas #(
     .state_i       (state_q),
     .count_i       (count),
     .in_valid_i    (in_valid_q),
+    .bypass_i      (bypass_q),
     .in_flit_i     (in_flit_q),
-    .rc_valid_i    (rc_valid_q),
-    .rc_vc_i       (rc_vc_q),
     .route_i       (route_q),
     .out_vc_i      (out_vc_q),
     .sa_valid_i    (sa_valid_q),

@@ -20,8 +20,11 @@ module hw_rtr_lemmas #(
     output logic               [hw_pkg::NumPorts-1:0][Vcs-1:0]                 sent_open_o,
     output logic               [hw_pkg::NumPorts-1:0]                          switch_valid_o,
     output hw_pkg::flit_ctrl_t [hw_pkg::NumPorts-1:0]                          switch_ctrl_o,
+    output hw_pkg::link_la_t   [hw_pkg::NumPorts-1:0]                          switch_la_o,
     // Taps for the link checkers, by input
+    output hw_pkg::link_la_t   [hw_pkg::NumPorts-1:0]                          register_la_o,
     output logic               [hw_pkg::NumPorts-1:0]                          register_valid_o,
+    output logic               [hw_pkg::NumPorts-1:0]                          register_hold_o,
     output hw_pkg::flit_ctrl_t [hw_pkg::NumPorts-1:0]                          register_ctrl_o,
     output logic               [hw_pkg::NumPorts-1:0][Vcs-1:0][CountWidth-1:0] buffer_count_o,
     output logic               [hw_pkg::NumPorts-1:0][Vcs-1:0]                 buffer_open_o
@@ -31,19 +34,15 @@ module hw_rtr_lemmas #(
 
   import hw_pkg::*;
 
-  localparam logic [1:0] StateActive = 2'd3;
   localparam int unsigned PortWidth = $clog2(NumPorts);
   localparam int unsigned PortSlots = 2 ** PortWidth;
-
-  // Input VCs whose head has left, by input
-  logic [NumPorts-1:0][Vcs-1:0] sent;
+  localparam logic [1:0] OutFree = 2'd0;
+  localparam logic [1:0] OutHeld = 2'd1;
 
   for (genvar i = 0; i < NumPorts; i++) begin : gen_tap_input
-    for (genvar v = 0; v < Vcs; v++) begin : gen_vc
-      assign sent[i][v] = owner_active_i[i][v] && gen_input[i].u_input.state_q[v] == StateActive;
-    end
-
+    assign register_la_o[i]    = gen_input[i].u_input.la_q;
     assign register_valid_o[i] = gen_input[i].u_input.in_valid_q;
+    assign register_hold_o[i]  = !gen_input[i].u_input.bypass_q;
     assign register_ctrl_o[i]  = gen_input[i].u_input.in_flit_q.ctrl;
     assign buffer_count_o[i]   = gen_input[i].u_input.count;
     assign buffer_open_o[i]    = gen_input[i].u_input.open_q;
@@ -57,34 +56,50 @@ module hw_rtr_lemmas #(
 
   for (genvar o = 0; o < NumPorts; o++) begin : gen_lemma_output
     logic [PortWidth-1:0] select;
+    link_la_t la;
+    flit_ctrl_t ctrl;
     logic [Vcs-1:0] vc_ok;
+    logic la_ok;
 
     assign select = gen_output[o].u_output.xbar_sel_q;
+    assign la = gen_output[o].u_output.out_la_q;
     assign switch_valid_o[o] = gen_output[o].u_output.xbar_valid_q;
-    assign switch_ctrl_o[o] = switch_slots[select].ctrl;
+    assign switch_la_o[o] = la;
+
+    // The crossbar flit carries the VC of its lookahead
+    always_comb begin
+      ctrl    = switch_slots[select].ctrl;
+      ctrl.vc = la.vc;
+    end
+
+    assign switch_ctrl_o[o] = ctrl;
+
+    assign la_ok = (la.valid == switch_valid_o[o])
+        && (!la.valid || (la.ftype == ctrl.ftype && la.vnet == ctrl.vnet));
 
     for (genvar w = 0; w < Vcs; w++) begin : gen_vc
       logic [NumPorts*Vcs-1:0] holders;
-      logic [NumPorts*Vcs-1:0] senders;
+      logic [1:0] state;
 
       for (genvar i = 0; i < NumPorts; i++) begin : gen_holder_port
         for (genvar v = 0; v < Vcs; v++) begin : gen_holder_vc
           assign holders[i*Vcs+v] = owner_active_i[i][v] && owner_port_i[i][v] == port_e'(o)
               && (v / VcsPerVnet == w / VcsPerVnet) && owner_vc_i[i][v] == 1'(w % VcsPerVnet);
-          assign senders[i*Vcs+v] = holders[i*Vcs+v] && sent[i][v];
         end
       end
 
-      assign sent_open_o[o][w] = senders != '0;
+      assign state = gen_output[o].u_output.vc_state_q[w];
+      assign sent_open_o[o][w] = state == OutHeld;
 
-      // One holder, busy exactly while held, and every credit back until the
-      // holder's head leaves
+      // One holder, held exactly while owned, and every credit back while free
       assign vc_ok[w] = ((holders & (holders - 1'b1)) == '0)
           && (out_busy_i[o][w] == (holders != '0))
-          && (holders == '0 || senders != '0 || credit_count_i[o][w] == CountWidth'(Depth));
+          && (state != 2'd3)
+          && (state != OutFree || credit_count_i[o][w] == CountWidth'(Depth));
     end
 
-    assign port_ok[o] = (&vc_ok) && (!switch_valid_o[o] || select < PortWidth'(NumPorts));
+    assign port_ok[o] = (&vc_ok) && la_ok && gen_output[o].u_output.queue_ok == '1
+        && (!switch_valid_o[o] || select < PortWidth'(NumPorts));
   end
 
 `ifdef FORMAL
@@ -111,7 +126,10 @@ bind hw_rtr hw_rtr_lemmas #(
     .sent_open_o     (),
     .switch_valid_o  (),
     .switch_ctrl_o   (),
+    .switch_la_o     (),
+    .register_la_o   (),
     .register_valid_o(),
+    .register_hold_o (),
     .register_ctrl_o (),
     .buffer_count_o  (),
     .buffer_open_o   ()

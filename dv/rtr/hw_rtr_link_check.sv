@@ -13,9 +13,14 @@ module hw_rtr_link_check #(
     // Upstream credit counters, and the packet state after its last flit that took a credit
     input logic                 [   Vcs-1:0][CountWidth-1:0] credit_count_i,
     input logic                 [   Vcs-1:0]                 sent_open_i,
-    // Flits that hold a credit on their way to the buffer, the one written this cycle first
+    // Flits on their way to the downstream input, the one in its link register first
     input logic                 [Stages-1:0]                 stage_valid_i,
     input hw_pkg::flit_ctrl_t   [Stages-1:0]                 stage_ctrl_i,
+    // Stage still holds its credit, which a bypassed flit in the link register has returned
+    input logic                 [Stages-1:0]                 stage_hold_i,
+    // Lookahead beside each stage, where the link carries one
+    input logic                 [Stages-1:0]                 stage_la_known_i,
+    input hw_pkg::link_la_t     [Stages-1:0]                 stage_la_i,
     // Downstream buffers, and the packet state written into them
     input logic                 [   Vcs-1:0][CountWidth-1:0] buffer_count_i,
     input logic                 [   Vcs-1:0]                 buffer_open_i,
@@ -34,10 +39,17 @@ module hw_rtr_link_check #(
   logic [Vcs-1:0] head_write;
   logic [Vcs-1:0] lemma_ok;
   logic [Stages-1:0] stage_in_range;
+  logic [Stages-1:0] stage_la_ok;
 
   for (genvar k = 0; k < Stages; k++) begin : gen_range
     assign stage_in_range[k] = !stage_valid_i[k]
         || int'({stage_ctrl_i[k].vnet, stage_ctrl_i[k].vc}) < Vcs;
+    assign stage_la_ok[k] = !stage_la_known_i[k]
+        || ((stage_la_i[k].valid == stage_valid_i[k])
+            && (!stage_valid_i[k]
+                || (stage_la_i[k].ftype == stage_ctrl_i[k].ftype
+                    && stage_la_i[k].vnet == stage_ctrl_i[k].vnet
+                    && stage_la_i[k].vc == stage_ctrl_i[k].vc)));
   end
 
   for (genvar w = 0; w < Vcs; w++) begin : gen_vc
@@ -65,7 +77,8 @@ module hw_rtr_link_check #(
       // out only with every credit back
       assign framed[k] = !here[k] || (head[k] == !open_before[k]);
       if (k == 0) begin : gen_first
-        assign alone[k] = !(here[k] && head[k]) || (buffer_count_i[w] == '0 && !credit_here);
+        assign alone[k] = !(here[k] && head[k] && stage_hold_i[k])
+            || (buffer_count_i[w] == '0 && !credit_here);
       end else begin : gen_later
         assign alone[k] = !(here[k] && head[k])
             || (here[k-1:0] == '0 && buffer_count_i[w] == '0 && !credit_here);
@@ -76,7 +89,7 @@ module hw_rtr_link_check #(
       total = TotalWidth'(credit_count_i[w]) + TotalWidth'(buffer_count_i[w])
           + TotalWidth'(credit_here);
       for (int k = 0; k < Stages; k++) begin
-        total = total + TotalWidth'(here[k]);
+        total = total + TotalWidth'(here[k] && stage_hold_i[k]);
       end
     end
 
@@ -103,14 +116,14 @@ module hw_rtr_link_check #(
   end
 
   LinkLemmas_P :
-  assert property (@(posedge clk_i) !rst_ni || ((&lemma_ok) && (&stage_in_range)));
+  assert property (@(posedge clk_i) !rst_ni || ((&lemma_ok) && (&stage_in_range) && (&stage_la_ok)));
 `else
   for (genvar w = 0; w < Vcs; w++) begin : gen_sva
     `HW_ASSERT(CreditConserved_A, conserved[w])
     `HW_ASSERT(NoInterleave_A, head_write[w] |-> !open_q[w])
   end
 
-  `HW_ASSERT(LinkLemmas_A, (&lemma_ok) && (&stage_in_range))
+  `HW_ASSERT(LinkLemmas_A, (&lemma_ok) && (&stage_in_range) && (&stage_la_ok))
 `endif
 
 endmodule

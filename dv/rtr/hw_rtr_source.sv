@@ -10,6 +10,7 @@ module hw_rtr_source
     input  logic         rst_ni,
     // Endpoint index, constant
     input  int unsigned  endpoint_i,
+    output link_la_t     la_o,
     output link_flit_t   flit_o,
     input  link_credit_t credit_i
 );
@@ -20,6 +21,10 @@ module hw_rtr_source
   int unsigned index       [  NumVcs];
   int unsigned wait_cycles [  NumVcs];
   logic        head_pending[NumVnets];
+  link_flit_t  flit_next;
+  // The flit behind the lookahead is recorded when it is driven
+  logic        note_head;
+  packet_t     note_packet;
 
   function automatic string name();
     return endpoint_name(endpoint_of(endpoint_i));
@@ -93,11 +98,10 @@ module hw_rtr_source
 
     link.valid = 1'b1;
     link.flit  = make_flit(packet[vc], index[vc], vc[0]);
-    if (index[vc] == 0) begin
-      note_sent(endpoint_i, packet[vc]);
-      head_pending[vc/VcsPerVnet] = 1'b0;
-    end
-    note_flit_sent(packet[vc]);
+    if (index[vc] == 0) link.flit.payload = with_route(link.flit.payload);
+    if (index[vc] == 0) head_pending[vc/VcsPerVnet] = 1'b0;
+    note_head   = index[vc] == 0;
+    note_packet = packet[vc];
     credits[vc]--;
     index[vc]++;
     wait_cycles[vc] = packet[vc].gap;
@@ -105,16 +109,45 @@ module hw_rtr_source
     return link;
   endfunction
 
+  // Route at the first router, written into the head as its lookahead port
+  function automatic logic [PayloadWidth-1:0] with_route(head_t head);
+    endpoint_t here;
+    here = endpoint_of(endpoint_i);
+    head.la_port = route_of(here.x, here.y, head.dst);
+    return head;
+  endfunction
+
+  // Lookahead of a flit, one cycle ahead of it
+  function automatic link_la_t lookahead_of(link_flit_t link);
+    link_la_t la;
+    head_t    head;
+    la = '0;
+    if (!link.valid) return la;
+    head     = with_route(packet[{link.flit.ctrl.vnet, link.flit.ctrl.vc}].head);
+    la.valid = 1'b1;
+    la.ftype = link.flit.ctrl.ftype;
+    la.vnet  = link.flit.ctrl.vnet;
+    la.vc    = link.flit.ctrl.vc;
+    la.port  = head.la_port;
+    return la;
+  endfunction
+
   initial begin
     reset_state();
-    flit_o = '0;
+    la_o        = '0;
+    flit_o      = '0;
+    flit_next   = '0;
+    note_head   = 1'b0;
+    note_packet = '0;
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reset_state();
       source_busy[endpoint_i] = 1'b0;
+      la_o   <= '0;
       flit_o <= '0;
+      flit_next = '0;
     end else begin
       if (credit_i.valid) begin
         if (credits[credit_i.vc] >= VcDepth) begin
@@ -127,7 +160,13 @@ module hw_rtr_source
         if (wait_cycles[c] > 0) wait_cycles[c]--;
       end
       bind_packets();
-      flit_o <= send_flit();
+      flit_o <= flit_next;
+      if (flit_next.valid) begin
+        if (note_head) note_sent(endpoint_i, note_packet);
+        note_flit_sent(note_packet);
+      end
+      flit_next = send_flit();
+      la_o <= lookahead_of(flit_next);
       source_busy[endpoint_i] = 1'b0;
       for (int c = 0; c < NumVcs; c++) source_busy[endpoint_i] |= busy[c];
     end

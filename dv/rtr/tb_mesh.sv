@@ -15,9 +15,9 @@ module tb_mesh
   localparam int unsigned CtrlEndpoint = NumRouters;
   localparam int unsigned AllocEndpoint = NumRouters + 1;
 
-  // Zero-load latencies of the plain pipeline, in cycles per router
-  localparam int unsigned HeadHopCycles = 6;
-  localparam int unsigned BodyHopCycles = 4;
+  // Zero-load latencies of bypassed flits, in cycles per router
+  localparam int unsigned HeadHopCycles = 2;
+  localparam int unsigned BodyHopCycles = 2;
 
   localparam int unsigned RspVc = VNET_RSP * VcsPerVnet;
 
@@ -25,12 +25,14 @@ module tb_mesh
   // Clock, resets and mesh wiring
   // ==========================================================================
 
-  logic clk;
-  logic rst_n;
-  logic bfm_rst_n;
+  logic                             clk;
+  logic                             rst_n;
+  logic                             bfm_rst_n;
 
+  wire link_la_t     [NumPorts-1:0] in_la     [NumRouters];
   wire link_flit_t   [NumPorts-1:0] in_flit   [NumRouters];
   wire link_credit_t [NumPorts-1:0] in_credit [NumRouters];
+  wire link_la_t     [NumPorts-1:0] out_la    [NumRouters];
   wire link_flit_t   [NumPorts-1:0] out_flit  [NumRouters];
   wire link_credit_t [NumPorts-1:0] out_credit[NumRouters];
 
@@ -51,8 +53,10 @@ module tb_mesh
         .rst_ni      (rst_n),
         .x_i         (CoordWidth'(X)),
         .y_i         (CoordWidth'(Y)),
+        .in_la_i     (in_la[r]),
         .in_flit_i   (in_flit[r]),
         .in_credit_o (in_credit[r]),
+        .out_la_o    (out_la[r]),
         .out_flit_o  (out_flit[r]),
         .out_credit_i(out_credit[r])
     );
@@ -72,6 +76,7 @@ module tb_mesh
           (r == 0 && p == PORT_SOUTH) ? AllocEndpoint : -1;
 
       if (p != PORT_LOCAL && HasNeighbour) begin : g_neighbour
+        assign in_la[Neighbour][Opposite] = out_la[r][p];
         assign in_flit[Neighbour][Opposite] = out_flit[r][p];
         assign out_credit[r][p] = in_credit[Neighbour][Opposite];
 
@@ -91,6 +96,13 @@ module tb_mesh
               out_flit[r][p].flit.ctrl,
               g_router[Neighbour].u_rtr.u_lemmas.register_ctrl_o[Opposite]
             }),
+            .stage_hold_i({2'b11, g_router[Neighbour].u_rtr.u_lemmas.register_hold_o[Opposite]}),
+            .stage_la_known_i(3'b110),
+            .stage_la_i({
+              u_rtr.u_lemmas.switch_la_o[p],
+              g_router[Neighbour].u_rtr.u_lemmas.register_la_o[Opposite],
+              link_la_t'('0)
+            }),
             .buffer_count_i(g_router[Neighbour].u_rtr.u_lemmas.buffer_count_o[Opposite]),
             .buffer_open_i(g_router[Neighbour].u_rtr.u_lemmas.buffer_open_o[Opposite]),
             .credit_i(in_credit[Neighbour][Opposite])
@@ -100,6 +112,7 @@ module tb_mesh
             .clk_i     (clk),
             .rst_ni    (bfm_rst_n),
             .endpoint_i(Endpoint),
+            .la_o      (in_la[r][p]),
             .flit_o    (in_flit[r][p]),
             .credit_i  (in_credit[r][p])
         );
@@ -112,6 +125,7 @@ module tb_mesh
             .credit_o  (out_credit[r][p])
         );
       end else begin : g_unconnected
+        assign in_la[r][p] = '0;
         assign in_flit[r][p] = '0;
         assign out_credit[r][p] = '0;
       end
@@ -125,6 +139,7 @@ module tb_mesh
           .port_i     (port_e'(p)),
           .is_output_i(1'b0),
           .connected_i(HasNeighbour || Endpoint >= 0),
+          .la_i       (in_la[r][p]),
           .flit_i     (in_flit[r][p]),
           .credit_i   (in_credit[r][p])
       );
@@ -138,6 +153,7 @@ module tb_mesh
           .port_i     (port_e'(p)),
           .is_output_i(1'b1),
           .connected_i(HasNeighbour || Endpoint >= 0),
+          .la_i       (out_la[r][p]),
           .flit_i     (out_flit[r][p]),
           .credit_i   (out_credit[r][p])
       );
@@ -308,6 +324,8 @@ module tb_mesh
       sink_hold[e]       = '0;
     end
     release_reset();
+    // Lookahead in the first cycle, its flit in the second
+    @(posedge clk);
     @(posedge clk);
     #1;
     for (int e = 0; e < NumEndpoints; e++) begin
@@ -318,7 +336,8 @@ module tb_mesh
       port   = (e < NumRouters) ? PORT_LOCAL : (e == CtrlEndpoint) ? PORT_WEST : PORT_SOUTH;
       if (!link_valid_now[link_of(router, port, 1'b0)]) begin
         name = endpoint_name(endpoint_of(e));
-        tb_error($sformatf("no flit from %s in the first cycle after reset", name));
+        tb_error($sformatf("no flit from %s behind a lookahead in the first cycle after reset", name
+                 ));
       end
     end
   endtask
@@ -561,8 +580,8 @@ module tb_mesh
     end
   endtask
 
-  // Buffered credit loop, from a flit leaving a router to the flit that spends its credit
-  localparam int unsigned LoopCycles = 6;
+  // Bypass credit loop, from a flit leaving a router to the flit that spends its credit
+  localparam int unsigned LoopCycles = 4;
 
   // Cycles between flit n and flit n + 4 of one packet on the east output of router (0,0).
   // The smallest gap is the credit loop, because a flit can never leave before the credit

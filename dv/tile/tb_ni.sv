@@ -9,12 +9,12 @@ module tb_ni #(
   import hw_pkg::*;
   import hw_reg_pkg::*;
 
-  localparam string       TestName       = HubMode ? "tb_ni_hub" : "tb_ni";
+  localparam string TestName = HubMode ? "tb_ni_hub" : "tb_ni";
   localparam int unsigned WatchdogCycles = 400_000;
-  localparam logic [1:0]  TileX          = 2'd1;
-  localparam logic [1:0]  TileY          = 2'd1;
-  localparam logic [3:0]  TileCluster    = 4'd3;
-  localparam ep_port_e    TilePort       = HubMode ? EP_CTRL : EP_CLUSTER;
+  localparam logic [1:0] TileX = 2'd1;
+  localparam logic [1:0] TileY = 2'd1;
+  localparam logic [3:0] TileCluster = 4'd3;
+  localparam ep_port_e TilePort = HubMode ? EP_CTRL : EP_CLUSTER;
 
   // ==========================================================================
   // Clock, reset and the unit
@@ -25,41 +25,42 @@ module tb_ni #(
 
   always #5 clk_i = !clk_i;
 
-  link_flit_t   link_in;
-  link_credit_t link_credit_out;
-  link_flit_t   link_out;
-  link_credit_t link_credit_in;
-  logic         rx_valid[NumVnets];
-  logic         rx_ready[NumVnets];
-  pkt_flit_t    rx_flit[NumVnets];
-  logic         tx_valid[NumVnets];
-  logic         tx_ready[NumVnets];
-  pkt_flit_t    tx_flit[NumVnets];
-  logic         cmd_valid[NumUnits];
-  logic         cmd_ready[NumUnits];
-  cmd_t         cmd;
-  logic         msg_valid[NumUnits];
-  logic         msg_ready[NumUnits];
-  msg_t         msg[NumUnits];
-  logic         scan_release;
-  reg_req_t     reg_req;
-  reg_rsp_t     reg_rsp[NumUnits];
-  logic         fence;
-  logic         pwr_ok;
-  logic         abort;
+  link_flit_t                  link_in;
+  link_credit_t                link_credit_out;
+  link_la_t                    link_la_out;
+  link_flit_t                  link_out;
+  link_credit_t                link_credit_in;
+  logic                        rx_valid        [NumVnets];
+  logic                        rx_ready        [NumVnets];
+  pkt_flit_t                   rx_flit         [NumVnets];
+  logic                        tx_valid        [NumVnets];
+  logic                        tx_ready        [NumVnets];
+  pkt_flit_t                   tx_flit         [NumVnets];
+  logic                        cmd_valid       [NumUnits];
+  logic                        cmd_ready       [NumUnits];
+  cmd_t                        cmd;
+  logic                        msg_valid       [NumUnits];
+  logic                        msg_ready       [NumUnits];
+  msg_t                        msg             [NumUnits];
+  logic                        scan_release;
+  reg_req_t                    reg_req;
+  reg_rsp_t                    reg_rsp         [NumUnits];
+  logic                        fence;
+  logic                        pwr_ok;
+  logic                        abort;
 
-  logic      [NumVnets-1:0] rx_valid_bus;
-  logic      [NumVnets-1:0] rx_ready_bus;
-  pkt_flit_t [NumVnets-1:0] rx_flit_bus;
-  logic      [NumVnets-1:0] tx_valid_bus;
-  logic      [NumVnets-1:0] tx_ready_bus;
-  pkt_flit_t [NumVnets-1:0] tx_flit_bus;
-  logic      [NumUnits-1:0] cmd_valid_bus;
-  logic      [NumUnits-1:0] cmd_ready_bus;
-  logic      [NumUnits-1:0] msg_valid_bus;
-  logic      [NumUnits-1:0] msg_ready_bus;
-  msg_t      [NumUnits-1:0] msg_bus;
-  reg_rsp_t  [NumUnits-1:0] reg_rsp_bus;
+  logic         [NumVnets-1:0] rx_valid_bus;
+  logic         [NumVnets-1:0] rx_ready_bus;
+  pkt_flit_t    [NumVnets-1:0] rx_flit_bus;
+  logic         [NumVnets-1:0] tx_valid_bus;
+  logic         [NumVnets-1:0] tx_ready_bus;
+  pkt_flit_t    [NumVnets-1:0] tx_flit_bus;
+  logic         [NumUnits-1:0] cmd_valid_bus;
+  logic         [NumUnits-1:0] cmd_ready_bus;
+  logic         [NumUnits-1:0] msg_valid_bus;
+  logic         [NumUnits-1:0] msg_ready_bus;
+  msg_t         [NumUnits-1:0] msg_bus;
+  reg_rsp_t     [NumUnits-1:0] reg_rsp_bus;
 
   for (genvar i = 0; i < NumVnets; i++) begin : g_stream
     assign rx_valid[i]     = rx_valid_bus[i];
@@ -88,8 +89,10 @@ module tb_ni #(
       .x_i           (TileX),
       .y_i           (TileY),
       .cluster_i     (TileCluster),
+      .link_la_i     ('0),
       .link_in_i     (link_in),
       .link_credit_o (link_credit_out),
+      .link_la_o     (link_la_out),
       .link_out_o    (link_out),
       .link_credit_i (link_credit_in),
       .rx_valid_o    (rx_valid_bus),
@@ -144,23 +147,21 @@ module tb_ni #(
   // is expected to be sunk, and a CTRL one answered with sink_status, whatever
   // the fence state when its head is sent.
   class ni_packet;
-    vnet_e                   vnet;
-    logic [PayloadWidth-1:0] flits[$];
-    longint unsigned         cycle;
-    int unsigned             hold_at = 0;
-    bit                      fence_with_head = 1'b0;
-    bit                      sink = 1'b0;
-    status_e                 sink_status = STATUS_FENCED;
+    vnet_e                              vnet;
+    logic            [PayloadWidth-1:0] flits          [$];
+    longint unsigned                    cycle;
+    int unsigned                        hold_at             = 0;
+    bit                                 fence_with_head     = 1'b0;
+    bit                                 sink                = 1'b0;
+    status_e                            sink_status         = STATUS_FENCED;
   endclass
 
   localparam endpoint_t CtrlEp = '{x: 2'd0, y: 2'd0, port: EP_CTRL};
   localparam endpoint_t TileEp = '{x: TileX, y: TileY, port: TilePort};
 
-  function automatic logic [PayloadWidth-1:0] make_head(msg_type_e mtype, int unsigned length,
-                                                        logic [TagWidth-1:0] tag,
-                                                        logic [FieldsWidth-1:0] fields,
-                                                        endpoint_t dst = TileEp,
-                                                        endpoint_t src = CtrlEp);
+  function automatic logic [PayloadWidth-1:0] make_head(
+      msg_type_e mtype, int unsigned length, logic [TagWidth-1:0] tag,
+      logic [FieldsWidth-1:0] fields, endpoint_t dst = TileEp, endpoint_t src = CtrlEp);
     head_t head;
     head        = '0;
     head.dst    = dst;
@@ -193,28 +194,28 @@ module tb_ni #(
   // Controller and credit state
   // ==========================================================================
 
-  int          ctrl_credits;
-  int          scan_credits;
-  msg_t        expect_answer[$];
-  logic [31:0] model_regs[NumUnits][64];
-  logic [31:0] model_scratch;
-  int unsigned model_unknown;
-  bit          fenced_expect;
-  bit          power_only;
-  int unsigned credits_seen_ctrl;
-  int unsigned credits_seen_scan;
-  int unsigned ctrl_sent;
-  int unsigned scan_sent;
+  int                 ctrl_credits;
+  int                 scan_credits;
+  msg_t               expect_answer     [       $];
+  logic        [31:0] model_regs        [NumUnits] [64];
+  logic        [31:0] model_scratch;
+  int unsigned        model_unknown;
+  bit                 fenced_expect;
+  bit                 power_only;
+  int unsigned        credits_seen_ctrl;
+  int unsigned        credits_seen_scan;
+  int unsigned        ctrl_sent;
+  int unsigned        scan_sent;
 
   typedef struct {
     msg_t            message;
     longint unsigned cycle;
   } handed_t;
 
-  handed_t         handed[NumUnits][$];
-  longint unsigned unreceived_cycles[$];
-  longint unsigned scan_due[$];
-  longint unsigned ctrl_due[$];
+  handed_t         handed                  [NumUnits] [$];
+  longint unsigned unreceived_cycles       [       $];
+  longint unsigned scan_due                [       $];
+  longint unsigned ctrl_due                [       $];
   bit              ctrl_order_check = 1'b0;
   bit              scan_order_check = 1'b1;
 
@@ -225,7 +226,7 @@ module tb_ni #(
     status_e status;
   } either_t;
 
-  either_t     either_cmds[$];
+  either_t     either_cmds          [$];
   int unsigned either_handed = 0;
   int unsigned either_answered = 0;
   event        fence_head;
@@ -250,13 +251,13 @@ module tb_ni #(
   // Router side, inbound: the testbench spends the NI's buffer credits
   // ==========================================================================
 
-  ni_packet        vc_queue[NumVcs][$];
-  ni_packet        vc_current[NumVcs];
-  int unsigned     vc_index[NumVcs];
-  int              in_credits[NumVcs];
-  int unsigned     in_rr;
-  int unsigned     link_valid_percent = 100;
-  ni_packet        expect_rx[NumVnets][$];
+  ni_packet    vc_queue                 [  NumVcs] [$];
+  ni_packet    vc_current               [  NumVcs];
+  int unsigned vc_index                 [  NumVcs];
+  int          in_credits               [  NumVcs];
+  int unsigned in_rr;
+  int unsigned link_valid_percent = 100;
+  ni_packet    expect_rx                [NumVnets] [$];
 
   // Expectations of a CTRL packet are fixed in the order the heads leave
   function automatic void head_sent(ni_packet packet);
@@ -286,8 +287,8 @@ module tb_ni #(
       if (link_credit_out.valid) begin
         in_credits[link_credit_out.vc]++;
         if (in_credits[link_credit_out.vc] > VcDepth) begin
-          fail($sformatf("credit for VC %0d beyond its %0d buffer entries", link_credit_out.vc,
-                         VcDepth));
+          fail($sformatf(
+               "credit for VC %0d beyond its %0d buffer entries", link_credit_out.vc, VcDepth));
         end
       end
       picked = -1;
@@ -309,14 +310,15 @@ module tb_ni #(
           vc_current[v] = vc_queue[v].pop_front();
           vc_index[v]   = 0;
           head_sent(vc_current[v]);
-          if (vc_current[v].fence_with_head) -> fence_head;
+          if (vc_current[v].fence_with_head)->fence_head;
         end
-        flit         = '0;
+        flit = '0;
         flit.payload = vc_current[v].flits[vc_index[v]];
         flit.ctrl.vnet = vnet_e'(v / VcsPerVnet);
-        flit.ctrl.vc   = 1'(v % VcsPerVnet);
-        flit.ctrl.ftype = flit_type_e'({vc_index[v] == vc_current[v].flits.size() - 1,
-                                        vc_index[v] == 0});
+        flit.ctrl.vc = 1'(v % VcsPerVnet);
+        flit.ctrl.ftype = flit_type_e'({
+          vc_index[v] == vc_current[v].flits.size() - 1, vc_index[v] == 0
+        });
         link_in.valid <= 1'b1;
         link_in.flit  <= flit;
         in_credits[v]--;
@@ -342,13 +344,13 @@ module tb_ni #(
   // Router side, outbound: flits from the NI under the credits we return
   // ==========================================================================
 
-  int          out_credits[NumVcs];
-  ni_packet    out_assembly[NumVcs];
-  int unsigned credit_delay[$];
-  int unsigned credit_vc[$];
+  int          out_credits                 [  NumVcs];
+  ni_packet    out_assembly                [  NumVcs];
+  int unsigned credit_delay                [       $];
+  int unsigned credit_vc                   [       $];
   int unsigned credit_return_percent = 100;
   bit          credit_hold = 1'b0;
-  ni_packet    link_packets[NumVnets][$];
+  ni_packet    link_packets                [NumVnets] [$];
 
   task automatic reset_outbound();
     foreach (out_credits[v]) out_credits[v] = VcDepth;
@@ -357,14 +359,26 @@ module tb_ni #(
     foreach (link_packets[v]) link_packets[v].delete();
   endtask
 
+  // Lookahead of the cycle before, which the flit must match
+  link_la_t la_prev = '0;
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       link_credit_in <= '0;
       if (link_out.valid) fail("link_out_o valid in reset");
+      if (link_la_out.valid) fail("link_la_o valid in reset");
+      la_prev = '0;
     end else begin
+      if (link_out.valid != la_prev.valid) fail("link_out_o not one cycle behind its lookahead");
+      if (link_out.valid && (la_prev.ftype != link_out.flit.ctrl.ftype ||
+                             la_prev.vnet != link_out.flit.ctrl.vnet ||
+                             la_prev.vc != link_out.flit.ctrl.vc)) begin
+        fail("lookahead does not match its flit");
+      end
+      la_prev = link_la_out;
       if (link_out.valid) begin
-        int       v;
-        flit_t    flit;
+        int    v;
+        flit_t flit;
         flit = link_out.flit;
         v    = flit.ctrl.vnet * VcsPerVnet + flit.ctrl.vc;
         if (flit.ctrl.err || flit.ctrl.spare != '0) fail("err or spare bits set on link_out_o");
@@ -389,8 +403,7 @@ module tb_ni #(
           out_assembly[v] = null;
         end
       end
-      if (!credit_hold && credit_vc.size() != 0 &&
-          $urandom_range(99) < credit_return_percent) begin
+      if (!credit_hold && credit_vc.size() != 0 && $urandom_range(99) < credit_return_percent) begin
         int unsigned v;
         v = credit_vc.pop_front();
         link_credit_in.valid <= 1'b1;
@@ -407,15 +420,15 @@ module tb_ni #(
   // ==========================================================================
 
   int unsigned rx_ready_percent = 100;
-  ni_packet    rx_assembly[NumVnets];
-  int unsigned rx_packets[NumVnets];
-  int          release_delay[$];
-  ni_packet    tx_queue[NumVnets][$];
-  ni_packet    tx_current[NumVnets];
-  int unsigned tx_index[NumVnets];
-  ni_packet    expect_link[NumVnets][$];
+  ni_packet    rx_assembly            [NumVnets];
+  int unsigned rx_packets             [NumVnets];
+  int          release_delay          [       $];
+  ni_packet    tx_queue               [NumVnets] [$];
+  ni_packet    tx_current             [NumVnets];
+  int unsigned tx_index               [NumVnets];
+  ni_packet    expect_link            [NumVnets] [$];
   int unsigned tx_valid_percent = 100;
-  bit          tx_in_packet[NumVnets];
+  bit          tx_in_packet           [NumVnets];
 
   task automatic reset_streams();
     foreach (rx_assembly[v]) rx_assembly[v] = null;
@@ -494,8 +507,9 @@ module tb_ni #(
           tx_index[v]   = 0;
           expect_link[v].push_back(tx_current[v]);
         end
-        if (tx_current[v] != null && ((tx_valid[v] && !tx_ready[v]) ||
-                                      $urandom_range(99) < tx_valid_percent)) begin
+        if (tx_current[v] != null && ((tx_valid[v] && !tx_ready[v]) || $urandom_range(
+                99
+            ) < tx_valid_percent)) begin
           tx_valid[v]        <= 1'b1;
           tx_flit[v].head    <= (tx_index[v] == 0);
           tx_flit[v].tail    <= (tx_index[v] == tx_current[v].flits.size() - 1);
@@ -517,9 +531,14 @@ module tb_ni #(
       return;
     end
     if (!same_packet(packet, expect_rx[v][0])) begin
-      fail($sformatf("rx[%0d] packet head %016h, %0d flits, want head %016h, %0d flits", v,
-                     packet.flits[0], packet.flits.size(), expect_rx[v][0].flits[0],
-                     expect_rx[v][0].flits.size()));
+      fail($sformatf(
+           "rx[%0d] packet head %016h, %0d flits, want head %016h, %0d flits",
+           v,
+           packet.flits[0],
+           packet.flits.size(),
+           expect_rx[v][0].flits[0],
+           expect_rx[v][0].flits.size()
+           ));
     end
     void'(expect_rx[v].pop_front());
     if (!HubMode && v == VNET_SCAN) release_delay.push_back($urandom_range(12));
@@ -529,11 +548,11 @@ module tb_ni #(
   // Units: command buffers, messages and register responders
   // ==========================================================================
 
-  int unsigned cmd_ready_percent[NumUnits];
-  cmd_t        expect_cmd[NumUnits][$];
-  msg_t        unit_queue[NumUnits][$];
-  msg_t        unit_current[NumUnits];
-  bit          unit_busy[NumUnits];
+  int unsigned cmd_ready_percent       [NumUnits];
+  cmd_t        expect_cmd              [NumUnits] [$];
+  msg_t        unit_queue              [NumUnits] [$];
+  msg_t        unit_current            [NumUnits];
+  bit          unit_busy               [NumUnits];
   int unsigned msg_valid_percent = 100;
 
 
@@ -613,8 +632,9 @@ module tb_ni #(
           unit_current[u] = unit_queue[u].pop_front();
           unit_busy[u]    = 1'b1;
         end
-        if (unit_busy[u] && ((msg_valid[u] && !msg_ready[u]) ||
-                             $urandom_range(99) < msg_valid_percent)) begin
+        if (unit_busy[u] && ((msg_valid[u] && !msg_ready[u]) || $urandom_range(
+                99
+            ) < msg_valid_percent)) begin
           msg_valid[u] <= 1'b1;
           msg[u]       <= unit_current[u];
         end else begin
@@ -676,8 +696,8 @@ module tb_ni #(
 
 
   task automatic reset_controller();
-    ctrl_credits  = CtrlQueuePackets;
-    scan_credits  = ScanQueuePackets;
+    ctrl_credits = CtrlQueuePackets;
+    scan_credits = ScanQueuePackets;
     expect_answer.delete();
     expect_access.delete();
     model_scratch = '0;
@@ -729,8 +749,8 @@ module tb_ni #(
       return;
     end
     if (fenced_expect) begin
-      expect_answer.push_back(compl_msg(head.tag, target,
-                                        power_only ? STATUS_ABORTED : STATUS_FENCED));
+      expect_answer.push_back(compl_msg(
+                              head.tag, target, power_only ? STATUS_ABORTED : STATUS_FENCED));
       return;
     end
 
@@ -810,32 +830,67 @@ module tb_ni #(
     vc_queue[pick_vc(packet.vnet)].push_back(packet);
   endtask
 
+  // XY route at the NI's own router, which the NI writes into each head
+  function automatic port_e first_hop(endpoint_t dst);
+    if (dst.x > TileX) return PORT_EAST;
+    if (dst.x < TileX) return PORT_WEST;
+    if (dst.y > TileY) return PORT_NORTH;
+    if (dst.y < TileY) return PORT_SOUTH;
+    if (dst.port == EP_CTRL) return PORT_WEST;
+    if (dst.port == EP_ALLOC) return PORT_SOUTH;
+    return PORT_LOCAL;
+  endfunction
+
   // Outbound packets seen on the link
   function automatic void outbound_packet(ni_packet packet);
     head_t head;
+    head_t want;
     msg_t  m;
     vnet_e v;
 
     v    = packet.vnet;
     head = packet.flits[0];
+    if (head.la_port != first_hop(head.dst)) begin
+      fail($sformatf(
+           "head %016h with lookahead port %0d, want %0d",
+           packet.flits[0],
+           head.la_port,
+           first_hop(
+               head.dst
+           )
+           ));
+    end
     if (HubMode || v != VNET_CTRL) begin
+      // The client's own lookahead field is replaced by the NI
+      if (expect_link[v].size() != 0) begin
+        want = expect_link[v][0].flits[0];
+        head.la_port = want.la_port;
+        packet.flits[0] = head;
+      end
       if (!HubMode && v != VNET_REQ) fail($sformatf("cluster sent a packet on VNET %0d", v));
       if (expect_link[v].size() == 0) begin
         fail($sformatf("unexpected packet on VNET %0d, head %016h", v, packet.flits[0]));
       end else begin
         if (!same_packet(packet, expect_link[v][0])) begin
-          fail($sformatf("VNET %0d packet head %016h, want %016h", v, packet.flits[0],
-                         expect_link[v][0].flits[0]));
+          fail($sformatf(
+               "VNET %0d packet head %016h, want %016h",
+               v,
+               packet.flits[0],
+               expect_link[v][0].flits[0]
+               ));
         end
         void'(expect_link[v].pop_front());
       end
       return;
     end
 
-    if (head.dst != CtrlEp || head.src != TileEp || head.la_port != '0 ||
+    if (head.dst != CtrlEp || head.src != TileEp ||
         head.len != LengthWidth'(packet.flits.size()) || packet.flits.size() > 2) begin
-      fail($sformatf("malformed CTRL packet from the NI, head %016h, %0d flits", packet.flits[0],
-                     packet.flits.size()));
+      fail($sformatf(
+           "malformed CTRL packet from the NI, head %016h, %0d flits",
+           packet.flits[0],
+           packet.flits.size()
+           ));
     end
     m          = '0;
     m.mtype    = head.mtype;
@@ -883,8 +938,11 @@ module tb_ni #(
         end
       end
     end
-    fail($sformatf("unexpected CTRL message %p; next answer %p", m,
-                   (expect_answer.size() != 0) ? expect_answer[0] : msg_t'('0)));
+    fail($sformatf(
+         "unexpected CTRL message %p; next answer %p",
+         m,
+         (expect_answer.size() != 0) ? expect_answer[0] : msg_t'('0)
+         ));
   endfunction
 
   // A CREDIT must follow every unit message handed over before its credits became due
@@ -897,8 +955,9 @@ module tb_ni #(
     credits_seen_ctrl += ctrl;
     credits_seen_scan += scan;
     if (ctrl_credits > CtrlQueuePackets || scan_credits > ScanQueuePackets) begin
-      fail($sformatf("end-to-end credits above the queue size: CTRL %0d SCAN %0d", ctrl_credits,
-                     scan_credits));
+      fail($sformatf(
+           "end-to-end credits above the queue size: CTRL %0d SCAN %0d", ctrl_credits, scan_credits
+           ));
     end
     due   = 0;
     check = 1'b0;
@@ -928,8 +987,8 @@ module tb_ni #(
     oldest = unreceived_cycles[0];
     foreach (unreceived_cycles[i]) if (unreceived_cycles[i] < oldest) oldest = unreceived_cycles[i];
     if (oldest < due) begin
-      fail($sformatf("CREDIT due at cycle %0d overtook a message handed over at cycle %0d", due,
-                     oldest));
+      fail($sformatf(
+           "CREDIT due at cycle %0d overtook a message handed over at cycle %0d", due, oldest));
     end
   endfunction
 
@@ -947,10 +1006,10 @@ module tb_ni #(
   task automatic send_reg(bit write, logic [RegAddrWidth-1:0] address, logic [31:0] wdata = '0);
     ni_packet        packet;
     reg_cmd_fields_t fields;
-    fields      = '0;
+    fields = '0;
     fields.addr = address;
-    packet = make_packet(VNET_CTRL, write ? MSG_REG_WR : MSG_REG_RD, write ? 2 : 1, new_tag(),
-                         fields);
+    packet =
+        make_packet(VNET_CTRL, write ? MSG_REG_WR : MSG_REG_RD, write ? 2 : 1, new_tag(), fields);
     if (write) packet.flits[1] = {32'b0, wdata};
     controller_send(packet);
   endtask
@@ -971,13 +1030,13 @@ module tb_ni #(
 
   function automatic msg_t random_unit_msg(unit_e unit);
     msg_t m;
-    m          = '0;
-    m.mtype    = (unit == UNIT_SCAN) ? MSG_SCAN_RESULT : ($urandom_range(1) ? MSG_COMPL :
-                                                          MSG_MBIST_FAIL);
-    m.tag      = new_tag();
-    m.fields   = $urandom;
+    m = '0;
+    m.mtype = (unit == UNIT_SCAN) ?
+        MSG_SCAN_RESULT : ($urandom_range(1) ? MSG_COMPL : MSG_MBIST_FAIL);
+    m.tag = new_tag();
+    m.fields = $urandom;
     m.has_data = (m.mtype == MSG_MBIST_FAIL);
-    m.data     = m.has_data ? {$urandom, $urandom} : '0;
+    m.data = m.has_data ? {$urandom, $urandom} : '0;
     return m;
   endfunction
 
@@ -1002,9 +1061,14 @@ module tb_ni #(
         busy = 1'b1;
     end while (busy && waited < limit);
     if (busy) begin
-      fail($sformatf("not quiet after %0d cycles: %0d answers, %0d rx, credits CTRL %0d SCAN %0d",
-                     limit, expect_answer.size(), expect_rx[VNET_SCAN].size(), ctrl_credits,
-                     scan_credits));
+      fail($sformatf(
+           "not quiet after %0d cycles: %0d answers, %0d rx, credits CTRL %0d SCAN %0d",
+           limit,
+           expect_answer.size(),
+           expect_rx[VNET_SCAN].size(),
+           ctrl_credits,
+           scan_credits
+           ));
     end
     repeat (10) @(posedge clk_i);
   endtask
@@ -1019,7 +1083,7 @@ module tb_ni #(
     flit.ctrl.ftype = FLIT_HEADTAIL;
     @(negedge clk_i);
     if (!HubMode && packet.vnet == VNET_CTRL) ctrl_credits--;
-    in_credits[packet.vnet * VcsPerVnet]--;
+    in_credits[packet.vnet*VcsPerVnet]--;
     head_sent(packet);
     link_in.valid = 1'b1;
     link_in.flit  = flit;
@@ -1075,21 +1139,29 @@ module tb_ni #(
       unit_queue[UNIT_LRC].push_back(random_unit_msg(UNIT_LRC));
     end
     for (int i = 0; i < 60; i++) begin
-      case ($urandom_range(5))
+      case ($urandom_range(
+          5
+      ))
         0: send_unit_cmd(UNIT_MBIST);
         1: send_unit_cmd(UNIT_LRC);
         2: send_scan($urandom_range(9, 1));
         3: begin
           ni_packet packet;
-          packet = make_packet(VNET_RSP, MSG_SPARE_GRANT, $urandom_range(2, 1), new_tag(),
-                               $urandom);
+          packet =
+              make_packet(VNET_RSP, MSG_SPARE_GRANT, $urandom_range(2, 1), new_tag(), $urandom);
           controller_send(packet);
         end
         4: begin
           ni_packet packet;
           packet = make_packet(VNET_REQ, MSG_SPARE_REQ, 1, new_tag(), $urandom);
-          packet.flits[0] = make_head(MSG_SPARE_REQ, 1, packet.flits[0][42:35], $urandom,
-                                      '{x: 2'd0, y: 2'd0, port: EP_ALLOC}, TileEp);
+          packet.flits[0] = make_head(
+              MSG_SPARE_REQ,
+              1,
+              packet.flits[0][42:35],
+              $urandom,
+              '{x: 2'd0, y: 2'd0, port: EP_ALLOC},
+              TileEp
+          );
           tx_queue[VNET_REQ].push_back(packet);
         end
         default: send_reg(1'($urandom_range(1)), {4'd2, 8'($urandom_range(63) * 4)}, $urandom);
@@ -1106,17 +1178,20 @@ module tb_ni #(
       unit_queue[UNIT_LRC].push_back(random_unit_msg(UNIT_LRC));
     end
     for (int i = 0; i < 80; i++) begin
-      case ($urandom_range(4))
+      case ($urandom_range(
+          4
+      ))
         0: send_unit_cmd(unit_e'($urandom_range(1) ? UNIT_MBIST : UNIT_LRC));
         1: send_scan($urandom_range(9, 1));
         2: begin
           ni_packet packet;
-          packet = make_packet(VNET_RSP, MSG_BOOT_RECORD, $urandom_range(2, 1), new_tag(),
-                               $urandom);
+          packet =
+              make_packet(VNET_RSP, MSG_BOOT_RECORD, $urandom_range(2, 1), new_tag(), $urandom);
           controller_send(packet);
         end
-        3: send_reg(1'($urandom_range(1)), {4'($urandom_range(3)), 8'($urandom_range(63) * 4)},
-                    $urandom);
+        3:
+        send_reg(1'($urandom_range(1)), {4'($urandom_range(3)), 8'($urandom_range(63) * 4)},
+                 $urandom);
         default: begin
           ni_packet packet;
           packet = make_packet(VNET_REQ, MSG_SPARE_REQ, 1, new_tag(), $urandom);
@@ -1181,18 +1256,28 @@ module tb_ni #(
       ni_packet first;
       ni_packet second;
       vnet_e    v;
-      v      = (round % 2) ? VNET_RSP : VNET_SCAN;
-      first  = make_packet(v, (v == VNET_SCAN) ? MSG_SCAN_DATA : MSG_BOOT_RECORD,
-                           (v == VNET_SCAN) ? 9 : 2, new_tag(), $urandom);
-      second = make_packet(v, (v == VNET_SCAN) ? MSG_SCAN_DATA : MSG_BOOT_RECORD,
-                           (v == VNET_SCAN) ? 4 : 2, new_tag(), $urandom);
+      v = (round % 2) ? VNET_RSP : VNET_SCAN;
+      first = make_packet(
+          v,
+          (v == VNET_SCAN) ? MSG_SCAN_DATA : MSG_BOOT_RECORD,
+          (v == VNET_SCAN) ? 9 : 2,
+          new_tag(),
+          $urandom
+      );
+      second = make_packet(
+          v,
+          (v == VNET_SCAN) ? MSG_SCAN_DATA : MSG_BOOT_RECORD,
+          (v == VNET_SCAN) ? 4 : 2,
+          new_tag(),
+          $urandom
+      );
       if (v == VNET_SCAN) begin
         scan_credits -= 2;
         scan_sent += 2;
       end
       rx_ready_percent = 50;
-      vc_queue[v * VcsPerVnet + (round / 2) % 2].push_back(first);
-      vc_queue[v * VcsPerVnet + 1 - (round / 2) % 2].push_back(second);
+      vc_queue[v*VcsPerVnet+(round/2)%2].push_back(first);
+      vc_queue[v*VcsPerVnet+1-(round/2)%2].push_back(second);
       wait_quiet(5000);
     end
     rx_ready_percent = 100;
@@ -1356,11 +1441,14 @@ module tb_ni #(
   task automatic fence_traffic(int unsigned count);
     for (int i = 0; i < count; i++) begin
       ni_packet packet;
-      case ($urandom_range(11))
+      case ($urandom_range(
+          11
+      ))
         0: send_reg(1'b0, 12'h004);
         1: send_reg(1'b1, 12'h00C, $urandom);
-        2: send_reg(1'($urandom_range(1)), {4'($urandom_range(1, 3)), 8'($urandom_range(63) * 4)},
-                    $urandom);
+        2:
+        send_reg(1'($urandom_range(1)), {4'($urandom_range(1, 3)), 8'($urandom_range(63) * 4)},
+                 $urandom);
         3: send_unit_cmd(UNIT_MBIST);
         4: send_unit_cmd(UNIT_LRC);
         5: begin
@@ -1374,8 +1462,8 @@ module tb_ni #(
         7: send_scan(1);
         8: send_scan($urandom_range(9, 2));
         9: begin
-          packet = make_packet(VNET_RSP, MSG_SPARE_GRANT, $urandom_range(2, 1), new_tag(),
-                               $urandom);
+          packet =
+              make_packet(VNET_RSP, MSG_SPARE_GRANT, $urandom_range(2, 1), new_tag(), $urandom);
           controller_send(packet);
         end
         10: begin
@@ -1410,10 +1498,13 @@ module tb_ni #(
     if (rx_packets[VNET_SCAN] != delivered_before) fail("SCAN packet delivered under the fence");
     if (credits_seen_ctrl - ctrl_credit_before != ctrl_sent - ctrl_before ||
         credits_seen_scan - scan_credit_before != scan_sent - scan_before) begin
-      fail($sformatf("credits CTRL %0d SCAN %0d for %0d CTRL and %0d SCAN packets",
-                     credits_seen_ctrl - ctrl_credit_before,
-                     credits_seen_scan - scan_credit_before, ctrl_sent - ctrl_before,
-                     scan_sent - scan_before));
+      fail($sformatf(
+           "credits CTRL %0d SCAN %0d for %0d CTRL and %0d SCAN packets",
+           credits_seen_ctrl - ctrl_credit_before,
+           credits_seen_scan - scan_credit_before,
+           ctrl_sent - ctrl_before,
+           scan_sent - scan_before
+           ));
     end
     $display("%s: %s: %0d CTRL and %0d SCAN packets sunk and credited", TestName, phase,
              ctrl_sent - ctrl_before, scan_sent - scan_before);
@@ -1448,7 +1539,9 @@ module tb_ni #(
     send_reg(1'b0, 12'h004);
     send_reg(1'b0, 12'h008);
     for (int i = 0; i < 20; i++) begin
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: send_unit_cmd(UNIT_MBIST);
         1: send_unit_cmd(UNIT_LRC);
         2: send_scan($urandom_range(9, 1));
@@ -1464,12 +1557,12 @@ module tb_ni #(
     for (int round = 0; round < 2; round++) begin
       int unsigned delivered_before;
       int unsigned sunk_before;
-      phase = round ? "queued at a power loss" : "queued at the fence";
-      delivered_before = rx_packets[VNET_SCAN];
-      sunk_before      = sunk_expected;
+      phase                         = round ? "queued at a power loss" : "queued at the fence";
+      delivered_before              = rx_packets[VNET_SCAN];
+      sunk_before                   = sunk_expected;
       cmd_ready_percent[UNIT_MBIST] = 0;
       cmd_ready_percent[UNIT_LRC]   = 0;
-      rx_ready_percent = 0;
+      rx_ready_percent              = 0;
       send_unit_cmd(UNIT_MBIST);
       send_unit_cmd(UNIT_LRC);
       send_unit_cmd(UNIT_MBIST);
@@ -1482,12 +1575,15 @@ module tb_ni #(
       commands_to_either();
       repeat (30) @(posedge clk_i);
       cmd_ready_percent[UNIT_MBIST] = 100;
-      cmd_ready_percent[UNIT_LRC]   = 100;
+      cmd_ready_percent[UNIT_LRC] = 100;
       rx_ready_percent = 100;
       wait_quiet(20000);
       if (rx_packets[VNET_SCAN] - delivered_before != 1 || sunk_expected - sunk_before != 2) begin
-        fail($sformatf("%0d SCAN packets delivered and %0d sunk, want 1 and 2",
-                       rx_packets[VNET_SCAN] - delivered_before, sunk_expected - sunk_before));
+        fail($sformatf(
+             "%0d SCAN packets delivered and %0d sunk, want 1 and 2",
+             rx_packets[VNET_SCAN] - delivered_before,
+             sunk_expected - sunk_before
+             ));
       end
       $display("%s: %s: %0d queued commands handed to their units, %0d answered by the NI",
                TestName, phase, either_handed, either_answered);
@@ -1519,27 +1615,27 @@ module tb_ni #(
       int unsigned     sunk_before;
       bit              power;
 
-      power = (round == 1);
-      phase = power ? "power off mid-packet" : "fence mid-packet";
+      power            = (round == 1);
+      phase            = power ? "power off mid-packet" : "fence mid-packet";
       delivered_before = rx_packets[VNET_SCAN];
       sunk_before      = sunk_expected;
       scan_order_check = 1'b0;
       rx_ready_percent = 0;
 
       // One packet offered and not taken, one whole behind it, one with its body held back
-      first  = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
-      queued = make_packet(VNET_SCAN, MSG_SCAN_DATA, 4, new_tag(), $urandom);
-      held   = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
-      held.hold_at = 1;
-      hold_release = 1'b0;
+      first            = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      queued           = make_packet(VNET_SCAN, MSG_SCAN_DATA, 4, new_tag(), $urandom);
+      held             = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      held.hold_at     = 1;
+      hold_release     = 1'b0;
       send_on_vc(first, ScanVc0);
       send_on_vc(queued, ScanVc1);
       send_on_vc(held, ScanVc0);
 
       // A register write whose tail arrives only under the fence
-      fields      = '0;
-      fields.addr = 12'h00C;
-      write = make_packet(VNET_CTRL, MSG_REG_WR, 2, new_tag(), fields);
+      fields            = '0;
+      fields.addr       = 12'h00C;
+      write             = make_packet(VNET_CTRL, MSG_REG_WR, 2, new_tag(), fields);
       write.flits[1]    = {32'b0, 32'hDEAD_BEEF};
       write.hold_at     = 1;
       write.sink        = 1'b1;
@@ -1563,8 +1659,11 @@ module tb_ni #(
       rx_ready_percent = 100;
       wait_quiet(10000);
       if (rx_packets[VNET_SCAN] - delivered_before != 1 || sunk_expected - sunk_before != 2) begin
-        fail($sformatf("%0d SCAN packets delivered and %0d sunk at the fence, want 1 and 2",
-                       rx_packets[VNET_SCAN] - delivered_before, sunk_expected - sunk_before));
+        fail($sformatf(
+             "%0d SCAN packets delivered and %0d sunk at the fence, want 1 and 2",
+             rx_packets[VNET_SCAN] - delivered_before,
+             sunk_expected - sunk_before
+             ));
       end
 
       // After the fence the same VCs carry packets as usual
@@ -1595,17 +1694,17 @@ module tb_ni #(
       int unsigned     delivered_before;
       delivered_before = rx_packets[VNET_SCAN];
       scan_order_check = 1'b0;
-      hold_release = 1'b0;
-      fields      = '0;
-      fields.addr = 12'h00C;
-      write = make_packet(VNET_CTRL, MSG_REG_WR, 2, new_tag(), fields);
-      write.flits[1] = {32'b0, 32'h0BAD_F00D};
-      write.hold_at  = 1;
-      write.sink     = 1'b1;
+      hold_release     = 1'b0;
+      fields           = '0;
+      fields.addr      = 12'h00C;
+      write            = make_packet(VNET_CTRL, MSG_REG_WR, 2, new_tag(), fields);
+      write.flits[1]   = {32'b0, 32'h0BAD_F00D};
+      write.hold_at    = 1;
+      write.sink       = 1'b1;
       send_on_vc(write, CtrlVc1);
       wait_head_sent(write, 2000);
       repeat (10) @(posedge clk_i);
-      held = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      held                 = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
       held.hold_at         = 1;
       held.fence_with_head = 1'b1;
       send_on_vc(held, ScanVc1);
@@ -1623,8 +1722,10 @@ module tb_ni #(
       send_reg(1'b0, 12'h00C);
       wait_quiet(5000);
       if (rx_packets[VNET_SCAN] - delivered_before != 1) begin
-        fail($sformatf("%0d SCAN packets delivered, want only the one after the fence",
-                       rx_packets[VNET_SCAN] - delivered_before));
+        fail($sformatf(
+             "%0d SCAN packets delivered, want only the one after the fence",
+             rx_packets[VNET_SCAN] - delivered_before
+             ));
       end
       scan_order_check = 1'b1;
       scan_due.delete();
@@ -1643,14 +1744,32 @@ module tb_ni #(
         vnet_e    v;
         ni_packet packet;
         v = vnet_e'($urandom_range(3));
-        packet = make_packet(v, msg_type_e'($urandom), (v == VNET_SCAN) ?
-                             $urandom_range(9, 1) : $urandom_range(2, 1), new_tag(), $urandom);
+        packet = make_packet(
+            v,
+            msg_type_e'($urandom),
+            (v == VNET_SCAN) ? $urandom_range(
+                9, 1
+            ) : $urandom_range(
+                2, 1
+            ),
+            new_tag(),
+            $urandom
+        );
         packet.flits[0] = {$urandom, $urandom};
         packet.flits[0][46:43] = LengthWidth'(packet.flits.size());
         controller_send(packet);
         v = vnet_e'($urandom_range(3));
-        packet = make_packet(v, msg_type_e'($urandom), (v == VNET_SCAN) ?
-                             $urandom_range(9, 1) : $urandom_range(2, 1), new_tag(), $urandom);
+        packet = make_packet(
+            v,
+            msg_type_e'($urandom),
+            (v == VNET_SCAN) ? $urandom_range(
+                9, 1
+            ) : $urandom_range(
+                2, 1
+            ),
+            new_tag(),
+            $urandom
+        );
         packet.flits[0] = {$urandom, $urandom};
         packet.flits[0][46:43] = LengthWidth'(packet.flits.size());
         tx_queue[v].push_back(packet);
@@ -1697,10 +1816,10 @@ module tb_ni #(
     foreach (rx_packets[v]) rx_packets[v] = 0;
     credits_seen_ctrl = 0;
     credits_seen_scan = 0;
-    fenced_expect = 1'b0;
-    power_only    = 1'b0;
-    ctrl_sent     = 0;
-    scan_sent     = 0;
+    fenced_expect     = 1'b0;
+    power_only        = 1'b0;
+    ctrl_sent         = 0;
+    scan_sent         = 0;
     set_backpressure(100);
     reset_inbound();
     reset_outbound();
@@ -1717,9 +1836,10 @@ module tb_ni #(
     else cluster_tests();
 
     phase = "end";
-    $display("%s: %0d CTRL and %0d SCAN packets sent, %0d SCAN and %0d RSP delivered, credits CTRL %0d SCAN %0d",
-             TestName, ctrl_sent, scan_sent, rx_packets[VNET_SCAN], rx_packets[VNET_RSP],
-             credits_seen_ctrl, credits_seen_scan);
+    $display(
+        "%s: %0d CTRL and %0d SCAN packets sent, %0d SCAN and %0d RSP delivered, credits CTRL %0d SCAN %0d",
+        TestName, ctrl_sent, scan_sent, rx_packets[VNET_SCAN], rx_packets[VNET_RSP],
+        credits_seen_ctrl, credits_seen_scan);
     if (failures == 0) $display("PASS %s %s", TestName, test_name);
     $finish;
   end

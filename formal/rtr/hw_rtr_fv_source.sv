@@ -15,7 +15,9 @@ module hw_rtr_fv_source #(
     input  logic                 [             VcWidth-1:0]                 vc_i,
     input  hw_pkg::flit_type_e                                              type_i,
     input  logic                 [hw_pkg::PayloadWidth-1:0]                 payload_i,
-    // Link
+    input  hw_pkg::port_e                                                   port_i,
+    // Link, the lookahead one cycle ahead of its flit
+    output hw_pkg::link_la_t                                                la_o,
     output hw_pkg::link_flit_t                                              flit_o,
     input  hw_pkg::link_credit_t                                            credit_i,
     // State seen by the link checker
@@ -27,6 +29,9 @@ module hw_rtr_fv_source #(
 
   logic [Vcs-1:0][CountWidth-1:0] credit_q;
   logic [Vcs-1:0] open_q;
+  hw_pkg::port_e [Vcs-1:0] port_q;
+  hw_pkg::port_e port;
+  hw_pkg::link_flit_t flit_q;
   logic [Vcs-1:0] give;
   logic [CountWidth:0] credits;
   logic head;
@@ -46,22 +51,43 @@ module hw_rtr_fv_source #(
   // Send only with a credit, and start a packet only on a VC whose previous
   // tail has been sent and whose credits are all back
   assign legal = (credits != '0)
-      && (head ? (!open_q[vc_i] && credits == (CountWidth + 1)'(Depth)) : open_q[vc_i]);
+      && (head ? (!open_q[vc_i] && credits == (CountWidth + 1)'(Depth) && port_i < NumPorts)
+               : open_q[vc_i]);
   assign valid = rst_ni && want_i && legal;
 
+  // A head's port is free, and the rest of its packet keeps it
+  assign port = head ? port_i : port_q[vc_i];
+
   always_comb begin
-    flit_o = '0;
-    flit_o.valid = valid;
-    flit_o.flit.ctrl.ftype = type_i;
-    flit_o.flit.ctrl.vnet = vnet_e'(VcIndexWidth'(vc_i) >> 1);
-    flit_o.flit.ctrl.vc = vc_i[0];
-    flit_o.flit.payload = payload_i;
+    la_o = '0;
+    la_o.valid = valid;
+    la_o.ftype = type_i;
+    la_o.vnet = vnet_e'(VcIndexWidth'(vc_i) >> 1);
+    la_o.vc = vc_i[0];
+    la_o.port = port;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit_q <= '0;
+    end else begin
+      flit_q.valid <= valid;
+      flit_q.flit.ctrl.ftype <= type_i;
+      flit_q.flit.ctrl.vnet <= vnet_e'(VcIndexWidth'(vc_i) >> 1);
+      flit_q.flit.ctrl.vc <= vc_i[0];
+      flit_q.flit.ctrl.err <= 1'b0;
+      flit_q.flit.ctrl.spare <= '0;
+      flit_q.flit.payload <= payload_i;
+    end
+  end
+
+  assign flit_o = flit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= {Vcs{CountWidth'(Depth)}};
       open_q   <= '0;
+      port_q   <= {Vcs{PORT_LOCAL}};
     end else begin
       for (int unsigned v = 0; v < Vcs; v++) begin
         credit_q[v] <= credit_q[v] - CountWidth'(valid && vc_i == VcWidth'(v))
@@ -69,6 +95,7 @@ module hw_rtr_fv_source #(
       end
       if (valid) begin
         open_q[vc_i] <= !tail;
+        port_q[vc_i] <= port;
       end
     end
   end

@@ -15,6 +15,7 @@ module hw_rtr_ni #(
     input logic               [             VcWidth-1:0]              src_vc_i,
     input hw_pkg::flit_type_e                                         src_type_i,
     input logic               [hw_pkg::PayloadWidth-1:0]              src_payload_i,
+    input hw_pkg::port_e                                              src_port_i,
     input logic               [            NumSinks-1:0]              sink_want_i,
     input logic               [            NumSinks-1:0][VcWidth-1:0] sink_vc_i,
     // Cluster side of the NI
@@ -40,9 +41,11 @@ module hw_rtr_ni #(
 
   // Control field of an unused flight stage
   localparam flit_ctrl_t Idle = '0;
+  localparam link_la_t IdleLa = '0;
   localparam logic [CoordWidth-1:0] TileX = 2'd1;
   localparam logic [CoordWidth-1:0] TileY = 2'd1;
 
+  link_la_t [NumPorts-1:0] in_la, out_la;
   link_flit_t [NumPorts-1:0] in_flit, out_flit;
   link_credit_t [NumPorts-1:0] in_credit, out_credit;
 
@@ -55,6 +58,7 @@ module hw_rtr_ni #(
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_idle
     if (p != PORT_LOCAL && p != PORT_EAST) begin : gen_tie
+      assign in_la[p]   = '0;
       assign in_flit[p] = '0;
     end
   end
@@ -69,6 +73,8 @@ module hw_rtr_ni #(
       .vc_i          (src_vc_i),
       .type_i        (src_type_i),
       .payload_i     (src_payload_i),
+      .port_i        (src_port_i),
+      .la_o          (in_la[PORT_EAST]),
       .flit_o        (in_flit[PORT_EAST]),
       .credit_i      (in_credit[PORT_EAST]),
       .credit_count_o(src_credit),
@@ -79,15 +85,20 @@ module hw_rtr_ni #(
       .Vcs  (Vcs),
       .Depth(Depth)
   ) u_east_check (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .credit_count_i(src_credit),
-      .sent_open_i   (src_open),
-      .stage_valid_i ({1'b0, 1'b0, u_rtr.u_lemmas.register_valid_o[PORT_EAST]}),
-      .stage_ctrl_i  ({Idle, Idle, u_rtr.u_lemmas.register_ctrl_o[PORT_EAST]}),
+      .sent_open_i(src_open),
+      .stage_valid_i({1'b0, in_flit[PORT_EAST].valid, u_rtr.u_lemmas.register_valid_o[PORT_EAST]}),
+      .stage_ctrl_i({
+        Idle, in_flit[PORT_EAST].flit.ctrl, u_rtr.u_lemmas.register_ctrl_o[PORT_EAST]
+      }),
+      .stage_hold_i({2'b11, u_rtr.u_lemmas.register_hold_o[PORT_EAST]}),
+      .stage_la_known_i(3'b010),
+      .stage_la_i({IdleLa, u_rtr.u_lemmas.register_la_o[PORT_EAST], IdleLa}),
       .buffer_count_i(u_rtr.u_lemmas.buffer_count_o[PORT_EAST]),
-      .buffer_open_i (u_rtr.u_lemmas.buffer_open_o[PORT_EAST]),
-      .credit_i      (in_credit[PORT_EAST])
+      .buffer_open_i(u_rtr.u_lemmas.buffer_open_o[PORT_EAST]),
+      .credit_i(in_credit[PORT_EAST])
   );
 
   // ==========================================================================
@@ -99,8 +110,10 @@ module hw_rtr_ni #(
       .rst_ni      (rst_ni),
       .x_i         (TileX),
       .y_i         (TileY),
+      .in_la_i     (in_la),
       .in_flit_i   (in_flit),
       .in_credit_o (in_credit),
+      .out_la_o    (out_la),
       .out_flit_o  (out_flit),
       .out_credit_i(out_credit)
   );
@@ -148,8 +161,10 @@ module hw_rtr_ni #(
       .x_i           (TileX),
       .y_i           (TileY),
       .cluster_i     (ClusterWidth'(5)),
+      .link_la_i     (out_la[PORT_LOCAL]),
       .link_in_i     (out_flit[PORT_LOCAL]),
       .link_credit_o (out_credit[PORT_LOCAL]),
+      .link_la_o     (in_la[PORT_LOCAL]),
       .link_out_o    (in_flit[PORT_LOCAL]),
       .link_credit_i (in_credit[PORT_LOCAL]),
       .rx_valid_o    (unused_rx_valid),
@@ -193,11 +208,18 @@ module hw_rtr_ni #(
       .credit_count_i(ni_credit),
       .sent_open_i(u_ni.u_outbound.vc_busy_q),
       .stage_valid_i({
-        1'b0, in_flit[PORT_LOCAL].valid, u_rtr.u_lemmas.register_valid_o[PORT_LOCAL]
+        u_ni.u_outbound.flit_q.valid,
+        in_flit[PORT_LOCAL].valid,
+        u_rtr.u_lemmas.register_valid_o[PORT_LOCAL]
       }),
       .stage_ctrl_i({
-        Idle, in_flit[PORT_LOCAL].flit.ctrl, u_rtr.u_lemmas.register_ctrl_o[PORT_LOCAL]
+        u_ni.u_outbound.flit_q.flit.ctrl,
+        in_flit[PORT_LOCAL].flit.ctrl,
+        u_rtr.u_lemmas.register_ctrl_o[PORT_LOCAL]
       }),
+      .stage_hold_i({2'b11, u_rtr.u_lemmas.register_hold_o[PORT_LOCAL]}),
+      .stage_la_known_i(3'b110),
+      .stage_la_i({in_la[PORT_LOCAL], u_rtr.u_lemmas.register_la_o[PORT_LOCAL], IdleLa}),
       .buffer_count_i(u_rtr.u_lemmas.buffer_count_o[PORT_LOCAL]),
       .buffer_open_i(u_rtr.u_lemmas.buffer_open_o[PORT_LOCAL]),
       .credit_i(in_credit[PORT_LOCAL])
@@ -219,6 +241,9 @@ module hw_rtr_ni #(
       .stage_ctrl_i({
         Idle, u_rtr.u_lemmas.switch_ctrl_o[PORT_LOCAL], out_flit[PORT_LOCAL].flit.ctrl
       }),
+      .stage_hold_i(3'b111),
+      .stage_la_known_i(3'b010),
+      .stage_la_i({IdleLa, u_rtr.u_lemmas.switch_la_o[PORT_LOCAL], IdleLa}),
       .buffer_count_i(ni_held),
       .buffer_open_i(u_ni.u_inbound.vc_in_packet_q),
       .credit_i(out_credit[PORT_LOCAL])
@@ -252,15 +277,18 @@ module hw_rtr_ni #(
         .Vcs  (Vcs),
         .Depth(Depth)
     ) u_out_check (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .credit_count_i(u_rtr.credit_count[Port]),
-        .sent_open_i   (u_rtr.u_lemmas.sent_open_o[Port]),
-        .stage_valid_i ({1'b0, u_rtr.u_lemmas.switch_valid_o[Port], out_flit[Port].valid}),
-        .stage_ctrl_i  ({Idle, u_rtr.u_lemmas.switch_ctrl_o[Port], out_flit[Port].flit.ctrl}),
-        .buffer_count_i(sink_held[k]),
-        .buffer_open_i (sink_open[k]),
-        .credit_i      (out_credit[Port])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .credit_count_i  (u_rtr.credit_count[Port]),
+        .sent_open_i     (u_rtr.u_lemmas.sent_open_o[Port]),
+        .stage_valid_i   ({1'b0, u_rtr.u_lemmas.switch_valid_o[Port], out_flit[Port].valid}),
+        .stage_ctrl_i    ({Idle, u_rtr.u_lemmas.switch_ctrl_o[Port], out_flit[Port].flit.ctrl}),
+        .stage_hold_i    (3'b111),
+        .stage_la_known_i(3'b010),
+        .stage_la_i      ({IdleLa, u_rtr.u_lemmas.switch_la_o[Port], IdleLa}),
+        .buffer_count_i  (sink_held[k]),
+        .buffer_open_i   (sink_open[k]),
+        .credit_i        (out_credit[Port])
     );
   end
 

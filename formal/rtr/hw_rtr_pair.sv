@@ -17,6 +17,7 @@ module hw_rtr_pair #(
     input logic               [         1:0][             VcWidth-1:0] src_vc_i,
     input hw_pkg::flit_type_e [         1:0]                           src_type_i,
     input logic               [         1:0][hw_pkg::PayloadWidth-1:0] src_payload_i,
+    input hw_pkg::port_e      [         1:0]                           src_port_i,
     input logic               [NumSinks-1:0]                           sink_want_i,
     input logic               [NumSinks-1:0][             VcWidth-1:0] sink_vc_i
 );
@@ -29,10 +30,12 @@ module hw_rtr_pair #(
 
   // Control field of an unused flight stage
   localparam flit_ctrl_t Idle = '0;
+  localparam link_la_t IdleLa = '0;
   localparam int unsigned NumSources = 2;
   localparam port_e SourcePort[NumSources] = '{PORT_LOCAL, PORT_NORTH};
 
   // Router A at (1,1) feeds router B at (2,1) from its east output
+  link_la_t [NumPorts-1:0] a_in_la, a_out_la, b_in_la, b_out_la;
   link_flit_t [NumPorts-1:0] a_in_flit, a_out_flit, b_in_flit, b_out_flit;
   link_credit_t [NumPorts-1:0] a_in_credit, a_out_credit, b_in_credit, b_out_credit;
 
@@ -45,6 +48,7 @@ module hw_rtr_pair #(
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_idle_a
     if (p != PORT_LOCAL && p != PORT_NORTH) begin : gen_tie
+      assign a_in_la[p]   = '0;
       assign a_in_flit[p] = '0;
     end
   end
@@ -60,6 +64,8 @@ module hw_rtr_pair #(
         .vc_i          (src_vc_i[s]),
         .type_i        (src_type_i[s]),
         .payload_i     (src_payload_i[s]),
+        .port_i        (src_port_i[s]),
+        .la_o          (a_in_la[SourcePort[s]]),
         .flit_o        (a_in_flit[SourcePort[s]]),
         .credit_i      (a_in_credit[SourcePort[s]]),
         .credit_count_o(src_credit[s]),
@@ -70,15 +76,22 @@ module hw_rtr_pair #(
         .Vcs  (Vcs),
         .Depth(Depth)
     ) u_in_check (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
         .credit_count_i(src_credit[s]),
-        .sent_open_i   (src_open[s]),
-        .stage_valid_i ({1'b0, 1'b0, u_a.u_lemmas.register_valid_o[SourcePort[s]]}),
-        .stage_ctrl_i  ({Idle, Idle, u_a.u_lemmas.register_ctrl_o[SourcePort[s]]}),
+        .sent_open_i(src_open[s]),
+        .stage_valid_i({
+          1'b0, a_in_flit[SourcePort[s]].valid, u_a.u_lemmas.register_valid_o[SourcePort[s]]
+        }),
+        .stage_ctrl_i({
+          Idle, a_in_flit[SourcePort[s]].flit.ctrl, u_a.u_lemmas.register_ctrl_o[SourcePort[s]]
+        }),
+        .stage_hold_i({2'b11, u_a.u_lemmas.register_hold_o[SourcePort[s]]}),
+        .stage_la_known_i(3'b010),
+        .stage_la_i({IdleLa, u_a.u_lemmas.register_la_o[SourcePort[s]], IdleLa}),
         .buffer_count_i(u_a.u_lemmas.buffer_count_o[SourcePort[s]]),
-        .buffer_open_i (u_a.u_lemmas.buffer_open_o[SourcePort[s]]),
-        .credit_i      (a_in_credit[SourcePort[s]])
+        .buffer_open_i(u_a.u_lemmas.buffer_open_o[SourcePort[s]]),
+        .credit_i(a_in_credit[SourcePort[s]])
     );
   end
 
@@ -94,13 +107,17 @@ module hw_rtr_pair #(
       .rst_ni      (rst_ni),
       .x_i         (2'd1),
       .y_i         (2'd1),
+      .in_la_i     (a_in_la),
       .in_flit_i   (a_in_flit),
       .in_credit_o (a_in_credit),
+      .out_la_o    (a_out_la),
       .out_flit_o  (a_out_flit),
       .out_credit_i(a_out_credit)
   );
 
   always_comb begin
+    b_in_la = '0;
+    b_in_la[PORT_WEST] = a_out_la[PORT_EAST];
     b_in_flit = '0;
     b_in_flit[PORT_WEST] = a_out_flit[PORT_EAST];
   end
@@ -115,8 +132,10 @@ module hw_rtr_pair #(
       .rst_ni      (rst_ni),
       .x_i         (2'd2),
       .y_i         (2'd1),
+      .in_la_i     (b_in_la),
       .in_flit_i   (b_in_flit),
       .in_credit_o (b_in_credit),
+      .out_la_o    (b_out_la),
       .out_flit_o  (b_out_flit),
       .out_credit_i(b_out_credit)
   );
@@ -139,6 +158,11 @@ module hw_rtr_pair #(
         a_out_flit[PORT_EAST].flit.ctrl,
         u_b.u_lemmas.register_ctrl_o[PORT_WEST]
       }),
+      .stage_hold_i({2'b11, u_b.u_lemmas.register_hold_o[PORT_WEST]}),
+      .stage_la_known_i(3'b110),
+      .stage_la_i({
+        u_a.u_lemmas.switch_la_o[PORT_EAST], u_b.u_lemmas.register_la_o[PORT_WEST], IdleLa
+      }),
       .buffer_count_i(u_b.u_lemmas.buffer_count_o[PORT_WEST]),
       .buffer_open_i(u_b.u_lemmas.buffer_open_o[PORT_WEST]),
       .credit_i(b_in_credit[PORT_WEST])
@@ -156,6 +180,7 @@ module hw_rtr_pair #(
   logic [NumSinks-1:0][Vcs-1:0] sink_source_sent;
   logic [NumSinks-1:0] sink_switch_valid;
   flit_ctrl_t [NumSinks-1:0] sink_switch_ctrl;
+  link_la_t [NumSinks-1:0] sink_switch_la;
 
   // Sinks 0 to 3 take A's outputs other than east, sinks 4 to 8 take B's
   for (genvar k = 0; k < NumSinks; k++) begin : gen_sink
@@ -169,6 +194,7 @@ module hw_rtr_pair #(
       assign sink_source_sent[k] = u_a.u_lemmas.sent_open_o[Port];
       assign sink_switch_valid[k] = u_a.u_lemmas.switch_valid_o[Port];
       assign sink_switch_ctrl[k] = u_a.u_lemmas.switch_ctrl_o[Port];
+      assign sink_switch_la[k] = u_a.u_lemmas.switch_la_o[Port];
     end else begin : gen_b
       assign sink_flit[k] = b_out_flit[Port];
       assign b_out_credit[Port] = sink_credit[k];
@@ -176,6 +202,7 @@ module hw_rtr_pair #(
       assign sink_source_sent[k] = u_b.u_lemmas.sent_open_o[Port];
       assign sink_switch_valid[k] = u_b.u_lemmas.switch_valid_o[Port];
       assign sink_switch_ctrl[k] = u_b.u_lemmas.switch_ctrl_o[Port];
+      assign sink_switch_la[k] = u_b.u_lemmas.switch_la_o[Port];
     end
 
     hw_rtr_fv_sink #(
@@ -196,15 +223,18 @@ module hw_rtr_pair #(
         .Vcs  (Vcs),
         .Depth(Depth)
     ) u_out_check (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .credit_count_i(sink_source_count[k]),
-        .sent_open_i   (sink_source_sent[k]),
-        .stage_valid_i ({1'b0, sink_switch_valid[k], sink_flit[k].valid}),
-        .stage_ctrl_i  ({Idle, sink_switch_ctrl[k], sink_flit[k].flit.ctrl}),
-        .buffer_count_i(sink_held[k]),
-        .buffer_open_i (sink_open[k]),
-        .credit_i      (sink_credit[k])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .credit_count_i  (sink_source_count[k]),
+        .sent_open_i     (sink_source_sent[k]),
+        .stage_valid_i   ({1'b0, sink_switch_valid[k], sink_flit[k].valid}),
+        .stage_ctrl_i    ({Idle, sink_switch_ctrl[k], sink_flit[k].flit.ctrl}),
+        .stage_hold_i    (3'b111),
+        .stage_la_known_i(3'b010),
+        .stage_la_i      ({IdleLa, sink_switch_la[k], IdleLa}),
+        .buffer_count_i  (sink_held[k]),
+        .buffer_open_i   (sink_open[k]),
+        .credit_i        (sink_credit[k])
     );
   end
 

@@ -15,6 +15,7 @@ module hw_rtr_single #(
     input logic               [                 1:0][             VcWidth-1:0] src_vc_i,
     input hw_pkg::flit_type_e [                 1:0]                           src_type_i,
     input logic               [                 1:0][hw_pkg::PayloadWidth-1:0] src_payload_i,
+    input hw_pkg::port_e      [                 1:0]                           src_port_i,
     input logic               [hw_pkg::NumPorts-1:0]                           sink_want_i,
     input logic               [hw_pkg::NumPorts-1:0][             VcWidth-1:0] sink_vc_i
 );
@@ -27,9 +28,11 @@ module hw_rtr_single #(
 
   // Control field of an unused flight stage
   localparam flit_ctrl_t Idle = '0;
+  localparam link_la_t IdleLa = '0;
   localparam int unsigned NumSources = 2;
   localparam port_e SourcePort[NumSources] = '{PORT_LOCAL, PORT_NORTH};
 
+  link_la_t [NumPorts-1:0] in_la, out_la;
   link_flit_t [NumPorts-1:0] in_flit, out_flit;
   link_credit_t [NumPorts-1:0] in_credit, out_credit;
 
@@ -42,6 +45,7 @@ module hw_rtr_single #(
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_idle
     if (p != PORT_LOCAL && p != PORT_NORTH) begin : gen_tie
+      assign in_la[p]   = '0;
       assign in_flit[p] = '0;
     end
   end
@@ -57,6 +61,8 @@ module hw_rtr_single #(
         .vc_i          (src_vc_i[s]),
         .type_i        (src_type_i[s]),
         .payload_i     (src_payload_i[s]),
+        .port_i        (src_port_i[s]),
+        .la_o          (in_la[SourcePort[s]]),
         .flit_o        (in_flit[SourcePort[s]]),
         .credit_i      (in_credit[SourcePort[s]]),
         .credit_count_o(src_credit[s]),
@@ -67,15 +73,22 @@ module hw_rtr_single #(
         .Vcs  (Vcs),
         .Depth(Depth)
     ) u_in_check (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
         .credit_count_i(src_credit[s]),
-        .sent_open_i   (src_open[s]),
-        .stage_valid_i ({1'b0, 1'b0, u_rtr.u_lemmas.register_valid_o[SourcePort[s]]}),
-        .stage_ctrl_i  ({Idle, Idle, u_rtr.u_lemmas.register_ctrl_o[SourcePort[s]]}),
+        .sent_open_i(src_open[s]),
+        .stage_valid_i({
+          1'b0, in_flit[SourcePort[s]].valid, u_rtr.u_lemmas.register_valid_o[SourcePort[s]]
+        }),
+        .stage_ctrl_i({
+          Idle, in_flit[SourcePort[s]].flit.ctrl, u_rtr.u_lemmas.register_ctrl_o[SourcePort[s]]
+        }),
+        .stage_hold_i({2'b11, u_rtr.u_lemmas.register_hold_o[SourcePort[s]]}),
+        .stage_la_known_i(3'b010),
+        .stage_la_i({IdleLa, u_rtr.u_lemmas.register_la_o[SourcePort[s]], IdleLa}),
         .buffer_count_i(u_rtr.u_lemmas.buffer_count_o[SourcePort[s]]),
-        .buffer_open_i (u_rtr.u_lemmas.buffer_open_o[SourcePort[s]]),
-        .credit_i      (in_credit[SourcePort[s]])
+        .buffer_open_i(u_rtr.u_lemmas.buffer_open_o[SourcePort[s]]),
+        .credit_i(in_credit[SourcePort[s]])
     );
   end
 
@@ -91,8 +104,10 @@ module hw_rtr_single #(
       .rst_ni      (rst_ni),
       .x_i         (2'd1),
       .y_i         (2'd1),
+      .in_la_i     (in_la),
       .in_flit_i   (in_flit),
       .in_credit_o (in_credit),
+      .out_la_o    (out_la),
       .out_flit_o  (out_flit),
       .out_credit_i(out_credit)
   );
@@ -123,15 +138,18 @@ module hw_rtr_single #(
         .Vcs  (Vcs),
         .Depth(Depth)
     ) u_out_check (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .credit_count_i(u_rtr.credit_count[o]),
-        .sent_open_i   (u_rtr.u_lemmas.sent_open_o[o]),
-        .stage_valid_i ({1'b0, u_rtr.u_lemmas.switch_valid_o[o], out_flit[o].valid}),
-        .stage_ctrl_i  ({Idle, u_rtr.u_lemmas.switch_ctrl_o[o], out_flit[o].flit.ctrl}),
-        .buffer_count_i(sink_held[o]),
-        .buffer_open_i (sink_open[o]),
-        .credit_i      (out_credit[o])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .credit_count_i  (u_rtr.credit_count[o]),
+        .sent_open_i     (u_rtr.u_lemmas.sent_open_o[o]),
+        .stage_valid_i   ({1'b0, u_rtr.u_lemmas.switch_valid_o[o], out_flit[o].valid}),
+        .stage_ctrl_i    ({Idle, u_rtr.u_lemmas.switch_ctrl_o[o], out_flit[o].flit.ctrl}),
+        .stage_hold_i    (3'b111),
+        .stage_la_known_i(3'b010),
+        .stage_la_i      ({IdleLa, u_rtr.u_lemmas.switch_la_o[o], IdleLa}),
+        .buffer_count_i  (sink_held[o]),
+        .buffer_open_i   (sink_open[o]),
+        .credit_i        (out_credit[o])
     );
   end
 

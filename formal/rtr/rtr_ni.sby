@@ -15,7 +15,7 @@ smtbmc yices
 [script]
 read_slang -DFORMAL -DHW_NO_ASSERT --top hw_rtr_ni \
   hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_rr_arb.sv hw_credit_cnt.sv \
-  hw_rtr_route.sv hw_rtr_input.sv hw_rtr_vc_alloc.sv hw_rtr_output.sv hw_rtr.sv \
+  hw_rtr_route.sv hw_rtr_input.sv hw_rtr_output.sv hw_rtr.sv \
   hw_ni_pkg.sv hw_ni_inbound.sv hw_ni_outbound.sv hw_ni_sink.sv hw_ni_dispatch.sv \
   hw_ni_regs.sv hw_ni_msg.sv hw_ni.sv \
   hw_fifo_lemmas.sv hw_rtr_input_lemmas.sv hw_rtr_lemmas.sv \
@@ -37,7 +37,6 @@ rtl/common/hw_rr_arb.sv
 rtl/common/hw_credit_cnt.sv
 rtl/rtr/hw_rtr_route.sv
 rtl/rtr/hw_rtr_input.sv
-rtl/rtr/hw_rtr_vc_alloc.sv
 rtl/rtr/hw_rtr_output.sv
 rtl/rtr/hw_rtr.sv
 rtl/ni/hw_ni_pkg.sv

@@ -27,7 +27,7 @@ prove_small: read_slang -DFORMAL -DHW_NO_ASSERT -G Depth=2 --top hw_rtr_single \
 prove_full: read_slang -DFORMAL -DHW_NO_ASSERT -G Vnets=4 --top hw_rtr_single \
 cover: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_rtr_single \
   hw_pkg.sv hw_fifo.sv hw_rr_arb.sv hw_credit_cnt.sv \
-  hw_rtr_route.sv hw_rtr_input.sv hw_rtr_vc_alloc.sv hw_rtr_output.sv hw_rtr.sv \
+  hw_rtr_route.sv hw_rtr_input.sv hw_rtr_output.sv hw_rtr.sv \
   hw_fifo_lemmas.sv hw_rtr_input_lemmas.sv hw_rtr_lemmas.sv \
   hw_rtr_fv_source.sv hw_rtr_fv_sink.sv hw_rtr_link_check.sv hw_rtr_single.sv
 prep -top hw_rtr_single
@@ -46,7 +46,6 @@ rtl/common/hw_rr_arb.sv
 rtl/common/hw_credit_cnt.sv
 rtl/rtr/hw_rtr_route.sv
 rtl/rtr/hw_rtr_input.sv
-rtl/rtr/hw_rtr_vc_alloc.sv
 rtl/rtr/hw_rtr_output.sv
 rtl/rtr/hw_rtr.sv
 dv/rtr/hw_fifo_lemmas.sv

@@ -32,6 +32,7 @@ module tb_rtr_harness;
   logic [1:0][VcWidth-1:0] src_vc;
   flit_type_e [1:0] src_type;
   logic [1:0][PayloadWidth-1:0] src_payload;
+  port_e [1:0] src_port;
   logic [PairSinks-1:0] sink_want;
   logic [PairSinks-1:0][VcWidth-1:0] sink_vc;
 
@@ -44,6 +45,7 @@ module tb_rtr_harness;
       .src_vc_i     (src_vc),
       .src_type_i   (src_type),
       .src_payload_i(src_payload),
+      .src_port_i   (src_port),
       .sink_want_i  (sink_want[NumPorts-1:0]),
       .sink_vc_i    (sink_vc[NumPorts-1:0])
   );
@@ -57,6 +59,7 @@ module tb_rtr_harness;
       .src_vc_i     (src_vc),
       .src_type_i   (src_type),
       .src_payload_i(src_payload),
+      .src_port_i   (src_port),
       .sink_want_i  (sink_want),
       .sink_vc_i    (sink_vc)
   );
@@ -65,6 +68,7 @@ module tb_rtr_harness;
   logic [NiVcWidth-1:0] ni_src_vc;
   flit_type_e ni_src_type;
   logic [PayloadWidth-1:0] ni_src_payload;
+  port_e ni_src_port;
   logic [NiSinks-1:0] ni_sink_want;
   logic [NiSinks-1:0][NiVcWidth-1:0] ni_sink_vc;
   logic [NumVnets-1:0] rx_ready;
@@ -82,6 +86,7 @@ module tb_rtr_harness;
       .src_vc_i      (ni_src_vc),
       .src_type_i    (ni_src_type),
       .src_payload_i (ni_src_payload),
+      .src_port_i    (ni_src_port),
       .sink_want_i   (ni_sink_want),
       .sink_vc_i     (ni_sink_vc),
       .rx_ready_i    (rx_ready),
@@ -116,6 +121,17 @@ module tb_rtr_harness;
     return PayloadWidth'(head);
   endfunction
 
+  // Lookahead port of a head entering the router at (1,1), by XY routing
+  function automatic port_e route_at_one_one(logic [PayloadWidth-1:0] payload);
+    head_t head;
+    head = head_t'(payload);
+    if (head.dst.x > 2'd1) return PORT_EAST;
+    if (head.dst.x < 2'd1) return PORT_WEST;
+    if (head.dst.y > 2'd1) return PORT_NORTH;
+    if (head.dst.y < 2'd1) return PORT_SOUTH;
+    return PORT_LOCAL;
+  endfunction
+
   // Held until taken, as the NI's client interfaces require. A REQ packet
   // has at most 2 flits, the depth of the NI's REQ queue.
   logic req_taken;
@@ -135,10 +151,12 @@ module tb_rtr_harness;
   always @(negedge clk) begin
     head_t head;
     for (int s = 0; s < 2; s++) begin
-      src_want[s]    <= ($urandom_range(3, 0) != 0);
-      src_vc[s]      <= VcWidth'($urandom_range(Vcs - 1, 0));
-      src_type[s]    <= flit_type_e'(2'($urandom_range(3, 0)));
-      src_payload[s] <= random_head();
+      src_want[s] <= ($urandom_range(3, 0) != 0);
+      src_vc[s]   <= VcWidth'($urandom_range(Vcs - 1, 0));
+      src_type[s] <= flit_type_e'(2'($urandom_range(3, 0)));
+      head = head_t'(random_head());
+      src_payload[s] <= PayloadWidth'(head);
+      src_port[s]    <= route_at_one_one(PayloadWidth'(head));
     end
     for (int k = 0; k < PairSinks; k++) begin
       sink_want[k] <= ($urandom_range(2, 0) != 0);
@@ -160,6 +178,7 @@ module tb_rtr_harness;
       end
     end
     ni_src_payload <= PayloadWidth'(head);
+    ni_src_port    <= route_at_one_one(PayloadWidth'(head));
     for (int k = 0; k < NiSinks; k++) begin
       ni_sink_want[k] <= ($urandom_range(2, 0) != 0);
       ni_sink_vc[k]   <= NiVcWidth'($urandom_range(NumVcs - 1, 0));

@@ -12,8 +12,10 @@ module hw_ni #(
     input  logic                 [  hw_pkg::CoordWidth-1:0] y_i,
     input  logic                 [hw_pkg::ClusterWidth-1:0] cluster_i,
     // Router side
+    input  hw_pkg::link_la_t                                link_la_i,
     input  hw_pkg::link_flit_t                              link_in_i,
     output hw_pkg::link_credit_t                            link_credit_o,
+    output hw_pkg::link_la_t                                link_la_o,
     output hw_pkg::link_flit_t                              link_out_o,
     input  hw_pkg::link_credit_t                            link_credit_i,
     // Client streams
@@ -61,6 +63,11 @@ module hw_ni #(
   // Inbound and outbound paths
   // ==========================================================================
 
+  // An endpoint buffers every flit, so the router's lookahead is not used
+  logic unused_lookahead;
+
+  assign unused_lookahead = ^link_la_i;
+
   logic      [NumVnets-1:0] inbound_valid;
   logic      [NumVnets-1:0] inbound_ready;
   pkt_flit_t [NumVnets-1:0] inbound_flit;
@@ -88,6 +95,9 @@ module hw_ni #(
       .in_valid_i   (outbound_valid),
       .in_ready_o   (outbound_ready),
       .in_flit_i    (outbound_flit),
+      .x_i          (x_i),
+      .y_i          (y_i),
+      .link_la_o    (link_la_o),
       .link_out_o   (link_out_o),
       .link_credit_i(link_credit_i)
   );
@@ -113,8 +123,8 @@ module hw_ni #(
     assign reg_req_o = '0;
     assign abort_o = 1'b0;
 
-    assign unused_cluster = ^{x_i, y_i, cluster_i, cmd_ready_i, msg_valid_i, msg_i,
-                              scan_release_i, reg_rsp_i, fence_i, pwr_ok_i};
+    assign unused_cluster = ^{cluster_i, cmd_ready_i, msg_valid_i, msg_i, scan_release_i, reg_rsp_i,
+                              fence_i, pwr_ok_i};
 
   end else begin : gen_cluster
 

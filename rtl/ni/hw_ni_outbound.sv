@@ -5,13 +5,16 @@
 module hw_ni_outbound #(
     parameter bit HubMode = 1'b0
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                 [hw_pkg::NumVnets-1:0] in_valid_i,
-    output logic                 [hw_pkg::NumVnets-1:0] in_ready_o,
-    input  hw_pkg::pkt_flit_t    [hw_pkg::NumVnets-1:0] in_flit_i,
-    output hw_pkg::link_flit_t                          link_out_o,
-    input  hw_pkg::link_credit_t                        link_credit_i
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                 [hw_pkg::CoordWidth-1:0] x_i,
+    input  logic                 [hw_pkg::CoordWidth-1:0] y_i,
+    input  logic                 [  hw_pkg::NumVnets-1:0] in_valid_i,
+    output logic                 [  hw_pkg::NumVnets-1:0] in_ready_o,
+    input  hw_pkg::pkt_flit_t    [  hw_pkg::NumVnets-1:0] in_flit_i,
+    output hw_pkg::link_la_t                              link_la_o,
+    output hw_pkg::link_flit_t                            link_out_o,
+    input  hw_pkg::link_credit_t                          link_credit_i
 );
 
   import hw_pkg::*;
@@ -219,24 +222,66 @@ module hw_ni_outbound #(
   end
 
   // ==========================================================================
-  // Link output
+  // Lookahead and link output
   // ==========================================================================
+
+  // Route at this NI's router, kept for the rest of the packet
+  localparam int unsigned DstWidth = $bits(endpoint_t);
+
+  port_e [NumVnets-1:0] packet_port_q;
+  port_e inject_port;
+  head_t inject_head;
+  link_la_t la_q;
+  link_flit_t flit_q;
+  link_flit_t out_q;
+
+  always_comb begin
+    inject_head = head_t'(inject_flit.payload);
+    inject_port = packet_port_q[inject_vnet];
+    if (inject_flit.head) begin
+      inject_port = xy_route(endpoint_t'(inject_flit.payload[PayloadWidth-1-:DstWidth]), x_i, y_i);
+    end
+    inject_head.la_port = inject_port;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_out_o <= '0;
+      packet_port_q <= {NumVnets{PORT_LOCAL}};
+    end else if (inject_valid && inject_flit.head) begin
+      packet_port_q[inject_vnet] <= inject_port;
+    end
+  end
+
+  // The lookahead leaves in the cycle after the grant, and its flit one later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      la_q   <= '0;
+      flit_q <= '0;
+      out_q  <= '0;
     end else begin
-      link_out_o.valid <= inject_valid;
+      la_q.valid   <= inject_valid;
+      flit_q.valid <= inject_valid;
       if (inject_valid) begin
-        link_out_o.flit.ctrl.ftype <= flit_type_e'({inject_flit.tail, inject_flit.head});
-        link_out_o.flit.ctrl.vnet  <= vnet_e'(inject_vnet);
-        link_out_o.flit.ctrl.vc    <= use_vc[inject_vnet];
-        link_out_o.flit.ctrl.err   <= 1'b0;
-        link_out_o.flit.ctrl.spare <= '0;
-        link_out_o.flit.payload    <= inject_flit.payload;
+        la_q.ftype             <= flit_type_e'({inject_flit.tail, inject_flit.head});
+        la_q.vnet              <= vnet_e'(inject_vnet);
+        la_q.vc                <= use_vc[inject_vnet];
+        la_q.port              <= inject_port;
+        flit_q.flit.ctrl.ftype <= flit_type_e'({inject_flit.tail, inject_flit.head});
+        flit_q.flit.ctrl.vnet  <= vnet_e'(inject_vnet);
+        flit_q.flit.ctrl.vc    <= use_vc[inject_vnet];
+        flit_q.flit.ctrl.err   <= 1'b0;
+        flit_q.flit.ctrl.spare <= '0;
+        flit_q.flit.payload    <= inject_flit.head ? inject_head : inject_flit.payload;
+      end
+      out_q.valid <= flit_q.valid;
+      if (flit_q.valid) begin
+        out_q.flit <= flit_q.flit;
       end
     end
   end
+
+  assign link_la_o  = la_q;
+  assign link_out_o = out_q;
 
   `HW_ASSERT(InjectOneFlit_A, $onehot0(credit_take))
   `HW_ASSERT(InjectWithCredit_A, inject_valid |-> credit_available[inject_vc])

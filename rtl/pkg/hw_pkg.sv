@@ -103,6 +103,20 @@ package hw_pkg;
     logic [VcIndexWidth-1:0] vc;
   } link_credit_t;
 
+  // XY route of a head at router (x, y): X first, then Y, then the endpoint
+  function automatic port_e xy_route(endpoint_t dst, logic [CoordWidth-1:0] x,
+                                     logic [CoordWidth-1:0] y);
+    if (dst.x > x) return PORT_EAST;
+    if (dst.x < x) return PORT_WEST;
+    if (dst.y > y) return PORT_NORTH;
+    if (dst.y < y) return PORT_SOUTH;
+    unique case (dst.port)
+      EP_CTRL:  return PORT_WEST;
+      EP_ALLOC: return PORT_SOUTH;
+      default:  return PORT_LOCAL;
+    endcase
+  endfunction
+
   // Sent one cycle ahead of its flit
   typedef struct packed {
     logic       valid;
@@ -657,14 +671,14 @@ package hw_pkg;
 
   // Miscompare log record, word 0 lowest
   typedef struct packed {
-    logic [31:0]                seq_number;
-    logic [31:0]                addr;
-    logic [19:0]                zero_fail;
-    logic [FailCountWidth-1:0]  fail_bits;
-    logic [PatternWidth-1:0]    pattern;
-    logic [RingIndexWidth-1:0]  index;
-    logic [3:0]                 zero_cluster;
-    logic [ClusterWidth-1:0]    cluster;
+    logic [31:0]               seq_number;
+    logic [31:0]               addr;
+    logic [19:0]               zero_fail;
+    logic [FailCountWidth-1:0] fail_bits;
+    logic [PatternWidth-1:0]   pattern;
+    logic [RingIndexWidth-1:0] index;
+    logic [3:0]                zero_cluster;
+    logic [ClusterWidth-1:0]   cluster;
   } pdma_log_t;
 
   // Next packet of a cluster's job, offered by the DMA

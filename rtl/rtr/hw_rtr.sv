@@ -1,5 +1,5 @@
 // ============================================================================
-// hw_rtr.sv  Five-port virtual-channel router
+// hw_rtr.sv  Five-port virtual-channel router with lookahead bypass
 // ============================================================================
 
 module hw_rtr #(
@@ -10,8 +10,10 @@ module hw_rtr #(
     input  logic                                          rst_ni,
     input  logic                 [hw_pkg::CoordWidth-1:0] x_i,
     input  logic                 [hw_pkg::CoordWidth-1:0] y_i,
+    input  hw_pkg::link_la_t     [  hw_pkg::NumPorts-1:0] in_la_i,
     input  hw_pkg::link_flit_t   [  hw_pkg::NumPorts-1:0] in_flit_i,
     output hw_pkg::link_credit_t [  hw_pkg::NumPorts-1:0] in_credit_o,
+    output hw_pkg::link_la_t     [  hw_pkg::NumPorts-1:0] out_la_o,
     output hw_pkg::link_flit_t   [  hw_pkg::NumPorts-1:0] out_flit_o,
     input  hw_pkg::link_credit_t [  hw_pkg::NumPorts-1:0] out_credit_i
 );
@@ -24,29 +26,27 @@ module hw_rtr #(
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
 
   // Output state seen by the inputs
-  logic [NumPorts-1:0][Vcs-1:0] out_free;
+  logic [NumPorts-1:0][Vnets-1:0] queue_ready;
+  logic [NumPorts-1:0][Vnets-1:0] queue_return;
   logic [NumPorts-1:0][Vcs-1:0] out_busy;
   logic [NumPorts-1:0][Vcs-1:0] credit_give;
   logic [NumPorts-1:0][Vcs-1:0][CreditWidth-1:0] credit_count;
 
-  // VC allocation
-  logic [NumPorts-1:0][Vcs-1:0] va_req;
-  port_e [NumPorts-1:0][Vcs-1:0] va_port;
-  logic [NumPorts-1:0][Vcs-1:0] va_vc;
-  logic [NumPorts-1:0][Vcs-1:0] va_grant;
-  logic [NumPorts-1:0][Vcs-1:0] va_alloc;
-
-  // Switch allocation, by input
-  logic [NumPorts-1:0] sa_req;
-  port_e [NumPorts-1:0] sa_port;
-  logic [NumPorts-1:0][VcIndexWidth-1:0] sa_out_vc;
-  logic [NumPorts-1:0] sa_tail;
-  logic [NumPorts-1:0] sa_grant;
+  // Switch requests, by input
+  logic [NumPorts-1:0] req;
+  port_e [NumPorts-1:0] req_port;
+  logic [NumPorts-1:0] req_head;
+  logic [NumPorts-1:0] req_tail;
+  logic [NumPorts-1:0][VcIndexWidth-1:0] req_vc;
+  endpoint_t [NumPorts-1:0] req_dst;
+  logic [NumPorts-1:0] grant;
+  logic [NumPorts-1:0] grant_vc;
   flit_t [NumPorts-1:0] switch_flit;
 
   // Switch allocation, by output then input
   logic [NumPorts-1:0][NumPorts-1:0] out_req;
   logic [NumPorts-1:0][NumPorts-1:0] out_grant;
+  logic [NumPorts-1:0] out_grant_vc;
 
   // VC ownership
   logic [NumPorts-1:0][Vcs-1:0] owner_active;
@@ -66,20 +66,21 @@ module hw_rtr #(
         .rst_ni        (rst_ni),
         .x_i           (x_i),
         .y_i           (y_i),
+        .in_la_i       (in_la_i[i]),
         .in_flit_i     (in_flit_i[i]),
         .in_credit_o   (in_credit_o[i]),
-        .out_free_i    (out_free),
+        .queue_ready_i (queue_ready),
+        .queue_return_i(queue_return),
         .credit_give_i (credit_give),
         .credit_count_i(credit_count),
-        .va_req_o      (va_req[i]),
-        .va_port_o     (va_port[i]),
-        .va_vc_o       (va_vc[i]),
-        .va_grant_i    (va_grant[i]),
-        .sa_req_o      (sa_req[i]),
-        .sa_port_o     (sa_port[i]),
-        .sa_out_vc_o   (sa_out_vc[i]),
-        .sa_tail_o     (sa_tail[i]),
-        .sa_grant_i    (sa_grant[i]),
+        .req_o         (req[i]),
+        .req_port_o    (req_port[i]),
+        .req_head_o    (req_head[i]),
+        .req_tail_o    (req_tail[i]),
+        .req_vc_o      (req_vc[i]),
+        .req_dst_o     (req_dst[i]),
+        .grant_i       (grant[i]),
+        .grant_vc_i    (grant_vc[i]),
         .switch_flit_o (switch_flit[i]),
         .owner_active_o(owner_active[i]),
         .owner_port_o  (owner_port[i]),
@@ -88,57 +89,55 @@ module hw_rtr #(
   end
 
   // ==========================================================================
-  // VC allocator
-  // ==========================================================================
-
-  hw_rtr_vc_alloc #(
-      .Vnets(Vnets)
-  ) u_vc_alloc (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (va_req),
-      .port_i (va_port),
-      .vc_i   (va_vc),
-      .grant_o(va_grant),
-      .alloc_o(va_alloc)
-  );
-
-  // ==========================================================================
   // Output units
   // ==========================================================================
 
   always_comb begin
     for (int unsigned o = 0; o < NumPorts; o++) begin
       for (int unsigned i = 0; i < NumPorts; i++) begin
-        out_req[o][i] = sa_req[i] && (sa_port[i] == port_e'(o));
+        out_req[o][i] = req[i] && (req_port[i] == port_e'(o));
       end
     end
   end
 
+  // Each input is granted by at most one output, the one it asked
   always_comb begin
-    sa_grant = '0;
+    grant    = '0;
+    grant_vc = '0;
     for (int unsigned o = 0; o < NumPorts; o++) begin
-      sa_grant = sa_grant | out_grant[o];
+      for (int unsigned i = 0; i < NumPorts; i++) begin
+        if (out_grant[o][i]) begin
+          grant[i]    = 1'b1;
+          grant_vc[i] = out_grant_vc[o];
+        end
+      end
     end
   end
 
   for (genvar o = 0; o < NumPorts; o++) begin : gen_output
     hw_rtr_output #(
         .Vnets(Vnets),
-        .Depth(Depth)
+        .Depth(Depth),
+        .Port (port_e'(o))
     ) u_output (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .sa_req_i      (out_req[o]),
-        .sa_out_vc_i   (sa_out_vc),
-        .sa_tail_i     (sa_tail),
-        .sa_grant_o    (out_grant[o]),
-        .va_alloc_i    (va_alloc[o]),
-        .free_o        (out_free[o]),
+        .x_i           (x_i),
+        .y_i           (y_i),
+        .req_i         (out_req[o]),
+        .head_i        (req_head),
+        .tail_i        (req_tail),
+        .vc_i          (req_vc),
+        .dst_i         (req_dst),
+        .grant_o       (out_grant[o]),
+        .grant_vc_o    (out_grant_vc[o]),
+        .queue_ready_o (queue_ready[o]),
+        .queue_return_o(queue_return[o]),
         .busy_o        (out_busy[o]),
         .credit_give_o (credit_give[o]),
         .credit_count_o(credit_count[o]),
         .switch_flit_i (switch_flit),
+        .out_la_o      (out_la_o[o]),
         .out_flit_o    (out_flit_o[o]),
         .out_credit_i  (out_credit_i[o])
     );

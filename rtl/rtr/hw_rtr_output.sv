@@ -1,30 +1,37 @@
 // ============================================================================
-// hw_rtr_output.sv  Router output port with switch arbiter and credits
+// hw_rtr_output.sv  Router output port with VC selection and credits
 // ============================================================================
 
 module hw_rtr_output #(
     parameter int unsigned Vnets = hw_pkg::NumVnets,
     parameter int unsigned Depth = hw_pkg::VcDepth,
+    parameter hw_pkg::port_e Port = hw_pkg::PORT_LOCAL,
     localparam int unsigned Vcs = Vnets * hw_pkg::VcsPerVnet,
     localparam int unsigned CreditWidth = $clog2(Depth + 1)
 ) (
-    input  logic                                                                  clk_i,
-    input  logic                                                                  rst_ni,
-    // Switch allocation
-    input  logic                 [hw_pkg::NumPorts-1:0]                           sa_req_i,
-    input  logic                 [hw_pkg::NumPorts-1:0][hw_pkg::VcIndexWidth-1:0] sa_out_vc_i,
-    input  logic                 [hw_pkg::NumPorts-1:0]                           sa_tail_i,
-    output logic                 [hw_pkg::NumPorts-1:0]                           sa_grant_o,
-    // Downstream VC given to a head this cycle
-    input  logic                 [             Vcs-1:0]                           va_alloc_i,
-    output logic                 [             Vcs-1:0]                           free_o,
-    output logic                 [             Vcs-1:0]                           busy_o,
-    output logic                 [             Vcs-1:0]                           credit_give_o,
-    output logic                 [             Vcs-1:0][         CreditWidth-1:0] credit_count_o,
-    // Crossbar
-    input  hw_pkg::flit_t        [hw_pkg::NumPorts-1:0]                           switch_flit_i,
-    output hw_pkg::link_flit_t                                                    out_flit_o,
-    input  hw_pkg::link_credit_t                                                  out_credit_i
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [hw_pkg::CoordWidth-1:0] x_i,
+    input logic [hw_pkg::CoordWidth-1:0] y_i,
+    // Switch requests of the inputs bound here
+    input logic [hw_pkg::NumPorts-1:0] req_i,
+    input logic [hw_pkg::NumPorts-1:0] head_i,
+    input logic [hw_pkg::NumPorts-1:0] tail_i,
+    input logic [hw_pkg::NumPorts-1:0][hw_pkg::VcIndexWidth-1:0] vc_i,
+    input hw_pkg::endpoint_t [hw_pkg::NumPorts-1:0] dst_i,
+    output logic [hw_pkg::NumPorts-1:0] grant_o,
+    output logic grant_vc_o,
+    // Downstream VC state
+    output logic [Vnets-1:0] queue_ready_o,
+    output logic [Vnets-1:0] queue_return_o,
+    output logic [Vcs-1:0] busy_o,
+    output logic [Vcs-1:0] credit_give_o,
+    output logic [Vcs-1:0][CreditWidth-1:0] credit_count_o,
+    // Crossbar and link
+    input hw_pkg::flit_t [hw_pkg::NumPorts-1:0] switch_flit_i,
+    output hw_pkg::link_la_t out_la_o,
+    output hw_pkg::link_flit_t out_flit_o,
+    input hw_pkg::link_credit_t out_credit_i
 );
 
   `include "hw_assert.svh"
@@ -33,15 +40,28 @@ module hw_rtr_output #(
 
   localparam int unsigned PortWidth = $clog2(NumPorts);
   localparam int unsigned PortSlots = 2 ** PortWidth;
+  localparam int unsigned VcWidth = $clog2(Vcs);
+  localparam int unsigned VnetWidth = VcIndexWidth - 1;
+  localparam int unsigned QueueCountWidth = $clog2(VcsPerVnet + 1);
+
+  typedef enum logic [1:0] {
+    OUT_FREE  = 2'd0,
+    OUT_HELD  = 2'd1,
+    OUT_DRAIN = 2'd2
+  } out_state_e;
 
   // Inputs padded to every index, so that reads stay in range
-  logic [PortSlots-1:0][VcIndexWidth-1:0] out_vc_slots;
+  logic [PortSlots-1:0] head_slots;
   logic [PortSlots-1:0] tail_slots;
+  logic [PortSlots-1:0][VcIndexWidth-1:0] vc_slots;
+  endpoint_t [PortSlots-1:0] dst_slots;
   flit_t [PortSlots-1:0] flit_slots;
 
-  assign out_vc_slots = (PortSlots * VcIndexWidth)'(sa_out_vc_i);
-  assign tail_slots   = PortSlots'(sa_tail_i);
-  assign flit_slots   = (PortSlots * FlitWidth)'(switch_flit_i);
+  assign head_slots = PortSlots'(head_i);
+  assign tail_slots = PortSlots'(tail_i);
+  assign vc_slots   = (PortSlots * VcIndexWidth)'(vc_i);
+  assign dst_slots  = (PortSlots * $bits(endpoint_t))'(dst_i);
+  assign flit_slots = (PortSlots * FlitWidth)'(switch_flit_i);
 
   // ==========================================================================
   // Output arbiter
@@ -49,102 +69,278 @@ module hw_rtr_output #(
 
   logic [PortWidth-1:0] winner;
   logic winner_valid;
-  logic [VcIndexWidth-1:0] winner_vc;
+  logic winner_head;
   logic winner_tail;
+  logic [VnetWidth-1:0] winner_vnet;
 
   hw_rr_arb #(
       .Num(NumPorts)
   ) u_switch_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (sa_req_i),
+      .req_i    (req_i),
       .advance_i(1'b1),
-      .grant_o  (sa_grant_o),
+      .grant_o  (grant_o),
       .index_o  (winner),
       .valid_o  (winner_valid)
   );
 
-  assign winner_vc   = out_vc_slots[winner];
+  assign winner_head = head_slots[winner];
   assign winner_tail = tail_slots[winner];
+  assign winner_vnet = vc_slots[winner][VcIndexWidth-1:1];
 
   // ==========================================================================
-  // Credits and VC ownership
+  // VC selection
   // ==========================================================================
 
+  // Free-VC queue of each virtual network, oldest first
+  logic [Vnets-1:0][VcsPerVnet-1:0] queue_q, queue_d;
+  logic [Vnets-1:0][QueueCountWidth-1:0] queue_count_q, queue_count_d;
+  logic [Vcs-1:0] push;
+  logic [Vnets-1:0] pop;
+  logic selected;
+  logic [VcWidth-1:0] take_vc;
   logic [Vcs-1:0] take;
-  logic [Vcs-1:0] release_vc;
-  logic [Vcs-1:0] full, count_full, last_credit;
-  logic [Vcs-1:0] available;
-  logic [Vcs-1:0] busy_q, busy_d;
 
-  for (genvar v = 0; v < Vcs; v++) begin : gen_credit
-    assign take[v] = winner_valid && (winner_vc == VcIndexWidth'(v));
-    assign release_vc[v] = take[v] && winner_tail;
-    assign credit_give_o[v] = out_credit_i.valid && (out_credit_i.vc == VcIndexWidth'(v));
-    assign last_credit[v] = credit_give_o[v] && (credit_count_o[v] == CreditWidth'(Depth - 1));
+  // Queue heads padded to every network code, so that reads stay in range
+  localparam int unsigned VnetSlots = 2 ** VnetWidth;
+
+  logic [VnetSlots-1:0][VcsPerVnet-1:0] queue_slots;
+  logic [VnetSlots-1:0][QueueCountWidth-1:0] queue_count_slots;
+
+  assign queue_slots = (VnetSlots * VcsPerVnet)'(queue_q);
+  assign queue_count_slots = (VnetSlots * QueueCountWidth)'(queue_count_q);
+  assign selected = winner_head ? queue_slots[winner_vnet][0] : vc_slots[winner][0];
+  assign take_vc = VcWidth'({winner_vnet, selected});
+  assign grant_vc_o = selected;
+
+  for (genvar n = 0; n < Vnets; n++) begin : gen_pop
+    assign pop[n] = winner_valid && winner_head && (winner_vnet == VnetWidth'(n));
+    assign queue_ready_o[n] = queue_count_q[n] != '0;
+    assign queue_return_o[n] = (queue_count_q[n] != '0) || (push[n*VcsPerVnet+:VcsPerVnet] != '0);
+  end
+
+  always_comb begin
+    queue_d = queue_q;
+    queue_count_d = queue_count_q;
+    for (int unsigned n = 0; n < Vnets; n++) begin
+      if (pop[n]) begin
+        for (int unsigned k = 0; k + 1 < VcsPerVnet; k++) begin
+          queue_d[n][k] = queue_q[n][k+1];
+        end
+        queue_count_d[n] = queue_count_d[n] - 1'b1;
+      end
+      // Lower VC first when both return together
+      for (int unsigned k = 0; k < VcsPerVnet; k++) begin
+        if (push[n*VcsPerVnet+k]) begin
+          for (int unsigned p = 0; p < VcsPerVnet; p++) begin
+            if (queue_count_d[n] == QueueCountWidth'(p)) begin
+              queue_d[n][p] = 1'(k);
+            end
+          end
+          queue_count_d[n] = queue_count_d[n] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned n = 0; n < Vnets; n++) begin
+        for (int unsigned k = 0; k < VcsPerVnet; k++) begin
+          queue_q[n][k] <= 1'(k);
+        end
+        queue_count_q[n] <= QueueCountWidth'(VcsPerVnet);
+      end
+    end else begin
+      queue_q       <= queue_d;
+      queue_count_q <= queue_count_d;
+    end
+  end
+
+  // ==========================================================================
+  // Credits and downstream VC state
+  // ==========================================================================
+
+  out_state_e [Vcs-1:0] vc_state_q, vc_state_d;
+  logic [Vcs-1:0] count_full;
+  logic [Vcs-1:0] last_credit;
+  logic [Vcs-1:0] available;
+
+  for (genvar w = 0; w < Vcs; w++) begin : gen_credit
+    assign take[w] = winner_valid && (take_vc == VcWidth'(w));
+    assign credit_give_o[w] = out_credit_i.valid && (out_credit_i.vc == VcIndexWidth'(w));
+    assign last_credit[w] = credit_give_o[w] && (credit_count_o[w] == CreditWidth'(Depth - 1));
+    assign push[w] = (vc_state_q[w] == OUT_DRAIN) && (count_full[w] || last_credit[w]);
+    assign busy_o[w] = vc_state_q[w] == OUT_HELD;
+
     hw_credit_cnt #(
         .Credits(Depth)
     ) u_credit (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .take_i     (take[v]),
-        .give_i     (credit_give_o[v]),
-        .available_o(available[v]),
-        .full_o     (count_full[v]),
-        .count_o    (credit_count_o[v])
+        .take_i     (take[w]),
+        .give_i     (credit_give_o[w]),
+        .available_o(available[w]),
+        .full_o     (count_full[w]),
+        .count_o    (credit_count_o[w])
     );
   end
 
-  // A VC is busy from its allocation until its tail is sent
-  assign busy_d = (busy_q | va_alloc_i) & ~release_vc;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q <= '0;
-    end else begin
-      busy_q <= busy_d;
-    end
-  end
-  assign full   = count_full | last_credit;
-  assign free_o = ~busy_q & full;
-  assign busy_o = busy_q;
-
-  // ==========================================================================
-  // Crossbar and link register
-  // ==========================================================================
-
-  logic xbar_valid_q;
-  logic [PortWidth-1:0] xbar_sel_q;
-  link_flit_t out_flit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      xbar_valid_q <= 1'b0;
-      xbar_sel_q   <= '0;
-      out_flit_q   <= '0;
-    end else begin
-      xbar_valid_q     <= winner_valid;
-      xbar_sel_q       <= winner;
-      out_flit_q.valid <= xbar_valid_q;
-      if (xbar_valid_q) begin
-        out_flit_q.flit <= flit_slots[xbar_sel_q];
+  // Held from the head's grant to the tail's, then draining until every credit is back
+  always_comb begin
+    vc_state_d = vc_state_q;
+    for (int unsigned w = 0; w < Vcs; w++) begin
+      if (take[w] && winner_tail) begin
+        vc_state_d[w] = OUT_DRAIN;
+      end else if (take[w] && winner_head) begin
+        vc_state_d[w] = OUT_HELD;
+      end else if (push[w]) begin
+        vc_state_d[w] = OUT_FREE;
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc_state_q <= {Vcs{OUT_FREE}};
+    end else begin
+      vc_state_q <= vc_state_d;
+    end
+  end
+
+  // ==========================================================================
+  // Next-hop route
+  // ==========================================================================
+
+  logic [CoordWidth-1:0] next_x;
+  logic [CoordWidth-1:0] next_y;
+  logic to_endpoint;
+  port_e next_route;
+  port_e next_port;
+  port_e [Vcs-1:0] packet_port_q;
+
+  always_comb begin
+    next_x = x_i;
+    next_y = y_i;
+    unique case (Port)
+      PORT_EAST:  next_x = x_i + 1'b1;
+      PORT_WEST:  next_x = x_i - 1'b1;
+      PORT_NORTH: next_y = y_i + 1'b1;
+      PORT_SOUTH: next_y = y_i - 1'b1;
+      default: begin
+      end
+    endcase
+  end
+
+  // The local port, and the west and south ports at the mesh edge, reach endpoints
+  assign to_endpoint = (Port == PORT_LOCAL)
+      || (Port == PORT_WEST && x_i == '0)
+      || (Port == PORT_SOUTH && y_i == '0);
+
+  hw_rtr_route u_next_route (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .x_i    (next_x),
+      .y_i    (next_y),
+      .valid_i(winner_valid && winner_head && !to_endpoint),
+      .dst_i  (dst_slots[winner]),
+      .port_o (next_route)
+  );
+
+  assign next_port = to_endpoint ? PORT_LOCAL : (winner_head ? next_route : packet_port_q[take_vc]);
+
+  always_ff @(posedge clk_i) begin
+    if (winner_valid && winner_head) begin
+      packet_port_q[take_vc] <= next_port;
+    end
+  end
+
+  // ==========================================================================
+  // Lookahead, crossbar and link register
+  // ==========================================================================
+
+  link_la_t out_la_q;
+  logic xbar_valid_q;
+  logic [PortWidth-1:0] xbar_sel_q;
+  link_flit_t out_flit_q;
+  flit_t xbar_flit;
+  head_t xbar_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_la_q     <= '0;
+      xbar_valid_q <= 1'b0;
+      xbar_sel_q   <= '0;
+    end else begin
+      out_la_q.valid <= winner_valid;
+      if (winner_valid) begin
+        out_la_q.ftype <= flit_type_e'({winner_tail, winner_head});
+        out_la_q.vnet  <= vnet_e'(winner_vnet);
+        out_la_q.vc    <= selected;
+        out_la_q.port  <= next_port;
+      end
+      xbar_valid_q <= winner_valid;
+      xbar_sel_q   <= winner;
+    end
+  end
+
+  // The lookahead register still describes the flit in the crossbar
+  always_comb begin
+    xbar_flit = flit_slots[xbar_sel_q];
+    xbar_head = head_t'(xbar_flit.payload);
+    xbar_head.la_port = out_la_q.port;
+    xbar_flit.ctrl.vc = out_la_q.vc;
+    if (out_la_q.ftype[0]) begin
+      xbar_flit.payload = xbar_head;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_flit_q <= '0;
+    end else begin
+      out_flit_q.valid <= xbar_valid_q;
+      if (xbar_valid_q) begin
+        out_flit_q.flit <= xbar_flit;
+      end
+    end
+  end
+
+  assign out_la_o   = out_la_q;
   assign out_flit_o = out_flit_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
+  logic [Vnets-1:0] queue_ok;
+
+  for (genvar n = 0; n < Vnets; n++) begin : gen_queue_check
+    logic [VcsPerVnet-1:0] free_here;
+
+    for (genvar k = 0; k < VcsPerVnet; k++) begin : gen_vc
+      assign free_here[k] = vc_state_q[n*VcsPerVnet+k] == OUT_FREE;
+    end
+
+    // Queue holds exactly the free VCs, each once
+    assign queue_ok[n] = (queue_count_q[n] == QueueCountWidth'($countones(
+        free_here
+    ))) && (queue_count_q[n] < QueueCountWidth'(2) || queue_q[n][0] != queue_q[n][1]) &&
+        (queue_count_q[n] == '0 || free_here[queue_q[n][0]]) &&
+        (queue_count_q[n] < QueueCountWidth'(2) || free_here[queue_q[n][1]]);
+  end
+
   `HW_ASSERT(OutCreditOnSend_A, (take & ~available) == '0)
-  `HW_ASSERT(OutAllocFree_A, (va_alloc_i & ~free_o) == '0)
-  `HW_ASSERT(OutSendOnOwned_A, (take & ~busy_q) == '0)
+  `HW_ASSERT(OutHeadOnFree_A, winner_valid && winner_head |-> queue_count_slots[winner_vnet] != '0)
+  `HW_ASSERT(OutFreeVcFull_A, winner_valid && winner_head |-> count_full[take_vc])
+  `HW_ASSERT(OutSendOnHeld_A, winner_valid && !winner_head |-> vc_state_q[take_vc] == OUT_HELD)
+  `HW_ASSERT(OutQueueMatchesFree_A, &queue_ok)
   if (Vcs < NumVcs) begin : gen_range_check
     `HW_ASSERT(OutCreditVcInRange_A, out_credit_i.valid |-> out_credit_i.vc < VcIndexWidth'(Vcs))
-    `HW_ASSERT(OutWinnerVcInRange_A, winner_valid |-> winner_vc < VcIndexWidth'(Vcs))
+    `HW_ASSERT(OutWinnerVnetInRange_A, winner_valid |-> winner_vnet < VnetWidth'(Vnets))
   end
   `HW_ASSERT_KNOWN(OutFlitValidKnown_A, out_flit_o.valid)
+  `HW_ASSERT_KNOWN(OutLookaheadValidKnown_A, out_la_o.valid)
 
 endmodule

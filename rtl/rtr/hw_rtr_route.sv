@@ -16,24 +16,7 @@ module hw_rtr_route (
 
   import hw_pkg::*;
 
-  // X first, then Y, then the endpoint at this router
-  always_comb begin
-    if (dst_i.x > x_i) begin
-      port_o = PORT_EAST;
-    end else if (dst_i.x < x_i) begin
-      port_o = PORT_WEST;
-    end else if (dst_i.y > y_i) begin
-      port_o = PORT_NORTH;
-    end else if (dst_i.y < y_i) begin
-      port_o = PORT_SOUTH;
-    end else begin
-      unique case (dst_i.port)
-        EP_CTRL:  port_o = PORT_WEST;
-        EP_ALLOC: port_o = PORT_SOUTH;
-        default:  port_o = PORT_LOCAL;
-      endcase
-    end
-  end
+  assign port_o = xy_route(dst_i, x_i, y_i);
 
   // Controller and allocator endpoints exist at router (0,0) only
   logic hub_endpoint;

@@ -13,8 +13,10 @@ module hw_tile
     input  logic         [   CoordWidth-1:0] y_i,
     input  logic         [ ClusterWidth-1:0] cluster_i,
     // Mesh links, LOCAL entry unused
+    input  link_la_t     [     NumPorts-1:0] in_la_i,
     input  link_flit_t   [     NumPorts-1:0] in_flit_i,
     output link_credit_t [     NumPorts-1:0] in_credit_o,
+    output link_la_t     [     NumPorts-1:0] out_la_o,
     output link_flit_t   [     NumPorts-1:0] out_flit_o,
     input  link_credit_t [     NumPorts-1:0] out_credit_i,
     // Hub sideband
@@ -36,24 +38,31 @@ module hw_tile
   // Router
   // ==========================================================================
 
+  link_la_t     [NumPorts-1:0] rtr_in_la;
   link_flit_t   [NumPorts-1:0] rtr_in_flit;
   link_credit_t [NumPorts-1:0] rtr_in_credit;
+  link_la_t     [NumPorts-1:0] rtr_out_la;
   link_flit_t   [NumPorts-1:0] rtr_out_flit;
   link_credit_t [NumPorts-1:0] rtr_out_credit;
 
+  link_la_t                    ni_out_la;
   link_flit_t                  ni_out_flit;
   link_credit_t                ni_out_credit;
 
   always_comb begin
+    rtr_in_la                  = in_la_i;
     rtr_in_flit                = in_flit_i;
     rtr_out_credit             = out_credit_i;
+    rtr_in_la[PORT_LOCAL]      = ni_out_la;
     rtr_in_flit[PORT_LOCAL]    = ni_out_flit;
     rtr_out_credit[PORT_LOCAL] = ni_out_credit;
   end
 
   always_comb begin
+    out_la_o                = rtr_out_la;
     out_flit_o              = rtr_out_flit;
     in_credit_o             = rtr_in_credit;
+    out_la_o[PORT_LOCAL]    = '0;
     out_flit_o[PORT_LOCAL]  = '0;
     in_credit_o[PORT_LOCAL] = '0;
   end
@@ -63,8 +72,10 @@ module hw_tile
       .rst_ni      (rst_ni),
       .x_i         (x_i),
       .y_i         (y_i),
+      .in_la_i     (rtr_in_la),
       .in_flit_i   (rtr_in_flit),
       .in_credit_o (rtr_in_credit),
+      .out_la_o    (rtr_out_la),
       .out_flit_o  (rtr_out_flit),
       .out_credit_i(rtr_out_credit)
   );
@@ -100,8 +111,10 @@ module hw_tile
       .x_i           (x_i),
       .y_i           (y_i),
       .cluster_i     (cluster_i),
+      .link_la_i     (rtr_out_la[PORT_LOCAL]),
       .link_in_i     (rtr_out_flit[PORT_LOCAL]),
       .link_credit_o (ni_out_credit),
+      .link_la_o     (ni_out_la),
       .link_out_o    (ni_out_flit),
       .link_credit_i (rtr_in_credit[PORT_LOCAL]),
       .rx_valid_o    (rx_valid),

@@ -78,12 +78,16 @@ module hw_top
   // Hub
   // ==========================================================================
 
+  link_la_t ctrl_to_mesh_la;
   link_flit_t ctrl_to_mesh;
   link_credit_t ctrl_from_mesh_credit;
+  link_la_t mesh_to_ctrl_la;
   link_flit_t mesh_to_ctrl;
   link_credit_t mesh_to_ctrl_credit;
+  link_la_t alloc_to_mesh_la;
   link_flit_t alloc_to_mesh;
   link_credit_t alloc_from_mesh_credit;
+  link_la_t mesh_to_alloc_la;
   link_flit_t mesh_to_alloc;
   link_credit_t mesh_to_alloc_credit;
 
@@ -120,12 +124,16 @@ module hw_top
       .irq_o             (irq_o),
       .fuse_req_o        (fuse_req_o),
       .fuse_rsp_i        (fuse_rsp_i),
+      .ctrl_in_la_i      (mesh_to_ctrl_la),
       .ctrl_in_flit_i    (mesh_to_ctrl),
       .ctrl_in_credit_o  (mesh_to_ctrl_credit),
+      .ctrl_out_la_o     (ctrl_to_mesh_la),
       .ctrl_out_flit_o   (ctrl_to_mesh),
       .ctrl_out_credit_i (ctrl_from_mesh_credit),
+      .alloc_in_la_i     (mesh_to_alloc_la),
       .alloc_in_flit_i   (mesh_to_alloc),
       .alloc_in_credit_o (mesh_to_alloc_credit),
+      .alloc_out_la_o    (alloc_to_mesh_la),
       .alloc_out_flit_o  (alloc_to_mesh),
       .alloc_out_credit_i(alloc_from_mesh_credit),
       .pwr_ok_i          (pwr_ok),
@@ -138,6 +146,7 @@ module hw_top
   // ==========================================================================
 
   link_credit_t [Clusters-1:0][NumPorts-1:0] tile_in_credit;
+  link_la_t     [Clusters-1:0][NumPorts-1:0] tile_out_la;
   link_flit_t   [Clusters-1:0][NumPorts-1:0] tile_out_flit;
 
   for (genvar y = 0; y < MeshY; y++) begin : gen_row
@@ -149,35 +158,43 @@ module hw_top
       localparam int unsigned East = (x + 1 < MeshX) ? Index + 1 : Index;
       localparam int unsigned West = (x > 0) ? Index - 1 : Index;
 
+      link_la_t     [NumPorts-1:0] in_la;
       link_flit_t   [NumPorts-1:0] in_flit;
       link_credit_t [NumPorts-1:0] out_credit;
 
       // Neighbour links, idle at the mesh edge
       always_comb begin
+        in_la      = '0;
         in_flit    = '0;
         out_credit = '0;
 
         if (y + 1 < MeshY) begin
+          in_la[PORT_NORTH]      = tile_out_la[North][PORT_SOUTH];
           in_flit[PORT_NORTH]    = tile_out_flit[North][PORT_SOUTH];
           out_credit[PORT_NORTH] = tile_in_credit[North][PORT_SOUTH];
         end
         if (x + 1 < MeshX) begin
+          in_la[PORT_EAST]      = tile_out_la[East][PORT_WEST];
           in_flit[PORT_EAST]    = tile_out_flit[East][PORT_WEST];
           out_credit[PORT_EAST] = tile_in_credit[East][PORT_WEST];
         end
         if (y > 0) begin
+          in_la[PORT_SOUTH]      = tile_out_la[South][PORT_NORTH];
           in_flit[PORT_SOUTH]    = tile_out_flit[South][PORT_NORTH];
           out_credit[PORT_SOUTH] = tile_in_credit[South][PORT_NORTH];
         end
         if (x > 0) begin
+          in_la[PORT_WEST]      = tile_out_la[West][PORT_EAST];
           in_flit[PORT_WEST]    = tile_out_flit[West][PORT_EAST];
           out_credit[PORT_WEST] = tile_in_credit[West][PORT_EAST];
         end
 
         // Hub endpoints at the corner
         if (x == 0 && y == 0) begin
+          in_la[PORT_WEST]       = ctrl_to_mesh_la;
           in_flit[PORT_WEST]     = ctrl_to_mesh;
           out_credit[PORT_WEST]  = mesh_to_ctrl_credit;
+          in_la[PORT_SOUTH]      = alloc_to_mesh_la;
           in_flit[PORT_SOUTH]    = alloc_to_mesh;
           out_credit[PORT_SOUTH] = mesh_to_alloc_credit;
         end
@@ -191,8 +208,10 @@ module hw_top
           .x_i           (CoordWidth'(x)),
           .y_i           (CoordWidth'(y)),
           .cluster_i     (ClusterWidth'(Index)),
+          .in_la_i       (in_la),
           .in_flit_i     (in_flit),
           .in_credit_o   (tile_in_credit[Index]),
+          .out_la_o      (tile_out_la[Index]),
           .out_flit_o    (tile_out_flit[Index]),
           .out_credit_i  (out_credit),
           .fence_i       (fence[Index]),
@@ -208,8 +227,10 @@ module hw_top
     end
   end
 
+  assign mesh_to_ctrl_la        = tile_out_la[0][PORT_WEST];
   assign mesh_to_ctrl           = tile_out_flit[0][PORT_WEST];
   assign ctrl_from_mesh_credit  = tile_in_credit[0][PORT_WEST];
+  assign mesh_to_alloc_la       = tile_out_la[0][PORT_SOUTH];
   assign mesh_to_alloc          = tile_out_flit[0][PORT_SOUTH];
   assign alloc_from_mesh_credit = tile_in_credit[0][PORT_SOUTH];
 
