@@ -249,8 +249,11 @@ request in the next cycle. A VC is offered when one of the following holds.
   in this cycle.
 
 A pending request is assumed to win, so its flit and credit are not offered
-twice. A VC whose only flit loses the output arbiter is offered again one
-cycle later.
+twice, and the flit behind a pending head is offered on the VC that the head
+will take. A buffered request that meets the output arbiter and loses stays in
+the request register for the next cycle, and the input stage's choice of that
+cycle is dropped. A waiting flit therefore requests in every cycle. A request
+that is masked before arbitration (section 6.2) is not kept.
 
 6.2 Output arbitration
 ----------------------
@@ -267,8 +270,8 @@ cases only.
 
 Every other request meets the rest in one round-robin arbiter over the 5
 inputs at each output. Buffered and lookahead requests, heads and bodies have
-equal rank, so a buffered flit that requests in every cycle is granted within
-four grants of its output. Two lookaheads for one output in one cycle are
+equal rank, and a buffered request that loses is kept (section 6.1), so a
+waiting buffered flit is granted within four grants of its output. Two lookaheads for one output in one cycle are
 resolved by the same rotation. The loser's flit is buffered and requests
 again from the input stage.
 
@@ -320,11 +323,12 @@ every link, which the boot end marker and the scan slices rely on.
 8. Reset
 ========
 
-``rst_ni`` clears the lookahead and link registers, VC states, route and age
-registers, credit flops, credit counters (to 4), downstream VC states,
-free-VC queues (to VC 0 then VC 1) and arbiter pointers. VC buffer contents,
-the switch registers and the next-hop ports kept per downstream VC are data
-and are not reset. The first lookahead may arrive in the first cycle after
+``rst_ni`` clears the lookahead and link registers, the bypass flags, VC
+states, route and age registers, the inputs' request registers, credit flops,
+credit counters (to 4), downstream VC states, the ports kept per downstream
+VC, free-VC queues (to VC 0 then VC 1), the valid and select of the switch
+stage and the arbiter pointers. VC buffer contents and the flits in the switch
+registers are data and are not reset. The first lookahead may arrive in the first cycle after
 reset ends.
 
 9. Assertions
@@ -337,18 +341,26 @@ every router of the router testbench as well.
 ==========================  ================  ==============================================================
 Assertion                   Module            Checks
 ==========================  ================  ==============================================================
+``InFlitAfterLookahead_A``  hw_rtr_input      A flit arrives exactly one cycle after a lookahead
+``InLookaheadMatches_A``    hw_rtr_input      The flit has the type, network and VC of its lookahead
+``InLookaheadRoute_A``      hw_rtr_input      A head's lookahead port is its XY route at this router
+``InBodyRouteKept_A``       hw_rtr_input      A body or tail lookahead names the port of its head
 ``InNoWriteWhenFull_A``     hw_rtr_input      No flit is written into a full VC buffer
 ``InHeadStartsPacket_A``    hw_rtr_input      A head arrives only on a VC with no open packet
 ``InBodyInPacket_A``        hw_rtr_input      A body or tail arrives only on a VC with an open packet
-``InHeadIntoIdleVc_A``      hw_rtr_input      A head arrives only into an empty, idle VC
-``InSaHasFlit_A``           hw_rtr_input      A switch request always has a flit in its buffer
+``InHeadIntoIdleVc_A``      hw_rtr_input      A head's lookahead finds its VC idle and not occupied
+``InSaHasFlit_A``           hw_rtr_input      A buffered request always has a flit in its buffer
+``InSaHolds_A``             hw_rtr_input      A buffered request comes from a VC that is not idle
+``InBypassInOrder_A``       hw_rtr_input      A bypass grant goes only to a VC that is not occupied
 ``OutCreditOnSend_A``       hw_rtr_output     A flit is sent only with a credit
-``OutAllocFree_A``          hw_rtr_output     A head takes only a free downstream VC
-``OutSendOnOwned_A``        hw_rtr_output     A flit is sent only on an owned downstream VC
+``OutHeadOnFree_A``         hw_rtr_output     A head wins only with a VC in its free-VC queue
+``OutFreeVcFull_A``         hw_rtr_output     The VC a head takes has all its credits
+``OutSendOnHeld_A``         hw_rtr_output     A body or tail is sent only on a held downstream VC
+``OutQueueMatchesFree_A``   hw_rtr_output     Each free-VC queue holds exactly the free VCs, each once
 ``CreditNoUnderflow_A``     hw_credit_cnt     Counter never goes below 0
 ``CreditInRange_A``         hw_credit_cnt     Counter stays within 0 to 4
 ``RtrVcOneOwner_A``         hw_rtr            A downstream VC is held by at most one input VC
-``RtrVcBusyOwned_A``        hw_rtr            A downstream VC is busy exactly while it has an owner
+``RtrVcBusyOwned_A``        hw_rtr            A downstream VC is held exactly while it has an owner
 ``RtrCreditInRange_A``      hw_rtr            Every credit counter is within 0 to 4
 ``RouteHubEndpoint_A``      hw_rtr_route      Controller and allocator endpoints are named only at (0,0)
 ==========================  ================  ==============================================================

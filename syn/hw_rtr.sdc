@@ -13,7 +13,7 @@ set link_out_min  50
 create_clock -name clk -period $period [get_ports clk_i]
 
 # Link inputs come from the neighbour's flops across the tile edge
-set link_inputs [get_ports {in_flit_i* out_credit_i* x_i* y_i*}]
+set link_inputs [get_ports {in_la_i* in_flit_i* out_credit_i* x_i* y_i*}]
 set_input_delay -max $link_in_max -clock clk $link_inputs
 set_input_delay -min $link_in_min -clock clk $link_inputs
 

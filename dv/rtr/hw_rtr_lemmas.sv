@@ -21,13 +21,15 @@ module hw_rtr_lemmas #(
     output logic               [hw_pkg::NumPorts-1:0]                          switch_valid_o,
     output hw_pkg::flit_ctrl_t [hw_pkg::NumPorts-1:0]                          switch_ctrl_o,
     output hw_pkg::link_la_t   [hw_pkg::NumPorts-1:0]                          switch_la_o,
+    output hw_pkg::port_e      [hw_pkg::NumPorts-1:0][Vcs-1:0]                 sent_port_o,
     // Taps for the link checkers, by input
     output hw_pkg::link_la_t   [hw_pkg::NumPorts-1:0]                          register_la_o,
     output logic               [hw_pkg::NumPorts-1:0]                          register_valid_o,
     output logic               [hw_pkg::NumPorts-1:0]                          register_hold_o,
     output hw_pkg::flit_ctrl_t [hw_pkg::NumPorts-1:0]                          register_ctrl_o,
     output logic               [hw_pkg::NumPorts-1:0][Vcs-1:0][CountWidth-1:0] buffer_count_o,
-    output logic               [hw_pkg::NumPorts-1:0][Vcs-1:0]                 buffer_open_o
+    output logic               [hw_pkg::NumPorts-1:0][Vcs-1:0]                 buffer_open_o,
+    output hw_pkg::port_e      [hw_pkg::NumPorts-1:0][Vcs-1:0]                 route_o
 );
 
   `include "hw_assert.svh"
@@ -46,6 +48,7 @@ module hw_rtr_lemmas #(
     assign register_ctrl_o[i]  = gen_input[i].u_input.in_flit_q.ctrl;
     assign buffer_count_o[i]   = gen_input[i].u_input.count;
     assign buffer_open_o[i]    = gen_input[i].u_input.open_q;
+    assign route_o[i]          = gen_input[i].u_input.route_q;
   end
 
   flit_t [PortSlots-1:0] switch_slots;
@@ -65,6 +68,7 @@ module hw_rtr_lemmas #(
     assign la = gen_output[o].u_output.out_la_q;
     assign switch_valid_o[o] = gen_output[o].u_output.xbar_valid_q;
     assign switch_la_o[o] = la;
+    assign sent_port_o[o] = gen_output[o].u_output.packet_port_q;
 
     // The crossbar flit carries the VC of its lookahead
     always_comb begin
@@ -95,7 +99,8 @@ module hw_rtr_lemmas #(
       assign vc_ok[w] = ((holders & (holders - 1'b1)) == '0)
           && (out_busy_i[o][w] == (holders != '0))
           && (state != 2'd3)
-          && (state != OutFree || credit_count_i[o][w] == CountWidth'(Depth));
+          && (state != OutFree || credit_count_i[o][w] == CountWidth'(Depth))
+          && (gen_output[o].u_output.credit_some_q[w] == (credit_count_i[o][w] != '0));
     end
 
     assign port_ok[o] = (&vc_ok) && la_ok && gen_output[o].u_output.queue_ok == '1
@@ -127,10 +132,12 @@ bind hw_rtr hw_rtr_lemmas #(
     .switch_valid_o  (),
     .switch_ctrl_o   (),
     .switch_la_o     (),
+    .sent_port_o     (),
     .register_la_o   (),
     .register_valid_o(),
     .register_hold_o (),
     .register_ctrl_o (),
     .buffer_count_o  (),
-    .buffer_open_o   ()
+    .buffer_open_o   (),
+    .route_o         ()
 );

@@ -21,6 +21,10 @@ module hw_rtr_link_check #(
     // Lookahead beside each stage, where the link carries one
     input logic                 [Stages-1:0]                 stage_la_known_i,
     input hw_pkg::link_la_t     [Stages-1:0]                 stage_la_i,
+    // Port of the last head sent on each VC and the downstream route register, where kept
+    input logic                                              port_known_i,
+    input hw_pkg::port_e        [   Vcs-1:0]                 sent_port_i,
+    input hw_pkg::port_e        [   Vcs-1:0]                 route_i,
     // Downstream buffers, and the packet state written into them
     input logic                 [   Vcs-1:0][CountWidth-1:0] buffer_count_i,
     input logic                 [   Vcs-1:0]                 buffer_open_i,
@@ -59,11 +63,14 @@ module hw_rtr_link_check #(
     logic [Stages-1:0] framed;
     logic [Stages-1:0] alone;
     logic [Stages:0] open_before;
+    port_e [Stages:0] port_before;
+    logic [Stages-1:0] port_ok;
     logic credit_here;
     logic [TotalWidth-1:0] total;
 
     assign credit_here = credit_i.valid && credit_i.vc == VcIndexWidth'(w);
     assign open_before[0] = open_q[w];
+    assign port_before[0] = route_i[w];
 
     for (genvar k = 0; k < Stages; k++) begin : gen_stage
       assign here[k] = stage_valid_i[k]
@@ -71,6 +78,15 @@ module hw_rtr_link_check #(
       assign head[k] = stage_ctrl_i[k].ftype[0];
       assign tail[k] = stage_ctrl_i[k].ftype[1];
       assign open_before[k+1] = here[k] ? !tail[k] : open_before[k];
+
+      // A lookahead's port is its head's, kept by the sender and the receiver alike
+      logic la_here;
+
+      assign la_here = stage_la_known_i[k] && stage_la_i[k].valid
+          && {stage_la_i[k].vnet, stage_la_i[k].vc} == VcIndexWidth'(w);
+      assign port_before[k+1] = (la_here && stage_la_i[k].ftype[0]) ? stage_la_i[k].port
+                                                                    : port_before[k];
+      assign port_ok[k] = !la_here || stage_la_i[k].ftype[0] || stage_la_i[k].port == port_before[k];
 
       // Each flit starts a packet exactly when none is open ahead of it, and
       // a head finds nothing of its VC ahead of it, because its VC was given
@@ -104,6 +120,7 @@ module hw_rtr_link_check #(
     assign conserved[w] = total == TotalWidth'(Depth);
     assign head_write[w] = here[0] && head[0];
     assign lemma_ok[w] = (&framed) && (&alone) && (open_before[Stages] == sent_open_i[w])
+        && (!port_known_i || ((&port_ok) && port_before[Stages] == sent_port_i[w]))
         && (open_q[w] == buffer_open_i[w]);
   end
 

@@ -103,6 +103,9 @@ module tb_mesh
               g_router[Neighbour].u_rtr.u_lemmas.register_la_o[Opposite],
               link_la_t'('0)
             }),
+            .port_known_i(1'b1),
+            .sent_port_i(u_rtr.u_lemmas.sent_port_o[p]),
+            .route_i(g_router[Neighbour].u_rtr.u_lemmas.route_o[Opposite]),
             .buffer_count_i(g_router[Neighbour].u_rtr.u_lemmas.buffer_count_o[Opposite]),
             .buffer_open_i(g_router[Neighbour].u_rtr.u_lemmas.buffer_open_o[Opposite]),
             .credit_i(in_credit[Neighbour][Opposite])

@@ -22,7 +22,8 @@ module hw_rtr_fv_source #(
     input  hw_pkg::link_credit_t                                            credit_i,
     // State seen by the link checker
     output logic                 [                 Vcs-1:0][CountWidth-1:0] credit_count_o,
-    output logic                 [                 Vcs-1:0]                 open_o
+    output logic                 [                 Vcs-1:0]                 open_o,
+    output hw_pkg::port_e        [                 Vcs-1:0]                 port_o
 );
 
   import hw_pkg::*;
@@ -102,5 +103,6 @@ module hw_rtr_fv_source #(
 
   assign credit_count_o = credit_q;
   assign open_o = open_q;
+  assign port_o = port_q;
 
 endmodule

@@ -55,6 +55,7 @@ module hw_rtr_ni #(
 
   logic [Vcs-1:0][CountWidth-1:0] src_credit;
   logic [Vcs-1:0] src_open;
+  port_e [Vcs-1:0] src_port;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_idle
     if (p != PORT_LOCAL && p != PORT_EAST) begin : gen_tie
@@ -78,7 +79,8 @@ module hw_rtr_ni #(
       .flit_o        (in_flit[PORT_EAST]),
       .credit_i      (in_credit[PORT_EAST]),
       .credit_count_o(src_credit),
-      .open_o        (src_open)
+      .open_o        (src_open),
+      .port_o        (src_port)
   );
 
   hw_rtr_link_check #(
@@ -96,6 +98,9 @@ module hw_rtr_ni #(
       .stage_hold_i({2'b11, u_rtr.u_lemmas.register_hold_o[PORT_EAST]}),
       .stage_la_known_i(3'b010),
       .stage_la_i({IdleLa, u_rtr.u_lemmas.register_la_o[PORT_EAST], IdleLa}),
+      .port_known_i(1'b1),
+      .sent_port_i(src_port),
+      .route_i(u_rtr.u_lemmas.route_o[PORT_EAST]),
       .buffer_count_i(u_rtr.u_lemmas.buffer_count_o[PORT_EAST]),
       .buffer_open_i(u_rtr.u_lemmas.buffer_open_o[PORT_EAST]),
       .credit_i(in_credit[PORT_EAST])
@@ -220,6 +225,9 @@ module hw_rtr_ni #(
       .stage_hold_i({2'b11, u_rtr.u_lemmas.register_hold_o[PORT_LOCAL]}),
       .stage_la_known_i(3'b110),
       .stage_la_i({in_la[PORT_LOCAL], u_rtr.u_lemmas.register_la_o[PORT_LOCAL], IdleLa}),
+      .port_known_i(1'b1),
+      .sent_port_i(u_ni.u_outbound.packet_port_q),
+      .route_i(u_rtr.u_lemmas.route_o[PORT_LOCAL]),
       .buffer_count_i(u_rtr.u_lemmas.buffer_count_o[PORT_LOCAL]),
       .buffer_open_i(u_rtr.u_lemmas.buffer_open_o[PORT_LOCAL]),
       .credit_i(in_credit[PORT_LOCAL])
@@ -244,6 +252,9 @@ module hw_rtr_ni #(
       .stage_hold_i(3'b111),
       .stage_la_known_i(3'b010),
       .stage_la_i({IdleLa, u_rtr.u_lemmas.switch_la_o[PORT_LOCAL], IdleLa}),
+      .port_known_i(1'b0),
+      .sent_port_i('0),
+      .route_i('0),
       .buffer_count_i(ni_held),
       .buffer_open_i(u_ni.u_inbound.vc_in_packet_q),
       .credit_i(out_credit[PORT_LOCAL])
@@ -286,6 +297,9 @@ module hw_rtr_ni #(
         .stage_hold_i    (3'b111),
         .stage_la_known_i(3'b010),
         .stage_la_i      ({IdleLa, u_rtr.u_lemmas.switch_la_o[Port], IdleLa}),
+        .port_known_i    (1'b0),
+        .sent_port_i     ('0),
+        .route_i         ('0),
         .buffer_count_i  (sink_held[k]),
         .buffer_open_i   (sink_open[k]),
         .credit_i        (out_credit[Port])

@@ -45,6 +45,7 @@ module hw_rtr_pair #(
 
   logic [NumSources-1:0][Vcs-1:0][CountWidth-1:0] src_credit;
   logic [NumSources-1:0][Vcs-1:0] src_open;
+  port_e [NumSources-1:0][Vcs-1:0] src_port;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_idle_a
     if (p != PORT_LOCAL && p != PORT_NORTH) begin : gen_tie
@@ -69,7 +70,8 @@ module hw_rtr_pair #(
         .flit_o        (a_in_flit[SourcePort[s]]),
         .credit_i      (a_in_credit[SourcePort[s]]),
         .credit_count_o(src_credit[s]),
-        .open_o        (src_open[s])
+        .open_o        (src_open[s]),
+        .port_o        (src_port[s])
     );
 
     hw_rtr_link_check #(
@@ -89,6 +91,9 @@ module hw_rtr_pair #(
         .stage_hold_i({2'b11, u_a.u_lemmas.register_hold_o[SourcePort[s]]}),
         .stage_la_known_i(3'b010),
         .stage_la_i({IdleLa, u_a.u_lemmas.register_la_o[SourcePort[s]], IdleLa}),
+        .port_known_i(1'b1),
+        .sent_port_i(src_port[s]),
+        .route_i(u_a.u_lemmas.route_o[SourcePort[s]]),
         .buffer_count_i(u_a.u_lemmas.buffer_count_o[SourcePort[s]]),
         .buffer_open_i(u_a.u_lemmas.buffer_open_o[SourcePort[s]]),
         .credit_i(a_in_credit[SourcePort[s]])
@@ -163,6 +168,9 @@ module hw_rtr_pair #(
       .stage_la_i({
         u_a.u_lemmas.switch_la_o[PORT_EAST], u_b.u_lemmas.register_la_o[PORT_WEST], IdleLa
       }),
+      .port_known_i(1'b1),
+      .sent_port_i(u_a.u_lemmas.sent_port_o[PORT_EAST]),
+      .route_i(u_b.u_lemmas.route_o[PORT_WEST]),
       .buffer_count_i(u_b.u_lemmas.buffer_count_o[PORT_WEST]),
       .buffer_open_i(u_b.u_lemmas.buffer_open_o[PORT_WEST]),
       .credit_i(b_in_credit[PORT_WEST])
@@ -232,6 +240,9 @@ module hw_rtr_pair #(
         .stage_hold_i    (3'b111),
         .stage_la_known_i(3'b010),
         .stage_la_i      ({IdleLa, sink_switch_la[k], IdleLa}),
+        .port_known_i    (1'b0),
+        .sent_port_i     ('0),
+        .route_i         ('0),
         .buffer_count_i  (sink_held[k]),
         .buffer_open_i   (sink_open[k]),
         .credit_i        (sink_credit[k])

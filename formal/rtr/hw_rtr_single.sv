@@ -42,6 +42,7 @@ module hw_rtr_single #(
 
   logic [NumSources-1:0][Vcs-1:0][CountWidth-1:0] src_credit;
   logic [NumSources-1:0][Vcs-1:0] src_open;
+  port_e [NumSources-1:0][Vcs-1:0] src_port;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_idle
     if (p != PORT_LOCAL && p != PORT_NORTH) begin : gen_tie
@@ -66,7 +67,8 @@ module hw_rtr_single #(
         .flit_o        (in_flit[SourcePort[s]]),
         .credit_i      (in_credit[SourcePort[s]]),
         .credit_count_o(src_credit[s]),
-        .open_o        (src_open[s])
+        .open_o        (src_open[s]),
+        .port_o        (src_port[s])
     );
 
     hw_rtr_link_check #(
@@ -86,6 +88,9 @@ module hw_rtr_single #(
         .stage_hold_i({2'b11, u_rtr.u_lemmas.register_hold_o[SourcePort[s]]}),
         .stage_la_known_i(3'b010),
         .stage_la_i({IdleLa, u_rtr.u_lemmas.register_la_o[SourcePort[s]], IdleLa}),
+        .port_known_i(1'b1),
+        .sent_port_i(src_port[s]),
+        .route_i(u_rtr.u_lemmas.route_o[SourcePort[s]]),
         .buffer_count_i(u_rtr.u_lemmas.buffer_count_o[SourcePort[s]]),
         .buffer_open_i(u_rtr.u_lemmas.buffer_open_o[SourcePort[s]]),
         .credit_i(in_credit[SourcePort[s]])
@@ -147,6 +152,9 @@ module hw_rtr_single #(
         .stage_hold_i    (3'b111),
         .stage_la_known_i(3'b010),
         .stage_la_i      ({IdleLa, u_rtr.u_lemmas.switch_la_o[o], IdleLa}),
+        .port_known_i    (1'b0),
+        .sent_port_i     ('0),
+        .route_i         ('0),
         .buffer_count_i  (sink_held[o]),
         .buffer_open_i   (sink_open[o]),
         .credit_i        (out_credit[o])

@@ -228,7 +228,7 @@ module hw_ni_outbound #(
   // Route at this NI's router, kept for the rest of the packet
   localparam int unsigned DstWidth = $bits(endpoint_t);
 
-  port_e [NumVnets-1:0] packet_port_q;
+  port_e [NumVcs-1:0] packet_port_q;
   port_e inject_port;
   head_t inject_head;
   link_la_t la_q;
@@ -237,7 +237,7 @@ module hw_ni_outbound #(
 
   always_comb begin
     inject_head = head_t'(inject_flit.payload);
-    inject_port = packet_port_q[inject_vnet];
+    inject_port = packet_port_q[inject_vc];
     if (inject_flit.head) begin
       inject_port = xy_route(endpoint_t'(inject_flit.payload[PayloadWidth-1-:DstWidth]), x_i, y_i);
     end
@@ -246,9 +246,9 @@ module hw_ni_outbound #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      packet_port_q <= {NumVnets{PORT_LOCAL}};
+      packet_port_q <= {NumVcs{PORT_LOCAL}};
     end else if (inject_valid && inject_flit.head) begin
-      packet_port_q[inject_vnet] <= inject_port;
+      packet_port_q[inject_vc] <= inject_port;
     end
   end
 

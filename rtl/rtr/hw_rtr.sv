@@ -31,6 +31,7 @@ module hw_rtr #(
   logic [NumPorts-1:0][Vcs-1:0] out_busy;
   logic [NumPorts-1:0][Vcs-1:0] credit_give;
   logic [NumPorts-1:0][Vcs-1:0][CreditWidth-1:0] credit_count;
+  logic [NumPorts-1:0][Vcs-1:0] credit_some;
 
   // Switch requests, by input
   logic [NumPorts-1:0] req;
@@ -73,6 +74,7 @@ module hw_rtr #(
         .queue_return_i(queue_return),
         .credit_give_i (credit_give),
         .credit_count_i(credit_count),
+        .credit_some_i (credit_some),
         .req_o         (req[i]),
         .req_port_o    (req_port[i]),
         .req_head_o    (req_head[i]),
@@ -136,6 +138,7 @@ module hw_rtr #(
         .busy_o        (out_busy[o]),
         .credit_give_o (credit_give[o]),
         .credit_count_o(credit_count[o]),
+        .credit_some_o (credit_some[o]),
         .switch_flit_i (switch_flit),
         .out_la_o      (out_la_o[o]),
         .out_flit_o    (out_flit_o[o]),

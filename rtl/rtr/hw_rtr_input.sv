@@ -20,6 +20,7 @@ module hw_rtr_input #(
     input logic [hw_pkg::NumPorts-1:0][Vnets-1:0] queue_return_i,
     input logic [hw_pkg::NumPorts-1:0][Vcs-1:0] credit_give_i,
     input logic [hw_pkg::NumPorts-1:0][Vcs-1:0][CreditWidth-1:0] credit_count_i,
+    input logic [hw_pkg::NumPorts-1:0][Vcs-1:0] credit_some_i,
     // Switch request, buffered or lookahead
     output logic req_o,
     output hw_pkg::port_e req_port_o,
@@ -200,11 +201,13 @@ module hw_rtr_input #(
   logic [PortSlots-1:0][Vnets-1:0] return_slots;
   logic [PortSlots-1:0][Vcs-1:0] give_slots;
   logic [PortSlots-1:0][Vcs-1:0][CreditWidth-1:0] count_slots;
+  logic [PortSlots-1:0][Vcs-1:0] some_slots;
 
   assign ready_slots  = (PortSlots * Vnets)'(queue_ready_i);
   assign return_slots = (PortSlots * Vnets)'(queue_return_i);
   assign give_slots   = (PortSlots * Vcs)'(credit_give_i);
   assign count_slots  = (PortSlots * Vcs * CreditWidth)'(credit_count_i);
+  assign some_slots   = (PortSlots * Vcs)'(credit_some_i);
 
   // The VC that requests the switch in the next cycle is chosen here from
   // registered state. A request still pending in this cycle is assumed to
@@ -263,12 +266,17 @@ module hw_rtr_input #(
       .valid_o  (offer_valid)
   );
 
+  // A buffered request that met the output arbiter and lost is kept for the
+  // next cycle, and the choice made here is dropped. A waiting flit then
+  // requests in every cycle, which bounds its wait by the output rotation.
+  logic sa_hold;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sa_valid_q <= 1'b0;
       sa_vc_q    <= '0;
       sa_port_q  <= PORT_LOCAL;
-    end else begin
+    end else if (!sa_hold) begin
       sa_valid_q <= offer_valid;
       if (offer_valid) begin
         sa_vc_q   <= offer_vc;
@@ -298,7 +306,7 @@ module hw_rtr_input #(
   assign la_other_waits = (state_q[la_vc^VcWidth'(1)] == VC_HEAD)
       && (route_q[la_vc^VcWidth'(1)] == la_q.port);
   assign la_free = (count[la_vc] == '0) && !buffer_write[la_vc];
-  assign la_credit = count_slots[la_q.port][VcWidth'({la_vnet, out_vc_q[la_vc]})] != '0;
+  assign la_credit = some_slots[la_q.port][VcWidth'({la_vnet, out_vc_q[la_vc]})];
   assign la_ok = la_q.valid && !sa_valid_q && la_free
       && (la_head ? (!la_other_waits && ready_slots[la_q.port][la_vnet])
                   : ((state_q[la_vc] == VC_ACTIVE) && la_credit));
@@ -316,6 +324,7 @@ module hw_rtr_input #(
                                 : endpoint_t'(in_flit_i.flit.payload[PayloadWidth-1-:DstWidth]);
 
   assign bypass_grant = grant_i && !sa_valid_q;
+  assign sa_hold = sa_valid_q && sa_ok && !grant_i;
 
   // ==========================================================================
   // Switch register and credit

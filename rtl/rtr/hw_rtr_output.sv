@@ -27,6 +27,7 @@ module hw_rtr_output #(
     output logic [Vcs-1:0] busy_o,
     output logic [Vcs-1:0] credit_give_o,
     output logic [Vcs-1:0][CreditWidth-1:0] credit_count_o,
+    output logic [Vcs-1:0] credit_some_o,
     // Crossbar and link
     input hw_pkg::flit_t [hw_pkg::NumPorts-1:0] switch_flit_i,
     output hw_pkg::link_la_t out_la_o,
@@ -187,6 +188,22 @@ module hw_rtr_output #(
     );
   end
 
+  // Counter not empty in the next cycle, kept in a flop for the bypass rule
+  logic [Vcs-1:0] credit_some_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_some_q <= '1;
+    end else begin
+      for (int unsigned w = 0; w < Vcs; w++) begin
+        credit_some_q[w] <= credit_give_o[w] || (credit_count_o[w] > CreditWidth'(1))
+            || (credit_count_o[w] == CreditWidth'(1) && !take[w]);
+      end
+    end
+  end
+
+  assign credit_some_o = credit_some_q;
+
   // Held from the head's grant to the tail's, then draining until every credit is back
   always_comb begin
     vc_state_d = vc_state_q;
@@ -250,8 +267,10 @@ module hw_rtr_output #(
 
   assign next_port = to_endpoint ? PORT_LOCAL : (winner_head ? next_route : packet_port_q[take_vc]);
 
-  always_ff @(posedge clk_i) begin
-    if (winner_valid && winner_head) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packet_port_q <= {Vcs{PORT_LOCAL}};
+    end else if (winner_valid && winner_head) begin
       packet_port_q[take_vc] <= next_port;
     end
   end
@@ -336,6 +355,9 @@ module hw_rtr_output #(
   `HW_ASSERT(OutFreeVcFull_A, winner_valid && winner_head |-> count_full[take_vc])
   `HW_ASSERT(OutSendOnHeld_A, winner_valid && !winner_head |-> vc_state_q[take_vc] == OUT_HELD)
   `HW_ASSERT(OutQueueMatchesFree_A, &queue_ok)
+  for (genvar w = 0; w < Vcs; w++) begin : gen_some_check
+    `HW_ASSERT(OutCreditSomeMatches_A, credit_some_q[w] == (credit_count_o[w] != '0))
+  end
   if (Vcs < NumVcs) begin : gen_range_check
     `HW_ASSERT(OutCreditVcInRange_A, out_credit_i.valid |-> out_credit_i.vc < VcIndexWidth'(Vcs))
     `HW_ASSERT(OutWinnerVnetInRange_A, winner_valid |-> winner_vnet < VnetWidth'(Vnets))

@@ -181,8 +181,9 @@ module hw_hub
   job_event_t                                      job_event;
   logic                                            ctrl_scan_sent;
 
-  // The scheduler paces idle slots by the SCAN flits that leave the NI
-  assign ctrl_scan_sent = ctrl_out_flit_o.valid && (ctrl_out_flit_o.flit.ctrl.vnet == VNET_SCAN);
+  // The scheduler paces idle slots by the SCAN flits that leave the NI. The
+  // lookahead marks the send, one cycle ahead of the flit on the link.
+  assign ctrl_scan_sent = ctrl_out_la_o.valid && (ctrl_out_la_o.vnet == VNET_SCAN);
 
   hw_sched #(
       .MeshX(MeshX),
