@@ -11,9 +11,6 @@ built, or built without a check that the requirements ask for.
 =====================================  ================================================================
 Feature                                Reason
 =====================================  ================================================================
-Router lookahead routing, VC           Second release. The router runs the plain five-stage pipeline.
-selection, speculative allocation and
-lookahead bypass
 Fuse programming by host commit,       Third release. A granted record is programmed at once behind the
 timing registers and pulse retry       answer, with one pulse a bit and fixed macro timing.
 Large build through layout             Third release. The large build is linted, simulated, and
@@ -37,9 +34,6 @@ requirement's figure.
 =====================================  ================================================================
 Target                                 Best figure and reason
 =====================================  ================================================================
-Zero-load latency of 2 cycles a hop    6.00 cycles a hop for heads (``rtr_measure_4x4``). The plain
-bypassed, at most 4 buffered           five-stage pipeline has no lookahead bypass, which is second-
-                                       release work.
 SCAN payload at full link rate less    0.5387 payload flits a cycle against 0.8889 with 8 clusters
 packet overheads, 8 clusters admitted  admitted (``share_fair``). The DMA offers a flit every cycle and
                                        the scheduler hands one to the controller NI every cycle, but

@@ -375,18 +375,24 @@ Two properties hold for every VC of every link direction, between two
 routers and between a router and an NI.
 
 * Credit conservation: the upstream credit count, plus the flits that have
-  spent a credit and are not yet in the downstream buffer (upstream crossbar
-  stage, link wires, downstream link register), plus the flits in the
-  downstream buffer, plus a credit on the return wires, equals the buffer
-  depth.
-* No interleaving: a head is written into a downstream VC buffer only when
-  the last flit written into it was a tail, or when none was written since
-  reset.
+  spent a credit and still hold it (upstream crossbar stage, link wires, and
+  the downstream link register unless the flit was bypassed), plus the flits
+  in the downstream buffer, plus a credit on the return wires, equals the
+  buffer depth. A bypassed flit returns its credit at its lookahead's grant,
+  so it no longer holds one when it reaches the link register.
+* No interleaving: a head leaves the downstream link register, into the
+  buffer or through the bypass, only when the last flit of its VC to leave
+  it was a tail, or when none has left since reset.
 
 The checker ``hw_rtr_link_check`` states both for one link direction. It
-takes the upstream credit counters, up to three flight stages, the
-downstream buffer counts and the return credit, and follows the packet state
-of each VC from the flits written into the buffer. Each property is written
+takes the upstream credit counters, up to three flight stages with the
+lookahead beside each stage where the link has one, whether the flit in the
+downstream link register still holds its credit, the downstream buffer
+counts and the return credit, and follows the packet state of each VC from
+the flits that leave the link register. On links into a router it also
+follows the port of each packet, from the port of the last head the sender
+sent on the VC, through the lookaheads in flight, to the receiver's route
+register. Each property is written
 twice, as a clocked assertion of one expression for the proof (under
 ``FORMAL``) and as a concurrent assertion for simulation.
 
@@ -404,21 +410,29 @@ Module                     Bound into         Invariant
 ``hw_fifo_lemmas``         hw_fifo            Write pointer equals read pointer plus count,
                                               modulo the depth, and the count is in range
 ``hw_rtr_input_lemmas``    hw_rtr_input       Buffer entries carry their VC's index. A head
-                                              only in front of a VC whose head has not left, a
-                                              tail only last and with no flit of the VC in the
-                                              link register. VC state against buffer count and
-                                              route register, packet state against the last
-                                              entry, a head in the link register only into an
-                                              idle empty VC, a switch request only with a flit
-                                              and a credit, routes in range
-``hw_rtr_lemmas``          hw_rtr             One holder per downstream VC, busy exactly while
-                                              held, every credit back until the holder's head
-                                              leaves, crossbar select in range
+                                              only in front of a VC whose head waits, a tail
+                                              only last and with no flit of the VC in the link
+                                              register. An idle VC empty, a waiting head in the
+                                              buffer or in buffer write, packet state against
+                                              the last entry or the VC state, the flit in the
+                                              link register against the packet state and, when
+                                              bypassed, against the VC state it set, a
+                                              buffered request only with a flit and, for a
+                                              body, a credit, routes in range
+``hw_rtr_lemmas``          hw_rtr             One holder per downstream VC, held exactly while
+                                              owned, every credit back while free, free-VC
+                                              queues holding exactly the free VCs, the credit
+                                              flag against its counter, the lookahead register
+                                              against the flit in the crossbar, crossbar
+                                              select in range
 ``hw_rtr_link_check``      none, instanced    Each flight stage framed against the packet state
                                               ahead of it, the packet state after the last stage
                                               equal to the upstream's sent state, a head in
-                                              flight with nothing of its VC ahead of it, the
-                                              checker's packet state equal to the downstream's
+                                              flight that holds a credit with nothing of its VC
+                                              ahead of it, the checker's packet state equal to
+                                              the downstream's, each lookahead equal to its
+                                              flit's type and VC, each packet's port kept from
+                                              sender to receiver
 ``hw_rtr_ni``              none, harness      The NI's busy VCs against the packet being sent,
                                               its outbound queues framed from the packet being
                                               sent to the one being written, whole packets
@@ -433,8 +447,10 @@ The harnesses in ``formal/rtr`` are listed below. The abstract source
 (``hw_rtr_fv_source``) keeps the link rules of the Interface Specification
 (section 5.3): a flit is sent only with a credit, counting one that arrives in
 the same cycle, and a packet starts only on a VC whose previous tail was sent
-and whose credits are all back. Its flit type, VC and payload are free, so
-heads are routed to every output. The abstract sink (``hw_rtr_fv_sink``)
+and whose credits are all back. It drives the lookahead in the cycle of its
+choice and the flit from a flop one cycle later. Its flit type, VC, payload
+and the port of each head are free, so heads are sent to every output, and
+the body and tail keep their head's port. The abstract sink (``hw_rtr_fv_sink``)
 frees an entry at any time and returns its credit from a flop. Every output
 link of every harness has a sink or a router behind it, and every connected
 link has a checker.
@@ -546,19 +562,19 @@ below.
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               52,774
-Registers                           13,540
-Cell area                           7,760 um2
-Worst path                          ``out_credit_i`` (the valid bit of the EAST credit) through
-                                    the free flag of a downstream VC, a VC allocation request and
-                                    the input stage of switch allocation to ``sa_port_q`` of the
-                                    SOUTH input, arrival 2,272 ps including the 700 ps input delay
-Worst setup slack                   471 ps
-Worst register-to-register path     ``sa_vc_q`` through the output arbiter to a VC buffer count,
-                                    arrival 1,884 ps
-Register-to-register setup slack    850 ps
+Cells                               53,375
+Registers                           13,628
+Cell area                           7,852 um2
+Worst path                          ``la_q`` of the LOCAL input through the bypass rule, the
+                                    output arbiter of the EAST output and the VC select to a
+                                    credit counter of that output, arrival 2,375 ps
+Worst setup slack                   370 ps
 Hold                                Not timed before clock tree synthesis
 ==================================  ==============================================================
+
+The worst path is the switch allocation cycle: lookahead register, bypass
+rule, one output arbiter and the VC select. Lookahead inputs (``in_la_i``)
+are constrained like the other link inputs.
 
 12. Known limitations
 =====================

@@ -24,9 +24,11 @@ The testbench is made of the files listed below.
 File                         Contents
 ===========================  ===================================================
 ``tb_mesh.sv``               Mesh, endpoint and monitor instances, tests, watchdog
-``hw_rtr_source.sv``         Endpoint model that injects packets on one link
+``hw_rtr_source.sv``         Endpoint model that injects packets and their
+                             lookaheads on one link
 ``hw_rtr_sink.sv``           Endpoint model that receives packets from one link
-``hw_rtr_link_monitor.sv``   Credit, packet and route checks on one link
+``hw_rtr_link_monitor.sv``   Credit, packet, route and lookahead checks on one
+                             link
 ``hw_rtr_tb_pkg.sv``         Packets, scoreboard, traffic controls, link counters
 ``hw_rtr_link_check.sv``     Credit conservation and no interleaving on one
                              link direction, with the invariants of the link
@@ -50,8 +52,12 @@ back. The next packet of the network is bound only after the head of the
 bound one has been sent, so the heads of one virtual network leave in queue
 order. Each cycle the source sends at most one flit, taken at random from the
 VCs that hold a credit. A credit is counted at the clock edge that samples it
-and can be spent by the flit driven after that edge. Random idle cycles are
-inserted at a per-endpoint rate, and a packet can ask for a minimum gap
+and can be spent by the flit driven after that edge. The source drives each
+flit's lookahead in the cycle in which it chooses the flit and the flit one
+cycle later. The lookahead's port is the XY route at the source's router,
+which is also written into the head's ``la_port`` field, and a flit counts as
+sent in the cycle in which the flit itself is on the link. Random idle cycles
+are inserted at a per-endpoint rate, and a packet can ask for a minimum gap
 between its flits.
 
 2.2 Sink
@@ -89,6 +95,13 @@ Order                       Heads of one source, destination and virtual
                             left the source
 Route                       A head leaves each router by the XY port for its
                             destination
+Lookahead                   Every flit follows a lookahead of its type,
+                            network and VC by exactly one cycle, and no
+                            lookahead goes without its flit. Into a router a
+                            head's lookahead names its XY port there and a
+                            body's the port of its head, and towards an
+                            endpoint the port is LOCAL. A head's ``la_port``
+                            field equals its lookahead's port
 Credits                     On every link and VC, flits sent minus credits
                             returned stays within 0 to 4. A flit needs a credit
                             returned in an earlier cycle, and a credit needs a
@@ -100,8 +113,8 @@ Drain                       After the traffic ends, no packet is in flight, no
                             cycles pass with no flit on any link
 Unconnected ports           No flit leaves on an unconnected port and no credit
                             returns on one
-Reset                       Every flit and credit valid is low at each clock
-                            edge inside reset
+Reset                       Every lookahead, flit and credit valid is low at
+                            each clock edge inside reset
 Known values                No valid, flit or credit is unknown after reset
 Link invariants             Credit conservation and no interleaving on every
                             router-to-router link, and the proofs' invariants
@@ -127,12 +140,13 @@ Test             Stimulus
                  4 x 4 (``+PACKETS=<n>`` overrides).
 ``reset``        Random traffic with the reset asserted twice in
                  mid-traffic, between clock edges. Every endpoint then
-                 injects a packet in the first cycle after the reset ends,
-                 followed by random traffic to the drain.
+                 sends a lookahead in the first cycle after the reset ends
+                 and its flit in the second, followed by random traffic to
+                 the drain.
 ``random_init``  The routers start from random flop values (run with the
                  simulator's random start option) and are held in reset
-                 from time zero. Every endpoint injects in the first cycle
-                 after the reset, followed by random traffic.
+                 from time zero. Every endpoint sends a lookahead in the
+                 first cycle after the reset, followed by random traffic.
 ``overtake``     At router (1,0), two RSP packets of one flow, from cluster
                  (1,0) to cluster (1,1), wait on input VCs 0 and 1 while
                  both downstream RSP VCs of the north port wait for credits
@@ -153,8 +167,9 @@ Test             Stimulus
                  <value>`` lines.
 ===============  ==========================================================
 
-The ``measure`` test fails when a head takes more than 6 cycles or a body
-flit more than 4 cycles per router at zero load. Head latency is counted from
+The ``measure`` test fails when a head or a body flit takes more than 2
+cycles per router at zero load, the figure of a bypassed flit (router
+document, section 3.1). Head latency is counted from
 the cycle in which the head is valid on the source link to the cycle in which
 it is valid on the sink link. Body latency is taken on a tail sent 100 cycles
 behind its head, so that the path is set up.
@@ -164,8 +179,8 @@ The credit loop is the smallest number of cycles, on the east link of router
 flit cannot leave before the credit of the flit 4 places ahead of it is
 back, so the smallest gap is the loop. It is reported separately for pairs
 that start with the head. The test fails when the loop of body flits with
-one source VC is not 6 cycles, the loop of the router document (section
-6.1). With two VCs the next router's output is shared, so the loop is only
+one source VC is not 4 cycles, the bypass loop of the router document
+(section 5.3). With two VCs the next router's output is shared, so the loop is only
 reported.
 
 5. Running
