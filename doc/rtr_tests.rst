@@ -24,9 +24,14 @@ The testbench is made of the files listed below.
 File                         Contents
 ===========================  ===================================================
 ``tb_mesh.sv``               Mesh, endpoint and monitor instances, tests, watchdog
+``tb_mesh_checks.svh``       Timed injection, flit log of every link, grant bound
+                             and the VC selection reference
+``tb_mesh_pipeline.svh``     Lookahead conflict, head fairness and credit reuse
+                             tests
+``tb_mesh_measure.svh``      Zero-load latency and stream rate measurements
 ``hw_rtr_source.sv``         Endpoint model that injects packets on one link
 ``hw_rtr_sink.sv``           Endpoint model that receives packets from one link
-``hw_rtr_link_monitor.sv``   Credit, packet and route checks on one link
+``hw_rtr_link_monitor.sv``   Lookahead, credit, packet and route checks on one link
 ``hw_rtr_tb_pkg.sv``         Packets, scoreboard, traffic controls, link counters
 ``hw_rtr_link_check.sv``     Credit conservation and no interleaving on one
                              link direction, with the invariants of the link
@@ -48,9 +53,12 @@ network is bound to a VC of its network only when that VC is free, which
 means that the previous packet's tail has been sent and all 4 credits are
 back. The next packet of the network is bound only after the head of the
 bound one has been sent, so the heads of one virtual network leave in queue
-order. Each cycle the source sends at most one flit, taken at random from the
-VCs that hold a credit. A credit is counted at the clock edge that samples it
-and can be spent by the flit driven after that edge. Random idle cycles are
+order. Each cycle the source chooses at most one flit, taken at random from
+the VCs that hold a credit, and drives its lookahead after that edge and the
+flit one cycle later, as an NI does. The lookahead names the route at the
+source's own router, which is also written into the head's ``la_port`` field.
+A credit is counted at the clock edge that samples it and can be spent by the
+flit chosen at that edge. Random idle cycles are
 inserted at a per-endpoint rate, and a packet can ask for a minimum gap
 between its flits.
 
@@ -79,7 +87,9 @@ Delivery                    Every packet sent is delivered once, at the
                             endpoint named by its ``dst`` field
 Contents                    Every flit keeps its type, virtual network, error
                             bit and payload. The head's ``la_port`` field is
-                            not compared, because the router may write it.
+                            not compared, because every sender rewrites it.
+                            A body or tail that arrives on a VC whose packet
+                            has no record is an error.
 Length                      A packet ends with its tail after ``len`` flits
 No interleaving             On every link and at every sink, a head opens a
                             VC that is not open and body and tail flits arrive
@@ -103,6 +113,19 @@ Unconnected ports           No flit leaves on an unconnected port and no credit
 Reset                       Every flit and credit valid is low at each clock
                             edge inside reset
 Known values                No valid, flit or credit is unknown after reset
+Lookahead                   Every flit follows its lookahead by exactly one
+                            cycle, with the same type, virtual network and VC.
+                            A head's lookahead port is the XY route at the
+                            receiving router, or LOCAL towards an endpoint,
+                            and equals its ``la_port`` field. A body or tail
+                            carries its head's port.
+VC selection                At every router output a reference free-VC queue
+                            per virtual network holds VC 0 then VC 1 after
+                            reset. A VC rejoins the tail of its queue in the
+                            cycle its last credit arrives after its tail and
+                            can be taken from the next cycle. A head seen on
+                            the link took its VC two cycles earlier and must
+                            have taken the queue's head VC.
 Link invariants             Credit conservation and no interleaving on every
                             router-to-router link, and the proofs' invariants
                             in every router, as concurrent assertions of the
@@ -116,57 +139,102 @@ A test is chosen by the plusarg ``+TEST=<name>`` and the mesh size by the
 parameters ``MeshX`` and ``MeshY``. All tests use fixed seeds. The tests are
 listed below.
 
-===============  ==========================================================
-Test             Stimulus
-===============  ==========================================================
-``random``       Random packets of 1 to 9 flits on all four virtual
-                 networks from every endpoint to every other endpoint, a
-                 quarter of them to the controller and the allocator.
-                 Idle rates, drain rates and VC holds change every 400
-                 cycles. 1,000 packets an endpoint at 2 x 2 and 300 at
-                 4 x 4 (``+PACKETS=<n>`` overrides).
-``reset``        Random traffic with the reset asserted twice in
-                 mid-traffic, between clock edges. Every endpoint then
-                 injects a packet in the first cycle after the reset ends,
-                 followed by random traffic to the drain.
-``random_init``  The routers start from random flop values (run with the
-                 simulator's random start option) and are held in reset
-                 from time zero. Every endpoint injects in the first cycle
-                 after the reset, followed by random traffic.
-``overtake``     At router (1,0), two RSP packets of one flow, from cluster
-                 (1,0) to cluster (1,1), wait on input VCs 0 and 1 while
-                 both downstream RSP VCs of the north port wait for credits
-                 that the sink withholds. One downstream VC is then freed.
-                 The older packet must be delivered first. The four rounds
-                 cover both input VCs for the older packet and both
-                 downstream VCs.
-``isolation``    Both RSP VCs of the sink at cluster (1,1) are held while
-                 every endpoint sends RSP packets to it and CTRL, SCAN and
-                 REQ packets to random endpoints. Every CTRL, SCAN and REQ
-                 packet must be delivered while RSP stays blocked, and at
-                 most one RSP packet a held VC may reach the sink.
-``measure``      Zero-load latency on the corner-to-corner route, the
-                 cycles from a flit on the source link to its credit, and
-                 the streaming rate of one and of two SCAN VCs on the
-                 injection link of router (0,0) and on its east link, with
-                 the credit loop of that link, as ``MEASURE <name>
-                 <value>`` lines.
-===============  ==========================================================
+================  ==========================================================
+Test              Stimulus
+================  ==========================================================
+``random``        Random packets of 1 to 9 flits on all four virtual
+                  networks from every endpoint to every other endpoint, a
+                  quarter of them to the controller and the allocator.
+                  Idle rates, drain rates and VC holds change every 400
+                  cycles. 1,000 packets an endpoint at 2 x 2 and 300 at
+                  4 x 4 (``+PACKETS=<n>`` overrides).
+``reset``         Random traffic with the reset asserted twice in
+                  mid-traffic, between clock edges. Every endpoint then
+                  injects a packet in the first cycle after the reset ends,
+                  followed by random traffic to the drain.
+``random_init``   The routers start from random flop values (run with the
+                  simulator's random start option) and are held in reset
+                  from time zero. Every endpoint injects in the first cycle
+                  after the reset, followed by random traffic.
+``overtake``      At router (1,0), two RSP packets of one flow, from cluster
+                  (1,0) to cluster (1,1), wait on input VCs 0 and 1 while
+                  both downstream RSP VCs of the north port wait for credits
+                  that the sink withholds. One downstream VC is then freed.
+                  The older packet must be delivered first. The four rounds
+                  cover both input VCs for the older packet and both
+                  downstream VCs.
+``isolation``     Both RSP VCs of the sink at cluster (1,1) are held while
+                  every endpoint sends RSP packets to it and CTRL, SCAN and
+                  REQ packets to random endpoints. Every CTRL, SCAN and REQ
+                  packet must be delivered while RSP stays blocked, and at
+                  most one RSP packet a held VC may reach the sink.
+``la_conflict``   At router (0,0) the cluster, the allocator and the
+                  controller send packets of 3 and 9 flits to cluster
+                  (1,0), so all meet at the east output. In each of 36
+                  rounds two sources send in one cycle, so that one
+                  lookahead loses while the other streams, and the third
+                  sends 1 to 3 cycles later, over every order of the
+                  three sources.
+``head_streams``  The controller and the allocator stream 9-flit packets
+                  to cluster (1,0) through the east output of router (0,0)
+                  while cluster (0,0) sends REQ packets of 1 and 2 flits
+                  into the same output, at spacings of 5 to 12 cycles, in
+                  8 rounds.
+``credit_reuse``  Short RSP packets from three inputs of router (0,0) to
+                  cluster (1,0) with a sink that drains every cycle, then
+                  with one that drains 40% of cycles, then 9-flit SCAN
+                  packets behind the slow sink, so that VCs are freed and
+                  taken again and stalled VCs restart on a returning
+                  credit.
+``measure``       Zero-load latency on the corner-to-corner route with the
+                  bypass and with the bypass held off at every router, and
+                  the stream rates of one bypassed VC and of two buffered
+                  VCs on the east link of router (0,0), as ``MEASURE <name>
+                  <value>`` lines with their targets.
+================  ==========================================================
 
-The ``measure`` test fails when a head takes more than 6 cycles or a body
-flit more than 4 cycles per router at zero load. Head latency is counted from
-the cycle in which the head is valid on the source link to the cycle in which
-it is valid on the sink link. Body latency is taken on a tail sent 100 cycles
-behind its head, so that the path is set up.
+The ``la_conflict`` and ``head_streams`` tests log every flit on every link
+and then check, at the east output of router (0,0), that every buffered flit
+was granted within four grants of that output. A flit is taken to request
+from two cycles after it is on the input link, or from the cycle after the
+previous grant of its input, and the grants of other inputs from then until
+its own grant are counted. The router document's pipeline gives these
+offsets, and the stimulus keeps every flit supplied with credits and free VCs,
+so only the output arbiter can hold it. ``la_conflict`` also counts the cases
+in which two flits of different inputs reached the output in one cycle while a
+buffered flit of the third waited, and those in which the loser's next flit
+arrived in the following cycle, and fails if either count is zero. A loser's
+next flit must leave after the loser. ``head_streams`` fails if no buffered
+head met flits of both streams within two cycles of its first request.
+``credit_reuse`` fails unless the VC selection reference saw a VC taken in
+the cycle after its last credit, a VC freed in the cycle another was taken,
+and a VC stalled on credits send in the earliest cycle after its credit.
 
-The credit loop is the smallest number of cycles, on the east link of router
-(0,0), between a flit and the flit 4 places behind it in the same packet. A
-flit cannot leave before the credit of the flit 4 places ahead of it is
-back, so the smallest gap is the loop. It is reported separately for pairs
-that start with the head. The test fails when the loop of body flits with
-one source VC is not 6 cycles, the loop of the router document (section
-6.1). With two VCs the next router's output is shared, so the loop is only
-reported.
+The ``measure`` test checks the requirements' zero-load latency and the
+stream rates that the router document derives from its credit loops. A
+latency is counted from the cycle in which the head is valid on the source
+link to the cycle in which it is valid on the sink link, and divided by the
+routers crossed (7 on the corner-to-corner route). Bypassed heads and a tail
+sent 100 cycles behind its head must take at most 2 cycles a router in both
+directions. For the buffered figure, a one-flit packet is first sent along
+the route from the controller to cluster (3,3), which leaves the route's input
+last in every output's rotation. The measured head is then met at every
+router, in the cycle of its arrival, by a one-flit packet for the same output
+from another input, so its lookahead loses at each router. It must take more
+than 2 and at most 4 cycles at every router.
+
+The one-VC stream sends 12 packets of 9 flits on one source VC from cluster
+(0,0) to cluster (1,0). Every flit must be bypassed at routers (0,0) and
+(1,0), and the 9 flits of each packet must cross the east link of router
+(0,0) in 9 consecutive cycles. The credit loop is reported as the smallest
+gap between a flit and the flit 4 places behind it. The two-VC stream sends
+10 packets of 9 flits each from the controller to cluster (1,0) and from the
+allocator to cluster (1,1), so both SCAN VCs of the east link are open
+together. Each new SCAN head on the link triggers two one-flit packets from
+cluster (1,1) to cluster (1,0), which meet the stream at router (1,0) and push
+it off the bypass. The rate is taken over the stretches in which both VCs
+are open and every flit is buffered at router (1,0), and must be 1. At least
+40 such cycles must be seen.
 
 5. Running
 ==========

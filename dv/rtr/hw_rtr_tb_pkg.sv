@@ -430,6 +430,7 @@ package hw_rtr_tb_pkg;
     end
     id = rx_state[sink][vc].id;
     if (!in_flight.exists(id)) begin
+      tb_error($sformatf("%s VC %0d: flit of packet %0d with no record", where, vc, id));
       rx_state[sink][vc] = '0;
       return;
     end

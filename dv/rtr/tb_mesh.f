@@ -1,4 +1,5 @@
 +incdir+${HW_ROOT}/rtl/include
++incdir+${HW_ROOT}/dv/rtr
 ${HW_ROOT}/dv/rtr/hw_fifo_lemmas.sv
 ${HW_ROOT}/dv/rtr/hw_rtr_input_lemmas.sv
 ${HW_ROOT}/dv/rtr/hw_rtr_lemmas.sv

@@ -15,10 +15,6 @@ module tb_mesh
   localparam int unsigned CtrlEndpoint = NumRouters;
   localparam int unsigned AllocEndpoint = NumRouters + 1;
 
-  // Zero-load latencies of bypassed flits, in cycles per router
-  localparam int unsigned HeadHopCycles = 2;
-  localparam int unsigned BodyHopCycles = 2;
-
   localparam int unsigned RspVc = VNET_RSP * VcsPerVnet;
 
   // ==========================================================================
@@ -534,148 +530,9 @@ module tb_mesh
     drain(50_000);
   endtask
 
-  function automatic real per_hop(longint cycles, int unsigned hops);
-    return real'(cycles) / real'(hops);
-  endfunction
-
-  // Zero-load latency of a head and of a late body flit on the corner-to-corner route
-  task automatic measure_route(int unsigned source, int unsigned destination, string name);
-    packet_t packet;
-    int unsigned hops;
-    longint head_cycles;
-    longint body_cycles;
-    longint head_credit;
-    longint body_credit;
-    int unsigned inject;
-    longint start;
-    packet = new_packet(source, destination, VNET_CTRL, 2);
-    packet.gap = 8'd100;
-    clear_links();
-    queue_packet(source, packet);
-    start = cycle;
-    while (!tail_arrival.exists(packet.id) && cycle - start < 2_000) @(posedge clk);
-    if (!tail_arrival.exists(packet.id)) begin
-      tb_error($sformatf("latency packet %s not delivered", name));
-      return;
-    end
-    hops = hops_between(endpoint_of(source), endpoint_of(destination));
-    head_cycles = head_arrival[packet.id] - head_departure[packet.id];
-    body_cycles = tail_arrival[packet.id] - flit_departure[packet.id][1];
-    $display("MEASURE %s_routers %0d", name, hops);
-    $display("MEASURE %s_head_cycles %0d", name, head_cycles);
-    $display("MEASURE %s_head_cycles_per_hop %0.2f", name, per_hop(head_cycles, hops));
-    $display("MEASURE %s_body_cycles %0d", name, body_cycles);
-    $display("MEASURE %s_body_cycles_per_hop %0.2f", name, per_hop(body_cycles, hops));
-    inject = (source < NumRouters) ? link_of(source, PORT_LOCAL, 1'b0) :
-        link_of(0, (source == CtrlEndpoint) ? PORT_WEST : PORT_SOUTH, 1'b0);
-    head_credit = link_first_credit[inject] - head_departure[packet.id];
-    body_credit = link_last_credit[inject] - flit_departure[packet.id][1];
-    $display("MEASURE %s_head_credit_cycles %0d", name, head_credit);
-    $display("MEASURE %s_body_credit_cycles %0d", name, body_credit);
-    if (head_cycles > HeadHopCycles * hops) begin
-      tb_error($sformatf("%s head latency %0d above %0d", name, head_cycles, HeadHopCycles * hops));
-    end
-    if (body_cycles > BodyHopCycles * hops) begin
-      tb_error($sformatf("%s body latency %0d above %0d", name, body_cycles, BodyHopCycles * hops));
-    end
-  endtask
-
-  // Bypass credit loop, from a flit leaving a router to the flit that spends its credit
-  localparam int unsigned LoopCycles = 4;
-
-  // Cycles between flit n and flit n + 4 of one packet on the east output of router (0,0).
-  // The smallest gap is the credit loop, because a flit can never leave before the credit
-  // of the flit 4 places ahead of it is back.
-  bit          loop_watch = 1'b0;
-  longint      loop_sent         [NumVcs] [MaxPacketFlits];
-  int unsigned loop_index        [NumVcs];
-  longint      loop_head_cycles;
-  longint      loop_body_cycles;
-
-  always @(posedge clk) begin
-    link_flit_t  link;
-    int unsigned vc;
-    int unsigned index;
-    longint      gap;
-    link = out_flit[0][PORT_EAST];
-    if (loop_watch && link.valid === 1'b1) begin
-      vc = {link.flit.ctrl.vnet, link.flit.ctrl.vc};
-      if (link.flit.ctrl.ftype[0]) loop_index[vc] = 0;
-      index = loop_index[vc];
-      if (index < MaxPacketFlits) begin
-        loop_sent[vc][index] = cycle;
-        if (index >= VcDepth) begin
-          gap = cycle - loop_sent[vc][index-VcDepth];
-          if (index == VcDepth) begin
-            if (loop_head_cycles < 0 || gap < loop_head_cycles) loop_head_cycles = gap;
-          end else if (loop_body_cycles < 0 || gap < loop_body_cycles) begin
-            loop_body_cycles = gap;
-          end
-        end
-        loop_index[vc]++;
-      end
-    end
-  end
-
-  function automatic real link_rate(int unsigned link);
-    return real'(link_flits[link]) / real'(link_last_flit[link] - link_first_flit[link] + 1);
-  endfunction
-
-  // Flits a cycle on the injection link of router (0,0) with one or both VCs of SCAN
-  task automatic measure_stream(logic [VcsPerVnet-1:0] vc_mask, string name);
-    packet_t packet;
-    int unsigned inject;
-    int unsigned across;
-    longint start;
-    inject = link_of(0, PORT_LOCAL, 1'b0);
-    across = link_of(0, PORT_EAST, 1'b1);
-    clear_links();
-    loop_head_cycles = -1;
-    loop_body_cycles = -1;
-    loop_watch = 1'b1;
-    for (int n = 0; n < 40; n++) begin
-      packet = new_packet(0, 1, VNET_SCAN, MaxPacketFlits);
-      packet.vc_mask = vc_mask;
-      queue_packet(0, packet);
-    end
-    start = cycle;
-    while ((queued_packets() != 0 || in_flight.num() != 0) && cycle - start < 10_000) begin
-      @(posedge clk);
-    end
-    loop_watch = 1'b0;
-    if (in_flight.num() != 0) begin
-      tb_error($sformatf("stream %s not delivered", name));
-      return;
-    end
-    $display("MEASURE %s_inject_flits_per_cycle %0.3f", name, link_rate(inject));
-    $display("MEASURE %s_link_flits_per_cycle %0.3f", name, link_rate(across));
-    $display("MEASURE %s_head_loop_cycles %0d", name, loop_head_cycles);
-    $display("MEASURE %s_body_loop_cycles %0d", name, loop_body_cycles);
-    // With two VCs the next router's output is shared, so the loop is only checked for one
-    if ($countones(vc_mask) == 1 && loop_body_cycles != LoopCycles) begin
-      tb_error($sformatf(
-               "%s credit loop of body flits %0d cycles, expected %0d",
-               name,
-               loop_body_cycles,
-               LoopCycles
-               ));
-    end
-    drain(2_000);
-  endtask
-
-  task automatic test_measure();
-    watchdog_limit = 100_000;
-    assert_reset();
-    release_reset();
-    set_backpressure(100, 0);
-    repeat (10) @(posedge clk);
-    measure_route(CtrlEndpoint, NumRouters - 1, "ctrl_to_corner");
-    drain(1_000);
-    measure_route(NumRouters - 1, CtrlEndpoint, "corner_to_ctrl");
-    drain(1_000);
-    measure_stream(2'b01, "stream_one_vc");
-    measure_stream(2'b11, "stream_two_vc");
-  endtask
+  `include "tb_mesh_checks.svh"
+  `include "tb_mesh_pipeline.svh"
+  `include "tb_mesh_measure.svh"
 
   // ==========================================================================
   // Test selection
@@ -701,6 +558,9 @@ module tb_mesh
       "overtake":    test_overtake();
       "measure":     test_measure();
       "isolation":   test_isolation();
+      "la_conflict": test_la_conflict();
+      "head_streams": test_head_vs_streams();
+      "credit_reuse": test_credit_reuse();
       default:       tb_error($sformatf("unknown test %s", name));
     endcase
 
