@@ -29,8 +29,7 @@ File                         Contents
 ``tb_mesh_pipeline.svh``     Lookahead conflict, head fairness and credit reuse
                              tests
 ``tb_mesh_measure.svh``      Zero-load latency and stream rate measurements
-``hw_rtr_source.sv``         Endpoint model that injects packets and their
-                             lookaheads on one link
+``hw_rtr_source.sv``         Endpoint model that injects packets on one link
 ``hw_rtr_sink.sv``           Endpoint model that receives packets from one link
 ``hw_rtr_link_monitor.sv``   Lookahead, credit, packet and route checks on one link
 ``hw_rtr_tb_pkg.sv``         Packets, scoreboard, traffic controls, link counters
@@ -100,13 +99,6 @@ Order                       Heads of one source, destination and virtual
                             left the source
 Route                       A head leaves each router by the XY port for its
                             destination
-Lookahead                   Every flit follows a lookahead of its type,
-                            network and VC by exactly one cycle, and no
-                            lookahead goes without its flit. Into a router a
-                            head's lookahead names its XY port there and a
-                            body's the port of its head, and towards an
-                            endpoint the port is LOCAL. A head's ``la_port``
-                            field equals its lookahead's port
 Credits                     On every link and VC, flits sent minus credits
                             returned stays within 0 to 4. A flit needs a credit
                             returned in an earlier cycle, and a credit needs a
@@ -147,59 +139,6 @@ A test is chosen by the plusarg ``+TEST=<name>`` and the mesh size by the
 parameters ``MeshX`` and ``MeshY``. All tests use fixed seeds. The tests are
 listed below.
 
-Test             Stimulus
-===============  ==========================================================
-``random``       Random packets of 1 to 9 flits on all four virtual
-                 networks from every endpoint to every other endpoint, a
-                 quarter of them to the controller and the allocator.
-                 Idle rates, drain rates and VC holds change every 400
-                 cycles. 1,000 packets an endpoint at 2 x 2 and 300 at
-                 4 x 4 (``+PACKETS=<n>`` overrides).
-``reset``        Random traffic with the reset asserted twice in
-                 mid-traffic, between clock edges. Every endpoint then
-                 sends a lookahead in the first cycle after the reset ends
-                 and its flit in the second, followed by random traffic to
-                 the drain.
-``random_init``  The routers start from random flop values (run with the
-                 simulator's random start option) and are held in reset
-                 from time zero. Every endpoint sends a lookahead in the
-                 first cycle after the reset, followed by random traffic.
-``overtake``     At router (1,0), two RSP packets of one flow, from cluster
-                 (1,0) to cluster (1,1), wait on input VCs 0 and 1 while
-                 both downstream RSP VCs of the north port wait for credits
-                 that the sink withholds. One downstream VC is then freed.
-                 The older packet must be delivered first. The four rounds
-                 cover both input VCs for the older packet and both
-                 downstream VCs.
-``isolation``    Both RSP VCs of the sink at cluster (1,1) are held while
-                 every endpoint sends RSP packets to it and CTRL, SCAN and
-                 REQ packets to random endpoints. Every CTRL, SCAN and REQ
-                 packet must be delivered while RSP stays blocked, and at
-                 most one RSP packet a held VC may reach the sink.
-``measure``      Zero-load latency on the corner-to-corner route, the
-                 cycles from a flit on the source link to its credit, and
-                 the streaming rate of one and of two SCAN VCs on the
-                 injection link of router (0,0) and on its east link, with
-                 the credit loop of that link, as ``MEASURE <name>
-                 <value>`` lines.
-===============  ==========================================================
-
-The ``measure`` test fails when a head or a body flit takes more than 2
-cycles per router at zero load, the figure of a bypassed flit (router
-document, section 3.1). Head latency is counted from
-the cycle in which the head is valid on the source link to the cycle in which
-it is valid on the sink link. Body latency is taken on a tail sent 100 cycles
-behind its head, so that the path is set up.
-
-The credit loop is the smallest number of cycles, on the east link of router
-(0,0), between a flit and the flit 4 places behind it in the same packet. A
-flit cannot leave before the credit of the flit 4 places ahead of it is
-back, so the smallest gap is the loop. It is reported separately for pairs
-that start with the head. The test fails when the loop of body flits with
-one source VC is not 4 cycles, the bypass loop of the router document
-(section 5.3). With two VCs the next router's output is shared, so the loop is only
-reported.
-=======
 ================  ==========================================================
 Test              Stimulus
 ================  ==========================================================
@@ -211,12 +150,13 @@ Test              Stimulus
                   4 x 4 (``+PACKETS=<n>`` overrides).
 ``reset``         Random traffic with the reset asserted twice in
                   mid-traffic, between clock edges. Every endpoint then
-                  injects a packet in the first cycle after the reset ends,
-                  followed by random traffic to the drain.
+                  sends a lookahead in the first cycle after the reset ends
+                  and its flit in the second, followed by random traffic to
+                  the drain.
 ``random_init``   The routers start from random flop values (run with the
                   simulator's random start option) and are held in reset
-                  from time zero. Every endpoint injects in the first cycle
-                  after the reset, followed by random traffic.
+                  from time zero. Every endpoint sends a lookahead in the
+                  first cycle after the reset, followed by random traffic.
 ``overtake``      At router (1,0), two RSP packets of one flow, from cluster
                   (1,0) to cluster (1,1), wait on input VCs 0 and 1 while
                   both downstream RSP VCs of the north port wait for credits
