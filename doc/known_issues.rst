@@ -34,18 +34,26 @@ requirement's figure.
 =====================================  ================================================================
 Target                                 Best figure and reason
 =====================================  ================================================================
-SCAN payload at full link rate less    0.5387 payload flits a cycle against 0.8889 with 8 clusters
-packet overheads, 8 clusters admitted  admitted (``share_fair``). The DMA offers a flit every cycle and
-                                       the scheduler hands one to the controller NI every cycle, but
-                                       each 9-flit packet takes about 15 cycles on the link. The NI
-                                       injects one SCAN packet at a time on one VC, whose credit loop
-                                       in the plain router pipeline allows about 0.6 flits a cycle. A
-                                       trial hub NI that kept one packet open on each SCAN VC raised
-                                       the rate to 0.6867, limited then by router (0,0)'s buffers, but
-                                       moved the other clusters' rates by 3% at a fence under the
-                                       scheduler's pacing rule, so it was not taken in. Two attempts,
-                                       best figure 0.6867 (trial), 0.5387 as shipped. The full rate
-                                       needs the router's lookahead bypass.
+SCAN payload at full link rate less    0.7619 payload flits a cycle against 0.8889 with 8 clusters
+packet overheads, 8 clusters admitted  admitted (``share_fair``, team simulator, with the lookahead
+                                       router). The link carried 0.857 flits a cycle, every packet
+                                       followed its predecessor with no gap, and each 9-flit packet
+                                       held 1 or 2 idle cycles between its head and its tail. The
+                                       controller NI injects one SCAN packet at a time on one VC, and
+                                       the idle cycles are those in which that VC waits for credits.
+                                       Keeping a packet open on each SCAN VC of the hub NI was not
+                                       tried with the lookahead router. Before the lookahead router
+                                       the figure was 0.5387.
+Other clusters' rates move by less     7.35% to 7.56% (``share_isolation``, team simulator, with the
+than 2% when one is fenced             lookahead router), against 0.59% to 0.87% with the plain
+                                       pipeline. The link carried 0.857 flits a cycle before the stop
+                                       and 0.634 after the fence, where the fenced cluster's idle share
+                                       alone would leave 0.686. The packets' idle cycles between head
+                                       and tail rose from 1.5 to 2.19 on average after the fence. The
+                                       scheduler's idle slot is sized from the controller NI's running
+                                       rate (scheduler document), which the faster router changes. The
+                                       hub counts a SCAN flit as sent by its lookahead, in the cycle
+                                       in which the flit used to leave the NI.
 =====================================  ================================================================
 
 3. Failing tests
@@ -57,7 +65,12 @@ The tests below fail. They run in ``make test`` but do not fail it.
 Test                                   Reason
 =====================================  ================================================================
 test ``share_fair``                    Fails its SCAN payload check only (section 2). Every share is
-                                       within 0.1% of its weight's, against 3%.
+                                       within 0.1% of its weight's, against 3%. On a loaded machine
+                                       the team simulator's run also reached the runner's 900 s limit
+                                       after printing its figures.
+test ``share_isolation``               Fails its rate check after the fence (section 2). The shares
+                                       before the stop are within 0.2% of the weights, and the stopped
+                                       cluster was fenced 1,176 cycles after it stopped.
 =====================================  ================================================================
 
 4. Weaknesses
@@ -82,13 +95,11 @@ LRC reports can be dropped             ``LRC_REPORT`` is an answer without a res
                                        in each cluster's ``LRC_STATUS`` and ``LRC_UNREPAIRED``.
 Mailbox models are reduced             The Mailbox Protocol document (model checking) lists what the
                                        reduced models leave out. The models give every cluster one cap.
-Router stream rate below the credit    With packets of 9 flits, one source VC streams at 0.453 flits a
-loop's figures                         cycle and two at 0.79 to 0.82 (``rtr_measure_4x4``), below the
-                                       0.67 and 1.0 that the 6-cycle credit loop allows. Each packet
-                                       pays its head's 8-cycle loop and, on one VC, 6 cycles from its
-                                       tail's grant to the next head's grant. Two VCs end their
-                                       packets together and turn around at once. The router document
-                                       (section 6.2) gives the cycles.
+A lookahead loses whenever its input   The bypass rule refuses a lookahead while any buffered flit of its
+has a buffered request                 input requests the switch, even for another output, to keep one
+                                       request per input a cycle (router document, section 6.3).
+A masked head costs its input a        A buffered head offered while its free-VC queue empties is
+switch slot                            masked, and its input's slot is unused in that cycle.
 Verilator builds of the top-level      Each build takes 46 s to 131 s alone (Verification Plan,
 testbenches take up to two minutes     section 2.1), and about 250 s for the large build of
                                        ``tb_repair``. The builds stay this short only while a

@@ -46,8 +46,9 @@ The features below are built and tested.
   completion-queue reservation for every answer a packet can cause, and one
   command outstanding per cluster unit.
 - Five-port router with 4 virtual networks of 2 VCs, 4-flit buffers, XY
-  routing, credit flow control, separable VC and switch allocation, and
-  packets of one flow kept in order across the two VCs.
+  lookahead routing, credit flow control, VC selection from free-VC queues,
+  speculative switch allocation and lookahead bypass, and packets of one flow
+  kept in order across the two VCs.
 - Network interface for clusters and hub endpoints, with per-VNET queues,
   store-and-forward injection, command dispatch, cluster registers, credit
   return and fencing of CTRL and SCAN traffic.
@@ -78,9 +79,8 @@ The features below are built and tested.
   release that waits for power and the repair chain.
 - Murphi models of the spare-request mailbox and of the allocator pipeline.
 
-The router's second-release pipeline and line and branch coverage are not
-built yet, and the SCAN payload target is missed. doc/known_issues.rst
-lists them.
+Line and branch coverage is not built yet, and the SCAN payload and
+fencing rate targets are missed. doc/known_issues.rst lists them.
 
 ## Measured results
 
@@ -88,22 +88,22 @@ Each figure names the make target that measured it.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Router zero-load head latency, corner to corner (4x4) | 6.00 cycles a hop | 2 bypassed, at most 4 buffered: not met by the plain pipeline | `make test` (rtr_measure_4x4) |
-| Router zero-load body latency, corner to corner (4x4) | 4.00 cycles a hop | none | `make test` (rtr_measure_4x4) |
-| Stream rate of one VC | 0.45 flits a cycle | none | `make test` (rtr_measure_4x4) |
-| Stream rate of two VCs of one network | 0.79 to 0.82 flits a cycle | none | `make test` (rtr_measure_4x4) |
+| Router zero-load head latency, corner to corner (4x4) | 2.00 cycles a hop bypassed, 4.00 buffered | 2 bypassed, at most 4 buffered | `make test` (rtr_measure_4x4) |
+| Router zero-load body latency, corner to corner (4x4) | 2.00 cycles a hop | none | `make test` (rtr_measure_4x4) |
+| Stream rate of one bypassed VC inside a 9-flit packet | 1.000 of the link, credit loop 4 cycles | none | `make test` (rtr_measure_4x4) |
+| Stream rate of two buffered VCs of one network | 1.000 of the link | none | `make test` (rtr_measure_4x4) |
 | Spare requests of all 16 clusters back to back, answer time | worst 98, mean 61.2 cycles | every request within 400 cycles | `make test` (repair_latency_large) |
 | Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
-| hw_rtr at 360 MHz, ASAP7 slow corner | 471 ps slack, 52,774 cells | slack >= 0 | `make synth-rtr` |
+| hw_rtr at 360 MHz, ASAP7 slow corner | 370 ps slack, 53,375 cells | slack >= 0 | `make synth-rtr` |
 | Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 22 ps worst slack (hw_sched), 1,552,114 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
 | Credit conservation and no interleaving, one router, router-to-router and NI-to-router links | proved (k-induction) | proved | `make formal` |
 | Allocator ownership, quota and answer properties | one owner a record and no refusal inside a quota proved; one answer per request checked to 28 cycles only | proved | `make formal` |
 | Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
 | Weighted shares of 8 clusters at weights 1 to 4 over 200,000 cycles, large build | worst error 0.1% | within 3% | `make test` (share_fair) |
 | Shares after the weights change while traffic runs | worst error 0.2% | within 3% | `make test` (share_weights) |
-| A cluster that stops accepting, time to fenced | 1,067 cycles | within 2,048 | `make test` (share_isolation) |
-| Other clusters' rates after the fence | 0.59% to 0.87% | move by less than 2% | `make test` (share_isolation) |
-| SCAN payload on the injection link, 8 clusters admitted | 0.5387 flits a cycle | 8/9 (0.8889): not met | `make test` (share_fair) |
+| A cluster that stops accepting, time to fenced | 1,176 cycles | within 2,048 | `make test` (share_isolation) |
+| Other clusters' rates after the fence | 7.35% to 7.56% | move by less than 2%: not met | `make test` (share_isolation) |
+| SCAN payload on the injection link, 8 clusters admitted | 0.7619 flits a cycle | 8/9 (0.8889): not met | `make test` (share_fair) |
 | DMA reads outstanding | 16 | 16 | `make test` (job_all, pdma_reads_in_flight) |
 | Mutants of every unit | 29 killed, 1 proved equal, of 30 rows | all killed or proved equal | `make mutants` |
 
