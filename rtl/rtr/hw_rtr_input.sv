@@ -374,6 +374,33 @@ module hw_rtr_input #(
     end
   end
 
+  // Credits owed upstream: one for each flit that reached the link register,
+  // returned once each, at the bypass grant or at the buffered flit's grant
+  localparam int unsigned OwedWidth = $clog2(Depth + 2);
+
+  logic [Vcs-1:0][OwedWidth-1:0] owed_q;
+  logic [Vcs-1:0] owed_ok;
+
+  for (genvar v = 0; v < Vcs; v++) begin : gen_owed
+    logic here;
+    logic credit_here;
+
+    assign here = in_valid_q && (in_vc == VcWidth'(v));
+    assign credit_here = credit_q.valid && (credit_q.vc == VcIndexWidth'(v));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owed_q[v] <= '0;
+      end else begin
+        owed_q[v] <= owed_q[v] + OwedWidth'(here) - OwedWidth'(credit_here);
+      end
+    end
+
+    assign owed_ok[v] = (owed_q[v] + OwedWidth'(here)
+                         == OwedWidth'(count[v]) + OwedWidth'(buffer_write[v]) + OwedWidth'(credit_here))
+        && (owed_q[v] <= OwedWidth'(Depth));
+  end
+
   // Lookahead announces the flit of the next cycle
   logic la_seen_q;
   logic [VcIndexWidth-1:0] la_index_q;
@@ -420,6 +447,7 @@ module hw_rtr_input #(
   `HW_ASSERT(InSaHasFlit_A, sa_valid_q |-> count[sa_vc_q] != '0)
   `HW_ASSERT(InSaHolds_A, sa_valid_q |-> state_q[sa_vc_q] != VC_IDLE)
   `HW_ASSERT(InBypassInOrder_A, bypass_grant |-> la_free)
+  `HW_ASSERT(InCreditsConserved_A, &owed_ok)
   `HW_ASSERT(InCreditKnown_A, !$isunknown(in_credit_o.valid))
 
 endmodule

@@ -335,6 +335,17 @@ module hw_rtr_output #(
 
   logic [Vnets-1:0] queue_ok;
 
+  // Packet open on each downstream VC, from the flits granted to it
+  logic [  Vcs-1:0] sent_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_open_q <= '0;
+    end else if (winner_valid) begin
+      sent_open_q[take_vc] <= !winner_tail;
+    end
+  end
+
   for (genvar n = 0; n < Vnets; n++) begin : gen_queue_check
     logic [VcsPerVnet-1:0] free_here;
 
@@ -355,6 +366,7 @@ module hw_rtr_output #(
   `HW_ASSERT(OutFreeVcFull_A, winner_valid && winner_head |-> count_full[take_vc])
   `HW_ASSERT(OutSendOnHeld_A, winner_valid && !winner_head |-> vc_state_q[take_vc] == OUT_HELD)
   `HW_ASSERT(OutQueueMatchesFree_A, &queue_ok)
+  `HW_ASSERT(OutNoInterleave_A, winner_valid |-> winner_head == !sent_open_q[take_vc])
   for (genvar w = 0; w < Vcs; w++) begin : gen_some_check
     `HW_ASSERT(OutCreditSomeMatches_A, credit_some_q[w] == (credit_count_o[w] != '0))
   end
