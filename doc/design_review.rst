@@ -45,15 +45,15 @@ The findings of the first review are listed below.
      packet mixed JTAG's header with APB's payload.                owner, and the loser's staging cleared.
 7    Sixteen staging slots could not keep 8 clusters     critical  32 staging slots, refill of two ready packets per   ``share_fair`` (shares of 8 clusters over
      backlogged, so the DMA set the shares.                        cluster, an NI SCAN queue of 4 packets.             200,000 cycles), ``pdma_staging_large``.
-8    The bypass credit loop counted from the upstream    major     Credit set at the lookahead's grant and used in     Credit conservation proof (``make formal``)
-     grant was 5 to 6 cycles, too long for one VC to               the cycle it arrives, a 4-cycle loop.               and ``rtr_measure_4x4`` for the buffered path.
-     stream.                                                                                                           Bypass is not built yet.
+8    The bypass credit loop counted from the upstream    major     Credit set at the lookahead's grant and used in     Credit conservation proofs with the bypass in
+     grant was 5 to 6 cycles, too long for one VC to               the cycle it arrives, a 4-cycle loop.               (``make formal``), and ``rtr_measure_4x4``,
+     stream.                                                                                                           which measures the 4-cycle loop.
 9    A cluster could be granted more records than its    major     A ceiling of 28 records per cluster.                ``alloc_ceiling_cap``, ``alloc_boot_ceiling``,
      32 LRC entries hold.                                                                                              ``lrc_no_entry`` and the mailbox model
                                                                                                                        (``make model``).
 10   Speculative switch allocation put four arbitration  major     Input VC arbitration moved into the buffer-write    Router synthesis and timing (``make synth-
-     levels in one 2.78 ns cycle.                                  cycle from registered state.                        rtr``) of the plain pipeline, which has the
-                                                                                                                       same split.
+     levels in one 2.78 ns cycle.                                  cycle from registered state.                        rtr``) of the lookahead pipeline, 370 ps of
+                                                                                                                       slack.
 11   A TAP reset cleared the request while the clock     major     Request cleared only by the handshake or a fabric   ``top_tap_reset``, ``top_fabric_reset``,
      side still saw it, so a write with partly reset               reset, and the TAP side discards the answer to a    ``path_reset_tap``
      fields could be executed.                                     request in flight at its reset.

@@ -461,8 +461,8 @@ Harness             Set-up
 ``hw_rtr_single``   One router at (1,1). Sources on LOCAL and NORTH, sinks on every
                     output
 ``hw_rtr_pair``     Router A at (1,1) and router B at (2,1), joined by A's EAST output
-                    and B's WEST input. Sources on A's LOCAL and NORTH, sinks on A's
-                    other outputs and on every output of B
+                    and B's WEST input with their lookahead. Sources on A's LOCAL and
+                    NORTH, sinks on A's other outputs and on every output of B
 ``hw_rtr_ni``       One router at (1,1) with 4 virtual networks, and hw_ni in cluster
                     mode on its LOCAL port, driving the router's local input and taking
                     its local output. A source on EAST, sinks on the other outputs. The
@@ -475,9 +475,10 @@ REQ framing, and for network traffic that ignores the end-to-end credits of
 the Interface Specification.
 
 Cover statements show that the proofs are not vacuous: a downstream VC of
-the single router is reused and both of its VCs are open at once, a VC of the
-router-to-router link takes a second packet, and the NI sends and receives a
-tail.
+the single router is reused and both of its VCs are open at once, a head is
+bypassed at the single router while a flit of its other input is buffered, a
+VC of the router-to-router link takes a second packet, a tail is bypassed at
+router B, and the NI sends and receives a tail.
 
 The testbench ``tb_rtr_harness`` (file list ``formal/rtr/harness.f``, test
 ``rtr_formal_harness``) drives all three harnesses with random stimulus for

@@ -280,6 +280,12 @@ module hw_rtr_pair #(
 
   LinkVcReused_C :
   cover property (@(posedge clk_i) !f_first && f_heads_q == 2'd2);
+
+  // A tail bypassed at router B, behind its head on the link
+  LinkTailBypassed_C :
+  cover property (@(posedge clk_i) !f_first && u_b.u_lemmas.register_valid_o[PORT_WEST]
+                  && !u_b.u_lemmas.register_hold_o[PORT_WEST]
+                  && u_b.u_lemmas.register_ctrl_o[PORT_WEST].ftype == FLIT_TAIL);
 `endif
 
 endmodule

@@ -197,6 +197,13 @@ module hw_rtr_single #(
   BothVcsOpen_C :
   cover property (@(posedge clk_i) !f_first && sink_open[PORT_EAST][1:0] == 2'b11
                   && sink_held[PORT_EAST][0] == CountWidth'(Depth));
+
+  // A head bypassed while a flit of the other input is buffered
+  BypassBesideBuffer_C :
+  cover property (@(posedge clk_i) !f_first && u_rtr.u_lemmas.register_valid_o[PORT_LOCAL]
+                  && !u_rtr.u_lemmas.register_hold_o[PORT_LOCAL]
+                  && u_rtr.u_lemmas.register_ctrl_o[PORT_LOCAL].ftype == FLIT_HEAD
+                  && u_rtr.u_lemmas.buffer_count_o[PORT_NORTH] != '0);
 `endif
 
 endmodule
