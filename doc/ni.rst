@@ -358,7 +358,8 @@ fence starts is still handed to its unit, which ends it under ``abort_o``.
 each), the scratch register and the unknown count. ``tx_ready_o`` and
 ``msg_ready_o`` stay low while reset is asserted and in the first cycle
 after it is released. ``rx_valid_o``, ``cmd_valid_o``, ``reg_req_o.valid``,
-``link_out_o.valid`` and ``link_credit_o.valid`` are low in reset.
+``link_la_o.valid``, ``link_out_o.valid`` and ``link_credit_o.valid`` are low
+in reset, and the lookahead ports kept per VC return to LOCAL.
 
 11. Assertions
 ==============
