@@ -45,9 +45,10 @@ The findings of the first review are listed below.
      packet mixed JTAG's header with APB's payload.                owner, and the loser's staging cleared.
 7    Sixteen staging slots could not keep 8 clusters     critical  32 staging slots, refill of two ready packets per   ``share_fair`` (shares of 8 clusters over
      backlogged, so the DMA set the shares.                        cluster, an NI SCAN queue of 4 packets.             200,000 cycles), ``pdma_staging_large``.
-8    The bypass credit loop counted from the upstream    major     Credit set at the lookahead's grant and used in     Credit conservation proof (``make formal``)
-     grant was 5 to 6 cycles, too long for one VC to               the cycle it arrives, a 4-cycle loop.               and ``rtr_measure_4x4`` for the buffered path.
-     stream.                                                                                                           Bypass is not built yet.
+8    The bypass credit loop counted from the upstream    major     Credit set at the lookahead's grant and used in     ``rtr_measure_4x4`` (one bypassed VC at the
+     grant was 5 to 6 cycles, too long for one VC to               the cycle it arrives, a 4-cycle loop.               full link rate, loop of 4 cycles) and the
+     stream.                                                                                                           credit conservation checker on every router
+                                                                                                                       link in every ``rtr_`` test.
 9    A cluster could be granted more records than its    major     A ceiling of 28 records per cluster.                ``alloc_ceiling_cap``, ``alloc_boot_ceiling``,
      32 LRC entries hold.                                                                                              ``lrc_no_entry`` and the mailbox model
                                                                                                                        (``make model``).
@@ -137,3 +138,51 @@ being sunk, an ``LRC_CMD`` to a fenced cluster, a command in a unit's buffer
 at the fence, timeouts lowered below a running count and end events made in
 one cycle. Each is now stated in sections 8.5, 10 and 14 of the
 specification.
+
+5. Review of the router's lookahead pipeline
+============================================
+
+The router document's lookahead pipeline and the link section of the
+Interface Specification were reviewed before the router's tests were written,
+by a reviewer who had the requirements, the plan, the plan's review and the
+reference document, and no RTL. The cases worked through them cycle by cycle
+were two lookaheads for one output while a buffered flit waits, a lookahead
+that loses while its buffer still reads empty, a buffered head against two
+streams of body flits, a credit returning in the cycle its VC is selected, a
+VC freed and taken again, a cluster powered off while its packet holds a VC,
+reset in mid-traffic, and the credit loops of 4 cycles bypassed and 6
+buffered. The findings below were fixed in the specification and the RTL.
+Findings T1 and T5 of the plan's review are listed with the tests that now
+cover them.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+L1   A buffered flit that lost the output arbiter was    major     A buffered request that loses stays in the input's  ``rtr_la_conflict_2x2``,
+     offered again only one cycle later, so it                     request register for the next cycle, so a waiting   ``rtr_la_conflict_4x4`` (before the fix a
+     requested every other cycle. Two inputs that                  flit requests every cycle.                          3-flit packet's tail waited for 14 grants),
+     request every cycle took its output in turn, and                                                                  ``rtr_head_streams_2x2``,
+     the rotation never reached it while they                                                                          ``rtr_head_streams_4x4``
+     streamed.
+L2   The reset list named neither the inputs' request    minor     The request registers, the valid and select of the  ``rtr_reset_2x2``, ``rtr_reset_4x4``,
+     registers nor the valid of the switch stage. Kept             switch stage and the ports kept per downstream VC   ``rtr_random_init_2x2``,
+     as data, a flit granted before reset would leave              are reset. Only flit contents are data.             ``rtr_random_init_4x4``
+     after it with no lookahead and no credit spent.
+T1   A flit whose lookahead lost sat in buffer write     critical  A VC counts as occupied from the cycle its          ``rtr_la_conflict_2x2``,
+     while its buffer read empty, and the next flit of             lookahead loses until its buffer is empty.          ``rtr_la_conflict_4x4`` (losers whose next flit
+     the VC bypassed and passed it.                                                                                    arrives in the next cycle, checked to leave
+                                                                                                                       behind them), the no-interleaving checker on
+                                                                                                                       every link of every ``rtr_`` test
+T5   Body flits of two inputs beat a buffered head at    minor     Speculative heads meet every other request in one   ``rtr_head_streams_2x2``,
+     every grant.                                                  rotation, and are masked only when their network    ``rtr_head_streams_4x4``
+                                                                   has no free VC at the output.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The other cases held. A VC rejoins its free-VC queue in the cycle of its
+last credit and is taken from the next cycle, and a stalled VC sends in the
+earliest cycle after its credit returns (``rtr_credit_reuse_2x2``,
+``rtr_credit_reuse_4x4``, and the VC selection reference in every ``rtr_``
+test). The credit loops allow one bypassed VC to stream at the full link rate
+and two buffered VCs to fill the link (``rtr_measure_4x4``). A cluster's NI is
+always on and keeps the link rules while the cluster is off, so the router
+sees ordinary traffic.
