@@ -11,9 +11,6 @@ built, or built without a check that the requirements ask for.
 =====================================  ================================================================
 Feature                                Reason
 =====================================  ================================================================
-Router lookahead routing, VC           Second release. The router runs the plain five-stage pipeline.
-selection, speculative allocation and
-lookahead bypass
 Fuse programming by host commit,       Third release. A granted record is programmed at once behind the
 timing registers and pulse retry       answer, with one pulse a bit and fixed macro timing.
 Large build through layout             Third release. The large build is linted, simulated, and
@@ -37,9 +34,6 @@ requirement's figure.
 =====================================  ================================================================
 Target                                 Best figure and reason
 =====================================  ================================================================
-Zero-load latency of 2 cycles a hop    6.00 cycles a hop for heads (``rtr_measure_4x4``). The plain
-bypassed, at most 4 buffered           five-stage pipeline has no lookahead bypass, which is second-
-                                       release work.
 SCAN payload at full link rate less    0.5387 payload flits a cycle against 0.8889 with 8 clusters
 packet overheads, 8 clusters admitted  admitted (``share_fair``). The DMA offers a flit every cycle and
                                        the scheduler hands one to the controller NI every cycle, but
@@ -88,13 +82,16 @@ LRC reports can be dropped             ``LRC_REPORT`` is an answer without a res
                                        in each cluster's ``LRC_STATUS`` and ``LRC_UNREPAIRED``.
 Mailbox models are reduced             The Mailbox Protocol document (model checking) lists what the
                                        reduced models leave out. The models give every cluster one cap.
-Router stream rate below the credit    With packets of 9 flits, one source VC streams at 0.453 flits a
-loop's figures                         cycle and two at 0.79 to 0.82 (``rtr_measure_4x4``), below the
-                                       0.67 and 1.0 that the 6-cycle credit loop allows. Each packet
-                                       pays its head's 8-cycle loop and, on one VC, 6 cycles from its
-                                       tail's grant to the next head's grant. Two VCs end their
-                                       packets together and turn around at once. The router document
-                                       (section 6.2) gives the cycles.
+Router stream rate below the link      Within a packet one bypassed VC and two buffered VCs fill the
+rate across packets                    link, but over 9-flit packets the east link of router (0,0)
+                                       carries 0.831 flits a cycle from one source VC and 0.800 from two
+                                       buffered streams (``rtr_measure_4x4``). Each packet pays for the
+                                       return of all 4 credits of a VC before the next packet takes it
+                                       (router test plan, section 6).
+Grant bound tested at three inputs     ``rtr_la_conflict`` and ``rtr_head_streams`` check the four-grant
+                                       bound at the east output of router (0,0), where three inputs
+                                       meet. No test drives four inputs into one output with a waiting
+                                       flit, and the bound is checked only in those two tests.
 Verilator builds of the top-level      Each build takes 46 s to 131 s alone (Verification Plan,
 testbenches take up to two minutes     section 2.1), and about 250 s for the large build of
                                        ``tb_repair``. The builds stay this short only while a
@@ -107,7 +104,7 @@ Top-level testbenches model few SRAMs  ``tb_path`` instantiates at most 10 SRAM 
                                        build of ``tb_repair`` gives a cell model only to SRAM 1 of each
                                        cluster and SRAM 63 of cluster 15. Every SRAM wrapper's repair
                                        register is modelled on the chain.
-RAM wrapper's 128x64 macro path is    ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
+RAM wrapper's 128x64 macro path is     ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
 not simulated                          macro, whose model (dv/models) runs in every top-level test. Its
                                        128x64 mapping is used by no unit and has no model or test.
 Weights above 4 are not served in      A cluster holds at most 4 SCAN packets in flight, so a class

@@ -266,56 +266,84 @@ tools/.
 
 The router tests of the test list were run with Verilator 5.052 and with the
 team simulator, on the seeds that the list gives, through the test runner
-(``make test-team ONLY=rtr_`` and its Verilator counterpart). The
-``random_init`` runs used each simulator's random start option. The results
-are listed below. The ``harness`` row is the test ``rtr_formal_harness``, which
-runs ``tb_rtr_harness`` (router document, section 10.3).
+(``make test-team ONLY=rtr_`` and its Verilator counterpart), on the router
+with the lookahead pipeline. The ``random_init`` runs used each simulator's
+random start option. The results are listed below. The ``harness`` row is the
+test ``rtr_formal_harness``, which runs ``tb_rtr_harness`` (router document,
+section 10.3). The run times were taken on a shared machine under heavy load
+and only compare the tests with each other.
 
 =======================  ========  ==========  ==========  ==================
 Test                     Mesh      Verilator   Team sim    Verilator run time
 =======================  ========  ==========  ==========  ==================
-``random``               2 x 2     pass        pass        2.2 s
-``random``               4 x 4     pass        pass        6.3 s
-``reset``                2 x 2     pass        pass        0.3 s
-``reset``                4 x 4     pass        pass        1.8 s
-``random_init``          2 x 2     pass        pass        0.2 s
-``random_init``          4 x 4     pass        pass        1.1 s
-``overtake``             2 x 2     pass        pass        0.2 s
-``overtake``             4 x 4     pass        pass        0.5 s
-``isolation``            2 x 2     pass        pass        0.2 s
-``isolation``            4 x 4     pass        pass        1.2 s
-``measure``              4 x 4     pass        pass        1.6 s
-``harness``              none      pass        pass        1.5 s
+``random``               2 x 2     pass        pass        11.6 s
+``random``               4 x 4     pass        pass        53.5 s
+``reset``                2 x 2     pass        pass        1.5 s
+``reset``                4 x 4     pass        pass        17.2 s
+``random_init``          2 x 2     pass        pass        0.7 s
+``random_init``          4 x 4     pass        pass        7.9 s
+``overtake``             2 x 2     pass        pass        0.4 s
+``overtake``             4 x 4     pass        pass        3.2 s
+``isolation``            2 x 2     pass        pass        0.6 s
+``isolation``            4 x 4     pass        pass        12.6 s
+``la_conflict``          2 x 2     pass        pass        1.3 s
+``la_conflict``          4 x 4     pass        pass        12.6 s
+``head_streams``         2 x 2     pass        pass        2.2 s
+``head_streams``         4 x 4     pass        pass        6.1 s
+``credit_reuse``         2 x 2     pass        pass        5.3 s
+``credit_reuse``         4 x 4     pass        pass        27.2 s
+``measure``              4 x 4     pass        pass        4.4 s
+``harness``              none      pass        pass        3.8 s
 =======================  ========  ==========  ==========  ==================
 
-The figures of the ``measure`` test on the 4 x 4 mesh are listed below. The
-corner-to-corner route crosses 7 routers, from the controller at (0,0) to the
-cluster at (3,3) and back. The streaming rates are given for information,
-because the first release states no target for them. The two-VC rate depends
-on the seed through the source's random choice between its VCs.
+The figures of the directed tests are listed below, the same in both
+simulators unless two values are given (team simulator first). The grant
+counts are the most grants that other inputs took while one buffered flit
+waited at the east output of router (0,0), against a bound of 3. Before the
+losing request was kept (design review, finding L1), ``la_conflict`` failed
+in Verilator with a 3-flit packet's tail that waited for 14 grants.
 
-=================================  ===============================  =========
-Figure                             Measured                         Limit
-=================================  ===============================  =========
-Head latency, controller to (3,3)  42 cycles                        42
-Head latency, (3,3) to controller  42 cycles                        42
-Body latency, controller to (3,3)  28 cycles                        28
-Body latency, (3,3) to controller  28 cycles                        28
-Credit return after a head         5 cycles                         none
-Credit return after a body flit    3 cycles                         none
-Credit loop of body flits, one VC  6 cycles                         6
-Credit loop from a head            8 cycles                         none
-Stream rate, one SCAN VC           0.453 flits a cycle              none
-Stream rate, two SCAN VCs          0.822 (team sim), 0.789          none
-                                   (Verilator) on the east link
-=================================  ===============================  =========
+==================================================  ============  ============
+Figure                                              2 x 2         4 x 4
+==================================================  ============  ============
+``la_conflict``, most other grants                  2             2
+``la_conflict``, conflicts with a flit waiting      86            86
+``la_conflict``, losers followed back to back       69            69
+``head_streams``, most other grants                 2             2
+``head_streams``, contested buffered heads          61 or 60      56 or 57
+``credit_reuse``, VC taken one cycle after freeing  1003          1026 or 1001
+``credit_reuse``, VC freed as another is taken      143 or 142    131 or 134
+``credit_reuse``, VC sent right after its credit    625 or 638    628 or 598
+``credit_reuse``, VC selection mismatches           0             0
+==================================================  ============  ============
 
-The two simulators draw different random VC choices in the source from the
-same seed. Over seeds 1 to 11 in the team's simulator the two-VC rate is
-0.789 or 0.822, and the one-VC rate is 0.453 with every seed.
+The figures of the ``measure`` test on the 4 x 4 mesh are listed below beside
+their targets. The corner-to-corner route crosses 7 routers, from the
+controller at (0,0) to cluster (3,3) and back. The latency targets are the
+requirements'. The stream targets are the router document's (section 5.3).
+The overall stream rates are given for information.
 
-The credit of a body flit returns 3 cycles after the flit is on the input
-link, so an unloaded input VC takes a flit every cycle from its source. The
-stream rates stay below the link rate because of the cost at each end of a
-9-flit packet, which the router document (section 6.2) works through cycle
-by cycle.
+====================================================  =====================  ================
+Figure                                                Measured               Target
+====================================================  =====================  ================
+Bypassed head, controller to (3,3)                    14 cycles, 2.00 a hop  2 a hop
+Bypassed head, (3,3) to controller                    14 cycles, 2.00 a hop  2 a hop
+Bypassed body flit, both directions                   2.00 a hop             2 a hop
+Buffered head, controller to (3,3)                    28 cycles, 4 at each   at most 4 a hop
+                                                      of the 7 routers
+One bypassed VC, link rate within a packet            1.000                  1.0
+One bypassed VC, credit loop                          4 cycles               4
+Two buffered VCs, link rate while both are open       1.000 over 84 cycles   1.0
+                                                      (75 in Verilator)
+One source VC, overall link rate of 12 packets        0.831                  none
+Two buffered VCs, overall link rate of 20 packets     0.800 (0.804 in        none
+                                                      Verilator)
+====================================================  =====================  ================
+
+Within a packet the link is full on both paths. The overall rates stay lower
+because each packet pays at its ends. With one source VC the source binds
+the next packet only when all 4 credits of its VC are back, about 2 cycles
+after the tail leaves. With two streams, a packet's next head waits until a
+downstream VC has all its credits back, which takes 6 cycles after a buffered
+tail, while the other VC streams alone at 4 flits in 6 cycles. The one-flit
+packets that hold the stream off the bypass also take slots at router (1,0).

@@ -185,6 +185,14 @@
   // Stream rates
   // ==========================================================================
 
+  // Flits a cycle on a link from its first logged flit to its last, for information
+  function automatic real overall_rate(int unsigned link);
+    longint span;
+    if (flit_log[link].size() == 0) return 0.0;
+    span = flit_log[link][$].cycle - flit_log[link][0].cycle + 1;
+    return real'(flit_log[link].size()) / real'(span);
+  endfunction
+
   // One source VC of SCAN packets from cluster (0,0) to cluster (1,0). Each packet crosses the
   // east link of router (0,0) on one downstream VC, bypassed at both routers.
   task automatic measure_stream_one_vc();
@@ -237,6 +245,7 @@
       if (rate < worst_rate) worst_rate = rate;
     end
     $display("MEASURE stream_one_vc_packets %0d", first.num());
+    $display("MEASURE stream_one_vc_link_rate_overall %0.3f", overall_rate(across));
     $display("MEASURE stream_one_vc_flits_not_bypassed %0d", buffered);
     $display("MEASURE stream_one_vc_credit_loop_cycles %0d", loop);
     $display("MEASURE stream_one_vc_link_rate_in_packet %0.3f (target %0.3f)", worst_rate,
@@ -354,6 +363,7 @@
     rate = (both_cycles > 0) ? real'(buffered_flits) / real'(both_cycles) : 0.0;
     buffered_share = (both_flits > 0) ? real'(both_buffered) / real'(both_flits) : 0.0;
     $display("MEASURE stream_two_vc_kicks %0d", kicks);
+    $display("MEASURE stream_two_vc_link_rate_overall %0.3f", overall_rate(across));
     $display("MEASURE stream_two_vc_share_buffered_at_next_router %0.3f", buffered_share);
     $display("MEASURE stream_two_vc_buffered_cycles_both_open %0d", both_cycles);
     $display("MEASURE stream_two_vc_link_rate_buffered %0.3f (target %0.3f)", rate,
