@@ -100,6 +100,16 @@ has a buffered request                 input requests the switch, even for anoth
                                        request per input a cycle (router document, section 6.3).
 A masked head costs its input a        A buffered head offered while its free-VC queue empties is
 switch slot                            masked, and its input's slot is unused in that cycle.
+Router stream rate below the link      Within a packet one bypassed VC and two buffered VCs fill the
+rate across packets                    link, but over 9-flit packets the east link of router (0,0)
+                                       carries 0.831 flits a cycle from one source VC and 0.800 from two
+                                       buffered streams (``rtr_measure_4x4``). Each packet pays for the
+                                       return of all 4 credits of a VC before the next packet takes it
+                                       (router test plan, section 6).
+Grant bound tested at three inputs     ``rtr_la_conflict`` and ``rtr_head_streams`` check the four-grant
+                                       bound at the east output of router (0,0), where three inputs
+                                       meet. No test drives four inputs into one output with a waiting
+                                       flit, and the bound is checked only in those two tests.
 Verilator builds of the top-level      Each build takes 46 s to 131 s alone (Verification Plan,
 testbenches take up to two minutes     section 2.1), and about 250 s for the large build of
                                        ``tb_repair``. The builds stay this short only while a
@@ -112,7 +122,7 @@ Top-level testbenches model few SRAMs  ``tb_path`` instantiates at most 10 SRAM 
                                        build of ``tb_repair`` gives a cell model only to SRAM 1 of each
                                        cluster and SRAM 63 of cluster 15. Every SRAM wrapper's repair
                                        register is modelled on the chain.
-RAM wrapper's 128x64 macro path is    ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
+RAM wrapper's 128x64 macro path is     ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
 not simulated                          macro, whose model (dv/models) runs in every top-level test. Its
                                        128x64 mapping is used by no unit and has no model or test.
 Weights above 4 are not served in      A cluster holds at most 4 SCAN packets in flight, so a class
