@@ -41,13 +41,17 @@ module hw_hub
     output fuse_req_t                   fuse_req_o,
     input  fuse_rsp_t                   fuse_rsp_i,
     // Controller endpoint, west port of router (0,0)
+    input  link_la_t                    ctrl_in_la_i,
     input  link_flit_t                  ctrl_in_flit_i,
     output link_credit_t                ctrl_in_credit_o,
+    output link_la_t                    ctrl_out_la_o,
     output link_flit_t                  ctrl_out_flit_o,
     input  link_credit_t                ctrl_out_credit_i,
     // Allocator endpoint, south port of router (0,0)
+    input  link_la_t                    alloc_in_la_i,
     input  link_flit_t                  alloc_in_flit_i,
     output link_credit_t                alloc_in_credit_o,
+    output link_la_t                    alloc_out_la_o,
     output link_flit_t                  alloc_out_flit_o,
     input  link_credit_t                alloc_out_credit_i,
     // Clusters
@@ -130,8 +134,10 @@ module hw_hub
       .x_i           ('0),
       .y_i           ('0),
       .cluster_i     ('0),
+      .link_la_i     (ctrl_in_la_i),
       .link_in_i     (ctrl_in_flit_i),
       .link_credit_o (ctrl_in_credit_o),
+      .link_la_o     (ctrl_out_la_o),
       .link_out_o    (ctrl_out_flit_o),
       .link_credit_i (ctrl_out_credit_i),
       .rx_valid_o    (ctrl_rx_valid),
@@ -175,8 +181,9 @@ module hw_hub
   job_event_t                                      job_event;
   logic                                            ctrl_scan_sent;
 
-  // The scheduler paces idle slots by the SCAN flits that leave the NI
-  assign ctrl_scan_sent = ctrl_out_flit_o.valid && (ctrl_out_flit_o.flit.ctrl.vnet == VNET_SCAN);
+  // The scheduler paces idle slots by the SCAN flits that leave the NI. The
+  // lookahead marks the send, one cycle ahead of the flit on the link.
+  assign ctrl_scan_sent = ctrl_out_la_o.valid && (ctrl_out_la_o.vnet == VNET_SCAN);
 
   hw_sched #(
       .MeshX(MeshX),
@@ -242,8 +249,10 @@ module hw_hub
       .x_i           ('0),
       .y_i           ('0),
       .cluster_i     ('0),
+      .link_la_i     (alloc_in_la_i),
       .link_in_i     (alloc_in_flit_i),
       .link_credit_o (alloc_in_credit_o),
+      .link_la_o     (alloc_out_la_o),
       .link_out_o    (alloc_out_flit_o),
       .link_credit_i (alloc_out_credit_i),
       .rx_valid_o    (alloc_rx_valid),
