@@ -1,0 +1,450 @@
+// ============================================================================
+// hw_sched_fv.sv  Scheduler between free hosts, clusters and DMA
+// ============================================================================
+
+module hw_sched_fv
+  import hw_pkg::*;
+  import hw_reg_pkg::*;
+  import hw_sched_pkg::*;
+#(
+    localparam int unsigned MeshX    = 2,
+    localparam int unsigned MeshY    = 1,
+    localparam int unsigned Clusters = MeshX * MeshY
+) (
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input reg_req_t                                        reg_req_i,
+    input host_e                                           lock_owner_i,
+    input logic       [    NumVnets-1:0]                   tx_ready_i,
+    input logic       [    NumVnets-1:0]                   rx_valid_i,
+    input pkt_flit_t  [    NumVnets-1:0]                   rx_flit_i,
+    input logic                                            ni_scan_sent_i,
+    input logic       [    Clusters-1:0]                   pwr_ok_i,
+    input logic       [    Clusters-1:0]                   chain_loaded_i,
+    input logic       [    Clusters-1:0]                   job_valid_i,
+    input logic       [    Clusters-1:0][JobCostWidth-1:0] job_cost_i,
+    input logic       [    Clusters-1:0]                   job_stop_i,
+    input logic       [    Clusters-1:0]                   pkt_valid_i,
+    input pdma_pkt_t  [    Clusters-1:0]                   pkt_info_i,
+    input logic                                            dma_valid_i,
+    input pkt_flit_t                                       dma_flit_i,
+    input logic                                            event_ready_i
+);
+
+  `include "hw_assert.svh"
+
+  logic [NumVnets-1:0] tx_valid;
+  pkt_flit_t [NumVnets-1:0] tx_flit;
+  logic [NumVnets-1:0] rx_ready;
+  logic [Clusters-1:0] fence;
+  logic [Clusters-1:0] job_admit;
+  logic take_valid;
+  logic [ClusterWidth-1:0] take_cluster;
+  logic dma_ready;
+  logic event_valid;
+  job_event_t event_data;
+  reg_rsp_t reg_rsp;
+  logic [NumIrqs-1:0] irq_event;
+
+  hw_sched #(
+      .MeshX(MeshX),
+      .MeshY(MeshY)
+  ) u_sched (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reg_req_i     (reg_req_i),
+      .reg_rsp_o     (reg_rsp),
+      .lock_owner_i  (lock_owner_i),
+      .tx_valid_o    (tx_valid),
+      .tx_ready_i    (tx_ready_i),
+      .tx_flit_o     (tx_flit),
+      .rx_valid_i    (rx_valid_i),
+      .rx_ready_o    (rx_ready),
+      .rx_flit_i     (rx_flit_i),
+      .ni_scan_sent_i(ni_scan_sent_i),
+      .pwr_ok_i      (pwr_ok_i),
+      .chain_loaded_i(chain_loaded_i),
+      .fence_o       (fence),
+      .job_valid_i   (job_valid_i),
+      .job_cost_i    (job_cost_i),
+      .job_admit_o   (job_admit),
+      .job_stop_i    (job_stop_i),
+      .pkt_valid_i   (pkt_valid_i),
+      .pkt_info_i    (pkt_info_i),
+      .take_valid_o  (take_valid),
+      .take_cluster_o(take_cluster),
+      .dma_valid_i   (dma_valid_i),
+      .dma_ready_o   (dma_ready),
+      .dma_flit_i    (dma_flit_i),
+      .event_valid_o (event_valid),
+      .event_ready_i (event_ready_i),
+      .event_o       (event_data),
+      .irq_event_o   (irq_event)
+  );
+
+  logic unused_outputs;
+  assign unused_outputs = ^{tx_valid, tx_flit, rx_ready, fence, job_admit, take_valid, take_cluster,
+                            dma_ready, event_data, reg_rsp, irq_event};
+
+`ifdef FORMAL
+  logic f_first = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    f_first <= 1'b0;
+  end
+
+  always_comb begin
+    if (f_first) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  // ==========================================================================
+  // Rules at the ports
+  // ==========================================================================
+
+  // The NI of a cluster returns a credit only for a packet that it took, so
+  // a CREDIT never returns more than the packets uncredited
+  for (genvar c = 0; c < Clusters; c++) begin : gen_credit_rule
+    always_comb begin
+      if (u_sched.gen_cluster[c].u_cluster.credit_msg) begin
+        assume (4'(u_sched.gen_cluster[c].u_cluster.credit_fields.scan)
+                <= 4'(u_sched.gen_cluster[c].u_cluster.scan_count_q));
+        assume (4'(u_sched.gen_cluster[c].u_cluster.credit_fields.ctrl)
+                + 4'(u_sched.gen_cluster[c].u_cluster.ctrl_credits_q) <= 4'(CtrlQueuePackets));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reservations held by the clusters
+  // ==========================================================================
+
+  localparam int unsigned HeldWidth = 8;
+
+  logic [HeldWidth-1:0] f_held_cq;
+  logic [HeldWidth-1:0] f_held_jq;
+
+  always_comb begin
+    f_held_cq = '0;
+    f_held_jq = '0;
+`define FV_CLUSTER_HELD(c) \
+    for (int unsigned u = 0; u < NumUnits; u++) begin \
+      f_held_cq = f_held_cq + HeldWidth'(u_sched.gen_cluster[c].u_cluster.unit_left_q[u]); \
+    end \
+    for (int unsigned i = 0; i < ScanWindow; i++) begin \
+      if (u_sched.gen_cluster[c].u_cluster.scan_job_q[i]) begin \
+        f_held_jq = f_held_jq + HeldWidth'(u_sched.gen_cluster[c].u_cluster.scan_left_q[i]); \
+      end else begin \
+        f_held_cq = f_held_cq + HeldWidth'(u_sched.gen_cluster[c].u_cluster.scan_left_q[i]); \
+      end \
+    end
+    `FV_CLUSTER_HELD(0)
+    `FV_CLUSTER_HELD(1)
+`undef FV_CLUSTER_HELD
+  end
+
+`ifdef SCHED_FV_QUEUES
+  // Completion queue: a matched answer always has room, and queued plus
+  // reserved entries never exceed the depth
+  CqMatchedHasRoom_P :
+  assert property (@(posedge clk_i) f_first || !(u_sched.u_cq.answer && u_sched.u_cq.matched_i)
+      || u_sched.u_cq.push_ready);
+  CqNoOverbook_P :
+  assert property (@(posedge clk_i) f_first
+      || u_sched.u_cq.count_sum + u_sched.u_cq.reserved_sum <= 7'(CqDepth));
+
+`endif
+
+`ifdef SCHED_FV_EVENTS
+  // Job event queue: never overflows, and answers plus reservations fit
+  JqNoOverflow_P :
+  assert property (@(posedge clk_i) f_first || u_sched.u_jq.count_q
+      + 6'(u_sched.u_jq.answer_push) + 6'(u_sched.u_jq.end_push)
+      <= 6'(u_sched.u_jq.Depth) + 6'(u_sched.u_jq.pop));
+  JqNoOverbook_P :
+  assert property (@(posedge clk_i) f_first
+      || u_sched.u_jq.answers_sum + u_sched.u_jq.reserved_sum <= 7'(JobAnswerEntries));
+`endif
+
+`ifdef SCHED_FV_RESERVE
+
+  // Every reserved entry is held by a command or an uncredited SCAN packet,
+  // or is a remainder given back in the cycle before
+  CqHeld_L :
+  assert property (@(posedge clk_i) f_first
+      || HeldWidth'(u_sched.u_cq.reserved_q) == f_held_cq + HeldWidth'(u_sched.u_cq.release_q));
+  CqFree_L :
+  assert property (@(posedge clk_i) f_first
+      || u_sched.u_cq.free_q == 6'(CqDepth) - u_sched.u_cq.count - u_sched.u_cq.reserved_q);
+
+  // Cluster state: the window of uncredited SCAN packets, and entries held
+  // only by live packets and outstanding commands
+`define FV_CL(c) u_sched.gen_cluster[c].u_cluster
+  for (genvar c = 0; c < Clusters; c++) begin : gen_cluster_lemma
+    ScanWindow_L :
+    assert property (@(posedge clk_i) f_first || (`FV_CL(c).scan_count_q <= 3'(ScanWindow)
+        && 4'(`FV_CL(c).scan_credits_q) + 4'(`FV_CL(c).scan_count_q) == 4'(ScanWindow)
+        && `FV_CL(c).ctrl_credits_q <= 3'(CtrlQueuePackets)));
+    ScanDead_L :
+    assert property (@(posedge clk_i) f_first || (`FV_CL(c).scan_job_q & ~`FV_CL(c).scan_live) == '0);
+    for (genvar i = 0; i < ScanWindow; i++) begin : gen_entry
+      ScanDeadEmpty_L :
+      assert property (@(posedge clk_i) f_first || `FV_CL(c).scan_live[i]
+          || `FV_CL(c).scan_left_q[i] == '0);
+    end
+    for (genvar u = 0; u < NumUnits; u++) begin : gen_unit
+      UnitIdle_L :
+      assert property (@(posedge clk_i) f_first || `FV_CL(c).outstanding_q[u]
+          || `FV_CL(c).unit_left_q[u] == '0);
+      UnitBound_L :
+      assert property (@(posedge clk_i) f_first
+          || `FV_CL(c).unit_left_q[u] <= NeedWidth'(MaxAnswers));
+    end
+    NoScanCommand_L :
+    assert property (@(posedge clk_i) f_first || !`FV_CL(c).outstanding_q[UNIT_SCAN]);
+  end
+`undef FV_CL
+
+  for (genvar h = 0; h < NumHosts; h++) begin : gen_host_lemma
+    HostNeed_L :
+    assert property (@(posedge clk_i) f_first || !u_sched.gen_host[h].u_host.pending_q
+        || (u_sched.gen_host[h].u_host.pending_desc_q.need <= NeedWidth'(MaxAnswers)
+            && u_sched.gen_host[h].u_host.pending_desc_q.cluster < ClusterWidth'(Clusters)
+            && (u_sched.gen_host[h].u_host.pending_desc_q.vnet == VNET_SCAN)
+               == (u_sched.gen_host[h].u_host.pending_desc_q.unit == UNIT_SCAN)
+            && (u_sched.gen_host[h].u_host.pending_desc_q.vnet == VNET_SCAN
+                || u_sched.gen_host[h].u_host.pending_desc_q.vnet == VNET_CTRL)));
+
+  end
+
+  // One class visited at a time
+  logic [Clusters:0] f_current;
+
+  assign f_current = u_sched.u_drr.current_q;
+
+  DrrOneCurrent_L :
+  assert property (@(posedge clk_i) f_first
+      || (f_current != '0 && (f_current & (f_current - 1'b1)) == '0));
+
+  CqLevel_L :
+  assert property (@(posedge clk_i) f_first
+      || 7'(u_sched.u_cq.count) + 7'(u_sched.u_cq.reserved_q) <= 7'(CqDepth));
+
+`endif
+
+`ifdef SCHED_FV_EVENTS
+  JqHeld_L :
+  assert property (@(posedge clk_i) f_first
+      || HeldWidth'(u_sched.u_jq.reserved_q) == f_held_jq + HeldWidth'(u_sched.u_jq.release_q));
+  JqFree_L :
+  assert property (@(posedge clk_i) f_first || u_sched.u_jq.free_q
+      == 6'(JobAnswerEntries) - u_sched.u_jq.answers_q - u_sched.u_jq.reserved_q);
+  JqLevel_L :
+  assert property (@(posedge clk_i) f_first
+      || 7'(u_sched.u_jq.answers_q) + 7'(u_sched.u_jq.reserved_q) <= 7'(JobAnswerEntries));
+
+  // Job event queue contents: each cluster's end event is pending in the job
+  // unit or queued, exactly while the unit waits for the DMA to take it
+  localparam int unsigned JqDepth = JobAnswerEntries + Clusters;
+
+  logic [JqDepth-1:0] f_jq_live;
+  logic [5:0] f_jq_ends;
+  logic [Clusters-1:0][5:0] f_jq_cluster_ends;
+
+  always_comb begin
+    f_jq_ends         = '0;
+    f_jq_cluster_ends = '0;
+    for (int unsigned i = 0; i < JqDepth; i++) begin
+      logic [6:0] age;
+      age = (6'(i) >= u_sched.u_jq.rd_ptr_q) ? 7'(i) - 7'(u_sched.u_jq.rd_ptr_q)
+          : 7'(i) + 7'(JqDepth) - 7'(u_sched.u_jq.rd_ptr_q);
+      f_jq_live[i] = age < 7'(u_sched.u_jq.count_q);
+      if (f_jq_live[i] && u_sched.u_jq.mem_q[i].kind == JOB_EVENT_END) begin
+        f_jq_ends = f_jq_ends + 1'b1;
+        for (int unsigned c = 0; c < Clusters; c++) begin
+          if (u_sched.u_jq.mem_q[i].cluster == ClusterWidth'(c)) begin
+            f_jq_cluster_ends[c] = f_jq_cluster_ends[c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+
+  for (genvar i = 0; i < Clusters; i++) begin : gen_end_age_row
+    EndAgeSelf_L :
+    assert property (@(posedge clk_i) f_first
+        || !u_sched.u_job.end_pending_q[i] || !u_sched.u_job.u_end_age.older_q[i][i]);
+    for (genvar j = i + 1; j < Clusters; j++) begin : gen_column
+      EndAgeOrder_L :
+      assert property (@(posedge clk_i) f_first
+          || !(u_sched.u_job.end_pending_q[i] && u_sched.u_job.end_pending_q[j])
+          || u_sched.u_job.u_end_age.older_q[i][j] != u_sched.u_job.u_end_age.older_q[j][i]);
+    end
+  end
+  for (genvar c = 0; c < Clusters; c++) begin : gen_wait_lemma
+    EndWaitNoJob_L :
+    assert property (@(posedge clk_i) f_first || !u_sched.u_job.end_wait_q[c]
+        || u_sched.u_job.state_q[c] == JOB_NONE);
+  end
+
+  JqPointers_L :
+  assert property (@(posedge clk_i) f_first || (u_sched.u_jq.rd_ptr_q < 6'(JqDepth)
+      && u_sched.u_jq.count_q <= 6'(JqDepth)
+      && 7'(u_sched.u_jq.wr_ptr_q) == ((7'(u_sched.u_jq.rd_ptr_q) + 7'(u_sched.u_jq.count_q)
+         >= 7'(JqDepth)) ? 7'(u_sched.u_jq.rd_ptr_q) + 7'(u_sched.u_jq.count_q) - 7'(JqDepth)
+         : 7'(u_sched.u_jq.rd_ptr_q) + 7'(u_sched.u_jq.count_q))));
+  JqCount_L :
+  assert property (@(posedge clk_i) f_first
+      || u_sched.u_jq.count_q == 6'(u_sched.u_jq.answers_q) + f_jq_ends);
+  JqEndsKnown_L :
+  assert property (@(posedge clk_i) f_first
+      || f_jq_ends == f_jq_cluster_ends[0] + f_jq_cluster_ends[1]);
+  for (genvar c = 0; c < Clusters; c++) begin : gen_end_lemma
+    JqOneEnd_L :
+    assert property (@(posedge clk_i) f_first || f_jq_cluster_ends[c]
+        + 6'(u_sched.u_job.end_pending_q[c]) == 6'(u_sched.u_job.end_wait_q[c]));
+  end
+`endif
+
+`ifdef SCHED_FV_BUDGET
+  // --------------------------------------------------------------------------
+  // Admitted cost within the power budget
+  // --------------------------------------------------------------------------
+
+  // A write that lowers the budget ends no admitted job, so the sum may stay
+  // above the new budget until jobs end. No job is admitted in that time.
+  logic [JobCostWidth-1:0] f_budget_q;
+  logic f_lowered_q;
+  logic [JobCostSumWidth-1:0] f_admitted_cost;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      f_budget_q  <= JobCostWidth'(BudgetReset);
+      f_lowered_q <= 1'b0;
+    end else begin
+      f_budget_q <= u_sched.budget;
+      if (u_sched.budget < f_budget_q) begin
+        f_lowered_q <= 1'b1;
+      end else if (u_sched.u_job.sum_q <= JobCostSumWidth'(u_sched.budget)) begin
+        f_lowered_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    f_admitted_cost = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      if (u_sched.u_job.admitted[c]) begin
+        f_admitted_cost = f_admitted_cost + JobCostSumWidth'(u_sched.u_job.cost_q[c]);
+      end
+    end
+  end
+
+  SumWithinBudget_P :
+  assert property (@(posedge clk_i) f_first || f_lowered_q || u_sched.budget < f_budget_q
+      || u_sched.u_job.sum_q <= JobCostSumWidth'(u_sched.budget));
+  AdmitWithinBudget_P :
+  assert property (@(posedge clk_i) f_first || !u_sched.u_job.admit
+      || u_sched.u_job.admit_sum <= 14'(u_sched.budget));
+  OldestOne_L :
+  assert property (@(posedge clk_i) f_first
+      || (u_sched.u_job.oldest_q & (u_sched.u_job.oldest_q - 1'b1)) == '0);
+  for (genvar c = 0; c < Clusters; c++) begin : gen_oldest_lemma
+    OldestCost_L :
+    assert property (@(posedge clk_i) f_first || !(u_sched.u_job.oldest_q[c]
+        && u_sched.u_job.ready[c]) || u_sched.u_job.oldest_cost_q == u_sched.u_job.cost_q[c]);
+  end
+  SumOfAdmitted_L :
+  assert property (@(posedge clk_i) f_first || u_sched.u_job.sum_q == f_admitted_cost);
+`endif
+
+`ifdef SCHED_FV_FENCE
+  // --------------------------------------------------------------------------
+  // A unit without progress fences its cluster
+  // --------------------------------------------------------------------------
+
+  // Cycles in which a unit has had work outstanding with no sign of progress,
+  // counted as the Interface Specification defines progress, and cycles since
+  // the progress timeout was last changed
+  localparam int unsigned QuietWidth = TimeoutWidth + 1;
+  localparam int unsigned FenceDelay = 1;
+
+  logic [Clusters-1:0][NumUnits-1:0][QuietWidth-1:0] f_quiet_q;
+  logic [TimeoutWidth-1:0] f_timeout_q;
+  logic [1:0] f_timeout_age_q;
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_quiet
+    for (genvar u = 0; u < NumUnits; u++) begin : gen_unit
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          f_quiet_q[c][u] <= '0;
+        end else if (!u_sched.gen_cluster[c].u_cluster.running[u]
+                     || u_sched.gen_cluster[c].u_cluster.restart[u]
+                     || u_sched.gen_cluster[c].u_cluster.u_fence.released) begin
+          f_quiet_q[c][u] <= '0;
+        end else if (f_quiet_q[c][u] != '1) begin
+          f_quiet_q[c][u] <= f_quiet_q[c][u] + 1'b1;
+        end
+      end
+
+      // ACTIVE at most FenceDelay cycles after the timeout is reached
+      QuietFenced_P :
+      assert property (@(posedge clk_i) f_first || f_timeout_age_q != 2'd3
+          || u_sched.gen_cluster[c].u_cluster.fence_state == FENCE_DRAINING
+          || u_sched.gen_cluster[c].u_cluster.fence_state == FENCE_FENCED
+          || f_quiet_q[c][u] <= QuietWidth'(u_sched.progress_timeout) + QuietWidth'(FenceDelay));
+
+      TimerTracks_L :
+      assert property (@(posedge clk_i) f_first
+          || u_sched.gen_cluster[c].u_cluster.fence_state != FENCE_ACTIVE
+          || (f_quiet_q[c][u] >= QuietWidth'(TimerMaxValue)
+              ? u_sched.gen_cluster[c].u_cluster.u_fence.timer_q[u] == TimeoutWidth'(TimerMaxValue)
+              : QuietWidth'(u_sched.gen_cluster[c].u_cluster.u_fence.timer_q[u])
+                == f_quiet_q[c][u]));
+    end
+
+    // A DRAINING cluster is FENCED in the cycle after its drain ends
+    DrainedFenced_P :
+    assert property (@(posedge clk_i) f_first
+        || !(u_sched.gen_cluster[c].u_cluster.fence_state == FENCE_DRAINING
+             && u_sched.gen_cluster[c].u_cluster.drained)
+        || u_sched.gen_cluster[c].u_cluster.fenced_now_o);
+  end
+
+  localparam int unsigned TimerMaxValue = (1 << TimeoutWidth) - 1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      f_timeout_q     <= '0;
+      f_timeout_age_q <= '0;
+    end else begin
+      f_timeout_q <= u_sched.progress_timeout;
+      if (u_sched.progress_timeout != f_timeout_q) begin
+        f_timeout_age_q <= '0;
+      end else if (f_timeout_age_q != 2'd3) begin
+        f_timeout_age_q <= f_timeout_age_q + 1'b1;
+      end
+    end
+  end
+`endif
+`ifdef SCHED_FV_AGE
+  // Age matrices of the job unit order their members
+  for (genvar i = 0; i < Clusters; i++) begin : gen_ready_age_row
+    ReadyAgeSelf_L :
+    assert property (@(posedge clk_i) f_first
+        || !u_sched.u_job.ready[i] || !u_sched.u_job.u_ready_age.older_q[i][i]);
+    for (genvar j = i + 1; j < Clusters; j++) begin : gen_column
+      ReadyAgeOrder_L :
+      assert property (@(posedge clk_i) f_first
+          || !(u_sched.u_job.ready[i] && u_sched.u_job.ready[j])
+          || u_sched.u_job.u_ready_age.older_q[i][j] != u_sched.u_job.u_ready_age.older_q[j][i]);
+    end
+  end
+`endif
+`endif
+
+endmodule

@@ -1,0 +1,52 @@
+# Scheduler between free hosts, clusters and DMA: queues, budget, fencing
+[tasks]
+queues
+events
+budget
+fence
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+queues: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_QUEUES -DSCHED_FV_RESERVE --top hw_sched_fv \
+events: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_EVENTS -DSCHED_FV_RESERVE -DSCHED_FV_AGE --top hw_sched_fv \
+budget: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_BUDGET -DSCHED_FV_AGE --top hw_sched_fv \
+fence: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_FENCE --top hw_sched_fv \
+  hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv \
+  hw_sched_pkg.sv hw_sched_host.sv hw_sched_fence.sv hw_sched_cluster.sv hw_sched_age.sv \
+  hw_sched_job.sv hw_sched_jq.sv hw_sched_drr.sv hw_sched_pace.sv hw_sched_stream.sv \
+  hw_sched_sink.sv hw_sched_cq.sv hw_sched_regs.sv hw_sched.sv \
+  hw_sched_fv.sv
+prep -top hw_sched_fv
+flatten
+memory_map
+opt -full
+async2sync
+opt_dff -sat
+opt -full
+
+[files]
+rtl/include/hw_assert.svh
+rtl/pkg/hw_pkg.sv
+rtl/pkg/hw_reg_pkg.sv
+rtl/common/hw_fifo.sv
+rtl/hub/hw_sched_pkg.sv
+rtl/hub/hw_sched_host.sv
+rtl/hub/hw_sched_fence.sv
+rtl/hub/hw_sched_cluster.sv
+rtl/hub/hw_sched_age.sv
+rtl/hub/hw_sched_job.sv
+rtl/hub/hw_sched_jq.sv
+rtl/hub/hw_sched_drr.sv
+rtl/hub/hw_sched_pace.sv
+rtl/hub/hw_sched_stream.sv
+rtl/hub/hw_sched_sink.sv
+rtl/hub/hw_sched_cq.sv
+rtl/hub/hw_sched_regs.sv
+rtl/hub/hw_sched.sv
+formal/sched/hw_sched_fv.sv
