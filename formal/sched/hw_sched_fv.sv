@@ -173,9 +173,49 @@ module hw_sched_fv
 
   // Every reserved entry is held by a command or an uncredited SCAN packet,
   // or is a remainder given back in the cycle before
-  CqHeld_L :
+  // The reservation of each cluster, kept apart: entries reserved by its
+  // packets, less its matched answers and its remainders given back
+  logic [Clusters-1:0][HeldWidth-1:0] f_cq_reserved_q;
+  logic [Clusters-1:0][ReleaseWidth-1:0] f_cq_release_q;
+  logic [Clusters-1:0][HeldWidth-1:0] f_cq_held;
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_cq_share
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        f_cq_reserved_q[c] <= '0;
+        f_cq_release_q[c]  <= '0;
+      end else begin
+        f_cq_reserved_q[c] <= f_cq_reserved_q[c]
+            + (u_sched.cluster_grant[c] ? HeldWidth'(u_sched.grant_desc.need) : '0)
+            - HeldWidth'(u_sched.cluster_matched[c] && u_sched.u_cq.answer)
+            - HeldWidth'(f_cq_release_q[c]);
+        f_cq_release_q[c] <= u_sched.cluster_release[c];
+      end
+    end
+
+    always_comb begin
+      f_cq_held[c] = '0;
+      for (int unsigned u = 0; u < NumUnits; u++) begin
+        f_cq_held[c] = f_cq_held[c] + HeldWidth'(u_sched.gen_cluster[c].u_cluster.unit_left_q[u]);
+      end
+      for (int unsigned i = 0; i < ScanWindow; i++) begin
+        if (!u_sched.gen_cluster[c].u_cluster.scan_job_q[i]) begin
+          f_cq_held[c] = f_cq_held[c]
+              + HeldWidth'(u_sched.gen_cluster[c].u_cluster.scan_left_q[i]);
+        end
+      end
+    end
+
+    CqClusterHeld_L :
+    assert property (@(posedge clk_i) f_first
+        || f_cq_reserved_q[c] == f_cq_held[c] + HeldWidth'(f_cq_release_q[c]));
+  end
+
+  CqShares_L :
   assert property (@(posedge clk_i) f_first
-      || HeldWidth'(u_sched.u_cq.reserved_q) == f_held_cq + HeldWidth'(u_sched.u_cq.release_q));
+      || (HeldWidth'(u_sched.u_cq.reserved_q) == f_cq_reserved_q[0] + f_cq_reserved_q[1]
+          && u_sched.u_cq.release_q == (f_cq_release_q[0] | f_cq_release_q[1])
+          && (f_cq_release_q[0] == '0 || f_cq_release_q[1] == '0)));
   CqFree_L :
   assert property (@(posedge clk_i) f_first
       || u_sched.u_cq.free_q == 6'(CqDepth) - u_sched.u_cq.count - u_sched.u_cq.reserved_q);
@@ -371,7 +411,7 @@ module hw_sched_fv
   // counted as the Interface Specification defines progress, and cycles since
   // the progress timeout was last changed
   localparam int unsigned QuietWidth = TimeoutWidth + 1;
-  localparam int unsigned FenceDelay = 1;
+  localparam int unsigned FenceDelay = 0;
 
   logic [Clusters-1:0][NumUnits-1:0][QuietWidth-1:0] f_quiet_q;
   logic [TimeoutWidth-1:0] f_timeout_q;
@@ -394,6 +434,7 @@ module hw_sched_fv
       // ACTIVE at most FenceDelay cycles after the timeout is reached
       QuietFenced_P :
       assert property (@(posedge clk_i) f_first || f_timeout_age_q != 2'd3
+          || u_sched.progress_timeout != f_timeout_q
           || u_sched.gen_cluster[c].u_cluster.fence_state == FENCE_DRAINING
           || u_sched.gen_cluster[c].u_cluster.fence_state == FENCE_FENCED
           || f_quiet_q[c][u] <= QuietWidth'(u_sched.progress_timeout) + QuietWidth'(FenceDelay));

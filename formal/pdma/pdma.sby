@@ -1,0 +1,38 @@
+# Pattern DMA: reads in flight, staging slots and log records
+[tasks]
+reads r
+log g
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+r: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_pdma_read_fv \
+g: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_pdma_log_fv \
+  hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_rr_arb.sv hw_pdma_pkg.sv \
+r:  hw_pdma_read.sv hw_pdma_read_fv.sv
+g:  hw_pdma_log.sv hw_pdma_log_fv.sv
+r: prep -top hw_pdma_read_fv
+g: prep -top hw_pdma_log_fv
+flatten
+memory_map
+opt -full
+async2sync
+opt_dff -sat
+opt -full
+
+[files]
+rtl/include/hw_assert.svh
+rtl/pkg/hw_pkg.sv
+rtl/pkg/hw_reg_pkg.sv
+rtl/common/hw_fifo.sv
+rtl/common/hw_rr_arb.sv
+rtl/hub/hw_pdma_pkg.sv
+rtl/hub/hw_pdma_read.sv
+rtl/hub/hw_pdma_log.sv
+formal/pdma/hw_pdma_read_fv.sv
+formal/pdma/hw_pdma_log_fv.sv
