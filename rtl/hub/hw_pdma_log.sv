@@ -239,5 +239,9 @@ module hw_pdma_log
              log_done_i |-> pending_q[ClusterIndexWidth'(log_done_cluster_i)] != '0)
   `HW_ASSERT(LogTailInRing_A, (tail_q == '0) || (tail_q < log_size_i))
   `HW_ASSERT(LogOneEvent_A, $onehot0(answer_o | end_o))
+  `HW_ASSERT(LogNumberPerResult_A, failing |=> seq_q == $past(seq_q) + 1'b1)
+  `HW_ASSERT(LogNumberKept_A, !failing |=> seq_q == $past(seq_q))
+  `HW_ASSERT(LogQueuedNumbered_A, push |-> record.record.seq_number == seq_q)
+  `HW_ASSERT(LogDropCounted_A, drop && !clear_i && (dropped_q != '1) |=> !$stable(dropped_q))
 
 endmodule

@@ -170,5 +170,9 @@ module hw_sched_fence
   `HW_ASSERT(FenceDrainingHasCause_A, state_q != FENCE_ACTIVE |-> causes_q != '0)
   `HW_ASSERT(FenceEnteredDrained_A, fenced_now_o |-> drained_i)
   `HW_ASSERT(FenceNoSkip_A, state_q == FENCE_ACTIVE |=> state_q != FENCE_FENCED)
+  `HW_ASSERT(FenceExpiryDrains_A,
+             state_q == FENCE_ACTIVE && expire_now != '0 |=> state_q == FENCE_DRAINING)
+  `HW_ASSERT(FenceDrainedFenced_A,
+             state_q == FENCE_DRAINING && drained_i |=> state_q == FENCE_FENCED)
 
 endmodule

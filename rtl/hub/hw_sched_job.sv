@@ -330,6 +330,9 @@ module hw_sched_job
   // Assertions
   // ==========================================================================
 
+  logic [JobCostSumWidth-1:0] limit;
+  assign limit = JobCostSumWidth'(budget_i);
+
   // Reference sum for the assertions below, left out of the netlist. What
   // it reads comes in as arguments, so that it is sampled.
   function automatic logic [JobCostSumWidth-1:0] cost_of(
@@ -346,6 +349,8 @@ module hw_sched_job
 
   `HW_ASSERT(JobAdmitWithinBudget_A, admit |-> admit_sum <= (JobCostSumWidth + 1)'(budget_i))
   `HW_ASSERT(JobSumMatchesAdmitted_A, sum_q == cost_of(admitted, cost_q))
+  `HW_ASSERT(JobSumInBudget_A, sum_q <= limit |=> sum_q <= limit || budget_i < $past(budget_i))
+  `HW_ASSERT(JobSumOverBudgetFalls_A, sum_q > limit |=> sum_q <= $past(sum_q))
   `HW_ASSERT(JobOneAdmit_A, $onehot0(admit_vec))
   `HW_ASSERT(JobPickCost_A, pick != '0 |-> JobCostSumWidth'(oldest_cost_q) == cost_of(pick, cost_q))
   `HW_ASSERT(JobAdmitOnlyReady_A, (admit_vec & ~ready) == '0)
