@@ -59,12 +59,23 @@ test-verilator-top:
 model:
 	$(MAKE) -C model
 
+# Each task of each proof file is a target of its own, so that make runs
+# them in parallel. A task passes only when its status is PASS.
+FORMAL_FILES := $(wildcard formal/*/*.sby)
+FORMAL_TASKS := $(foreach file,$(FORMAL_FILES),\
+  $(addprefix $(basename $(notdir $(file)))@,$(shell sby --dumptasks $(file))))
+
 formal:
 	@mkdir -p $(BUILD)/formal
-	@set -e; for proof in formal/*/*.sby; do \
-	  echo "formal: $$proof"; \
-	  sby -f --prefix $(BUILD)/formal/$$(basename $$proof .sby) $$proof; \
-	done
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_TASKS))
+
+formal-%:
+	@name=$(firstword $(subst @, ,$*)); task=$(lastword $(subst @, ,$*)); \
+	file=$$(ls formal/*/$$name.sby); start=$$(date +%s); \
+	sby -f -d $(BUILD)/formal/$$name-$$task $$file $$task > $(BUILD)/formal/$$name-$$task.log 2>&1; \
+	rc=$$?; status=$$(cut -d' ' -f1 $(BUILD)/formal/$$name-$$task/status 2>/dev/null); \
+	echo "formal: $$name $$task $${status:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	test $$rc -eq 0 && test "$$status" = PASS
 
 # ============================================================================
 # Synthesis
