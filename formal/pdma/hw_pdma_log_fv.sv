@@ -8,22 +8,22 @@ module hw_pdma_log_fv
 #(
     localparam int unsigned Clusters = 2
 ) (
-    input logic                                          clk_i,
-    input logic                                          rst_ni,
-    input logic                                          event_valid_i,
-    input job_event_t                                    event_i,
-    input logic       [     Clusters-1:0]                running_i,
-    input logic       [     Clusters-1:0][BlockWidth-1:0] job_block_i,
-    input logic       [Clusters-1:0][RingIndexWidth-1:0] job_index_i,
-    input logic       [ LogBaseWidth-1:0]                log_base_i,
-    input logic       [LogIndexWidth-1:0]                log_size_i,
-    input logic       [LogIndexWidth-1:0]                log_head_i,
-    input logic                                          log_reset_i,
-    input logic                                          clear_i,
-    input logic                                          log_ready_i,
-    input logic                                          log_done_i,
-    input logic       [ ClusterWidth-1:0]                log_done_cluster_i,
-    input logic                                          log_done_error_i
+    input logic                                               clk_i,
+    input logic                                               rst_ni,
+    input logic                                               event_valid_i,
+    input job_event_t                                         event_i,
+    input logic       [     Clusters-1:0]                     running_i,
+    input logic       [     Clusters-1:0][    BlockWidth-1:0] job_block_i,
+    input logic       [     Clusters-1:0][RingIndexWidth-1:0] job_index_i,
+    input logic       [ LogBaseWidth-1:0]                     log_base_i,
+    input logic       [LogIndexWidth-1:0]                     log_size_i,
+    input logic       [LogIndexWidth-1:0]                     log_head_i,
+    input logic                                               log_reset_i,
+    input logic                                               clear_i,
+    input logic                                               log_ready_i,
+    input logic                                               log_done_i,
+    input logic       [ ClusterWidth-1:0]                     log_done_cluster_i,
+    input logic                                               log_done_error_i
 );
 
   `include "hw_assert.svh"
@@ -183,13 +183,17 @@ module hw_pdma_log_fv
   assert property (@(posedge clk_i) f_first || (u_log.u_queue.count_q == 4'(f_count_q)
       && u_log.u_queue.rd_ptr_q == f_rd_q && u_log.u_queue.wr_ptr_q == f_wr_q
       && f_count_q <= (PtrWidth + 1)'(Depth) && f_wr_q == f_rd_q + PtrWidth'(f_count_q)));
+
+  // Every live entry of the record queue holds the number kept here
   logic [Depth-1:0] f_entry_ok;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
+      log_write_t entry;
+      entry = u_log.u_queue.mem_q[i];
       f_entry_ok[i] = (PtrWidth'(PtrWidth'(i) - f_rd_q) >= PtrWidth'(f_count_q))
           && (f_count_q != (PtrWidth + 1)'(Depth))
-          || (log_write_t'(u_log.u_queue.mem_q[i]).record.seq_number == f_expect_q[i]);
+          || (entry.record.seq_number == f_expect_q[i]);
     end
   end
 

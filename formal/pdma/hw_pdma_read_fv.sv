@@ -8,26 +8,26 @@ module hw_pdma_read_fv
 #(
     localparam int unsigned Clusters = 2
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic                                      ar_ready_i,
-    input axi_r_t                                    r_i,
-    input logic                                      r_valid_i,
-    input logic [Clusters-1:0]                       fetch_req_i,
-    input logic [Clusters-1:0][DescBaseWidth-1:0]    desc_addr_i,
-    input logic [Clusters-1:0]                       read_req_i,
-    input logic [Clusters-1:0][   BlockWidth-1:0]    read_block_i,
-    input logic [Clusters-1:0]                       below_target_i,
-    input logic [Clusters-1:0]                       owed_i,
-    input logic [Clusters-1:0]                       below_cap_i,
-    input logic                                      free_any_i,
-    input logic [   SlotWidth-1:0]                   alloc_slot_i,
-    input logic [StagingSlots-1:0]                   discarded_i
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic                                         ar_ready_i,
+    input axi_r_t                                       r_i,
+    input logic                                         r_valid_i,
+    input logic   [    Clusters-1:0]                    fetch_req_i,
+    input logic   [    Clusters-1:0][DescBaseWidth-1:0] desc_addr_i,
+    input logic   [    Clusters-1:0]                    read_req_i,
+    input logic   [    Clusters-1:0][   BlockWidth-1:0] read_block_i,
+    input logic   [    Clusters-1:0]                    below_target_i,
+    input logic   [    Clusters-1:0]                    owed_i,
+    input logic   [    Clusters-1:0]                    below_cap_i,
+    input logic                                         free_any_i,
+    input logic   [   SlotWidth-1:0]                    alloc_slot_i,
+    input logic   [StagingSlots-1:0]                    discarded_i
 );
 
   `include "hw_assert.svh"
 
-  axi_ax_t ar;
+axi_ax_t ar;
   logic ar_valid;
   logic r_ready;
   logic [Clusters-1:0] fetch_grant;

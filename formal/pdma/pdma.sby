@@ -6,6 +6,7 @@ log g
 [options]
 mode prove
 depth 3
+timeout 900
 
 [engines]
 smtbmc yices
