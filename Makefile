@@ -62,10 +62,15 @@ model:
 # Each task of each proof file is a target of its own, so that make runs
 # them in parallel. A task passes only when its status is PASS.
 FORMAL_FILES := $(wildcard formal/*/*.sby)
-FORMAL_TASKS := $(foreach file,$(FORMAL_FILES),\
+FORMAL_TASKS = $(foreach file,$(FORMAL_FILES),\
   $(addprefix $(basename $(notdir $(file)))@,$(shell sby --dumptasks $(file))))
 
 formal:
+	@command -v sby > /dev/null || { echo "formal: sby is not installed"; exit 1; }
+	@test -n "$(FORMAL_FILES)" || { echo "formal: no proof files"; exit 1; }
+	@for file in $(FORMAL_FILES); do \
+	  test -n "$$(sby --dumptasks $$file)" || { echo "formal: no tasks in $$file"; exit 1; }; \
+	done
 	@mkdir -p $(BUILD)/formal
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_TASKS))
 
