@@ -23,9 +23,10 @@ Large build through layout             Third release. The large build is linted,
 Line and branch coverage               Every unit now runs at the top level, so coverage of 90% of lines
                                        and branches is due in CI. No coverage run of the whole suite has
                                        been made, and there is no make target for it yet.
-Formal proofs of the scheduler and     The job event queue, the admission sum and the DMA's slot
-the DMA                                accounting carry concurrent assertions only. No SymbiYosys proof
-                                       of them has been written.
+Proof of the DMA's staging slots       A staging slot never given twice or lost is checked by the
+                                       assertions of hw_pdma_slots in simulation only. The slot lists
+                                       take their order from the in-order return of the reads, so a
+                                       proof needs the read unit and the slot lists together.
 =====================================  ================================================================
 
 2. Missed targets
@@ -148,6 +149,15 @@ bounded                                sent are checked to 28 cycles on 2 cluste
                                        the caches' sequence numbers to answers held across the
                                        pipeline and the RSP queue. The allocator tests check them in
                                        simulation.
+Scheduler answer properties are        The completion queue and the job event queue never overflowing,
+bounded                                and every answer holding its reservation, are checked to 8
+                                       cycles from reset on 2 clusters (``make formal``), which fills
+                                       neither queue. Induction with the harness's lemmas ran 15
+                                       minutes without an answer, and PDR 20 minutes. Simulation
+                                       checks the properties.
+DMA proofs are of single units         The read limit and the log order are proved on hw_pdma_read and
+                                       hw_pdma_log alone, with the memory's ordering and beat rule
+                                       assumed at the read unit's AXI port.
 Three mutants fall on assertions       Rows 23 and 24 change a function that only an assertion of
                                        hw_bira calls, and row 27 changes the consequent of an assertion
                                        of hw_alloc. They are killed by those assertions and test no

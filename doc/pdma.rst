@@ -444,7 +444,8 @@ Module                 Properties
 ``hw_pdma_log``        Event valid held and stable until ready, events of clusters of the
                        build, answers only of running jobs, one decoded event a cycle, buffer
                        room for every queued record, answers only of pending records, tail
-                       inside the ring
+                       inside the ring, one sequence number for each failing result and
+                       carried by its record, a drop counted
 ``hw_pdma_write``      AW and W valids held and stable until ready and raised together, at
                        most 4 writes, B only with a write in flight, ID zero, one grant
 =====================  =====================================================================

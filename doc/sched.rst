@@ -584,9 +584,12 @@ Module                         Properties
                                one grant a cycle, nothing chosen for a DRAINING cluster, window
                                never mixes host and job packets
 ``hw_sched_fence``             Legal state, release only when FENCED, no causes while ACTIVE,
-                               FENCED only when drained and never straight from ACTIVE
+                               FENCED only when drained and never straight from ACTIVE, an
+                               expired timer makes an ACTIVE cluster DRAINING and an ended drain
+                               makes it FENCED in the next cycle
 ``hw_sched_job``               Admission within the budget, admitted sum equals the costs of the
-                               admitted jobs, one admission a cycle and only of READY jobs of
+                               admitted jobs, sum kept within the budget unless the budget was
+                               lowered and never raised while above it, one admission a cycle and only of READY jobs of
                                ACTIVE clusters, takes only of admitted jobs, cost stable while
                                READY, no job while an end event waits
 ``hw_sched_age``               Total order of the members, one oldest candidate

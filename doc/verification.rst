@@ -177,16 +177,125 @@ and test no design logic. The draw now skips every line of an assertion.
 5. Formal proofs and model checking
 ===================================
 
+``make formal`` runs every task of every proof file under formal/ as a make
+target of its own, so that make runs them in parallel (``JOBS`` at a time,
+the processor count by default). A task passes only when SymbiYosys ends it
+with status PASS. A task that fails, times out (1,800 s for the scheduler and
+DMA tasks) or stays undecided fails the target. The CI script runs
+``make formal`` after the mutants. ``make model`` runs outside CI.
+
+Each harness is reset in its first cycle and is free at every port after
+that, except for the rules of the port that are listed with it. Each
+property that a harness proves also stands as a concurrent assertion in the
+RTL, which runs in every simulation. Lemmas (names ending in ``_L``) are the
+invariants that make the induction close. The property names below are
+those of the harnesses.
+
+5.1 Router and mailbox
+----------------------
+
 The router's proofs and the mailbox models (``make model``) are described
 with their results in the router document (section 10) and the Mailbox
 Protocol document. The router's proofs show credit conservation on every VC
 of a link and no interleaving within a VC, by k-induction over 4 steps, on
-three harnesses: one router between abstract neighbours (2 VCs with 4-flit
-and with 2-flit buffers, and 8 VCs), two routers joined by a link, and a
-router with a cluster NI on its local port. Every task passed in the last
-run, and the eight router tasks (proofs and covers) took 595 s, run
-one after another on a shared machine. Each property and invariant of these
-proofs also runs as a concurrent assertion in the router tests.
+three harnesses: one router between abstract neighbours, two routers joined
+by a link, and a router with a cluster NI on its local port.
+
+5.2 Scheduler
+-------------
+
+The harness (``formal/sched``) holds the whole hw_sched of the 2x1 mesh
+(2 clusters), with the completion queue of 32 entries and the job event
+queue of 34 entries of the package. Hosts, cluster messages, the DMA and
+the power inputs are free. One rule holds at the inbound port. A
+``CREDIT`` of a cluster returns no more SCAN credits than the cluster has
+uncredited SCAN packets and no more CTRL credits than it has spent, because
+the NI returns one credit for each packet that it took (Interface
+Specification, credits of the cluster NI).
+
+The tasks and their results are listed below.
+
+===============  =========================================  ==================  ==========
+Task             Properties                                 Result              Time
+===============  =========================================  ==================  ==========
+``budget``       The admitted sum never exceeds             proved, induction   42 s
+                 ``POWER_BUDGET``, except after a write     over 3 steps
+                 that lowered it and until the sum is
+                 back within it. No admission takes the
+                 sum over the budget.
+``fence``        An ACTIVE cluster whose REGS, SCAN or      proved, induction   40 s
+                 MBIST unit has had work outstanding for    over 3 steps
+                 more than ``PROGRESS_TIMEOUT`` cycles
+                 without a sign of progress is DRAINING
+                 or FENCED (timeout unchanged for 3
+                 cycles). A DRAINING cluster whose drain
+                 has ended is FENCED in the next cycle.
+``answers_bmc``  Completion queue: a matched answer         bounded, 8 cycles   see below
+                 always has room, queued plus reserved
+                 entries at most 32. Job event queue: no
+                 overflow, answers plus reservations at
+                 most 32. Every reserved entry is held
+                 by a command or an uncredited SCAN
+                 packet, end events one a cluster.
+===============  =========================================  ==================  ==========
+
+The constant of the fence property is 0. The quiet count is zero in the
+cycle after a sign of progress (an answer, a heartbeat or a SCAN credit of
+the unit), so with a timeout of ``T`` the cluster is DRAINING at the latest
+``T + 2`` cycles after the cycle in which the last sign of progress was
+decoded. It is FENCED in the cycle after its NI has returned every credit
+and answered every command, which the NI of a fenced cluster does.
+
+The answer properties did not close by induction. The harness carries
+lemmas that tie the reservation of each cluster to the entries held by its
+commands and SCAN window, the reservation totals of both queues to the sum
+of the clusters' shares, the end events in the job event queue to the job
+unit's pending ends, and the age matrices to a total order. They removed
+every counterexample to induction found. The last induction step then ran
+for 15 minutes in yices, and for 10 minutes in boolector and bitwuzla,
+without an answer, and PDR had not converged after 20 minutes (all at a
+load average of 30 to 85). The task is therefore bounded at 8 cycles from
+reset, which fills neither queue. The lemmas are checked with the
+properties in that bound. Simulation checks the properties
+(``CqNoOverbook_A``, ``CqMatchedHasRoom_A``, ``JqNoOverflow_A``,
+``JqNoOverbook_A``) in every test.
+
+5.3 Pattern DMA
+---------------
+
+The harnesses (``formal/pdma``) hold single units of the DMA with 2
+clusters, because the staging buffer and the AXI channels make the whole
+DMA too large for the solvers. The tasks are listed below.
+
+=========  =================================================  ==================  ======
+Task       Properties                                         Result              Time
+=========  =================================================  ==================  ======
+``reads``  hw_pdma_read: at most 16 reads between their AR    proved, induction   13 s
+           handshake and their last beat, and the count that  over 3 steps
+           the DMA reports is that number
+``log``    hw_pdma_log: log records leave in the order of     proved, induction   22 s
+           their sequence numbers, each once. Every failing   over 3 steps
+           result takes the next number, and one that is not
+           queued is counted as a drop (unless the count is
+           saturated or cleared in that cycle).
+=========  =================================================  ==================  ======
+
+The memory of ``reads`` answers with ID 0 and sends a beat only while a read
+is outstanding, which is the AXI4 rule for a slave that answers in order.
+The read count of the harness closes a burst at the beat that the DMA takes
+as its last. The log records of ``log`` leave at the unit's port to the
+write channel.
+
+The staging slots (a slot never given twice or lost) are not proved. The
+slot lists take their order from the in-order return of the reads, so a
+proof needs the read side and the slot lists together, with invariants on
+the shape of each list. Simulation checks the slot count and the state of
+every slot that is allocated, completed, taken or released (``SlotsConserved_A``
+and the other assertions of hw_pdma_slots).
+
+5.4 Allocator
+-------------
+
 The allocator's proofs (``formal/alloc``, on 2 clusters and 4 records) show
 that a record is owned by at most one cluster and that the boot records and
 markers go out in order and in number, by PDR, and that no cluster whose
@@ -196,8 +305,21 @@ grant and that every answer is for a request that was sent are checked to a
 depth of 28 cycles only. Induction does not close on them, and the first
 grant is reachable at step 27, so the bound covers little more than one
 round of requests. The allocator document gives the tasks and their times.
-``make formal`` runs every proof file under formal/. ``make model`` and
-``make formal`` are not part of the per-landing CI.
+
+5.5 Run times
+-------------
+
+The wall times of the scheduler and DMA tasks above were taken from single
+runs on a shared 8-core machine at a load average of about 30. Each task
+uses one core. Later runs at a load average of about 85 took up to 15
+minutes for one scheduler task, most of it in the elaboration, which is why
+the tasks have a time limit of 30 minutes rather than a few. The allocator
+document (formal section) and the router document (section 10) give the
+times of their own tasks, the longest of which are the allocator's ``bmc``
+(3 min 18 s) and ``prove`` (3 min). The eight router tasks took 595 s one
+after another. Run 8 at a time on a quiet machine, the whole target is bound
+by its longest task, and on 2 cores it needs about half of the summed task
+times, about 15 minutes.
 
 6. Not run yet
 ==============

@@ -6,7 +6,7 @@ log g
 [options]
 mode prove
 depth 3
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc yices

@@ -11,24 +11,24 @@ module hw_sched_fv
     localparam int unsigned MeshY    = 1,
     localparam int unsigned Clusters = MeshX * MeshY
 ) (
-    input logic                                            clk_i,
-    input logic                                            rst_ni,
-    input reg_req_t                                        reg_req_i,
-    input host_e                                           lock_owner_i,
-    input logic       [    NumVnets-1:0]                   tx_ready_i,
-    input logic       [    NumVnets-1:0]                   rx_valid_i,
-    input pkt_flit_t  [    NumVnets-1:0]                   rx_flit_i,
-    input logic                                            ni_scan_sent_i,
-    input logic       [    Clusters-1:0]                   pwr_ok_i,
-    input logic       [    Clusters-1:0]                   chain_loaded_i,
-    input logic       [    Clusters-1:0]                   job_valid_i,
-    input logic       [    Clusters-1:0][JobCostWidth-1:0] job_cost_i,
-    input logic       [    Clusters-1:0]                   job_stop_i,
-    input logic       [    Clusters-1:0]                   pkt_valid_i,
-    input pdma_pkt_t  [    Clusters-1:0]                   pkt_info_i,
-    input logic                                            dma_valid_i,
-    input pkt_flit_t                                       dma_flit_i,
-    input logic                                            event_ready_i
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input reg_req_t                                   reg_req_i,
+    input host_e                                      lock_owner_i,
+    input logic      [NumVnets-1:0]                   tx_ready_i,
+    input logic      [NumVnets-1:0]                   rx_valid_i,
+    input pkt_flit_t [NumVnets-1:0]                   rx_flit_i,
+    input logic                                       ni_scan_sent_i,
+    input logic      [Clusters-1:0]                   pwr_ok_i,
+    input logic      [Clusters-1:0]                   chain_loaded_i,
+    input logic      [Clusters-1:0]                   job_valid_i,
+    input logic      [Clusters-1:0][JobCostWidth-1:0] job_cost_i,
+    input logic      [Clusters-1:0]                   job_stop_i,
+    input logic      [Clusters-1:0]                   pkt_valid_i,
+    input pdma_pkt_t [Clusters-1:0]                   pkt_info_i,
+    input logic                                       dma_valid_i,
+    input pkt_flit_t                                  dma_flit_i,
+    input logic                                       event_ready_i
 );
 
   `include "hw_assert.svh"
@@ -124,26 +124,19 @@ module hw_sched_fv
 
   localparam int unsigned HeldWidth = 8;
 
-  logic [HeldWidth-1:0] f_held_cq;
   logic [HeldWidth-1:0] f_held_jq;
 
+  // Entries held by the job packets of both clusters
   always_comb begin
-    f_held_cq = '0;
     f_held_jq = '0;
-`define FV_CLUSTER_HELD(c) \
-    for (int unsigned u = 0; u < NumUnits; u++) begin \
-      f_held_cq = f_held_cq + HeldWidth'(u_sched.gen_cluster[c].u_cluster.unit_left_q[u]); \
-    end \
-    for (int unsigned i = 0; i < ScanWindow; i++) begin \
-      if (u_sched.gen_cluster[c].u_cluster.scan_job_q[i]) begin \
-        f_held_jq = f_held_jq + HeldWidth'(u_sched.gen_cluster[c].u_cluster.scan_left_q[i]); \
-      end else begin \
-        f_held_cq = f_held_cq + HeldWidth'(u_sched.gen_cluster[c].u_cluster.scan_left_q[i]); \
-      end \
+    for (int unsigned i = 0; i < ScanWindow; i++) begin
+      if (u_sched.gen_cluster[0].u_cluster.scan_job_q[i]) begin
+        f_held_jq = f_held_jq + HeldWidth'(u_sched.gen_cluster[0].u_cluster.scan_left_q[i]);
+      end
+      if (u_sched.gen_cluster[1].u_cluster.scan_job_q[i]) begin
+        f_held_jq = f_held_jq + HeldWidth'(u_sched.gen_cluster[1].u_cluster.scan_left_q[i]);
+      end
     end
-    `FV_CLUSTER_HELD(0)
-    `FV_CLUSTER_HELD(1)
-`undef FV_CLUSTER_HELD
   end
 
 `ifdef SCHED_FV_QUEUES
@@ -155,7 +148,6 @@ module hw_sched_fv
   CqNoOverbook_P :
   assert property (@(posedge clk_i) f_first
       || u_sched.u_cq.count_sum + u_sched.u_cq.reserved_sum <= 7'(CqDepth));
-
 `endif
 
 `ifdef SCHED_FV_EVENTS
@@ -170,11 +162,10 @@ module hw_sched_fv
 `endif
 
 `ifdef SCHED_FV_RESERVE
-
   // Every reserved entry is held by a command or an uncredited SCAN packet,
-  // or is a remainder given back in the cycle before
-  // The reservation of each cluster, kept apart: entries reserved by its
-  // packets, less its matched answers and its remainders given back
+  // or is a remainder given back in the cycle before. The reservation of
+  // each cluster is kept apart here: entries reserved by its packets, less
+  // its matched answers and its remainders given back.
   logic [Clusters-1:0][HeldWidth-1:0] f_cq_reserved_q;
   logic [Clusters-1:0][ReleaseWidth-1:0] f_cq_release_q;
   logic [Clusters-1:0][HeldWidth-1:0] f_cq_held;
@@ -200,8 +191,7 @@ module hw_sched_fv
       end
       for (int unsigned i = 0; i < ScanWindow; i++) begin
         if (!u_sched.gen_cluster[c].u_cluster.scan_job_q[i]) begin
-          f_cq_held[c] = f_cq_held[c]
-              + HeldWidth'(u_sched.gen_cluster[c].u_cluster.scan_left_q[i]);
+          f_cq_held[c] = f_cq_held[c] + HeldWidth'(u_sched.gen_cluster[c].u_cluster.scan_left_q[i]);
         end
       end
     end
@@ -222,31 +212,48 @@ module hw_sched_fv
 
   // Cluster state: the window of uncredited SCAN packets, and entries held
   // only by live packets and outstanding commands
-`define FV_CL(c) u_sched.gen_cluster[c].u_cluster
+  `define FV_CL(c) u_sched.gen_cluster[c].u_cluster
   for (genvar c = 0; c < Clusters; c++) begin : gen_cluster_lemma
     ScanWindow_L :
-    assert property (@(posedge clk_i) f_first || (`FV_CL(c).scan_count_q <= 3'(ScanWindow)
-        && 4'(`FV_CL(c).scan_credits_q) + 4'(`FV_CL(c).scan_count_q) == 4'(ScanWindow)
-        && `FV_CL(c).ctrl_credits_q <= 3'(CtrlQueuePackets)));
+    assert property (@(posedge clk_i) f_first || (
+    `FV_CL(c).scan_count_q
+    <= 3'(ScanWindow) && 4'(
+    `FV_CL(c).scan_credits_q
+    ) + 4'(
+    `FV_CL(c).scan_count_q
+    ) == 4'(ScanWindow) &&
+    `FV_CL(c).ctrl_credits_q
+    <= 3'(CtrlQueuePackets)));
     ScanDead_L :
-    assert property (@(posedge clk_i) f_first || (`FV_CL(c).scan_job_q & ~`FV_CL(c).scan_live) == '0);
+    assert property (@(posedge clk_i) f_first || (
+    `FV_CL(c).scan_job_q
+    & ~
+    `FV_CL(c).scan_live
+    ) == '0);
     for (genvar i = 0; i < ScanWindow; i++) begin : gen_entry
       ScanDeadEmpty_L :
-      assert property (@(posedge clk_i) f_first || `FV_CL(c).scan_live[i]
-          || `FV_CL(c).scan_left_q[i] == '0);
+      assert property (@(posedge clk_i) f_first ||
+      `FV_CL(c).scan_live[i]
+      ||
+      `FV_CL(c).scan_left_q[i]
+      == '0);
     end
     for (genvar u = 0; u < NumUnits; u++) begin : gen_unit
       UnitIdle_L :
-      assert property (@(posedge clk_i) f_first || `FV_CL(c).outstanding_q[u]
-          || `FV_CL(c).unit_left_q[u] == '0);
+      assert property (@(posedge clk_i) f_first ||
+      `FV_CL(c).outstanding_q[u]
+      ||
+      `FV_CL(c).unit_left_q[u]
+      == '0);
       UnitBound_L :
-      assert property (@(posedge clk_i) f_first
-          || `FV_CL(c).unit_left_q[u] <= NeedWidth'(MaxAnswers));
+      assert property (@(posedge clk_i) f_first ||
+      `FV_CL(c).unit_left_q[u]
+      <= NeedWidth'(MaxAnswers));
     end
     NoScanCommand_L :
     assert property (@(posedge clk_i) f_first || !`FV_CL(c).outstanding_q[UNIT_SCAN]);
   end
-`undef FV_CL
+  `undef FV_CL
 
   for (genvar h = 0; h < NumHosts; h++) begin : gen_host_lemma
     HostNeed_L :

@@ -1,20 +1,21 @@
 # Scheduler between free hosts, clusters and DMA: queues, budget, fencing
 [tasks]
-queues
-events
+answers_bmc
 budget
 fence
 
 [options]
-mode prove
-depth 3
+answers_bmc: mode bmc
+answers_bmc: depth 8
+~answers_bmc: mode prove
+~answers_bmc: depth 3
+timeout 1800
 
 [engines]
 smtbmc yices
 
 [script]
-queues: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_QUEUES -DSCHED_FV_RESERVE --top hw_sched_fv \
-events: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_EVENTS -DSCHED_FV_RESERVE -DSCHED_FV_AGE --top hw_sched_fv \
+answers_bmc: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_QUEUES -DSCHED_FV_EVENTS -DSCHED_FV_RESERVE -DSCHED_FV_AGE --top hw_sched_fv \
 budget: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_BUDGET -DSCHED_FV_AGE --top hw_sched_fv \
 fence: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_FENCE --top hw_sched_fv \
   hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv \

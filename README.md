@@ -98,6 +98,12 @@ Each figure names the make target that measured it.
 | Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 22 ps worst slack (hw_sched), 1,552,114 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
 | Credit conservation and no interleaving, one router, router-to-router and NI-to-router links | proved (k-induction) | proved | `make formal` |
 | Allocator ownership, quota and answer properties | one owner a record and no refusal inside a quota proved; one answer per request checked to 28 cycles only | proved | `make formal` |
+| Scheduler (2 clusters): admitted cost within the power budget | proved (k-induction) | proved | `make formal` |
+| Scheduler (2 clusters): a unit without progress for more than `PROGRESS_TIMEOUT` cycles leaves its cluster ACTIVE, FENCED the cycle after the drain | proved (k-induction) | proved | `make formal` |
+| Scheduler (2 clusters): completion and job event queues never overflow, every answer holds its reservation | checked to 8 cycles only | proved | `make formal` |
+| DMA reads outstanding, read unit alone | at most 16, proved (k-induction) | proved | `make formal` |
+| DMA log records in sequence order, every gap counted as a drop, log unit alone | proved (k-induction) | proved | `make formal` |
+| DMA staging slots never given twice or lost | not proved, assertions in simulation only | proved | none |
 | Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
 | Weighted shares of 8 clusters at weights 1 to 4 over 200,000 cycles, large build | worst error 0.1% | within 3% | `make test` (share_fair) |
 | Shares after the weights change while traffic runs | worst error 0.2% | within 3% | `make test` (share_weights) |
@@ -138,7 +144,7 @@ The test command is `make test`. The other targets are listed below.
 | `make test-verilator-top` | The top-level tests in Verilator alone |
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Runs the mutants of dv/mutants.tsv against their tests, and proves the survivors of dv/mutants_equiv.tsv equal to the RTL |
-| `make formal` | SymbiYosys proofs of the router, its links and the allocator |
+| `make formal` | SymbiYosys proofs of the router, its links, the scheduler, the DMA and the allocator, every task in parallel (`JOBS` at a time) |
 | `make model` | Murphi models of the mailbox, checked with rumur |
 | `make openocd` | OpenOCD reads IDCODE and walks the instruction register over remote_bitbang |
 | `make synth` | Synthesis and timing of the large build, whole, with cells and slack per unit |
