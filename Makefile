@@ -12,10 +12,11 @@ PARAMS_large := -GMeshX=4 -GMeshY=4 -GSrams=64 -GFuseRecords=128
 
 JOBS    ?= $(shell nproc)
 ONLY    ?= .
+COVERAGE ?= 1
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team test-verilator test-verilator-top model openocd formal synth synth-rtr mutants clean
+.PHONY: all lint test test-team test-verilator test-verilator-top coverage model openocd formal synth synth-rtr mutants clean
 
 all: lint test elab
 
@@ -39,7 +40,11 @@ lint:
 # Every test runs in both simulators. Verilator builds each testbench once
 # per parameter set, the largest first, and a top-level build takes about 1
 # to 2 minutes. test-verilator-top runs the top-level tests in Verilator alone.
+# The Verilator builds carry line, branch and user coverage unless
+# COVERAGE=0, and make coverage reports the data that they leave.
 VERILATOR_TOP ?= ^(top_|path_|repair_|job_|share_|fence_)
+
+COVERAGE_FLAG := $(if $(filter 1,$(COVERAGE)),--coverage)
 
 test: test-team test-verilator
 
@@ -47,10 +52,16 @@ test-team:
 	python3 scripts/run_tests.py --sim team --jobs $(JOBS) --only '$(ONLY)'
 
 test-verilator:
-	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(ONLY)'
+	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(ONLY)' $(COVERAGE_FLAG)
 
 test-verilator-top:
-	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(VERILATOR_TOP)'
+	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(VERILATOR_TOP)' $(COVERAGE_FLAG)
+
+# Line and branch coverage of rtl/ and the cover points of dv/cover, from
+# the data that the Verilator pass left. Fails below target, on a cover
+# point never hit and on missing or stale data.
+coverage:
+	python3 scripts/coverage.py
 
 # ============================================================================
 # Models, proofs and the JTAG client

@@ -4,7 +4,9 @@
 # ============================================================================
 """Runs the tests of dv/tests.list in one simulator and prints a summary.
 
-The build folder is build/sim, or HW_SIM_BUILD when set.
+The build folder is build/sim, or HW_SIM_BUILD when set. With --coverage the
+Verilator builds carry line, branch and user coverage and each test writes its
+data under the build folder's coverage/, which scripts/coverage.py merges.
 A test passes when the simulator exits 0, prints a line "PASS <test>" and no
 line "FAIL <test>". Tests named
 in doc/known_issues.rst are run and reported, but do not fail the run.
@@ -144,11 +146,60 @@ def verilator_build(test, coverage, cores):
                 "-Mdir", obj]
     verilate += ["-G" + p for p in test["params"]]
     if coverage:
-        verilate += ["--coverage-line", "--coverage-user"]
+        verilate += ["--coverage-line", "--coverage-user", COVER_CONFIG]
     verilate += file_args(test["files"])
+    if coverage:
+        verilate += file_args([COVER_LIST])
     compile_cmd = ["make", "-C", obj, "-f", f"V{test['top']}.mk", "-j", str(cores),
                    "OPT_FAST=-O1", "OPT_SLOW=-O0"]
     return obj, binary, (verilate, compile_cmd)
+
+
+# Coverage builds: testbench and models are not counted, and the cover
+# modules of dv/cover are bound into every build. A bind whose target
+# module is absent from a build is ignored.
+COVER_CONFIG = os.path.join(ROOT, "dv", "cover", "cover.vlt")
+COVER_LIST = "dv/cover/cover.f"
+COVER_DATA = os.path.join(BUILD, "coverage")
+
+
+def source_digest():
+    """Digest of every file under rtl/ and dv/ but the lists and tables that
+    no build reads, so that coverage data from an older tree is recognised
+    as stale."""
+    digest = hashlib.sha1()
+    for top in ("rtl", "dv"):
+        for folder, dirs, files in sorted(os.walk(os.path.join(ROOT, top))):
+            dirs.sort()
+            for name in sorted(files):
+                if name.endswith(".tsv") or name == "tests.list":
+                    continue
+                path = os.path.join(folder, name)
+                digest.update(os.path.relpath(path, ROOT).encode())
+                with open(path, "rb") as handle:
+                    digest.update(handle.read())
+    return digest.hexdigest()[:16]
+
+
+def record_coverage(results, digest):
+    """Adds this run's tests to the coverage manifest, one line a test:
+    name, verdict, source digest and data file."""
+    path = os.path.join(COVER_DATA, "manifest.tsv")
+    entries = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) == 4:
+                    entries[fields[0]] = fields
+    for test, verdict in results:
+        data = os.path.join(COVER_DATA, test["name"] + ".dat")
+        entries[test["name"]] = [test["name"], verdict, digest,
+                                 data if os.path.exists(data) else "-"]
+    with open(path + ".tmp", "w") as handle:
+        for name in sorted(entries):
+            handle.write("\t".join(entries[name]) + "\n")
+    os.replace(path + ".tmp", path)
 
 
 LOG_LIMIT = 20 * 1024 * 1024
@@ -215,19 +266,23 @@ def main():
     if not tests:
         sys.exit("run_tests: no test selected")
     known = known_issues()
-    logs = os.path.join(BUILD, args.sim + ("_cov" if args.coverage else ""), "logs")
+    logs = os.path.join(BUILD, args.sim, "logs")
     os.makedirs(logs, exist_ok=True)
 
     # Verilator builds once per testbench and parameter set. Builds start
     # largest first and go ahead of the runs.
     cores = Cores(max(1, args.jobs))
+    coverage = args.coverage and args.sim == "verilator"
+    if coverage:
+        os.makedirs(COVER_DATA, exist_ok=True)
+        digest = source_digest()
     built = {}
     broken = set()
     if args.sim == "verilator":
         builds = {}
         weights = {}
         for test in tests:
-            obj, binary, cmd = verilator_build(test, args.coverage, cores.build_share)
+            obj, binary, cmd = verilator_build(test, coverage, cores.build_share)
             test["binary"] = binary
             test["obj"] = obj
             builds[obj] = cmd
@@ -286,8 +341,11 @@ def main():
                 with open(log, "w") as out:
                     out.write("build failed\n")
                 return test, "FAIL", 0.0
-            if args.coverage:
-                plusargs.append(f"+verilator+coverage+file+{os.path.join(logs, test['name'])}.dat")
+            if coverage:
+                data = os.path.join(COVER_DATA, test["name"] + ".dat")
+                if os.path.exists(data):
+                    os.remove(data)
+                plusargs.append(f"+verilator+coverage+file+{data}")
             init = []
             if "+RANDOM_INIT" in plusargs:
                 init = ["+verilator+rand+reset+2"]
@@ -319,6 +377,9 @@ def main():
                 label = "KNOWN-" + verdict
             print(f"{label:12s} {test['name']:40s} {seconds:7.1f} s", flush=True)
             results.append((test, verdict))
+
+    if coverage:
+        record_coverage(results, digest)
 
     gating = [(t, v) for t, v in results if t["name"] not in known]
     listed = [(t, v) for t, v in results if t["name"] in known]
