@@ -9,13 +9,13 @@ module hw_access_cover
     parameter int unsigned DataWidth    = 32,
     parameter int unsigned HostReqWidth = 1 + RegAddrWidth + DataWidth
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    apb_valid_i,
-    input logic [HostReqWidth-1:0] apb_req_i,
-    input logic                    jtag_valid_i,
-    input logic [HostReqWidth-1:0] jtag_req_i,
-    input host_e                   lock_owner_o
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     apb_valid_i,
+    input logic  [HostReqWidth-1:0] apb_req_i,
+    input logic                     jtag_valid_i,
+    input logic  [HostReqWidth-1:0] jtag_req_i,
+    input host_e                    lock_owner_o
 );
 
   // Host request of the arbiter, laid out as in the access unit's package,
@@ -40,14 +40,17 @@ module hw_access_cover
 
   // Both hosts claim the free lock in one cycle
   AccessClaimTogether_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      is_lock_op(apb_valid_i, apb_req, LOCK_OP_CLAIM) &&
-      is_lock_op(jtag_valid_i, jtag_req, LOCK_OP_CLAIM) && (lock_owner_o == HOST_NONE));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) is_lock_op(
+      apb_valid_i, apb_req, LOCK_OP_CLAIM
+  ) && is_lock_op(
+      jtag_valid_i, jtag_req, LOCK_OP_CLAIM
+  ) && (lock_owner_o == HOST_NONE));
 
   // APB breaks a JTAG lock
   AccessBreakJtagLock_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      is_lock_op(apb_valid_i, apb_req, LOCK_OP_BREAK) && (lock_owner_o == HOST_JTAG));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) is_lock_op(
+      apb_valid_i, apb_req, LOCK_OP_BREAK
+  ) && (lock_owner_o == HOST_JTAG));
 
   // A write by the host without the lock
   AccessWriteWithoutLock_C :

@@ -7,14 +7,14 @@ module hw_alloc_cover
 #(
     parameter int unsigned Clusters = 4
 ) (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input logic                                    req_valid_i,
-    input logic                                    req_ready_o,
-    input pkt_flit_t                               req_flit_i,
-    input logic                                    answer_valid_o,
-    input logic                                    answer_ready_i,
-    input logic      [PayloadWidth-1:0]            answer_o,
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic                                         req_valid_i,
+    input logic                                         req_ready_o,
+    input pkt_flit_t                                    req_flit_i,
+    input logic                                         answer_valid_o,
+    input logic                                         answer_ready_i,
+    input logic      [PayloadWidth-1:0]                 answer_o,
     input logic      [    Clusters-1:0][OwnedWidth-1:0] owned_o,
     input logic      [    Clusters-1:0][OwnedWidth-1:0] quota_i
 );
@@ -57,8 +57,7 @@ module hw_alloc_cover
 
   assign req_head = head_t'(req_flit_i.payload);
   assign req_fields = spare_req_fields_t'(req_head.fields);
-  assign taken = req_valid_i && req_ready_o && req_flit_i.head &&
-      (req_head.mtype == MSG_SPARE_REQ);
+  assign taken = req_valid_i && req_ready_o && req_flit_i.head && (req_head.mtype == MSG_SPARE_REQ);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

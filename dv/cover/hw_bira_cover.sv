@@ -5,13 +5,13 @@
 module hw_bira_cover
   import hw_pkg::*;
 (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input logic         busy_o,
-    input logic         pwr_ok_i,
-    input logic         fence_i,
-    input logic         result_valid_o,
-    input logic         result_ready_i
+    input logic clk_i,
+    input logic rst_ni,
+    input logic busy_o,
+    input logic pwr_ok_i,
+    input logic fence_i,
+    input logic result_valid_o,
+    input logic result_ready_i
 );
 
   // Analysis cut short by power or fence

@@ -13,6 +13,19 @@ module hw_mbist_cover
     input logic      bira_fail_valid_o
 );
 
+  logic pwr_ok_q;
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pwr_ok_q  <= 1'b0;
+      running_q <= 1'b0;
+    end else begin
+      pwr_ok_q  <= pwr_ok_i;
+      running_q <= sram_req_o.test_en;
+    end
+  end
+
   // A failing word goes to the analyser
   MbistFailCaptured_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bira_fail_valid_o);
@@ -23,7 +36,7 @@ module hw_mbist_cover
 
   // Power falls in mid-run
   MbistPowerFallMidRun_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) !pwr_ok_i && sram_req_o.req);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pwr_ok_q && !pwr_ok_i && running_q);
 
 endmodule
 

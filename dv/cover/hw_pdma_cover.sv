@@ -45,8 +45,7 @@ module hw_pdma_cover
 
   // Read address held back by the slave
   PdmaReadStalled_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.ar_valid && !axi_rsp_i.ar_ready);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.ar_valid && !axi_rsp_i.ar_ready);
 
 endmodule
 

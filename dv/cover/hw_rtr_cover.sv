@@ -5,13 +5,13 @@
 module hw_rtr_cover
   import hw_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic         [  CoordWidth-1:0]     x_i,
-    input logic         [  CoordWidth-1:0]     y_i,
-    input link_flit_t   [    NumPorts-1:0]     in_flit_i,
-    input link_flit_t   [    NumPorts-1:0]     out_flit_o,
-    input link_credit_t [    NumPorts-1:0]     out_credit_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic         [CoordWidth-1:0] x_i,
+    input logic         [CoordWidth-1:0] y_i,
+    input link_flit_t   [  NumPorts-1:0] in_flit_i,
+    input link_flit_t   [  NumPorts-1:0] out_flit_o,
+    input link_credit_t [  NumPorts-1:0] out_credit_i
 );
 
   // A head leaves on its VC at most this many cycles after the credit that
@@ -82,7 +82,7 @@ module hw_rtr_cover
           open_q  <= 1'b0;
           freed_q <= '0;
         end else begin
-          owed_q  <= owed_q + CountWidth'(sent) - CountWidth'(credited);
+          owed_q <= owed_q + CountWidth'(sent) - CountWidth'(credited);
           if (sent) begin
             open_q <= !out_flit_o[o].flit.ctrl.ftype[1];
           end

@@ -16,16 +16,23 @@ module hw_scanhost_cover
 
   logic open_q;
   logic shifted_q;
+  logic paused_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q    <= 1'b0;
       shifted_q <= 1'b0;
+      paused_q  <= 1'b0;
     end else begin
       if (scan_valid_i && scan_ready_o) begin
         open_q <= !scan_flit_i.tail;
       end
       shifted_q <= scan_req_o.shift;
+      if (scan_req_o.capture || abort_i || scan_req_o.shift) begin
+        paused_q <= 1'b0;
+      end else if (shifted_q) begin
+        paused_q <= 1'b1;
+      end
     end
   end
 
@@ -33,10 +40,9 @@ module hw_scanhost_cover
   ScanAbortMidPacket_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) abort_i && open_q);
 
-  // Shifting stops for want of data and starts again
+  // Shifting stops for want of data and goes on before the capture
   ScanShiftStall_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      shifted_q && !scan_req_o.shift && !scan_req_o.capture && !abort_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) paused_q && scan_req_o.shift);
 
 endmodule
 
