@@ -377,9 +377,8 @@ def main():
                 label = "KNOWN-" + verdict
             print(f"{label:12s} {test['name']:40s} {seconds:7.1f} s", flush=True)
             results.append((test, verdict))
-
-    if coverage:
-        record_coverage(results, digest)
+            if coverage:
+                record_coverage([(test, verdict)], digest)
 
     gating = [(t, v) for t, v in results if t["name"] not in known]
     listed = [(t, v) for t, v in results if t["name"] in known]
