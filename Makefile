@@ -15,7 +15,7 @@ ONLY    ?= .
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team test-verilator test-verilator-top model openocd formal synth synth-rtr mutants clean
+.PHONY: all lint test test-team test-verilator test-verilator-top model openocd formal synth synth-rtr pnr mutants clean
 
 all: lint test elab
 
@@ -83,6 +83,21 @@ synth-rtr:
 	@mkdir -p $(BUILD)/syn/hw_rtr
 	@printf -- '-f $${HW_ROOT}/rtl/common.f\n-f $${HW_ROOT}/rtl/rtr/rtr.f\n' > $(BUILD)/syn/hw_rtr/files.f
 	tools/synth_block.sh hw_rtr $(BUILD)/syn/hw_rtr/files.f syn/hw_rtr.sdc $(BUILD)/syn/hw_rtr
+
+# Every unit of both builds, laid out one by one from syn/layout and checked
+# from its reports. Units without build parameters give the same netlist in
+# both builds and are laid out once, in the small build.
+PNR_UNITS_small := hw_access hw_sched hw_pdma hw_alloc hw_ni hw_rtr hw_scanhost \
+                   hw_mbist hw_bira hw_lrc
+PNR_UNITS_large := hw_access hw_sched hw_pdma hw_alloc hw_lrc
+PNR_JOBS        ?= 2
+PNR_FOLDERS     := $(foreach build,$(BUILDS),$(addprefix $(BUILD)/pnr/$(build)/,$(PNR_UNITS_$(build))))
+
+pnr:
+	@for folder in $(PNR_FOLDERS); do echo $$folder; done | \
+	  xargs -P $(PNR_JOBS) -I {} sh -c 'mkdir -p {}; set -- $$(echo {} | tr / " "); \
+	    $(PNR_CMD) $$4 $$3 {} > {}.log 2>&1; tail -n 2 {}.log'
+	python3 scripts/check_layout.py $(PNR_FOLDERS)
 
 openocd:
 	bash dv/openocd/run.sh

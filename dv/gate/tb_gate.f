@@ -1,0 +1,1 @@
+${HW_ROOT}/dv/gate/tb_gate.sv
