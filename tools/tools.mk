@@ -27,3 +27,27 @@ elab:
 # Synthesis and timing at the slow corner: parameters as -GNAME=VALUE, kept
 # units as -u UNIT, then top, file list, constraints and output folder.
 SYNTH_CMD         ?= tools/synth_block.sh
+
+# Layout of one unit: synthesis, then the stock ASAP7 flow with the layout
+# tool, then equivalence of the routed netlist and the RTL.
+PNR_CMD           ?= tools/pnr_unit.sh
+
+# Gate-level test: the small build synthesized whole, simulated from unknown
+# state with the PDK's cell models and no timing
+GATE_CELL_DIR     ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS        := $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+                     asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+                     asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GATE_SIM_CMD      ?= poppy sim --threads 4 -nospecify --seed 1 --top tb_gate
+
+.PHONY: gate
+gate:
+	$(SYNTH_CMD) hw_top rtl/hw_top.f syn/hw_top.sdc $(BUILD)/gate/synth
+	@mkdir -p $(BUILD)/gate/sim
+	cd $(BUILD)/gate/sim && $(GATE_SIM_CMD) $(GATE_CELLS) \
+	  +incdir+$(HW_ROOT)/rtl/include $(HW_ROOT)/rtl/pkg/hw_pkg.sv $(HW_ROOT)/rtl/pkg/hw_reg_pkg.sv \
+	  $(HW_ROOT)/$(BUILD)/gate/synth/hw_top.v -f $(HW_ROOT)/dv/models/macros.f \
+	  -f $(HW_ROOT)/dv/ref/ref.f -f $(HW_ROOT)/dv/bfm/bfm.f -f $(HW_ROOT)/dv/models/models.f \
+	  -f $(HW_ROOT)/dv/gate/tb_gate.f > gate.log 2>&1 || { tail -n 20 gate.log; exit 1; }
+	@grep -q '^PASS gate' $(BUILD)/gate/sim/gate.log || { tail -n 20 $(BUILD)/gate/sim/gate.log; exit 1; }
+	@grep -v warning $(BUILD)/gate/sim/gate.log | tail -n 3

@@ -1,0 +1,138 @@
+#!/usr/bin/env bash
+# ============================================================================
+# pnr_unit.sh  Synthesize, place and route one unit on ASAP7
+# ============================================================================
+#
+# Usage: tools/pnr_unit.sh UNIT BUILD OUTDIR
+# UNIT is a unit module (hw_access, hw_rtr, ...), BUILD small or large.
+# HW_ROOT must name the repository root.
+
+set -euo pipefail
+
+[ $# -eq 3 ] || { echo "usage: $0 UNIT BUILD OUTDIR" >&2; exit 2; }
+unit=$1
+build=$2
+outdir=$3
+
+: "${HW_ROOT:?HW_ROOT must be set}"
+: "${FLOW_HOME:?FLOW_HOME must be set}"
+command -v laypnr >/dev/null || { echo "laypnr not found" >&2; exit 1; }
+
+case "$build" in
+  small) params=(-GMeshX=2 -GMeshY=2 -GSrams=16 -GFuseRecords=32) ;;
+  large) params=(-GMeshX=4 -GMeshY=4 -GSrams=64 -GFuseRecords=128) ;;
+  *) echo "unknown build $build" >&2; exit 2 ;;
+esac
+
+# Parameters each unit takes
+case "$unit" in
+  hw_access|hw_alloc) unit_params=("${params[@]}") ;;
+  hw_sched|hw_pdma)   unit_params=("${params[@]:0:2}") ;;
+  hw_lrc)             unit_params=("${params[2]}") ;;
+  *)                  unit_params=() ;;
+esac
+
+mkdir -p "$outdir"
+outdir=$(realpath "$outdir")
+rm -f "$outdir/corners.rpt" "$outdir/route.json" "$outdir/eqcheck.txt"
+start=$(date +%s)
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+files=$outdir/files.f
+{
+  echo "-f \${HW_ROOT}/rtl/hw_top.f"
+} > "$files"
+
+"$HW_ROOT/tools/synth_block.sh" "${unit_params[@]}" "$unit" "$files" \
+  "$HW_ROOT/syn/layout/hw_unit.sdc" "$outdir/synth" > "$outdir/synth.log" 2>&1 || {
+  tail -n 20 "$outdir/synth.log"
+  echo "FAIL synthesis of $unit ($build)" >&2
+  exit 1
+}
+grep -E '^(worst slack|PASS|run time)' "$outdir/synth.log" || true
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+cores=${NUM_CORES:-$(nproc)}
+flow=(
+  make -f "$FLOW_HOME/Makefile"
+  DESIGN_CONFIG="$HW_ROOT/syn/layout/config.mk"
+  WORK_HOME="$outdir/flow"
+  HW_UNIT="$unit" HW_BUILD="$build" HW_NETLIST="$outdir/synth/$unit.v"
+  OPENROAD_EXE=/usr/local/bin/laypnr
+  NUM_CORES="$cores"
+)
+"${flow[@]}" finish > "$outdir/flow.log" 2>&1 || {
+  tail -n 40 "$outdir/flow.log"
+  echo "FAIL layout of $unit ($build)" >&2
+  exit 1
+}
+
+# Slack of both corners, routed nets, cells and area
+"${flow[@]}" run RUN_SCRIPT="$HW_ROOT/syn/layout/corners.tcl" > "$outdir/corners.log" 2>&1 || {
+  tail -n 20 "$outdir/corners.log"
+  echo "FAIL corner report of $unit ($build)" >&2
+  exit 1
+}
+
+# Reports where the checker reads them
+base=$outdir/flow
+design=${unit}_${build}
+cp "$base/reports/asap7/$design/base/6_corners.rpt" "$outdir/corners.rpt"
+cp "$base/logs/asap7/$design/base/5_2_route.json" "$outdir/route.json"
+
+# ============================================================================
+# Equivalence of the routed netlist and the RTL
+# ============================================================================
+
+# The checker refuses inputs in its working folder, so they go one below
+eqdir=$outdir/eqcheck
+rm -rf "$eqdir"
+mkdir -p "$eqdir/in"
+gatesyn ref --top "$unit" "${unit_params[@]}" --ignore-assertions \
+  -o "$eqdir/in/ref.v" --findings "$eqdir/in/ref.found" \
+  -f "$HW_ROOT/rtl/hw_top.f" > "$eqdir/ref.log" 2>&1 || {
+  tail -n 20 "$eqdir/ref.log"
+  echo "FAIL reference of $unit ($build)" >&2
+  exit 1
+}
+cp "$base/results/asap7/$design/base/6_final.v" "$eqdir/in/net.v"
+
+libdir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs="'$libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib'"
+for kind in INVBUF_RVT_SS_nldm_220122 SIMPLE_RVT_SS_nldm_211120 AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120; do
+  libs="$libs, '$libdir/asap7sc7p5t_$kind.lib.gz'"
+done
+clocks="'clk_i'"
+grep -q 'input tck_i;' "$eqdir/in/net.v" && clocks="$clocks, 'tck_i'"
+
+# Registers are free to be merged or moved by resizing; glitches on the two
+# clocks are left to timing, since a crossing design cannot keep the rule.
+cat > "$eqdir/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$libs]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: [$clocks]
+control_rule: off
+budget_wall_s: 1200
+JOB
+(cd "$eqdir" && eqcheck --config job.yaml > eqcheck.log 2>&1) && verdict=0 || verdict=$?
+grep 'Verdict' "$eqdir/eqcheck.log" | tail -n 1 > "$outdir/eqcheck.txt" || true
+if [ "$verdict" -ne 0 ]; then
+  cat "$outdir/eqcheck.txt"
+  echo "FAIL equivalence of $unit ($build): exit $verdict" >&2
+  exit 1
+fi
+
+echo "run time $(( $(date +%s) - start )) s"
