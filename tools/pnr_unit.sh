@@ -94,7 +94,13 @@ cp "$base/logs/asap7/$design/base/5_2_route.json" "$outdir/route.json"
 eqdir=$outdir/eqcheck
 rm -rf "$eqdir"
 mkdir -p "$eqdir/in"
+libdir=$FLOW_HOME/platforms/asap7/lib/NLDM
+macro_libs=("$libdir/fakeram7_64x256.lib" "$libdir/fakeram7_128x64.lib")
+
+# RAM macros stay cells of their library in the reference and are compared at
+# their pins
 gatesyn ref --top "$unit" "${unit_params[@]}" --ignore-assertions \
+  --lib "${macro_libs[0]}" --lib "${macro_libs[1]}" \
   -o "$eqdir/in/ref.v" --findings "$eqdir/in/ref.found" \
   -f "$HW_ROOT/rtl/hw_top.f" > "$eqdir/ref.log" 2>&1 || {
   tail -n 20 "$eqdir/ref.log"
@@ -103,10 +109,12 @@ gatesyn ref --top "$unit" "${unit_params[@]}" --ignore-assertions \
 }
 cp "$base/results/asap7/$design/base/6_final.v" "$eqdir/in/net.v"
 
-libdir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs="'$libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib'"
 for kind in INVBUF_RVT_SS_nldm_220122 SIMPLE_RVT_SS_nldm_211120 AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120; do
   libs="$libs, '$libdir/asap7sc7p5t_$kind.lib.gz'"
+done
+for lib in "${macro_libs[@]}"; do
+  libs="$libs, '$lib'"
 done
 clocks="'clk_i'"
 grep -q 'input tck_i;' "$eqdir/in/net.v" && clocks="$clocks, 'tck_i'"
