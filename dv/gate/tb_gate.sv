@@ -192,7 +192,7 @@ module tb_gate;
     known = !$isunknown({tdo_oe, pready, pslverr, irq});
     known &= !$isunknown({axi_req.aw_valid, axi_req.w_valid, axi_req.b_ready,
                           axi_req.ar_valid, axi_req.r_ready});
-    known &= !$isunknown(fuse_req.req);
+    known &= !$isunknown({fuse_req.strobe, fuse_req.write});
     for (int c = 0; c < Clusters; c++) begin
       known &= !$isunknown({scan_req[c].shift, scan_req[c].capture});
       known &= !$isunknown({sram_req[c].test_en, sram_req[c].req, sram_req[c].write});
