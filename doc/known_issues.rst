@@ -95,14 +95,16 @@ loop's figures                         cycle and two at 0.79 to 0.82 (``rtr_meas
                                        tail's grant to the next head's grant. Two VCs end their
                                        packets together and turn around at once. The router document
                                        (section 6.2) gives the cycles.
-Verilator builds of the top-level      Each build takes 46 s to 131 s alone (Verification Plan,
-testbenches take up to two minutes     section 2.1), and about 250 s for the large build of
-                                       ``tb_repair``. The builds stay this short only while a
-                                       testbench calls its host models and its multi-access steps
-                                       through the processes described there. Verilator copies a task
-                                       into every call, so a testbench that calls the models' tasks
-                                       directly from many places builds for tens of minutes.
-RAM wrapper's 128x64 macro path is    ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
+Verilator builds of the top-level      Each build took 46 s to 131 s alone before the top-level harness
+testbenches take up to two minutes     (Verification Plan, section 2.1). With the harness the large
+                                       builds verilate in 100 s to 115 s of processor time, and their
+                                       compile time has not been measured. The builds stay this short
+                                       only while a testbench calls its host models and its
+                                       multi-access steps through the processes described there.
+                                       Verilator copies a task into every call, so a testbench that
+                                       calls the models' tasks directly from many places builds for
+                                       tens of minutes.
+RAM wrapper's 128x64 macro path is     ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
 not simulated                          macro, whose model (dv/models) runs in every top-level test. Its
                                        128x64 mapping is used by no unit and has no model or test.
 Weights above 4 are not served in      A cluster holds at most 4 SCAN packets in flight, so a class
@@ -116,7 +118,7 @@ Idle-slot pacing with few clusters     With 4 clusters in the scheduler's own sm
                                        first packet after a slot but cannot yet send it. The top-level
                                        measurement with 8 clusters (``share_isolation``) is within 1%.
                                        A closed-loop rule was tried outside the product and is not in.
-Review tests observe from outside     ``job_slots_full`` infers the full job event queue from the answer
+Review tests observe from outside      ``job_slots_full`` infers the full job event queue from the answer
                                        reservations of chains of one cell, and reads the staging slots
                                        by polling ``PDMA_STATUS``, so a descriptor read counts as behind
                                        full staging only between two samples that both show 32 slots.

@@ -298,6 +298,24 @@ Test                     Team sim    Verilator   Cycles   Team sim  Verilator
 ``fence_job_timer``      pass        pass        38,343   14 s      33 s
 =======================  ==========  ==========  =======  ========  =========
 
+The testbench was then moved onto the top-level harness, with a cell model
+on every SRAM and the links taken from probes, and the tests of the design
+review findings were added. Every test was run again in the team's simulator,
+on the same machine at a load average of 50 to 95. The seven ``fence_`` tests
+of the table passed. ``share_fair``, ``share_isolation`` and ``share_weights``
+were ended by the runner's limit of 900 s, which the load made too short, and
+were run again with a limit of 3,600 s (``scripts/run_tests.py --timeout``).
+The new tests are listed below. No test of ``tb_share`` was run in Verilator
+in that round, because the load left no time for its build.
+
+=========================  ==========  ==========  =======
+Test                       Team sim    Verilator   Cycles
+=========================  ==========  ==========  =======
+``fence_slow_axi_1100``    pass        not run     54,904
+``fence_lrc_load``         pass        not run     28,654
+``share_deficit_cap``      pass        not run     44,413
+=========================  ==========  ==========  =======
+
 The Verilator build took 70 s of verilation and 138 s of compilation on 2
 cores. The team's simulator compiles the design in every run, and its times
 include that. Earlier runs of the same tests at a load average of about 22
@@ -334,6 +352,16 @@ MBIST run without a fence (``fence_mbist_long``)    81,929 cycles      over 51,2
 Release after power good, chain of 2,560 bits       2,568 cycles       2,560 or more    yes
 Drain start after the job timer's start, from the   19,993 cycles      19,968 to        yes
 ``SCAN_SETUP`` (``fence_job_timer``)                                   20,008
+Wait from the ``SCAN_SETUP`` to the first pattern   1,114 cycles       over 1,024       yes
+data at a read latency of 1,100, not fenced
+(``fence_slow_axi_1100``)
+Two reloads of the 2,560-bit chain answered, not    5,331 cycles       over 5,120       yes
+fenced (``fence_lrc_load``)
+Host fence with a reload outstanding: FENCED ahead  2,562 cycles       above 0          yes
+of the reload's answer (``fence_lrc_load``)
+Longest run of packets to one cluster after a       1                  1                yes
+6,000-cycle stall of its credits
+(``share_deficit_cap``)
 ==================================================  =================  ===============  ========
 
 Every share of ``share_fair`` lies within 0.1 percent of its target, and

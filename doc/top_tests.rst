@@ -236,13 +236,19 @@ The make include of the tools folder holds the command.
 .. code-block:: sh
 
    export HW_ROOT=$PWD
-   <simulator> -f rtl/hw_top.f -f dv/ref/ref.f -f dv/bfm/bfm.f -f dv/top/tb_top.f \
-       --top tb_top --seed 1 +TEST=regs
+   <simulator> -f rtl/hw_top.f -f dv/models/macros.f -f dv/ref/ref.f -f dv/bfm/bfm.f \
+       -f dv/models/models.f -f dv/top/tb_top.f --top tb_top --seed 1 +TEST=regs
 
 In Verilator the tests are run by ``make test-verilator ONLY=top_``, which
 builds the testbench once for each build with the options that the
 Verification Plan (section 2.1) gives, and ``+verilator+rand+reset+2`` gives
 a random start.
+
+With the harness in place the 15 ``top_`` tests passed in the team's
+simulator. Verilator verilated the large build of ``tb_top`` in 107 s of
+processor time (25 minutes of wall time at a load average near 70), and its
+compilation and the Verilator runs of the ``top_`` tests were not finished
+in that round.
 
 6. OpenOCD session
 ==================

@@ -51,8 +51,8 @@ Testbench             Device under test         Document
                       reboot
 ``tb_pdma``           hw_pdma with the AXI      Pattern DMA unit testbench
                       memory model
-``tb_job``            hw_top, test jobs through Pattern DMA Test Job Test Plan
-                      the DMA
+``tb_job``            hw_top, test jobs         Pattern DMA Test Job Test Plan
+                      through the DMA
 ``tb_share``          hw_top (large build),     Weighted Sharing and Fencing Test Plan
                       shares and fencing
 ====================  ========================  ===============================================
@@ -95,9 +95,26 @@ Testbench    Build  Verilation  Compile  Total
 ``tb_path``  large  68 s        63 s     131 s
 ===========  =====  ==========  =======  =====
 
-The build of ``tb_repair`` takes about 90 s for the small build and about
-250 s for the large one, which models every SRAM wrapper's repair register
-on the chain of each of its 16 clusters.
+Every top-level testbench now instantiates one harness (Host Access Path
+Top-Level Tests, section 1.1), whose cluster models hold a cell array for
+every SRAM. The cells are a class, so the large build compiles one copy of
+their code for all 1,024 SRAMs, and each cluster has one process for its
+test bus and repair chain. Verilator's own report gives the figures below
+for the large build of ``tb_path``, each verilated once beside other work on
+the machine, before and after the harness, which took the build from 10 to 64
+SRAM models per cluster.
+
+==========================  =================  ==========
+Build                       Verilation (CPU)   C++ output
+==========================  =================  ==========
+Before, 10 SRAMs modelled   131 s              132 MB
+With the harness            100 s              102 MB
+==========================  =================  ==========
+
+In the regression round with the harness, at a load average near 70, the
+large builds of ``tb_path``, ``tb_repair`` and ``tb_top`` verilated in 115 s,
+110 s and 107 s of processor time (25 to 27 minutes of wall time). Their
+compilation did not finish in that round, so no compile time was measured.
 
 A rehearsal of the CI script on a clean clone with an empty home folder ran
 ``make test`` in about 16 minutes on the 8-core machine, for 180 tests in
