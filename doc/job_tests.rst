@@ -345,3 +345,29 @@ outstanding with one beat of the oldest read taken.
 Beyond the test list, the team's simulator ran ``random`` at 24 more seeds
 and every other test except ``regs`` at 3 more seeds, and all of them
 passed. Coverage was not collected.
+
+The testbench was then moved onto the top-level harness, and the tests of
+the design review findings were added. Every test was run again in the
+team's simulator at the seeds of the test list, on the 8-core machine at a
+load average of 50 to 95, and every one passed, ``job_regs`` included. The
+new tests are listed below with the cycles of the team's simulator.
+
+===========================  ======  ========  ==========  ==========
+Test                         Build   Cycles    Team sim    Verilator
+===========================  ======  ========  ==========  ==========
+``job_slots_full``           small   17,730    pass        not run
+``job_late_log``             small   12,619    pass        not run
+``job_off_at_reset``         small   5,073     pass        not run
+===========================  ======  ========  ==========  ==========
+
+In ``job_slots_full`` 2,451 of 2,888 samples of ``PDMA_STATUS`` showed all
+32 staging slots in use, 2 of the 3 descriptor reads made after the first
+sample fell between two such samples, and no R beat waited for ``r_ready``.
+In ``job_late_log`` the only log write was answered 1,529 cycles after the
+job's last shift, the status write followed 4 cycles later and was answered
+after 1,500 more, and the next job read its first data 118 cycles after
+that.
+
+The Verilator build of ``tb_job`` was verilated in that round (67 s of
+processor time, 9 minutes of wall time) but its compilation did not finish
+at that load, so no ``job_`` test was run in Verilator with the harness.
