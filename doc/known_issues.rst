@@ -126,6 +126,12 @@ Review tests observe from outside      ``job_slots_full`` infers the full job ev
                                        eligible at every visit. None of the tests of R4, R5, R8, R10 and
                                        R12 has been run against a design with the finding's fault
                                        planted.
+Top-level tests with the harness not   Every ``top_``, ``path_``, ``repair_``, ``job_``, ``share_`` and
+run in Verilator                       ``fence_`` test was run in the team's simulator with the
+                                       top-level harness, and the ``tile_mbist`` tests with the new
+                                       cluster model. Their Verilator builds were verilated but did not
+                                       finish compiling at the machine's load in that round, so none of
+                                       them, the new review tests included, has run in Verilator since.
 Log records dropped under slow writes  Failing results wait for the AXI write channel in a buffer of 8
                                        and are dropped, counted and given sequence numbers when it is
                                        full, so a slow memory can cost log records.
