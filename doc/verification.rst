@@ -216,6 +216,16 @@ round of requests. The allocator document gives the tasks and their times.
 ``make formal`` runs every proof file under formal/. ``make model`` and
 ``make formal`` are not part of the per-landing CI.
 
+When the answer register and write permission of the scheduler's, the DMA's
+and the allocator's register windows moved into ``hw_reg_answer``, each
+window was synthesized with the new module, in both builds, and the
+equivalence checker proved each netlist equal to the window's RTL from before
+the move. The check left the registers free, took each power-up of the
+netlist as one of the former RTL, and read an x of the former RTL, which its
+``unique case`` statements give, as any value. A netlist of the scheduler's
+window with the refusal dropped from the error decode was found unequal. The
+job files of these checks are not kept.
+
 6. Not run yet
 ==============
 
