@@ -109,13 +109,15 @@ Grant bound tested at three inputs     ``rtr_la_conflict`` and ``rtr_head_stream
                                        bound at the east output of router (0,0), where three inputs
                                        meet. No test drives four inputs into one output with a waiting
                                        flit, and the bound is checked only in those two tests.
-Verilator builds of the top-level      Each build takes 46 s to 131 s alone (Verification Plan,
-testbenches take up to two minutes     section 2.1), and about 250 s for the large build of
-                                       ``tb_repair``. The builds stay this short only while a
-                                       testbench calls its host models and its multi-access steps
-                                       through the processes described there. Verilator copies a task
-                                       into every call, so a testbench that calls the models' tasks
-                                       directly from many places builds for tens of minutes.
+Verilator builds of the top-level      Each build took 46 s to 131 s alone before the top-level harness
+testbenches take up to two minutes     (Verification Plan, section 2.1). With the harness the large
+                                       builds verilate in 100 s to 115 s of processor time, and their
+                                       compile time has not been measured. The builds stay this short
+                                       only while a testbench calls its host models and its
+                                       multi-access steps through the processes described there.
+                                       Verilator copies a task into every call, so a testbench that
+                                       calls the models' tasks directly from many places builds for
+                                       tens of minutes.
 RAM wrapper's 128x64 macro path is     ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
 not simulated                          macro, whose model (dv/models) runs in every top-level test. Its
                                        128x64 mapping is used by no unit and has no model or test.
@@ -130,7 +132,7 @@ Idle-slot pacing with few clusters     With 4 clusters in the scheduler's own sm
                                        first packet after a slot but cannot yet send it. The top-level
                                        measurement with 8 clusters (``share_isolation``) is within 1%.
                                        A closed-loop rule was tried outside the product and is not in.
-Review tests observe from outside     ``job_slots_full`` infers the full job event queue from the answer
+Review tests observe from outside      ``job_slots_full`` infers the full job event queue from the answer
                                        reservations of chains of one cell, and reads the staging slots
                                        by polling ``PDMA_STATUS``, so a descriptor read counts as behind
                                        full staging only between two samples that both show 32 slots.
@@ -138,6 +140,12 @@ Review tests observe from outside     ``job_slots_full`` infers the full job eve
                                        eligible at every visit. None of the tests of R4, R5, R8, R10 and
                                        R12 has been run against a design with the finding's fault
                                        planted.
+Top-level tests with the harness not   Every ``top_``, ``path_``, ``repair_``, ``job_``, ``share_`` and
+run in Verilator                       ``fence_`` test was run in the team's simulator with the
+                                       top-level harness, and the ``tile_mbist`` tests with the new
+                                       cluster model. Their Verilator builds were verilated but did not
+                                       finish compiling at the machine's load in that round, so none of
+                                       them, the new review tests included, has run in Verilator since.
 Log records dropped under slow writes  Failing results wait for the AXI write channel in a buffer of 8
                                        and are dropped, counted and given sequence numbers when it is
                                        full, so a slow memory can cost log records.
