@@ -64,6 +64,12 @@ Test                                   Reason
 =====================================  ================================================================
 test ``share_fair``                    Fails its SCAN payload check only (section 2). Every share is
                                        within 0.1% of its weight's, against 3%.
+test ``repair_latency_large``          Fails its set-up check only. It lets the MBIST runs end while a
+                                       slow boot read holds the caches, and the repair gate now holds
+                                       each run until the cache's chain is loaded after the boot, as
+                                       the interface specification (section 8.4) requires. Its 128
+                                       requests were answered within 96 cycles (mean 60.0) against 400.
+                                       The test must send the runs during the boot read instead.
 =====================================  ================================================================
 
 4. Weaknesses
