@@ -66,6 +66,7 @@ module hw_alloc
   logic take_valid;
   logic [FuseRecords-1:0] take_onehot;
   logic take_relocate;
+  logic take_request;
   logic grant_write;
   logic [IndexWidth-1:0] grant_index;
   fuse_record_t grant_record;
@@ -130,32 +131,34 @@ module hw_alloc
   hw_alloc_store #(
       .FuseRecords(FuseRecords)
   ) u_store (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .boot_write_i     (boot_write),
-      .boot_index_i     (boot_index),
-      .boot_record_i    (boot_record),
-      .boot_state_i     (boot_state),
-      .take_valid_i     (take_valid),
-      .take_onehot_i    (take_onehot),
-      .take_relocate_i  (take_relocate),
-      .relocate_record_i(relocate_record),
-      .grant_write_i    (grant_write),
-      .grant_index_i    (grant_index),
-      .grant_record_i   (grant_record),
-      .finish_valid_i   (finish_valid),
-      .finish_index_i   (finish_index),
-      .finish_ok_i      (finish_ok),
-      .finish_record_i  (finish_record),
-      .shadow_o         (shadow),
-      .state_o          (record_state),
-      .free_o           (free),
-      .owned_o          (owned_records),
-      .waiting_o        (waiting),
-      .free_count_o     (free_count),
-      .lost_count_o     (lost_count),
-      .waiting_count_o  (waiting_count),
-      .fuse_done_o      (fuse_done)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .boot_write_i      (boot_write),
+      .boot_index_i      (boot_index),
+      .boot_record_i     (boot_record),
+      .boot_state_i      (boot_state),
+      .take_valid_i      (take_valid),
+      .take_onehot_i     (take_onehot),
+      .take_relocate_i   (take_relocate),
+      .take_request_i    (take_request),
+      .relocate_request_i(relocate_ack),
+      .relocate_record_i (relocate_record),
+      .grant_write_i     (grant_write),
+      .grant_index_i     (grant_index),
+      .grant_record_i    (grant_record),
+      .finish_valid_i    (finish_valid),
+      .finish_index_i    (finish_index),
+      .finish_ok_i       (finish_ok),
+      .finish_record_i   (finish_record),
+      .shadow_o          (shadow),
+      .state_o           (record_state),
+      .free_o            (free),
+      .owned_o           (owned_records),
+      .waiting_o         (waiting),
+      .free_count_o      (free_count),
+      .lost_count_o      (lost_count),
+      .waiting_count_o   (waiting_count),
+      .fuse_done_o       (fuse_done)
   );
 
   // ==========================================================================
@@ -257,6 +260,7 @@ module hw_alloc
       .take_valid_o    (take_valid),
       .take_onehot_o   (take_onehot),
       .take_relocate_o (take_relocate),
+      .take_request_o  (take_request),
       .relocate_req_i  (relocate_req),
       .relocate_block_i(relocate_block),
       .relocate_ack_o  (relocate_ack),

@@ -40,6 +40,7 @@ module hw_alloc_pipe
     output logic                                            take_valid_o,
     output logic         [ FuseRecords-1:0]                 take_onehot_o,
     output logic                                            take_relocate_o,
+    output logic                                            take_request_o,
     // Relocation of a failed record
     input  logic                                            relocate_req_i,
     input  logic                                            relocate_block_i,
@@ -215,6 +216,11 @@ module hw_alloc_pipe
   assign relocate_found_o = found;
 
   assign take_valid_o = take_grant || (relocate_ack_o && found);
+
+  // The same take without the find-first, for the record counts: a record is
+  // free exactly when the free count is not zero, and the find-first is the
+  // long path into the counters
+  assign take_request_o = (s2_leaves && s2_q.is_new && wants_record) || relocate_ack_o;
   assign take_onehot_o = first_free;
   assign take_relocate_o = !take_grant;
 
@@ -383,6 +389,7 @@ module hw_alloc_pipe
   `HW_ASSERT(PipeCeiling_A,
              s3_writes && s3_q.answer.grant |-> owned_q[s3_cluster] < OwnedWidth'(RecordCeiling))
   `HW_ASSERT(PipeRelocateAlone_A, relocate_ack_o && found |-> !take_grant)
+  `HW_ASSERT(PipeTakeCounted_A, take_valid_o == (take_request_o && (free_count_i != '0)))
   `HW_ASSERT(PipeBootAlone_A, boot_own_i |-> empty_o)
   `HW_ASSERT(PipeClusterKnown_A,
              s2_valid_q |-> (ClusterWidth + 1)'(s2_q.cluster) < (ClusterWidth + 1)'(Clusters))

@@ -21,6 +21,9 @@ module hw_alloc_store
     input  logic                            take_valid_i,
     input  logic          [FuseRecords-1:0] take_onehot_i,
     input  logic                            take_relocate_i,
+    // The same take before the find-first, and a relocation asked for
+    input  logic                            take_request_i,
+    input  logic                            relocate_request_i,
     input  fuse_record_t                    relocate_record_i,
     // Granted record written by the commit stage
     input  logic                            grant_write_i,
@@ -134,14 +137,21 @@ module hw_alloc_store
   end
 
   assign shadow_o = shadow_q;
-  assign state_o = state_q;
+  assign state_o  = state_q;
 
   // ==========================================================================
   // Counts
   // ==========================================================================
 
-  assign relocated = take_valid_i && take_relocate_i;
-  assign finish_lost = finish_valid_i && !finish_ok_i;
+  // Counts follow the requests gated by the free count, which equals the
+  // take and keeps the find-first off the counters
+  logic any_free;
+  logic take_counted;
+
+  assign any_free     = (free_count_q != '0);
+  assign take_counted = take_request_i && any_free;
+  assign relocated    = relocate_request_i && any_free;
+  assign finish_lost  = finish_valid_i && !finish_ok_i;
 
   always_comb begin
     free_count_d    = free_count_q;
@@ -153,7 +163,7 @@ module hw_alloc_store
     if (boot_write_i && (boot_state_i == RECORD_LOST)) begin
       lost_count_d = lost_count_d + 1'b1;
     end
-    if (take_valid_i) begin
+    if (take_counted) begin
       free_count_d = free_count_d - 1'b1;
     end
     if (finish_lost) begin
@@ -187,6 +197,8 @@ module hw_alloc_store
   // ==========================================================================
 
   `HW_ASSERT(StoreTakeOneRecord_A, take_valid_i |-> $onehot(take_onehot_i))
+  `HW_ASSERT(StoreTakeCounted_A, take_counted == take_valid_i)
+  `HW_ASSERT(StoreRelocateCounted_A, relocated == (take_valid_i && take_relocate_i))
   `HW_ASSERT(StoreTakeFree_A, take_valid_i |-> (take_onehot_i & ~free_o) == '0)
   `HW_ASSERT(StoreGrantTaken_A, grant_write_i |-> state_q[grant_index_i] == RECORD_OWNED)
   `HW_ASSERT(StoreFinishWaiting_A, finish_valid_i |-> state_q[finish_index_i] == RECORD_PENDING)
