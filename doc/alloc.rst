@@ -170,7 +170,10 @@ S3, and as waiting from S3 until its programming ends. A relocated record
 reads as owned for one cycle too, and the waiting count includes it from its
 take, so ``fuse_busy`` does not fall in between. The data write is kept one
 cycle behind the take because the find-first of S2 is the long path of the
-unit, and it must not also drive the write enables of the shadow. After reset every
+unit, and it must not also drive the write enables of the shadow. For the
+same reason the free and waiting counts are not stepped by the take itself.
+S2 also gives the take before the find-first, and the store gates it with the
+free count, which is not zero exactly when a record is free. After reset every
 record is blank and free and the free count is ``FuseRecords``. The boot read
 then replaces each record in turn.
 
@@ -383,7 +386,8 @@ Module                   Properties
                          grant never in one cycle, boot counting only with the pipeline empty
 ``hw_alloc_settings``    Active quotas at most 28, applied only with the pipeline empty, owned
                          and lost counts stable during the check, commits only after boot
-``hw_alloc_store``       A take is one-hot on a free record, S3 writes a taken record,
+``hw_alloc_store``       A take is one-hot on a free record, the counted take and relocation
+                         equal the take, S3 writes a taken record,
                          programming ends only on a waiting record, the boot read runs alone,
                          free, waiting and lost counts equal the popcounts of their states
 ``hw_alloc_fuse``        Markers pulsed only in the marker phase and only after the data bits
