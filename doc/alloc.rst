@@ -524,13 +524,12 @@ section 10 only, and the Known Issues list them. Of the other top-level
 tests only ``top_first_cycle``, ``top_fabric_reset``, ``job_reset`` and
 ``fence_lrc`` were run after the port change.
 
-The synthesis figures below were measured before the timed fuse port, the
-fuse commit and the retry rounds were added, and have not been measured
-since. Synthesized alone for the large build at the slow ASAP7 corner with
-700 ps input and output delays, the unit met the 2.78 ns clock with 488 ps to
-spare. Its longest path runs from the distribution's unsent bitmap through
-the 128-bit find-first, the one-hot shadow select and the endpoint of the
-owner into the RSP queue. The next are the boot classification into the
-record counts and the shadow (587 ps) and the free bitmap through the
-find-first and the grant decision into the record states (749 ps). The
-unit has 34,652 cells, 20,271 of them in the record store.
+Synthesized alone for the large build by the block synthesis script of the
+flow (tools README), at the slow ASAP7 corner with
+the constraints of hw_top and 700 ps input and output delays, the unit with
+the fuse commit, the timed port and the retry rounds met the 2.78 ns clock
+with 258 ps to spare, and 135 ps by the script's estimate of the layout. It
+has 33,480 cells. Its longest path runs from the distribution's unsent
+bitmap through the 128-bit find-first into the RSP queue. The path from the
+record states into the free count, which missed the clock by 43 ps before
+the counted take of section 4, now has 1,028 ps to spare.
