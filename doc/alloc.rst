@@ -516,13 +516,15 @@ assertions and by the unit testbench against the reference model.
 
 The unit is linted with Verilator (``-Wall``) and slang and passes the
 synthesis lint for latches, loops and undriven or multiply driven nets, in
-both builds. The unit's own tests (``alloc_``) and the top-level repair
-and path tests (``repair_``, ``path_``) pass with the timed fuse port. They
-run with program on grant set and no retry round, so the fuse commit, the
-retry rounds and the timing register are checked by the assertions of
-section 10 only, and the Known Issues list them. Of the other top-level
-tests only ``top_first_cycle``, ``top_fabric_reset``, ``job_reset`` and
-``fence_lrc`` were run after the port change.
+both builds. With the timed fuse port the unit's own tests (``alloc_``)
+pass in both simulators, and the top-level repair and path tests
+(``repair_``, ``path_``) pass in the team's simulator. The top-level tests
+were not run in Verilator after the change. The tests run with program on
+grant set and no retry round, so the fuse commit, the retry rounds and the
+timing register are checked by the assertions of section 10 only, and the
+Known Issues list them. Of the other top-level tests only
+``top_first_cycle``, ``top_fabric_reset``, ``job_reset`` and ``fence_lrc``
+were run after the port change.
 
 Synthesized alone for the large build by the block synthesis script of the
 flow (tools README), at the slow ASAP7 corner with
