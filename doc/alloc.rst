@@ -170,7 +170,10 @@ S3, and as waiting from S3 until its programming ends. A relocated record
 reads as owned for one cycle too, and the waiting count includes it from its
 take, so ``fuse_busy`` does not fall in between. The data write is kept one
 cycle behind the take because the find-first of S2 is the long path of the
-unit, and it must not also drive the write enables of the shadow. After reset every
+unit, and it must not also drive the write enables of the shadow. For the
+same reason the free and waiting counts are not stepped by the take itself.
+S2 also gives the take before the find-first, and the store gates it with the
+free count, which is not zero exactly when a record is free. After reset every
 record is blank and free and the free count is ``FuseRecords``. The boot read
 then replaces each record in turn.
 
@@ -383,7 +386,8 @@ Module                   Properties
                          grant never in one cycle, boot counting only with the pipeline empty
 ``hw_alloc_settings``    Active quotas at most 28, applied only with the pipeline empty, owned
                          and lost counts stable during the check, commits only after boot
-``hw_alloc_store``       A take is one-hot on a free record, S3 writes a taken record,
+``hw_alloc_store``       A take is one-hot on a free record, the counted take and relocation
+                         equal the take, S3 writes a taken record,
                          programming ends only on a waiting record, the boot read runs alone,
                          free, waiting and lost counts equal the popcounts of their states
 ``hw_alloc_fuse``        Markers pulsed only in the marker phase and only after the data bits
@@ -512,21 +516,22 @@ assertions and by the unit testbench against the reference model.
 
 The unit is linted with Verilator (``-Wall``) and slang and passes the
 synthesis lint for latches, loops and undriven or multiply driven nets, in
-both builds. The unit's own tests (``alloc_``) and the top-level repair
-and path tests (``repair_``, ``path_``) pass with the timed fuse port. They
-run with program on grant set and no retry round, so the fuse commit, the
-retry rounds and the timing register are checked by the assertions of
-section 10 only, and the Known Issues list them. Of the other top-level
-tests only ``top_first_cycle``, ``top_fabric_reset``, ``job_reset`` and
-``fence_lrc`` were run after the port change.
+both builds. With the timed fuse port the unit's own tests (``alloc_``)
+pass in both simulators, and the top-level repair and path tests
+(``repair_``, ``path_``) pass in the team's simulator. The top-level tests
+were not run in Verilator after the change. The tests run with program on
+grant set and no retry round, so the fuse commit, the retry rounds and the
+timing register are checked by the assertions of section 10 only, and the
+Known Issues list them. Of the other top-level tests only
+``top_first_cycle``, ``top_fabric_reset``, ``job_reset`` and ``fence_lrc``
+were run after the port change.
 
-The synthesis figures below were measured before the timed fuse port, the
-fuse commit and the retry rounds were added, and have not been measured
-since. Synthesized alone for the large build at the slow ASAP7 corner with
-700 ps input and output delays, the unit met the 2.78 ns clock with 488 ps to
-spare. Its longest path runs from the distribution's unsent bitmap through
-the 128-bit find-first, the one-hot shadow select and the endpoint of the
-owner into the RSP queue. The next are the boot classification into the
-record counts and the shadow (587 ps) and the free bitmap through the
-find-first and the grant decision into the record states (749 ps). The
-unit has 34,652 cells, 20,271 of them in the record store.
+Synthesized alone for the large build by the block synthesis script of the
+flow (tools README), at the slow ASAP7 corner with
+the constraints of hw_top and 700 ps input and output delays, the unit with
+the fuse commit, the timed port and the retry rounds met the 2.78 ns clock
+with 258 ps to spare, and 135 ps by the script's estimate of the layout. It
+has 33,480 cells. Its longest path runs from the distribution's unsent
+bitmap through the 128-bit find-first into the RSP queue. The path from the
+record states into the free count, which missed the clock by 43 ps before
+the counted take of section 4, now has 1,028 ps to spare.
