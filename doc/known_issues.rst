@@ -135,6 +135,12 @@ the fuse port change                   reset to one-cycle strobes and pulses. Th
                                        a grant at step 35 (was 27) and no longer reaches a relocation
                                        within its depth of 40, so it fails. ``prove`` and ``bmc`` were
                                        not rerun, and at 28 cycles ``bmc`` no longer reaches a grant.
+Answer times are measured with        The MBIST repair gate holds every run until after the boot, and the
+staggered requests                     completion queue lets three run commands out at a time, so in
+                                       ``repair_latency_large`` the 16 caches start requesting over
+                                       3,888 cycles instead of together. The worst answer of the refused
+                                       phase was 96 cycles. A way to make all caches request at once under
+                                       the gate is not built.
 Registers and interrupts tested in     ``repair_fuse_regs`` reads and writes the allocator's fuse
 part                                   registers from both hosts, with reserved bits, writes without the
                                        lock and refused writes, and raises interrupt bit 7 on ``irq_o``,

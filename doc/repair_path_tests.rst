@@ -296,27 +296,33 @@ which the matching ``SPARE_GRANT`` or ``SPARE_REFUSE`` reaches the cache
 In ``repair_latency_large`` every cluster runs March C- on an SRAM whose
 defects force two spare rows and two spare columns, so each cache sends four
 requests, each as soon as the previous one is answered. The runs are sent
-during the boot read. Each waits in its MBIST until its cache reports repair
-ready, which comes with the chain load that every cache starts when the boot
-distribution ends, so the 16 runs start, end and request within a few cycles
-of each other. With the settings
-at zero all 64 requests are refused. After a commit
-of quota 4 the runs are repeated and all 64 are granted, with fuse
-programming running behind the answers.
+during the boot read, and each waits in its MBIST until its cache reports
+repair ready after the chain load that follows the boot. With the settings
+at zero all 64 requests are refused. After a commit of quota 4 the runs are
+repeated and all 64 are granted, with fuse programming running behind the
+answers.
+
+The caches no longer start requesting together. A run command reserves
+room for 9 answers in the 32-entry completion queue, so only three run
+commands are outstanding at a time, and the others are sent as earlier runs
+end. Before the repair gate, the runs ended during a boot read slowed by the
+fuse model and the caches held their results until the boot had ended. The
+gate now holds every run until after the boot, so the first requests of the
+16 caches were handed over within 3,888 cycles of each other, against 87
+before.
 
 The figures are printed as ``LATENCY`` lines in the test's log by
-``make test-team ONLY=repair_latency_large`` and by the Verilator runner
-(``make test-verilator-top VERILATOR_TOP=repair_latency_large``). Both
-simulators gave the figures listed below. The first requests of the 16
-caches were handed over within 87 cycles of each other, and 28 of the 64
-reports of the refused phase were dropped by the completion queue.
+``make test-team ONLY=repair_latency_large``. The refused phase gave the
+figures listed below in the team's simulator. The run then stopped at the
+runner's 900 s limit during the granted phase, on a machine at a load of
+about 50 on 8 cores, so the granted phase was not measured after this
+change, and the test was not run in Verilator.
 
 ===========================  ========  =============  ============  ========
 Phase                        Answers   Worst          Mean          Target
 ===========================  ========  =============  ============  ========
-Refused, all start at once   64        98 cycles      62.4 cycles   400
-Granted, after the commit    64        96 cycles      60.0 cycles   400
-Both                         128       98 cycles      61.2 cycles   400
+Refused, staggered starts    64        96 cycles      60.0 cycles   400
+Granted, after the commit    not run
 ===========================  ========  =============  ============  ========
 
 6. Running
