@@ -343,28 +343,47 @@ small build are the following. The large build adds ``-GMeshX=4 -GMeshY=4
 7. Results
 ==========
 
-The tests were run in the team's simulator and in Verilator through the
-test runner, each at the seed of the test list, against the design with the
-allocator, analyser and cache wired into the top level, the cache's
-``chain_loaded`` wired to ``CL_STATUS[12]`` and the scheduler's fence state
-machine in place. Both simulators ran every test for the same number of
-cycles. The results are listed below.
+The tests were last run through the test runner, each at the seed of the
+test list, on the shared harness with the fuse commit, the timed fuse port,
+soft repair and the MBIST repair gate in the design, on a machine at a load
+of 50 to 80 on 8 cores. The results are listed below with the cycles that
+the team's simulator ran. A test marked "not run" was not run in that
+simulator after these changes. The Verilator builds of the testbench did not
+finish within the runner's 900 s limit at that load.
 
-===========================  ======  ========  ==========  ==========
-Test                         Build   Cycles    Team sim    Verilator
-===========================  ======  ========  ==========  ==========
-``repair_boot_small``        small   219,557   pass        pass
-``repair_boot_large``        large   429,411   pass        pass
-``repair_latency_large``     large   121,397   pass        pass
-``repair_power_boot``        small   36,938    pass        pass
-``repair_power_request``     small   23,868    pass        pass
-``repair_unrepairable``      small   17,672    pass        pass
-``repair_refuse``            small   20,180    pass        pass
-``repair_power_shift``       small   29,207    pass        pass
-``repair_mbist_abort``       small   24,343    pass        pass
-``repair_retry_cross``       small   11,242    pass        pass
-``repair_first_shift``       small   21,195    pass        pass
-===========================  ======  ========  ==========  ==========
+==============================  ======  ========  ==========  ==========
+Test                            Build   Cycles    Team sim    Verilator
+==============================  ======  ========  ==========  ==========
+``repair_boot_small``           small   226,593   pass        not run
+``repair_boot_large``           large             not run     not run
+``repair_latency_large``        large             time-out    not run
+``repair_power_boot``           small   39,714    pass        not run
+``repair_power_request``        small             not run     not run
+``repair_unrepairable``         small   19,086    pass        not run
+``repair_refuse``               small             not run     not run
+``repair_power_shift``          small             not run     not run
+``repair_mbist_abort``          small             not run     not run
+``repair_retry_cross``          small             not run     not run
+``repair_first_shift``          small   24,003    pass        not run
+``repair_soft_rerun``           small   21,764    pass        not run
+``repair_soft_rerun_large``     large             not run     not run
+``repair_soft_refuse``          small   40,312    pass        not run
+``repair_soft_refuse_large``    large             not run     not run
+``repair_soft_full``            small   30,876    pass        not run
+``repair_soft_full_large``      large             not run     not run
+``repair_boot_mbist``           small   23,803    pass        not run
+``repair_boot_mbist_large``     large   113,019   pass        not run
+``repair_service``              small   45,410    pass        not run
+``repair_service_large``        large   204,050   pass        not run
+``repair_fuse_regs``            small   78,446    pass        not run
+``repair_fuse_regs_large``      large             not run     not run
+==============================  ======  ========  ==========  ==========
+
+Before the shared harness was merged, ``repair_power_request``,
+``repair_refuse``, ``repair_power_shift``, ``repair_mbist_abort`` and
+``repair_retry_cross`` passed in the team's simulator with the fuse commit
+and soft repair already in the design. ``repair_latency_large`` stopped at
+the runner's 900 s limit in its granted phase (section 5).
 
 In ``repair_power_request`` power fell with one request answered and the
 second outstanding. In ``repair_retry_cross`` the answer came after 48
