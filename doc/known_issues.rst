@@ -100,7 +100,7 @@ testbenches take up to two minutes     section 2.1), and about 250 s for the lar
                                        through the processes described there. Verilator copies a task
                                        into every call, so a testbench that calls the models' tasks
                                        directly from many places builds for tens of minutes.
-RAM wrapper's 128x64 macro path is    ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
+RAM wrapper's 128x64 macro path is     ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
 not simulated                          macro, whose model (dv/models) runs in every top-level test. Its
                                        128x64 mapping is used by no unit and has no model or test.
 Weights above 4 are not served in      A cluster holds at most 4 SCAN packets in flight, so a class
@@ -114,7 +114,7 @@ Idle-slot pacing with few clusters     With 4 clusters in the scheduler's own sm
                                        first packet after a slot but cannot yet send it. The top-level
                                        measurement with 8 clusters (``share_isolation``) is within 1%.
                                        A closed-loop rule was tried outside the product and is not in.
-Review tests observe from outside     ``job_slots_full`` infers the full job event queue from the answer
+Review tests observe from outside      ``job_slots_full`` infers the full job event queue from the answer
                                        reservations of chains of one cell, and reads the staging slots
                                        by polling ``PDMA_STATUS``, so a descriptor read counts as behind
                                        full staging only between two samples that both show 32 slots.
@@ -135,7 +135,7 @@ the fuse port change                   reset to one-cycle strobes and pulses. Th
                                        a grant at step 35 (was 27) and no longer reaches a relocation
                                        within its depth of 40, so it fails. ``prove`` and ``bmc`` were
                                        not rerun, and at 28 cycles ``bmc`` no longer reaches a grant.
-Answer times are measured with        The MBIST repair gate holds every run until after the boot, and the
+Answer times are measured with         The MBIST repair gate holds every run until after the boot, and the
 staggered requests                     completion queue lets three run commands out at a time, so in
                                        ``repair_latency_large`` the 16 caches start requesting over
                                        3,888 cycles instead of together. The worst answer of the refused

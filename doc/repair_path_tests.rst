@@ -168,120 +168,120 @@ A test is chosen by ``+TEST=<name>``. The tests run from the same reset
 sequence, with blank fuses, every cluster powered and the settings at zero.
 They are listed below.
 
-===========================  ======  ===========================================================
-Test                         Build   Stimulus and checks
-===========================  ======  ===========================================================
-``repair_boot_small``,       small,  Wafer-sort flow. State checked after the first boot.
-``repair_boot_large``        large   Over JTAG: settings of quota 2 and cap 1 with program on
-                                     grant and the macro's minimum times, MBIST on SRAM 1 of
-                                     cluster 1 (one word with three stuck bits and three
-                                     stuck cells of one column, so a row and a column
-                                     spare) and on the last
-                                     SRAM of the last cluster (one cell, a row spare from the
-                                     search). Three grants, programming, state check. Both
-                                     runs again over JTAG pass and make no request. Fabric
-                                     reset with the fuses kept: boot read, records in the
-                                     caches, wrappers loaded, and both runs pass with the
-                                     settings back at zero and no request.
-``repair_latency_large``     large   Answer times with every cluster requesting at once
-                                     (section 5): 64 refusals, then 64 grants after a commit
-                                     of quota 4, each under 400 cycles. Reports, records,
-                                     programming and state checked after each phase.
-``repair_power_boot``        small   Cluster 2 gets a record and is switched off, which
-                                     fences it, and the fabric is reset. The boot reaches
-                                     its cache while it is off, its chain never shifts and
-                                     its wrappers read zero. ``CL_STATUS[2]`` shows power and
-                                     chain loaded low, and the cluster is never fenced: a
-                                     ``REG_RD`` is answered ABORTED. After power-up, still
-                                     not fenced and with no release, the load puts the
-                                     repair into the wrappers, ``CL_STATUS[2]`` shows both
-                                     high, and the SRAM passes.
-``repair_power_request``     small   Cluster 1 needs four spares. Power falls 60 cycles after
-                                     its run leaves the SRAM bus, while a request is
-                                     outstanding (confirmed by the monitor), and the cluster
-                                     is fenced. A ``REG_RD`` and an ``LRC_CMD`` CLEAR are
-                                     answered FENCED. All four requests are answered while it
-                                     is off. The release is written after power good and
-                                     held until the load after power-up has put all four
-                                     into the wrapper.
-``repair_unrepairable``      small   Three rows of three stuck bits in one SRAM: report
-                                     UNREPAIRABLE, ``LRC_UNREPAIRED`` set, no request, no
-                                     record. ``LRC_CMD`` CLEAR clears the mark.
-``repair_refuse``            small   Settings at zero: the request for the last SRAM of
-                                     cluster 3 is refused with reason
-                                     CAP, report REFUSED, entry freed, SRAM marked. After a
-                                     commit of quota 1 and a CLEAR the same repair is
-                                     granted.
-``repair_power_shift``       small   The last SRAM of cluster 3 holds a repair. ``LRC_CMD``
-                                     RELOAD, and power falls after 100 shifts:
-                                     answered ABORTED, no update, wrapper cleared, cluster
-                                     fenced. A ``REG_RD`` and a second RELOAD are answered
-                                     FENCED. A release written while power is off stays
-                                     pending through the pending load that power-up starts,
-                                     which restores the repair. A RELOAD after the release
-                                     answers OK and returns the ones of the repair.
-``repair_mbist_abort``       small   Power falls 40 cycles into a March C- run, in its first
-                                     element: ``COMPL`` ABORTED, cluster fenced, one
-                                     discarded analysis in ``LRC_COUNTS``, no request. An
-                                     ``MBIST_RUN`` and a ``REG_RD`` are answered FENCED. A
-                                     release written while power is off stays pending through
-                                     the load after power-up. A whole run then repairs the
-                                     SRAM.
-``repair_retry_cross``       small   ``LRC_RETRY_TIMEOUT`` of 6 cycles, below the answer time:
-                                     every resend is answered again and dropped, resends
-                                     equal drops, one record granted, one entry kept.
-``repair_first_shift``       small   Fabric reset while a RELOAD shifts, with an APB access
-                                     in the first cycle after the reset. Every cache starts a
-                                     load within 16 cycles of ``rst_ni`` rising, each load is
-                                     exactly one chain length, and the boot restores the
-                                     repair.
-``repair_soft_rerun``,       small,  Settings of quota 2, program on grant clear, soft-repair
-``repair_soft_rerun_large``  large   enable set in cluster 1. A run of SRAM 1 with one stuck
-                                     cell and a rerun of the same SRAM are sent back to back.
-                                     The first run's repair is entered as a soft entry and
-                                     requested, and the rerun waits for the chain load and
-                                     passes. One entry, granted, no other request. The record
-                                     waits until a fuse commit programs it. Design review T3.
-``repair_soft_refuse``,      small,  Settings at zero, enable set in the last cluster. The
+============================  ======  ===========================================================
+Test                          Build   Stimulus and checks
+============================  ======  ===========================================================
+``repair_boot_small``,        small,  Wafer-sort flow. State checked after the first boot.
+``repair_boot_large``         large   Over JTAG: settings of quota 2 and cap 1 with program on
+                                      grant and the macro's minimum times, MBIST on SRAM 1 of
+                                      cluster 1 (one word with three stuck bits and three
+                                      stuck cells of one column, so a row and a column
+                                      spare) and on the last
+                                      SRAM of the last cluster (one cell, a row spare from the
+                                      search). Three grants, programming, state check. Both
+                                      runs again over JTAG pass and make no request. Fabric
+                                      reset with the fuses kept: boot read, records in the
+                                      caches, wrappers loaded, and both runs pass with the
+                                      settings back at zero and no request.
+``repair_latency_large``      large   Answer times with every cluster requesting at once
+                                      (section 5): 64 refusals, then 64 grants after a commit
+                                      of quota 4, each under 400 cycles. Reports, records,
+                                      programming and state checked after each phase.
+``repair_power_boot``         small   Cluster 2 gets a record and is switched off, which
+                                      fences it, and the fabric is reset. The boot reaches
+                                      its cache while it is off, its chain never shifts and
+                                      its wrappers read zero. ``CL_STATUS[2]`` shows power and
+                                      chain loaded low, and the cluster is never fenced: a
+                                      ``REG_RD`` is answered ABORTED. After power-up, still
+                                      not fenced and with no release, the load puts the
+                                      repair into the wrappers, ``CL_STATUS[2]`` shows both
+                                      high, and the SRAM passes.
+``repair_power_request``      small   Cluster 1 needs four spares. Power falls 60 cycles after
+                                      its run leaves the SRAM bus, while a request is
+                                      outstanding (confirmed by the monitor), and the cluster
+                                      is fenced. A ``REG_RD`` and an ``LRC_CMD`` CLEAR are
+                                      answered FENCED. All four requests are answered while it
+                                      is off. The release is written after power good and
+                                      held until the load after power-up has put all four
+                                      into the wrapper.
+``repair_unrepairable``       small   Three rows of three stuck bits in one SRAM: report
+                                      UNREPAIRABLE, ``LRC_UNREPAIRED`` set, no request, no
+                                      record. ``LRC_CMD`` CLEAR clears the mark.
+``repair_refuse``             small   Settings at zero: the request for the last SRAM of
+                                      cluster 3 is refused with reason
+                                      CAP, report REFUSED, entry freed, SRAM marked. After a
+                                      commit of quota 1 and a CLEAR the same repair is
+                                      granted.
+``repair_power_shift``        small   The last SRAM of cluster 3 holds a repair. ``LRC_CMD``
+                                      RELOAD, and power falls after 100 shifts:
+                                      answered ABORTED, no update, wrapper cleared, cluster
+                                      fenced. A ``REG_RD`` and a second RELOAD are answered
+                                      FENCED. A release written while power is off stays
+                                      pending through the pending load that power-up starts,
+                                      which restores the repair. A RELOAD after the release
+                                      answers OK and returns the ones of the repair.
+``repair_mbist_abort``        small   Power falls 40 cycles into a March C- run, in its first
+                                      element: ``COMPL`` ABORTED, cluster fenced, one
+                                      discarded analysis in ``LRC_COUNTS``, no request. An
+                                      ``MBIST_RUN`` and a ``REG_RD`` are answered FENCED. A
+                                      release written while power is off stays pending through
+                                      the load after power-up. A whole run then repairs the
+                                      SRAM.
+``repair_retry_cross``        small   ``LRC_RETRY_TIMEOUT`` of 6 cycles, below the answer time:
+                                      every resend is answered again and dropped, resends
+                                      equal drops, one record granted, one entry kept.
+``repair_first_shift``        small   Fabric reset while a RELOAD shifts, with an APB access
+                                      in the first cycle after the reset. Every cache starts a
+                                      load within 16 cycles of ``rst_ni`` rising, each load is
+                                      exactly one chain length, and the boot restores the
+                                      repair.
+``repair_soft_rerun``,        small,  Settings of quota 2, program on grant clear, soft-repair
+``repair_soft_rerun_large``   large   enable set in cluster 1. A run of SRAM 1 with one stuck
+                                      cell and a rerun of the same SRAM are sent back to back.
+                                      The first run's repair is entered as a soft entry and
+                                      requested, and the rerun waits for the chain load and
+                                      passes. One entry, granted, no other request. The record
+                                      waits until a fuse commit programs it. Design review T3.
+``repair_soft_refuse``,       small,  Settings at zero, enable set in the last cluster. The
 ``repair_soft_refuse_large`` large   soft entry for a cell of the last SRAM is refused with
-                                     CAP and stays soft refused, with report SOFT_REFUSED and
-                                     the SRAM not marked. The rerun and a later run pass.
-                                     After a fabric reset the entry is gone, the run fails
-                                     again, and with the enable clear after reset its request
-                                     is refused and the SRAM marked.
-``repair_soft_full``,        small,  28 fuse records of the last cluster, on SRAMs 2 to 8,
-``repair_soft_full_large``   large   which hold no defect, loaded at boot. With the enable
-                                     set, two rows and two cells of SRAM 1 fill the last four
-                                     entries as soft entries (refused with CEILING) and the
-                                     rerun passes. A cell of the last SRAM then finds no free
-                                     entry: NO_ENTRY, SRAM marked, no request.
-``repair_boot_mbist``,       small,  Wafer sort with program on grant: SRAM 1 of cluster 1 is
-``repair_boot_mbist_large``  large   repaired and its record programmed. The cluster is
-                                     switched off across a fabric reset and on again after
-                                     it, so its first chain load runs before its cache holds
-                                     the record. A run of the SRAM sent during the boot read
-                                     waits for the boot's load, passes and makes no request.
-                                     Design review T3.
-``repair_service``,          small,  Program on grant clear: a row of SRAM 1 in cluster 0 and
-``repair_service_large``     large   a cell of SRAM 1 in the last cluster are granted and
-                                     wait with no fuse access, and their reruns pass on the
-                                     granted entries. A fuse commit programs both (fuse
-                                     operations, ``ALLOC_FUSE_RESULT``, interrupt bit 7).
-                                     After a fabric reset the records return as fuse-loaded
-                                     entries and both SRAMs pass with no request.
-``repair_fuse_regs``,        small,  Fuse control, commit, timing and result registers read
-``repair_fuse_regs_large``   large   by both hosts at reset and after writes of all ones and
-                                     of values by each lock owner in turn. Reserved bits read
-                                     zero, writes by the host without the lock and timing
-                                     writes of a zero strobe or a short recovery change
-                                     nothing. A commit with nothing waiting raises interrupt
-                                     bit 7, seen on ``irq_o``, masked by ``IRQ_ENABLE`` and
-                                     cleared by a write of one. Over JTAG a second commit
-                                     and a timing write during a commit of three records
-                                     answer ERROR and set ``fuse_commit_refused``, which
-                                     ``ALLOC_CTRL[1]`` clears. A commit during the boot read
-                                     answers PSLVERR.
-===========================  ======  ===========================================================
+                                      CAP and stays soft refused, with report SOFT_REFUSED and
+                                      the SRAM not marked. The rerun and a later run pass.
+                                      After a fabric reset the entry is gone, the run fails
+                                      again, and with the enable clear after reset its request
+                                      is refused and the SRAM marked.
+``repair_soft_full``,         small,  28 fuse records of the last cluster, on SRAMs 2 to 8,
+``repair_soft_full_large``    large   which hold no defect, loaded at boot. With the enable
+                                      set, two rows and two cells of SRAM 1 fill the last four
+                                      entries as soft entries (refused with CEILING) and the
+                                      rerun passes. A cell of the last SRAM then finds no free
+                                      entry: NO_ENTRY, SRAM marked, no request.
+``repair_boot_mbist``,        small,  Wafer sort with program on grant: SRAM 1 of cluster 1 is
+``repair_boot_mbist_large``   large   repaired and its record programmed. The cluster is
+                                      switched off across a fabric reset and on again after
+                                      it, so its first chain load runs before its cache holds
+                                      the record. A run of the SRAM sent during the boot read
+                                      waits for the boot's load, passes and makes no request.
+                                      Design review T3.
+``repair_service``,           small,  Program on grant clear: a row of SRAM 1 in cluster 0 and
+``repair_service_large``      large   a cell of SRAM 1 in the last cluster are granted and
+                                      wait with no fuse access, and their reruns pass on the
+                                      granted entries. A fuse commit programs both (fuse
+                                      operations, ``ALLOC_FUSE_RESULT``, interrupt bit 7).
+                                      After a fabric reset the records return as fuse-loaded
+                                      entries and both SRAMs pass with no request.
+``repair_fuse_regs``,         small,  Fuse control, commit, timing and result registers read
+``repair_fuse_regs_large``    large   by both hosts at reset and after writes of all ones and
+                                      of values by each lock owner in turn. Reserved bits read
+                                      zero, writes by the host without the lock and timing
+                                      writes of a zero strobe or a short recovery change
+                                      nothing. A commit with nothing waiting raises interrupt
+                                      bit 7, seen on ``irq_o``, masked by ``IRQ_ENABLE`` and
+                                      cleared by a write of one. Over JTAG a second commit
+                                      and a timing write during a commit of three records
+                                      answer ERROR and set ``fuse_commit_refused``, which
+                                      ``ALLOC_CTRL[1]`` clears. A commit during the boot read
+                                      answers PSLVERR.
+============================  ======  ===========================================================
 
 5. Answer times
 ===============
