@@ -243,7 +243,7 @@ Test                          Build   Stimulus and checks
                                       passes. One entry, granted, no other request. The record
                                       waits until a fuse commit programs it. Design review T3.
 ``repair_soft_refuse``,       small,  Settings at zero, enable set in the last cluster. The
-``repair_soft_refuse_large`` large   soft entry for a cell of the last SRAM is refused with
+``repair_soft_refuse_large``  large   soft entry for a cell of the last SRAM is refused with
                                       CAP and stays soft refused, with report SOFT_REFUSED and
                                       the SRAM not marked. The rerun and a later run pass.
                                       After a fabric reset the entry is gone, the run fails
