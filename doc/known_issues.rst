@@ -62,6 +62,10 @@ Test                                   Reason
 =====================================  ================================================================
 test ``share_fair``                    Fails its SCAN payload check only (section 2). Every share is
                                        within 0.1% of its weight's, against 3%.
+test ``repair_soft_full_large``        Stopped at the test runner's 900 s limit in the team's simulator,
+                                       after its settings commit and with no check failed, on a machine
+                                       at a load of about 50 on 8 cores. It was not run again, and not
+                                       in Verilator, so it has not passed yet.
 =====================================  ================================================================
 
 4. Weaknesses
@@ -138,9 +142,9 @@ the fuse port change                   reset to one-cycle strobes and pulses. Th
 Answer times are measured with         The MBIST repair gate holds every run until after the boot, and the
 staggered requests                     completion queue lets three run commands out at a time, so in
                                        ``repair_latency_large`` the 16 caches start requesting over
-                                       3,888 cycles instead of together. The worst answer of the refused
-                                       phase was 96 cycles. A way to make all caches request at once under
-                                       the gate is not built.
+                                       3,888 cycles instead of together. The worst answer of both phases
+                                       was 96 cycles. A way to make all caches request at once under the
+                                       gate is not built.
 Registers and interrupts tested in     ``repair_fuse_regs`` reads and writes the allocator's fuse
 part                                   registers from both hosts, with reserved bits, writes without the
                                        lock and refused writes, and raises interrupt bit 7 on ``irq_o``,

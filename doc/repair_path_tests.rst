@@ -183,7 +183,7 @@ Test                          Build   Stimulus and checks
                                       reset with the fuses kept: boot read, records in the
                                       caches, wrappers loaded, and both runs pass with the
                                       settings back at zero and no request.
-``repair_latency_large``      large   Answer times with every cluster requesting at once
+``repair_latency_large``      large   Answer times with every cluster requesting
                                       (section 5): 64 refusals, then 64 grants after a commit
                                       of quota 4, each under 400 cycles. Reports, records,
                                       programming and state checked after each phase.
@@ -312,17 +312,18 @@ gate now holds every run until after the boot, so the first requests of the
 before.
 
 The figures are printed as ``LATENCY`` lines in the test's log by
-``make test-team ONLY=repair_latency_large``. The refused phase gave the
-figures listed below in the team's simulator. The run then stopped at the
-runner's 900 s limit during the granted phase, on a machine at a load of
-about 50 on 8 cores, so the granted phase was not measured after this
-change, and the test was not run in Verilator.
+``make test-team ONLY=repair_latency_large``. The team's simulator gave the
+figures listed below, in a run with the runner's time limit raised to
+3,600 s, because an earlier run stopped at the 900 s default on a machine at
+a load of about 50 on 8 cores. The test was not run in Verilator after this
+change.
 
 ===========================  ========  =============  ============  ========
 Phase                        Answers   Worst          Mean          Target
 ===========================  ========  =============  ============  ========
 Refused, staggered starts    64        96 cycles      60.0 cycles   400
-Granted, after the commit    not run
+Granted, after the commit    64        96 cycles      60.0 cycles   400
+Both                         128       96 cycles      60.0 cycles   400
 ===========================  ========  =============  ============  ========
 
 6. Running
@@ -356,11 +357,11 @@ Test                            Build   Cycles    Team sim    Verilator
 ==============================  ======  ========  ==========  ==========
 ``repair_boot_small``           small   226,593   pass        not run
 ``repair_boot_large``           large             not run     not run
-``repair_latency_large``        large             time-out    not run
+``repair_latency_large``        large   140,159   pass        not run
 ``repair_power_boot``           small   39,714    pass        not run
 ``repair_power_request``        small             not run     not run
 ``repair_unrepairable``         small   19,086    pass        not run
-``repair_refuse``               small             not run     not run
+``repair_refuse``               small   21,760    pass        not run
 ``repair_power_shift``          small             not run     not run
 ``repair_mbist_abort``          small             not run     not run
 ``repair_retry_cross``          small             not run     not run
@@ -370,7 +371,7 @@ Test                            Build   Cycles    Team sim    Verilator
 ``repair_soft_refuse``          small   40,312    pass        not run
 ``repair_soft_refuse_large``    large             not run     not run
 ``repair_soft_full``            small   30,876    pass        not run
-``repair_soft_full_large``      large             not run     not run
+``repair_soft_full_large``      large             time-out    not run
 ``repair_boot_mbist``           small   23,803    pass        not run
 ``repair_boot_mbist_large``     large   113,019   pass        not run
 ``repair_service``              small   45,410    pass        not run
@@ -380,10 +381,12 @@ Test                            Build   Cycles    Team sim    Verilator
 ==============================  ======  ========  ==========  ==========
 
 Before the shared harness was merged, ``repair_power_request``,
-``repair_refuse``, ``repair_power_shift``, ``repair_mbist_abort`` and
-``repair_retry_cross`` passed in the team's simulator with the fuse commit
-and soft repair already in the design. ``repair_latency_large`` stopped at
-the runner's 900 s limit in its granted phase (section 5).
+``repair_power_shift``, ``repair_mbist_abort`` and ``repair_retry_cross``
+passed in the team's simulator with the fuse commit and soft repair already
+in the design. ``repair_latency_large`` passed with the runner's time limit
+raised to 3,600 s (section 5). ``repair_soft_full_large`` stopped at the
+900 s limit after the settings commit, with no check failed, and was not run
+again.
 
 In ``repair_power_request`` power fell with one request answered and the
 second outstanding. In ``repair_retry_cross`` the answer came after 48
