@@ -77,6 +77,10 @@ test ``repair_latency_large``          Fails its set-up check only. It lets the 
                                        the interface specification (section 8.4) requires. Its 128
                                        requests were answered within 96 cycles (mean 60.0) against 400.
                                        The test must send the runs during the boot read instead.
+test ``repair_soft_full_large``        Stopped at the test runner's 900 s limit in the team's simulator,
+                                       after its settings commit and with no check failed, on a machine
+                                       at a load of about 50 on 8 cores. It was not run again, and not
+                                       in Verilator, so it has not passed yet.
 =====================================  ================================================================
 
 4. Weaknesses
@@ -125,6 +129,20 @@ testbenches take up to two minutes     (Verification Plan, section 2.1). With th
                                        Verilator copies a task into every call, so a testbench that
                                        calls the models' tasks directly from many places builds for
                                        tens of minutes.
+Router stream rate below the credit    With packets of 9 flits, one source VC streams at 0.453 flits a
+loop's figures                         cycle and two at 0.79 to 0.82 (``rtr_measure_4x4``), below the
+                                       0.67 and 1.0 that the 6-cycle credit loop allows. Each packet
+                                       pays its head's 8-cycle loop and, on one VC, 6 cycles from its
+                                       tail's grant to the next head's grant. Two VCs end their
+                                       packets together and turn around at once. The router document
+                                       (section 6.2) gives the cycles.
+Verilator builds of the top-level      Each build takes 46 s to 131 s alone (Verification Plan,
+testbenches take up to two minutes     section 2.1), and about 250 s for the large build of
+                                       ``tb_repair``. The builds stay this short only while a
+                                       testbench calls its host models and its multi-access steps
+                                       through the processes described there. Verilator copies a task
+                                       into every call, so a testbench that calls the models' tasks
+                                       directly from many places builds for tens of minutes.
 RAM wrapper's 128x64 macro path is     ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
 not simulated                          macro, whose model (dv/models) runs in every top-level test. Its
                                        128x64 mapping is used by no unit and has no model or test.
@@ -166,6 +184,12 @@ the fuse port change                   reset to one-cycle strobes and pulses. Th
                                        a grant at step 35 (was 27) and no longer reaches a relocation
                                        within its depth of 40, so it fails. ``prove`` and ``bmc`` were
                                        not rerun, and at 28 cycles ``bmc`` no longer reaches a grant.
+Answer times are measured with         The MBIST repair gate holds every run until after the boot, and the
+staggered requests                     completion queue lets three run commands out at a time, so in
+                                       ``repair_latency_large`` the 16 caches start requesting over
+                                       3,888 cycles instead of together. The worst answer of both phases
+                                       was 96 cycles. A way to make all caches request at once under the
+                                       gate is not built.
 Registers and interrupts tested in     ``repair_fuse_regs`` reads and writes the allocator's fuse
 part                                   registers from both hosts, with reserved bits, writes without the
                                        lock and refused writes, and raises interrupt bit 7 on ``irq_o``,

@@ -168,120 +168,120 @@ A test is chosen by ``+TEST=<name>``. The tests run from the same reset
 sequence, with blank fuses, every cluster powered and the settings at zero.
 They are listed below.
 
-===========================  ======  ===========================================================
-Test                         Build   Stimulus and checks
-===========================  ======  ===========================================================
-``repair_boot_small``,       small,  Wafer-sort flow. State checked after the first boot.
-``repair_boot_large``        large   Over JTAG: settings of quota 2 and cap 1 with program on
-                                     grant and the macro's minimum times, MBIST on SRAM 1 of
-                                     cluster 1 (one word with three stuck bits and three
-                                     stuck cells of one column, so a row and a column
-                                     spare) and on the last
-                                     SRAM of the last cluster (one cell, a row spare from the
-                                     search). Three grants, programming, state check. Both
-                                     runs again over JTAG pass and make no request. Fabric
-                                     reset with the fuses kept: boot read, records in the
-                                     caches, wrappers loaded, and both runs pass with the
-                                     settings back at zero and no request.
-``repair_latency_large``     large   Answer times with every cluster requesting at once
-                                     (section 5): 64 refusals, then 64 grants after a commit
-                                     of quota 4, each under 400 cycles. Reports, records,
-                                     programming and state checked after each phase.
-``repair_power_boot``        small   Cluster 2 gets a record and is switched off, which
-                                     fences it, and the fabric is reset. The boot reaches
-                                     its cache while it is off, its chain never shifts and
-                                     its wrappers read zero. ``CL_STATUS[2]`` shows power and
-                                     chain loaded low, and the cluster is never fenced: a
-                                     ``REG_RD`` is answered ABORTED. After power-up, still
-                                     not fenced and with no release, the load puts the
-                                     repair into the wrappers, ``CL_STATUS[2]`` shows both
-                                     high, and the SRAM passes.
-``repair_power_request``     small   Cluster 1 needs four spares. Power falls 60 cycles after
-                                     its run leaves the SRAM bus, while a request is
-                                     outstanding (confirmed by the monitor), and the cluster
-                                     is fenced. A ``REG_RD`` and an ``LRC_CMD`` CLEAR are
-                                     answered FENCED. All four requests are answered while it
-                                     is off. The release is written after power good and
-                                     held until the load after power-up has put all four
-                                     into the wrapper.
-``repair_unrepairable``      small   Three rows of three stuck bits in one SRAM: report
-                                     UNREPAIRABLE, ``LRC_UNREPAIRED`` set, no request, no
-                                     record. ``LRC_CMD`` CLEAR clears the mark.
-``repair_refuse``            small   Settings at zero: the request for the last SRAM of
-                                     cluster 3 is refused with reason
-                                     CAP, report REFUSED, entry freed, SRAM marked. After a
-                                     commit of quota 1 and a CLEAR the same repair is
-                                     granted.
-``repair_power_shift``       small   The last SRAM of cluster 3 holds a repair. ``LRC_CMD``
-                                     RELOAD, and power falls after 100 shifts:
-                                     answered ABORTED, no update, wrapper cleared, cluster
-                                     fenced. A ``REG_RD`` and a second RELOAD are answered
-                                     FENCED. A release written while power is off stays
-                                     pending through the pending load that power-up starts,
-                                     which restores the repair. A RELOAD after the release
-                                     answers OK and returns the ones of the repair.
-``repair_mbist_abort``       small   Power falls 40 cycles into a March C- run, in its first
-                                     element: ``COMPL`` ABORTED, cluster fenced, one
-                                     discarded analysis in ``LRC_COUNTS``, no request. An
-                                     ``MBIST_RUN`` and a ``REG_RD`` are answered FENCED. A
-                                     release written while power is off stays pending through
-                                     the load after power-up. A whole run then repairs the
-                                     SRAM.
-``repair_retry_cross``       small   ``LRC_RETRY_TIMEOUT`` of 6 cycles, below the answer time:
-                                     every resend is answered again and dropped, resends
-                                     equal drops, one record granted, one entry kept.
-``repair_first_shift``       small   Fabric reset while a RELOAD shifts, with an APB access
-                                     in the first cycle after the reset. Every cache starts a
-                                     load within 16 cycles of ``rst_ni`` rising, each load is
-                                     exactly one chain length, and the boot restores the
-                                     repair.
-``repair_soft_rerun``,       small,  Settings of quota 2, program on grant clear, soft-repair
-``repair_soft_rerun_large``  large   enable set in cluster 1. A run of SRAM 1 with one stuck
-                                     cell and a rerun of the same SRAM are sent back to back.
-                                     The first run's repair is entered as a soft entry and
-                                     requested, and the rerun waits for the chain load and
-                                     passes. One entry, granted, no other request. The record
-                                     waits until a fuse commit programs it. Design review T3.
-``repair_soft_refuse``,      small,  Settings at zero, enable set in the last cluster. The
-``repair_soft_refuse_large`` large   soft entry for a cell of the last SRAM is refused with
-                                     CAP and stays soft refused, with report SOFT_REFUSED and
-                                     the SRAM not marked. The rerun and a later run pass.
-                                     After a fabric reset the entry is gone, the run fails
-                                     again, and with the enable clear after reset its request
-                                     is refused and the SRAM marked.
-``repair_soft_full``,        small,  28 fuse records of the last cluster, on SRAMs 2 to 8,
-``repair_soft_full_large``   large   which hold no defect, loaded at boot. With the enable
-                                     set, two rows and two cells of SRAM 1 fill the last four
-                                     entries as soft entries (refused with CEILING) and the
-                                     rerun passes. A cell of the last SRAM then finds no free
-                                     entry: NO_ENTRY, SRAM marked, no request.
-``repair_boot_mbist``,       small,  Wafer sort with program on grant: SRAM 1 of cluster 1 is
-``repair_boot_mbist_large``  large   repaired and its record programmed. The cluster is
-                                     switched off across a fabric reset and on again after
-                                     it, so its first chain load runs before its cache holds
-                                     the record. A run of the SRAM sent during the boot read
-                                     waits for the boot's load, passes and makes no request.
-                                     Design review T3.
-``repair_service``,          small,  Program on grant clear: a row of SRAM 1 in cluster 0 and
-``repair_service_large``     large   a cell of SRAM 1 in the last cluster are granted and
-                                     wait with no fuse access, and their reruns pass on the
-                                     granted entries. A fuse commit programs both (fuse
-                                     operations, ``ALLOC_FUSE_RESULT``, interrupt bit 7).
-                                     After a fabric reset the records return as fuse-loaded
-                                     entries and both SRAMs pass with no request.
-``repair_fuse_regs``,        small,  Fuse control, commit, timing and result registers read
-``repair_fuse_regs_large``   large   by both hosts at reset and after writes of all ones and
-                                     of values by each lock owner in turn. Reserved bits read
-                                     zero, writes by the host without the lock and timing
-                                     writes of a zero strobe or a short recovery change
-                                     nothing. A commit with nothing waiting raises interrupt
-                                     bit 7, seen on ``irq_o``, masked by ``IRQ_ENABLE`` and
-                                     cleared by a write of one. Over JTAG a second commit
-                                     and a timing write during a commit of three records
-                                     answer ERROR and set ``fuse_commit_refused``, which
-                                     ``ALLOC_CTRL[1]`` clears. A commit during the boot read
-                                     answers PSLVERR.
-===========================  ======  ===========================================================
+============================  ======  ===========================================================
+Test                          Build   Stimulus and checks
+============================  ======  ===========================================================
+``repair_boot_small``,        small,  Wafer-sort flow. State checked after the first boot.
+``repair_boot_large``         large   Over JTAG: settings of quota 2 and cap 1 with program on
+                                      grant and the macro's minimum times, MBIST on SRAM 1 of
+                                      cluster 1 (one word with three stuck bits and three
+                                      stuck cells of one column, so a row and a column
+                                      spare) and on the last
+                                      SRAM of the last cluster (one cell, a row spare from the
+                                      search). Three grants, programming, state check. Both
+                                      runs again over JTAG pass and make no request. Fabric
+                                      reset with the fuses kept: boot read, records in the
+                                      caches, wrappers loaded, and both runs pass with the
+                                      settings back at zero and no request.
+``repair_latency_large``      large   Answer times with every cluster requesting
+                                      (section 5): 64 refusals, then 64 grants after a commit
+                                      of quota 4, each under 400 cycles. Reports, records,
+                                      programming and state checked after each phase.
+``repair_power_boot``         small   Cluster 2 gets a record and is switched off, which
+                                      fences it, and the fabric is reset. The boot reaches
+                                      its cache while it is off, its chain never shifts and
+                                      its wrappers read zero. ``CL_STATUS[2]`` shows power and
+                                      chain loaded low, and the cluster is never fenced: a
+                                      ``REG_RD`` is answered ABORTED. After power-up, still
+                                      not fenced and with no release, the load puts the
+                                      repair into the wrappers, ``CL_STATUS[2]`` shows both
+                                      high, and the SRAM passes.
+``repair_power_request``      small   Cluster 1 needs four spares. Power falls 60 cycles after
+                                      its run leaves the SRAM bus, while a request is
+                                      outstanding (confirmed by the monitor), and the cluster
+                                      is fenced. A ``REG_RD`` and an ``LRC_CMD`` CLEAR are
+                                      answered FENCED. All four requests are answered while it
+                                      is off. The release is written after power good and
+                                      held until the load after power-up has put all four
+                                      into the wrapper.
+``repair_unrepairable``       small   Three rows of three stuck bits in one SRAM: report
+                                      UNREPAIRABLE, ``LRC_UNREPAIRED`` set, no request, no
+                                      record. ``LRC_CMD`` CLEAR clears the mark.
+``repair_refuse``             small   Settings at zero: the request for the last SRAM of
+                                      cluster 3 is refused with reason
+                                      CAP, report REFUSED, entry freed, SRAM marked. After a
+                                      commit of quota 1 and a CLEAR the same repair is
+                                      granted.
+``repair_power_shift``        small   The last SRAM of cluster 3 holds a repair. ``LRC_CMD``
+                                      RELOAD, and power falls after 100 shifts:
+                                      answered ABORTED, no update, wrapper cleared, cluster
+                                      fenced. A ``REG_RD`` and a second RELOAD are answered
+                                      FENCED. A release written while power is off stays
+                                      pending through the pending load that power-up starts,
+                                      which restores the repair. A RELOAD after the release
+                                      answers OK and returns the ones of the repair.
+``repair_mbist_abort``        small   Power falls 40 cycles into a March C- run, in its first
+                                      element: ``COMPL`` ABORTED, cluster fenced, one
+                                      discarded analysis in ``LRC_COUNTS``, no request. An
+                                      ``MBIST_RUN`` and a ``REG_RD`` are answered FENCED. A
+                                      release written while power is off stays pending through
+                                      the load after power-up. A whole run then repairs the
+                                      SRAM.
+``repair_retry_cross``        small   ``LRC_RETRY_TIMEOUT`` of 6 cycles, below the answer time:
+                                      every resend is answered again and dropped, resends
+                                      equal drops, one record granted, one entry kept.
+``repair_first_shift``        small   Fabric reset while a RELOAD shifts, with an APB access
+                                      in the first cycle after the reset. Every cache starts a
+                                      load within 16 cycles of ``rst_ni`` rising, each load is
+                                      exactly one chain length, and the boot restores the
+                                      repair.
+``repair_soft_rerun``,        small,  Settings of quota 2, program on grant clear, soft-repair
+``repair_soft_rerun_large``   large   enable set in cluster 1. A run of SRAM 1 with one stuck
+                                      cell and a rerun of the same SRAM are sent back to back.
+                                      The first run's repair is entered as a soft entry and
+                                      requested, and the rerun waits for the chain load and
+                                      passes. One entry, granted, no other request. The record
+                                      waits until a fuse commit programs it. Design review T3.
+``repair_soft_refuse``,       small,  Settings at zero, enable set in the last cluster. The
+``repair_soft_refuse_large``  large   soft entry for a cell of the last SRAM is refused with
+                                      CAP and stays soft refused, with report SOFT_REFUSED and
+                                      the SRAM not marked. The rerun and a later run pass.
+                                      After a fabric reset the entry is gone, the run fails
+                                      again, and with the enable clear after reset its request
+                                      is refused and the SRAM marked.
+``repair_soft_full``,         small,  28 fuse records of the last cluster, on SRAMs 2 to 8,
+``repair_soft_full_large``    large   which hold no defect, loaded at boot. With the enable
+                                      set, two rows and two cells of SRAM 1 fill the last four
+                                      entries as soft entries (refused with CEILING) and the
+                                      rerun passes. A cell of the last SRAM then finds no free
+                                      entry: NO_ENTRY, SRAM marked, no request.
+``repair_boot_mbist``,        small,  Wafer sort with program on grant: SRAM 1 of cluster 1 is
+``repair_boot_mbist_large``   large   repaired and its record programmed. The cluster is
+                                      switched off across a fabric reset and on again after
+                                      it, so its first chain load runs before its cache holds
+                                      the record. A run of the SRAM sent during the boot read
+                                      waits for the boot's load, passes and makes no request.
+                                      Design review T3.
+``repair_service``,           small,  Program on grant clear: a row of SRAM 1 in cluster 0 and
+``repair_service_large``      large   a cell of SRAM 1 in the last cluster are granted and
+                                      wait with no fuse access, and their reruns pass on the
+                                      granted entries. A fuse commit programs both (fuse
+                                      operations, ``ALLOC_FUSE_RESULT``, interrupt bit 7).
+                                      After a fabric reset the records return as fuse-loaded
+                                      entries and both SRAMs pass with no request.
+``repair_fuse_regs``,         small,  Fuse control, commit, timing and result registers read
+``repair_fuse_regs_large``    large   by both hosts at reset and after writes of all ones and
+                                      of values by each lock owner in turn. Reserved bits read
+                                      zero, writes by the host without the lock and timing
+                                      writes of a zero strobe or a short recovery change
+                                      nothing. A commit with nothing waiting raises interrupt
+                                      bit 7, seen on ``irq_o``, masked by ``IRQ_ENABLE`` and
+                                      cleared by a write of one. Over JTAG a second commit
+                                      and a timing write during a commit of three records
+                                      answer ERROR and set ``fuse_commit_refused``, which
+                                      ``ALLOC_CTRL[1]`` clears. A commit during the boot read
+                                      answers PSLVERR.
+============================  ======  ===========================================================
 
 5. Answer times
 ===============
@@ -296,27 +296,34 @@ which the matching ``SPARE_GRANT`` or ``SPARE_REFUSE`` reaches the cache
 In ``repair_latency_large`` every cluster runs March C- on an SRAM whose
 defects force two spare rows and two spare columns, so each cache sends four
 requests, each as soon as the previous one is answered. The runs are sent
-during the boot read. Each waits in its MBIST until its cache reports repair
-ready, which comes with the chain load that every cache starts when the boot
-distribution ends, so the 16 runs start, end and request within a few cycles
-of each other. With the settings
-at zero all 64 requests are refused. After a commit
-of quota 4 the runs are repeated and all 64 are granted, with fuse
-programming running behind the answers.
+during the boot read, and each waits in its MBIST until its cache reports
+repair ready after the chain load that follows the boot. With the settings
+at zero all 64 requests are refused. After a commit of quota 4 the runs are
+repeated and all 64 are granted, with fuse programming running behind the
+answers.
+
+The caches no longer start requesting together. A run command reserves
+room for 9 answers in the 32-entry completion queue, so only three run
+commands are outstanding at a time, and the others are sent as earlier runs
+end. Before the repair gate, the runs ended during a boot read slowed by the
+fuse model and the caches held their results until the boot had ended. The
+gate now holds every run until after the boot, so the first requests of the
+16 caches were handed over within 3,888 cycles of each other, against 87
+before.
 
 The figures are printed as ``LATENCY`` lines in the test's log by
-``make test-team ONLY=repair_latency_large`` and by the Verilator runner
-(``make test-verilator-top VERILATOR_TOP=repair_latency_large``). Both
-simulators gave the figures listed below. The first requests of the 16
-caches were handed over within 87 cycles of each other, and 28 of the 64
-reports of the refused phase were dropped by the completion queue.
+``make test-team ONLY=repair_latency_large``. The team's simulator gave the
+figures listed below, in a run with the runner's time limit raised to
+3,600 s, because an earlier run stopped at the 900 s default on a machine at
+a load of about 50 on 8 cores. The test was not run in Verilator after this
+change.
 
 ===========================  ========  =============  ============  ========
 Phase                        Answers   Worst          Mean          Target
 ===========================  ========  =============  ============  ========
-Refused, all start at once   64        98 cycles      62.4 cycles   400
+Refused, staggered starts    64        96 cycles      60.0 cycles   400
 Granted, after the commit    64        96 cycles      60.0 cycles   400
-Both                         128       98 cycles      61.2 cycles   400
+Both                         128       96 cycles      60.0 cycles   400
 ===========================  ========  =============  ============  ========
 
 6. Running
@@ -337,28 +344,49 @@ small build are the following. The large build adds ``-GMeshX=4 -GMeshY=4
 7. Results
 ==========
 
-The tests were run in the team's simulator and in Verilator through the
-test runner, each at the seed of the test list, against the design with the
-allocator, analyser and cache wired into the top level, the cache's
-``chain_loaded`` wired to ``CL_STATUS[12]`` and the scheduler's fence state
-machine in place. Both simulators ran every test for the same number of
-cycles. The results are listed below.
+The tests were last run through the test runner, each at the seed of the
+test list, on the shared harness with the fuse commit, the timed fuse port,
+soft repair and the MBIST repair gate in the design, on a machine at a load
+of 50 to 80 on 8 cores. The results are listed below with the cycles that
+the team's simulator ran. A test marked "not run" was not run in that
+simulator after these changes. The Verilator builds of the testbench did not
+finish within the runner's 900 s limit at that load.
 
-===========================  ======  ========  ==========  ==========
-Test                         Build   Cycles    Team sim    Verilator
-===========================  ======  ========  ==========  ==========
-``repair_boot_small``        small   219,557   pass        pass
-``repair_boot_large``        large   429,411   pass        pass
-``repair_latency_large``     large   121,397   pass        pass
-``repair_power_boot``        small   36,938    pass        pass
-``repair_power_request``     small   23,868    pass        pass
-``repair_unrepairable``      small   17,672    pass        pass
-``repair_refuse``            small   20,180    pass        pass
-``repair_power_shift``       small   29,207    pass        pass
-``repair_mbist_abort``       small   24,343    pass        pass
-``repair_retry_cross``       small   11,242    pass        pass
-``repair_first_shift``       small   21,195    pass        pass
-===========================  ======  ========  ==========  ==========
+==============================  ======  ========  ==========  ==========
+Test                            Build   Cycles    Team sim    Verilator
+==============================  ======  ========  ==========  ==========
+``repair_boot_small``           small   226,593   pass        not run
+``repair_boot_large``           large             not run     not run
+``repair_latency_large``        large   140,159   pass        not run
+``repair_power_boot``           small   39,714    pass        not run
+``repair_power_request``        small             not run     not run
+``repair_unrepairable``         small   19,086    pass        not run
+``repair_refuse``               small   21,760    pass        not run
+``repair_power_shift``          small             not run     not run
+``repair_mbist_abort``          small             not run     not run
+``repair_retry_cross``          small             not run     not run
+``repair_first_shift``          small   24,003    pass        not run
+``repair_soft_rerun``           small   21,764    pass        not run
+``repair_soft_rerun_large``     large             not run     not run
+``repair_soft_refuse``          small   40,312    pass        not run
+``repair_soft_refuse_large``    large             not run     not run
+``repair_soft_full``            small   30,876    pass        not run
+``repair_soft_full_large``      large             time-out    not run
+``repair_boot_mbist``           small   23,803    pass        not run
+``repair_boot_mbist_large``     large   113,019   pass        not run
+``repair_service``              small   45,410    pass        not run
+``repair_service_large``        large   204,050   pass        not run
+``repair_fuse_regs``            small   78,446    pass        not run
+``repair_fuse_regs_large``      large             not run     not run
+==============================  ======  ========  ==========  ==========
+
+Before the shared harness was merged, ``repair_power_request``,
+``repair_power_shift``, ``repair_mbist_abort`` and ``repair_retry_cross``
+passed in the team's simulator with the fuse commit and soft repair already
+in the design. ``repair_latency_large`` passed with the runner's time limit
+raised to 3,600 s (section 5). ``repair_soft_full_large`` stopped at the
+900 s limit after the settings commit, with no check failed, and was not run
+again.
 
 In ``repair_power_request`` power fell with one request answered and the
 second outstanding. In ``repair_retry_cross`` the answer came after 48
