@@ -493,7 +493,7 @@ properties and the invariants are checked in every ``rtr_`` test.
 
 The commands below are run from the repository root (``make formal`` runs
 every task of the three files). Their results were measured with these
-commands.
+commands on the RTL with the lookahead pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -506,45 +506,55 @@ commands.
    * - ``sby -f formal/rtr/rtr_single.sby``, task ``prove``
      - 2 VCs, 4-flit buffers
      - k-induction
-     - Proved, 61 s
+     - Proved, 246 s
    * - same, task ``prove_small``
      - 2 VCs, 2-flit buffers
      - k-induction
-     - Proved, 14 s
+     - Proved, 186 s
    * - same, task ``prove_full``
      - 8 VCs, 4-flit buffers
      - k-induction
-     - Proved, 143 s
+     - Undecided: induction stopped at the 3,000 s limit
    * - same, task ``cover``
      - 2 VCs, 4-flit buffers
      - cover
-     - Reuse reached at step 14, both VCs open at step 13, 15 s
+     - Head bypassed beside a buffered flit at step 5, both VCs open at step 10, reuse at step 11, 233 s
    * - ``sby -f formal/rtr/rtr_pair.sby``, task ``prove``
      - 2 VCs, 4-flit buffers
      - k-induction
-     - Proved, 33 s
+     - Proved, 1,034 s
    * - same, task ``cover``
      - 2 VCs, 4-flit buffers
      - cover
-     - Second packet on a link VC at step 18, 76 s
+     - Tail bypassed at router B at step 7, second packet on a link VC at step 11, 1,117 s
    * - ``sby -f formal/rtr/rtr_ni.sby``, task ``prove``
      - 8 VCs, 4-flit buffers
      - k-induction
-     - Proved, 155 s
+     - Undecided: base case of 4 steps passed, induction stopped at the 3,000 s limit
+   * - same, task ``bmc``
+     - 8 VCs, 4-flit buffers
+     - bounded, 12 steps
+     - Not finished
    * - same, task ``cover``
      - 8 VCs, 4-flit buffers
      - cover
-     - NI sends a tail at step 7 and receives one at step 9, 97 s
+     - Not finished
 
-The induction runs over 4 steps in every proof task, and 3 steps were found
-to be enough for the single-router, pair and NI proofs. The eight tasks took
-595 s in all, run one after another on a shared machine whose load varies
-the times (the first task ran beside a simulation). Faults planted in a
-copy of the RTL were rejected: a router that frees a downstream VC before its
-credits are back fails at step 8 of a bounded run of the pair harness, on
-the router invariant of section 10.2, and an NI that starts a packet without
-all credits back fails at step 6 of a bounded run of the NI harness, on the
-link invariant.
+The induction runs over 4 steps in every proof task. The single-router proof at
+2 VCs (both buffer depths) and the router-to-router proof close, with the bypass
+path in. The NI proof and the single-router proof at 8 VCs did not finish:
+their solvers were still in the last induction step when the runs were
+stopped, on a machine whose load average stayed above 40 on 8 cores. Their
+results are undecided, which is not a pass, and the known issues list them.
+The NI harness has a bounded task (``bmc``, depth 12) that checks the link
+properties and every invariant for 12 cycles from reset, because its
+induction does not close in the time available. The times above are wall
+clock times on that loaded machine.
+
+A fault planted in a copy of the RTL was rejected: an input that returns no
+credit for a bypassed flit fails ``InCreditsConserved_A`` in the router and
+``CreditConserved_A`` of the link checker in ``rtr_random_2x2`` (team
+simulator).
 
 The harnesses drive at most two inputs of a router, and the pair proof uses
 one virtual network, so contention between more than two inputs is left to

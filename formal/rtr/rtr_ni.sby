@@ -1,11 +1,14 @@
 # A router and a cluster NI on its local port: credits and no interleaving
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
 prove: depth 4
+bmc: mode bmc
+bmc: depth 12
 cover: mode cover
 cover: depth 30
 

@@ -96,7 +96,8 @@ Each figure names the make target that measured it.
 | Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
 | hw_rtr at 360 MHz, ASAP7 slow corner | 370 ps slack, 53,375 cells | slack >= 0 | `make synth-rtr` |
 | Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 22 ps worst slack (hw_sched), 1,552,114 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
-| Credit conservation and no interleaving, one router, router-to-router and NI-to-router links | proved (k-induction) | proved | `make formal` |
+| Credit conservation and no interleaving with the lookahead bypass, one router (2 VCs) and router-to-router link | proved (k-induction) | proved | `make formal` |
+| Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s | proved | `make formal` |
 | Allocator ownership, quota and answer properties | one owner a record and no refusal inside a quota proved; one answer per request checked to 28 cycles only | proved | `make formal` |
 | Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
 | Weighted shares of 8 clusters at weights 1 to 4 over 200,000 cycles, large build | worst error 0.1% | within 3% | `make test` (share_fair) |
