@@ -127,6 +127,10 @@ TCK at 50 MHz). doc/synthesis.rst gives the constraints and paths.
 | hw_hub, hw_tile glue and hw_top | 33 | 9,982 | 1,228 ps | 7,900 ps |
 | Total | | 1,552,114 | 22 ps | 2,579 ps |
 
+This table was measured before the router's lookahead pipeline and has not
+been measured again with it. `make synth-rtr` gives the router alone with the
+lookahead pipeline (figures above).
+
 
 ## Running
 
