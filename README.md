@@ -97,7 +97,8 @@ Each figure names the make target that measured it.
 | Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
 | hw_rtr at 360 MHz, ASAP7 slow corner | 370 ps slack, 53,375 cells | slack >= 0 | `make synth-rtr` |
 | Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 22 ps worst slack (hw_sched), 1,552,114 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
-| Credit conservation and no interleaving, one router, router-to-router and NI-to-router links | proved (k-induction) | proved | `make formal` |
+| Credit conservation and no interleaving with the lookahead bypass, one router (2 VCs) and router-to-router link | proved (k-induction) | proved | `make formal` |
+| Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s | proved | `make formal` |
 | Allocator ownership, quota and answer properties | one owner a record and no refusal inside a quota proved; one answer per request checked to 28 cycles only | proved | `make formal` |
 | Scheduler (2 clusters): admitted cost within the power budget | proved (k-induction) | proved | `make formal` |
 | Scheduler (2 clusters): a unit without progress for more than `PROGRESS_TIMEOUT` cycles leaves its cluster ACTIVE, FENCED the cycle after the drain | proved (k-induction) | proved | `make formal` |
@@ -132,6 +133,10 @@ TCK at 50 MHz). doc/synthesis.rst gives the constraints and paths.
 | hw_lrc | 16 | 107,872 | 960 ps | - |
 | hw_hub, hw_tile glue and hw_top | 33 | 9,982 | 1,228 ps | 7,900 ps |
 | Total | | 1,552,114 | 22 ps | 2,579 ps |
+
+This table was measured before the router's lookahead pipeline and has not
+been measured again with it. `make synth-rtr` gives the router alone with the
+lookahead pipeline (figures above).
 
 
 ## Running
