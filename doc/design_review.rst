@@ -162,8 +162,8 @@ L1   A buffered flit that lost the output arbiter was    major     A buffered re
      offered again only one cycle later, so it                     request register for the next cycle, so a waiting   ``rtr_la_conflict_4x4`` (before the fix a
      requested every other cycle. Two inputs that                  flit requests every cycle.                          3-flit packet's tail waited for 14 grants),
      request every cycle took its output in turn, and                                                                  ``rtr_head_streams_2x2``,
-     the rotation never reached it while they                                                                          ``rtr_head_streams_4x4``
-     streamed.
+     the rotation never reached it while they                                                                          ``rtr_head_streams_4x4``, ``rtr_fan_in_2x2``,
+     streamed.                                                                                                         ``rtr_fan_in_4x4`` (four inputs at one output)
 L2   The reset list named neither the inputs' request    minor     The request registers, the valid and select of the  ``rtr_reset_2x2``, ``rtr_reset_4x4``,
      registers nor the valid of the switch stage. Kept             switch stage and the ports kept per downstream VC   ``rtr_random_init_2x2``,
      as data, a flit granted before reset would leave              are reset. Only flit contents are data.             ``rtr_random_init_4x4``
@@ -174,8 +174,8 @@ T1   A flit whose lookahead lost sat in buffer write     critical  A VC counts a
                                                                                                                        behind them), the no-interleaving checker on
                                                                                                                        every link of every ``rtr_`` test
 T5   Body flits of two inputs beat a buffered head at    minor     Speculative heads meet every other request in one   ``rtr_head_streams_2x2``,
-     every grant.                                                  rotation, and are masked only when their network    ``rtr_head_streams_4x4``
-                                                                   has no free VC at the output.
+     every grant.                                                  rotation, and are masked only when their network    ``rtr_head_streams_4x4``, and against three
+                                                                   has no free VC at the output.                       streams ``rtr_fan_in_2x2``, ``rtr_fan_in_4x4``
 ===  ==================================================  ========  ==================================================  ==============================================
 
 The other cases held. A VC rejoins its free-VC queue in the cycle of its

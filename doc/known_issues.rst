@@ -88,10 +88,9 @@ rate across packets                    link, but over 9-flit packets the east li
                                        buffered streams (``rtr_measure_4x4``). Each packet pays for the
                                        return of all 4 credits of a VC before the next packet takes it
                                        (router test plan, section 6).
-Grant bound tested at three inputs     ``rtr_la_conflict`` and ``rtr_head_streams`` check the four-grant
-                                       bound at the east output of router (0,0), where three inputs
-                                       meet. No test drives four inputs into one output with a waiting
-                                       flit, and the bound is checked only in those two tests.
+Grant bound checked in directed tests  The four-grant bound of a waiting flit is checked only in
+only                                   ``rtr_la_conflict``, ``rtr_head_streams`` and ``rtr_fan_in``, at
+                                       one output of router (0,0) each, and not in the random tests.
 Verilator builds of the top-level      Each build takes 46 s to 131 s alone (Verification Plan,
 testbenches take up to two minutes     section 2.1), and about 250 s for the large build of
                                        ``tb_repair``. The builds stay this short only while a

@@ -180,6 +180,12 @@ Test              Stimulus
                   while cluster (0,0) sends REQ packets of 1 and 2 flits
                   into the same output, at spacings of 5 to 12 cycles, in
                   8 rounds.
+``fan_in``        The controller, the allocator and cluster (1,0) stream
+                  9-flit packets to cluster (0,0), so three streams meet
+                  at the local output of router (0,0), while cluster
+                  (0,1) sends REQ packets of 1 and 2 flits into it on the
+                  fourth input, at spacings of 5 to 12 cycles, in 8
+                  rounds.
 ``credit_reuse``  Short RSP packets from three inputs of router (0,0) to
                   cluster (1,0) with a sink that drains every cycle, then
                   with one that drains 40% of cycles, then 9-flit SCAN
@@ -193,9 +199,10 @@ Test              Stimulus
                   <value>`` lines with their targets.
 ================  ==========================================================
 
-The ``la_conflict`` and ``head_streams`` tests log every flit on every link
-and then check, at the east output of router (0,0), that every buffered flit
-was granted within four grants of that output. A flit is taken to request
+The ``la_conflict``, ``head_streams`` and ``fan_in`` tests log every flit on
+every link and then check, at the east output of router (0,0) or at its local
+output for ``fan_in``, that every buffered flit was granted within four
+grants of that output. A flit is taken to request
 from two cycles after it is on the input link, or from the cycle after the
 previous grant of its input, and the grants of other inputs from then until
 its own grant are counted. The router document's pipeline gives these
@@ -204,8 +211,9 @@ so only the output arbiter can hold it. ``la_conflict`` also counts the cases
 in which two flits of different inputs reached the output in one cycle while a
 buffered flit of the third waited, and those in which the loser's next flit
 arrived in the following cycle, and fails if either count is zero. A loser's
-next flit must leave after the loser. ``head_streams`` fails if no buffered
-head met flits of both streams within two cycles of its first request.
+next flit must leave after the loser. ``head_streams`` and ``fan_in`` fail if no
+buffered head met flits of two other inputs within two cycles of its first
+request.
 ``credit_reuse`` fails unless the VC selection reference saw a VC taken in
 the cycle after its last credit, a VC freed in the cycle another was taken,
 and a VC stalled on credits send in the earliest cycle after its credit.
@@ -271,7 +279,9 @@ with the lookahead pipeline. The ``random_init`` runs used each simulator's
 random start option. The results are listed below. The ``harness`` row is the
 test ``rtr_formal_harness``, which runs ``tb_rtr_harness`` (router document,
 section 10.3). The run times were taken on a shared machine under heavy load
-and only compare the tests with each other.
+and only compare the tests with each other. The Verilator build of the 4 x 4
+testbench with ``fan_in`` in it timed out in the runner at 900 s under that
+load, so ``fan_in`` on the 4 x 4 mesh was run in the team simulator only.
 
 =======================  ========  ==========  ==========  ==================
 Test                     Mesh      Verilator   Team sim    Verilator run time
@@ -290,6 +300,8 @@ Test                     Mesh      Verilator   Team sim    Verilator run time
 ``la_conflict``          4 x 4     pass        pass        12.6 s
 ``head_streams``         2 x 2     pass        pass        2.2 s
 ``head_streams``         4 x 4     pass        pass        6.1 s
+``fan_in``               2 x 2     pass        pass        2.9 s
+``fan_in``               4 x 4     not run     pass        none
 ``credit_reuse``         2 x 2     pass        pass        5.3 s
 ``credit_reuse``         4 x 4     pass        pass        27.2 s
 ``measure``              4 x 4     pass        pass        4.4 s
@@ -299,7 +311,8 @@ Test                     Mesh      Verilator   Team sim    Verilator run time
 The figures of the directed tests are listed below, the same in both
 simulators unless two values are given (team simulator first). The grant
 counts are the most grants that other inputs took while one buffered flit
-waited at the east output of router (0,0), against a bound of 3. Before the
+waited, against a bound of 3. With four inputs at one output, ``fan_in``
+reaches the bound. Before the
 losing request was kept (design review, finding L1), ``la_conflict`` failed
 in Verilator with a 3-flit packet's tail that waited for 14 grants.
 
@@ -311,6 +324,8 @@ Figure                                              2 x 2         4 x 4
 ``la_conflict``, losers followed back to back       69            69
 ``head_streams``, most other grants                 2             2
 ``head_streams``, contested buffered heads          61 or 60      56 or 57
+``fan_in``, most other grants                       3             3
+``fan_in``, contested buffered heads                68 or 69      68
 ``credit_reuse``, VC taken one cycle after freeing  1003          1026 or 1001
 ``credit_reuse``, VC freed as another is taken      143 or 142    131 or 134
 ``credit_reuse``, VC sent right after its credit    625 or 638    628 or 598

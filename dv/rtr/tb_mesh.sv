@@ -555,16 +555,17 @@ module tb_mesh
     clear_links();
 
     case (name)
-      "random":      test_random();
-      "reset":       test_reset();
-      "random_init": test_random_init();
-      "overtake":    test_overtake();
-      "measure":     test_measure();
-      "isolation":   test_isolation();
-      "la_conflict": test_la_conflict();
+      "random":       test_random();
+      "reset":        test_reset();
+      "random_init":  test_random_init();
+      "overtake":     test_overtake();
+      "measure":      test_measure();
+      "isolation":    test_isolation();
+      "la_conflict":  test_la_conflict();
       "head_streams": test_head_vs_streams();
       "credit_reuse": test_credit_reuse();
-      default:       tb_error($sformatf("unknown test %s", name));
+      "fan_in":       test_fan_in();
+      default:        tb_error($sformatf("unknown test %s", name));
     endcase
 
     if (error_count == 0) begin

@@ -63,10 +63,10 @@
   } logged_flit_t;
 
   bit           log_on = 1'b0;
-  logged_flit_t flit_log  [MaxLinks][$];
-  int unsigned  log_packet[MaxLinks][NumVcs];
-  int unsigned  log_index [MaxLinks][NumVcs];
-  longint       log_seen  [longint];
+  logged_flit_t flit_log      [MaxLinks][     $];
+  int unsigned  log_packet    [MaxLinks][NumVcs];
+  int unsigned  log_index     [MaxLinks][NumVcs];
+  longint       log_seen      [longint];
 
   function automatic longint log_key(int unsigned link, int unsigned id, int unsigned index);
     return (longint'(link) << 40) | (longint'(id) << 8) | longint'(index);
@@ -140,7 +140,7 @@
                                             output int worst, output int buffered);
     int unsigned  out_link;
     int unsigned  input_port;
-    longint       last_grant[NumPorts];
+    longint       last_grant    [NumPorts];
     longint       arrived;
     longint       grant;
     longint       first_request;
@@ -152,10 +152,14 @@
     for (int q = 0; q < NumPorts; q++) last_grant[q] = -1000;
     for (int i = 0; i < flit_log[out_link].size(); i++) begin
       departing = flit_log[out_link][i];
-      arrived = arrival(router, departing.id, departing.index, input_port);
+      arrived   = arrival(router, departing.id, departing.index, input_port);
       if (arrived < 0) begin
-        tb_error($sformatf("%s: flit %0d of packet %0d left with no arrival logged", name,
-                           departing.index, departing.id));
+        tb_error($sformatf(
+                 "%s: flit %0d of packet %0d left with no arrival logged",
+                 name,
+                 departing.index,
+                 departing.id
+                 ));
         continue;
       end
       grant = departing.cycle - GrantCycles;
@@ -193,11 +197,11 @@
   // Free-VC queue of every router output and virtual network, rebuilt from the link alone. A VC
   // joins its queue in the cycle its last credit arrives after its tail and may be taken from the
   // next cycle. A head seen on the link took its VC GrantCycles earlier, from the queue's head.
-  int unsigned free_vc       [MaxLinks][NumVnets][$];
-  longint      free_since    [MaxLinks][NumVnets][$];
-  int          sel_out       [MaxLinks][NumVcs];
-  logic        sel_draining  [MaxLinks][NumVcs];
-  longint      sel_zero_since[MaxLinks][NumVcs];
+  int unsigned free_vc                 [MaxLinks][NumVnets] [$];
+  longint      free_since              [MaxLinks][NumVnets] [$];
+  int          sel_out                 [MaxLinks][  NumVcs];
+  logic        sel_draining            [MaxLinks][  NumVcs];
+  longint      sel_zero_since          [MaxLinks][  NumVcs];
   int unsigned cover_reuse_next = 0;
   int unsigned cover_push_pop = 0;
   int unsigned cover_credit_select = 0;
@@ -244,12 +248,22 @@
           free_vc[link][vnet][0] != flit.ctrl.vc) begin
         held = "";
         foreach (free_vc[link][vnet][i]) begin
-          held = {held, $sformatf(" VC %0d free from %0d", free_vc[link][vnet][i],
-                                  free_since[link][vnet][i] + 1)};
+          held = {
+            held,
+            $sformatf(
+                " VC %0d free from %0d", free_vc[link][vnet][i], free_since[link][vnet][i] + 1
+            )
+          };
         end
         selection_errors++;
-        tb_error($sformatf("%s: head granted in cycle %0d took VNET %0d VC %0d, queue holds%s", name,
-                           grant, vnet, flit.ctrl.vc, (held == "") ? " nothing" : held));
+        tb_error($sformatf(
+                 "%s: head granted in cycle %0d took VNET %0d VC %0d, queue holds%s",
+                 name,
+                 grant,
+                 vnet,
+                 flit.ctrl.vc,
+                 (held == "") ? " nothing" : held
+                 ));
         // Follow the design, so that one fault is reported once
         for (int i = 0; i < free_vc[link][vnet].size(); i++) begin
           if (free_vc[link][vnet][i] == flit.ctrl.vc) begin
@@ -288,8 +302,10 @@
         if (rst_n !== 1'b1) begin
           selection_reset(link_of(r, p, 1'b1));
         end else begin
-          if (out_credit[r][p].valid === 1'b1) selection_credit(link_of(r, p, 1'b1), out_credit[r][p].vc);
-          if (out_flit[r][p].valid === 1'b1) selection_flit(link_of(r, p, 1'b1), name, out_flit[r][p].flit);
+          if (out_credit[r][p].valid === 1'b1)
+            selection_credit(link_of(r, p, 1'b1), out_credit[r][p].vc);
+          if (out_flit[r][p].valid === 1'b1)
+            selection_flit(link_of(r, p, 1'b1), name, out_flit[r][p].flit);
         end
       end
     end

@@ -49,14 +49,16 @@
     from = endpoint_of(source);
     to   = endpoint_of(destination);
     hops.delete();
-    hop.router  = from.y * MeshX + from.x;
+    hop.router = from.y * MeshX + from.x;
     hop.in_port = (source == CtrlEndpoint) ? PORT_WEST :
         (source == AllocEndpoint) ? PORT_SOUTH : PORT_LOCAL;
     forever begin
       hop.out_port = route_of(hop.router % MeshX, hop.router / MeshX, to);
       hops.push_back(hop);
-      if (route_of(hop.router % MeshX, hop.router / MeshX, to) == PORT_LOCAL ||
-          (hop.router == 0 && to.port != EP_CLUSTER && to.x == 0 && to.y == 0)) begin
+      if (route_of(
+              hop.router % MeshX, hop.router / MeshX, to
+          ) == PORT_LOCAL ||
+              (hop.router == 0 && to.port != EP_CLUSTER && to.x == 0 && to.y == 0)) begin
         break;
       end
       hop.in_port = opposite_of(hop.out_port);
@@ -89,17 +91,29 @@
     body_cycles = tail_arrival[packet.id] - flit_departure[packet.id][1];
     $display("MEASURE %s_routers %0d", name, hops);
     $display("MEASURE %s_head_cycles %0d", name, head_cycles);
-    $display("MEASURE %s_head_cycles_per_hop %0.2f (requirement %0.2f)", name,
-             per_hop(head_cycles, hops), BypassHopTarget);
-    $display("MEASURE %s_body_cycles_per_hop %0.2f (requirement %0.2f)", name,
-             per_hop(body_cycles, hops), BypassHopTarget);
+    $display("MEASURE %s_head_cycles_per_hop %0.2f (requirement %0.2f)", name, per_hop(
+             head_cycles, hops), BypassHopTarget);
+    $display("MEASURE %s_body_cycles_per_hop %0.2f (requirement %0.2f)", name, per_hop(
+             body_cycles, hops), BypassHopTarget);
     if (per_hop(head_cycles, hops) > BypassHopTarget) begin
-      tb_error($sformatf("%s bypassed head latency %0.2f cycles a hop, target %0.2f", name,
-                         per_hop(head_cycles, hops), BypassHopTarget));
+      tb_error($sformatf(
+               "%s bypassed head latency %0.2f cycles a hop, target %0.2f",
+               name,
+               per_hop(
+                   head_cycles, hops
+               ),
+               BypassHopTarget
+               ));
     end
     if (per_hop(body_cycles, hops) > BypassHopTarget) begin
-      tb_error($sformatf("%s bypassed body latency %0.2f cycles a hop, target %0.2f", name,
-                         per_hop(body_cycles, hops), BypassHopTarget));
+      tb_error($sformatf(
+               "%s bypassed body latency %0.2f cycles a hop, target %0.2f",
+               name,
+               per_hop(
+                   body_cycles, hops
+               ),
+               BypassHopTarget
+               ));
     end
   endtask
 
@@ -107,10 +121,10 @@
   // output in the same cycle from another input. A packet sent first along the route leaves
   // the measured input last in every output's rotation, so each competitor wins.
   task automatic measure_buffered_route(int unsigned source, int unsigned destination, string name);
-    hop_t        hops       [$];
+    hop_t        hops                   [$];
     packet_t     packet;
     packet_t     competitor;
-    int unsigned ids        [$];
+    int unsigned ids                    [$];
     int unsigned competitor_source;
     int unsigned competitor_destination;
     longint      lead;
@@ -133,7 +147,7 @@
     ids.delete();
     @(negedge clk);
     #1;
-    base = cycle + 1;
+    base   = cycle + 1;
     packet = directed_packet(source, destination, VNET_CTRL, 1);
     queue_at(base, source, packet);
     ids.push_back(packet.id);
@@ -172,11 +186,17 @@
     end
     $display("MEASURE %s_routers %0d", name, hops.size());
     $display("MEASURE %s_head_cycles %0d", name, head_cycles);
-    $display("MEASURE %s_head_cycles_per_hop %0.2f (requirement at most %0.2f)", name,
-             per_hop(head_cycles, hops.size()), BufferedHopTarget);
+    $display("MEASURE %s_head_cycles_per_hop %0.2f (requirement at most %0.2f)", name, per_hop(
+             head_cycles, hops.size()), BufferedHopTarget);
     if (per_hop(head_cycles, hops.size()) > BufferedHopTarget) begin
-      tb_error($sformatf("%s buffered head latency %0.2f cycles a hop, target %0.2f", name,
-                         per_hop(head_cycles, hops.size()), BufferedHopTarget));
+      tb_error($sformatf(
+               "%s buffered head latency %0.2f cycles a hop, target %0.2f",
+               name,
+               per_hop(
+                   head_cycles, hops.size()
+               ),
+               BufferedHopTarget
+               ));
     end
     drain(1_000);
   endtask
@@ -196,18 +216,18 @@
   // One source VC of SCAN packets from cluster (0,0) to cluster (1,0). Each packet crosses the
   // east link of router (0,0) on one downstream VC, bypassed at both routers.
   task automatic measure_stream_one_vc();
-    packet_t     packet;
-    int unsigned ids[$];
-    int unsigned across;
-    longint      first [int unsigned];
-    longint      last  [int unsigned];
-    longint      sent  [int unsigned][MaxPacketFlits];
-    real         rate;
-    real         worst_rate;
-    longint      loop;
-    longint      hop;
-    int unsigned port;
-    int unsigned buffered;
+    packet_t      packet;
+    int unsigned  ids        [$];
+    int unsigned  across;
+    longint       first      [int unsigned];
+    longint       last       [int unsigned];
+    longint       sent       [int unsigned] [MaxPacketFlits];
+    real          rate;
+    real          worst_rate;
+    longint       loop;
+    longint       hop;
+    int unsigned  port;
+    int unsigned  buffered;
     logged_flit_t entry;
 
     across = link_of(0, PORT_EAST, 1'b1);
@@ -253,8 +273,11 @@
     if (first.num() != ids.size()) tb_error("one-VC stream: packets missing on the east link");
     if (buffered != 0) tb_error("one-VC stream: flits were not bypassed at zero load");
     if (worst_rate < StreamRateTarget) begin
-      tb_error($sformatf("one VC of bypassed flits streams at %0.3f of the link rate, target %0.3f",
-                         worst_rate, StreamRateTarget));
+      tb_error($sformatf(
+               "one VC of bypassed flits streams at %0.3f of the link rate, target %0.3f",
+               worst_rate,
+               StreamRateTarget
+               ));
     end
     drain(1_000);
   endtask
@@ -283,9 +306,9 @@
 
   task automatic measure_stream_two_vc();
     packet_t      packet;
-    int unsigned  ids           [$];
+    int unsigned  ids            [     $];
     int unsigned  across;
-    logic         open_now      [NumVcs];
+    logic         open_now       [NumVcs];
     logic         is_scan;
     longint       stretch_flits;
     longint       buffered_flits;
@@ -301,10 +324,10 @@
     real          rate;
     real          buffered_share;
 
-    across = link_of(0, PORT_EAST, 1'b1);
+    across  = link_of(0, PORT_EAST, 1'b1);
     scan_vc = VNET_SCAN * VcsPerVnet;
     clear_log();
-    log_on = 1'b1;
+    log_on  = 1'b1;
     kick_on = 1'b1;
     for (int n = 0; n < 10; n++) begin
       packet = directed_packet(CtrlEndpoint, 1, VNET_SCAN, MaxPacketFlits);
@@ -315,8 +338,8 @@
       ids.push_back(packet.id);
     end
     wait_delivered(ids, 5_000, "two-VC stream");
-    kick_on = 1'b0;
-    log_on = 1'b0;
+    kick_on        = 1'b0;
+    log_on         = 1'b0;
 
     // Stretches in which both SCAN VCs of the link hold an open packet and every flit is
     // buffered at router (1,0). A stretch starts at a buffered flit after the later head and
@@ -325,11 +348,11 @@
     both_cycles    = 0;
     buffered_flits = 0;
     both_flits     = 0;
-    both_buffered = 0;
+    both_buffered  = 0;
     for (int c = 0; c < NumVcs; c++) open_now[c] = 1'b0;
     start = -1;
     foreach (flit_log[across][i]) begin
-      entry = flit_log[across][i];
+      entry   = flit_log[across][i];
       is_scan = entry.vc / VcsPerVnet == VNET_SCAN;
       if (is_scan && entry.index == 0) open_now[entry.vc] = 1'b1;
       if (open_now[scan_vc] && open_now[scan_vc+1]) begin
@@ -372,8 +395,8 @@
       tb_error("two-VC stream: too few cycles with both VCs open and the flits buffered");
     end
     if (rate < StreamRateTarget) begin
-      tb_error($sformatf("two buffered VCs fill %0.3f of the link, target %0.3f", rate,
-                         StreamRateTarget));
+      tb_error($sformatf(
+               "two buffered VCs fill %0.3f of the link, target %0.3f", rate, StreamRateTarget));
     end
     drain(1_000);
   endtask

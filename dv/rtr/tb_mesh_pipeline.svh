@@ -34,10 +34,10 @@
                                           output int cases, output int back_to_back);
     int unsigned  out_link;
     int unsigned  count;
-    longint       arrived [];
-    int unsigned  input_of[];
-    longint       departed[];
-    logged_flit_t entry   [];
+    longint       arrived  [];
+    int unsigned  input_of [];
+    longint       departed [];
+    logged_flit_t entry    [];
     int           loser;
     bit           waiting;
     longint       at;
@@ -83,8 +83,12 @@
           back_to_back++;
           next_out = seen_on(out_link, entry[loser].id, entry[loser].index + 1);
           if (next_out >= 0 && next_out <= departed[loser]) begin
-            tb_error($sformatf("%s: flit %0d of packet %0d passed the buffered flit ahead of it",
-                               name, entry[loser].index + 1, entry[loser].id));
+            tb_error($sformatf(
+                     "%s: flit %0d of packet %0d passed the buffered flit ahead of it",
+                     name,
+                     entry[loser].index + 1,
+                     entry[loser].id
+                     ));
           end
         end
       end
@@ -101,7 +105,7 @@
     int unsigned  other_input;
     longint       arrived;
     longint       first_request;
-    bit           seen_other   [NumPorts];
+    bit           seen_other    [NumPorts];
     int           streams;
     logged_flit_t departing;
     logged_flit_t other;
@@ -139,14 +143,14 @@
   // through the east output. In each round two of them send in one cycle, so that one is
   // buffered, and the third sends one to three cycles later, while the winner still streams.
   task automatic test_la_conflict();
-    int unsigned endpoints[3];
-    int unsigned order    [6][3];
+    int unsigned endpoints    [3];
+    int unsigned order        [6] [3];
     int unsigned first;
     int unsigned second;
     int unsigned third;
     int unsigned offset;
-    int unsigned ids      [$];
-    packet_t     packet   [3];
+    int unsigned ids          [$];
+    packet_t     packet       [3];
     longint      base;
     int          worst;
     int          buffered;
@@ -164,9 +168,9 @@
     log_on = 1'b1;
 
     for (int round = 0; round < 36; round++) begin
-      first  = endpoints[order[round%6][0]];
+      first = endpoints[order[round%6][0]];
       second = endpoints[order[round%6][1]];
-      third  = endpoints[order[round%6][2]];
+      third = endpoints[order[round%6][2]];
       offset = 1 + (round / 6) % 3;
       packet[0] = directed_packet(first, 1, VNET_CTRL, (round < 18) ? 3 : MaxPacketFlits);
       packet[1] = directed_packet(second, 1, VNET_SCAN, (round < 18) ? MaxPacketFlits : 3);
@@ -203,7 +207,7 @@
   // output at spacings that walk through the phases of the two streams.
   task automatic test_head_vs_streams();
     packet_t     packet;
-    int unsigned ids[$];
+    int unsigned ids       [$];
     longint      base;
     int          worst;
     int          buffered;
@@ -251,6 +255,66 @@
   endtask
 
   // ==========================================================================
+  // A buffered head against three streams
+  // ==========================================================================
+
+  // Four inputs meet at the local output of router (0,0). The controller, the allocator and
+  // cluster (1,0) stream 9-flit packets to cluster (0,0) on the west, south and east inputs, and
+  // cluster (0,1) sends REQ packets of one and two flits on the north input at spacings that
+  // walk through the phases of the three streams.
+  task automatic test_fan_in();
+    packet_t     packet;
+    int unsigned ids       [$];
+    longint      base;
+    int          worst;
+    int          buffered;
+    int          heads;
+    int          contested;
+
+    watchdog_limit = 200_000;
+    assert_reset();
+    release_reset();
+    set_backpressure(100, 0);
+    repeat (10) @(posedge clk);
+    clear_log();
+    log_on = 1'b1;
+
+    for (int round = 0; round < 8; round++) begin
+      ids.delete();
+      @(negedge clk);
+      #1;
+      base = cycle + 1;
+      for (int n = 0; n < 8; n++) begin
+        packet = directed_packet(CtrlEndpoint, 0, VNET_SCAN, MaxPacketFlits);
+        queue_at(base, CtrlEndpoint, packet);
+        ids.push_back(packet.id);
+        packet = directed_packet(AllocEndpoint, 0, VNET_CTRL, MaxPacketFlits);
+        queue_at(base, AllocEndpoint, packet);
+        ids.push_back(packet.id);
+        packet = directed_packet(1, 0, VNET_RSP, MaxPacketFlits);
+        queue_at(base, 1, packet);
+        ids.push_back(packet.id);
+      end
+      for (int n = 0; n < 12; n++) begin
+        packet = directed_packet(MeshX, 0, VNET_REQ, 1 + n % 2);
+        queue_at(base + 12 + n * (5 + round) + n % 4, MeshX, packet);
+        ids.push_back(packet.id);
+      end
+      wait_delivered(ids, 3_000, $sformatf("round %0d", round));
+      drain(2_000);
+    end
+    log_on = 1'b0;
+
+    check_grant_bound(0, PORT_LOCAL, "router (0,0) local", worst, buffered);
+    count_contested_heads(0, PORT_LOCAL, PORT_NORTH, heads, contested);
+    $display("MEASURE fan_in_buffered_flits %0d", buffered);
+    $display("MEASURE fan_in_worst_other_grants %0d (bound %0d)", worst, GrantBound - 1);
+    $display("MEASURE fan_in_buffered_heads %0d", heads);
+    $display("MEASURE fan_in_contested_heads %0d", contested);
+    if (contested == 0) tb_error("no buffered head met the streams");
+  endtask
+
+  // ==========================================================================
   // Credit and VC reuse
   // ==========================================================================
 
@@ -259,7 +323,7 @@
   // stall on credits behind a slow sink. The VC selection reference runs on every output.
   task automatic test_credit_reuse();
     packet_t     packet;
-    int unsigned ids[$];
+    int unsigned ids    [$];
     int unsigned sources[3];
 
     watchdog_limit = 300_000;
