@@ -53,8 +53,8 @@ The findings of the first review are listed below.
      32 LRC entries hold.                                                                                              ``lrc_no_entry`` and the mailbox model
                                                                                                                        (``make model``).
 10   Speculative switch allocation put four arbitration  major     Input VC arbitration moved into the buffer-write    Router synthesis and timing (``make synth-
-     levels in one 2.78 ns cycle.                                  cycle from registered state.                        rtr``) of the plain pipeline, which has the
-                                                                                                                       same split.
+     levels in one 2.78 ns cycle.                                  cycle from registered state.                        rtr``) of the lookahead pipeline, 370 ps of
+                                                                                                                       slack.
 11   A TAP reset cleared the request while the clock     major     Request cleared only by the handshake or a fabric   ``top_tap_reset``, ``top_fabric_reset``,
      side still saw it, so a write with partly reset               reset, and the TAP side discards the answer to a    ``path_reset_tap``
      fields could be executed.                                     request in flight at its reset.

@@ -110,8 +110,8 @@ Drain                       After the traffic ends, no packet is in flight, no
                             cycles pass with no flit on any link
 Unconnected ports           No flit leaves on an unconnected port and no credit
                             returns on one
-Reset                       Every flit and credit valid is low at each clock
-                            edge inside reset
+Reset                       Every lookahead, flit and credit valid is low at
+                            each clock edge inside reset
 Known values                No valid, flit or credit is unknown after reset
 Lookahead                   Every flit follows its lookahead by exactly one
                             cycle, with the same type, virtual network and VC.
@@ -150,12 +150,13 @@ Test              Stimulus
                   4 x 4 (``+PACKETS=<n>`` overrides).
 ``reset``         Random traffic with the reset asserted twice in
                   mid-traffic, between clock edges. Every endpoint then
-                  injects a packet in the first cycle after the reset ends,
-                  followed by random traffic to the drain.
+                  sends a lookahead in the first cycle after the reset ends
+                  and its flit in the second, followed by random traffic to
+                  the drain.
 ``random_init``   The routers start from random flop values (run with the
                   simulator's random start option) and are held in reset
-                  from time zero. Every endpoint injects in the first cycle
-                  after the reset, followed by random traffic.
+                  from time zero. Every endpoint sends a lookahead in the
+                  first cycle after the reset, followed by random traffic.
 ``overtake``      At router (1,0), two RSP packets of one flow, from cluster
                   (1,0) to cluster (1,1), wait on input VCs 0 and 1 while
                   both downstream RSP VCs of the north port wait for credits
