@@ -142,6 +142,9 @@ loop's figures                         cycle and two at 0.79 to 0.82 (``rtr_meas
                                        tail's grant to the next head's grant. Two VCs end their
                                        packets together and turn around at once. The router document
                                        (section 6.2) gives the cycles.
+Grant bound checked in directed tests  The four-grant bound of a waiting flit is checked only in
+only                                   ``rtr_la_conflict``, ``rtr_head_streams`` and ``rtr_fan_in``, at
+                                       one output of router (0,0) each, and not in the random tests.
 Verilator builds of the top-level      Each build takes 46 s to 131 s alone (Verification Plan,
 testbenches take up to two minutes     section 2.1), and about 250 s for the large build of
                                        ``tb_repair``. The builds stay this short only while a
