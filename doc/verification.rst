@@ -230,7 +230,7 @@ Task             Properties                                 Result              
                  or FENCED (timeout unchanged for 3
                  cycles). A DRAINING cluster whose drain
                  has ended is FENCED in the next cycle.
-``answers_bmc``  Completion queue: a matched answer         bounded, 8 cycles   see below
+``answers_bmc``  Completion queue: a matched answer         bounded, 8 cycles   7 min 13 s
                  always has room, queued plus reserved
                  entries at most 32. Job event queue: no
                  overflow, answers plus reservations at
@@ -310,10 +310,11 @@ round of requests. The allocator document gives the tasks and their times.
 -------------
 
 The wall times of the scheduler and DMA tasks above were taken from single
-runs on a shared 8-core machine at a load average of about 30. Each task
-uses one core. Later runs at a load average of about 85 took up to 15
-minutes for one scheduler task, most of it in the elaboration, which is why
-the tasks have a time limit of 30 minutes rather than a few. The allocator
+runs on a shared 8-core machine, at a load average of about 30 except for
+``answers_bmc``, which ran at about 85 and spent 40 s of its time in the
+solver. Each task uses one core. At that load ``budget`` and ``fence`` took
+303 s and 379 s, most of it in the elaboration, which is why the tasks have
+a time limit of 30 minutes rather than a few. The allocator
 document (formal section) and the router document (section 10) give the
 times of their own tasks, the longest of which are the allocator's ``bmc``
 (3 min 18 s) and ``prove`` (3 min). The eight router tasks took 595 s one
