@@ -125,7 +125,7 @@ def read_exclusions():
             if len(fields) != 4 or fields[1] not in ("line", "branch", "both"):
                 sys.exit(f"coverage: bad row {number} in {EXCLUSIONS}")
             rows.append({"file": fields[0], "kind": fields[1], "text": fields[2],
-                         "reason": fields[3], "row": number, "points": 0})
+                         "reason": fields[3], "row": number, "points": set()})
     return rows
 
 
@@ -149,6 +149,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--only", default="", help="regular expression of test names")
+    parser.add_argument("--partial", action="store_true",
+                        help="report over the tests that left current data, and list the rest")
+    parser.add_argument("--data", nargs="+", default=[],
+                        help="report over these data files alone, unchecked against the manifest")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "coverage"))
     args = parser.parse_args()
 
@@ -163,6 +167,9 @@ def main():
                 manifest[fields[0]] = fields
     digest = run_tests.source_digest()
     missing, stale, files = [], [], []
+    if args.data:
+        tests = []
+        files = args.data
     for name in tests:
         entry = manifest.get(name)
         if entry is None or entry[3] == "-" or not os.path.exists(entry[3]):
@@ -171,7 +178,10 @@ def main():
             stale.append(name)
         else:
             files.append(entry[3])
-    if missing or stale:
+    if (missing or stale) and args.partial and files:
+        print(f"coverage: partial report, {len(missing) + len(stale)} of {len(tests)} tests "
+              f"left no current data: {' '.join(missing + stale)}")
+    elif missing or stale:
         if missing:
             print(f"coverage: no data from {len(missing)} tests: {' '.join(missing)}")
         if stale:
@@ -207,15 +217,20 @@ def main():
         unit = unit_of(path)
         if unit is None:
             sys.exit(f"coverage: {path} belongs to no unit")
-        fields["h"] = fields.get("page", "").split("/")[-1]
+        # Verilator names each parameter set of a module apart (name__C1 and
+        # so on). A point is the same source point in every set and instance.
+        kind_page, _, module = fields.get("page", "").partition("/")
+        module = re.sub(r"__.*$", "", module)
+        fields["page"] = f"{kind_page}/{module}"
+        fields["h"] = module
         text = sources.line(path, int(fields.get("l", "0")))
         rule = next((r for r in exclusions if r["file"] == path and r["text"] in text
                      and r["kind"] in (kind, "both")), None)
         target = unit_points[unit]
-        if rule is not None:
-            rule["points"] += 1
-            target = excluded
         normal = make_key(fields)
+        if rule is not None:
+            rule["points"].add(normal)
+            target = excluded
         target[normal] = target.get(normal, 0) + count
 
     # Figures of each unit, from verilator_coverage
@@ -256,10 +271,10 @@ def main():
 
     # Exclusions
     report.append("")
-    report.append(f"Exclusions ({sum(r['points'] for r in exclusions)} points)")
-    unused = [r for r in exclusions if r["points"] == 0]
+    report.append(f"Exclusions ({len(excluded)} points)")
+    unused = [r for r in exclusions if not r["points"]]
     for row in exclusions:
-        report.append(f"  {row['file']}: {row['kind']:6s} {row['points']:3d} points  "
+        report.append(f"  {row['file']}: {row['kind']:6s} {len(row['points']):3d} points  "
                       f"\"{row['text']}\"")
 
     # Cover points
@@ -287,6 +302,13 @@ def main():
         failures.append(f"exclusion row {row['row']} matches no point")
     if args.only:
         report.append(f"Partial: only the tests matching '{args.only}'.")
+    if missing or stale:
+        report.append(f"Partial: {len(missing) + len(stale)} of {len(tests)} tests left no "
+                      "current data.")
+        failures.append("data missing from some tests")
+    if args.data:
+        report.append(f"Partial: {len(files)} data files given, not checked against the list.")
+        failures.append("data files given by hand")
     for failure in failures:
         report.append("FAIL coverage: " + failure)
     if not failures:
