@@ -260,6 +260,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--timeout", type=int, default=900)
+    # Builds of the top-level testbenches with coverage took over 900 s on a
+    # loaded machine, so a build has a time-out of its own
+    parser.add_argument("--build-timeout", type=int, default=3600)
     args = parser.parse_args()
 
     tests = [t for t in read_list(args.list) if re.search(args.only, t["name"])]
@@ -298,13 +301,13 @@ def main():
             try:
                 taken = cores.take_verilation(number)
                 try:
-                    code, verilate_seconds = run(verilate, log, args.timeout)
+                    code, verilate_seconds = run(verilate, log, args.build_timeout)
                 finally:
                     cores.give(taken)
                 if code == 0:
                     taken = cores.take_compile(weights[obj])
                     try:
-                        code, compile_seconds = run(compile_cmd, log, args.timeout, "ab")
+                        code, compile_seconds = run(compile_cmd, log, args.build_timeout, "ab")
                     finally:
                         cores.give(taken)
                 if code == 0:

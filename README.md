@@ -136,6 +136,7 @@ The test command is `make test`. The other targets are listed below.
 | `make lint` | Verilator -Wall and slang on both builds, and the register header |
 | `make test` | Every test of dv/tests.list in the team's simulator and then in Verilator |
 | `make test-verilator-top` | The top-level tests in Verilator alone |
+| `make coverage` | Line and branch coverage of rtl/ per unit and the hit count of every cover point, from the data of the Verilator pass (doc/verification.rst, section 6) |
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Runs the mutants of dv/mutants.tsv against their tests, and proves the survivors of dv/mutants_equiv.tsv equal to the RTL |
 | `make formal` | SymbiYosys proofs of the router, its links and the allocator |
