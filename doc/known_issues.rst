@@ -20,9 +20,10 @@ Large build through layout             Third release. The large build is linted,
                                        synthesized and timed whole before placement (``make synth``).
                                        Place and route, equivalence of a netlist and a gate-level test
                                        are not run.
-Line and branch coverage               Every unit now runs at the top level, so coverage of 90% of lines
-                                       and branches is due in CI. No coverage run of the whole suite has
-                                       been made, and there is no make target for it yet.
+Coverage of the whole suite            ``make coverage`` is built and runs in CI after ``make test``, but
+                                       it has not been run to its end over the whole suite. The one run
+                                       started did not finish on the shared machine, and the figures are
+                                       from 50 of the 180 tests (Verification Plan, section 6.5).
 Formal proofs of the scheduler and     The job event queue, the admission sum and the DMA's slot
 the DMA                                accounting carry concurrent assertions only. No SymbiYosys proof
                                        of them has been written.
@@ -52,6 +53,12 @@ packet overheads, 8 clusters admitted  admitted (``share_fair``). The DMA offers
                                        scheduler's pacing rule, so it was not taken in. Two attempts,
                                        best figure 0.6867 (trial), 0.5387 as shipped. The full rate
                                        needs the router's lookahead bypass.
+Line and branch coverage of 90%,       Not measured on the whole suite. Best figure, from a partial run
+every cover point hit                  of 50 tests: 93.3% of line points and 94.5% of branch points, and
+                                       20 of 36 cover points hit (``make coverage``, partial report).
+                                       hw_lrc reached 69.4% of lines and 76.5% of branches without its
+                                       own tests. The 16 cover points not hit belong to tests outside
+                                       the run. One attempt, no directed test added.
 =====================================  ================================================================
 
 3. Failing tests
@@ -76,7 +83,13 @@ Item                                   Reason
 =====================================  ================================================================
 Stale-request filter of the TAP        Both sides of the crossing share the fabric reset, and the TCK
 crossing is unreachable                side clears the request before the clock side leaves reset. The
-                                       branch stays as a guard and will need a coverage exclusion.
+                                       branch stays as a guard and is excluded from coverage.
+Router cover point of VC reselection   ``RtrVcReselectedAtCredit_C`` reads only the router's ports, so it
+is a window                            counts a head that leaves on a VC within 3 cycles of the credit
+                                       that freed it, not the reselecting cycle itself.
+Coverage builds near the time-out      On the shared machine the coverage builds of the small
+                                       ``tb_top`` and ``tb_repair`` passed the runner's 900 s time-out.
+                                       Builds now have a time-out of 3,600 s of their own.
 An outbound NI packet longer than its  Only an assertion catches it. The scheduler refuses CTRL packets
 queue would stall injection            over 2 flits, so it cannot occur through the hosts.
 Completion queue in flops              32 entries of 81 bits. The single-port RAM wrapper does not suit a

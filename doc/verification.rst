@@ -199,9 +199,229 @@ round of requests. The allocator document gives the tasks and their times.
 ``make formal`` runs every proof file under formal/. ``make model`` and
 ``make formal`` are not part of the per-landing CI.
 
-6. Not run yet
+6. Coverage
+===========
+
+6.1 Collection
+--------------
+
+Line, branch and cover-point coverage is gathered from the Verilator pass of
+``make test``. Its builds carry ``--coverage-line`` and ``--coverage-user``
+(``COVERAGE=0`` turns them off), and each test writes its own data file, so
+the suite is not run a second time for coverage. The configuration file
+dv/cover/cover.vlt turns coverage off in the testbenches, models and proof
+harnesses, and dv/cover/cover.f binds the cover modules of section 6.4 into
+every build. A bind whose target module is not in a build is ignored. The
+runner records each test's data file with a digest of rtl/ and dv/ in a
+manifest as the test ends.
+
+``make coverage`` (scripts/coverage.py) reads the manifest and refuses to
+report when a test of dv/tests.list left no data or left data from another
+tree. verilator_coverage merges the data of every test. The script keeps
+the points of rtl/ files, adds up each point over its instances and builds,
+takes out the exclusions of section 6.3, writes one data file a unit, and
+reads every figure from verilator_coverage's summary of those files. It
+fails when lines or branches of the whole RTL are below 90%, when a cover
+point was never hit, when an exclusion matches no point, and on missing or
+stale data.
+
+Verilator counts statements by block. A line point is one block of
+statements: the body of a process, an arm of an if that has an else, or a
+case item. A branch point is an arm of an if without an else (the missing
+else is a point of its own) or of a conditional operator. A continuous
+assignment without a conditional operator has no point, and the figures
+therefore count blocks and arms, not source lines.
+
+6.2 Reading the report
+----------------------
+
+``make coverage`` prints its report and leaves it in build/coverage/report.txt.
+The report lists, for each unit and in total, the line and branch points hit
+and their number, then each exclusion with the points that it took out, and
+each cover point with its hits summed over every test and instance. It ends
+with ``PASS coverage`` or one ``FAIL coverage`` line per failure.
+build/coverage/annotate/ holds a copy of every RTL file with a point that was
+never hit, in which each such point's line starts with ``%000000``. The
+merged data of each unit stays in build/coverage/unit_*.dat, and
+``verilator_coverage --annotate DIR build/coverage/unit_hw_rtr.dat`` shows the
+holes of one unit.
+
+The units are taken from the file names: rtl/hub/hw_access*, hw_sched*,
+hw_pdma* and hw_alloc*, rtl/ni/, rtl/rtr/, and rtl/tile/hw_scanhost*,
+hw_mbist*, hw_bira* and hw_lrc*. The common pieces are rtl/common/ and the
+packages of rtl/pkg/, and the top glue is rtl/top/ (hw_top, hw_hub and
+hw_tile).
+
+6.3 Exclusions
+--------------
+
+Every point left out of the figures is listed with its reason in
+dv/cover/exclusions.tsv, one row a group of points. A row names the file,
+the kind of point (line, branch or both) and a text that the point's first
+line holds, so a row follows its code when lines move and fails the run when
+the code is gone. No point is excluded that a test can reach. The rows are summarised below.
+
+===================================  ====  ==============================================
+File                                 Kind  Points and reason
+===================================  ====  ==============================================
+``rtl/hub/hw_access_cdc_clk.sv``     both  Stale-request filter of the TAP crossing
+                                           (the arm that answers ABORTED). Both sides
+                                           share the fabric reset, and the TCK side
+                                           clears its request before the clock side
+                                           leaves reset, so no request is ever seen high
+                                           before it was seen low. The branch stays as a
+                                           guard.
+``rtl/hub/hw_access_cdc_clk.sv``,    line  The default arm of each state machine's case
+``hw_access_tap.sv``,                      statement. Each state register is reset and
+``hw_alloc_fuse.sv``,                      loaded only with listed states, so the arm
+``hw_alloc_settings.sv``,                  cannot be reached. One row a file.
+``hw_pdma_ring.sv``,
+``hw_sched_fence.sv``,
+``rtl/tile/hw_bira.sv``,
+``hw_lrc_chain.sv``,
+``hw_lrc_regs.sv``, ``hw_mbist.sv``
+===================================  ====  ==============================================
+
+The default arms of decoders and of the router's VC state are not excluded.
+A decoder's default is reached by an unmapped address or a malformed field,
+which a test can send. The router is being rebuilt with its second-release
+pipeline, and its state machines are left to that work.
+
+6.4 Cover points
+----------------
+
+The cover points of the test plans are SVA cover properties in bind modules
+under dv/cover, one file a unit, bound to RTL modules so that no RTL file
+changes. They read ports and the long-lived state that a port carries, not
+internal names. The router's points read hw_rtr's link ports alone and
+compute each head's output from its destination with the XY rule, so they
+hold for any pipeline behind those ports. The cover properties of the RTL
+(hw_bira) are reported with them. Each point's hits below are summed over
+every test and instance of the run of section 6.5.
+
+The cover points are listed below.
+
+=============  ===================================  ================================================
+Unit           Cover point                          Event
+=============  ===================================  ================================================
+hw_access      ``AccessClaimTogether_C``            JTAG and APB write a lock claim in one cycle
+                                                    while the lock is free
+hw_access      ``AccessBreakJtagLock_C``            APB writes a break while JTAG holds the lock
+hw_access      ``AccessWriteWithoutLock_C``         JTAG writes a register while APB holds the lock
+hw_sched       ``SchedFenceNoJob_C``,               A fence starts in each state of the cluster's
+               ``SchedFenceJobReady_C``,            job (none, ready, admitted, ending)
+               ``SchedFenceJobAdmitted_C``,
+               ``SchedFenceJobEnding_C``
+hw_sched       ``SchedPowerFallActive_C``,          Power falls in each state of the fence (active,
+               ``SchedPowerFallDraining_C``,        draining, fenced)
+               ``SchedPowerFallFenced_C``
+hw_sched       ``SchedHostFence_C``                 A host fences a running cluster
+hw_pdma        ``PdmaReadError_C``                  An error answer on the AXI read data channel
+hw_pdma        ``PdmaWriteError_C``                 An error answer on the AXI write response channel
+hw_pdma        ``PdmaReadsFull_C``                  16 reads outstanding on the AXI port
+hw_pdma        ``PdmaReadStalled_C``                A read address held back by the slave
+hw_alloc       ``AllocPoolExhaustedQuotaLeft_C``    A pool refusal while every other cluster still
+                                                    has quota left
+hw_alloc       ``AllocRetryBehindOriginal_C``       A retry enters the pipeline within 2 cycles of
+                                                    its original
+hw_ni          ``NiFenceMidPacket_C``               A fence starts while an inbound CTRL or SCAN
+                                                    packet's body flits are still to come
+hw_ni          ``NiPowerOffMidPacket_C``            Power falls while such a packet holds a VC
+hw_rtr         ``RtrTwoHeadsOneOutput_C``           Two heads for one output arrive in one cycle
+hw_rtr         ``RtrVcReselectedAtCredit_C``        A head leaves on a VC within 3 cycles of the
+                                                    credit that freed the VC
+hw_scanhost    ``ScanAbortMidPacket_C``             An abort while a SCAN packet is half taken
+hw_scanhost    ``ScanShiftStall_C``                 Shifting stops for want of data and goes on
+                                                    before the capture
+hw_mbist       ``MbistFailCaptured_C``              A failing word goes to the analyser
+hw_mbist       ``MbistAbortMidRun_C``               An abort while a run drives the SRAM test bus
+hw_mbist       ``MbistPowerFallMidRun_C``           Power falls in mid-run
+hw_bira        ``BiraPowerFallBusy_C``,             Power falls, or the fence starts, during an
+               ``BiraFenceBusy_C``                  analysis
+hw_bira        ``BiraResultHeld_C``                 A result waits for the repair cache
+hw_bira        ``BiraOfferTaken_C``,                The analyser's own cover properties (RTL)
+               ``BiraOfferWithdrawn_C``,
+               ``BiraWaitBusy_C``,
+               ``BiraConflict_C``
+hw_lrc         ``LrcRetryCrossesGrant_C``           A retry's original is granted after the retry
+                                                    left, and the retry's answer follows
+hw_lrc         ``LrcPowerFallMidShift_C``           Power falls in mid-shift of the repair chain
+hw_lrc         ``LrcPowerUp_C``                     Power returns to the cluster
+=============  ===================================  ================================================
+
+6.5 Results
+-----------
+
+A run of the whole suite with coverage was started once and could not end
+before this report was written. The machine was shared, at a load average
+of 50 to 90 on 8 cores, and the coverage builds of the small ``tb_top`` and
+``tb_repair`` passed the runner's time-out of 900 s (builds now have a
+time-out of their own, 3,600 s). The figures below come from the 50 tests
+whose coverage builds were finished: the router's 4x4 tests (``rtr_*_4x4``),
+the small build's main path and test-job tests (``path_*`` and ``job_*``
+but the large ones), the allocator's large-build tests (``alloc_*_large``)
+and the NI tests (``tile_ni*``). Each ran from its coverage build with the
+runner's arguments, and ``scripts/coverage.py --data`` reported them, which
+marks the report as partial. They are not the figures of ``make coverage``,
+which needs every test of the list, and which has not been run to its end.
+
+The figures of the partial run, after the exclusions of section 6.3, are
+listed below.
+
+=============  ==================  ==================
+Unit           Line points         Branch points
+=============  ==================  ==================
+hw_access      86.4% (76/88)       92.0% (92/100)
+hw_sched       98.5% (198/201)     95.8% (253/264)
+hw_pdma        98.3% (115/117)     99.2% (264/266)
+hw_alloc       98.8% (80/81)       99.3% (147/148)
+hw_ni          100.0% (59/59)      97.1% (99/102)
+hw_rtr         98.0% (48/49)       100.0% (44/44)
+hw_scanhost    97.7% (43/44)       97.3% (109/112)
+hw_mbist       95.3% (61/64)       96.4% (106/110)
+hw_bira        95.2% (80/84)       91.1% (82/90)
+hw_lrc         69.4% (77/111)      76.5% (124/162)
+Common pieces  100.0% (13/13)      93.8% (30/32)
+Top glue       100.0% (4/4)        100.0% (16/16)
+Total          93.3% (854/915)     94.5% (1366/1446)
+=============  ==================  ==================
+
+The total is above the target of 90% in both kinds. hw_lrc is below it
+because none of its own tests (``lrc_*``) was in the run, and hw_access
+lacks the ``top_*`` tests. 20 of the 36 cover points were hit. The 16 that
+were not all belong to tests outside the run:
+``AccessClaimTogether_C`` (``top_race``), the hw_bira points (``bira_*``),
+``LrcPowerFallMidShift_C`` and ``LrcRetryCrossesGrant_C`` (``lrc_*`` and
+``repair_*``), ``MbistAbortMidRun_C`` and ``MbistPowerFallMidRun_C``
+(``tile_mbist*`` and ``repair_*``), and ``SchedFenceJobReady_C``,
+``SchedFenceJobEnding_C`` and the three ``SchedPowerFall*_C`` points (the
+``fence_*`` and ``share_*`` tests of the large build). Whether each is hit by
+those tests is open until ``make coverage`` runs on the whole suite. No
+directed test was added.
+
+6.6 Run time
+------------
+
+The cost of the coverage options was measured on ``rtr_random_4x4``. Its
+build (``tb_mesh``, 4x4) generates 697,015 lines of C++ with coverage against
+611,889 without (14% more), and the test takes 20.7 s of processor time with
+coverage against 15.5 s without (33% more). Build times in seconds were also
+taken, but on the loaded machine they varied by more than the options change
+them, so they are not given.
+
+The earlier rehearsal of the CI script (section 2.1) ran the Verilator pass
+in about 9 minutes and the whole script in about 19 minutes on 8 cores, with
+107 minutes of processor time. With the Verilator builds 14% and its runs
+33% longer, the pass is estimated at 11 to 12 minutes and the script,
+with ``make coverage`` (under a minute), at about 22 minutes on 8 cores and
+about 65 minutes on 2. This is an estimate from the two factors above and
+not a measured run of the script. It is within the half hour aimed at on 8
+cores and the 120 minutes of CI on 2 cores before the formal proofs are
+added, so no build option or test length was changed.
+
+7. Not run yet
 ==============
 
-Line and branch coverage of the whole suite, place and route, equivalence
-of a netlist to its RTL, and a gate-level test are not run yet. They join
-when every unit runs at the top level, as the requirements lay down.
+Place and route, equivalence of a netlist to its RTL, and a gate-level test
+are not run yet. A run of ``make coverage`` over the whole suite has not
+been made (section 6.5).

@@ -77,10 +77,12 @@ The features below are built and tested.
   per unit, a job timer, heartbeats from the scan host and MBIST, and a
   release that waits for power and the repair chain.
 - Murphi models of the spare-request mailbox and of the allocator pipeline.
+- Line and branch coverage of the RTL per unit and SVA cover points bound
+  into every unit, gathered from the Verilator pass of the tests.
 
-The router's second-release pipeline and line and branch coverage are not
-built yet, and the SCAN payload target is missed. doc/known_issues.rst
-lists them.
+The router's second-release pipeline is not built yet, the SCAN payload
+target is missed, and `make coverage` has not yet been run over the whole
+suite. doc/known_issues.rst lists them.
 
 ## Measured results
 
@@ -105,6 +107,7 @@ Each figure names the make target that measured it.
 | Other clusters' rates after the fence | 0.59% to 0.87% | move by less than 2% | `make test` (share_isolation) |
 | SCAN payload on the injection link, 8 clusters admitted | 0.5387 flits a cycle | 8/9 (0.8889): not met | `make test` (share_fair) |
 | DMA reads outstanding | 16 | 16 | `make test` (job_all, pdma_reads_in_flight) |
+| Line and branch points of rtl/ hit, partial run of 50 of 180 tests (doc/verification.rst, section 6.5) | 93.3% of lines, 94.5% of branches; 20 of 36 cover points hit | 90% each; every cover point hit | `make coverage` (partial report, `scripts/coverage.py --data`) |
 | Mutants of every unit | 29 killed, 1 proved equal, of 30 rows | all killed or proved equal | `make mutants` |
 
 `make synth` gave the cells and worst setup slack of each unit below, for
