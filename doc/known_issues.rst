@@ -28,6 +28,13 @@ Proof of the DMA's staging slots       A staging slot never given twice or lost 
                                        assertions of hw_pdma_slots in simulation only. The slot lists
                                        take their order from the in-order return of the reads, so a
                                        proof needs the read unit and the slot lists together.
+Coverage of the whole suite            ``make coverage`` is built and runs in CI after ``make test``, but
+                                       it has not been run to its end over the whole suite. The one run
+                                       started did not finish on the shared machine, and the figures are
+                                       from 50 of the 180 tests (Verification Plan, section 6.5).
+Formal proofs of the scheduler and     The job event queue, the admission sum and the DMA's slot
+the DMA                                accounting carry concurrent assertions only. No SymbiYosys proof
+                                       of them has been written.
 =====================================  ================================================================
 
 2. Missed targets
@@ -59,6 +66,27 @@ than 2% when one is fenced             lookahead router), against 0.59% to 0.87%
                                        rate (scheduler document), which the faster router changes. The
                                        hub counts a SCAN flit as sent by its lookahead, in the cycle
                                        in which the flit used to leave the NI.
+Zero-load latency of 2 cycles a hop    6.00 cycles a hop for heads (``rtr_measure_4x4``). The plain
+bypassed, at most 4 buffered           five-stage pipeline has no lookahead bypass, which is second-
+                                       release work.
+SCAN payload at full link rate less    0.5387 payload flits a cycle against 0.8889 with 8 clusters
+packet overheads, 8 clusters admitted  admitted (``share_fair``). The DMA offers a flit every cycle and
+                                       the scheduler hands one to the controller NI every cycle, but
+                                       each 9-flit packet takes about 15 cycles on the link. The NI
+                                       injects one SCAN packet at a time on one VC, whose credit loop
+                                       in the plain router pipeline allows about 0.6 flits a cycle. A
+                                       trial hub NI that kept one packet open on each SCAN VC raised
+                                       the rate to 0.6867, limited then by router (0,0)'s buffers, but
+                                       moved the other clusters' rates by 3% at a fence under the
+                                       scheduler's pacing rule, so it was not taken in. Two attempts,
+                                       best figure 0.6867 (trial), 0.5387 as shipped. The full rate
+                                       needs the router's lookahead bypass.
+Line and branch coverage of 90%,       Not measured on the whole suite. Best figure, from a partial run
+every cover point hit                  of 50 tests: 93.3% of line points and 94.5% of branch points, and
+                                       20 of 36 cover points hit (``make coverage``, partial report).
+                                       hw_lrc reached 69.4% of lines and 76.5% of branches without its
+                                       own tests. The 16 cover points not hit belong to tests outside
+                                       the run. One attempt, no directed test added.
 =====================================  ================================================================
 
 3. Failing tests
@@ -99,7 +127,13 @@ Item                                   Reason
 =====================================  ================================================================
 Stale-request filter of the TAP        Both sides of the crossing share the fabric reset, and the TCK
 crossing is unreachable                side clears the request before the clock side leaves reset. The
-                                       branch stays as a guard and will need a coverage exclusion.
+                                       branch stays as a guard and is excluded from coverage.
+Router cover point of VC reselection   ``RtrVcReselectedAtCredit_C`` reads only the router's ports, so it
+is a window                            counts a head that leaves on a VC within 3 cycles of the credit
+                                       that freed it, not the reselecting cycle itself.
+Coverage builds near the time-out      On the shared machine the coverage builds of the small
+                                       ``tb_top`` and ``tb_repair`` passed the runner's 900 s time-out.
+                                       Builds now have a time-out of 3,600 s of their own.
 An outbound NI packet longer than its  Only an assertion catches it. The scheduler refuses CTRL packets
 queue would stall injection            over 2 flits, so it cannot occur through the hosts.
 Completion queue in flops              32 entries of 81 bits. The single-port RAM wrapper does not suit a
