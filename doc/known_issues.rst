@@ -20,9 +20,9 @@ Large build through layout             Third release. The large build is linted,
 Router proofs by induction of the NI   The k-induction of ``rtr_ni.sby`` (task ``prove``) and of the
 link and of the 8-VC router            single router with 8 VCs (``rtr_single.sby``, task ``prove_full``)
                                        did not finish within 3,000 s on a loaded machine, so both are
-                                       undecided (router document, section 10.4). The NI link has a
-                                       bounded task of 12 steps, and ``make formal`` runs every task,
-                                       these two included.
+                                       undecided (router document, section 10.4). The NI link's bounded
+                                       task of 12 steps found no failure in 8 steps before it was
+                                       stopped. ``make formal`` runs every task, these three included.
 Line and branch coverage               Every unit now runs at the top level, so coverage of 90% of lines
                                        and branches is due in CI. No coverage run of the whole suite has
                                        been made, and there is no make target for it yet.

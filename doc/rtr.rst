@@ -534,11 +534,11 @@ commands on the RTL with the lookahead pipeline.
    * - same, task ``bmc``
      - 8 VCs, 4-flit buffers
      - bounded, 12 steps
-     - Not finished
+     - Not finished: no failure in steps 0 to 7, stopped while checking step 8
    * - same, task ``cover``
      - 8 VCs, 4-flit buffers
      - cover
-     - Not finished
+     - NI receives a tail at step 6 and sends one at step 8, 852 s
 
 The induction runs over 4 steps in every proof task. The single-router proof at
 2 VCs (both buffer depths) and the router-to-router proof close, with the bypass
@@ -547,8 +547,9 @@ their solvers were still in the last induction step when the runs were
 stopped, on a machine whose load average stayed above 40 on 8 cores. Their
 results are undecided, which is not a pass, and the known issues list them.
 The NI harness has a bounded task (``bmc``, depth 12) that checks the link
-properties and every invariant for 12 cycles from reset, because its
-induction does not close in the time available. The times above are wall
+properties and every invariant from reset, because its induction does not
+close in the time available. It found no failure in the first 8 cycles
+before it was stopped, so the NI link is checked to 8 cycles only. The times above are wall
 clock times on that loaded machine.
 
 A fault planted in a copy of the RTL was rejected: an input that returns no
