@@ -18,7 +18,7 @@ smtbmc yices
 answers_bmc: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_QUEUES -DSCHED_FV_EVENTS -DSCHED_FV_RESERVE -DSCHED_FV_AGE --top hw_sched_fv \
 budget: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_BUDGET -DSCHED_FV_AGE --top hw_sched_fv \
 fence: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_FENCE --top hw_sched_fv \
-  hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv \
+  hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_reg_answer.sv \
   hw_sched_pkg.sv hw_sched_host.sv hw_sched_fence.sv hw_sched_cluster.sv hw_sched_age.sv \
   hw_sched_job.sv hw_sched_jq.sv hw_sched_drr.sv hw_sched_pace.sv hw_sched_stream.sv \
   hw_sched_sink.sv hw_sched_cq.sv hw_sched_regs.sv hw_sched.sv \
@@ -36,6 +36,7 @@ rtl/include/hw_assert.svh
 rtl/pkg/hw_pkg.sv
 rtl/pkg/hw_reg_pkg.sv
 rtl/common/hw_fifo.sv
+rtl/common/hw_reg_answer.sv
 rtl/hub/hw_sched_pkg.sv
 rtl/hub/hw_sched_host.sv
 rtl/hub/hw_sched_fence.sv
