@@ -305,7 +305,10 @@ on the same machine at a load average of 50 to 95. The seven ``fence_`` tests
 of the table passed. ``share_fair``, ``share_isolation`` and ``share_weights``
 were ended by the runner's limit of 900 s, which the load made too short, and
 were run again with a limit of 3,600 s (``scripts/run_tests.py --timeout``).
-The new tests are listed below. No test of ``tb_share`` was run in Verilator
+Then ``share_isolation`` and ``share_weights`` passed, the other clusters'
+rates moving by 0.59 to 0.87 percent at the fence, and ``share_fair`` failed
+its SCAN payload check alone, with the same payload rate and shares as in the
+table of section 5.2. The new tests are listed below. No test of ``tb_share`` was run in Verilator
 in that round, because the load left no time for its build.
 
 =========================  ==========  ==========  =======
