@@ -355,9 +355,9 @@ new tests are listed below with the cycles of the team's simulator.
 ===========================  ======  ========  ==========  ==========
 Test                         Build   Cycles    Team sim    Verilator
 ===========================  ======  ========  ==========  ==========
-``job_slots_full``           small   17,730    pass        not run
-``job_late_log``             small   12,619    pass        not run
-``job_off_at_reset``         small   5,073     pass        not run
+``job_slots_full``           small   17,730    pass        pass
+``job_late_log``             small   12,619    pass        pass
+``job_off_at_reset``         small   5,073     pass        fail
 ===========================  ======  ========  ==========  ==========
 
 In ``job_slots_full`` 2,451 of 2,888 samples of ``PDMA_STATUS`` showed all
@@ -368,6 +368,13 @@ job's last shift, the status write followed 4 cycles later and was answered
 after 1,500 more, and the next job read its first data 118 cycles after
 that.
 
-The Verilator build of ``tb_job`` was verilated in that round (67 s of
-processor time, 9 minutes of wall time) but its compilation did not finish
-at that load, so no ``job_`` test was run in Verilator with the harness.
+Verilator ran the 19 tests of the small build with the harness, each at the
+seed of the test list (546 s of verilation and 879 s of compilation at that
+load), and 18 passed. ``job_off_at_reset`` printed its ``PASS`` line, but at
+10 ns, inside the power-up reset and before the test's own steps, the
+assertion ``CdcReqFieldsStable_A`` of ``hw_access_cdc_tck`` failed from the
+random start of seed 120, so the runner fails it. The team's simulator
+passes it. In Verilator the figures of the two other new tests differed
+from those above only by the start state (17,832 and 12,531 cycles, 3
+descriptor reads between full samples). ``job_all_large`` was not run in
+Verilator.

@@ -64,6 +64,12 @@ Test                                   Reason
 =====================================  ================================================================
 test ``share_fair``                    Fails its SCAN payload check only (section 2). Every share is
                                        within 0.1% of its weight's, against 3%.
+test ``job_off_at_reset``              Fails in Verilator only. From the random start of seed 120 the
+                                       assertion ``CdcReqFieldsStable_A`` of ``hw_access_cdc_tck``
+                                       fails at 10 ns, inside the power-up reset and before the test's
+                                       own steps. The test's checks pass in both simulators. Whether
+                                       the start state or the assertion's reset gating is at fault is
+                                       not yet known.
 =====================================  ================================================================
 
 4. Weaknesses
@@ -129,9 +135,11 @@ Review tests observe from outside      ``job_slots_full`` infers the full job ev
 Top-level tests with the harness not   Every ``top_``, ``path_``, ``repair_``, ``job_``, ``share_`` and
 run in Verilator                       ``fence_`` test was run in the team's simulator with the
                                        top-level harness, and the ``tile_mbist`` tests with the new
-                                       cluster model. Their Verilator builds were verilated but did not
-                                       finish compiling at the machine's load in that round, so none of
-                                       them, the new review tests included, has run in Verilator since.
+                                       cluster model. In Verilator only the small build of ``tb_job``
+                                       finished building at the machine's load in that round, so the
+                                       ``top_``, ``path_``, ``repair_``, ``share_``, ``fence_``,
+                                       ``job_all_large`` and ``tile_mbist`` tests, the review tests of
+                                       ``tb_share`` included, have not run in Verilator since.
 Log records dropped under slow writes  Failing results wait for the AXI write channel in a buffer of 8
                                        and are dropped, counted and given sequence numbers when it is
                                        full, so a slow memory can cost log records.
