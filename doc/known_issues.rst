@@ -145,12 +145,13 @@ the fuse port change                   reset to one-cycle strobes and pulses. Th
                                        a grant at step 35 (was 27) and no longer reaches a relocation
                                        within its depth of 40, so it fails. ``prove`` and ``bmc`` were
                                        not rerun, and at 28 cycles ``bmc`` no longer reaches a grant.
-Top-level tests not rerun in          After the fuse port change the repair and path tests were run in
+Top-level tests not rerun in           After the fuse port change the repair and path tests were run in
 Verilator after the fuse port change   the team's simulator, the small build's repair tests also in
-                                       Verilator, and the other top-level benches in a few tests only. ``repair_boot_large`` took 2,201 s there on a shared
-                                       machine, past the test runner's default time-out of 900 s. The
-                                       boot read at the reset read strobe of 63 cycles takes about
-                                       8,600 cycles in the large build.
+                                       Verilator, and the other top-level benches in a few tests only.
+                                       ``repair_boot_large`` took 2,201 s in the team's simulator on a
+                                       shared machine, past the test runner's default time-out of
+                                       900 s. The boot read at the reset read strobe of 63 cycles
+                                       takes about 8,600 cycles in the large build.
 Allocator verify failure meeting a     The allocator tests plant fuse faults only while no request is in
 grant is not tested                    flight. A relocation takes the lowest free record in a cycle
                                        without a request, so the record it takes while grants stream in
