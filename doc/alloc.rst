@@ -519,8 +519,9 @@ synthesis lint for latches, loops and undriven or multiply driven nets, in
 both builds. With the timed fuse port the unit's own tests (``alloc_``)
 pass in both simulators, and the top-level repair and path tests
 (``repair_``, ``path_``) pass in the team's simulator. In Verilator the
-repair tests of the small build pass, and the large-build repair tests and
-the path tests were not run after the change. The tests run with program on
+repair tests of the small build and ``path_mbist_apb``, ``path_reset_fabric``
+and ``path_all_clusters`` pass, and the other path tests and the large-build
+repair tests were not run after the change. The tests run with program on
 grant set and no retry round, so the fuse commit, the retry rounds and the
 timing register are checked by the assertions of section 10 only, and the
 Known Issues list them. Of the other top-level tests only

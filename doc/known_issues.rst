@@ -146,8 +146,9 @@ the fuse port change                   reset to one-cycle strobes and pulses. Th
                                        within its depth of 40, so it fails. ``prove`` and ``bmc`` were
                                        not rerun, and at 28 cycles ``bmc`` no longer reaches a grant.
 Top-level tests not rerun in           After the fuse port change the repair and path tests were run in
-Verilator after the fuse port change   the team's simulator, the small build's repair tests also in
-                                       Verilator, and the other top-level benches in a few tests only.
+Verilator after the fuse port change   the team's simulator, the small build's repair tests and three
+                                       path tests also in Verilator, and the other top-level benches
+                                       in a few tests only.
                                        ``repair_boot_large`` took 2,201 s in the team's simulator on a
                                        shared machine, past the test runner's default time-out of
                                        900 s. The boot read at the reset read strobe of 63 cycles
