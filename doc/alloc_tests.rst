@@ -168,8 +168,9 @@ in bits [21:0] only.
 
 The directed tests are listed below. The Mailbox Protocol tests and
 counterexamples are named by their numbers in that document (section 11 and
-section 10.2). The tests up to ``burst`` set program on grant after every
-boot, so their records are programmed behind the answers. The tests of fuse
+section 10.2). The tests up to ``burst`` set program on grant and the
+macro's minimum times after every boot, so their records are programmed
+behind the answers. The tests of fuse
 commit, retry and timing that follow leave it clear, as after reset.
 
 ========================  ================================================  ================================================

@@ -358,11 +358,11 @@ module tb_alloc
   task automatic reg_call(logic write, logic [RegAddrWidth-1:0] address, logic [31:0] wdata,
                           host_e host, call_e kind);
     wait (call_done == call_seq);
-    call_write  = write;
-    call_addr   = address;
-    call_wdata  = wdata;
-    call_host   = host;
-    call_kind   = kind;
+    call_write = write;
+    call_addr  = address;
+    call_wdata = wdata;
+    call_host  = host;
+    call_kind  = kind;
     call_seq++;
     wait (call_done == call_seq);
   endtask

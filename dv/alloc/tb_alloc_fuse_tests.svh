@@ -37,8 +37,8 @@ task automatic expect_no_programming(int unsigned cycles, string where);
   expect_reg(REG_ALLOC_STATUS, model.status_word(model.waiting_count() != 0));
 endtask
 
-task automatic expect_result(int unsigned programmed, int unsigned retried,
-                             int unsigned relocated, string where);
+task automatic expect_result(int unsigned programmed, int unsigned retried, int unsigned relocated,
+                             string where);
   if (model.result_programmed != programmed || model.result_retried != retried ||
       model.result_relocated != relocated) begin
     fail($sformatf(
@@ -139,9 +139,9 @@ endtask
 
 // A relocation made inside a commit is programmed by it
 task automatic test_commit_relocate();
-  logic [RepairWidth-1:0] repair;
-  logic [           31:0] want;
-  int unsigned            record;
+  logic        [RepairWidth-1:0] repair;
+  logic        [           31:0] want;
+  int unsigned                   record;
   commit_mode_boot(6);
 
   phase = "faulty record in a commit";
@@ -158,7 +158,7 @@ task automatic test_commit_relocate();
   expect_result(Clusters + 2, 0, 1, "commit with a relocation");
   if (model.state[record] != RECORD_LOST) fail("the faulty record must be lost");
 
-  phase = "stuck-at-1 bit and a relocation in a row";
+  phase  = "stuck-at-1 bit and a relocation in a row";
   want   = hw_ref_alloc::make_record(2 % Clusters, repair);
   record = model.lowest_free();
   plant_bit(record, target_bit(want, 1'b0), 1);
@@ -239,7 +239,7 @@ task automatic test_marker_stuck();
   expect_result(1, 0, 0, "one marker stuck");
   if (model.state[kept] != RECORD_OWNED) fail("a record with one marker stuck must be kept");
 
-  phase = "two markers stuck";
+  phase  = "two markers stuck";
   repair = random_repair();
   failed = model.lowest_free();
   plant_bit(failed, AllocMarkerLow, 0);
@@ -276,13 +276,13 @@ endtask
 
 // A weak data bit and a weak marker each blown by one retry round
 task automatic test_retry_weak();
-  logic [RepairWidth-1:0] repair;
-  logic [           31:0] want;
-  int unsigned            record;
+  logic        [RepairWidth-1:0] repair;
+  logic        [           31:0] want;
+  int unsigned                   record;
   commit_mode_boot(6);
   fuse_ctrl(1'b0, 1);
 
-  phase = "weak data bit, one round";
+  phase  = "weak data bit, one round";
   repair = random_repair();
   want   = hw_ref_alloc::make_record(0, repair);
   record = model.lowest_free();
@@ -293,7 +293,7 @@ task automatic test_retry_weak();
   settle();
   expect_result(1, 1, 0, "weak data bit");
 
-  phase = "weak marker, one round";
+  phase  = "weak marker, one round";
   record = model.lowest_free();
   plant_bit(record, AllocMarkerLow, 2);
   request_and_wait(1 % Clusters);
@@ -314,7 +314,7 @@ task automatic test_retry_weak();
   settle();
   expect_result(1, 1, 0, "two weak bits");
 
-  phase = "stuck bit, every round used";
+  phase  = "stuck bit, every round used";
   repair = random_repair();
   want   = hw_ref_alloc::make_record(3 % Clusters, repair);
   record = model.lowest_free();
@@ -329,12 +329,12 @@ endtask
 
 // With a retry limit of 0 a weak bit fails its record at once
 task automatic test_retry_zero();
-  logic [RepairWidth-1:0] repair;
-  logic [           31:0] want;
-  int unsigned            record;
+  logic        [RepairWidth-1:0] repair;
+  logic        [           31:0] want;
+  int unsigned                   record;
   commit_mode_boot(6);
 
-  phase = "weak data bit, no round";
+  phase  = "weak data bit, no round";
   repair = random_repair();
   want   = hw_ref_alloc::make_record(0, repair);
   record = model.lowest_free();
@@ -345,7 +345,7 @@ task automatic test_retry_zero();
   settle();
   expect_result(1, 0, 1, "weak data bit without rounds");
 
-  phase = "weak marker, no round";
+  phase  = "weak marker, no round";
   record = model.lowest_free();
   plant_bit(record, AllocMarkerLow + 1, 2);
   request_and_wait(1 % Clusters);
@@ -504,7 +504,8 @@ task automatic test_retry_behind();
   expect_result(3 * Clusters, 0, 0, "commit of the copies' records");
   reboot();
   for (int c = 0; c < Clusters; c++) begin
-    if (model.owned[c] != 3) fail($sformatf("cluster %0d boots with %0d records", c, model.owned[c]));
+    if (model.owned[c] != 3)
+      fail($sformatf("cluster %0d boots with %0d records", c, model.owned[c]));
   end
 endtask
 
@@ -513,10 +514,10 @@ endtask
 // ============================================================================
 
 task automatic test_commit_refused();
-  logic [31:0] raw[];
+  logic [31:0] raw  [];
   logic [31:0] data;
 
-  phase = "commit during the boot read";
+  phase               = "commit during the boot read";
   on_grant_after_boot = 1'b0;
   strict_done         = 1'b1;
   raw                 = new[FuseRecords];

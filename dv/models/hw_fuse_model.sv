@@ -32,12 +32,12 @@ module hw_fuse_model
   // Array and faults
   // ==========================================================================
 
-  logic        [31:0] blown           [Records];
-  logic        [31:0] weakened        [Records];
-  logic        [31:0] stuck0          [Records];
-  logic        [31:0] stuck1          [Records];
-  logic        [31:0] weak_mask       [Records];
-  logic        [31:0] weak_hit        [Records];
+  logic        [31:0] blown             [Records];
+  logic        [31:0] weakened          [Records];
+  logic        [31:0] stuck0            [Records];
+  logic        [31:0] stuck1            [Records];
+  logic        [31:0] weak_mask         [Records];
+  logic        [31:0] weak_hit          [Records];
 
   int unsigned        pulses;
   int unsigned        reads;
@@ -54,7 +54,7 @@ module hw_fuse_model
   fuse_op_t           cut_op;
 
   // Completed accesses, oldest first, for the testbench
-  fuse_op_t           ops             [      $];
+  fuse_op_t           ops               [      $];
 
   initial begin
     pulses            = 0;
@@ -72,7 +72,7 @@ module hw_fuse_model
     cut_op            = '0;
     foreach (blown[r]) begin
       blown[r]     = '0;
-      weakened[r]      = '0;
+      weakened[r]  = '0;
       stuck0[r]    = '0;
       stuck1[r]    = '0;
       weak_mask[r] = '0;
@@ -88,7 +88,7 @@ module hw_fuse_model
   task automatic blank();
     foreach (blown[r]) begin
       blown[r]    = '0;
-      weakened[r]     = '0;
+      weakened[r] = '0;
       weak_hit[r] = '0;
     end
     clear_faults();
@@ -114,7 +114,7 @@ module hw_fuse_model
 
   task automatic preload(int unsigned record, logic [31:0] value);
     blown[record] = value;
-    weakened[record]  = '0;
+    weakened[record] = '0;
   endtask
 
   task automatic add_stuck0(int unsigned record, int unsigned index);
@@ -207,7 +207,7 @@ module hw_fuse_model
       return 1'b0;
     end
     blown[record][index] = 1'b1;
-    weakened[record][index]  = 1'b0;
+    weakened[record][index] = 1'b0;
     return 1'b1;
   endfunction
 
@@ -246,15 +246,18 @@ module hw_fuse_model
     if (!host_rst_ni) begin
       // A reset ends an access at once; a pulse it cuts may stay weak
       if (in_access_q && prev_q.strobe && prev_q.write) begin
-        cut_op               = '0;
-        cut_op.write         = 1'b1;
-        cut_op.record        = prev_q.record;
-        cut_op.bit_index     = prev_q.bit_index;
+        cut_op = '0;
+        cut_op.write = 1'b1;
+        cut_op.record = prev_q.record;
+        cut_op.bit_index = prev_q.bit_index;
         cut_op.strobe_cycles = 16'(strobe_count_q);
-        cut_op.low_cycles    = 16'(low_before_q);
-        cut_valid            = 1'b1;
-        cut_blew = blow(prev_q.record, prev_q.bit_index,
-                        cut_blows || (strobe_count_q >= FusePulseMin && !marred_q));
+        cut_op.low_cycles = 16'(low_before_q);
+        cut_valid = 1'b1;
+        cut_blew = blow(
+          prev_q.record,
+          prev_q.bit_index,
+          cut_blows || (strobe_count_q >= FusePulseMin && !marred_q)
+        );
         last_write_q <= 1'b1;
         low_count_q  <= 1;
       end else begin
@@ -272,11 +275,14 @@ module hw_fuse_model
       count  = rise ? 1 : strobe_count_q + 1;
       if (rise) begin
         if (!same_fields(prev_q, fuse_req_i) || hold_q) begin
-          protocol($sformatf("strobe rose without a setup cycle (%p after %p)", fuse_req_i, prev_q));
+          protocol($sformatf("strobe rose without a setup cycle (%p after %p)", fuse_req_i, prev_q
+                   ));
         end
         if (last_write_q && low_count_q < FuseRecoveryMin) begin
-          violation($sformatf("strobe low for %0d cycles after a pulse, minimum %0d", low_count_q,
-                              FuseRecoveryMin));
+          violation(
+              $sformatf(
+              "strobe low for %0d cycles after a pulse, minimum %0d", low_count_q, FuseRecoveryMin
+              ));
           marred = 1'b1;
         end
         in_access_q  <= 1'b1;
@@ -306,21 +312,21 @@ module hw_fuse_model
       op.low_cycles    = 16'(low_before_q);
       if (prev_q.write) begin
         if (strobe_count_q < FusePulseMin) begin
-          violation($sformatf("program pulse of %0d cycles, minimum %0d", strobe_count_q,
-                              FusePulseMin));
+          violation($sformatf(
+                    "program pulse of %0d cycles, minimum %0d", strobe_count_q, FusePulseMin));
           short_pulses++;
         end else if (strobe_count_q > FusePulseMax) begin
-          violation($sformatf("program pulse of %0d cycles, maximum %0d", strobe_count_q,
-                              FusePulseMax));
+          violation($sformatf(
+                    "program pulse of %0d cycles, maximum %0d", strobe_count_q, FusePulseMax));
         end
         void'(blow(prev_q.record, prev_q.bit_index, !marred_q && strobe_count_q >= FusePulseMin));
       end else begin
         if (strobe_count_q < FuseReadStrobeMin) begin
-          violation($sformatf("read strobe of %0d cycles, minimum %0d", strobe_count_q,
-                              FuseReadStrobeMin));
+          violation($sformatf(
+                    "read strobe of %0d cycles, minimum %0d", strobe_count_q, FuseReadStrobeMin));
         end else if (strobe_count_q > FuseReadStrobeMax) begin
-          violation($sformatf("read strobe of %0d cycles, maximum %0d", strobe_count_q,
-                              FuseReadStrobeMax));
+          violation($sformatf(
+                    "read strobe of %0d cycles, maximum %0d", strobe_count_q, FuseReadStrobeMax));
         end
         reads++;
         op.rdata = fuse_rsp_o.rdata;

@@ -145,24 +145,24 @@ class hw_ref_alloc;
   int unsigned                      records;
 
   // Records
-  record_state_e                    state            [];
-  logic              [        31:0] shadow           [];
-  logic              [        31:0] shadow_mask      [];
-  logic              [        31:0] target           [];
-  int unsigned                      owner            [];
-  alloc_boot_class_e                boot_class       [];
-  alloc_ecc_e                       boot_ecc         [];
+  record_state_e                    state             [];
+  logic              [        31:0] shadow            [];
+  logic              [        31:0] shadow_mask       [];
+  logic              [        31:0] target            [];
+  int unsigned                      owner             [];
+  alloc_boot_class_e                boot_class        [];
+  alloc_ecc_e                       boot_ecc          [];
 
   // Per-cluster mailbox state and settings
-  logic              [TagWidth-1:0] last_tag         [];
-  bit                               answer_valid     [];
-  bit                               answer_grant     [];
-  logic              [         6:0] answer_value     [];
-  int unsigned                      owned            [];
-  int unsigned                      quota            [];
-  int unsigned                      cap              [];
-  int unsigned                      staged_quota     [];
-  int unsigned                      staged_cap       [];
+  logic              [TagWidth-1:0] last_tag          [];
+  bit                               answer_valid      [];
+  bit                               answer_grant      [];
+  logic              [         6:0] answer_value      [];
+  int unsigned                      owned             [];
+  int unsigned                      quota             [];
+  int unsigned                      cap               [];
+  int unsigned                      staged_quota      [];
+  int unsigned                      staged_cap        [];
 
   // Status and counters
   bit                               boot_done;
@@ -194,12 +194,12 @@ class hw_ref_alloc;
 
   // Statistics for the test's summary, kept across resets
   int unsigned                      grants;
-  int unsigned                      refusals         [4 ];
+  int unsigned                      refusals          [4 ];
   int unsigned                      duplicates;
   int unsigned                      commits_accepted;
   int unsigned                      commits_rejected;
 
-  alloc_msg_t                       boot_msgs        [$ ];
+  alloc_msg_t                       boot_msgs         [$ ];
 
   function new(int unsigned mesh_x, int unsigned mesh_y, int unsigned srams, int unsigned records);
     this.mesh_x   = mesh_x;
@@ -263,9 +263,9 @@ class hw_ref_alloc;
     verify_failures = 0;
     retried         = 0;
     fuse_controls_reset();
-    error_raises    = 0;
-    error_causes    = 0;
-    done_raises     = 0;
+    error_raises = 0;
+    error_causes = 0;
+    done_raises  = 0;
     boot_msgs.delete();
   endfunction
 
@@ -819,13 +819,13 @@ class hw_ref_alloc;
     status                     = '0;
     status.fuse_commit_active  = commit_active;
     status.fuse_commit_refused = commit_refused;
-    status.boot_done       = boot_done;
-    status.settings_reject = settings_reject;
-    status.reserve_broken  = reserve_broken;
-    status.protocol_error  = protocol_error;
-    status.fuse_no_spare   = fuse_no_spare;
-    status.fuse_busy       = fuse_busy;
-    status.commit_pending  = commit_pending;
+    status.boot_done           = boot_done;
+    status.settings_reject     = settings_reject;
+    status.reserve_broken      = reserve_broken;
+    status.protocol_error      = protocol_error;
+    status.fuse_no_spare       = fuse_no_spare;
+    status.fuse_busy           = fuse_busy;
+    status.commit_pending      = commit_pending;
     return status;
   endfunction
 

@@ -34,13 +34,15 @@ task automatic run_and_rerun(input host_e host, input int unsigned cluster, inpu
   hw_path_packet second;
   hw_path_packet packets[$];
   plan_mbist(cluster, sram, row_bits, col_bits, 1'b1, first);
-  check(step_march.status == STATUS_FAIL,
-        $sformatf("cluster %0d SRAM %0d: first run predicted %s", cluster, sram,
-                  step_march.status.name()));
+  check(step_march.status == STATUS_FAIL, $sformatf(
+        "cluster %0d SRAM %0d: first run predicted %s", cluster, sram, step_march.status.name()));
   plan_mbist(cluster, sram, row_bits, col_bits, 1'b1, second);
-  check(step_march.status == STATUS_OK,
-        $sformatf("cluster %0d SRAM %0d: rerun predicted %s on the soft repair", cluster, sram,
-                  step_march.status.name()));
+  check(step_march.status == STATUS_OK, $sformatf(
+        "cluster %0d SRAM %0d: rerun predicted %s on the soft repair",
+        cluster,
+        sram,
+        step_march.status.name()
+        ));
   cluster_settle();
   packets.push_back(first);
   packets.push_back(second);
@@ -51,10 +53,10 @@ endtask
 // Fuse records of one cluster on SRAMs 2 to 8, which hold no defect
 task automatic preload_records(input int unsigned cluster, input int unsigned count);
   for (int r = 0; r < count; r++) begin
-    repair_t     value;
-    logic [31:0] record;
-    value  = hw_ref_lrc::make_repair(2 + r / 4, ((r % 4) < 2) ? REPAIR_ROW : REPAIR_COL, r % 2,
-                                     3 + r);
+    repair_t        value;
+    logic    [31:0] record;
+    value =
+        hw_ref_lrc::make_repair(2 + r / 4, ((r % 4) < 2) ? REPAIR_ROW : REPAIR_COL, r % 2, 3 + r);
     record = hw_ref_alloc::make_record(cluster, value);
     u_harness.u_fuse.preload(r, record);
     image.blown[r] = record;
@@ -76,9 +78,11 @@ task automatic test_soft_rerun();
   set_soft_enable(HOST_APB, cluster, 1'b1);
   plant_cell(cluster, sram, 7, 3, 17);
   run_and_rerun(HOST_APB, cluster, sram, 4, 2);
-  check(lrc[cluster].entries_used() == 1 && lrc[cluster].state[0] == ENTRY_GRANTED,
-        $sformatf("cluster %0d: the model holds%s, the case needs one granted entry", cluster,
-                  lrc[cluster].entries_text()));
+  check(lrc[cluster].entries_used() == 1 && lrc[cluster].state[0] == ENTRY_GRANTED, $sformatf(
+        "cluster %0d: the model holds%s, the case needs one granted entry",
+        cluster,
+        lrc[cluster].entries_text()
+        ));
   check_state(HOST_APB, "after the soft repair and its rerun");
 
   // The granted record waits for a fuse commit, and a later run passes
@@ -105,9 +109,11 @@ task automatic test_soft_refuse();
   set_soft_enable(HOST_APB, cluster, 1'b1);
   plant_cell(cluster, sram, 9, 3, 2);
   run_and_rerun(HOST_APB, cluster, sram, 4, 2);
-  check(lrc[cluster].state[0] == ENTRY_SOFT_REFUSED && !lrc[cluster].unrepaired[sram],
-        $sformatf("cluster %0d: the model holds%s, the case needs one soft refused entry", cluster,
-                  lrc[cluster].entries_text()));
+  check(lrc[cluster].state[0] == ENTRY_SOFT_REFUSED && !lrc[cluster].unrepaired[sram], $sformatf(
+        "cluster %0d: the model holds%s, the case needs one soft refused entry",
+        cluster,
+        lrc[cluster].entries_text()
+        ));
   check_state(HOST_APB, "after the refused soft repair");
   pass_run(HOST_APB, cluster, sram, 4, 2);
   check_state(HOST_APB, "after a later run");
@@ -120,9 +126,10 @@ task automatic test_soft_refuse();
   bring_up(1'b0);
   check_state(HOST_APB, "after the reboot");
   repair_run(HOST_APB, cluster, sram, 4, 2);
-  check(step_march.status == STATUS_FAIL && lrc[cluster].unrepaired[sram] &&
+  check(
+      step_march.status == STATUS_FAIL && lrc[cluster].unrepaired[sram] &&
         lrc[cluster].entries_used() == 0,
-        "the model does not find the fault again after the reset");
+      "the model does not find the fault again after the reset");
   check_state(HOST_APB, "after the run of the reboot");
   quiet(HOST_APB, "after the reboot");
   release_lock(HOST_APB);
@@ -143,8 +150,8 @@ task automatic test_soft_full();
   preload_records(cluster, RecordCeiling);
   fabric_reset();
   bring_up(1'b1, 0, 0);
-  check(lrc[cluster].entries_used() == RecordCeiling,
-        $sformatf("cluster %0d boots with %0d entries", cluster, lrc[cluster].entries_used()));
+  check(lrc[cluster].entries_used() == RecordCeiling, $sformatf(
+        "cluster %0d boots with %0d entries", cluster, lrc[cluster].entries_used()));
   check_state(HOST_APB, "after the boot of 28 records");
   set_soft_enable(HOST_APB, cluster, 1'b1);
 
@@ -155,9 +162,11 @@ task automatic test_soft_full();
   plant_cell(cluster, first_sram, 10, 2, 6);
   plant_cell(cluster, first_sram, 15, 0, 28);
   run_and_rerun(HOST_APB, cluster, first_sram, 5, 2);
-  check(lrc[cluster].entries_used() == LrcEntries,
-        $sformatf("cluster %0d: the model holds%s, the case needs every entry", cluster,
-                  lrc[cluster].entries_text()));
+  check(lrc[cluster].entries_used() == LrcEntries, $sformatf(
+        "cluster %0d: the model holds%s, the case needs every entry",
+        cluster,
+        lrc[cluster].entries_text()
+        ));
   check_state(HOST_APB, "after the soft entries fill the cache");
 
   // The next repair finds no free entry: reported unrepaired, nothing requested
@@ -235,8 +244,8 @@ task automatic test_service();
   plant_cell(second_cluster, sram, 7, 3, 17);
   repair_run(HOST_APB, first_cluster, sram, 5, 2);
   repair_run(HOST_APB, second_cluster, sram, 4, 2);
-  check(alloc.waiting_count() == 2, $sformatf("%0d records waiting, the case needs 2",
-                                              alloc.waiting_count()));
+  check(alloc.waiting_count() == 2, $sformatf(
+        "%0d records waiting, the case needs 2", alloc.waiting_count()));
   check_state(HOST_APB, "with the grants waiting");
   pass_run(HOST_APB, first_cluster, sram, 5, 2);
   pass_run(HOST_APB, second_cluster, sram, 4, 2);
@@ -245,8 +254,8 @@ task automatic test_service();
   start_fuse_commit(HOST_APB);
   wait_fuse(HOST_APB);
   host_read(HOST_APB, REG_ALLOC_FUSE_RESULT, value, "ALLOC_FUSE_RESULT");
-  check(value == alloc.result_word(), $sformatf("ALLOC_FUSE_RESULT %08h, expected %08h", value,
-                                                alloc.result_word()));
+  check(value == alloc.result_word(), $sformatf(
+        "ALLOC_FUSE_RESULT %08h, expected %08h", value, alloc.result_word()));
   check_state(HOST_APB, "after the fuse commit");
   quiet(HOST_APB, "after the fuse commit");
   release_lock(HOST_APB);
@@ -272,8 +281,8 @@ task automatic expect_hub_reg(input host_e host, input logic [11:0] addr, input 
                               input string what);
   logic [31:0] value;
   host_read(host, addr, value, what);
-  check(value == want, $sformatf("%s read by %s: %08h, expected %08h", what, host_name(host),
-                                 value, want));
+  check(value == want, $sformatf(
+        "%s read by %s: %08h, expected %08h", what, host_name(host), value, want));
 endtask
 
 task automatic expect_fuse_regs(input string where);
@@ -301,9 +310,9 @@ function automatic logic [31:0] timing_value(int unsigned strobe, int unsigned p
 endfunction
 
 task automatic test_fuse_regs();
-  host_e       hosts[2];
-  logic [31:0] value;
-  int unsigned cluster;
+  host_e              hosts   [2];
+  logic        [31:0] value;
+  int unsigned        cluster;
   hosts[0] = HOST_APB;
   hosts[1] = HOST_JTAG;
   cluster  = 1 % Clusters;
@@ -311,8 +320,8 @@ task automatic test_fuse_regs();
   // Reset values, read by both hosts with the lock free
   wait_alloc_boot();
   expect_fuse_regs("reset values");
-  expect_hub_reg(HOST_JTAG, REG_ALLOC_FUSE_TIMING,
-                 timing_value(FuseReadStrobeMax, FusePulseMax, FuseRecoveryMax),
+  expect_hub_reg(HOST_JTAG, REG_ALLOC_FUSE_TIMING, timing_value(
+                 FuseReadStrobeMax, FusePulseMax, FuseRecoveryMax),
                  "ALLOC_FUSE_TIMING reset value");
   claim(HOST_APB);
   wait_lrc_boot(HOST_APB, all_clusters());
@@ -375,8 +384,8 @@ task automatic test_fuse_regs();
   plant_cell(cluster, 2, 7, 3, 17);
   repair_run(HOST_APB, cluster, 1, 5, 2);
   repair_run(HOST_APB, cluster, 2, 4, 2);
-  check(alloc.waiting_count() == 3, $sformatf("%0d records waiting, the case needs 3",
-                                              alloc.waiting_count()));
+  check(alloc.waiting_count() == 3, $sformatf(
+        "%0d records waiting, the case needs 3", alloc.waiting_count()));
   release_lock(HOST_APB);
 
   // Over JTAG: a second commit and a timing write during the commit are refused
