@@ -369,7 +369,7 @@ Test                            Build   Cycles    Team sim    Verilator
 ``repair_soft_rerun``           small   21,764    pass        not run
 ``repair_soft_rerun_large``     large             not run     not run
 ``repair_soft_refuse``          small   40,312    pass        not run
-``repair_soft_refuse_large``    large             not run     not run
+``repair_soft_refuse_large``    large   196,736   pass        not run
 ``repair_soft_full``            small   30,876    pass        not run
 ``repair_soft_full_large``      large             time-out    not run
 ``repair_boot_mbist``           small   23,803    pass        not run
@@ -377,14 +377,14 @@ Test                            Build   Cycles    Team sim    Verilator
 ``repair_service``              small   45,410    pass        not run
 ``repair_service_large``        large   204,050   pass        not run
 ``repair_fuse_regs``            small   78,446    pass        not run
-``repair_fuse_regs_large``      large             not run     not run
+``repair_fuse_regs_large``      large   203,046   pass        not run
 ==============================  ======  ========  ==========  ==========
 
 Before the shared harness was merged, ``repair_power_request``,
 ``repair_power_shift``, ``repair_mbist_abort`` and ``repair_retry_cross``
 passed in the team's simulator with the fuse commit and soft repair already
-in the design. ``repair_latency_large`` passed with the runner's time limit
-raised to 3,600 s (section 5). ``repair_soft_full_large`` stopped at the
+in the design. ``repair_latency_large`` and ``repair_fuse_regs_large``
+passed with the runner's time limit raised to 3,600 s (section 5). ``repair_soft_full_large`` stopped at the
 900 s limit after the settings commit, with no check failed, and was not run
 again.
 
