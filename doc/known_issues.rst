@@ -64,8 +64,8 @@ test ``share_fair``                    Fails its SCAN payload check only (sectio
                                        within 0.1% of its weight's, against 3%.
 test ``repair_soft_full_large``        Stopped at the test runner's 900 s limit in the team's simulator,
                                        after its settings commit and with no check failed, on a machine
-                                       at a load of about 50 on 8 cores. It was not run again, and not
-                                       in Verilator, so it has not passed yet.
+                                       at a load of about 50 on 8 cores, and was not run again there. It
+                                       passed in Verilator.
 =====================================  ================================================================
 
 4. Weaknesses

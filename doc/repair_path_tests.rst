@@ -315,8 +315,7 @@ The figures are printed as ``LATENCY`` lines in the test's log by
 ``make test-team ONLY=repair_latency_large``. The team's simulator gave the
 figures listed below, in a run with the runner's time limit raised to
 3,600 s, because an earlier run stopped at the 900 s default on a machine at
-a load of about 50 on 8 cores. The test was not run in Verilator after this
-change.
+a load of about 50 on 8 cores. It also passed in Verilator.
 
 ===========================  ========  =============  ============  ========
 Phase                        Answers   Worst          Mean          Target
@@ -349,29 +348,30 @@ test list, on the shared harness with the fuse commit, the timed fuse port,
 soft repair and the MBIST repair gate in the design, on a machine at a load
 of 50 to 80 on 8 cores. The results are listed below with the cycles that
 the team's simulator ran. A test marked "not run" was not run in that
-simulator after these changes. The Verilator builds of the testbench did not
-finish within the runner's 900 s limit at that load.
+simulator after these changes. At that load the Verilator builds of the
+testbench did not finish within the runner's 900 s limit, and took 2,929 s
+and 1,119 s with the limit raised to 3,600 s.
 
 ==============================  ======  ========  ==========  ==========
 Test                            Build   Cycles    Team sim    Verilator
 ==============================  ======  ========  ==========  ==========
 ``repair_boot_small``           small   226,593   pass        not run
-``repair_boot_large``           large             not run     not run
-``repair_latency_large``        large   140,159   pass        not run
+``repair_boot_large``           large   448,030   pass        not run
+``repair_latency_large``        large   140,159   pass        pass
 ``repair_power_boot``           small   39,714    pass        not run
-``repair_power_request``        small             not run     not run
+``repair_power_request``        small   25,250    pass        not run
 ``repair_unrepairable``         small   19,086    pass        not run
 ``repair_refuse``               small   21,760    pass        not run
-``repair_power_shift``          small             not run     not run
-``repair_mbist_abort``          small             not run     not run
-``repair_retry_cross``          small             not run     not run
+``repair_power_shift``          small   30,639    pass        not run
+``repair_mbist_abort``          small   25,673    pass        not run
+``repair_retry_cross``          small   12,706    pass        not run
 ``repair_first_shift``          small   24,003    pass        not run
 ``repair_soft_rerun``           small   21,764    pass        not run
-``repair_soft_rerun_large``     large             not run     not run
+``repair_soft_rerun_large``     large   100,912   pass        pass
 ``repair_soft_refuse``          small   40,312    pass        not run
 ``repair_soft_refuse_large``    large   196,736   pass        not run
 ``repair_soft_full``            small   30,876    pass        not run
-``repair_soft_full_large``      large             time-out    not run
+``repair_soft_full_large``      large             time-out    pass
 ``repair_boot_mbist``           small   23,803    pass        not run
 ``repair_boot_mbist_large``     large   113,019   pass        not run
 ``repair_service``              small   45,410    pass        not run
@@ -380,13 +380,11 @@ Test                            Build   Cycles    Team sim    Verilator
 ``repair_fuse_regs_large``      large   203,046   pass        not run
 ==============================  ======  ========  ==========  ==========
 
-Before the shared harness was merged, ``repair_power_request``,
-``repair_power_shift``, ``repair_mbist_abort`` and ``repair_retry_cross``
-passed in the team's simulator with the fuse commit and soft repair already
-in the design. ``repair_latency_large`` and ``repair_fuse_regs_large``
+``repair_latency_large`` and ``repair_fuse_regs_large``
 passed with the runner's time limit raised to 3,600 s (section 5). ``repair_soft_full_large`` stopped at the
 900 s limit after the settings commit, with no check failed, and was not run
-again.
+again in the team's simulator. The Verilator runs of the other tests had not
+ended when these results were written.
 
 In ``repair_power_request`` power fell with one request answered and the
 second outstanding. In ``repair_retry_cross`` the answer came after 48
