@@ -121,6 +121,8 @@ test ``job_off_at_reset``              Fails in Verilator only. From the random 
                                        own steps. The test's checks pass in both simulators. Whether
                                        the start state or the assertion's reset gating is at fault is
                                        not yet known.
+                                       at a load of about 50 on 8 cores, and was not run again there. It
+                                       passed in Verilator.
 =====================================  ================================================================
 
 4. Weaknesses
