@@ -280,9 +280,9 @@ with the lookahead pipeline. The ``random_init`` runs used each simulator's
 random start option. The results are listed below. The ``harness`` row is the
 test ``rtr_formal_harness``, which runs ``tb_rtr_harness`` (router document,
 section 10.3). The run times were taken on a shared machine under heavy load
-and only compare the tests with each other. The Verilator build of the 4 x 4
-testbench with ``fan_in`` in it timed out in the runner at 900 s under that
-load, so ``fan_in`` on the 4 x 4 mesh was run in the team simulator only.
+and only compare the tests with each other. Under that load the Verilator build of the 4 x 4
+testbench compiled for 1,073 s, past the runner's default limit of 900 s, so
+its last run was made through the runner with ``--timeout 2400``.
 
 =======================  ========  ==========  ==========  ==================
 Test                     Mesh      Verilator   Team sim    Verilator run time
@@ -302,7 +302,7 @@ Test                     Mesh      Verilator   Team sim    Verilator run time
 ``head_streams``         2 x 2     pass        pass        2.2 s
 ``head_streams``         4 x 4     pass        pass        6.1 s
 ``fan_in``               2 x 2     pass        pass        2.9 s
-``fan_in``               4 x 4     not run     pass        none
+``fan_in``               4 x 4     pass        pass        10.1 s
 ``credit_reuse``         2 x 2     pass        pass        5.3 s
 ``credit_reuse``         4 x 4     pass        pass        27.2 s
 ``measure``              4 x 4     pass        pass        4.4 s
@@ -326,7 +326,7 @@ Figure                                              2 x 2         4 x 4
 ``head_streams``, most other grants                 2             2
 ``head_streams``, contested buffered heads          61 or 60      56 or 57
 ``fan_in``, most other grants                       3             3
-``fan_in``, contested buffered heads                68 or 69      68
+``fan_in``, contested buffered heads                68 or 69      68 or 71
 ``credit_reuse``, VC taken one cycle after freeing  1003          1026 or 1001
 ``credit_reuse``, VC freed as another is taken      143 or 142    131 or 134
 ``credit_reuse``, VC sent right after its credit    625 or 638    628 or 598
