@@ -356,12 +356,13 @@ A run of the whole suite with coverage was started once and could not end
 before this report was written. The machine was shared, at a load average
 of 50 to 90 on 8 cores, and the coverage builds of the small ``tb_top`` and
 ``tb_repair`` passed the runner's time-out of 900 s (builds now have a
-time-out of their own, 3,600 s). The figures below come from the 69 tests
+time-out of their own, 3,600 s). The figures below come from the 83 tests
 whose coverage builds were finished: the router's 4x4 tests (``rtr_*_4x4``),
 the small build's main path and test-job tests (``path_*`` and ``job_*``
 but the large ones), the allocator's large-build tests (``alloc_*_large``),
-the NI tests (``tile_ni*``) and the small build's repair cache tests
-(``lrc_*`` but the large ones). Each ran from its coverage build with the
+the NI tests (``tile_ni*``), the small build's repair cache tests
+(``lrc_*`` but the large ones), the analyser tests (``bira_*``) and the MBIST
+tests (``tile_mbist*``). Each ran from its coverage build with the
 runner's arguments, and ``scripts/coverage.py --data`` reported them, which
 marks the report as partial. They are not the figures of ``make coverage``,
 which needs every test of the list, and which has not been run to its end.
@@ -379,20 +380,18 @@ hw_alloc       98.8% (80/81)       99.3% (147/148)
 hw_ni          100.0% (59/59)      97.1% (99/102)
 hw_rtr         98.0% (48/49)       100.0% (44/44)
 hw_scanhost    97.7% (43/44)       97.3% (109/112)
-hw_mbist       95.3% (61/64)       96.4% (106/110)
-hw_bira        95.2% (80/84)       91.1% (82/90)
+hw_mbist       95.3% (61/64)       98.2% (108/110)
+hw_bira        100.0% (84/84)      100.0% (90/90)
 hw_lrc         100.0% (111/111)    98.8% (160/162)
 Common pieces  100.0% (13/13)      93.8% (30/32)
 Top glue       100.0% (4/4)        100.0% (16/16)
-Total          97.0% (888/915)     97.0% (1402/1446)
+Total          97.5% (892/915)     97.6% (1412/1446)
 =============  ==================  ==================
 
 The total is above the target of 90% in both kinds, and so is every unit
-but hw_access, whose own tests (``top_*``) were not in the run. 22 of the 36
-cover points were hit. The 14 that were not all belong to tests outside the
-run: ``AccessClaimTogether_C`` (``top_race``), the hw_bira points
-(``bira_*``), ``MbistAbortMidRun_C`` and ``MbistPowerFallMidRun_C``
-(``tile_mbist*`` and ``repair_*``), and ``SchedFenceJobReady_C``,
+but hw_access, whose own tests (``top_*``) were not in the run. 30 of the 36
+cover points were hit. The 6 that were not belong to tests outside the run:
+``AccessClaimTogether_C`` (``top_race``), and ``SchedFenceJobReady_C``,
 ``SchedFenceJobEnding_C`` and the three ``SchedPowerFall*_C`` points (the
 ``fence_*`` and ``share_*`` tests of the large build). Whether each is hit by
 those tests is open until ``make coverage`` runs on the whole suite. No
