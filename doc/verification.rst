@@ -218,7 +218,8 @@ manifest as the test ends.
 ``make coverage`` (scripts/coverage.py) reads the manifest and refuses to
 report when a test of dv/tests.list left no data or left data from another
 tree. verilator_coverage merges the data of every test. The script keeps
-the points of rtl/ files, adds up each point over its instances and builds,
+the points of rtl/ files, adds up each point over its instances, parameter sets
+and builds,
 takes out the exclusions of section 6.3, writes one data file a unit, and
 reads every figure from verilator_coverage's summary of those files. It
 fails when lines or branches of the whole RTL are below 90%, when a cover
@@ -296,8 +297,8 @@ changes. They read ports and the long-lived state that a port carries, not
 internal names. The router's points read hw_rtr's link ports alone and
 compute each head's output from its destination with the XY rule, so they
 hold for any pipeline behind those ports. The cover properties of the RTL
-(hw_bira) are reported with them. Each point's hits below are summed over
-every test and instance of the run of section 6.5.
+(hw_bira) are reported with them. The report gives each point's hits summed
+over every test and instance, and section 6.5 says which were hit.
 
 The cover points are listed below.
 
