@@ -218,10 +218,10 @@ manifest as the test ends.
 ``make coverage`` (scripts/coverage.py) reads the manifest and refuses to
 report when a test of dv/tests.list left no data or left data from another
 tree. verilator_coverage merges the data of every test. The script keeps
-the points of rtl/ files, adds up each point over its instances, parameter sets
-and builds,
-takes out the exclusions of section 6.3, writes one data file a unit, and
-reads every figure from verilator_coverage's summary of those files. It
+the points of rtl/ files, adds up each point over its instances, parameter
+sets and builds, takes out the exclusions of section 6.3, writes one data
+file a unit, and reads every figure from verilator_coverage's summary of
+those files. It
 fails when lines or branches of the whole RTL are below 90%, when a cover
 point was never hit, when an exclusion matches no point, and on missing or
 stale data.
