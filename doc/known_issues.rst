@@ -23,7 +23,7 @@ Large build through layout             Third release. The large build is linted,
 Coverage of the whole suite            ``make coverage`` is built and runs in CI after ``make test``, but
                                        it has not been run to its end over the whole suite. The one run
                                        started did not finish on the shared machine, and the figures are
-                                       from 83 of the 180 tests (Verification Plan, section 6.5).
+                                       from 95 of the 180 tests (Verification Plan, section 6.5).
 Formal proofs of the scheduler and     The job event queue, the admission sum and the DMA's slot
 the DMA                                accounting carry concurrent assertions only. No SymbiYosys proof
                                        of them has been written.
@@ -54,10 +54,10 @@ packet overheads, 8 clusters admitted  admitted (``share_fair``). The DMA offers
                                        best figure 0.6867 (trial), 0.5387 as shipped. The full rate
                                        needs the router's lookahead bypass.
 Line and branch coverage of 90%,       Not measured on the whole suite. Best figure, from a partial run
-every cover point hit                  of 83 tests: 97.5% of line points and 97.6% of branch points, and
-                                       30 of 36 cover points hit (``make coverage``, partial report).
-                                       hw_access reached 86.4% of lines without its own tests. The 6
-                                       cover points not hit belong to tests outside the run. One
+every cover point hit                  of 95 tests: 98.6% of line points and 97.9% of branch points, and
+                                       31 of 36 cover points hit (``make coverage``, partial report).
+                                       The 5 cover points not hit are the scheduler's fence and power
+                                       points, whose large-build tests were outside the run. One
                                        attempt, no directed test added.
 =====================================  ================================================================
 

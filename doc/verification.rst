@@ -357,13 +357,13 @@ A run of the whole suite with coverage was started once and could not end
 before this report was written. The machine was shared, at a load average
 of 50 to 90 on 8 cores, and the coverage builds of the small ``tb_top`` and
 ``tb_repair`` passed the runner's time-out of 900 s (builds now have a
-time-out of their own, 3,600 s). The figures below come from the 83 tests
+time-out of their own, 3,600 s). The figures below come from the 95 tests
 whose coverage builds were finished: the router's 4x4 tests (``rtr_*_4x4``),
 the small build's main path and test-job tests (``path_*`` and ``job_*``
 but the large ones), the allocator's large-build tests (``alloc_*_large``),
 the NI tests (``tile_ni*``), the small build's repair cache tests
-(``lrc_*`` but the large ones), the analyser tests (``bira_*``) and the MBIST
-tests (``tile_mbist*``). Each ran from its coverage build with the
+(``lrc_*`` but the large ones), the analyser tests (``bira_*``), the MBIST
+tests (``tile_mbist*``) and the small build's host access tests (``top_*``). Each ran from its coverage build with the
 runner's arguments, and ``scripts/coverage.py --data`` reported them, which
 marks the report as partial. They are not the figures of ``make coverage``,
 which needs every test of the list, and which has not been run to its end.
@@ -374,7 +374,7 @@ listed below.
 =============  ==================  ==================
 Unit           Line points         Branch points
 =============  ==================  ==================
-hw_access      86.4% (76/88)       92.0% (92/100)
+hw_access      97.7% (86/88)       96.0% (96/100)
 hw_sched       98.5% (198/201)     95.8% (253/264)
 hw_pdma        98.3% (115/117)     99.2% (264/266)
 hw_alloc       98.8% (80/81)       99.3% (147/148)
@@ -386,17 +386,15 @@ hw_bira        100.0% (84/84)      100.0% (90/90)
 hw_lrc         100.0% (111/111)    98.8% (160/162)
 Common pieces  100.0% (13/13)      93.8% (30/32)
 Top glue       100.0% (4/4)        100.0% (16/16)
-Total          97.5% (892/915)     97.6% (1412/1446)
+Total          98.6% (902/915)     97.9% (1416/1446)
 =============  ==================  ==================
 
-The total is above the target of 90% in both kinds, and so is every unit
-but hw_access, whose own tests (``top_*``) were not in the run. 30 of the 36
-cover points were hit. The 6 that were not belong to tests outside the run:
-``AccessClaimTogether_C`` (``top_race``), and ``SchedFenceJobReady_C``,
-``SchedFenceJobEnding_C`` and the three ``SchedPowerFall*_C`` points (the
-``fence_*`` and ``share_*`` tests of the large build). Whether each is hit by
-those tests is open until ``make coverage`` runs on the whole suite. No
-directed test was added.
+The total and every unit are above the target of 90% in both kinds. 31 of
+the 36 cover points were hit. The 5 that were not, ``SchedFenceJobReady_C``,
+``SchedFenceJobEnding_C`` and the three ``SchedPowerFall*_C`` points, belong
+to the ``fence_*`` and ``share_*`` tests of the large build, which were not
+in the run. Whether each is hit by those tests is open until
+``make coverage`` runs on the whole suite. No directed test was added.
 
 6.6 Run time
 ------------

@@ -107,7 +107,7 @@ Each figure names the make target that measured it.
 | Other clusters' rates after the fence | 0.59% to 0.87% | move by less than 2% | `make test` (share_isolation) |
 | SCAN payload on the injection link, 8 clusters admitted | 0.5387 flits a cycle | 8/9 (0.8889): not met | `make test` (share_fair) |
 | DMA reads outstanding | 16 | 16 | `make test` (job_all, pdma_reads_in_flight) |
-| Line and branch points of rtl/ hit, partial run of 83 of 180 tests (doc/verification.rst, section 6.5) | 97.5% of lines, 97.6% of branches; 30 of 36 cover points hit | 90% each; every cover point hit | `make coverage` (partial report, `scripts/coverage.py --data`) |
+| Line and branch points of rtl/ hit, partial run of 95 of 180 tests (doc/verification.rst, section 6.5) | 98.6% of lines, 97.9% of branches; 31 of 36 cover points hit | 90% each; every cover point hit | `make coverage` (partial report, `scripts/coverage.py --data`) |
 | Mutants of every unit | 29 killed, 1 proved equal, of 30 rows | all killed or proved equal | `make mutants` |
 
 `make synth` gave the cells and worst setup slack of each unit below, for
