@@ -353,18 +353,19 @@ hw_lrc         ``LrcPowerUp_C``                     Power returns to the cluster
 6.5 Results
 -----------
 
-A run of the whole suite with coverage was started once and could not end
-before this report was written. The machine was shared, at a load average
-of 50 to 90 on 8 cores, and the coverage builds of the small ``tb_top`` and
+A run of the whole suite with coverage was started once and did not end in
+the time available. The machine was shared, at a load average of 50 to 90
+on 8 cores, and the coverage builds of the small ``tb_top`` and
 ``tb_repair`` passed the runner's time-out of 900 s (builds now have a
 time-out of their own, 3,600 s). The figures below come from the 95 tests
-whose coverage builds were finished: the router's 4x4 tests (``rtr_*_4x4``),
-the small build's main path and test-job tests (``path_*`` and ``job_*``
-but the large ones), the allocator's large-build tests (``alloc_*_large``),
-the NI tests (``tile_ni*``), the small build's repair cache tests
-(``lrc_*`` but the large ones), the analyser tests (``bira_*``), the MBIST
-tests (``tile_mbist*``) and the small build's host access tests (``top_*``). Each ran from its coverage build with the
-runner's arguments, and ``scripts/coverage.py --data`` reported them, which
+whose coverage builds were finished: the router's 4x4 tests
+(``rtr_*_4x4``), the small build's main path and test-job tests (``path_*``
+and ``job_*`` but the large ones), the allocator's large-build tests
+(``alloc_*_large``), the NI tests (``tile_ni*``), the small build's repair
+cache tests (``lrc_*`` but the large ones), the analyser tests
+(``bira_*``), the MBIST tests (``tile_mbist*``) and the small build's host
+access tests (``top_*``). Each ran from its coverage build with the runner's
+arguments, and ``scripts/coverage.py --data`` reported them, which
 marks the report as partial. They are not the figures of ``make coverage``,
 which needs every test of the list, and which has not been run to its end.
 
