@@ -368,9 +368,10 @@ manifest as the test ends.
 ``make coverage`` (scripts/coverage.py) reads the manifest and refuses to
 report when a test of dv/tests.list left no data or left data from another
 tree. verilator_coverage merges the data of every test. The script keeps
-the points of rtl/ files, adds up each point over its instances and builds,
-takes out the exclusions of section 6.3, writes one data file a unit, and
-reads every figure from verilator_coverage's summary of those files. It
+the points of rtl/ files, adds up each point over its instances, parameter
+sets and builds, takes out the exclusions of section 6.3, writes one data
+file a unit, and reads every figure from verilator_coverage's summary of
+those files. It
 fails when lines or branches of the whole RTL are below 90%, when a cover
 point was never hit, when an exclusion matches no point, and on missing or
 stale data.
@@ -446,8 +447,8 @@ changes. They read ports and the long-lived state that a port carries, not
 internal names. The router's points read hw_rtr's link ports alone and
 compute each head's output from its destination with the XY rule, so they
 hold for any pipeline behind those ports. The cover properties of the RTL
-(hw_bira) are reported with them. Each point's hits below are summed over
-every test and instance of the run of section 6.5.
+(hw_bira) are reported with them. The report gives each point's hits summed
+over every test and instance, and section 6.5 says which were hit.
 
 The cover points are listed below.
 
@@ -502,16 +503,19 @@ hw_lrc         ``LrcPowerUp_C``                     Power returns to the cluster
 6.5 Results
 -----------
 
-A run of the whole suite with coverage was started once and could not end
-before this report was written. The machine was shared, at a load average
-of 50 to 90 on 8 cores, and the coverage builds of the small ``tb_top`` and
+A run of the whole suite with coverage was started once and did not end in
+the time available. The machine was shared, at a load average of 50 to 90
+on 8 cores, and the coverage builds of the small ``tb_top`` and
 ``tb_repair`` passed the runner's time-out of 900 s (builds now have a
-time-out of their own, 3,600 s). The figures below come from the 50 tests
-whose coverage builds were finished: the router's 4x4 tests (``rtr_*_4x4``),
-the small build's main path and test-job tests (``path_*`` and ``job_*``
-but the large ones), the allocator's large-build tests (``alloc_*_large``)
-and the NI tests (``tile_ni*``). Each ran from its coverage build with the
-runner's arguments, and ``scripts/coverage.py --data`` reported them, which
+time-out of their own, 3,600 s). The figures below come from the 95 tests
+whose coverage builds were finished: the router's 4x4 tests
+(``rtr_*_4x4``), the small build's main path and test-job tests (``path_*``
+and ``job_*`` but the large ones), the allocator's large-build tests
+(``alloc_*_large``), the NI tests (``tile_ni*``), the small build's repair
+cache tests (``lrc_*`` but the large ones), the analyser tests
+(``bira_*``), the MBIST tests (``tile_mbist*``) and the small build's host
+access tests (``top_*``). Each ran from its coverage build with the runner's
+arguments, and ``scripts/coverage.py --data`` reported them, which
 marks the report as partial. They are not the figures of ``make coverage``,
 which needs every test of the list, and which has not been run to its end.
 
@@ -521,33 +525,27 @@ listed below.
 =============  ==================  ==================
 Unit           Line points         Branch points
 =============  ==================  ==================
-hw_access      86.4% (76/88)       92.0% (92/100)
+hw_access      97.7% (86/88)       96.0% (96/100)
 hw_sched       98.5% (198/201)     95.8% (253/264)
 hw_pdma        98.3% (115/117)     99.2% (264/266)
 hw_alloc       98.8% (80/81)       99.3% (147/148)
 hw_ni          100.0% (59/59)      97.1% (99/102)
 hw_rtr         98.0% (48/49)       100.0% (44/44)
 hw_scanhost    97.7% (43/44)       97.3% (109/112)
-hw_mbist       95.3% (61/64)       96.4% (106/110)
-hw_bira        95.2% (80/84)       91.1% (82/90)
-hw_lrc         69.4% (77/111)      76.5% (124/162)
+hw_mbist       95.3% (61/64)       98.2% (108/110)
+hw_bira        100.0% (84/84)      100.0% (90/90)
+hw_lrc         100.0% (111/111)    98.8% (160/162)
 Common pieces  100.0% (13/13)      93.8% (30/32)
 Top glue       100.0% (4/4)        100.0% (16/16)
-Total          93.3% (854/915)     94.5% (1366/1446)
+Total          98.6% (902/915)     97.9% (1416/1446)
 =============  ==================  ==================
 
-The total is above the target of 90% in both kinds. hw_lrc is below it
-because none of its own tests (``lrc_*``) was in the run, and hw_access
-lacks the ``top_*`` tests. 20 of the 36 cover points were hit. The 16 that
-were not all belong to tests outside the run:
-``AccessClaimTogether_C`` (``top_race``), the hw_bira points (``bira_*``),
-``LrcPowerFallMidShift_C`` and ``LrcRetryCrossesGrant_C`` (``lrc_*`` and
-``repair_*``), ``MbistAbortMidRun_C`` and ``MbistPowerFallMidRun_C``
-(``tile_mbist*`` and ``repair_*``), and ``SchedFenceJobReady_C``,
-``SchedFenceJobEnding_C`` and the three ``SchedPowerFall*_C`` points (the
-``fence_*`` and ``share_*`` tests of the large build). Whether each is hit by
-those tests is open until ``make coverage`` runs on the whole suite. No
-directed test was added.
+The total and every unit are above the target of 90% in both kinds. 31 of
+the 36 cover points were hit. The 5 that were not, ``SchedFenceJobReady_C``,
+``SchedFenceJobEnding_C`` and the three ``SchedPowerFall*_C`` points, belong
+to the ``fence_*`` and ``share_*`` tests of the large build, which were not
+in the run. Whether each is hit by those tests is open until
+``make coverage`` runs on the whole suite. No directed test was added.
 
 6.6 Run time
 ------------
