@@ -76,14 +76,22 @@ FORMAL_FILES := $(wildcard formal/*/*.sby)
 FORMAL_TASKS = $(foreach file,$(FORMAL_FILES),\
   $(addprefix $(basename $(notdir $(file)))@,$(shell sby --dumptasks $(file))))
 
+# Tasks named in FORMAL_SKIP are left out and reported as skipped; CI names
+# the ones whose induction is undecided (doc/known_issues.rst).
+FORMAL_SKIP ?=
+
 formal:
 	@command -v sby > /dev/null || { echo "formal: sby is not installed"; exit 1; }
+	@for task in $(FORMAL_SKIP); do \
+	  echo "$(FORMAL_TASKS)" | tr ' ' '\n' | grep -qx "$$task" || { echo "formal: no task $$task to skip"; exit 1; }; \
+	  echo "formal: $$task SKIPPED, not proved"; \
+	done
 	@test -n "$(FORMAL_FILES)" || { echo "formal: no proof files"; exit 1; }
 	@for file in $(FORMAL_FILES); do \
 	  test -n "$$(sby --dumptasks $$file)" || { echo "formal: no tasks in $$file"; exit 1; }; \
 	done
 	@mkdir -p $(BUILD)/formal
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_TASKS))
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(filter-out $(FORMAL_SKIP),$(FORMAL_TASKS)))
 
 formal-%:
 	@name=$(firstword $(subst @, ,$*)); task=$(lastword $(subst @, ,$*)); \

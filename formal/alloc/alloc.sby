@@ -15,7 +15,7 @@ induct8: depth 4
 bmc: mode bmc
 bmc: depth 28
 cover: mode cover
-cover: depth 40
+cover: depth 64
 
 [engines]
 prove: abc pdr
