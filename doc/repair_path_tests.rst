@@ -375,7 +375,7 @@ Test                            Build   Cycles    Team sim    Verilator
 ``repair_boot_mbist``           small   23,803    pass        not run
 ``repair_boot_mbist_large``     large   113,019   pass        not run
 ``repair_service``              small   45,410    pass        not run
-``repair_service_large``        large   204,050   pass        not run
+``repair_service_large``        large   204,050   pass        pass
 ``repair_fuse_regs``            small   78,446    pass        not run
 ``repair_fuse_regs_large``      large   203,046   pass        not run
 ==============================  ======  ========  ==========  ==========
