@@ -173,10 +173,12 @@ module hw_top_harness
   assign fuse_model_req = FuseIdle ? '0 : fuse_req_o;
   assign fuse_rsp_o     = FuseIdle ? '0 : fuse_model_rsp;
 
+  // Clocked like the other models, because from a random start the strobe
+  // keeps its start value until the design's first clock edge in reset
   hw_fuse_model #(
       .Records(FuseRecords)
   ) u_fuse (
-      .clk_i      (clk_i),
+      .clk_i      (model_clk),
       .host_rst_ni(rst_ni),
       .fuse_req_i (fuse_model_req),
       .fuse_rsp_o (fuse_model_rsp)
