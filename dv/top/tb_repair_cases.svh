@@ -86,10 +86,20 @@ task automatic test_power_request();
   u_latency.clear();
   inject(HOST_APB, packet);
 
-  // Power falls while the cache works through its four requests
+  // Power falls while the cache works through its four requests, in the
+  // cycle after a request past the first is sent
   start = cycle;
   while (run_ends[cluster].size() == ends && cycle - start < 50_000) @(posedge clk);
   repeat (PowerFallDelay) @(posedge clk);
+  start = cycle;
+  while (cycle - start < 20_000) begin
+    outstanding = u_latency.open_count[cluster];
+    @(negedge clk);
+    if (u_latency.measured[cluster] >= 1 && outstanding == 0 &&
+        u_latency.open_count[cluster] == 1) begin
+      break;
+    end
+  end
   power_off(cluster);
   outstanding = u_latency.open_count[cluster];
   answered    = u_latency.measured[cluster];
