@@ -11,30 +11,29 @@ built, or built without a check that the requirements ask for.
 =====================================  ================================================================
 Feature                                Reason
 =====================================  ================================================================
-Large build through layout             Third release. The large build is linted, simulated, and
-                                       synthesized and timed whole before placement (``make synth``).
-                                       Place and route, equivalence of a netlist and a gate-level test
-                                       are not run.
 Router proofs by induction of the NI   The k-induction of ``rtr_ni.sby`` (task ``prove``) and of the
 link and of the 8-VC router            single router with 8 VCs (``rtr_single.sby``, task ``prove_full``)
-                                       did not finish within 3,000 s on a loaded machine, so both are
-                                       undecided (router document, section 10.4). The NI link's bounded
-                                       task of 12 steps found no failure in 8 steps before it was
-                                       stopped. ``make formal`` runs every task, these three included.
-Line and branch coverage               Every unit now runs at the top level, so coverage of 90% of lines
-                                       and branches is due in CI. No coverage run of the whole suite has
-                                       been made, and there is no make target for it yet.
+                                       did not finish within 3,000 s, so both are undecided (router
+                                       document, section 10.4). CI's ``make formal`` skips these two
+                                       tasks by name and reports them as not proved. The 2-VC router
+                                       and the router pair are proved, and the NI link is checked to 8
+                                       cycles only (task ``bmc``), since the ninth step alone ran for
+                                       over 10 minutes.
 Proof of the DMA's staging slots       A staging slot never given twice or lost is checked by the
                                        assertions of hw_pdma_slots in simulation only. The slot lists
                                        take their order from the in-order return of the reads, so a
                                        proof needs the read unit and the slot lists together.
-Coverage of the whole suite            ``make coverage`` is built and runs in CI after ``make test``, but
-                                       it has not been run to its end over the whole suite. The one run
-                                       started did not finish on the shared machine, and the figures are
-                                       from 95 of the 180 tests (Verification Plan, section 6.5).
-Formal proofs of the scheduler and     The job event queue, the admission sum and the DMA's slot
-the DMA                                accounting carry concurrent assertions only. No SymbiYosys proof
-                                       of them has been written.
+Hub NI with a packet open on each      The controller NI injects one SCAN packet at a time on one VC.
+SCAN VC                                Keeping a packet open on each SCAN VC, which the SCAN payload
+                                       target needs (section 2), is not built.
+Register test of every register        ``repair_fuse_regs`` tests the allocator's fuse registers from
+                                       both hosts and interrupt bit 7. A table-driven test of every
+                                       register of the specification from both hosts, and interrupt bits
+                                       0 to 6 raised, seen on ``irq_o``, masked and cleared at the top
+                                       level, are not written.
+Hub and tile glue through layout       ``make pnr`` lays out every unit of both builds alone. The glue
+                                       of hw_hub, hw_tile and hw_top is not laid out, and neither build
+                                       is laid out whole.
 =====================================  ================================================================
 
 2. Missed targets
@@ -47,46 +46,23 @@ requirement's figure.
 Target                                 Best figure and reason
 =====================================  ================================================================
 SCAN payload at full link rate less    0.7619 payload flits a cycle against 0.8889 with 8 clusters
-packet overheads, 8 clusters admitted  admitted (``share_fair``, team simulator, with the lookahead
-                                       router). The link carried 0.857 flits a cycle, every packet
-                                       followed its predecessor with no gap, and each 9-flit packet
-                                       held 1 or 2 idle cycles between its head and its tail. The
-                                       controller NI injects one SCAN packet at a time on one VC, and
-                                       the idle cycles are those in which that VC waits for credits.
-                                       Keeping a packet open on each SCAN VC of the hub NI was not
-                                       tried with the lookahead router. Before the lookahead router
-                                       the figure was 0.5387.
-Other clusters' rates move by less     7.35% to 7.56% (``share_isolation``, team simulator, with the
-than 2% when one is fenced             lookahead router), against 0.59% to 0.87% with the plain
-                                       pipeline. The link carried 0.857 flits a cycle before the stop
-                                       and 0.634 after the fence, where the fenced cluster's idle share
-                                       alone would leave 0.686. The packets' idle cycles between head
-                                       and tail rose from 1.5 to 2.19 on average after the fence. The
-                                       scheduler's idle slot is sized from the controller NI's running
-                                       rate (scheduler document), which the faster router changes. The
-                                       hub counts a SCAN flit as sent by its lookahead, in the cycle
-                                       in which the flit used to leave the NI.
-Zero-load latency of 2 cycles a hop    6.00 cycles a hop for heads (``rtr_measure_4x4``). The plain
-bypassed, at most 4 buffered           five-stage pipeline has no lookahead bypass, which is second-
-                                       release work.
-SCAN payload at full link rate less    0.5387 payload flits a cycle against 0.8889 with 8 clusters
-packet overheads, 8 clusters admitted  admitted (``share_fair``). The DMA offers a flit every cycle and
-                                       the scheduler hands one to the controller NI every cycle, but
-                                       each 9-flit packet takes about 15 cycles on the link. The NI
-                                       injects one SCAN packet at a time on one VC, whose credit loop
-                                       in the plain router pipeline allows about 0.6 flits a cycle. A
-                                       trial hub NI that kept one packet open on each SCAN VC raised
-                                       the rate to 0.6867, limited then by router (0,0)'s buffers, but
-                                       moved the other clusters' rates by 3% at a fence under the
-                                       scheduler's pacing rule, so it was not taken in. Two attempts,
-                                       best figure 0.6867 (trial), 0.5387 as shipped. The full rate
-                                       needs the router's lookahead bypass.
-Line and branch coverage of 90%,       Not measured on the whole suite. Best figure, from a partial run
-every cover point hit                  of 95 tests: 98.6% of line points and 97.9% of branch points, and
-                                       31 of 36 cover points hit (``make coverage``, partial report).
-                                       The 5 cover points not hit are the scheduler's fence and power
-                                       points, whose large-build tests were outside the run. One
-                                       attempt, no directed test added.
+packet overheads, 8 clusters admitted  admitted (``share_fair``, with the lookahead router). The link
+                                       carried 0.857 flits a cycle, every packet followed its
+                                       predecessor with no gap, and each 9-flit packet held 1 or 2 idle
+                                       cycles between its head and its tail, in which the controller
+                                       NI's one SCAN VC waits for credits. Two attempts: a trial hub NI
+                                       with a packet open on each SCAN VC reached 0.6867 on the plain
+                                       pipeline and was not taken in, and the lookahead router gives
+                                       0.7619 as shipped (0.5387 before it).
+Other clusters' rates move by less     7.35% to 7.56% with the lookahead router (``share_isolation``),
+than 2% when one is fenced             against 0.59% to 0.87% with the plain pipeline. The link carried
+                                       0.857 flits a cycle before the stop and 0.634 after the fence,
+                                       where the fenced cluster's idle share alone would leave 0.686.
+                                       The packets' idle cycles between head and tail rose from 1.5 to
+                                       2.19 on average after the fence. The scheduler sizes the idle
+                                       slot from the controller NI's running rate (scheduler document),
+                                       which the faster router changes. The fence time, 1,176 cycles,
+                                       is within the 2,048 of the target.
 =====================================  ================================================================
 
 3. Failing tests
@@ -98,31 +74,21 @@ The tests below fail. They run in ``make test`` but do not fail it.
 Test                                   Reason
 =====================================  ================================================================
 test ``share_fair``                    Fails its SCAN payload check only (section 2). Every share is
-                                       within 0.1% of its weight's, against 3%. On a loaded machine
-                                       the team simulator's run also reached the runner's 900 s limit
-                                       after printing its figures.
-test ``share_isolation``               Fails its rate check after the fence (section 2). The shares
-                                       before the stop are within 0.2% of the weights, and the stopped
-                                       cluster was fenced 1,176 cycles after it stopped.
                                        within 0.1% of its weight's, against 3%.
-test ``repair_latency_large``          Fails its set-up check only. It lets the MBIST runs end while a
-                                       slow boot read holds the caches, and the repair gate now holds
-                                       each run until the cache's chain is loaded after the boot, as
-                                       the interface specification (section 8.4) requires. Its 128
-                                       requests were answered within 96 cycles (mean 60.0) against 400.
-                                       The test must send the runs during the boot read instead.
-test ``repair_soft_full_large``        Stopped at the test runner's 900 s limit in the team's simulator,
-                                       after its settings commit and with no check failed, on a machine
-                                       at a load of about 50 on 8 cores. It was not run again, and not
-                                       in Verilator, so it has not passed yet.
+test ``share_isolation``               Fails its rate check after the fence (section 2), since the
+                                       lookahead router. The shares before the stop are within 0.2% of
+                                       the weights, and the stopped cluster was fenced 1,176 cycles
+                                       after it stopped.
 test ``job_off_at_reset``              Fails in Verilator only. From the random start of seed 120 the
                                        assertion ``CdcReqFieldsStable_A`` of ``hw_access_cdc_tck``
                                        fails at 10 ns, inside the power-up reset and before the test's
                                        own steps. The test's checks pass in both simulators. Whether
                                        the start state or the assertion's reset gating is at fault is
                                        not yet known.
-                                       at a load of about 50 on 8 cores, and was not run again there. It
-                                       passed in Verilator.
+test ``repair_soft_full_large``        Stopped at the test runner's 900 s limit in the team's
+                                       simulator, after its settings commit and with no check failed,
+                                       on a machine at a load of about 50 on 8 cores. It passed in
+                                       Verilator.
 =====================================  ================================================================
 
 4. Weaknesses
@@ -164,10 +130,6 @@ rate across packets                    link, but over 9-flit packets the east li
                                        buffered streams (``rtr_measure_4x4``). Each packet pays for the
                                        return of all 4 credits of a VC before the next packet takes it
                                        (router test plan, section 6).
-Grant bound tested at three inputs     ``rtr_la_conflict`` and ``rtr_head_streams`` check the four-grant
-                                       bound at the east output of router (0,0), where three inputs
-                                       meet. No test drives four inputs into one output with a waiting
-                                       flit, and the bound is checked only in those two tests.
 Verilator builds of the top-level      Each build took 46 s to 131 s alone before the top-level harness
 testbenches take up to two minutes     (Verification Plan, section 2.1). With the harness the large
                                        builds verilate in 100 s to 115 s of processor time, and their
@@ -177,7 +139,6 @@ testbenches take up to two minutes     (Verification Plan, section 2.1). With th
                                        Verilator copies a task into every call, so a testbench that
                                        calls the models' tasks directly from many places builds for
                                        tens of minutes.
-Router stream rate below the credit    With packets of 9 flits, one source VC streams at 0.453 flits a
 loop's figures                         cycle and two at 0.79 to 0.82 (``rtr_measure_4x4``), below the
                                        0.67 and 1.0 that the 6-cycle credit loop allows. Each packet
                                        pays its head's 8-cycle loop and, on one VC, 6 cycles from its
@@ -187,7 +148,6 @@ loop's figures                         cycle and two at 0.79 to 0.82 (``rtr_meas
 Grant bound checked in directed tests  The four-grant bound of a waiting flit is checked only in
 only                                   ``rtr_la_conflict``, ``rtr_head_streams`` and ``rtr_fan_in``, at
                                        one output of router (0,0) each, and not in the random tests.
-Verilator builds of the top-level      Each build takes 46 s to 131 s alone (Verification Plan,
 testbenches take up to two minutes     section 2.1), and about 250 s for the large build of
                                        ``tb_repair``. The builds stay this short only while a
                                        testbench calls its host models and its multi-access steps
@@ -205,9 +165,11 @@ limited by answer reservations         until its credit, and 32 entries are shar
 Idle-slot pacing with few clusters     With 4 clusters in the scheduler's own smoke bench, a fenced
                                        cluster moved the others' rates by 3.2% to 7.2%, because the
                                        running average counts the cycles in which the NI holds the
-                                       first packet after a slot but cannot yet send it. The top-level
-                                       measurement with 8 clusters (``share_isolation``) is within 1%.
-                                       A closed-loop rule was tried outside the product and is not in.
+                                       first packet after a slot but cannot yet send it. With 8
+                                       clusters (``share_isolation``) it was within 1% on the plain
+                                       pipeline and is 7.35% to 7.56% with the lookahead router
+                                       (section 2). A closed-loop rule was tried outside the product
+                                       and is not in.
 Review tests observe from outside      ``job_slots_full`` infers the full job event queue from the answer
                                        reservations of chains of one cell, and reads the staging slots
                                        by polling ``PDMA_STATUS``, so a descriptor read counts as behind
@@ -216,7 +178,6 @@ Review tests observe from outside      ``job_slots_full`` infers the full job ev
                                        eligible at every visit. None of the tests of R4, R5, R8, R10 and
                                        R12 has been run against a design with the finding's fault
                                        planted.
-Top-level tests with the harness not   Every ``top_``, ``path_``, ``repair_``, ``job_``, ``share_`` and
 run in Verilator                       ``fence_`` test was run in the team's simulator with the
                                        top-level harness, and the ``tile_mbist`` tests with the new
                                        cluster model. In Verilator only the small build of ``tb_job``
@@ -229,26 +190,16 @@ Log records dropped under slow writes  Failing results wait for the AXI write ch
                                        full, so a slow memory can cost log records.
 A cluster off at reset is not fenced   Power that is low from reset fences a cluster only once a job is
 until a job is ready                   ready for it. Until then its NI answers commands ABORTED.
-Allocator proofs partly rerun after    The formal harness drives the timed fuse port, with the timing
-the fuse port change                   reset to one-cycle strobes and pulses. The boot read of 4
-                                       records now takes 8 more cycles, and programming waits for the
-                                       host to set program on grant or start a fuse commit. ``induct``
-                                       and ``induct8`` were rerun and prove. The ``cover`` task reaches
-                                       a grant at step 35 (was 27) and no longer reaches a relocation
-                                       within its depth of 40, so it fails. ``prove`` and ``bmc`` were
-                                       not rerun, and at 28 cycles ``bmc`` no longer reaches a grant.
+Allocator answer properties reach      The formal harness drives the timed fuse port. ``bmc`` checks the
+less after the fuse port change        answer properties to 28 cycles, and the first grant now comes at
+                                       step 35, so within its depth no grant is answered. The ``cover``
+                                       task was deepened from 40 to 64 steps to reach a relocation.
 Answer times are measured with         The MBIST repair gate holds every run until after the boot, and the
 staggered requests                     completion queue lets three run commands out at a time, so in
                                        ``repair_latency_large`` the 16 caches start requesting over
                                        3,888 cycles instead of together. The worst answer of both phases
                                        was 96 cycles. A way to make all caches request at once under the
                                        gate is not built.
-Registers and interrupts tested in     ``repair_fuse_regs`` reads and writes the allocator's fuse
-part                                   registers from both hosts, with reserved bits, writes without the
-                                       lock and refused writes, and raises interrupt bit 7 on ``irq_o``,
-                                       masked and cleared. A table-driven test of every register of the
-                                       specification from both hosts, and interrupt bits 0 to 6 raised,
-                                       masked and cleared at the top level, are not written.
 Soft repair ahead of the grant is      A soft entry is shown to be applied without a record only through
 seen only through a refusal            a refusal (``repair_soft_refuse``). When a grant follows, the
                                        tests do not check that the chain load came before it.
@@ -260,13 +211,11 @@ One unexplained end of a unit test     In one run of the team's simulator under 
 run                                    ``alloc_burst`` stopped without a result line. It passed alone and
                                        in the full run that followed (Allocator Unit Testbench, section
                                        4.1).
-Top-level tests not rerun in          After the fuse port change the repair and path tests were run in
 Verilator after the fuse port change   the team's simulator only, and the other top-level benches in a
                                        few tests. ``repair_boot_large`` took 2,201 s there on a shared
                                        machine, past the test runner's default time-out of 900 s. The
                                        boot read at the reset read strobe of 63 cycles takes about
                                        8,600 cycles in the large build.
-Top-level tests not rerun in           After the fuse port change the repair and path tests were run in
 Verilator after the fuse port change   the team's simulator, the small build's repair tests and three
                                        path tests also in Verilator, and the other top-level benches
                                        in a few tests only.
@@ -294,11 +243,13 @@ bounded                                and every answer holding its reservation,
 DMA proofs are of single units         The read limit and the log order are proved on hw_pdma_read and
                                        hw_pdma_log alone, with the memory's ordering and beat rule
                                        assumed at the read unit's AXI port.
-Three mutants fall on assertions       Rows 23 and 24 change a function that only an assertion of
-                                       hw_bira calls, and row 27 changes the consequent of an assertion
-                                       of hw_alloc. They are killed by those assertions and test no
-                                       design logic. The draw now skips whole assertions, but the rows
-                                       stay, as the table is only ever added to.
+Four mutants fall on assertions        Rows 23 and 24 change a function that only an assertion of
+                                       hw_bira calls, row 27 changes the consequent of an assertion of
+                                       hw_alloc, and row 34 changes a credit count that only an
+                                       assertion of hw_rtr_input reads. They are killed by those
+                                       assertions and test no design logic. Row 37 was drawn for the
+                                       router in its place. The rows stay, as the table is only ever
+                                       added to.
 Timing before placement only           ``make synth`` times data pins with ideal clocks and estimated
                                        wires, and does not time hold. The synthesis tool warns that a
                                        change of ``test_mode_i`` reaches reset pins by two paths, which

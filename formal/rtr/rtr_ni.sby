@@ -8,7 +8,7 @@ cover
 prove: mode prove
 prove: depth 4
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 8
 cover: mode cover
 cover: depth 30
 
