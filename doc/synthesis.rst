@@ -199,3 +199,52 @@ hw_alloc        Record state of the fuse store through the find-first of the gra
 hw_bira         The fail list's column match to its entries (``u_list.entry_q``),
                 slack 514 ps.
 ==============  ====================================================================
+
+6. Layout
+=========
+
+``make pnr`` lays out every unit of both builds alone, from one
+configuration (``syn/layout/config.mk``) and one set of constraints
+(``syn/layout/hw_unit.sdc``). Units without build parameters (hw_ni, hw_rtr,
+hw_scanhost, hw_mbist, hw_bira) give the same netlist in both builds and are
+laid out once. Each unit is synthesized at the slow corner, placed and routed
+by the stock ASAP7 flow of OpenROAD-flow-scripts, and timed at the WC and BC
+corners with the parasitics extracted after routing. The DMA's staging buffer
+is the kit's 64x256 macro, with a halo of 2 um. Each unit's ports get a
+maximum delay of 700 ps and a minimum of 50 ps on ``clk_i``, a quarter of the
+period at either end, and hw_access keeps the TAP's delays and the crossing's
+exceptions of section 3. The routed netlist of each unit is then proved equal
+to its RTL. ``scripts/check_layout.py`` reads the reports of every unit and
+fails a unit on a missing report or field, a line it cannot parse, an
+unrouted net, a DRC violation of the router, negative setup or hold slack at
+either corner, or a netlist not proved equal.
+
+The units whose layout ran on the RTL of this release are listed below.
+Cells count the standard cells of the logic (fill, tap and tie cells
+excluded). Slack is in picoseconds.
+
+==================  ========  =========  ===  =======  =======  =======  =======  ==========
+Unit (build)        Cells     Area um2   DRC  WC       WC       BC       BC       Equal to
+                                              setup    hold     setup    hold     RTL
+==================  ========  =========  ===  =======  =======  =======  =======  ==========
+LAYOUT_ROWS
+==================  ========  =========  ===  =======  =======  =======  =======  ==========
+
+LAYOUT_NOTE
+
+7. Gate-level test
+==================
+
+``make gate`` synthesizes the small build whole and simulates the netlist in
+the team's simulator with the PDK's functional cell models, four-state and
+without timing, so every register starts unknown. The testbench
+(``dv/gate/tb_gate.sv``) holds reset for 16 cycles and checks that every
+control output (handshakes, strobes and enables of every port) is known
+inside reset and in each of the 200 cycles after it. It then reads IDCODE
+over JTAG, waits for the allocator's boot read of the blank fuse macro over
+APB, and waits for every cluster's repair chain to be loaded after the boot
+distribution through the mesh (``CL_STATUS[12]``). GATE_RESULT
+
+The boot, test, repair and reboot test of the top-level testbench is not run
+on the netlist, because that testbench binds its monitors to the routers' and
+tiles' ports, which the flat netlist does not keep.

@@ -81,12 +81,17 @@ The features below are built and tested.
 - Murphi models of the spare-request mailbox and of the allocator pipeline.
 - Line and branch coverage of the RTL per unit and SVA cover points bound
   into every unit, gathered from the Verilator pass of the tests.
+- In-flight soft repair: with a cache's soft-repair enable set, a result is
+  applied at once as soft entries and requested as usual, and an MBIST run
+  starts, and ends, only with the repair chain loaded.
+- Layout of every unit of both builds with the ASAP7 flow at both corners,
+  equivalence of each routed netlist with its RTL, and a gate-level test of
+  the small build's netlist from unknown state (tools/README.rst).
 
-Line and branch coverage is not built yet, and the SCAN payload and
-fencing rate targets are missed. doc/known_issues.rst lists them.
-The router's second-release pipeline is not built yet, the SCAN payload
-target is missed, and `make coverage` has not yet been run over the whole
-suite. doc/known_issues.rst lists them.
+The hub NI with a packet open on each SCAN VC and a register test of every
+register are not built, the SCAN payload and fencing rate targets are
+missed, and two router inductions are undecided. doc/known_issues.rst lists
+them with the failing tests.
 
 ## Measured results
 
@@ -98,13 +103,13 @@ Each figure names the make target that measured it.
 | Router zero-load body latency, corner to corner (4x4) | 2.00 cycles a hop | none | `make test` (rtr_measure_4x4) |
 | Stream rate of one bypassed VC inside a 9-flit packet | 1.000 of the link, credit loop 4 cycles | none | `make test` (rtr_measure_4x4) |
 | Stream rate of two buffered VCs of one network | 1.000 of the link | none | `make test` (rtr_measure_4x4) |
-| Spare requests of all 16 clusters back to back, answer time | worst 98, mean 61.2 cycles | every request within 400 cycles | `make test` (repair_latency_large) |
+| Spare requests of all 16 clusters back to back, answer time | worst 96, mean 60.0 cycles (the repair gate staggers the caches' starts, doc/known_issues.rst) | every request within 400 cycles | `make test` (repair_latency_large) |
 | Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
 | hw_rtr at 360 MHz, ASAP7 slow corner | 370 ps slack, 53,375 cells | slack >= 0 | `make synth-rtr` |
 | Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 22 ps worst slack (hw_sched), 1,552,114 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
 | Credit conservation and no interleaving with the lookahead bypass, one router (2 VCs) and router-to-router link | proved (k-induction) | proved | `make formal` |
-| Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s | proved | `make formal` |
-| Allocator ownership, quota and answer properties | one owner a record and no refusal inside a quota proved; one answer per request checked to 28 cycles only | proved | `make formal` |
+| Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s (skipped in CI); NI link checked to 8 cycles only | proved | `make formal` |
+| Allocator ownership, quota and answer properties | one owner a record and no refusal inside a quota proved; one answer per request checked to 28 cycles only, which with the timed fuse port reach no grant | proved | `make formal` |
 | Scheduler (2 clusters): admitted cost within the power budget | proved (k-induction) | proved | `make formal` |
 | Scheduler (2 clusters): a unit without progress for more than `PROGRESS_TIMEOUT` cycles leaves its cluster ACTIVE, FENCED the cycle after the drain | proved (k-induction) | proved | `make formal` |
 | Scheduler (2 clusters): completion and job event queues never overflow, every answer holds its reservation | checked to 8 cycles only | proved | `make formal` |
