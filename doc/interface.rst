@@ -1000,8 +1000,9 @@ for as long as the cluster's packets would have taken, also while the mesh,
 not the scheduler, limits the rate of the injection link. The scheduler
 therefore counts the SCAN flits that it has handed to the controller NI and
 that the NI has not yet sent into the mesh, and keeps a running average of
-the cycles per SCAN flit that the NI sends while it holds any (each 9 flits
-moving the average a sixteenth of the way). The slot starts when the NI
+the cycles per SCAN flit that the NI sends while it holds any, from its
+first flit sent after it held none (each 9 flits moving the average a
+sixteenth of the way). The slot starts when the NI
 holds no SCAN flit and lasts the quantum times that average, less the 9
 cycles that the next packet takes to enter the NI. Other clusters'
 rates therefore do not change when a cluster is fenced. A weight written

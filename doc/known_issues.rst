@@ -50,16 +50,25 @@ packet overheads, 8 clusters admitted  admitted (``share_fair``, team simulator,
                                        Keeping a packet open on each SCAN VC of the hub NI was not
                                        tried with the lookahead router. Before the lookahead router
                                        the figure was 0.5387.
-Other clusters' rates move by less     7.35% to 7.56% (``share_isolation``, team simulator, with the
+Other clusters' rates move by less     6.93% to 7.14% (``share_isolation``, team simulator, with the
 than 2% when one is fenced             lookahead router), against 0.59% to 0.87% with the plain
                                        pipeline. The link carried 0.857 flits a cycle before the stop
-                                       and 0.634 after the fence, where the fenced cluster's idle share
-                                       alone would leave 0.686. The packets' idle cycles between head
-                                       and tail rose from 1.5 to 2.19 on average after the fence. The
-                                       scheduler's idle slot is sized from the controller NI's running
-                                       rate (scheduler document), which the faster router changes. The
-                                       hub counts a SCAN flit as sent by its lookahead, in the cycle
-                                       in which the flit used to leave the NI.
+                                       and 0.637 after the fence, where the fenced cluster's idle share
+                                       alone would leave 0.686. Most of the loss is in the mesh, not
+                                       in the slot. Before the stop every 9-flit packet held 1 idle
+                                       cycle (first SCAN VC) or 2 (second), whatever its cluster.
+                                       After the fence the idle cycles follow the round. Packets to
+                                       clusters 0 and 3 hold 1, every packet of the runs to clusters 9
+                                       and 10 holds 3, and the mean rose from 1.5 to 2.19. These are
+                                       cycles in which the controller NI waits for credits, and their
+                                       dependence on the destination points to the credit loop east of
+                                       the hub router. At the hub router's west input about 95% of the
+                                       controller's flits were buffered rather than bypassed, before
+                                       the stop and after the fence alike. The slot at weight 4 held
+                                       the link idle for 47 cycles, which follows the slower rate of
+                                       the other clusters (about 11.2 cycles a packet). The average no
+                                       longer counts the cycles in which an empty NI fills after a
+                                       slot. Before that change the figure was 7.35% to 7.56%.
 =====================================  ================================================================
 
 3. Failing tests

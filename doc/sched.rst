@@ -374,8 +374,10 @@ below.
 ============================  ===============================================================
 Item                          Value
 ============================  ===============================================================
-Sample                        Cycles in which the NI holds a SCAN flit, up to and including
-                              the cycle of every ninth flit sent, saturating at 255
+Sample                        Cycles of a sending run, up to and including the cycle of
+                              every ninth flit sent, saturating at 255
+Sending run                   From a cycle in which the NI sends a SCAN flit to the first
+                              cycle in which it holds none
 Average ``A``                 Cycles per 9 flits, with 8 fraction bits, 9 after reset
 Update on each sample         ``A = A - A/16 + sample/16`` (shifts, truncated)
 Slot ``L`` at weight ``w``    ``w * A`` rounded to whole cycles, less 9
@@ -384,7 +386,9 @@ Slot ``L`` at weight ``w``    ``w * A`` rounded to whole cycles, less 9
 Because the quantum is 9 flits for each unit of weight, ``w * A`` is the
 quantum times the average cycles per flit, and the 9 cycles taken off are
 the time in which the next packet enters the NI. The average never falls
-below 9, so ``L`` is never negative.
+below 9, so ``L`` is never negative. The cycles in which an empty NI fills
+with its next packet lie outside every sending run and are left out of the
+sample, because ``L`` already takes them off.
 
 While a slot is at the head of the choice queue the streamer sends nothing.
 The slot starts in the first cycle in which the streamer's output register
@@ -593,9 +597,10 @@ Module                         Properties
 ``hw_sched_drr``               One position, a served packet fits its deficit, eligible and a free
                                entry, targets are stops and passed classes are not, deficit bound,
                                quantum plus 8 flits on arrival, weights not zero
-``hw_sched_pace``              A flit sent only while one is held, at most 19 flits held (two
-                               packets and the NI's link register), average at least 9 cycles per
-                               9 flits, weight and slot length not zero
+``hw_sched_pace``              A flit sent only while one is held, a sending run only while one
+                               is held, at most 19 flits held (two packets and the NI's link
+                               register), average at least 9 cycles per 9 flits, weight and slot
+                               length not zero
 ``hw_sched_stream``            Handshake on every VNET and on the DMA flits, pushes legal and only
                                into a free entry, at most two takes open, DMA flits only of taken
                                packets with matching head and tail, whole packets
@@ -717,13 +722,7 @@ written (Interface Specification, section 10.5), so these tests fail until
 they release the fence and clear interrupt bit 1 after power-up. They were
 not run with this version.
 
-The average of section 6.3 also counts the cycles in which the NI holds the
-first packet after a slot but cannot send it yet, about 10 cycles in every
-round. The average is therefore too long by about 10 cycles divided by the
-samples of a round, and a slot at weight ``w`` is too long by ``w`` times
-that. With 8 clusters at weights 1 to 4 the other clusters lose less than
-1% of their rate, but with few clusters and a heavy fenced one the loss
-passes 2% (section 11.2). The rule also assumes that the NI sends at its
-measured rate as soon as it holds a whole packet again. An NI that sends
-two SCAN packets at once on its two VCs loses that overlap after each slot,
-and the slot does not make up for it.
+The rule of section 6.3 assumes that the NI sends at its measured rate as
+soon as it holds a whole packet again. An NI that sends two SCAN packets at
+once on its two VCs loses that overlap after each slot, and the slot does
+not make up for it.

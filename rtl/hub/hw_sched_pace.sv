@@ -32,6 +32,8 @@ module hw_sched_pace
 
   logic [HeldWidth-1:0] held_q;
   logic holding;
+  logic sending_q;
+  logic sending;
   logic [SampleWidth-1:0] cycles_q;
   logic [SampleWidth-1:0] cycles_now;
   logic [FlitCountWidth-1:0] flits_q;
@@ -55,13 +57,27 @@ module hw_sched_pace
   assign holding = (held_q != '0);
   assign empty_o = !holding;
 
+  // Sending run, from the first flit sent until the NI holds none again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sending_q <= 1'b0;
+    end else if (sent_i) begin
+      sending_q <= (held_q != HeldWidth'(1)) || handed_i;
+    end else if (!holding) begin
+      sending_q <= 1'b0;
+    end
+  end
+
+  assign sending = holding && (sending_q || sent_i);
+
   // ==========================================================================
   // Cycles per 9 flits sent
   // ==========================================================================
 
-  // Cycles count only while the NI holds a SCAN flit, and the cycle of the
-  // ninth flit closes the sample
-  assign cycles_now = (cycles_q == SampleMax) ? SampleMax : cycles_q + SampleWidth'(holding);
+  // Cycles count only within a sending run, and the cycle of the ninth flit
+  // closes the sample. The cycles in which an empty NI fills with the next
+  // packet are left out, because the slot length already takes them off.
+  assign cycles_now = (cycles_q == SampleMax) ? SampleMax : cycles_q + SampleWidth'(sending);
   assign sample_done = sent_i && (flits_q == FlitCountWidth'(SampleFlits - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,6 +123,7 @@ module hw_sched_pace
   // ==========================================================================
 
   `HW_ASSERT(PaceSentHeld_A, sent_i |-> holding)
+  `HW_ASSERT(PaceRunHeld_A, sending_q |-> holding)
   `HW_ASSERT(PaceHeldBound_A, held_q <= HeldWidth'(HeldMax))
   `HW_ASSERT(PaceAverageFloor_A, average_q >= AverageReset)
   `HW_ASSERT(PaceWeightLegal_A, weight_i != '0)

@@ -103,7 +103,7 @@ Each figure names the make target that measured it.
 | Weighted shares of 8 clusters at weights 1 to 4 over 200,000 cycles, large build | worst error 0.1% | within 3% | `make test` (share_fair) |
 | Shares after the weights change while traffic runs | worst error 0.2% | within 3% | `make test` (share_weights) |
 | A cluster that stops accepting, time to fenced | 1,176 cycles | within 2,048 | `make test` (share_isolation) |
-| Other clusters' rates after the fence | 7.35% to 7.56% | move by less than 2%: not met | `make test` (share_isolation) |
+| Other clusters' rates after the fence | 6.93% to 7.14% | move by less than 2%: not met | `make test` (share_isolation) |
 | SCAN payload on the injection link, 8 clusters admitted | 0.7619 flits a cycle | 8/9 (0.8889): not met | `make test` (share_fair) |
 | DMA reads outstanding | 16 | 16 | `make test` (job_all, pdma_reads_in_flight) |
 | Mutants of every unit | 29 killed, 1 proved equal, of 30 rows | all killed or proved equal | `make mutants` |
