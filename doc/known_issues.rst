@@ -54,15 +54,17 @@ packet overheads, 8 clusters admitted  admitted (``share_fair``, with the lookah
                                        with a packet open on each SCAN VC reached 0.6867 on the plain
                                        pipeline and was not taken in, and the lookahead router gives
                                        0.7619 as shipped (0.5387 before it).
-Other clusters' rates move by less     7.35% to 7.56% with the lookahead router (``share_isolation``),
+Other clusters' rates move by less     6.93% to 7.14% with the lookahead router (``share_isolation``),
 than 2% when one is fenced             against 0.59% to 0.87% with the plain pipeline. The link carried
-                                       0.857 flits a cycle before the stop and 0.634 after the fence,
-                                       where the fenced cluster's idle share alone would leave 0.686.
-                                       The packets' idle cycles between head and tail rose from 1.5 to
-                                       2.19 on average after the fence. The scheduler sizes the idle
-                                       slot from the controller NI's running rate (scheduler document),
-                                       which the faster router changes. The fence time, 1,176 cycles,
-                                       is within the 2,048 of the target.
+                                       0.857 flits a cycle before the stop and 0.637 after the fence.
+                                       Two attempts: the idle slot no longer counts the cycles in which
+                                       the emptied NI fills with its next packet (7.35% to 7.56%
+                                       before), which gained about 0.4%. Most of the loss is in the
+                                       mesh: after the fence, every packet to clusters 9 and 10 waits 3
+                                       cycles for credits between its head and its tail, where every
+                                       packet waited 1 or 2 before. No SCAN VC is held during an idle
+                                       slot. The fence time, 1,176 cycles, is within the 2,048 of the
+                                       target.
 =====================================  ================================================================
 
 3. Failing tests
@@ -163,13 +165,9 @@ proportion                             whose quantum is more than 4 packets wait
 Jobs with chains under 8 cells are     A data packet of such a job reserves up to 8 job event entries
 limited by answer reservations         until its credit, and 32 entries are shared by all clusters.
 Idle-slot pacing with few clusters     With 4 clusters in the scheduler's own smoke bench, a fenced
-                                       cluster moved the others' rates by 3.2% to 7.2%, because the
-                                       running average counts the cycles in which the NI holds the
-                                       first packet after a slot but cannot yet send it. With 8
-                                       clusters (``share_isolation``) it was within 1% on the plain
-                                       pipeline and is 7.35% to 7.56% with the lookahead router
-                                       (section 2). A closed-loop rule was tried outside the product
-                                       and is not in.
+                                       cluster moved the others' rates by 3.2% to 7.2%, measured before
+                                       the running average stopped counting the cycles in which the NI
+                                       fills after a slot. It was not measured again.
 Review tests observe from outside      ``job_slots_full`` infers the full job event queue from the answer
                                        reservations of chains of one cell, and reads the staging slots
                                        by polling ``PDMA_STATUS``, so a descriptor read counts as behind
