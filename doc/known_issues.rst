@@ -31,9 +31,16 @@ Register test of every register        ``repair_fuse_regs`` tests the allocator'
                                        register of the specification from both hosts, and interrupt bits
                                        0 to 6 raised, seen on ``irq_o``, masked and cleared at the top
                                        level, are not written.
-Hub and tile glue through layout       ``make pnr`` lays out every unit of both builds alone. The glue
-                                       of hw_hub, hw_tile and hw_top is not laid out, and neither build
-                                       is laid out whole.
+Layout of both builds on this          ``make pnr`` lays out every unit of both builds alone. On the RTL
+release's RTL                          of this release only hw_access (both builds), hw_pdma and hw_sched
+                                       (small build) were laid out, all passing. The other units passed
+                                       on the RTL before the router, fuse commit and soft repair changes
+                                       and were not laid out again (Synthesis and Timing, section 6). The
+                                       glue of hw_hub, hw_tile and hw_top is not laid out.
+Gate-level boot, test, repair and      The gate-level test runs the small build's netlist through reset,
+reboot test                            IDCODE, the boot read and every chain load. The top-level repair
+                                       test binds its monitors to the routers' and tiles' ports, which
+                                       the flat netlist lacks, so it does not run on the netlist.
 =====================================  ================================================================
 
 2. Missed targets

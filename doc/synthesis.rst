@@ -132,20 +132,21 @@ path between the clocks falls under one of these exceptions.
 4. Results
 ==========
 
-``make synth`` gave the following figures for the whole design.
+``make synth`` gave the following figures for the whole design, on the RTL
+of this release before the idle slot's correction in hw_sched_pace.
 
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               1,552,114
-Registers                           376,045
-Cell area                           231,397 um2
-Worst setup slack, ``clk_i``        22 ps, hw_sched, a host's pending descriptor through the
-                                    class eligibility and the deficit sum to a deficit counter of
-                                    the round robin (``u_drr.deficit_q``)
-Worst setup slack, ``tck_i``        2,579 ps, answer data into the TAP status (maximum delay)
-Slack, layout estimate              235 ps (wires, clock tree and port buffers estimated)
-Run time                            112 s
+Cells                               1,586,406
+Registers                           381,004
+Cell area                           236,288 um2
+Worst setup slack, ``clk_i``        126 ps, hw_rtr, an input's lookahead register through the
+                                    switch allocation of the lookahead to the port register of an
+                                    output (``u_output.packet_port_q``)
+Worst setup slack, ``tck_i``        2,574 ps, answer data into the TAP status (maximum delay)
+Slack, layout estimate              299 ps (wires, clock tree and port buffers estimated)
+Run time                            1,425 s on a machine shared with other runs
 ==================================  ==============================================================
 
 The cells and worst setup slack of each unit are listed below. Cells are
@@ -156,25 +157,27 @@ dash marks a unit without endpoints in that clock.
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,664      1,216        2,579
-hw_sched        1          51,667     22           \-
-hw_pdma         1          46,697     219          \-
-hw_alloc        1          34,948     298          \-
-hw_ni           18         264,708    1,100        \-
-hw_rtr          16         764,640    855          \-
-hw_scanhost     16         70,992     703          \-
-hw_mbist        16         81,248     1,080        \-
-hw_bira         16         117,696    514          \-
-hw_lrc          16         107,872    960          \-
-hw_hub          1          4          \-           \-
-hw_tile         16         9,840      \-           \-
-hw_top          1          138        1,228        7,900
-Total                      1,552,114
+hw_access       1          1,651      1,177        2,574
+hw_sched        1          51,658     217          \-
+hw_pdma         1          46,885     219          \-
+hw_alloc        1          36,464     473          \-
+hw_ni           18         271,415    851          \-
+hw_rtr          16         773,568    126          \-
+hw_scanhost     16         74,496     416          \-
+hw_mbist        16         82,048     1,043        \-
+hw_bira         16         116,128    351          \-
+hw_lrc          16         123,488    790          \-
+hw_hub          1          3          \-           \-
+hw_tile         16         8,464      \-           \-
+hw_top          1          138        1,231        7,900
+Total                      1,586,406
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
 of hw_top in ``clk_i`` is a cluster output (``scan_req_o``), and in ``tck_i``
-it is ``tdo_o``.
+it is ``tdo_o``. The scheduler's round robin, at 22 ps in the previous
+run, is no longer among the worst paths of hw_sched, whose worst is now
+217 ps. No stage was added to it, and why the path moved was not traced.
 
 5. Paths
 ========
@@ -189,15 +192,16 @@ clock was not relaxed. The tightest paths are listed below.
 ==============  ====================================================================
 Unit            Path
 ==============  ====================================================================
-hw_sched        A host's pending descriptor through the host class's eligibility,
-                the round robin's choice and the deficit subtraction to a deficit
-                counter (``u_drr.deficit_q``), slack 22 ps.
+hw_rtr          An input's lookahead register through the lookahead's switch
+                allocation to the port register of an output
+                (``u_output.packet_port_q``), slack 126 ps.
 hw_pdma         The descriptor's chain length through the multiplier of the
                 descriptor check (``u_read.product_q``), slack 219 ps.
-hw_alloc        Record state of the fuse store through the find-first of the grant
-                stage to a record state (``u_store.state_q``), slack 298 ps.
+hw_sched        A cluster's CTRL credit counter (``u_cluster.ctrl_credits_q``),
+                slack 217 ps.
 hw_bira         The fail list's column match to its entries (``u_list.entry_q``),
-                slack 514 ps.
+                slack 351 ps.
+hw_alloc        The fuse shadow's record data (``u_store.shadow_q``), slack 473 ps.
 ==============  ====================================================================
 
 6. Layout
@@ -227,10 +231,24 @@ excluded). Slack is in picoseconds.
 Unit (build)        Cells     Area um2   DRC  WC       WC       BC       BC       Equal to
                                               setup    hold     setup    hold     RTL
 ==================  ========  =========  ===  =======  =======  =======  =======  ==========
-LAYOUT_ROWS
+hw_access (small)   2,121     318.3      0    1,693    36       1,891    31       proved
+hw_access (large)   2,127     318.2      0    1,692    37       1,889    31       proved
+hw_pdma (small)     26,021    5,399.7    0    895      65       1,549    21       proved
+hw_sched (small)    36,966    5,229.8    0    635      75       1,023    34       proved
 ==================  ========  =========  ===  =======  =======  =======  =======  ==========
 
-LAYOUT_NOTE
+Every net of these units was routed, with no DRC violation of the router.
+hw_sched was laid out before the idle slot's correction in hw_sched_pace, and
+hw_access (large) from the RTL before this release, which has not changed
+since. The other units were laid out only from the RTL before the lookahead
+router, the fuse commit and soft repair: hw_rtr (60,177 cells, 894 ps of WC
+setup slack, proved equal), hw_ni, hw_alloc (small), hw_lrc (both builds),
+hw_mbist, hw_bira, hw_scanhost and hw_pdma (large) were routed with no DRC
+violation and positive setup and hold slack at both corners, and the large
+build's hw_alloc failed its synthesis for layout by 43 ps, the path that the
+counted take of this release mended (section 5). Their layout on the RTL of
+this release, and a whole ``make pnr`` run, were not finished, so the layout
+of both builds is not signed off (known issues).
 
 7. Gate-level test
 ==================
@@ -243,7 +261,12 @@ control output (handshakes, strobes and enables of every port) is known
 inside reset and in each of the 200 cycles after it. It then reads IDCODE
 over JTAG, waits for the allocator's boot read of the blank fuse macro over
 APB, and waits for every cluster's repair chain to be loaded after the boot
-distribution through the mesh (``CL_STATUS[12]``). GATE_RESULT
+distribution through the mesh (``CL_STATUS[12]``). On the RTL of this release the netlist held 364,511
+cells, of which 89,790 registers, and the test passed: every control output
+was known, IDCODE read 0x14850001, and the boot had ended and every chain
+was loaded when the test ended, 3,075 cycles after it started. A copy of an
+earlier netlist with the buffer of ``tdo_o`` replaced by an inverter failed
+the test.
 
 The boot, test, repair and reboot test of the top-level testbench is not run
 on the netlist, because that testbench binds its monitors to the routers' and

@@ -106,7 +106,7 @@ Each figure names the make target that measured it.
 | Spare requests of all 16 clusters back to back, answer time | worst 96, mean 60.0 cycles (the repair gate staggers the caches' starts, doc/known_issues.rst) | every request within 400 cycles | `make test` (repair_latency_large) |
 | Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
 | hw_rtr at 360 MHz, ASAP7 slow corner | 370 ps slack, 53,375 cells | slack >= 0 | `make synth-rtr` |
-| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 22 ps worst slack (hw_sched), 1,552,114 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
+| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 126 ps worst slack (hw_rtr), 1,586,406 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
 | Credit conservation and no interleaving with the lookahead bypass, one router (2 VCs) and router-to-router link | proved (k-induction) | proved | `make formal` |
 | Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s (skipped in CI); NI link checked to 8 cycles only | proved | `make formal` |
 | Allocator ownership, quota and answer properties | one owner a record and no refusal inside a quota proved; one answer per request checked to 28 cycles only, which with the timed fuse port reach no grant | proved | `make formal` |
@@ -132,23 +132,36 @@ TCK at 50 MHz). doc/synthesis.rst gives the constraints and paths.
 
 | Unit | Instances | Cells | Slack clk_i | Slack TCK |
 |---|---|---|---|---|
-| hw_access | 1 | 1,664 | 1,216 ps | 2,579 ps |
-| hw_sched | 1 | 51,667 | 22 ps | - |
-| hw_pdma | 1 | 46,697 | 219 ps | - |
-| hw_alloc | 1 | 34,948 | 298 ps | - |
-| hw_ni | 18 | 264,708 | 1,100 ps | - |
-| hw_rtr | 16 | 764,640 | 855 ps | - |
-| hw_scanhost | 16 | 70,992 | 703 ps | - |
-| hw_mbist | 16 | 81,248 | 1,080 ps | - |
-| hw_bira | 16 | 117,696 | 514 ps | - |
-| hw_lrc | 16 | 107,872 | 960 ps | - |
-| hw_hub, hw_tile glue and hw_top | 33 | 9,982 | 1,228 ps | 7,900 ps |
-| Total | | 1,552,114 | 22 ps | 2,579 ps |
+| hw_access | 1 | 1,651 | 1,177 ps | 2,574 ps |
+| hw_sched | 1 | 51,658 | 217 ps | - |
+| hw_pdma | 1 | 46,885 | 219 ps | - |
+| hw_alloc | 1 | 36,464 | 473 ps | - |
+| hw_ni | 18 | 271,415 | 851 ps | - |
+| hw_rtr | 16 | 773,568 | 126 ps | - |
+| hw_scanhost | 16 | 74,496 | 416 ps | - |
+| hw_mbist | 16 | 82,048 | 1,043 ps | - |
+| hw_bira | 16 | 116,128 | 351 ps | - |
+| hw_lrc | 16 | 123,488 | 790 ps | - |
+| hw_hub, hw_tile glue and hw_top | 33 | 8,605 | 1,231 ps | 7,900 ps |
+| Total | | 1,586,406 | 126 ps | 2,574 ps |
 
-This table was measured before the router's lookahead pipeline and has not
-been measured again with it. `make synth-rtr` gives the router alone with the
-lookahead pipeline (figures above).
+`make pnr` lays out each unit alone at the WC and BC corners and proves each
+routed netlist equal to its RTL. On the RTL of this release it was run for
+the units below; the others passed only on the RTL before this release's
+router, fuse commit and soft repair changes (doc/synthesis.rst, section 6,
+and doc/known_issues.rst).
 
+| Unit (build) | Cells | Area | WC setup | WC hold | BC setup | BC hold | Equal to RTL |
+|---|---|---|---|---|---|---|---|
+| hw_access (small) | 2,121 | 318 um2 | 1,693 ps | 36 ps | 1,891 ps | 31 ps | proved |
+| hw_access (large) | 2,127 | 318 um2 | 1,692 ps | 37 ps | 1,889 ps | 31 ps | proved |
+| hw_pdma (small) | 26,021 | 5,400 um2 | 895 ps | 65 ps | 1,549 ps | 21 ps | proved |
+| hw_sched (small) | 36,966 | 5,230 um2 | 635 ps | 75 ps | 1,023 ps | 34 ps | proved |
+
+`make gate` ran the small build's netlist (364,511 cells) from unknown state
+through reset, IDCODE, the boot read and every cluster's chain load, with
+every control output known from inside reset on (doc/synthesis.rst,
+section 7).
 
 ## Running
 
@@ -168,6 +181,8 @@ The test command is `make test`. The other targets are listed below.
 | `make synth` | Synthesis and timing of the large build, whole, with cells and slack per unit |
 | `make synth-rtr` | Synthesis and timing of hw_rtr alone |
 | `make synth-tile` | Synthesis and timing of hw_lrc and hw_mbist, each alone |
+| `make pnr` | Every unit of both builds laid out alone at both corners, each routed netlist proved equal to its RTL, and the reports checked (doc/synthesis.rst, section 6) |
+| `make gate` | The small build synthesized whole and its netlist run from unknown state in the gate-level test |
 
 `make test ONLY=regex` runs a subset. The tools each step uses, with their
 versions and commands, are described in tools/README.rst.
@@ -181,7 +196,7 @@ versions and commands, are described in tools/README.rst.
 | doc/ | Interface specification, unit documents, mailbox protocol, design review, test plans, known issues |
 | formal/ | SymbiYosys proofs |
 | model/ | Murphi models |
-| syn/ | Timing constraints |
+| syn/ | Timing constraints, and the layout settings and constraints in syn/layout |
 | sw/include/ | Register header for software |
-| tools/ | Bindings of the team's simulator and synthesis tools |
-| scripts/ | Test runner and mutation script |
+| tools/ | Bindings of the team's simulator, synthesis, layout and equivalence tools |
+| scripts/ | Test runner, mutation, coverage and layout report scripts |
