@@ -167,18 +167,21 @@ hw_access     3      3      3 killed
 hw_ni         4      4      4 killed
 hw_scanhost   3      3      3 killed
 hw_mbist      3      3      3 killed
-hw_rtr        5      5      4 killed, 1 proved equal (row 17)
+hw_rtr        5      9      6 killed, 3 removed (rows 16 to 18, lines gone)
 hw_sched      3      3      3 killed
 hw_bira       3      3      3 killed
-hw_lrc        2      2      2 killed
-hw_alloc      3      4      3 killed, 1 removed (row 29, did not build)
+hw_lrc        2      3      3 killed
+hw_alloc      3      5      4 killed, 1 removed (row 29, did not build)
 hw_pdma       1      1      1 killed
 ============  =====  =====  ==========================================
 
-Row 17 narrows the width of a cast of a one-bit value in a comparison, from
-4 bits to 2. The value and the comparison are unchanged. dv/mutants_equiv.tsv
-names the row, and ``make mutants`` proves the mutated hw_rtr_input equal to
-the RTL with eqy whenever the row survives. No row is waived.
+The lookahead pipeline replaced the lines of router rows 16 to 18, so they
+left the table, row 17 (proved equal before) among them, and rows 32 to 34
+and 37 were drawn for the router. Row 35 was drawn for the fuse commit and
+row 36 for the cache's soft entries. Row 33 survived ``rtr_random_2x2`` and is
+killed by ``rtr_fan_in_2x2``, and row 35 survived ``alloc_commit_grant`` and is
+killed by ``alloc_marker_stuck``. The table names the killing tests. No row is
+waived, and dv/mutants_equiv.tsv lists no row now.
 
 Two rows were first assigned to the random register test, which did not
 catch them. The lock test kills row 3 and the staging test kills row 1, and
@@ -188,8 +191,10 @@ the table names those tests. Row 25 of hw_lrc was first assigned to
 Row 29 of hw_alloc fell on the second line of an assertion and did not
 build, so it left the table and row 30 was drawn in its place. Rows 23 and 24
 of hw_bira change a function that only an assertion calls, and row 27 of
-hw_alloc the consequent of an assertion. They are killed by those assertions
-and test no design logic. The draw now skips every line of an assertion.
+hw_alloc the consequent of an assertion. Row 34 of hw_rtr changes a credit
+count that only an assertion reads. They are killed by those assertions and
+test no design logic. The draw skips every line of an assertion, but not a
+signal that only assertions read.
 
 5. Formal proofs and model checking
 ===================================

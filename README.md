@@ -124,7 +124,7 @@ Each figure names the make target that measured it.
 | SCAN payload on the injection link, 8 clusters admitted | 0.7619 flits a cycle | 8/9 (0.8889): not met | `make test` (share_fair) |
 | DMA reads outstanding | 16 | 16 | `make test` (job_all, pdma_reads_in_flight) |
 | Line and branch points of rtl/ hit, partial run of 95 of 180 tests (doc/verification.rst, section 6.5) | 98.6% of lines, 97.9% of branches; 31 of 36 cover points hit | 90% each; every cover point hit | `make coverage` (partial report, `scripts/coverage.py --data`) |
-| Mutants of every unit | 29 killed, 1 proved equal, of 30 rows | all killed or proved equal | `make mutants` |
+| Mutants of every unit | 33 killed of 33 rows | all killed or proved equal | `make mutants` |
 
 `make synth` gave the cells and worst setup slack of each unit below, for
 the large build at the ASAP7 slow corner before placement (clk_i at 360 MHz,
