@@ -235,6 +235,9 @@ hw_access (small)   2,121     318.3      0    1,693    36       1,891    31     
 hw_access (large)   2,127     318.2      0    1,692    37       1,889    31       proved
 hw_pdma (small)     26,021    5,399.7    0    895      65       1,549    21       proved
 hw_sched (small)    36,966    5,229.8    0    635      75       1,023    34       proved
+hw_alloc (small)    11,633    1,733.0    0    1,155    77       1,628    36       proved
+hw_ni               23,553    3,404.6    0    1,042    74       1,221    34       proved
+hw_scanhost         5,005     756.2      0    1,251    36       1,313    30       proved
 ==================  ========  =========  ===  =======  =======  =======  =======  ==========
 
 Every net of these units was routed, with no DRC violation of the router.
@@ -242,9 +245,9 @@ hw_sched was laid out before the idle slot's correction in hw_sched_pace, and
 hw_access (large) from the RTL before this release, which has not changed
 since. The other units were laid out only from the RTL before the lookahead
 router, the fuse commit and soft repair: hw_rtr (60,177 cells, 894 ps of WC
-setup slack, proved equal), hw_ni, hw_alloc (small), hw_lrc (both builds),
-hw_mbist, hw_bira, hw_scanhost and hw_pdma (large) were routed with no DRC
-violation and positive setup and hold slack at both corners, and the large
+setup slack, proved equal), hw_lrc (both builds), hw_mbist, hw_bira and
+hw_pdma (large) were routed with no DRC violation and positive setup and
+hold slack at both corners, and the large
 build's hw_alloc failed its synthesis for layout by 43 ps, the path that the
 counted take of this release mended (section 5). Their layout on the RTL of
 this release, and a whole ``make pnr`` run, were not finished, so the layout

@@ -157,6 +157,9 @@ and doc/known_issues.rst).
 | hw_access (large) | 2,127 | 318 um2 | 1,692 ps | 37 ps | 1,889 ps | 31 ps | proved |
 | hw_pdma (small) | 26,021 | 5,400 um2 | 895 ps | 65 ps | 1,549 ps | 21 ps | proved |
 | hw_sched (small) | 36,966 | 5,230 um2 | 635 ps | 75 ps | 1,023 ps | 34 ps | proved |
+| hw_alloc (small) | 11,633 | 1,733 um2 | 1,155 ps | 77 ps | 1,628 ps | 36 ps | proved |
+| hw_ni | 23,553 | 3,405 um2 | 1,042 ps | 74 ps | 1,221 ps | 34 ps | proved |
+| hw_scanhost | 5,005 | 756 um2 | 1,251 ps | 36 ps | 1,313 ps | 30 ps | proved |
 
 `make gate` ran the small build's netlist (364,511 cells) from unknown state
 through reset, IDCODE, the boot read and every cluster's chain load, with
