@@ -73,6 +73,18 @@ than 2% when one is fenced             against 0.59% to 0.87% with the plain pip
                                        packet waited 1 or 2 before. No SCAN VC is held during an idle
                                        slot. The fence time, 1,176 cycles, is within the 2,048 of the
                                        target.
+Line and branch coverage of 90%,       ``make coverage`` over all 226 tests gives 99.0% of line points
+every cover point hit                  (950 of 960) and 98.1% of branch points (1,518 of 1,548), above
+                                       the target, but 4 of the 36 cover points were never hit:
+                                       ``SchedFenceJobEnding_C``, ``SchedPowerFallDraining_C``,
+                                       ``SchedPowerFallFenced_C`` and ``TileShiftInRun_C``. The target
+                                       fails on them, so ``make coverage`` is not in CI until tests
+                                       reach them. One run of the whole suite, no directed test added.
+CI script within half an hour on 8    About an hour and a quarter on 8 cores, from its parts run on a
+cores and well inside 120 minutes on   clean clone (Verification Plan, section 6.6): the Verilator
+2 cores                                pass with coverage builds 23 testbenches in about 20 minutes and
+                                       runs for about 17 more. It was not run on 2 cores, where its
+                                       processor time of over 4 hours would exceed 120 minutes.
 =====================================  ================================================================
 
 3. Failing tests

@@ -116,17 +116,7 @@ large builds of ``tb_path``, ``tb_repair`` and ``tb_top`` verilated in 115 s,
 110 s and 107 s of processor time (25 to 27 minutes of wall time). Their
 compilation did not finish in that round, so no compile time was measured.
 
-A rehearsal of the CI script on a clean clone with an empty home folder ran
-``make test`` in about 16 minutes on the 8-core machine, for 180 tests in
-each simulator and 23 Verilator builds: about 7 minutes in the team's
-simulator and 9 in Verilator. The whole script, with lint, synthesis lint,
-OpenOCD and mutants, took about 19 minutes. This is over the ten-minute aim
-of a landing's CI and within the half hour that applies once every unit runs
-at the top level. The longest items are the 200,000-cycle measurements of
-``tb_share`` (about 250 s each in Verilator) and ``repair_boot_large``. No
-test is left out of either simulator to shorten the run. The script used
-about 107 minutes of processor time, so a machine with 2 cores needs well
-over half an hour for it.
+The run time of the CI script is given in section 6.6.
 
 3. Corner cases of the requirements
 ===================================
@@ -508,73 +498,51 @@ hw_lrc         ``LrcPowerUp_C``                     Power returns to the cluster
 6.5 Results
 -----------
 
-A run of the whole suite with coverage was started once and did not end in
-the time available. The machine was shared, at a load average of 50 to 90
-on 8 cores, and the coverage builds of the small ``tb_top`` and
-``tb_repair`` passed the runner's time-out of 900 s (builds now have a
-time-out of their own, 3,600 s). The figures below come from the 95 tests
-whose coverage builds were finished: the router's 4x4 tests
-(``rtr_*_4x4``), the small build's main path and test-job tests (``path_*``
-and ``job_*`` but the large ones), the allocator's large-build tests
-(``alloc_*_large``), the NI tests (``tile_ni*``), the small build's repair
-cache tests (``lrc_*`` but the large ones), the analyser tests
-(``bira_*``), the MBIST tests (``tile_mbist*``) and the small build's host
-access tests (``top_*``). Each ran from its coverage build with the runner's
-arguments, and ``scripts/coverage.py --data`` reported them, which
-marks the report as partial. They are not the figures of ``make coverage``,
-which needs every test of the list, and which has not been run to its end.
-
-The figures of the partial run, after the exclusions of section 6.3, are
-listed below.
+``make coverage`` ran once over the whole suite, from the Verilator pass of
+``make test`` on a clean clone (226 tests). The figures after the exclusions
+of section 6.3 are listed below.
 
 =============  ==================  ==================
 Unit           Line points         Branch points
 =============  ==================  ==================
-hw_access      97.7% (86/88)       96.0% (96/100)
-hw_sched       98.5% (198/201)     95.8% (253/264)
-hw_pdma        98.3% (115/117)     99.2% (264/266)
-hw_alloc       98.8% (80/81)       99.3% (147/148)
-hw_ni          100.0% (59/59)      97.1% (99/102)
-hw_rtr         98.0% (48/49)       100.0% (44/44)
-hw_scanhost    97.7% (43/44)       97.3% (109/112)
-hw_mbist       95.3% (61/64)       98.2% (108/110)
+hw_access      96.6% (85/88)       94.0% (94/100)
+hw_sched       99.0% (201/203)     96.2% (254/264)
+hw_pdma        99.1% (115/116)     99.2% (262/264)
+hw_alloc       100.0% (98/98)      98.9% (180/182)
+hw_ni          100.0% (62/62)      97.3% (107/110)
+hw_rtr         100.0% (53/53)      100.0% (86/86)
+hw_scanhost    100.0% (44/44)      98.2% (110/112)
+hw_mbist       93.8% (61/65)       98.2% (112/114)
 hw_bira        100.0% (84/84)      100.0% (90/90)
-hw_lrc         100.0% (111/111)    98.8% (160/162)
-Common pieces  100.0% (13/13)      93.8% (30/32)
+hw_lrc         100.0% (128/128)    99.4% (173/174)
+Common pieces  100.0% (15/15)      94.4% (34/36)
 Top glue       100.0% (4/4)        100.0% (16/16)
-Total          98.6% (902/915)     97.9% (1416/1446)
+Total          99.0% (950/960)     98.1% (1518/1548)
 =============  ==================  ==================
 
-The total and every unit are above the target of 90% in both kinds. 31 of
-the 36 cover points were hit. The 5 that were not, ``SchedFenceJobReady_C``,
-``SchedFenceJobEnding_C`` and the three ``SchedPowerFall*_C`` points, belong
-to the ``fence_*`` and ``share_*`` tests of the large build, which were not
-in the run. Whether each is hit by those tests is open until
-``make coverage`` runs on the whole suite. No directed test was added.
+The total and every unit are above the target of 90% in both kinds. 32 of
+the 36 cover points were hit. ``SchedFenceJobEnding_C``,
+``SchedPowerFallDraining_C``, ``SchedPowerFallFenced_C`` and
+``TileShiftInRun_C`` were not, so ``make coverage`` fails, and it is left
+out of CI until tests reach them (known issues). No directed test was added.
 
 6.6 Run time
 ------------
 
-The cost of the coverage options was measured on ``rtr_random_4x4``. Its
-build (``tb_mesh``, 4x4) generates 697,015 lines of C++ with coverage against
-611,889 without (14% more), and the test takes 20.7 s of processor time with
-coverage against 15.5 s without (33% more). Build times in seconds were also
-taken, but on the loaded machine they varied by more than the options change
-them, so they are not given.
-
-The earlier rehearsal of the CI script (section 2.1) ran the Verilator pass
-in about 9 minutes and the whole script in about 19 minutes on 8 cores, with
-107 minutes of processor time. With the Verilator builds 14% and its runs
-33% longer, the pass is estimated at 11 to 12 minutes and the script,
-with ``make coverage`` (under a minute), at about 22 minutes on 8 cores and
-about 65 minutes on 2. This is an estimate from the two factors above and
-not a measured run of the script. It is within the half hour aimed at on 8
-cores and the 120 minutes of CI on 2 cores before the formal proofs are
-added, so no build option or test length was changed.
+The parts of the CI script were run on a clean clone with an empty home
+folder on the 8-core machine, in two groups at once beside other work: lint,
+the Verilator pass with coverage and ``make coverage`` took 37 minutes, of
+which the 23 Verilator builds took about 20, and synthesis lint, OpenOCD,
+mutants and the proofs took 14 minutes (198 and 37 minutes of processor
+time). The team simulator's pass took 23 minutes in an earlier run of the
+script on the same machine. The whole script is therefore about an hour and
+a quarter on 8 cores, over the half hour aimed at and within CI's 120
+minutes. On 2 cores it was not run, and the processor time above (over 4
+hours) means it would exceed 120 minutes there. No test was shortened or
+dropped.
 
 7. Not run yet
 ==============
 
-Place and route, equivalence of a netlist to its RTL, and a gate-level test
-are not run yet. A run of ``make coverage`` over the whole suite has not
-been made (section 6.5).
+The CI script was not run on 2 cores. ``make pnr`` was not run to its end on
+the RTL of this release (Synthesis and Timing, section 6).

@@ -89,8 +89,8 @@ The features below are built and tested.
   the small build's netlist from unknown state (tools/README.rst).
 
 The hub NI with a packet open on each SCAN VC and a register test of every
-register are not built, the SCAN payload and fencing rate targets are
-missed, and two router inductions are undecided. doc/known_issues.rst lists
+register are not built, the SCAN payload and fencing rate targets and four
+cover points are missed, and two router inductions are undecided. doc/known_issues.rst lists
 them with the failing tests.
 
 ## Measured results
@@ -123,7 +123,7 @@ Each figure names the make target that measured it.
 | Other clusters' rates after the fence | 6.93% to 7.14% | move by less than 2%: not met | `make test` (share_isolation) |
 | SCAN payload on the injection link, 8 clusters admitted | 0.7619 flits a cycle | 8/9 (0.8889): not met | `make test` (share_fair) |
 | DMA reads outstanding | 16 | 16 | `make test` (job_all, pdma_reads_in_flight) |
-| Line and branch points of rtl/ hit, partial run of 95 of 180 tests (doc/verification.rst, section 6.5) | 98.6% of lines, 97.9% of branches; 31 of 36 cover points hit | 90% each; every cover point hit | `make coverage` (partial report, `scripts/coverage.py --data`) |
+| Line and branch points of rtl/ hit, all 226 tests | 99.0% of lines, 98.1% of branches; 32 of 36 cover points hit | 90% each; every cover point hit: not met (4 cover points) | `make coverage` |
 | Mutants of every unit | 33 killed of 33 rows | all killed or proved equal | `make mutants` |
 
 `make synth` gave the cells and worst setup slack of each unit below, for
