@@ -80,7 +80,7 @@ every cover point hit                  (950 of 960) and 98.1% of branch points (
                                        ``SchedPowerFallFenced_C`` and ``TileShiftInRun_C``. The target
                                        fails on them, so ``make coverage`` is not in CI until tests
                                        reach them. One run of the whole suite, no directed test added.
-CI script within half an hour on 8    About an hour and a quarter on 8 cores, from its parts run on a
+CI script within half an hour on 8     About an hour and a quarter on 8 cores, from its parts run on a
 cores and well inside 120 minutes on   clean clone (Verification Plan, section 6.6): the Verilator
 2 cores                                pass with coverage builds 23 testbenches in about 20 minutes and
                                        runs for about 17 more. It was not run on 2 cores, where its
