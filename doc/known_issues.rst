@@ -32,9 +32,9 @@ Register test of every register        ``repair_fuse_regs`` tests the allocator'
                                        0 to 6 raised, seen on ``irq_o``, masked and cleared at the top
                                        level, are not written.
 Layout of both builds on this          ``make pnr`` lays out every unit of both builds alone. On the RTL
-release's RTL                          of this release hw_access (both builds), hw_ni, hw_scanhost, and
-                                       hw_pdma, hw_sched and hw_alloc of the small build were laid out,
-                                       all passing. The other units passed
+release's RTL                          of this release hw_access (both builds), hw_rtr, hw_ni, hw_mbist,
+                                       hw_scanhost, and hw_pdma, hw_sched and hw_alloc of the small
+                                       build were laid out, all passing. The other units passed
                                        on the RTL before the router, fuse commit and soft repair changes
                                        and were not laid out again (Synthesis and Timing, section 6). The
                                        glue of hw_hub, hw_tile and hw_top is not laid out.

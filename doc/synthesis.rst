@@ -238,14 +238,15 @@ hw_sched (small)    36,966    5,229.8    0    635      75       1,023    34     
 hw_alloc (small)    11,633    1,733.0    0    1,155    77       1,628    36       proved
 hw_ni               23,553    3,404.6    0    1,042    74       1,221    34       proved
 hw_scanhost         5,005     756.2      0    1,251    36       1,313    30       proved
+hw_rtr              61,349    8,630.7    0    902      74       1,536    34       proved
+hw_mbist            5,232     786.6      0    1,395    37       1,753    28       proved
 ==================  ========  =========  ===  =======  =======  =======  =======  ==========
 
 Every net of these units was routed, with no DRC violation of the router.
 hw_sched was laid out before the idle slot's correction in hw_sched_pace, and
 hw_access (large) from the RTL before this release, which has not changed
 since. The other units were laid out only from the RTL before the lookahead
-router, the fuse commit and soft repair: hw_rtr (60,177 cells, 894 ps of WC
-setup slack, proved equal), hw_lrc (both builds), hw_mbist, hw_bira and
+router, the fuse commit and soft repair: hw_lrc (both builds), hw_bira and
 hw_pdma (large) were routed with no DRC violation and positive setup and
 hold slack at both corners, and the large
 build's hw_alloc failed its synthesis for layout by 43 ps, the path that the

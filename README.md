@@ -160,6 +160,8 @@ and doc/known_issues.rst).
 | hw_alloc (small) | 11,633 | 1,733 um2 | 1,155 ps | 77 ps | 1,628 ps | 36 ps | proved |
 | hw_ni | 23,553 | 3,405 um2 | 1,042 ps | 74 ps | 1,221 ps | 34 ps | proved |
 | hw_scanhost | 5,005 | 756 um2 | 1,251 ps | 36 ps | 1,313 ps | 30 ps | proved |
+| hw_rtr | 61,349 | 8,631 um2 | 902 ps | 74 ps | 1,536 ps | 34 ps | proved |
+| hw_mbist | 5,232 | 787 um2 | 1,395 ps | 37 ps | 1,753 ps | 28 ps | proved |
 
 `make gate` ran the small build's netlist (364,511 cells) from unknown state
 through reset, IDCODE, the boot read and every cluster's chain load, with
