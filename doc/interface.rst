@@ -103,8 +103,9 @@ One operation is issued at each edge where ``sram_req_o.req`` is high. Word
 high, and read otherwise. The read data of a read sampled at edge ``n`` is
 sampled by the block from ``sram_rdata_i`` at edge ``n + L``, where ``L`` is
 the read latency of 1 to 4 cycles given in the MBIST run command and matched
-to the cluster's SRAMs. ``test_en`` is high for the whole of an MBIST run.
-SRAM words are 32 bits. A physical column is the pair (bit, column address),
+to the cluster's SRAMs. ``test_en`` is high for the whole of an MBIST run
+that issues operations. The repair chain never shifts or updates in a cycle
+with ``test_en`` high (section 8.7). SRAM words are 32 bits. A physical column is the pair (bit, column address),
 numbered ``{bit[4:0], col[2:0]}``.
 
 3.3 Repair chain
@@ -396,14 +397,16 @@ when it ends a run in progress). A ``SCAN_DATA`` packet causes at most 8
 answers, one ``SCAN_RESULT`` for each pattern whose unload window ends in
 it. ``CREDIT`` and ``HEARTBEAT`` messages are consumed by the scheduler and
 are not answers. ``LRC_REPORT`` is sent by the LRC on its own (section 8.7)
-and is not an answer either. The scheduler queues it without a reservation.
+and is not an answer either. It is queued in the completion queue in an
+entry that the scheduler keeps for the sending cluster (section 7).
 
 6.3 Status codes
 ----------------
 
 ``status_e`` takes the values OK (0), FAIL (1, the test found failures),
 ERROR (2, bad command or field), FENCED (3), ABORTED (4, power fell or reset)
-and BUSY (5, the unit was running).
+and BUSY (5, the command could not start because the unit it depends on
+stayed busy, section 8.4).
 
 7. End-to-end flow control
 ==========================
@@ -430,6 +433,28 @@ released by each answer as it arrives, and its remainder when the final
 answer (commands) or the credit (SCAN packets) arrives. It keeps at most one
 command outstanding per unit of a cluster. A command is outstanding from
 injection until its final answer arrives.
+
+``LRC_REPORT`` messages have their own flow control. Besides the entries for
+answers, the completion queue holds one report entry for each cluster, which
+no answer uses. Each LRC holds one report credit, which it has after reset.
+It sends a report only while it holds the credit and gives the credit up
+with the report. The report fills its cluster's report entry. When a host
+removes that report from the queue (``CQ_POP``), the scheduler pulses the
+cluster's ``report_credit`` line for one cycle, in the cycle after the pop,
+and the LRC holds the credit again from the next cycle. Every report
+therefore finds room and none is dropped, a cluster has at most one report
+in the queue, and its reports never take the room of another cluster's
+answers. Further reports wait in the LRC (section 8.7).
+
+A message that finds no reservation is counted in ``SCHED_STATUS[15:8]``.
+That is an answer for which no command or SCAN packet is outstanding, a
+message from a source that is not a cluster of the build, a message of
+another type, and an ``LRC_REPORT`` that arrives while its cluster's report
+entry is in use. Such a message is queued in an answer entry only while more
+than 9 answer entries are free, and is otherwise dropped and counted in
+``SCHED_STATUS[23:16]``. Both counts saturate at 255 and stay zero while
+every cluster follows this section. No ``LRC_REPORT`` that a cluster sends
+with its credit is counted or dropped.
 
 8. Cluster tile
 ===============
@@ -589,9 +614,26 @@ the LRC, so it is gated by the LRC's ``repair_ready`` (section 8.7). A
 command that is not refused waits in the MBIST's command buffer until a
 cycle in which ``repair_ready`` is high, and the run starts in that cycle. A
 command that waits in a cycle with ``abort_o`` high or ``pwr_ok_i`` low
-starts in that cycle instead, issues no operation and ends ABORTED. A run
-command sent during the boot distribution therefore waits for the chain load
-that follows the boot. At the end of the 4-cycle hold the status is decided
+starts in that cycle instead, issues no operation, leaves ``test_en`` low
+and ends ABORTED. A run command sent during the boot distribution therefore
+waits for the chain load that follows the boot.
+
+The wait has a bound. A command that is still waiting in the cycle in which
+the 64th heartbeat of its wait falls due (section 8.5), which is 32,768
+cycles after its first waiting cycle, is not started. The MBIST sends that
+heartbeat and then a ``COMPL`` with status BUSY and ``info`` zero, issues no
+operation, passes nothing to the BIRA and shows BUSY in ``MBIST_STATUS``.
+The progress timer of the MBIST is kept alive by the heartbeats of the wait,
+so the cluster is not fenced for it. The bound is well above the boot and
+first chain load of the large build, so BUSY means that the LRC did not
+become ready (for example a boot distribution that never ended, or a
+request that waits longer than its retry settings allow). The host may send
+the command again.
+
+While a run drives the SRAM test bus, from the cycle after its start to the
+cycle in which ``test_en`` falls on the bus, the LRC starts no chain load
+(section 8.7). A load that is requested meanwhile waits for the end of the
+run, and the run's ``COMPL`` waits for that load, as below. At the end of the 4-cycle hold the status is decided
 and the BIRA is told that the run ended. Unless the run ended ABORTED, the
 ``COMPL`` is then held until the first cycle from the next edge on in which
 ``repair_ready`` is high, so a run whose analysis produced a repair ends only
@@ -605,7 +647,8 @@ MBIST is busy (``MBIST_STATUS[0]``) while a command waits and until its
 
 A unit that works on a long command sends a ``HEARTBEAT`` naming itself
 every 512 cycles of progress. The MBIST counts every cycle in which a run
-command waits for ``repair_ready`` and every cycle from the start of a run to
+command waits for ``repair_ready`` (at most 32,768 cycles, section 8.4) and
+every cycle from the start of a run to
 the end of the wait for ``repair_ready`` after its hold, and the scan host
 every shift of a run, so a scan host whose chains are held not ready sends
 none. The count restarts at the start of each run that did not wait, and at
@@ -765,7 +808,7 @@ bit and are dropped. The LRC then loads the repair chain.
 Results. The LRC takes an analysis result from the BIRA only after its boot
 is finished, while no soft entry is being entered, no spare of a result
 taken with the enable clear is pending or outstanding, and its report queue
-has room, and not in a cycle in which it accepts an answer or its retry timer
+has room for two reports (see Reports below), and not in a cycle in which it accepts an answer or its retry timer
 expires. It samples the soft-repair enable (``LRC_CONFIG[0]``) when it takes
 the result, so a write to the enable applies to later results only.
 ``LRC_LAST`` gives the chosen spares as masks, bit ``k`` for spare ``k``. A
@@ -818,7 +861,16 @@ after the last soft entry of a result is entered, on each rise of the
 synchronized ``pwr_ok_i``, and on an ``LRC_CMD`` RELOAD. Power that is good
 in the first cycle after reset counts as a rise, so a load also runs before
 the boot is finished. A request for a load that arrives during a load starts
-another load after it. No load shifts while ``pwr_ok_i`` is low. A fall of
+another load after it. No load shifts while ``pwr_ok_i`` is low.
+
+No load starts while an MBIST run drives the SRAM test bus (section 8.4), in
+either soft-repair mode. A load requested meanwhile, by a grant, a soft
+result, a rise of ``pwr_ok_i`` or a RELOAD, stays pending and starts in the
+first cycle after ``test_en`` has fallen on the bus, which is the start cycle
+of the tables of the LRC document. The pending load keeps ``chain_loaded``
+and ``repair_ready`` low, so the run's ``COMPL`` follows the load and no new
+MBIST command starts a run before it. A RELOAD is therefore held, never
+refused, and its ``COMPL`` follows its load. A fall of
 ``pwr_ok_i`` in mid-shift ends the shift at once without ``update`` and
 leaves a load pending, which runs when power returns. ``LRC_CHAIN`` counts
 the loads and the ones that came back on ``repair_data_i`` during the last
@@ -868,6 +920,17 @@ entry                                            entries stay, requests go on, a
                                                  released with its status
 ``RELOAD`` while a soft load is pending          One pending load serves both. ``RELOAD`` answers after the
                                                  first load that starts after the command
+``RELOAD`` while an MBIST run drives the bus     Held. The load starts after the run lets the bus go, the
+                                                 ``COMPL`` OK follows its ``update``, and the run's
+                                                 ``COMPL`` follows the same load
+Grant of a reserved entry during a run (a        The entry is granted at once. Its load waits for the end
+request resent by RESTART after its retry        of the run and then runs as for a grant with the loader
+limit opened the gate)                           idle. The run's result is that of the unchanged chain
+Soft entries written during a run                Entered and requested at once. Their load waits for the
+                                                 end of the run
+``pwr_ok_i`` rises while a run holds the bus     The load of the rise waits for the end of the run
+New MBIST run command while a load waits for     Waits in the MBIST until that load has completed
+the end of a run
 Enable written while a result is in progress     The result keeps the enable sampled when it was taken
 Answer accepted in a cycle of an entry write     Both take effect. The answered entry is never the one
                                                  being written
@@ -908,13 +971,29 @@ BOOT_COUNT      4     ``BOOT_END`` below the records received   Next number     
 SOFT_REFUSED    5     Refusal of a soft requested entry         Refused number        Yes     Yes
 ==============  ====  ========================================  ====================  ======  ========
 
+Reports leave the LRC in the order in which they arose, through a queue of
+three entries, and each leaves only while the LRC holds the report credit
+of section 7. The credit line ``report_credit`` comes from the scheduler,
+beside the fence line, and is high for one cycle for each report that a host
+removed from the completion queue. A ``COMPL`` of an ``LRC_CMD`` is not held
+behind a report that waits for the credit. While a request is outstanding,
+one queue entry is kept for the report that its answer can cause, so an
+accepted answer always finds room and the RSP stream is never held. Every
+other report source waits for room beyond the kept entry: an expiry at the
+retry limit and a spare that finds no free entry wait, and a request is not
+sent. A result is taken only while two entries are free beyond the kept
+one, one for its own report and one for a soft request sent in the same
+cycle. A cluster whose reports are not read therefore holds back its own
+results and requests, and nothing of other clusters.
+
 The fields of ``LRC_STATUS`` (``lrc_status_t``) are: [0] boot finished, [1]
 ``chain_loaded``, [2] request outstanding, [3] busy (a result being analysed,
 held, entered or requested), [4] retry limit reached (sticky), [5] protocol
 error (sticky), [6] boot count mismatch (sticky), [7] chain load pending or
 running, [15:8] sequence number of the next or outstanding request, [21:16]
-entries not free, [22] ``no_entry`` (sticky), [23] ``repair_ready``. Sticky
-bits are cleared by ``LRC_CMD`` CLEAR, and an event in the cycle of the CLEAR
+entries not free, [22] ``no_entry`` (sticky), [23] ``repair_ready``, [24]
+a chain load pending while an MBIST run holds the test bus, [25] a report
+waits for the report credit. Sticky bits are cleared by ``LRC_CMD`` CLEAR, and an event in the cycle of the CLEAR
 leaves its bit set. The retry registers can be written at any time and take
 effect at the next timer start. ``LRC_CONFIG[0]`` is the soft-repair enable,
 clear after reset, and can be written at any time.
@@ -961,8 +1040,9 @@ Address     Name                    Type  Contents
 0x00C       ``SCRATCH``             RW    Scratch
 0x010       ``IRQ_STATUS``          W1C   Interrupt status, bits below
 0x014       ``IRQ_ENABLE``          RW    Interrupt enable
-0x100       ``SCHED_STATUS``        RO    [5:0] completion entries reserved, [15:8] answers
-                                          with no reservation, [23:16] answers dropped
+0x100       ``SCHED_STATUS``        RO    [5:0] completion entries reserved, [15:8] messages
+                                          queued without a reservation, [23:16] messages
+                                          dropped for want of room (section 7)
 0x104       ``PROGRESS_TIMEOUT``    RW    [15:0] progress timeout in cycles, default 1,024
 0x108       ``POWER_BUDGET``        RW    [11:0] shift-power budget (section 10.6)
 0x10C       ``HOST_WEIGHT``         RW    [3:0] host class weight (section 10.6)
@@ -972,7 +1052,8 @@ Address     Name                    Type  Contents
 0x200+4i    ``INJ_DATA[i]``         RW    Staged packet, 18 words: flit ``i/2`` payload, low word first
 0x280       ``INJ_COMMIT``          WO    [3:0] length, [6:5] VNET (CTRL or SCAN)
 0x284       ``INJ_STATUS``          RO    [0] pending, [1] error, [15:8] packets injected (own host)
-0x300       ``CQ_STATUS``           RO    [5:0] entries in the completion queue
+0x300       ``CQ_STATUS``           RO    [5:0] entries in the completion queue, answers and
+                                          reports (at most 32 plus one per cluster)
 0x304       ``CQ_FIELDS``           RO    Oldest entry: head fields
 0x308       ``CQ_INFO``             RO    Oldest entry: [4:0] type, [15:8] tag, [27:24] cluster
 0x30C       ``CQ_DATA``             RO    Oldest entry: tail bits [31:0] of a two-flit message

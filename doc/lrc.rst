@@ -15,9 +15,11 @@ in the Interface Specification, section 8.7, and in the Mailbox Protocol.
 This document gives the internal design and the cycle timing.
 
 Every answer from the allocator is taken from the RSP stream in the cycle it
-arrives, unless the report queue is full. The mailbox keeps one request outstanding, so it needs a single
+arrives. The mailbox keeps one request outstanding, so it needs a single
 request register, a retry timer and the index of the entry it reserved.
-Reports to the controller pass a two-entry queue. The chain loader builds
+Reports to the controller pass a three-entry queue and leave it only with
+the controller's report credit. No chain load starts while the MBIST drives
+the SRAM test bus. The chain loader builds
 the 40-bit word of each SRAM in a three-stage compare pipeline while the
 previous word shifts out, so the chain takes one bit in every cycle of a
 load.
@@ -80,6 +82,8 @@ Port                  Dir   Type                    Description
 ``repair_data_i``     in    logic                   Repair chain return
 ``chain_loaded_o``    out   logic                   Last load completed, none pending, power good
 ``repair_ready_o``    out   logic                   MBIST run may start or end, not registered
+``mbist_run_i``       in    logic                   MBIST run drives the test bus, loads wait
+``report_credit_i``   in    logic                   One-cycle pulse, the controller took a report
 ====================  ====  ======================  ==================================================
 
 ``cmd_ready_o`` and ``rsp_ready_o`` are low in reset and in the first cycle
@@ -146,16 +150,16 @@ checked.
 
 A result is taken while the boot is finished, no spare of an earlier result
 is left to enter or to request, no request for a reserved entry is
-outstanding, the report queue has room, and no answer is accepted and no
-timer expires in that cycle. ``LRC_LAST`` is written and the
+outstanding, the report queue has room for two reports (section 4.6), and
+no answer is accepted and no timer expires in that cycle. ``LRC_LAST`` is written and the
 soft-repair enable is sampled. An unrepairable result queues no spare and
 reports UNREPAIRABLE at once.
 
 With the enable clear, the chosen spares become a four-bit pending mask in
 the order row 0, row 1, column 0, column 1. In each cycle with no request
 outstanding and the request register empty, the lowest pending spare is
-handled (a spare that finds no free entry also waits for room in the report
-queue). With a free entry, the entry is reserved, the request becomes
+handled, provided the report queue has room for one report (section 4.6).
+With a free entry, the entry is reserved, the request becomes
 outstanding and the register is loaded with the ``SPARE_REQ`` head:
 destination (0,0) port ``EP_ALLOC``, source ``(x_i, y_i)`` port
 ``EP_CLUSTER``, length 1, tag the sequence number, and
@@ -176,8 +180,8 @@ and reservations need a pending spare, so the count checked at intake holds.
 A registered scan keeps the lowest soft queued entry and its index. It lags
 the table by one cycle, which is safe because an entry leaves soft queued
 only by being requested, and no further request follows before the answer.
-In each cycle with no request outstanding, the request register empty and no
-pending spare, a valid scan loads the register from the scanned entry's
+In each cycle with no request outstanding, the request register empty, no
+pending spare and room for one report, a valid scan loads the register from the scanned entry's
 repair, the entry becomes soft requested and the request becomes
 outstanding. The index of the entry behind the outstanding request is kept,
 and a flag tells whether it is reserved or soft.
@@ -253,9 +257,31 @@ Resend offered, timeout ``T``                       from ``e + T``
 At most one report arises in a cycle, because boot ends before the first
 result, answers and expiries need a request outstanding, spare steps need
 none, and a result is not taken in a cycle of an accepted answer or an
-expiry. Every source waits while the two-entry report queue
-is full, and ``rsp_ready_o`` is low meanwhile, so no report is lost. The
-queue drains at the rate the controller takes messages, which is link rate.
+expiry. Reports wait in a queue of three entries. The head of the queue is
+loaded into the message register only while the report credit is held. The
+credit is set by reset and by ``report_credit_i`` and cleared when a report
+is loaded. A waiting ``COMPL`` goes ahead of a report without the credit
+and behind one with it.
+
+The claims on the queue are the reports in it and one for an outstanding
+request, whose answer may cause a report. Room for ``n`` reports means that
+the claims plus ``n`` are at most 3. The needs of each source are listed
+below. An accepted answer uses the claim of its request, so ``rsp_ready_o``
+never waits for the queue, and the single ``BOOT_COUNT`` report arises
+before any other claim exists.
+
+==================================  ===========================================
+Source                              Room needed, else it waits
+==================================  ===========================================
+Spare step (request or NO_ENTRY)    1
+Soft request                        1
+Expiry at the retry limit           1, besides the request's own claim
+Result taken                        2, its own report and a soft request of
+                                    the same cycle
+Accepted answer                     none
+``BOOT_END`` below the records      none
+==================================  ===========================================
+
 The report fields are listed below.
 
 ==============  =========================  ==================  ======  ========
@@ -279,8 +305,12 @@ A load is requested by the end of boot, an accepted grant of a reserved
 entry, the write of the last soft entry of a result, a rise of
 ``pwr_ok_i`` (power good in the first cycle after reset counts as one) and
 ``RELOAD``. A rise always finds the loader idle and starts a load in its own
-cycle. The other requests set a pending flag. A load starts in a cycle with
-the flag set, no load running and ``pwr_ok_i`` high, and clears the flag. A
+cycle unless ``mbist_run_i`` is high, in which case it sets the pending flag.
+The other requests set the flag. A load starts in a cycle with the flag set,
+no load running, ``pwr_ok_i`` high and ``mbist_run_i`` low, and clears the
+flag. The MBIST raises ``mbist_run_i`` from flops at the edge that starts a
+run, and the loader is idle and no load is pending in the cycle before, so
+no load starts or shifts while the run drives the test bus. A
 request in the start cycle sets it again, because an entry written in that
 cycle may miss the first word.
 
@@ -307,7 +337,7 @@ A load takes ``Srams * 40 + 5`` cycles from its start to the ``update``
 pulse, both included: 1 start cycle, 3 fill cycles, ``Srams * 40`` shift
 cycles and 1 update cycle. That is 645 cycles in the small build and 2,565 in
 the large one. The edges from an accepted grant ``g`` with the loader idle
-are given below.
+and ``mbist_run_i`` low are given below.
 
 ==================================================  ==========================
 Event                                               Edge
@@ -401,8 +431,11 @@ report arises a cycle and only with room, that entries are filled only into
 a free entry and updated only from reserved, that the entry count stays at
 or below 32 and equals the entries not free, that the chain never shifts or
 updates while ``pwr_ok_i`` is low, that ``update`` follows exactly
-``Srams * 40`` shifts, and that ``chain_loaded_o`` is high only with power
-good.
+``Srams * 40`` shifts, that ``chain_loaded_o`` is high only with power
+good, that no load starts, shifts or updates while ``mbist_run_i`` is high,
+that the claims on the report queue never exceed its 3 entries, that a
+report is loaded only with the credit and a credit arrives only while none
+is held.
 
 8. Implementation
 =================

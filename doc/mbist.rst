@@ -14,7 +14,10 @@ controller, to its registers and to the redundancy analyser.
 A run starts from the one-deep command buffer once the local repair cache
 reports on ``repair_ready_i`` that the repair chain holds every repair, and
 its ``COMPL`` waits for the same signal, so no run tests an SRAM during or
-before a chain load. The sequencer holds the
+before a chain load. In turn the MBIST tells the cache on ``run_o`` while a
+run drives the test bus, and the cache starts no chain load meanwhile. A
+command that waits for the cache longer than a fixed bound is ended with
+status BUSY instead of being run. The sequencer holds the
 current March element, the next one already fetched, the address and the
 operation index, and steps them every cycle, so there is no idle cycle
 between operations, addresses or elements. Each operation is registered onto
@@ -68,6 +71,7 @@ Port                   Dir   Type                  Description
 ``bira_end_o``         out   logic                 One-cycle pulse when a run ends
 ``bira_usable_o``      out   logic                 With ``bira_end_o``: the run's result is usable
 ``repair_ready_i``     in    logic                 LRC chain loaded and no repair in progress
+``run_o``              out   logic                 A run drives the test bus, from flops
 =====================  ====  ====================  ===============================================
 
 3. Operation
@@ -98,7 +102,11 @@ elements operations, issued on consecutive cycles.
 
 ``sram_req_o`` is driven from flops. ``test_en`` rises with the first
 operation of a run and falls when the run ends, and ``req`` is high exactly
-in the cycles of the run's operations. ``wdata`` is zero for reads. The
+in the cycles of the run's operations. A run that starts with ``abort_i``
+high or ``pwr_ok_i`` low issues no operation and leaves ``test_en`` low.
+``run_o`` is the OR of ``test_en`` on the bus and of its flop one stage
+earlier, so it is high from edge ``s`` to edge ``m + 8`` for a run that
+issues operations. ``wdata`` is zero for reads. The
 timing of a run is given below. A signal high from edge ``e`` is high in the
 cycle that follows ``e``.
 
@@ -119,6 +127,7 @@ First edge after ``m + 7`` that ends a cycle  ``r``, or ``m + 7`` for a run that
 with ``repair_ready_i`` high                  ends ABORTED
 ``COMPL`` on ``msg_o`` (earliest)             from ``r + 1``
 First ``HEARTBEAT`` on ``msg_o`` (earliest)   from ``s + 513``
+``run_o`` high                                from ``s`` to ``m + 8``
 ============================================  =====================================
 
 3.3 Failing words and reports
@@ -191,6 +200,18 @@ is low, and starts its run in the first cycle in which it is high. The
 MBIST is busy meanwhile, so its program cannot be written. A cycle with
 ``abort_i`` high or ``pwr_ok_i`` low starts the run at once instead.
 
+The wait is bounded by the heartbeat count of section 3.4. A command that
+still waits in the cycle in which the 64th heartbeat of its wait falls due,
+32,768 cycles after its first waiting cycle, is taken from the buffer
+without a run. It ends with a ``COMPL`` of status BUSY and ``info = 0``,
+which follows that heartbeat, without analyser pulses, and the status of
+the last command becomes BUSY. A cycle with ``repair_ready_i`` high,
+``abort_i`` high or ``pwr_ok_i`` low before that cycle ends the wait as
+above. The wait after the hold has no bound of its own, because every
+state that holds ``repair_ready_i`` low after a run ends by itself, except
+that a result whose report finds no room waits until a host reads the
+cluster's earlier report from the completion queue.
+
 The command buffer keeps taking commands while ``abort_i`` is high, so the
 network interface can hand over a command that it decided on before a fence
 started. Such a command starts a run that issues no operation and ends
@@ -210,7 +231,8 @@ log when it starts.
 ==============  ======================  ==========================================================
 Offset          Name                    Contents
 ==============  ======================  ==========================================================
-``0x00``        ``MBIST_STATUS``        [0] busy. [3:1] status of the last run, OK after reset
+``0x00``        ``MBIST_STATUS``        [0] busy. [3:1] status of the last command, OK after
+                                        reset
 ``0x04``        ``MBIST_FAILS``         [19:0] failing words in the current or last run
 ``0x40+4i``     ``MBIST_PROGRAM[i]``    [15:0] March element ``i``, zero after reset
 ``0x80+8i``     ``MBIST_LOG[i]``        Word 0: ``mbist_fail_fields_t``. Word 1 (``0x84+8i``):
@@ -232,8 +254,11 @@ inside its element, that the read latency is stable while reads are in
 flight, that a run starts only with ``repair_ready_i`` high, ``abort_i``
 high or ``pwr_ok_i`` low, that a ``COMPL`` of a run is loaded only after such
 a cycle that follows ``bira_end_o``, that reports never outnumber the log and precede the ``COMPL``, that
-``MBIST_PROGRAM`` is written only while idle, and that ``bira_usable_o`` is
-high only with ``bira_end_o``.
+``MBIST_PROGRAM`` is written only while idle, that ``bira_usable_o`` is
+high only with ``bira_end_o``, that ``run_o`` is high whenever an operation
+is issued or the bus's ``test_en`` is high, that a run started under
+``abort_i`` or low power never raises ``test_en``, and that a command ends
+BUSY only after 64 heartbeats of waiting and without a run.
 
 The heartbeat assertions are listed below. ``MbistBeatPeriod_A`` compares the
 heartbeats due in the current run with the run's cycles counted by a

@@ -49,7 +49,8 @@ Module                   Contents
 ``hw_sched_pace``        SCAN flits held by the controller NI, its rate, idle slot length
 ``hw_sched_stream``      Choice queue, DMA flit buffer and streamer with a registered flit
 ``hw_sched_sink``        Inbound CTRL reassembly and message decode
-``hw_sched_cq``          Completion queue (``hw_fifo``) and its reservation count
+``hw_sched_cq``          Completion queue (``hw_fifo``), its reservation count and the
+                         clusters' report entries and credits
 ``hw_sched_jq``          Job event queue and its reservation count
 ``hw_sched_pkg``         Sizes, choice, status and register formats
 =======================  ===================================================================
@@ -61,42 +62,44 @@ The ports of hw_sched are listed below. All are synchronous to ``clk_i``.
 ``MeshX`` and ``MeshY`` take the build's values, and ``Clusters`` (``C``) is
 their product. The DMA ports follow Interface Specification, section 14.8.
 
-==================  ====  =================================  =================================================
-Port                Dir   Type                               Description
-==================  ====  =================================  =================================================
-``clk_i``           in    logic                              Fabric clock, 360 MHz
-``rst_ni``          in    logic                              Reset, asynchronous assert, synchronized release
-``reg_req_i``       in    ``reg_req_t``                      Register request for the window 0x100 to 0x4FF
-``reg_rsp_o``       out   ``reg_rsp_t``                      Answer in the cycle after the request, from a flop
-``lock_owner_i``    in    ``host_e``                         Current lock owner
-``tx_valid_o``      out   logic [3:0]                        Packet stream to the controller NI, per VNET
-``tx_ready_i``      in    logic [3:0]                        NI takes the flit
-``tx_flit_o``       out   ``pkt_flit_t`` [3:0]               Flit, from a flop
-``rx_valid_i``      in    logic [3:0]                        Inbound stream from the controller NI
-``rx_ready_o``      out   logic [3:0]                        CTRL high from the first cycle after reset
-``rx_flit_i``       in    ``pkt_flit_t`` [3:0]               Inbound flit
-``ni_scan_sent_i``  in    logic                              The controller NI sent a SCAN flit into the mesh
-                                                             (its link output valid with VNET SCAN)
-``pwr_ok_i``        in    logic [C-1:0]                      Synchronized cluster power good
-``chain_loaded_i``  in    logic [C-1:0]                      Repair chain of each cluster loaded (from the LRCs)
-``fence_o``         out   logic [C-1:0]                      Fence to the cluster NIs, high in DRAINING and
-                                                             FENCED, from the state flops
-``job_valid_i``     in    logic [C-1:0]                      Job offered by the DMA
-``job_cost_i``      in    logic [C-1:0][11:0]                Its shift-power cost
-``job_admit_o``     out   logic [C-1:0]                      One-cycle admission pulse, from a flop
-``job_stop_i``      in    logic [C-1:0]                      No further packet of the job
-``pkt_valid_i``     in    logic [C-1:0]                      Next packet of the admitted job ready
-``pkt_info_i``      in    ``pdma_pkt_t`` [C-1:0]             Its length, answers and last flag
-``take_valid_o``    out   logic                              Take the next packet of ``take_cluster_o``
-``take_cluster_o``  out   logic [3:0]                        Cluster of the take
-``dma_valid_i``     in    logic                              Flit of a taken packet
-``dma_ready_o``     out   logic                              Flit taken, from the buffer's fill level
-``dma_flit_i``      in    ``pkt_flit_t``                     Flit, packets whole in take order
-``event_valid_o``   out   logic                              Job event waiting, from the queue count
-``event_ready_i``   in    logic                              DMA takes the job event
-``event_o``         out   ``job_event_t``                    Oldest job event
-``irq_event_o``     out   logic [7:0]                        Bit 0 level, bits 1 and 3 pulses (section 3.3)
-==================  ====  =================================  =================================================
+===================  ====  =================================  =================================================
+Port                 Dir   Type                               Description
+===================  ====  =================================  =================================================
+``clk_i``            in    logic                              Fabric clock, 360 MHz
+``rst_ni``           in    logic                              Reset, asynchronous assert, synchronized release
+``reg_req_i``        in    ``reg_req_t``                      Register request for the window 0x100 to 0x4FF
+``reg_rsp_o``        out   ``reg_rsp_t``                      Answer in the cycle after the request, from a flop
+``lock_owner_i``     in    ``host_e``                         Current lock owner
+``tx_valid_o``       out   logic [3:0]                        Packet stream to the controller NI, per VNET
+``tx_ready_i``       in    logic [3:0]                        NI takes the flit
+``tx_flit_o``        out   ``pkt_flit_t`` [3:0]               Flit, from a flop
+``rx_valid_i``       in    logic [3:0]                        Inbound stream from the controller NI
+``rx_ready_o``       out   logic [3:0]                        CTRL high from the first cycle after reset
+``rx_flit_i``        in    ``pkt_flit_t`` [3:0]               Inbound flit
+``ni_scan_sent_i``   in    logic                              The controller NI sent a SCAN flit into the mesh
+                                                              (its link output valid with VNET SCAN)
+``pwr_ok_i``         in    logic [C-1:0]                      Synchronized cluster power good
+``chain_loaded_i``   in    logic [C-1:0]                      Repair chain of each cluster loaded (from the LRCs)
+``fence_o``          out   logic [C-1:0]                      Fence to the cluster NIs, high in DRAINING and
+                                                              FENCED, from the state flops
+``report_credit_o``  out   logic [C-1:0]                      Report credit to each LRC, a one-cycle pulse
+                                                              from a flop (section 8.3)
+``job_valid_i``      in    logic [C-1:0]                      Job offered by the DMA
+``job_cost_i``       in    logic [C-1:0][11:0]                Its shift-power cost
+``job_admit_o``      out   logic [C-1:0]                      One-cycle admission pulse, from a flop
+``job_stop_i``       in    logic [C-1:0]                      No further packet of the job
+``pkt_valid_i``      in    logic [C-1:0]                      Next packet of the admitted job ready
+``pkt_info_i``       in    ``pdma_pkt_t`` [C-1:0]             Its length, answers and last flag
+``take_valid_o``     out   logic                              Take the next packet of ``take_cluster_o``
+``take_cluster_o``   out   logic [3:0]                        Cluster of the take
+``dma_valid_i``      in    logic                              Flit of a taken packet
+``dma_ready_o``      out   logic                              Flit taken, from the buffer's fill level
+``dma_flit_i``       in    ``pkt_flit_t``                     Flit, packets whole in take order
+``event_valid_o``    out   logic                              Job event waiting, from the queue count
+``event_ready_i``    in    logic                              DMA takes the job event
+``event_o``          out   ``job_event_t``                    Oldest job event
+``irq_event_o``      out   logic [7:0]                        Bit 0 level, bits 1 and 3 pulses (section 3.3)
+===================  ====  =================================  =================================================
 
 Only the CTRL and SCAN entries of ``tx_valid_o`` are ever set. Only
 ``rx_ready_o[VNET_CTRL]`` is set, because no other virtual network carries
@@ -119,8 +122,9 @@ comes from the lock owner.
 ==========  ======================  ====  ===============================================================
 Address     Name                    Type  Contents
 ==========  ======================  ====  ===============================================================
-0x100       ``SCHED_STATUS``        RO    [5:0] completion entries reserved, [15:8] answers without a
-                                          reservation, [23:16] answers dropped (both saturate at 255)
+0x100       ``SCHED_STATUS``        RO    [5:0] completion entries reserved, [15:8] messages queued
+                                          without a reservation, [23:16] messages dropped (both
+                                          saturate at 255, section 8.3)
 0x104       ``PROGRESS_TIMEOUT``    RW    [15:0] progress timeout in cycles, reset 1,024
 0x108       ``POWER_BUDGET``        RW    [11:0] shift-power budget, reset 4,095
 0x10C       ``HOST_WEIGHT``         RW    [3:0] weight of the host class, reset 1
@@ -234,7 +238,7 @@ following hold in the current cycle:
 
 * its cluster holds an end-to-end credit for its VNET,
 * its reservation is at most the free count of the completion queue, which
-  is the queue depth (32) less the entries queued and reserved,
+  is 32 less the answer entries queued and the entries reserved,
 * for a CTRL packet, no command is outstanding for its unit in that cluster,
 * for a SCAN packet, the cluster has no job in the Admitted or Ending state,
 * the cluster is not DRAINING.
@@ -453,6 +457,7 @@ Type               Effect
                    unit to that unit's command, as a final answer
 ``RD_DATA``        Charged to the REGS command as a final answer
 ``MBIST_FAIL``     Charged to the MBIST command
+``LRC_REPORT``     Queued in the report entry of its cluster (section 8.3)
 Any other type     Queued in the completion queue without a reservation
 =================  ================================================================
 
@@ -481,22 +486,35 @@ its entries left to the queue that it was reserved in. The SCAN credits of a
 Credits beyond the NI queue depth of 4 are capped at 4. Both cases are
 protocol errors that an assertion reports.
 
-8.3 Answers without a reservation
----------------------------------
+8.3 Reports and answers without a reservation
+---------------------------------------------
 
-An answer that finds no reservation is counted in ``SCHED_STATUS[15:8]``.
-It is queued in the completion queue only while more than 9 entries are
-free, so that a packet chosen in the same cycle, which may reserve 9, still
-finds its room. An answer that is not queued is counted in
-``SCHED_STATUS[23:16]``. Neither raises an interrupt, and the inbound stream
-is never held. The job event queue takes only answers with a reservation.
+Each cluster has one report entry in the completion queue and a busy flag
+for it. An ``LRC_REPORT`` from a cluster whose flag is clear is queued, sets
+the flag and is not counted. The entry is marked as a report entry in the
+queue. When ``CQ_POP`` removes a marked entry, the flag of its cluster
+clears at the same edge and ``report_credit_o`` of that cluster is high in
+the next cycle, for one cycle. The LRC sends no report without the credit,
+so a report never meets a busy flag unless the LRC breaks the protocol.
+
+Any other message that finds no reservation, an ``LRC_REPORT`` that meets a
+busy flag or comes from a source that is not a cluster included, is counted
+in ``SCHED_STATUS[15:8]``. It is queued in an answer entry only while more
+than 9 answer entries are free, so that a packet chosen in the same cycle,
+which may reserve 9, still finds its room. A message that is not queued is
+counted in ``SCHED_STATUS[23:16]``. Neither raises an interrupt, and the
+inbound stream is never held. The job event queue takes only answers with a
+reservation.
 
 8.4 Completion queue
 --------------------
 
-The completion queue holds 32 entries of head fields, type, tag, cluster
-and tail data. ``CQ_POP`` removes the oldest. The reservation total and the
-queue count together never exceed 32.
+The completion queue holds ``32 + Clusters`` entries of head fields, type,
+tag, cluster, tail data and the report mark, which is not read by the hosts.
+``CQ_POP`` removes the oldest. The answer entries are the queued entries
+without the mark, and the reservation total and the answer entries together
+never exceed 32. The free count that packets reserve from is 32 less those
+two, so the report entries are never given to answers.
 
 A matched answer moves one entry from reserved to queued in the cycle in
 which it is queued. The entries given back by a final answer or a SCAN
@@ -610,8 +628,10 @@ Module                         Properties
                                packets with matching head and tail, whole packets
 ``hw_sched_sink``              Handshake on CTRL, no traffic on other VNETs, heads and tails in
                                order, ready held high
-``hw_sched_cq``                Reservation at most 32, queued plus reserved at most 32, free count
-                               consistent, a matched answer always has room, a reservation fits
+``hw_sched_cq``                Reservation at most 32, answers queued plus reserved at most 32, free
+                               count consistent, a matched answer always has room, a reservation
+                               fits, a report with a clear busy flag always has room, marked
+                               entries equal the busy flags, a credit only after a pop
 ``hw_sched_jq``                Event handshake, no overflow, answer reservations at most 32, free
                                count consistent, a reservation fits, at most one end entry per
                                cluster

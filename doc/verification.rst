@@ -525,6 +525,11 @@ the 36 cover points were hit. ``SchedFenceJobEnding_C``,
 ``SchedPowerFallDraining_C``, ``SchedPowerFallFenced_C`` and
 ``TileShiftInRun_C`` were not, so ``make coverage`` fails, and it is left
 out of CI until tests reach them (known issues). No directed test was added.
+Since that run the repair chain is held while an MBIST run drives the test
+bus, so the event of ``TileShiftInRun_C`` can no longer occur. It was
+replaced by the assertion ``TileNoShiftInRun_A`` of hw_tile, which leaves
+35 cover points, 3 of them unhit in that run. ``make coverage`` was not run
+again.
 
 6.6 Run time
 ------------
