@@ -65,6 +65,7 @@ module hw_sched_fv
       .pwr_ok_i      (pwr_ok_i),
       .chain_loaded_i(chain_loaded_i),
       .fence_o       (fence),
+      .report_credit_o(),
       .job_valid_i   (job_valid_i),
       .job_cost_i    (job_cost_i),
       .job_admit_o   (job_admit),
@@ -208,7 +209,7 @@ module hw_sched_fv
           && (f_cq_release_q[0] == '0 || f_cq_release_q[1] == '0)));
   CqFree_L :
   assert property (@(posedge clk_i) f_first
-      || u_sched.u_cq.free_q == 6'(CqDepth) - u_sched.u_cq.count - u_sched.u_cq.reserved_q);
+      || u_sched.u_cq.free_q == 6'(CqDepth) - u_sched.u_cq.answers - u_sched.u_cq.reserved_q);
 
   // Cluster state: the window of uncredited SCAN packets, and entries held
   // only by live packets and outstanding commands
@@ -278,7 +279,10 @@ module hw_sched_fv
 
   CqLevel_L :
   assert property (@(posedge clk_i) f_first
-      || 7'(u_sched.u_cq.count) + 7'(u_sched.u_cq.reserved_q) <= 7'(CqDepth));
+      || 7'(u_sched.u_cq.answers) + 7'(u_sched.u_cq.reserved_q) <= 7'(CqDepth));
+  CqReports_L :
+  assert property (@(posedge clk_i) f_first
+      || u_sched.u_cq.reports_q == 6'($countones(u_sched.u_cq.report_busy_q)));
 
 `endif
 

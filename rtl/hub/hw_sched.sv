@@ -29,6 +29,7 @@ module hw_sched
     input  logic       [    Clusters-1:0]                   pwr_ok_i,
     input  logic       [    Clusters-1:0]                   chain_loaded_i,
     output logic       [    Clusters-1:0]                   fence_o,
+    output logic       [    Clusters-1:0]                   report_credit_o,
     // Jobs from the pattern DMA
     input  logic       [    Clusters-1:0]                   job_valid_i,
     input  logic       [    Clusters-1:0][JobCostWidth-1:0] job_cost_i,
@@ -446,19 +447,22 @@ module hw_sched
     end
   end
 
-  hw_sched_cq u_cq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .msg_i       (msg),
-      .matched_i   (msg_matched),
-      .job_answer_i(msg_job_matched),
-      .release_i   (msg_release),
-      .reserve_i   (grant ? grant_desc.need : '0),
-      .pop_i       (cq_pop),
-      .head_o      (cq_head),
-      .count_o     (cq_count),
-      .free_o      (cq_free),
-      .status_o    (sched_status)
+  hw_sched_cq #(
+      .Clusters(Clusters)
+  ) u_cq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .msg_i          (msg),
+      .matched_i      (msg_matched),
+      .job_answer_i   (msg_job_matched),
+      .release_i      (msg_release),
+      .reserve_i      (grant ? grant_desc.need : '0),
+      .pop_i          (cq_pop),
+      .head_o         (cq_head),
+      .count_o        (cq_count),
+      .free_o         (cq_free),
+      .status_o       (sched_status),
+      .report_credit_o(report_credit_o)
   );
 
   hw_sched_jq #(

@@ -201,7 +201,8 @@ package hw_sched_pkg;
     KIND_HEARTBEAT = 3'd1,
     KIND_UNIT      = 3'd2,
     KIND_SCAN      = 3'd3,
-    KIND_OTHER     = 3'd4
+    KIND_OTHER     = 3'd4,
+    KIND_REPORT    = 3'd5
   } msg_kind_e;
 
   typedef struct packed {

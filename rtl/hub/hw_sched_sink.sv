@@ -126,6 +126,11 @@ module hw_sched_sink
         msg_d.kind = KIND_UNIT;
         msg_d.unit = UNIT_MBIST;
       end
+      MSG_LRC_REPORT: begin
+        if (from_cluster) begin
+          msg_d.kind = KIND_REPORT;
+        end
+      end
       default:         ;
     endcase
   end

@@ -253,7 +253,9 @@ package hw_reg_pkg;
   } record_state_e;
 
   typedef struct packed {
-    logic [7:0]  zero;
+    logic [5:0]  zero;
+    logic        report_waiting;
+    logic        load_held;
     logic        repair_ready;
     logic        no_entry;
     logic [5:0]  entries;

@@ -44,8 +44,11 @@ module hw_lrc
     output repair_req_t                     repair_req_o,
     input  logic                            repair_data_i,
     output logic                            chain_loaded_o,
-    // MBIST gate
-    output logic                            repair_ready_o
+    // MBIST gate and chain hold
+    output logic                            repair_ready_o,
+    input  logic                            mbist_run_i,
+    // Report credit from the controller
+    input  logic                            report_credit_i
 );
 
   `include "hw_assert.svh"
@@ -98,7 +101,7 @@ module hw_lrc
   logic                                        clear;
   logic                                        report_valid;
   lrc_report_fields_t                          report;
-  logic                                        report_room;
+  logic                [ ReportCountWidth-1:0] report_count;
   logic                                        load_req;
   lrc_mailbox_status_t                         mailbox_status;
 
@@ -136,7 +139,7 @@ module hw_lrc
       .clear_i        (clear),
       .report_valid_o (report_valid),
       .report_o       (report),
-      .report_room_i  (report_room),
+      .report_count_i (report_count),
       .load_req_o     (load_req),
       .status_o       (mailbox_status)
   );
@@ -163,6 +166,7 @@ module hw_lrc
       .rst_ni          (rst_ni),
       .entries_i       (entries),
       .pwr_ok_i        (pwr_ok_i),
+      .hold_i          (mbist_run_i),
       .load_req_i      (load_req),
       .reload_i        (reload),
       .reload_ok_o     (reload_ok),
@@ -202,7 +206,8 @@ module hw_lrc
       .reg_rsp_o       (reg_rsp_o),
       .report_valid_i  (report_valid),
       .report_i        (report),
-      .report_room_o   (report_room),
+      .report_count_o  (report_count),
+      .report_credit_i (report_credit_i),
       .restart_o       (restart),
       .restart_ok_i    (restart_ok),
       .clear_o         (clear),
@@ -220,6 +225,7 @@ module hw_lrc
       .chain_loaded_i  (chain_loaded_o),
       .repair_ready_i  (repair_ready_o),
       .chain_busy_i    (chain_busy),
+      .load_held_i     (chain_busy && mbist_run_i),
       .chain_loads_i   (chain_loads),
       .chain_ones_i    (chain_ones)
   );

@@ -13,6 +13,8 @@ module hw_lrc_chain
     input  logic                              rst_ni,
     input  lrc_entry_t  [     LrcEntries-1:0] entries_i,
     input  logic                              pwr_ok_i,
+    // An MBIST run drives the test bus, so no load may start
+    input  logic                              hold_i,
     // Load requests
     input  logic                              load_req_i,
     input  logic                              reload_i,
@@ -71,7 +73,7 @@ module hw_lrc_chain
 
   assign rise       = pwr_ok_i && !pwr_ok_q;
   assign running    = (state_q != CHAIN_IDLE);
-  assign start      = !running && (pending_q || rise) && pwr_ok_i;
+  assign start      = !running && (pending_q || rise) && pwr_ok_i && !hold_i;
   assign abort      = running && !pwr_ok_i;
   assign complete   = (state_q == CHAIN_UPDATE) && pwr_ok_i;
   assign word_end   = (bit_q == LastBit);
@@ -104,9 +106,9 @@ module hw_lrc_chain
   end
 
   // A request during a load, and an aborted load, leave a load pending. A
-  // rise always finds the loader idle and starts a load at once. An entry
-  // written in a start cycle may miss the first word, so the other requests
-  // of that cycle stay pending.
+  // rise always finds the loader idle and starts a load at once, unless a
+  // run holds the chain. An entry written in a start cycle may miss the first
+  // word, so the other requests of that cycle stay pending.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= CHAIN_IDLE;
@@ -114,7 +116,7 @@ module hw_lrc_chain
       loaded_q  <= 1'b0;
     end else begin
       state_q   <= state_d;
-      pending_q <= (pending_q && !start) || load_req_i || reload_i || abort;
+      pending_q <= (pending_q && !start) || (rise && !start) || load_req_i || reload_i || abort;
       // The wrappers lose their repair registers with power, so a rise must
       // not show the old load as loaded before its own load is pending
       if (complete) begin
@@ -334,7 +336,9 @@ module hw_lrc_chain
   `HW_ASSERT(LrcChainOneAction_A, !(repair_req_o.shift && repair_req_o.update))
   `HW_ASSERT(LrcChainReloadOutcome_A, !(reload_ok_o && reload_aborted_o))
   `HW_ASSERT(LrcChainRiseNotLoaded_A, rise |-> !loaded_o)
-  `HW_ASSERT(LrcChainRiseStarts_A, rise |-> start)
+  `HW_ASSERT(LrcChainRiseStarts_A, rise && !hold_i |-> start)
+  `HW_ASSERT(LrcChainHeld_A, hold_i |-> !start)
+  `HW_ASSERT(LrcChainRiseHeld_A, rise && hold_i |=> pending_q)
   `HW_ASSERT_KNOWN(LrcChainShiftKnown_A, repair_req_o.shift)
   `HW_ASSERT_KNOWN(LrcChainUpdateKnown_A, repair_req_o.update)
 

@@ -46,7 +46,7 @@ module hw_lrc_mailbox
     // Reports and chain loads
     output logic                                        report_valid_o,
     output lrc_report_fields_t                          report_o,
-    input  logic                                        report_room_i,
+    input  logic                [ ReportCountWidth-1:0] report_count_i,
     output logic                                        load_req_o,
     output lrc_mailbox_status_t                         status_o
 );
@@ -87,15 +87,31 @@ module hw_lrc_mailbox
   assign end_fields = boot_end_fields_t'(rsp_head.fields);
   assign record_fields = spare_grant_fields_t'(rsp_head.fields);
 
-  // Every report source waits for room, so the stream stalls only while the
-  // report queue is full
-  assign rsp_ready_o = awake_q && report_room_i;
+  // An outstanding request keeps a report entry for its answer, so the RSP
+  // stream never waits for the report queue
+  assign rsp_ready_o = awake_q;
   assign rsp_take = rsp_valid_i && rsp_ready_o;
   assign rsp_single = rsp_flit_i.head && rsp_flit_i.tail;
   assign rsp_answer = (rsp_head.mtype == MSG_SPARE_GRANT) || (rsp_head.mtype == MSG_SPARE_REFUSE);
   assign accept = rsp_take && rsp_single && rsp_answer && outstanding_q && (rsp_head.tag == seq_q);
   assign accept_grant = accept && (rsp_head.mtype == MSG_SPARE_GRANT);
   assign drop_answer = rsp_take && rsp_single && rsp_answer && !accept;
+
+  // ==========================================================================
+  // Report room
+  // ==========================================================================
+
+  localparam int unsigned ClaimWidth = ReportCountWidth + 1;
+  localparam logic [ClaimWidth-1:0] ClaimLimit = ClaimWidth'(ReportDepth);
+
+  // Claims on the report queue are its reports and the outstanding request
+  logic [ClaimWidth-1:0] report_claims;
+  logic                  room_one;
+  logic                  room_two;
+
+  assign report_claims = ClaimWidth'(report_count_i) + ClaimWidth'(outstanding_q);
+  assign room_one = (report_claims + ClaimWidth'(1)) <= ClaimLimit;
+  assign room_two = (report_claims + ClaimWidth'(2)) <= ClaimLimit;
 
   // ==========================================================================
   // Boot load
@@ -205,7 +221,7 @@ module hw_lrc_mailbox
   // not. A result never meets an answer or an expiry, so reports stay one a
   // cycle.
   assign held = (pending_q != '0) || (outstanding_q && !out_soft_q);
-  assign result_ready_o = awake_q && boot_done_q && !held && (enter_q == '0) && report_room_i &&
+  assign result_ready_o = awake_q && boot_done_q && !held && (enter_q == '0) && room_two &&
                           !accept && !expire;
   assign result_take = result_valid_i && result_ready_o;
 
@@ -246,8 +262,7 @@ module hw_lrc_mailbox
 
   // One spare at a time, each only after the previous answer and after the
   // previous packet left the REQ register
-  assign step          = !outstanding_q && (pending_q != '0) && !req_valid_q &&
-                         (free_valid_i || report_room_i);
+  assign step = !outstanding_q && (pending_q != '0) && !req_valid_q && room_one;
   assign step_request = step && free_valid_i;
   assign step_no_entry = step && !free_valid_i;
 
@@ -256,7 +271,8 @@ module hw_lrc_mailbox
   assign enter_last = enter && ((enter_q & (enter_q - NumSlots'(1))) == '0);
 
   // Soft queued entries are requested lowest first, after any pending spare
-  assign soft_step = !outstanding_q && (pending_q == '0) && !req_valid_q && queued_valid_i;
+  assign soft_step = !outstanding_q && (pending_q == '0) && !req_valid_q && queued_valid_i &&
+                     room_one;
 
   always_comb begin
     pending_d = pending_q;
@@ -318,7 +334,7 @@ module hw_lrc_mailbox
   // register sends nothing more, unless the NI takes it in that cycle.
   assign resend        = (restart && (!req_valid_q || handed)) ||
                          (expire && !accept && !restart && (retries_q < limit_q));
-  assign limit_reached = expire && !accept && !restart && (retries_q >= limit_q) && report_room_i;
+  assign limit_reached = expire && !accept && !restart && (retries_q >= limit_q) && room_one;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -632,7 +648,8 @@ module hw_lrc_mailbox
              soft_take && !soft_no_entry |-> used_i + chosen_count <= EntryCountWidth'(LrcEntries))
   `HW_ASSERT(LrcStalledOutstanding_A, stalled_q |-> outstanding_q)
   `HW_ASSERT(LrcAcceptTag_A, accept |-> outstanding_q && rsp_head.tag == seq_q)
-  `HW_ASSERT(LrcReportRoom_A, report_valid_o |-> report_room_i)
+  `HW_ASSERT(LrcReportRoom_A, report_valid_o |-> report_count_i < ReportCountWidth'(ReportDepth))
+  `HW_ASSERT(LrcReportClaims_A, report_claims <= ClaimLimit)
   `HW_ASSERT(LrcReportOneSource_A, $onehot0({boot_short, refused, soft_refused, limit_reached,
                                              unrepairable, step_no_entry, soft_no_entry}))
   `HW_ASSERT(LrcRequestsAfterBoot_A, step || soft_step |-> boot_done_q)

@@ -39,9 +39,13 @@ package hw_lrc_pkg;
   localparam logic [RetryLimitWidth-1:0] RetryLimitReset = 4'd3;
   localparam int unsigned CountWidth = 8;
 
-  // At most one report is raised a cycle and each source waits for room, so
-  // two entries are enough to keep the RSP stream moving
-  localparam int unsigned ReportDepth = 2;
+  // One entry stays claimed for the report that the outstanding request's
+  // answer can cause, and a result needs two more, one for a soft request of
+  // the same cycle
+  localparam int unsigned ReportDepth = 3;
+  // One bit wider than the count needs, so the queue's overflow check is not
+  // constant
+  localparam int unsigned ReportCountWidth = $clog2(ReportDepth + 1) + 1;
 
   typedef enum logic [1:0] {
     VERDICT_NONE         = 2'd0,

@@ -22,7 +22,8 @@ module hw_lrc_regs
     // Reports
     input  logic                                        report_valid_i,
     input  lrc_report_fields_t                          report_i,
-    output logic                                        report_room_o,
+    output logic                [ ReportCountWidth-1:0] report_count_o,
+    input  logic                                        report_credit_i,
     // Command actions
     output logic                                        restart_o,
     input  logic                                        restart_ok_i,
@@ -43,6 +44,7 @@ module hw_lrc_regs
     input  logic                                        chain_loaded_i,
     input  logic                                        repair_ready_i,
     input  logic                                        chain_busy_i,
+    input  logic                                        load_held_i,
     input  logic                [  ChainCountWidth-1:0] chain_loads_i,
     input  logic                [  ChainCountWidth-1:0] chain_ones_i
 );
@@ -147,20 +149,23 @@ module hw_lrc_regs
   // Report queue and message register
   // ==========================================================================
 
-  logic                                           report_out_valid;
-  logic                                           report_pop;
-  lrc_report_fields_t                             report_head;
-  logic               [$clog2(ReportDepth+1)-1:0] report_count;
+  logic                                      report_out_valid;
+  logic                                      report_pop;
+  logic                                      report_room;
+  logic                                      credit_q;
+  lrc_report_fields_t                        report_head;
+  logic               [ReportCountWidth-1:0] report_count;
 
   hw_fifo #(
-      .Width(FieldsWidth),
-      .Depth(ReportDepth)
+      .Width     (FieldsWidth),
+      .Depth     (ReportDepth),
+      .CountWidth(ReportCountWidth)
   ) u_reports (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
       .in_valid_i (report_valid_i),
-      .in_ready_o (report_room_o),
+      .in_ready_o (report_room),
       .in_data_i  (report_i),
       .out_valid_o(report_out_valid),
       .out_ready_i(report_pop),
@@ -181,10 +186,24 @@ module hw_lrc_regs
     compl_fields.status = cmd_status_q;
   end
 
-  // Reports go ahead of a waiting COMPL, and there are never more than the
-  // queue holds
-  assign report_pop = msg_free && report_out_valid;
-  assign compl_load = msg_free && !report_out_valid && (cmd_state_q == LRC_CMD_ANSWER);
+  assign report_count_o = report_count;
+
+  // The controller keeps one report entry for this cluster, which comes back
+  // as a credit when a host removes the report
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= 1'b1;
+    end else if (report_credit_i) begin
+      credit_q <= 1'b1;
+    end else if (report_pop) begin
+      credit_q <= 1'b0;
+    end
+  end
+
+  // A report with the credit goes ahead of a waiting COMPL, and a COMPL goes
+  // ahead of a report without it
+  assign report_pop = msg_free && report_out_valid && credit_q;
+  assign compl_load = msg_free && !report_pop && (cmd_state_q == LRC_CMD_ANSWER);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,6 +298,8 @@ module hw_lrc_regs
     status.entries         = used_i;
     status.no_entry        = mailbox_i.no_entry;
     status.repair_ready    = repair_ready_i;
+    status.load_held       = load_held_i;
+    status.report_waiting  = report_out_valid && !credit_q;
   end
 
   assign reg_hit     = reg_req_i.valid && (reg_req_i.addr[11:8] == 4'(UNIT_LRC));
@@ -339,7 +360,7 @@ module hw_lrc_regs
   logic unused_fields;
   assign unused_fields = ^{reg_req_i.host, reg_req_i.wdata[31:RetryTimeoutWidth],
                            mailbox_i.entering, mailbox_i.held, mailbox_i.stalled,
-                           cmd_fields.zero, report_count};
+                           cmd_fields.zero};
 
   // ==========================================================================
   // Assertions
@@ -349,7 +370,9 @@ module hw_lrc_regs
   `HW_ASSERT_HANDSHAKE(LrcMsgHandshake_A, msg_valid_o, msg_ready_i, msg_o)
   `HW_ASSERT(LrcCmdOneDeep_A, cmd_valid_i && cmd_ready_o |-> !cmd_full_q)
   `HW_ASSERT(LrcCmdExecFull_A, cmd_state_q != LRC_CMD_IDLE |-> cmd_full_q)
-  `HW_ASSERT(LrcReportPush_A, report_valid_i |-> report_room_o)
+  `HW_ASSERT(LrcReportPush_A, report_valid_i |-> report_room)
+  `HW_ASSERT(LrcReportWithCredit_A, report_pop |-> credit_q)
+  `HW_ASSERT(LrcCreditOnce_A, report_credit_i |-> !credit_q)
   `HW_ASSERT(LrcComplOnce_A, compl_load |-> cmd_full_q && cmd_state_q == LRC_CMD_ANSWER)
   `HW_ASSERT(LrcReloadOutcome_A, reload_ok_i || reload_aborted_i |-> cmd_state_q == LRC_CMD_RELOAD)
   `HW_ASSERT(LrcRegKnown_A, reg_hit |-> !$isunknown(reg_req_i))

@@ -27,7 +27,8 @@ module hw_mbist
     output fail_word_t                     bira_fail_o,
     output logic                           bira_end_o,
     output logic                           bira_usable_o,
-    input  logic                           repair_ready_i
+    input  logic                           repair_ready_i,
+    output logic                           run_o
 );
 
   `include "hw_assert.svh"
@@ -74,6 +75,8 @@ module hw_mbist
   logic              stop;
   logic              waiting;
   logic              waited_q;
+  logic              wait_expire;
+  logic              seq_start;
   logic              running;
   logic              drained;
   logic              compl_load;
@@ -143,7 +146,12 @@ module hw_mbist
 
     unique case (state_q)
       MBIST_IDLE: begin
-        if (cmd_full_q && !waiting) begin
+        if (wait_expire) begin
+          cmd_take = 1'b1;
+          tag_d    = cmd_q.tag;
+          status_d = STATUS_BUSY;
+          state_d  = MBIST_REPORT;
+        end else if (cmd_full_q && !waiting) begin
           cmd_take = 1'b1;
           tag_d    = cmd_q.tag;
           if (run_error) begin
@@ -154,7 +162,7 @@ module hw_mbist
             sram_d       = run_fields.sram;
             latency_m1_d = run_fields.latency_m1;
             aborted_d    = stop;
-            test_en_d    = 1'b1;
+            test_en_d    = !stop;
             bira_start_d = 1'b1;
             state_d      = MBIST_RUN;
           end
@@ -242,10 +250,13 @@ module hw_mbist
   mbist_probe_t probe;
   logic         compare_busy;
 
+  // A run that starts under an abort or with power low never drives the bus
+  assign seq_start = start && !stop;
+
   hw_mbist_seq u_seq (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .start_i   (start),
+      .start_i   (seq_start),
       .algo_i    (run_fields.algo),
       .sram_i    (run_fields.sram),
       .row_bits_i(run_fields.row_bits),
@@ -324,6 +335,7 @@ module hw_mbist
   logic                      beat_restart;
   logic                      active;
   logic                      counted;
+  logic [ WaitBeatWidth-1:0] wait_beats_q;
 
   // A run that waited keeps the count of its wait, so no gap opens at start
   assign active = (state_q == MBIST_RUN) || (state_q == MBIST_HOLD) || (state_q == MBIST_SETTLE);
@@ -331,12 +343,22 @@ module hw_mbist
   assign beat_restart = (start || waiting) && !waited_q;
   assign beat_due = counted && !beat_restart && (beat_count_q == '1);
 
+  // The command gives up in the cycle of the last heartbeat of its wait,
+  // which is beat_due of a wait without the start term
+  assign wait_expire = waiting && waited_q && (beat_count_q == '1) && (wait_beats_q == '1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_count_q   <= '0;
       beat_pending_q <= 1'b0;
       waited_q       <= 1'b0;
+      wait_beats_q   <= '0;
     end else begin
+      if (beat_restart) begin
+        wait_beats_q <= '0;
+      end else if (waiting && beat_due) begin
+        wait_beats_q <= wait_beats_q + 1'b1;
+      end
       if (beat_restart) begin
         beat_count_q <= '0;
       end else if (counted) begin
@@ -370,7 +392,7 @@ module hw_mbist
     compl_fields        = '0;
     compl_fields.unit   = UNIT_MBIST;
     compl_fields.status = status_q;
-    if (status_q != STATUS_ERROR) begin
+    if ((status_q != STATUS_ERROR) && (status_q != STATUS_BUSY)) begin
       compl_fields.info = (fail_count_q[FailTotalWidth-1:16] != '0) ? '1 : fail_count_q[15:0];
     end
   end
@@ -506,6 +528,9 @@ module hw_mbist
   assign bira_end_o        = bira_end_q;
   assign bira_usable_o     = bira_usable_q;
 
+  // From flops, so the LRC's load start sees no path from this unit's inputs
+  assign run_o             = test_en_q || sram_req_o.test_en;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -524,7 +549,12 @@ module hw_mbist
   `HW_ASSERT(MbistRegKnown_A, reg_hit |-> !$isunknown(reg_req_i))
   `HW_ASSERT(MbistBeatInRun_A, beat_due |-> counted)
   `HW_ASSERT(MbistStartReady_A, start |-> repair_ready_i || stop)
-  `HW_ASSERT(MbistWaitIdle_A, waiting |-> state_q == MBIST_IDLE && !running && !cmd_take)
+  `HW_ASSERT(MbistWaitIdle_A,
+             waiting && !wait_expire |-> state_q == MBIST_IDLE && !running && !cmd_take)
+  `HW_ASSERT(MbistBusyAfterWait_A, cmd_take && !start && !run_error |-> wait_expire)
+  `HW_ASSERT(MbistBusyNoRun_A, wait_expire |-> !start && !seq_start)
+  `HW_ASSERT(MbistQuietAbortStart_A, start && stop |=> !test_en_q && !running)
+  `HW_ASSERT(MbistRunCoversBus_A, sram_req_o.test_en || sram_req_o.req |-> run_o)
   `HW_ASSERT(MbistSettleAfterEnd_A, bira_end_o && bira_usable_o |-> state_q == MBIST_SETTLE)
   `HW_ASSERT(MbistReportReady_A,
              state_q == MBIST_SETTLE && state_d == MBIST_REPORT |-> repair_ready_i || stop)

@@ -17,6 +17,11 @@ package hw_mbist_pkg;
   localparam int unsigned LogSlotWidth = $clog2(MbistFailReports);
   localparam int unsigned HeartbeatWidth = $clog2(HeartbeatPeriod);
   localparam int unsigned HoldCycles = 4;
+
+  // A command that waits this many heartbeats for the repair cache ends BUSY
+  localparam int unsigned WaitBeats = 64;
+  localparam int unsigned WaitBeatWidth = $clog2(WaitBeats);
+
   localparam logic [SramDataWidth-1:0] OddBits = 32'hAAAA_AAAA;
 
   // 16 elements of 4 reads at 8,192 words stay below 2^20

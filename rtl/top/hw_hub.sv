@@ -57,7 +57,8 @@ module hw_hub
     // Clusters
     input  logic         [Clusters-1:0] pwr_ok_i,
     input  logic         [Clusters-1:0] chain_loaded_i,
-    output logic         [Clusters-1:0] fence_o
+    output logic         [Clusters-1:0] fence_o,
+    output logic         [Clusters-1:0] report_credit_o
 );
 
   `include "hw_assert.svh"
@@ -189,36 +190,37 @@ module hw_hub
       .MeshX(MeshX),
       .MeshY(MeshY)
   ) u_sched (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .reg_req_i     (unit_req[HUB_UNIT_SCHED]),
-      .reg_rsp_o     (unit_rsp[HUB_UNIT_SCHED]),
-      .lock_owner_i  (lock_owner),
-      .tx_valid_o    (ctrl_tx_valid),
-      .tx_ready_i    (ctrl_tx_ready),
-      .tx_flit_o     (ctrl_tx_flit),
-      .rx_valid_i    (ctrl_rx_valid),
-      .rx_ready_o    (ctrl_rx_ready),
-      .rx_flit_i     (ctrl_rx_flit),
-      .ni_scan_sent_i(ctrl_scan_sent),
-      .pwr_ok_i      (pwr_ok_i),
-      .chain_loaded_i(chain_loaded_i),
-      .fence_o       (fence_o),
-      .job_valid_i   (job_valid_vec),
-      .job_cost_i    (job_cost),
-      .job_admit_o   (job_admit),
-      .job_stop_i    (job_stop),
-      .pkt_valid_i   (pkt_valid),
-      .pkt_info_i    (pkt_info),
-      .take_valid_o  (take_valid),
-      .take_cluster_o(take_cluster),
-      .dma_valid_i   (dma_flit_valid),
-      .dma_ready_o   (dma_flit_ready),
-      .dma_flit_i    (dma_flit),
-      .event_valid_o (event_valid),
-      .event_ready_i (event_ready),
-      .event_o       (job_event),
-      .irq_event_o   (sched_irq_event)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .reg_req_i      (unit_req[HUB_UNIT_SCHED]),
+      .reg_rsp_o      (unit_rsp[HUB_UNIT_SCHED]),
+      .lock_owner_i   (lock_owner),
+      .tx_valid_o     (ctrl_tx_valid),
+      .tx_ready_i     (ctrl_tx_ready),
+      .tx_flit_o      (ctrl_tx_flit),
+      .rx_valid_i     (ctrl_rx_valid),
+      .rx_ready_o     (ctrl_rx_ready),
+      .rx_flit_i      (ctrl_rx_flit),
+      .ni_scan_sent_i (ctrl_scan_sent),
+      .pwr_ok_i       (pwr_ok_i),
+      .chain_loaded_i (chain_loaded_i),
+      .fence_o        (fence_o),
+      .report_credit_o(report_credit_o),
+      .job_valid_i    (job_valid_vec),
+      .job_cost_i     (job_cost),
+      .job_admit_o    (job_admit),
+      .job_stop_i     (job_stop),
+      .pkt_valid_i    (pkt_valid),
+      .pkt_info_i     (pkt_info),
+      .take_valid_o   (take_valid),
+      .take_cluster_o (take_cluster),
+      .dma_valid_i    (dma_flit_valid),
+      .dma_ready_o    (dma_flit_ready),
+      .dma_flit_i     (dma_flit),
+      .event_valid_o  (event_valid),
+      .event_ready_i  (event_ready),
+      .event_o        (job_event),
+      .irq_event_o    (sched_irq_event)
   );
 
   // ==========================================================================

@@ -21,6 +21,7 @@ module hw_tile
     input  link_credit_t [     NumPorts-1:0] out_credit_i,
     // Hub sideband
     input  logic                             fence_i,
+    input  logic                             report_credit_i,
     input  logic                             pwr_ok_i,
     // Cluster pins
     output scan_req_t                        scan_req_o,
@@ -172,6 +173,7 @@ module hw_tile
   logic                       bira_end;
   logic                       bira_usable;
   logic                       repair_ready;
+  logic                       mbist_run;
 
   hw_mbist u_mbist (
       .clk_i            (clk_i),
@@ -194,7 +196,8 @@ module hw_tile
       .bira_fail_o      (bira_fail),
       .bira_end_o       (bira_end),
       .bira_usable_o    (bira_usable),
-      .repair_ready_i   (repair_ready)
+      .repair_ready_i   (repair_ready),
+      .run_o            (mbist_run)
   );
 
   // ==========================================================================
@@ -242,38 +245,40 @@ module hw_tile
   hw_lrc #(
       .Srams(Srams)
   ) u_lrc (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .x_i           (x_i),
-      .y_i           (y_i),
-      .cluster_i     (cluster_i),
-      .cmd_valid_i   (cmd_valid[UNIT_LRC]),
-      .cmd_ready_o   (cmd_ready[UNIT_LRC]),
-      .cmd_i         (cmd),
-      .msg_valid_o   (msg_valid[UNIT_LRC]),
-      .msg_ready_i   (msg_ready[UNIT_LRC]),
-      .msg_o         (msg[UNIT_LRC]),
-      .reg_req_i     (reg_req),
-      .reg_rsp_o     (reg_rsp[UNIT_LRC]),
-      .rsp_valid_i   (rx_valid[VNET_RSP]),
-      .rsp_ready_o   (rx_ready[VNET_RSP]),
-      .rsp_flit_i    (rx_flit[VNET_RSP]),
-      .req_valid_o   (tx_valid[VNET_REQ]),
-      .req_ready_i   (tx_ready[VNET_REQ]),
-      .req_flit_o    (tx_flit[VNET_REQ]),
-      .pwr_ok_i      (pwr_ok_i),
-      .bira_sram_i   (bira_lookup_sram),
-      .spare_used_o  (spare_used),
-      .result_valid_i(bira_result_valid),
-      .result_ready_o(bira_result_ready),
-      .result_i      (bira_result),
-      .lrc_busy_o    (lrc_busy),
-      .bira_discard_i(bira_discard),
-      .bira_busy_i   (bira_busy),
-      .repair_req_o  (repair_req),
-      .repair_data_i (repair_data_i),
-      .chain_loaded_o(chain_loaded_o),
-      .repair_ready_o(repair_ready)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .x_i            (x_i),
+      .y_i            (y_i),
+      .cluster_i      (cluster_i),
+      .cmd_valid_i    (cmd_valid[UNIT_LRC]),
+      .cmd_ready_o    (cmd_ready[UNIT_LRC]),
+      .cmd_i          (cmd),
+      .msg_valid_o    (msg_valid[UNIT_LRC]),
+      .msg_ready_i    (msg_ready[UNIT_LRC]),
+      .msg_o          (msg[UNIT_LRC]),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp[UNIT_LRC]),
+      .rsp_valid_i    (rx_valid[VNET_RSP]),
+      .rsp_ready_o    (rx_ready[VNET_RSP]),
+      .rsp_flit_i     (rx_flit[VNET_RSP]),
+      .req_valid_o    (tx_valid[VNET_REQ]),
+      .req_ready_i    (tx_ready[VNET_REQ]),
+      .req_flit_o     (tx_flit[VNET_REQ]),
+      .pwr_ok_i       (pwr_ok_i),
+      .bira_sram_i    (bira_lookup_sram),
+      .spare_used_o   (spare_used),
+      .result_valid_i (bira_result_valid),
+      .result_ready_o (bira_result_ready),
+      .result_i       (bira_result),
+      .lrc_busy_o     (lrc_busy),
+      .bira_discard_i (bira_discard),
+      .bira_busy_i    (bira_busy),
+      .repair_req_o   (repair_req),
+      .repair_data_i  (repair_data_i),
+      .chain_loaded_o (chain_loaded_o),
+      .repair_ready_o (repair_ready),
+      .mbist_run_i    (mbist_run),
+      .report_credit_i(report_credit_i)
   );
 
   // NI-internal and unused streams
@@ -312,6 +317,9 @@ module hw_tile
 
   // A run starts only on a loaded chain, unless it is aborted from the start
   `HW_ASSERT(TileStartGated_A, bira_start |-> $past(repair_ready || abort || !pwr_ok_i))
-  `HW_COVER(TileShiftInRun_C, sram_req.test_en && repair_req.shift)
+  // The LRC holds every chain load while a run drives the test bus
+  `HW_ASSERT(TileNoShiftInRun_A, !(sram_req.test_en && (repair_req.shift || repair_req.update)))
+  `HW_ASSERT(TileNoLoadInRun_A, mbist_run |-> !(repair_req.shift || repair_req.update))
+  `HW_ASSERT(TileRunCoversBus_A, sram_req.test_en || sram_req.req |-> mbist_run)
 
 endmodule

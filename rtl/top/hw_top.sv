@@ -93,6 +93,7 @@ module hw_top
 
   logic [Clusters-1:0] fence;
   logic [Clusters-1:0] chain_loaded;
+  logic [Clusters-1:0] report_credit;
 
   hw_hub #(
       .MeshX      (MeshX),
@@ -138,7 +139,8 @@ module hw_top
       .alloc_out_credit_i(alloc_from_mesh_credit),
       .pwr_ok_i          (pwr_ok),
       .chain_loaded_i    (chain_loaded),
-      .fence_o           (fence)
+      .fence_o           (fence),
+      .report_credit_o   (report_credit)
   );
 
   // ==========================================================================
@@ -203,26 +205,27 @@ module hw_top
       hw_tile #(
           .Srams(Srams)
       ) u_tile (
-          .clk_i         (clk_i),
-          .rst_ni        (rst_n),
-          .x_i           (CoordWidth'(x)),
-          .y_i           (CoordWidth'(y)),
-          .cluster_i     (ClusterWidth'(Index)),
-          .in_la_i       (in_la),
-          .in_flit_i     (in_flit),
-          .in_credit_o   (tile_in_credit[Index]),
-          .out_la_o      (tile_out_la[Index]),
-          .out_flit_o    (tile_out_flit[Index]),
-          .out_credit_i  (out_credit),
-          .fence_i       (fence[Index]),
-          .pwr_ok_i      (pwr_ok[Index]),
-          .scan_req_o    (scan_req_o[Index]),
-          .scan_rsp_i    (scan_rsp_i[Index]),
-          .sram_req_o    (sram_req_o[Index]),
-          .sram_rdata_i  (sram_rdata_i[Index]),
-          .repair_req_o  (repair_req_o[Index]),
-          .repair_data_i (repair_data_i[Index]),
-          .chain_loaded_o(chain_loaded[Index])
+          .clk_i          (clk_i),
+          .rst_ni         (rst_n),
+          .x_i            (CoordWidth'(x)),
+          .y_i            (CoordWidth'(y)),
+          .cluster_i      (ClusterWidth'(Index)),
+          .in_la_i        (in_la),
+          .in_flit_i      (in_flit),
+          .in_credit_o    (tile_in_credit[Index]),
+          .out_la_o       (tile_out_la[Index]),
+          .out_flit_o     (tile_out_flit[Index]),
+          .out_credit_i   (out_credit),
+          .fence_i        (fence[Index]),
+          .report_credit_i(report_credit[Index]),
+          .pwr_ok_i       (pwr_ok[Index]),
+          .scan_req_o     (scan_req_o[Index]),
+          .scan_rsp_i     (scan_rsp_i[Index]),
+          .sram_req_o     (sram_req_o[Index]),
+          .sram_rdata_i   (sram_rdata_i[Index]),
+          .repair_req_o   (repair_req_o[Index]),
+          .repair_data_i  (repair_data_i[Index]),
+          .chain_loaded_o (chain_loaded[Index])
       );
     end
   end
