@@ -61,6 +61,8 @@ module tb_lrc #(
   logic                 repair_data;
   logic                 chain_loaded;
   logic                 repair_ready;
+  logic                 mbist_run = 1'b0;
+  logic                 report_credit = 1'b0;
 
   hw_lrc #(
       .Srams(Srams)
@@ -96,7 +98,9 @@ module tb_lrc #(
       .repair_req_o  (repair_req),
       .repair_data_i (repair_data),
       .chain_loaded_o(chain_loaded),
-      .repair_ready_o(repair_ready)
+      .repair_ready_o(repair_ready),
+      .mbist_run_i   (mbist_run),
+      .report_credit_i(report_credit)
   );
 
   // The tile holds the chain pins at zero while power is low
@@ -582,7 +586,19 @@ module tb_lrc #(
     end
   endfunction
 
+  // No chain load under an MBIST run
   always @(posedge clk_i) begin
+    if (rst_ni && mbist_run && (repair_req.shift || repair_req.update)) begin
+      fail("repair chain shifted or updated under an MBIST run");
+    end
+  end
+
+  // The RSP stream is held only in the first cycle after reset
+  logic rsp_awake = 1'b0;
+
+  always @(posedge clk_i) begin
+    rsp_awake <= rst_ni;
+    if (rst_ni && rsp_awake && !rsp_ready) fail("rsp_ready low after the first cycle out of reset");
     if (rst_ni && rsp_valid && rsp_ready) receive_rsp(rsp_flit);
     if (rst_ni && rsp_valid && !rsp_ready) begin
       rsp_stall++;
@@ -821,6 +837,31 @@ module tb_lrc #(
 
   always @(posedge clk_i) begin
     msg_ready <= rst_ni && ($urandom_range(99) < msg_rate);
+  end
+
+  // Controller side of the report credit: the report is read from the
+  // completion queue some cycles after it arrives, unless a test holds the
+  // reads back
+  int unsigned     credit_delay_max = 20;
+  bit              credit_hold = 1'b0;
+  bit              report_in_queue = 1'b0;
+  longint unsigned credit_due = 0;
+
+  always @(posedge clk_i) begin
+    report_credit <= 1'b0;
+    if (!rst_ni) begin
+      report_in_queue <= 1'b0;
+    end else begin
+      if (report_in_queue && !credit_hold && cycle >= credit_due) begin
+        report_credit   <= 1'b1;
+        report_in_queue <= 1'b0;
+      end
+      if (msg_valid && msg_ready && msg.mtype == MSG_LRC_REPORT) begin
+        if (report_in_queue) fail("second report sent before the credit returned");
+        report_in_queue <= 1'b1;
+        credit_due      <= cycle + $urandom_range(credit_delay_max);
+      end
+    end
   end
 
   always @(posedge clk_i) begin
@@ -1123,7 +1164,8 @@ module tb_lrc #(
         status.retry_limit_hit != retry_limit_hit ||
         status.protocol_error != protocol_error || status.boot_mismatch != boot_mismatch ||
         status.seq != seq || status.entries != 6'(entries_used()) ||
-        status.no_entry != no_entry || status.zero != '0) begin
+        status.no_entry != no_entry || status.zero != '0 || status.load_held ||
+        status.report_waiting) begin
       fail({$sformatf("LRC_STATUS %08h, want boot %0b outstanding %0b busy %0b limit %0b", data,
                       boot_done, outstanding, busy, retry_limit_hit),
             $sformatf(" protocol %0b mismatch %0b seq %02h entries %0d no_entry %0b",
@@ -1296,6 +1338,8 @@ module tb_lrc #(
   `TB_LRC_TEST("soft_refuse", test_soft_refuse())
   `TB_LRC_TEST("soft_no_entry", test_soft_no_entry())
   `TB_LRC_TEST("soft_power", test_soft_power())
+  `TB_LRC_TEST("run_hold", test_run_hold())
+  `TB_LRC_TEST("report_credit", test_report_credit())
 
   initial begin
     int unsigned seed;
@@ -1323,7 +1367,7 @@ module tb_lrc #(
                        "retry_cross", "refuse", "unrepairable", "no_entry", "power_idle",
                        "power_shift", "power_request", "commands", "regs", "protocol",
                        "first_cycle", "reset_request", "random", "soft", "soft_refuse",
-                       "soft_no_entry", "soft_power"})) begin
+                       "soft_no_entry", "soft_power", "run_hold", "report_credit"})) begin
       fail($sformatf("unknown test %s", name));
     end
     selected = name;

@@ -955,3 +955,153 @@ task automatic test_soft_power();
   if (!repair_ready) fail("repair_ready_o low when idle");
   check_state();
 endtask
+
+// ==========================================================================
+// Chain hold under an MBIST run
+// ==========================================================================
+
+// The MBIST raises its run signal only from a cycle with repair_ready high
+task automatic start_mbist_run();
+  while (!repair_ready) @(posedge clk_i);
+  mbist_run <= 1'b1;
+  @(posedge clk_i);
+endtask
+
+task automatic expect_load_held(string what);
+  logic [31:0] data;
+  lrc_status_t status;
+  read_reg(CREG_LRC_STATUS, data);
+  status = data;
+  if (!status.load_held || !status.reload_pending || status.chain_loaded || status.repair_ready ||
+      chain_loaded || repair_ready) begin
+    fail($sformatf("%s: LRC_STATUS %08h, want a load held and the chain not loaded", what, data));
+  end
+endtask
+
+// The run ends, and the held load must start within its fill time
+task automatic end_mbist_run();
+  int unsigned waited;
+  mbist_run <= 1'b0;
+  waited = 0;
+  while (!repair_req.shift && waited < 10) begin
+    @(posedge clk_i);
+    waited++;
+  end
+  if (!repair_req.shift) fail("held load did not start when the run ended");
+endtask
+
+task automatic test_run_hold();
+  int unsigned updates_before;
+  standard_boot(3);
+
+  phase = "RELOAD during a run";
+  start_mbist_run();
+  updates_before = updates;
+  send_cmd(LRC_OP_RELOAD, 8'h61);
+  wait_cycles(3 * ChainBits);
+  foreach (compls[i]) if (compls[i].tag == 8'h61) fail("RELOAD answered during the run");
+  if (updates != updates_before) fail("chain updated during the run");
+  expect_load_held("RELOAD during a run");
+  end_mbist_run();
+  wait_compl(8'h61, STATUS_OK, 3 * ChainBits);
+  if (updates != updates_before + 1) fail($sformatf("%0d updates, want 1", updates - updates_before));
+  check_state();
+
+  phase = "grant after RESTART during a run";
+  alloc_mode = ALLOC_SILENT;
+  write_reg(CREG_LRC_RETRY_TIMEOUT, 32'd60, 1'b0);
+  write_reg(CREG_LRC_RETRY_LIMIT, 32'd1, 1'b0);
+  offer_result(make_result(unused_sram(), 2'b01, 2'b00));
+  wait_requests(requests_seen + 1);
+  while (!limit_reached) @(posedge clk_i);
+  start_mbist_run();
+  alloc_mode   = ALLOC_GRANT;
+  restart_sent = 1'b1;
+  send_cmd(LRC_OP_RESTART, 8'h62);
+  wait_compl(8'h62, STATUS_OK);
+  while (outstanding) @(posedge clk_i);
+  wait_cycles(100);
+  expect_load_held("grant during a run");
+  end_mbist_run();
+  check_state();
+
+  phase = "power rise during a run";
+  start_mbist_run();
+  set_power(1'b0);
+  wait_cycles(40);
+  set_power(1'b1);
+  wait_cycles(2 * ChainBits);
+  expect_load_held("power rise during a run");
+  end_mbist_run();
+  check_state();
+
+  phase = "soft entries during a run";
+  set_soft(1'b1);
+  alloc_mode = ALLOC_GRANT;
+  start_mbist_run();
+  offer_result(make_result(unused_sram(), 2'b10, 2'b01));
+  wait_taken(results_taken + 1);
+  wait_cycles(2 * ChainBits);
+  expect_load_held("soft entries during a run");
+  end_mbist_run();
+  check_state();
+endtask
+
+// ==========================================================================
+// Report credit
+// ==========================================================================
+
+task automatic test_report_credit();
+  logic [31:0] data;
+  lrc_status_t status;
+  int unsigned taken_before;
+  standard_boot(2);
+
+  phase = "reports wait for the credit";
+  credit_hold  = 1'b1;
+  alloc_mode   = ALLOC_REFUSE;
+  alloc_reason = REFUSE_POOL;
+  offer_result(make_result(unused_sram(), 2'b00, 2'b00, 1'b1));
+  offer_result(make_result(unused_sram(), 2'b00, 2'b00, 1'b1));
+  offer_result(make_result(unused_sram(), 2'b01, 2'b00));
+  offer_result(make_result(unused_sram(), 2'b00, 2'b00, 1'b1));
+  offer_result(make_result(unused_sram(), 2'b00, 2'b00, 1'b1));
+  taken_before = results_taken;
+  wait_cycles(2000);
+  if (reports_seen.size() != 1) begin
+    fail($sformatf("%0d reports sent with the credit held, want 1", reports_seen.size()));
+  end
+  if (result_fifo.size() + 32'(result_valid) != 2) begin
+    fail($sformatf("%0d results waiting, want 2 behind the full report queue",
+                   result_fifo.size() + 32'(result_valid)));
+  end
+  read_reg(CREG_LRC_STATUS, data);
+  status = data;
+  if (!status.report_waiting || status.outstanding) begin
+    fail($sformatf("LRC_STATUS %08h with reports waiting for the credit", data));
+  end
+
+  phase = "a COMPL passes a report without the credit";
+  send_cmd(LRC_OP_CLEAR, 8'h63);
+  wait_compl(8'h63, STATUS_OK);
+  retry_limit_hit = 1'b0;
+  no_entry        = 1'b0;
+  protocol_error  = 1'b0;
+  boot_mismatch   = 1'b0;
+  unrepaired      = '0;
+
+  phase = "credits return";
+  credit_hold = 1'b0;
+  check_state();
+  if (reports_seen.size() != 5) fail($sformatf("%0d reports, want 5", reports_seen.size()));
+  if (results_taken != taken_before + 5) fail("results not taken after the credits returned");
+
+  phase = "random credit delays";
+  credit_delay_max = 300;
+  alloc_mode = ALLOC_GRANT;
+  for (int i = 0; i < 6; i++) begin
+    offer_result(make_result(unused_sram(), 2'b00, 2'b00, 1'b1));
+  end
+  offer_result(make_result(unused_sram(), 2'b11, 2'b00));
+  check_state();
+endtask

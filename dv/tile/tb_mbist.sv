@@ -44,6 +44,7 @@ module tb_mbist;
   logic        bira_end;
   logic        bira_usable;
   logic        repair_ready;
+  logic        mbist_run;
 
   repair_req_t repair_req;
   logic        repair_data;
@@ -71,7 +72,8 @@ module tb_mbist;
       .bira_fail_o      (bira_fail),
       .bira_end_o       (bira_end),
       .bira_usable_o    (bira_usable),
-      .repair_ready_i   (repair_ready)
+      .repair_ready_i   (repair_ready),
+      .run_o            (mbist_run)
   );
 
   hw_cluster_model #(
@@ -868,6 +870,34 @@ module tb_mbist;
     check_compl(messages[messages.size()-1], command.tag, STATUS_OK, 16'd0);
     repair_ready <= 1'b1;
     repeat (20) @(posedge clk_i);
+
+    // The specification bounds the wait at 64 heartbeats, 32,768 cycles
+    phase = "gate wait bound";
+    repair_ready <= 1'b0;
+    start_run(5, 4, 2, 1, MARCH_C_MINUS, command);
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (compls == 0 && waited < 40000) begin
+        @(posedge clk_i);
+        waited++;
+      end
+      if (compls == 0) fail("no COMPL within 40,000 cycles of a wait that never ends");
+      else if (waited < 32768 || waited > 32768 + 40) begin
+        fail($sformatf("COMPL %0d cycles after the command, want 32,768 to 32,808", waited));
+      end
+    end
+    repeat (10) @(posedge clk_i);
+    check_compl(messages[messages.size()-1], command.tag, STATUS_BUSY, 16'd0);
+    if (heartbeats != 64) fail($sformatf("%0d heartbeats before the BUSY COMPL, want 64",
+                                         heartbeats));
+    if (bira_starts != 0 || bira_ends != 0) fail("analyser pulses for a command ended BUSY");
+    foreach (ops[i]) if (ops[i] != 0) fail("SRAM operations for a command ended BUSY");
+    expect_reg(MbistBase + CREG_MBIST_STATUS, {28'b0, 3'(STATUS_BUSY), 1'b0});
+
+    phase = "gate run after a BUSY end";
+    repair_ready <= 1'b1;
+    checked_run(5, 4, 2, 1, MARCH_C_MINUS);
   endtask
 
   task automatic heartbeat_tests();

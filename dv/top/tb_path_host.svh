@@ -487,8 +487,8 @@ task automatic do_status_sweep(input host_e host, input bit quiet);
     check(problem == "", $sformatf("SCHED_STATUS %08h with CQ_STATUS %08h: %s", sched,
                                    cq_status, problem));
   end
-  // Reports are answers without a reservation, counted in [15:8], and are
-  // dropped and counted in [23:16] when the queue is nearly full
+  // Reports take their cluster's report entry and leave [23:8] at zero. Tests
+  // that ignore reports keep the looser check.
   if (ignore_lrc_reports) begin
     check(sched[31:24] == '0 && sched[7:6] == '0,
           $sformatf("SCHED_STATUS %08h has bits above [23:0] or in [7:6]", sched));

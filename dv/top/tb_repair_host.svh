@@ -1072,12 +1072,13 @@ task automatic do_check_state(input host_e host, input string where);
     checks++;
   end
 
-  // Reports without a reservation, counted by the scheduler
+  // Reports hold their cluster's report entry, so nothing arrives without a
+  // reservation and nothing is dropped
   host_read(host, REG_SCHED_STATUS, value, "SCHED_STATUS");
-  check(value[15:8] == 8'((reports_total > 255) ? 255 : reports_total) &&
+  check(value[15:8] == 8'h00 &&
         value[23:16] == 8'((reports_dropped > 255) ? 255 : reports_dropped) && value[31:24] == 0,
-        $sformatf("%s: SCHED_STATUS %08h, expected %0d answers without a reservation and %0d dropped",
-                  where, value, reports_total, reports_dropped));
+        $sformatf("%s: SCHED_STATUS %08h, expected none without a reservation and %0d dropped",
+                  where, value, reports_dropped));
   check(path.reports_open() == 0, $sformatf("%s: %0d expected reports not seen", where,
                                             path.reports_open()));
   note($sformatf("%s: state checked", where));
