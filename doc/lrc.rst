@@ -447,4 +447,5 @@ queued entry is found by a second encoder whose result is registered, so it
 stays off the request path. ``make synth-tile`` synthesizes the unit alone
 for the slow ASAP7 corner at 2.78 ns, with 500 ps of delay on every input and
 output, and met the clock with 962 ps of worst setup slack for ``Srams = 64``
-(7,486 cells, 1,415 of them registers).
+(7,486 cells, 1,415 of them registers). That figure was measured before the
+chain hold and the report credit were added, and was not measured again.

@@ -286,4 +286,5 @@ with 8-bit group reductions and a final 4-bit reduction. ``make synth-tile``
 synthesizes the unit alone for the slow ASAP7 corner at 2.78 ns, with 500 ps
 of delay on every input and output, and met the clock with 1,287 ps of worst
 setup slack in 4,686 cells, 1,179 of them registers. The assertion counters are not
-synthesized.
+synthesized. These figures were measured before the wait bound and ``run_o``
+were added, and were not measured again.

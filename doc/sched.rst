@@ -651,7 +651,8 @@ multiply driven net in either build.
 Synthesized alone for the large build at the slow ASAP7 corner, with 700 ps
 of input and output delay on every port but the clock and the reset, the
 unit met the 2.78 ns clock with 236 ps to spare in 53,911 cells, of which
-``hw_sched_pace`` takes 320. The longest path runs from ``pkt_info_i``
+``hw_sched_pace`` takes 320. The report entries of the completion queue
+(section 8.3) were added later, and the unit was not synthesized again. The longest path runs from ``pkt_info_i``
 through a cluster's eligibility into the deficits of the round robin, so it
 assumes that the DMA drives ``pkt_valid`` and ``pkt_info`` from flops.
 

@@ -613,9 +613,10 @@ class hw_ref_path;
   function string check_sched_status(logic [31:0] value, int unsigned cq_entries, bit quiet);
     int unsigned reserved;
     reserved = value[5:0];
-    if (reserved + cq_entries > CqDepth) begin
+    // Up to one report a cluster sits in an entry of its own, beside the 32
+    if (reserved + cq_entries > CqDepth + clusters()) begin
       return $sformatf("%0d entries reserved and %0d queued exceed %0d", reserved, cq_entries,
-                       CqDepth);
+                       CqDepth + clusters());
     end
     if (reserved > reserved_bound()) begin
       return $sformatf("%0d entries reserved, open packets can cause at most %0d", reserved,

@@ -441,9 +441,9 @@ task automatic do_drain_cq(input host_e host, output int unsigned drained);
   logic [31:0] status;
   host_read(host, REG_CQ_STATUS, status, "CQ_STATUS");
   drained = status[5:0];
-  check(drained <= CqDepth && status[31:6] == '0,
-        $sformatf("CQ_STATUS %08h above %0d entries", status, CqDepth));
-  for (int i = 0; i < int'(drained) && i < int'(CqDepth); i++) read_entry(host);
+  check(drained <= CqDepth + Clusters && status[31:6] == '0,
+        $sformatf("CQ_STATUS %08h above %0d entries", status, CqDepth + Clusters));
+  for (int i = 0; i < int'(drained) && i < int'(CqDepth + Clusters); i++) read_entry(host);
 endtask
 
 // Index of the first history entry of a cluster, tag and type, or -1
@@ -544,10 +544,18 @@ task automatic do_check_quiet(input host_e host, input string where);
   status_sweep(host, 1'b1);
 
   host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
-  if (ignore_lrc_reports && value[IRQ_CQ_NONEMPTY]) begin
+  // A cluster sends its next report only after its last one was read, so
+  // reports come one at a time and the queue is read until it stays empty
+  if (ignore_lrc_reports) begin
     int unsigned late;
-    do_drain_cq(host, late);
-    host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
+    int unsigned rounds;
+    rounds = 0;
+    while (value[IRQ_CQ_NONEMPTY] && rounds < 64) begin
+      do_drain_cq(host, late);
+      repeat (200) @(posedge clk);
+      host_read(host, REG_IRQ_STATUS, value, "IRQ_STATUS");
+      rounds++;
+    end
   end
   check(value[IRQ_FENCE] == 1'b0, $sformatf("%s: fence interrupt set, IRQ_STATUS %08h", where,
                                             value));

@@ -320,6 +320,8 @@ static inline uint64_t hw_head(uint32_t dst, uint32_t src, uint32_t type, uint32
 #define HW_LRC_STATUS_ENTRIES(v)     (((v) >> 16) & 0x3Fu)
 #define HW_LRC_STATUS_NO_ENTRY       (1u << 22)
 #define HW_LRC_STATUS_REPAIR_READY   (1u << 23)
+#define HW_LRC_STATUS_LOAD_HELD      (1u << 24)
+#define HW_LRC_STATUS_REPORT_WAITING (1u << 25)
 
 #define HW_LRC_CONFIG_SOFT_ENABLE    (1u << 0)
 
