@@ -212,3 +212,69 @@ test). The credit loops allow one bypassed VC to stream at the full link rate
 and two buffered VCs to fill the link (``rtr_measure_4x4``). A cluster's NI is
 always on and keeps the link rules while the cluster is off, so the router
 sees ordinary traffic.
+
+7. Review of the repair-path changes
+====================================
+
+The hold of chain loads under MBIST runs, the bounded wait of an MBIST run
+command and the report credits of the LRC were reviewed after their
+specification was written, by a reviewer who had the requirements, the plan
+and the specification only, and no RTL or testbench. The cases were worked
+through sections 6 to 8 of the Interface Specification and the LRC, MBIST and
+scheduler documents cycle by cycle. The findings below are open. Each names
+the change that the specification needs.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+C1   A ``RELOAD``, or a grant of a request at its retry  minor     Name the boundary in the specification: the run's   Not covered. A tile test is needed that takes
+     limit, taken by the LRC at the edge at which                  ``COMPL`` follows a load that is pending in the     a ``RELOAD`` at each edge from m + 6 to m + 9
+     ``run_o`` falls (m + 8) of a run that found no                cycle that ends at r, and a load requested at edge  of a passing run and checks the order of the
+     fail. ``repair_ready`` is still high in the cycle             r itself starts after the run without holding the   two ``COMPL`` messages against the reference
+     that ends at m + 8, so the run's ``COMPL`` leaves             ``COMPL``. Add that row to the LRC's table of       model.
+     from m + 9, while the load starts after m + 8 and             outcomes.
+     the ``RELOAD`` answers 645 cycles later in the
+     small build. Section 8.4 of the Interface
+     Specification counts that cycle as part of the run
+     and says that the run's ``COMPL`` follows every
+     load requested meanwhile, and the LRC's table of
+     outcomes says the same for a ``RELOAD``.
+C2   The 64th heartbeat of a wait falls due in a cycle   minor     State in section 8.4 and in the contention          Not covered at the boundary.
+     in which ``repair_ready`` rises, or abort or low              outcomes (section 11) that the BUSY end takes that  ``tile_mbist_gate`` checks the BUSY end after
+     power is seen. Section 8.4 of the Interface                   cycle whatever ``repair_ready``, abort and power    64 heartbeats only. A case that raises
+     Specification says that the run starts in any                 show in it, as the MBIST document has it.           ``repair_ready``, and one that raises abort,
+     cycle with ``repair_ready`` high (ABORTED with                                                                    exactly in the cycle of the 64th heartbeat is
+     abort or low power) and also that a command still                                                                 needed.
+     waiting in the 64th heartbeat's cycle is not
+     started. Only the MBIST document decides it, by
+     ending the wait early only for a cycle before that
+     one, so a reference model written from the
+     specification can expect either a run or BUSY.
+C3   A spare request is sent while two reports wait for  minor     None to the design, because the wait ends with the  Not covered. The unit test
+     the credit and the cluster's report entry is full,            answer or with the pop, and the RSP stream is not   ``lrc_report_credit`` would need a case with
+     so the claims reach 3. Its timer then expires at              held. Name the expiry at the retry limit that       two reports held, a request sent and an expiry
+     the retry limit before the allocator answers. The             finds no room beside the result in the MBIST        at the retry limit before its answer.
+     ``RETRY_LIMIT`` report finds no room and waits,               document's list of waits.
+     and the retry-limit exception of ``repair_ready``
+     starts only with that report, so ``repair_ready``
+     stays low. The ``COMPL`` of the run that produced
+     the result then waits without a bound until the
+     answer comes or a host pops the cluster's report.
+     The MBIST document says that the only such
+     unbounded wait is a result whose report finds no
+     room.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The other cases held. They were a ``RELOAD`` during a run followed by a fall
+of power in that run, a grant and a soft entry written during a run, an MBIST
+command arriving while a held load is pending, a report waiting for its
+credit while the cluster is fenced or powered off, a fabric reset with a
+report or a credit in flight (both ends are reset together, and the LRC holds
+the credit after it), a host that never pops, a pop in the cycle of a new
+report, pops by JTAG and APB under the lock, a grant or boot record arriving
+while the report queue is full, the claims of every report source on the
+three queue entries, the bound of 32,768 cycles against the boot read and
+first chain load of the large build (a boot read of about 8,600 cycles and a
+load of 2,565), and the drain of RSP and of cluster-to-hub CTRL at link rate.
+No cluster can be reset alone, because ``pwr_ok_i`` resets nothing in the
+block.
