@@ -622,7 +622,12 @@ The wait has a bound. A command that is still waiting in the cycle in which
 the 64th heartbeat of its wait falls due (section 8.5), which is 32,768
 cycles after its first waiting cycle, is not started. The MBIST sends that
 heartbeat and then a ``COMPL`` with status BUSY and ``info`` zero, issues no
-operation, passes nothing to the BIRA and shows BUSY in ``MBIST_STATUS``.
+operation, passes nothing to the BIRA and shows BUSY in ``MBIST_STATUS``. A
+command waits only in a cycle with ``repair_ready`` low, ``abort_o`` low and
+``pwr_ok_i`` high. In the cycle of the 64th heartbeat a command that sees
+``repair_ready`` high therefore starts its run, and one that sees ``abort_o``
+high or ``pwr_ok_i`` low starts a run that ends ABORTED, as above. The
+heartbeat of that cycle is then the run's, and no BUSY end follows.
 The progress timer of the MBIST is kept alive by the heartbeats of the wait,
 so the cluster is not fenced for it. The bound is well above the boot and
 first chain load of the large build, so BUSY means that the LRC did not
@@ -630,17 +635,31 @@ become ready (for example a boot distribution that never ended, or a
 request that waits longer than its retry settings allow). The host may send
 the command again.
 
-While a run drives the SRAM test bus, from the cycle after its start to the
-cycle in which ``test_en`` falls on the bus, the LRC starts no chain load
-(section 8.7). A load that is requested meanwhile waits for the end of the
-run, and the run's ``COMPL`` waits for that load, as below. At the end of the 4-cycle hold the status is decided
-and the BIRA is told that the run ended. Unless the run ended ABORTED, the
-``COMPL`` is then held until the first cycle from the next edge on in which
-``repair_ready`` is high, so a run whose analysis produced a repair ends only
-after the chain load that the repair caused. A cycle with ``abort_o`` high or ``pwr_ok_i`` low ends this
-wait at once, and the ``COMPL`` keeps the status decided at the hold. The
-MBIST is busy (``MBIST_STATUS[0]``) while a command waits and until its
-``COMPL`` is loaded.
+At the end of the 4-cycle hold the status is decided and the BIRA is told
+that the run ended. Unless the run ended ABORTED, the ``COMPL`` is then held
+until the first cycle from the next edge on in which ``repair_ready`` is
+high, so a run whose analysis produced a repair ends only after the chain
+load that the repair caused. A cycle with ``abort_o`` high or ``pwr_ok_i``
+low ends this wait at once, and the ``COMPL`` keeps the status decided at
+the hold. The MBIST is busy (``MBIST_STATUS[0]``) while a command waits and
+until its ``COMPL`` is loaded.
+
+While a run drives the SRAM test bus, the LRC starts no chain load (section
+8.7). That is while the MBIST's ``run`` line is high, which for a run that
+issues operations is from its start to edge ``m + 8`` of the MBIST
+document's timing table (section 3.2), one edge after the end of the hold. A load
+requested meanwhile waits for the end of the run. The wait of the
+``COMPL`` for ``repair_ready`` begins in the last cycle of ``run``, the one
+that ends at edge ``m + 8``, so the ``COMPL`` follows every load that is
+pending or running in that cycle or is requested before ``repair_ready`` is
+next high. A ``RELOAD`` taken by the LRC at edge ``c`` requests its load at
+edge ``c + 1``, so one taken at ``m + 6`` or earlier holds the ``COMPL``. A
+load requested at edge ``m + 8``, such as that of a ``RELOAD`` taken at
+``m + 7``, still starts only after the run, but it holds the ``COMPL`` only
+when ``repair_ready`` was low for another reason in the cycle that ends at
+``m + 8``. Otherwise, as after a run without failing words, the ``COMPL`` is
+offered from ``m + 9``, ahead of that load and of the ``RELOAD``'s own
+``COMPL``.
 
 8.5 Heartbeats and fencing at the tile
 --------------------------------------
@@ -869,7 +888,8 @@ result, a rise of ``pwr_ok_i`` or a RELOAD, stays pending and starts in the
 first cycle after ``test_en`` has fallen on the bus, which is the start cycle
 of the tables of the LRC document. The pending load keeps ``chain_loaded``
 and ``repair_ready`` low, so the run's ``COMPL`` follows the load and no new
-MBIST command starts a run before it. A RELOAD is therefore held, never
+MBIST command starts a run before it. A load requested at the run's last
+edge is the exception given in section 8.4. A RELOAD is therefore held, never
 refused, and its ``COMPL`` follows its load. A fall of
 ``pwr_ok_i`` in mid-shift ends the shift at once without ``update`` and
 leaves a load pending, which runs when power returns. ``LRC_CHAIN`` counts
@@ -892,7 +912,11 @@ it is not registered after them:
   retry limit (its result could then wait without end).
 
 A request has reached the retry limit from the edge that raises its
-RETRY_LIMIT report until an answer is accepted or a RESTART resends it. Soft
+RETRY_LIMIT report until an answer is accepted or a RESTART resends it. An
+expiry at the limit that finds no room in the report queue (see Reports
+below) raises no report until a host reads the cluster's report and frees
+an entry, and an answer accepted first ends it without a report. Until one
+of the two, ``repair_ready`` stays low and the ``COMPL`` of a run waits. Soft
 requested entries do not hold ``repair_ready`` low, because their grant
 changes no chain word.
 
@@ -922,7 +946,11 @@ entry                                            entries stay, requests go on, a
                                                  first load that starts after the command
 ``RELOAD`` while an MBIST run drives the bus     Held. The load starts after the run lets the bus go, the
                                                  ``COMPL`` OK follows its ``update``, and the run's
-                                                 ``COMPL`` follows the same load
+                                                 ``COMPL`` follows the same load when the ``RELOAD`` was
+                                                 taken at edge ``m + 6`` or earlier (section 8.4)
+``RELOAD`` taken at edge ``m + 7`` or later of   The load starts after the run. The run's ``COMPL`` is
+a run without failing words                      offered from ``m + 9``, ahead of the load and of the
+                                                 ``RELOAD``'s ``COMPL``
 Grant of a reserved entry during a run (a        The entry is granted at once. Its load waits for the end
 request resent by RESTART after its retry        of the run and then runs as for a grant with the loader
 limit opened the gate)                           idle. The run's result is that of the unchanged chain
@@ -1375,6 +1403,11 @@ Release written in the cycle a fence starts   Fence first, the release is refuse
 Fence cause while the cluster drains          Cause recorded, state unchanged
 Answer of a job and end of drain in a cycle   Answer queued ahead of the end event
 Host SCAN packet for a cluster with a job     Waits until the job has ended
+MBIST wait at its 64th heartbeat with         The run starts, ABORTED under abort or low
+``repair_ready``, abort or low power          power, and the command does not end BUSY
+Load requested at the last edge of an MBIST   Starts after the run and does not hold the
+run (``m + 8``, section 8.4)                  run's ``COMPL`` unless ``repair_ready`` was
+                                              already low
 Grant while a fuse commit runs                Record waiting, programmed by the same commit
 Relocation while a fuse commit runs           Replacement programmed by the same commit
 Fuse commit before the boot has ended         Refused with ERROR, ``fuse_commit_refused`` set

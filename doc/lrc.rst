@@ -314,6 +314,23 @@ no load starts or shifts while the run drives the test bus. A
 request in the start cycle sets it again, because an entry written in that
 cycle may miss the first word.
 
+The run's ``COMPL`` waits for ``repair_ready_o`` from the cycle that ends at
+edge ``m + 8`` of the MBIST document, the last cycle with ``mbist_run_i``
+high. A load requested at that edge or later starts after the run but is
+not waited for when ``repair_ready_o`` was high in that cycle. A ``RELOAD``
+taken at edge ``c`` requests its load at ``c + 1``, so the outcomes at the
+end of a run without failing words are as below. ``u`` is the edge at which
+the wrappers sample the load's ``update``.
+
+======================  ==============================  ====================  ======================
+``RELOAD`` taken        ``u``                           Run's ``COMPL``       ``RELOAD``'s ``COMPL``
+======================  ==============================  ====================  ======================
+``m + 6`` or earlier    ``m + 40 * Srams + 13``         from ``u + 2``        from ``u + 2``
+``m + 7``               ``m + 40 * Srams + 13``         from ``m + 9``        from ``u + 2``
+``m + 8``               ``m + 40 * Srams + 14``         from ``m + 9``        from ``u + 2``
+``m + 9``               ``m + 40 * Srams + 15``         from ``m + 9``        from ``u + 2``
+======================  ==============================  ====================  ======================
+
 The word of SRAM ``s`` is built in three stages. The first registers which
 applied entries name SRAM ``s``. The second registers, for each of the
 four spares, the lowest of those entries with that kind and spare. The third

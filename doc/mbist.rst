@@ -106,7 +106,10 @@ in the cycles of the run's operations. A run that starts with ``abort_i``
 high or ``pwr_ok_i`` low issues no operation and leaves ``test_en`` low.
 ``run_o`` is the OR of ``test_en`` on the bus and of its flop one stage
 earlier, so it is high from edge ``s`` to edge ``m + 8`` for a run that
-issues operations. ``wdata`` is zero for reads. The
+issues operations. The wait for ``repair_ready_i`` begins in the cycle that
+ends at ``m + 8``, while ``run_o`` is still high, so a chain load requested
+at edge ``m + 8`` is held by the run but does not hold the ``COMPL`` when
+``repair_ready_i`` is high in that cycle. ``wdata`` is zero for reads. The
 timing of a run is given below. A signal high from edge ``e`` is high in the
 cycle that follows ``e``.
 
@@ -206,11 +209,19 @@ still waits in the cycle in which the 64th heartbeat of its wait falls due,
 without a run. It ends with a ``COMPL`` of status BUSY and ``info = 0``,
 which follows that heartbeat, without analyser pulses, and the status of
 the last command becomes BUSY. A cycle with ``repair_ready_i`` high,
-``abort_i`` high or ``pwr_ok_i`` low before that cycle ends the wait as
-above. The wait after the hold has no bound of its own, because every
-state that holds ``repair_ready_i`` low after a run ends by itself, except
-that a result whose report finds no room waits until a host reads the
-cluster's earlier report from the completion queue.
+``abort_i`` high or ``pwr_ok_i`` low ends the wait as above, also when it
+is the cycle of the 64th heartbeat. The command is then not waiting in
+that cycle, so it starts its run and the heartbeat counts as the run's.
+
+The wait after the hold has no bound of its own, because every state that
+holds ``repair_ready_i`` low after a run ends by itself, except for the
+waits of the cache's report queue listed below. A host ends each by reading
+the cluster's earlier report from the completion queue.
+
+* A result whose report finds no room waits in the BIRA.
+* An expiry at the retry limit whose RETRY_LIMIT report finds no room
+  waits, and the retry-limit exception of ``repair_ready_i`` begins only
+  with that report. The allocator's answer also ends this wait.
 
 The command buffer keeps taking commands while ``abort_i`` is high, so the
 network interface can hand over a command that it decided on before a fence
