@@ -685,6 +685,15 @@ module tb_lrc #(
     req_ready <= rst_ni && ($urandom_range(99) < req_rate);
   end
 
+  // The expiry at the retry limit needs room for one report beside the
+  // claim of its request in the three-entry queue
+  function automatic bit report_room();
+    int queued;
+    queued = reports_expected.size() - reports_seen.size();
+    if (msg_valid && msg.mtype == MSG_LRC_REPORT) queued--;
+    return queued + 2 <= 3;
+  endfunction
+
   // Packet format, order and retry timing of every request
   task automatic receive_req(pkt_flit_t flit);
     head_t             head;
@@ -735,7 +744,7 @@ module tb_lrc #(
         cycle > last_send + retry_timeout + 3) begin
       if (retries < retry_limit) begin
         fail($sformatf("no resend %0d cycles after the last request", cycle - last_send));
-      end else begin
+      end else if (report_room()) begin
         limit_reached   = 1'b1;
         retry_limit_hit = 1'b1;
         expect_report(LRC_EV_RETRY_LIMIT, out_repair.sram, seq, '0);
@@ -1340,6 +1349,8 @@ module tb_lrc #(
   `TB_LRC_TEST("soft_power", test_soft_power())
   `TB_LRC_TEST("run_hold", test_run_hold())
   `TB_LRC_TEST("report_credit", test_report_credit())
+  `TB_LRC_TEST("run_edge", test_run_edge())
+  `TB_LRC_TEST("report_limit", test_report_limit())
 
   initial begin
     int unsigned seed;
@@ -1367,7 +1378,8 @@ module tb_lrc #(
                        "retry_cross", "refuse", "unrepairable", "no_entry", "power_idle",
                        "power_shift", "power_request", "commands", "regs", "protocol",
                        "first_cycle", "reset_request", "random", "soft", "soft_refuse",
-                       "soft_no_entry", "soft_power", "run_hold", "report_credit"})) begin
+                       "soft_no_entry", "soft_power", "run_hold", "report_credit",
+                       "run_edge", "report_limit"})) begin
       fail($sformatf("unknown test %s", name));
     end
     selected = name;

@@ -1105,3 +1105,193 @@ task automatic test_report_credit();
   offer_result(make_result(unused_sram(), 2'b11, 2'b00));
   check_state();
 endtask
+
+// ==========================================================================
+// Run end against a RELOAD
+// ==========================================================================
+
+// A run without failing words ends with edge m + 8, the last of mbist_run.
+// The testbench stands in for the MBIST: its COMPL is offered from r + 1,
+// r being the first edge from m + 8 on that ends a cycle with repair_ready
+// high. Each edge below counts from the first edge after the RELOAD is
+// queued, and every signal is sampled as it stood in the cycle ending there.
+task automatic reload_at_run_end(int unsigned offset, logic [7:0] tag);
+  longint unsigned edge_count;
+  longint unsigned taken;
+  longint unsigned run_end;
+  longint unsigned run_ready;
+  bit              run_ready_seen;
+  longint unsigned update_edge;
+  longint unsigned compl_edge;
+  longint unsigned want_request;
+  longint unsigned want_update;
+  longint unsigned want_run_compl;
+  msg_t            message;
+
+  phase = $sformatf("RELOAD taken at m + %0d", offset);
+  start_mbist_run();
+  wait_cycles(30);
+  @(negedge clk_i);
+  send_cmd(LRC_OP_RELOAD, tag);
+
+  // The driver offers the command from edge 0, so it is taken at edge 1 and
+  // m + 8 is edge 9 - offset
+  edge_count  = 0;
+  taken       = 0;
+  run_ready      = 0;
+  run_ready_seen = 1'b0;
+  update_edge    = 0;
+  compl_edge     = 0;
+  run_end        = 9 - offset;
+  while (compl_edge == 0 && edge_count < 3 * ChainBits) begin
+    @(posedge clk_i);
+    message = msg;
+    if (cmd_valid && cmd_ready) taken = edge_count;
+    if (edge_count >= run_end && !run_ready_seen && repair_ready) begin
+      run_ready      = edge_count;
+      run_ready_seen = 1'b1;
+    end
+    if (repair_req.update && pwr_ok) update_edge = edge_count;
+    if (msg_valid && message.mtype == MSG_COMPL && message.tag == tag) compl_edge = edge_count - 1;
+    if (edge_count == run_end) mbist_run <= 1'b0;
+    edge_count++;
+  end
+  wait_compl(tag, STATUS_OK, 10);
+
+  // Expectation from the rules of the run hold with m = taken - offset
+  want_request   = taken + 1;
+  want_update    = ((want_request > run_end) ? want_request : run_end) + ChainBits + 5;
+  want_run_compl = (want_request < run_end) ? want_update + 2 : run_end + 1;
+  if (taken != 1) fail($sformatf("RELOAD taken at edge %0d, want 1", taken));
+  if (update_edge != want_update) begin
+    fail($sformatf("update sampled at m + %0d, want m + %0d", update_edge + offset - taken,
+                   want_update + offset - taken));
+  end
+  if (run_ready + 1 != want_run_compl) begin
+    fail($sformatf("run COMPL from m + %0d, want m + %0d", run_ready + 1 + offset - taken,
+                   want_run_compl + offset - taken));
+  end
+  if (compl_edge != want_update + 2) begin
+    fail($sformatf("RELOAD COMPL from m + %0d, want m + %0d", compl_edge + offset - taken,
+                   want_update + 2 + offset - taken));
+  end
+  if ((offset <= 6) != (run_ready + 1 >= compl_edge)) begin
+    fail($sformatf("run COMPL from edge %0d, RELOAD COMPL from edge %0d", run_ready + 1,
+                   compl_edge));
+  end
+  check_state();
+endtask
+
+task automatic test_run_edge();
+  standard_boot(3);
+  for (int unsigned offset = 6; offset <= 9; offset++) begin
+    reload_at_run_end(offset, 8'h70 + 8'(offset));
+  end
+endtask
+
+// ==========================================================================
+// Retry limit without report room
+// ==========================================================================
+
+// Two reports wait for the credit and a third request is outstanding, so the
+// expiry at the retry limit finds no room. The run that produced the result
+// ends first, and its COMPL, modelled as the first cycle with repair_ready
+// high, must wait for a host pop or for the allocator's answer.
+task automatic limit_without_room(bit by_answer);
+  logic [31:0]     data;
+  lrc_status_t     status;
+  int unsigned     reports_before;
+  int unsigned     sent;
+  longint unsigned released;
+  bira_result_t    chosen;
+
+  phase = by_answer ? "limit without room, then the answer" : "limit without room, then a pop";
+  send_cmd(LRC_OP_CLEAR, 8'h7D);
+  wait_compl(8'h7D, STATUS_OK);
+  retry_limit_hit = 1'b0;
+  no_entry        = 1'b0;
+  protocol_error  = 1'b0;
+  boot_mismatch   = 1'b0;
+  unrepaired      = '0;
+  credit_hold  = 1'b1;
+  alloc_mode   = ALLOC_REFUSE;
+  alloc_reason = REFUSE_POOL;
+  offer_result(make_result(unused_sram(), 2'b00, 2'b00, 1'b1));
+  reports_before = reports_seen.size();
+  while (reports_seen.size() == reports_before) @(posedge clk_i);
+
+  start_mbist_run();
+  wait_cycles(20);
+  bira_busy <= 1'b1;
+  mbist_run <= 1'b0;
+  chosen = make_result(unused_sram(), 2'b11, 2'b01);
+  offer_result(chosen);
+  wait_taken(results_taken + 1);
+  bira_busy <= 1'b0;
+
+  // Two refusals fill the queue, then the third request gets no answer
+  sent = requests_seen;
+  wait_requests(sent + 2);
+  alloc_mode = ALLOC_SILENT;
+  wait_requests(sent + 3);
+  wait_cycles((retry_limit + 2) * retry_timeout + 200);
+  if (requests_seen != sent + 3 + retry_limit) begin
+    fail($sformatf("%0d sends of the third request, want %0d", requests_seen - sent - 2,
+                   retry_limit + 1));
+  end
+  if (reports_seen.size() != reports_before + 1) begin
+    fail($sformatf("%0d reports sent, want 1", reports_seen.size() - reports_before));
+  end
+  read_reg(CREG_LRC_STATUS, data);
+  status = data;
+  if (!status.outstanding || status.retry_limit_hit || status.repair_ready ||
+      !status.report_waiting || repair_ready || limit_reached) begin
+    fail($sformatf("LRC_STATUS %08h with the limit report waiting for room", data));
+  end
+
+  // The release of the run's COMPL
+  released = 0;
+  if (by_answer) begin
+    bit loaded;
+    rsp_push(grant_packet(seq, out_repair, alloc_records));
+    alloc_records++;
+    loaded = 1'b0;
+    while (!loaded && released < 2 * ChainBits) begin
+      @(posedge clk_i);
+      released++;
+      if (pwr_ok && repair_req.update) loaded = 1'b1;
+      else if (repair_ready) fail("repair_ready high before the answer's chain load");
+    end
+    if (outstanding) fail("answer not accepted");
+  end else begin
+    credit_hold = 1'b0;
+    while (!report_credit) begin
+      if (repair_ready) fail("repair_ready high before the pop");
+      @(posedge clk_i);
+    end
+  end
+  while (!repair_ready && released < 2 * ChainBits) begin
+    @(posedge clk_i);
+    released++;
+  end
+  if (!repair_ready) fail("run COMPL still held after the release");
+  credit_hold = 1'b0;
+  check_state();
+
+  // A request left at its limit is resent and granted
+  if (outstanding) begin
+    alloc_mode   = ALLOC_GRANT;
+    restart_sent = 1'b1;
+    send_cmd(LRC_OP_RESTART, 8'h7E);
+    wait_compl(8'h7E, STATUS_OK);
+    check_state();
+  end
+endtask
+
+task automatic test_report_limit();
+  standard_boot(2);
+  write_reg(CREG_LRC_RETRY_TIMEOUT, 32'd60, 1'b0);
+  write_reg(CREG_LRC_RETRY_LIMIT, 32'd1, 1'b0);
+  limit_without_room(1'b0);
+  limit_without_room(1'b1);
+endtask

@@ -900,6 +900,57 @@ module tb_mbist;
     checked_run(5, 4, 2, 1, MARCH_C_MINUS);
   endtask
 
+  // The 64th heartbeat of a wait falls due in the cycle that ends 64 * 512
+  // edges after the first waiting cycle, which ends at edge c + 1 for a
+  // command taken at c. A command that sees repair_ready_i, abort_i or low
+  // power in that cycle is not waiting, so it runs and does not end BUSY.
+  task automatic wait_edge_case(string name, bit raise_ready, bit raise_abort, int unsigned late);
+    cmd_t        command;
+    int unsigned beats;
+
+    phase = name;
+    clear_defects();
+    repair_ready <= 1'b0;
+    start_run(3, 4, 2, 1, MARCH_C_MINUS, command);
+    repeat (64 * HeartbeatPeriod + late) @(posedge clk_i);
+    if (bira_starts != 0 || compls != 0) fail("command ended before the 64th heartbeat");
+    if (late == 0 && heartbeats != 63) begin
+      fail($sformatf("%0d heartbeats one cycle before the 64th is due, want 63", heartbeats));
+    end
+    if (raise_ready) repair_ready <= 1'b1;
+    if (raise_abort) abort <= 1'b1;
+    @(posedge clk_i);
+    abort <= 1'b0;
+    repair_ready <= 1'b1;
+    wait_compl(20000);
+    beats = heartbeats;
+    if (late != 0) begin
+      check_compl(messages[messages.size()-1], command.tag, STATUS_BUSY, 16'd0);
+      if (bira_starts != 0 || ops[3] != 0) fail("a run after the BUSY end");
+      if (beats != 64) fail($sformatf("%0d heartbeats before BUSY, want 64", beats));
+    end else if (raise_abort) begin
+      check_aborted(command);
+      if (ops[3] != 0) fail("a run started under abort issued operations");
+      if (beats < 64) fail($sformatf("%0d heartbeats, want the 64th sent", beats));
+    end else begin
+      check_compl(messages[messages.size()-1], command.tag, STATUS_OK, 16'd0);
+      if (bira_starts != 1 || ops[3] != 640) begin
+        fail($sformatf("%0d starts and %0d operations, want one run of 640", bira_starts,
+                       ops[3]));
+      end
+      if (beats < 64) fail($sformatf("%0d heartbeats, want the 64th sent", beats));
+      expect_reg(MbistBase + CREG_MBIST_STATUS, {28'b0, 3'(STATUS_OK), 1'b0});
+    end
+    repeat (20) @(posedge clk_i);
+  endtask
+
+  task automatic wait_edge_tests();
+    wait_edge_case("ready in the cycle of the 64th heartbeat", 1'b1, 1'b0, 0);
+    wait_edge_case("abort in the cycle of the 64th heartbeat", 1'b0, 1'b1, 0);
+    wait_edge_case("ready one cycle after the 64th heartbeat", 1'b1, 1'b0, 1);
+    wait_edge_case("abort one cycle after the 64th heartbeat", 1'b0, 1'b1, 1);
+  endtask
+
   task automatic heartbeat_tests();
     cmd_t command;
 
@@ -1008,6 +1059,7 @@ module tb_mbist;
 
     if (test_name == "heartbeat") heartbeat_tests();
     else if (test_name == "gate") gate_tests();
+    else if (test_name == "wait_edge") wait_edge_tests();
     else default_tests();
 
     phase = "end";
