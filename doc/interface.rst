@@ -613,8 +613,8 @@ A run tests the SRAMs only while their repair registers hold every repair of
 the LRC, so it is gated by the LRC's ``repair_ready`` (section 8.7). A
 command that is not refused waits in the MBIST's command buffer until a
 cycle in which ``repair_ready`` is high, and the run starts in that cycle. A
-command that waits in a cycle with ``abort_o`` high or ``pwr_ok_i`` low
-starts in that cycle instead, issues no operation, leaves ``test_en`` low
+command held in the buffer in a cycle with ``abort_o`` high or ``pwr_ok_i``
+low starts in that cycle instead, issues no operation, leaves ``test_en`` low
 and ends ABORTED. A run command sent during the boot distribution therefore
 waits for the chain load that follows the boot.
 
