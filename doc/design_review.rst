@@ -221,41 +221,41 @@ command and the report credits of the LRC were reviewed after their
 specification was written, by a reviewer who had the requirements, the plan
 and the specification only, and no RTL or testbench. The cases were worked
 through sections 6 to 8 of the Interface Specification and the LRC, MBIST and
-scheduler documents cycle by cycle. The findings below are open. Each names
-the change that the specification needs.
+scheduler documents cycle by cycle. The three findings below were faults of
+the specification. Each is fixed in it and has a test.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
 ===  ==================================================  ========  ==================================================  ==============================================
-C1   A ``RELOAD``, or a grant of a request at its retry  minor     Name the boundary in the specification: the run's   Not covered. A tile test is needed that takes
-     limit, taken by the LRC at the edge at which                  ``COMPL`` follows a load that is pending in the     a ``RELOAD`` at each edge from m + 6 to m + 9
-     ``run_o`` falls (m + 8) of a run that found no                cycle that ends at r, and a load requested at edge  of a passing run and checks the order of the
-     fail. ``repair_ready`` is still high in the cycle             r itself starts after the run without holding the   two ``COMPL`` messages against the reference
-     that ends at m + 8, so the run's ``COMPL`` leaves             ``COMPL``. Add that row to the LRC's table of       model.
-     from m + 9, while the load starts after m + 8 and             outcomes.
-     the ``RELOAD`` answers 645 cycles later in the
-     small build. Section 8.4 of the Interface
-     Specification counts that cycle as part of the run
-     and says that the run's ``COMPL`` follows every
-     load requested meanwhile, and the LRC's table of
-     outcomes says the same for a ``RELOAD``.
-C2   The 64th heartbeat of a wait falls due in a cycle   minor     State in section 8.4 and in the contention          Not covered at the boundary.
-     in which ``repair_ready`` rises, or abort or low              outcomes (section 11) that the BUSY end takes that  ``tile_mbist_gate`` checks the BUSY end after
-     power is seen. Section 8.4 of the Interface                   cycle whatever ``repair_ready``, abort and power    64 heartbeats only. A case that raises
-     Specification says that the run starts in any                 show in it, as the MBIST document has it.           ``repair_ready``, and one that raises abort,
-     cycle with ``repair_ready`` high (ABORTED with                                                                    exactly in the cycle of the 64th heartbeat is
-     abort or low power) and also that a command still                                                                 needed.
-     waiting in the 64th heartbeat's cycle is not
-     started. Only the MBIST document decides it, by
-     ending the wait early only for a cycle before that
+C1   A ``RELOAD``, or a grant of a request at its retry  minor     The boundary is named in section 8.4 of the         ``lrc_run_edge`` takes a ``RELOAD`` at each
+     limit, taken by the LRC at the edge at which                  Interface Specification, in its LRC outcome table   edge from m + 6 to m + 9 of a run without fail
+     ``run_o`` falls (m + 8) of a run that found no                and contention outcomes, and in the LRC and MBIST   and checks the update edge, the run's
+     fail. ``repair_ready`` is still high in the cycle             documents. The wait of the run's ``COMPL`` begins   ``COMPL`` (from its first cycle with
+     that ends at m + 8, so the run's ``COMPL`` leaves             in the cycle that ends at m + 8, so it follows a    ``repair_ready`` high) and the ``RELOAD``'s
+     from m + 9, while the load starts after m + 8 and             load pending in that cycle, which for a ``RELOAD``  ``COMPL`` against the LRC document's table.
+     the ``RELOAD`` answers 645 cycles later in the                is one taken at m + 6 or earlier. A load requested  Passes in both simulators.
+     small build. Section 8.4 of the Interface                     at m + 8 is held by the run but does not hold the
+     Specification counts that cycle as part of the run            ``COMPL``, which leaves from m + 9. The RTL is
+     and says that the run's ``COMPL`` follows every               unchanged, because waiting from m + 9 instead
+     load requested meanwhile, and the LRC's table of              would delay the ``COMPL`` of every run by a cycle
+     outcomes says the same for a ``RELOAD``.                      for a load that changes nothing the run tested.
+C2   The 64th heartbeat of a wait falls due in a cycle   minor     Section 8.4, the contention outcomes and the MBIST  ``tile_mbist_wait_edge`` raises
+     in which ``repair_ready`` rises, or abort or low              document now say that a command sees                ``repair_ready``, and in a second case abort,
+     power is seen. Section 8.4 of the Interface                   ``repair_ready``, abort and power in the cycle of   in the cycle of the 64th heartbeat (a run
+     Specification says that the run starts in any                 the 64th heartbeat as in any other cycle. With      ending OK, and one ending ABORTED) and one
+     cycle with ``repair_ready`` high (ABORTED with                ``repair_ready`` high it runs, under abort or low   cycle later (BUSY in both). Passes in both
+     abort or low power) and also that a command still             power it runs and ends ABORTED, and it does not     simulators.
+     waiting in the 64th heartbeat's cycle is not                  end BUSY. The RTL already does this and is
+     started. Only the MBIST document decides it, by               unchanged. BUSY then means that the cache was not
+     ending the wait early only for a cycle before that            ready in any of the 32,768 cycles.
      one, so a reference model written from the
      specification can expect either a run or BUSY.
-C3   A spare request is sent while two reports wait for  minor     None to the design, because the wait ends with the  Not covered. The unit test
-     the credit and the cluster's report entry is full,            answer or with the pop, and the RSP stream is not   ``lrc_report_credit`` would need a case with
-     so the claims reach 3. Its timer then expires at              held. Name the expiry at the retry limit that       two reports held, a request sent and an expiry
-     the retry limit before the allocator answers. The             finds no room beside the result in the MBIST        at the retry limit before its answer.
-     ``RETRY_LIMIT`` report finds no room and waits,               document's list of waits.
-     and the retry-limit exception of ``repair_ready``
+C3   A spare request is sent while two reports wait for  minor     None to the design. The MBIST document lists the    ``lrc_report_limit`` holds two reports behind
+     the credit and the cluster's report entry is full,            expiry at the retry limit that finds no room as a   the credit, sends a third request and lets it
+     so the claims reach 3. Its timer then expires at              second wait of the report queue, ended by the       expire at its retry limit. ``repair_ready``
+     the retry limit before the allocator answers. The             answer or by a pop, and section 8.7 of the          stays low and rises after a pop in one case
+     ``RETRY_LIMIT`` report finds no room and waits,               Interface Specification says that ``repair_ready``  and after the answer's chain load in the
+     and the retry-limit exception of ``repair_ready``             stays low until one of them.                        other. Passes in both simulators.
      starts only with that report, so ``repair_ready``
      stays low. The ``COMPL`` of the run that produced
      the result then waits without a bound until the

@@ -284,14 +284,4 @@ without bound                          finished and its chain loaded, so a clust
 A soft request stuck at its retry      Soft queued entries are requested one at a time behind the
 limit holds the later soft requests    outstanding request. They stay applied, but no record is asked
                                        for them until a RESTART or an answer ends the stuck request.
-Run ``COMPL`` and a load requested at  The specification says a run's ``COMPL`` follows every load
-the run's last edge                    requested while the run drives the bus, but a ``RELOAD`` or
-                                       grant taken at edge m + 8 is not waited for (Design Review
-                                       Findings, C1).
-BUSY end against a rise of             Section 8.4 of the Interface Specification gives both a run and
-``repair_ready`` in one cycle          a BUSY end for the cycle of the 64th heartbeat, and only the
-                                       MBIST document decides it (Design Review Findings, C2).
-Unbounded run ``COMPL`` wait after a   An expiry at the retry limit that finds no report room keeps
-retry-limit expiry                     ``repair_ready`` low until the answer or a pop, which the MBIST
-                                       document does not list (Design Review Findings, C3).
 =====================================  ================================================================

@@ -18,7 +18,8 @@ and ends. The first failed check calls ``$error`` and ends the run, so a
 test passes only when it prints ``PASS`` and the simulator exits with zero.
 A cycle watchdog fails a test that stops making progress. The seed is given
 as ``+seed=N``. A testbench runs its default sequence, or the one named by
-``+TEST=heartbeat`` (scan host and MBIST) or ``+TEST=fence`` and
+``+TEST=heartbeat`` (scan host and MBIST), ``+TEST=gate`` and
+``+TEST=wait_edge`` (MBIST), or ``+TEST=fence`` and
 ``+TEST=fence_midpacket`` (network interface).
 
 2. Cluster models
@@ -248,6 +249,26 @@ Abort after 1,300 cycles        2 heartbeats, none after the ``COMPL`` ABORTED
 Power lost after 2,100 cycles   4 heartbeats, none after the ``COMPL`` ABORTED
 ==============================  ============================================================
 
+The gate sequence (``tile_mbist_gate``) holds ``repair_ready_i`` low before
+and after a run and checks that the run and its ``COMPL`` wait, that abort
+ends either wait, and that a wait of 64 heartbeats ends BUSY without a run.
+The boundary of that bound (``tile_mbist_wait_edge``) is placed from the
+edge ``c`` that takes the command. The 64th heartbeat of the wait falls due
+in the cycle that ends at ``c + 32,769``, and each case raises one signal
+from the edge before it, as listed below.
+
+===============================  ===========================================================
+Case                             Checks
+===============================  ===========================================================
+``repair_ready_i`` in the cycle  63 heartbeats before it, the run of 640 operations and a
+of the 64th heartbeat            ``COMPL`` OK, ``MBIST_STATUS`` OK, no BUSY end
+``abort_i`` for that cycle only  The run starts without operations and ends ABORTED, result
+                                 not usable
+``repair_ready_i`` one cycle     ``COMPL`` BUSY after 64 heartbeats, no analyser pulse and no
+later                            operation
+``abort_i`` one cycle later      As above
+===============================  ===========================================================
+
 4.3 Network interface
 ---------------------
 
@@ -314,6 +335,40 @@ fence at the head              body. The packet and a ``REG_WR`` whose head came
                                the VC is delivered
 =============================  ===========================================================
 
+4.4 Chain hold and report credit of the LRC
+-------------------------------------------
+
+``tb_lrc`` is described with the repair unit testbenches. Four of its tests
+check the hold of chain loads under an MBIST run and the report credit. The
+testbench drives ``mbist_run_i`` in place of the MBIST, fails any shift or
+``update`` while it is high, and plays the controller, which returns the
+report credit some cycles after each report unless a test holds it back.
+The expiry at the retry limit is expected only with room for its report, so
+with at most one report in the queue beside the request's claim. A run's
+``COMPL`` is modelled from the MBIST document as offered one edge after the
+first cycle with ``repair_ready_o`` high from the cycle that ends at
+``m + 8``. The tests are listed below.
+
+======================  ===================================================================
+Test                    Checks
+======================  ===================================================================
+``lrc_run_hold``        A ``RELOAD``, a grant after a RESTART of a request at its retry
+                        limit, a rise of power and soft entries, each during a run. No
+                        load under the run, ``LRC_STATUS`` shows the load held, and the load
+                        starts within its fill time after the run
+``lrc_report_credit``   Reports held behind the credit, later results held while the
+                        queue lacks room for two, a ``COMPL`` passing a waiting report,
+                        and credits returned after delays of up to 300 cycles
+``lrc_run_edge``        A ``RELOAD`` taken at each edge from ``m + 6`` to ``m + 9`` of a run
+                        without fail. The ``update`` edge, the run's ``COMPL`` and the
+                        ``RELOAD``'s ``COMPL`` are checked against the outcome table of
+                        the LRC document
+``lrc_report_limit``    Two reports held behind the credit, a third request sent and
+                        expired at its retry limit (timeout 60, limit 1). No report and no
+                        further resend, ``repair_ready_o`` low until a pop in one case and
+                        until the answer's chain load has completed in the other
+======================  ===================================================================
+
 5. Running
 ==========
 
@@ -353,12 +408,18 @@ Test                         Seed   Result  Team simulator  Verilator
 ``tile_mbist``               1      PASS    1.7 s           0.5 s
 ``tile_mbist_init``          2      PASS    1.8 s           0.6 s
 ``tile_mbist_heartbeat``     3      PASS    2.9 s           1.8 s
+``tile_mbist_gate``          6      PASS    1.5 s           0.7 s
+``tile_mbist_wait_edge``     7      PASS    2.2 s           2.0 s
 ``tile_ni``                  1      PASS    0.7 s           0.1 s
 ``tile_ni_init``             2      PASS    0.7 s           0.1 s
 ``tile_ni_hub``              3      PASS    0.3 s           0.1 s
 ``tile_ni_fence``            4      PASS    0.7 s           0.1 s
 ``tile_ni_fence_midpacket``  5      PASS    0.4 s           0.1 s
 ===========================  =====  ======  ==============  =========
+
+The tests of section 4.4 were run with every other ``lrc_`` test in both
+simulators (``make test-team`` and ``make test-verilator``), and all passed.
+The four took at most 1.9 s in the team simulator and 0.3 s in Verilator.
 
 In ``tile_scan_heartbeat`` every heartbeat was offered 2 cycles after its
 512th shift. In ``tile_mbist_heartbeat`` heartbeats came 512 cycles apart,
