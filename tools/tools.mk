@@ -3,8 +3,11 @@
 # ============================================================================
 
 # Simulator: one call compiles and runs a test. Fields in braces are filled by
-# scripts/run_tests.py for each test.
-SIM_TEAM_CMD      ?= poppy sim {files} --top {top} --seed {seed} {params} {init} {plusargs}
+# scripts/run_tests.py for each test. The compiled image is kept in one cache
+# folder a build and rebuilt only when a source changes. Compile threads are
+# capped as the run's, because more only spin on a shared machine.
+SIM_TEAM_CMD      ?= poppy sim --threads {threads} --build-threads {threads} --cache {cache} \
+                     {files} --top {top} --seed {seed} {params} {init} {plusargs}
 SIM_TEAM_INIT     ?= --two-state=random:{seed} --two-state-module {dut}
 export SIM_TEAM_CMD SIM_TEAM_INIT
 
