@@ -11,12 +11,13 @@ PARAMS_small := -GMeshX=2 -GMeshY=2 -GSrams=16 -GFuseRecords=32
 PARAMS_large := -GMeshX=4 -GMeshY=4 -GSrams=64 -GFuseRecords=128
 
 JOBS    ?= $(shell nproc)
+THREADS ?=
 ONLY    ?= .
 COVERAGE ?= 1
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team test-verilator test-verilator-top coverage model openocd formal synth synth-rtr synth-tile pnr mutants clean
+.PHONY: all lint test test-full test-team test-verilator test-verilator-top coverage model openocd formal synth synth-rtr synth-tile pnr mutants clean
 
 all: lint test elab
 
@@ -37,22 +38,29 @@ lint:
 # Tests
 # ============================================================================
 
-# Every test runs in both simulators. Verilator builds each testbench once
-# per parameter set, the largest first, and a top-level build takes about 1
-# to 2 minutes. test-verilator-top runs the top-level tests in Verilator alone.
-# The Verilator builds carry line, branch and user coverage unless
-# COVERAGE=0, and make coverage reports the data that they leave.
+# Every test runs in both simulators, each build compiled once for all of its
+# tests. Verilator builds each testbench once per parameter set, the largest
+# first, and a top-level build takes about 1 to 2 minutes. The team's
+# simulator leaves the long share measurements (FULL_ONLY of the runner) to
+# test-full, which runs every test in both. test-verilator-top runs the
+# top-level tests in Verilator alone. The Verilator builds carry line, branch
+# and user coverage unless COVERAGE=0, and make coverage reports the data
+# that they leave.
 VERILATOR_TOP ?= ^(top_|path_|repair_|job_|share_|fence_)
 
 COVERAGE_FLAG := $(if $(filter 1,$(COVERAGE)),--coverage)
 
 test: test-team test-verilator
 
+test-full:
+	$(MAKE) --no-print-directory test-team test-verilator FULL=--full
+
 test-team:
-	python3 scripts/run_tests.py --sim team --jobs $(JOBS) --only '$(ONLY)'
+	python3 scripts/run_tests.py --sim team --jobs $(JOBS) --only '$(ONLY)' $(FULL) \
+	  $(if $(THREADS),--threads $(THREADS))
 
 test-verilator:
-	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(ONLY)' $(COVERAGE_FLAG)
+	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(ONLY)' $(COVERAGE_FLAG) $(FULL)
 
 test-verilator-top:
 	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(VERILATOR_TOP)' $(COVERAGE_FLAG)

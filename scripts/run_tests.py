@@ -7,6 +7,7 @@
 The build folder is build/sim, or HW_SIM_BUILD when set. With --coverage the
 Verilator builds carry line, branch and user coverage and each test writes its
 data under the build folder's coverage/, which scripts/coverage.py merges.
+Tests of FULL_ONLY run in their simulator only with --full (make test-full).
 A test passes when the simulator exits 0, prints a line "PASS <test>" and no
 line "FAIL <test>". Tests named
 in doc/known_issues.rst are run and reported, but do not fail the run.
@@ -18,6 +19,8 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -28,6 +31,7 @@ BUILD = os.environ.get("HW_SIM_BUILD", os.path.join(ROOT, "build", "sim"))
 
 # File lists name their files from the tree that holds this script
 os.environ["HW_ROOT"] = ROOT
+os.environ.setdefault("CCACHE_DIR", os.path.join(BUILD, "ccache"))
 
 
 def read_list(path):
@@ -139,10 +143,12 @@ def verilator_build(test, coverage, cores):
     # and SRAM models) to less than half and their builds to about 2 minutes,
     # with unchanged run times. The code is split and compiled lightly,
     # because the build, not the run, dominates the time of these tests.
+    # Verilation runs on the one core that the runner gives it, and the
+    # compile on the cores of its share.
     verilate = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
                 "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                 "--unroll-count", "8", "-fno-dfg", "--output-split", "3000",
-                "--output-split-cfuncs", "300", "-j", str(cores), "--top-module", test["top"],
+                "--output-split-cfuncs", "300", "-j", "1", "--top-module", test["top"],
                 "-Mdir", obj]
     verilate += ["-G" + p for p in test["params"]]
     if coverage:
@@ -152,6 +158,10 @@ def verilator_build(test, coverage, cores):
         verilate += file_args([COVER_LIST])
     compile_cmd = ["make", "-C", obj, "-f", f"V{test['top']}.mk", "-j", str(cores),
                    "OPT_FAST=-O1", "OPT_SLOW=-O0"]
+    # Every build compiles the same Verilator runtime, about 20 s of processor
+    # time: ccache, where installed, compiles it once for all of them
+    if shutil.which("ccache"):
+        compile_cmd.append("OBJCACHE=ccache")
     return obj, binary, (verilate, compile_cmd)
 
 
@@ -207,12 +217,17 @@ LOG_LIMIT = 20 * 1024 * 1024
 
 def run(cmd, log, timeout, mode="wb"):
     """Runs one command into a log, ending it at the time-out or when the log
-    passes LOG_LIMIT bytes, so a run that floods its log cannot fill the disk."""
+    passes LOG_LIMIT bytes, so a run that floods its log cannot fill the disk.
+    Returns the exit code, the wall time and the processor time (user and
+    system) in seconds."""
     start = time.time()
     with open(log, mode) as out:
         out.write((" ".join(shlex.quote(c) for c in cmd) + "\n").encode())
         out.flush()
-        proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=ROOT)
+        # A group of its own, so that a time-out also ends the compilers and
+        # threads that the command started
+        proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=ROOT,
+                                start_new_session=True)
         written = 0
         note = ""
         os.set_blocking(proc.stdout.fileno(), False)
@@ -222,21 +237,31 @@ def run(cmd, log, timeout, mode="wb"):
                 if written < LOG_LIMIT:
                     out.write(chunk[:LOG_LIMIT - written])
                 written += len(chunk)
-                if written >= LOG_LIMIT:
+                if written >= LOG_LIMIT and not note:
                     note = f"run_tests: log limit of {LOG_LIMIT} bytes reached"
-                    proc.kill()
-            elif proc.poll() is not None:
+                    stop(proc)
+            elif chunk == b"":
                 break
             else:
                 time.sleep(0.05)
-            if time.time() - start > timeout:
+            if time.time() - start > timeout and not note:
                 note = f"run_tests: time-out after {timeout} s"
-                proc.kill()
-        proc.wait()
+                stop(proc)
+        proc.stdout.close()
+        # wait4 gives the processor time of the command and of all it waited for
+        _, status, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(status)
         code = -1 if note else proc.returncode
         if note:
             out.write(f"\n{note}\n".encode())
-    return code, time.time() - start
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+def stop(proc):
+    try:
+        os.killpg(proc.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
 
 
 def judge(test, code, log):
@@ -252,67 +277,158 @@ def judge(test, code, log):
     return "FAIL"
 
 
+# Target measurements whose length the team's simulator cannot afford in
+# make test. Verilator runs them there, with coverage, and make test-full runs
+# them in both simulators.
+FULL_ONLY = {
+    "team": {"share_fair", "share_isolation", "share_weights"},
+    "verilator": set(),
+}
+
+
+def processors():
+    """Cores that this process may use, so that taskset is honoured."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 2
+
+
+def team_build(test, cache_root):
+    """Cache folder of a build of the team's simulator: one a testbench,
+    parameter set and start state."""
+    init = "+RANDOM_INIT" in test["plusargs"]
+    key = "|".join([test["top"]] + test["files"] + test["params"] + [str(init)])
+    digest = hashlib.sha1(key.encode()).hexdigest()[:10]
+    return os.path.join(cache_root, f"{test['top']}_{digest}")
+
+
+class Queue:
+    """Runs of the team's simulator, JOBS at a time. The first test of each
+    build compiles it into the build's cache, and the build's other tests
+    wait for it, so each build is compiled once."""
+
+    def __init__(self, tests):
+        self.pending = list(tests)
+        self.built = set()
+        self.cond = threading.Condition()
+
+    def take(self):
+        with self.cond:
+            while True:
+                if not self.pending:
+                    return None
+                for test in self.pending:
+                    if test["first"] or test["cache"] in self.built:
+                        self.pending.remove(test)
+                        return test
+                self.cond.wait()
+
+    def done(self, test):
+        with self.cond:
+            self.built.add(test["cache"])
+            self.cond.notify_all()
+
+
+def report(results, builds, wall, sim):
+    """Ten slowest tests and builds, and the processor time of the pass."""
+    print("slowest tests (wall, processor time):")
+    for test, verdict, seconds, cpu in sorted(results, key=lambda r: -r[3])[:10]:
+        print(f"  {test['name']:40s} {seconds:7.1f} s {cpu:8.1f} s")
+    if sim == "verilator":
+        print("slowest builds (verilation, compile, processor time):")
+        for name, verilate_s, compile_s, cpu in sorted(builds, key=lambda b: -b[3])[:10]:
+            print(f"  {name:40s} {verilate_s:7.1f} s {compile_s:7.1f} s {cpu:8.1f} s")
+    else:
+        print("slowest builds (first run of each build, with its compile: wall, processor time):")
+        for name, seconds, _, cpu in sorted(builds, key=lambda b: -b[3])[:10]:
+            print(f"  {name:40s} {seconds:7.1f} s {cpu:8.1f} s")
+    build_cpu = sum(b[3] for b in builds)
+    run_cpu = sum(r[3] for r in results)
+    if sim == "verilator":
+        print(f"time: {len(builds)} builds {build_cpu:.0f} s, {len(results)} runs {run_cpu:.0f} s "
+              f"of processor time, {wall:.0f} s wall")
+    else:
+        print(f"time: {len(results)} runs with {len(builds)} compiles {run_cpu:.0f} s "
+              f"of processor time, {wall:.0f} s wall")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", choices=["team", "verilator"], default="team")
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--only", default="", help="regular expression of test names")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=processors())
+    parser.add_argument("--threads", type=int, default=0,
+                        help="threads of each run of the team's simulator (cores / jobs)")
+    parser.add_argument("--full", action="store_true", help="also the tests of FULL_ONLY")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--timeout", type=int, default=900)
     # Builds of the top-level testbenches with coverage took over 900 s on a
     # loaded machine, so a build has a time-out of its own
     parser.add_argument("--build-timeout", type=int, default=3600)
     args = parser.parse_args()
+    started = time.time()
 
     tests = [t for t in read_list(args.list) if re.search(args.only, t["name"])]
+    held = [t for t in tests if t["name"] in FULL_ONLY[args.sim] and not args.full]
+    tests = [t for t in tests if t not in held]
+    for test in held:
+        print(f"{'FULL-ONLY':12s} {test['name']:40s} run by make test-full", flush=True)
     if not tests:
         sys.exit("run_tests: no test selected")
     known = known_issues()
     logs = os.path.join(BUILD, args.sim, "logs")
     os.makedirs(logs, exist_ok=True)
+    jobs = max(1, args.jobs)
+    threads = args.threads or max(1, processors() // jobs)
 
     # Verilator builds once per testbench and parameter set. Builds start
     # largest first and go ahead of the runs.
-    cores = Cores(max(1, args.jobs))
+    cores = Cores(jobs)
     coverage = args.coverage and args.sim == "verilator"
     if coverage:
         os.makedirs(COVER_DATA, exist_ok=True)
         digest = source_digest()
     built = {}
     broken = set()
+    builds = []
     if args.sim == "verilator":
-        builds = {}
+        commands = {}
         weights = {}
         for test in tests:
             obj, binary, cmd = verilator_build(test, coverage, cores.build_share)
             test["binary"] = binary
             test["obj"] = obj
-            builds[obj] = cmd
+            commands[obj] = cmd
             weights[obj] = max(weights.get(obj, 0), build_weight(test))
             built[obj] = threading.Event()
-        order = sorted(builds, key=lambda obj: -weights[obj])
+        order = sorted(commands, key=lambda obj: -weights[obj])
 
         def build(number, obj):
             os.makedirs(obj, exist_ok=True)
             log = os.path.join(obj, "build.log")
-            verilate, compile_cmd = builds[obj]
+            verilate, compile_cmd = commands[obj]
             code = -1
             try:
                 taken = cores.take_verilation(number)
                 try:
-                    code, verilate_seconds = run(verilate, log, args.build_timeout)
+                    code, verilate_seconds, verilate_cpu = run(verilate, log, args.build_timeout)
                 finally:
                     cores.give(taken)
                 if code == 0:
                     taken = cores.take_compile(weights[obj])
                     try:
-                        code, compile_seconds = run(compile_cmd, log, args.build_timeout, "ab")
+                        code, compile_seconds, compile_cpu = run(compile_cmd, log,
+                                                                 args.build_timeout, "ab")
                     finally:
                         cores.give(taken)
                 if code == 0:
+                    cpu = verilate_cpu + compile_cpu
+                    builds.append((os.path.basename(obj), verilate_seconds, compile_seconds, cpu))
                     print(f"BUILT        {os.path.basename(obj):40s} {verilate_seconds:7.1f} s "
-                          f"verilation, {compile_seconds:.1f} s compile", flush=True)
+                          f"verilation, {compile_seconds:.1f} s compile, {cpu:.1f} s processor",
+                          flush=True)
             finally:
                 if code != 0:
                     broken.add(obj)
@@ -326,15 +442,14 @@ def main():
         init_template = os.environ.get("SIM_TEAM_INIT", "")
         if not template:
             sys.exit("run_tests: SIM_TEAM_CMD is not set (run through make)")
-
-    def one(test):
-        if args.sim == "verilator":
-            built[test["obj"]].wait()
-        taken = cores.take_run()
-        try:
-            return run_one(test)
-        finally:
-            cores.give(taken)
+        cache_root = os.path.join(BUILD, "team", "cache")
+        seen = set()
+        for test in sorted(tests, key=lambda t: -build_weight(t)):
+            test["cache"] = team_build(test, cache_root)
+            test["first"] = test["cache"] not in seen
+            seen.add(test["cache"])
+        # First runs go ahead, the largest builds first
+        queue = Queue(sorted(tests, key=lambda t: (not t["first"], -build_weight(t))))
 
     def run_one(test):
         log = os.path.join(logs, test["name"] + ".log")
@@ -343,7 +458,7 @@ def main():
             if test["obj"] in broken:
                 with open(log, "w") as out:
                     out.write("build failed\n")
-                return test, "FAIL", 0.0
+                return test, "FAIL", 0.0, 0.0
             if coverage:
                 data = os.path.join(COVER_DATA, test["name"] + ".dat")
                 if os.path.exists(data):
@@ -359,6 +474,7 @@ def main():
             init = ""
             if "+RANDOM_INIT" in plusargs:
                 init = init_template.format(seed=test["seed"], dut=test["dut"])
+            os.makedirs(test["cache"], exist_ok=True)
             fields = {
                 "files": " ".join(shlex.quote(a) for a in file_args(test["files"])),
                 "top": test["top"],
@@ -366,25 +482,63 @@ def main():
                 "params": " ".join("-G" + p for p in test["params"]),
                 "init": init,
                 "plusargs": " ".join(plusargs),
+                "threads": threads,
+                "cache": shlex.quote(test["cache"]),
             }
             cmd = shlex.split(template.format(**fields))
-        code, seconds = run(cmd, log, args.timeout)
-        return test, judge(test, code, log), seconds
+        code, seconds, cpu = run(cmd, log, args.timeout)
+        return test, judge(test, code, log), seconds, cpu
 
     results = []
-    with concurrent.futures.ThreadPoolExecutor(len(tests)) as pool:
-        for future in concurrent.futures.as_completed([pool.submit(one, t) for t in tests]):
-            test, verdict, seconds = future.result()
-            label = verdict
-            if test["name"] in known:
-                label = "KNOWN-" + verdict
-            print(f"{label:12s} {test['name']:40s} {seconds:7.1f} s", flush=True)
-            results.append((test, verdict))
+    lock = threading.Lock()
+
+    def finish(test, verdict, seconds, cpu):
+        label = verdict
+        if test["name"] in known:
+            label = "KNOWN-" + verdict
+        with lock:
+            print(f"{label:12s} {test['name']:40s} {seconds:7.1f} s {cpu:8.1f} s cpu", flush=True)
+            results.append((test, verdict, seconds, cpu))
             if coverage:
                 record_coverage([(test, verdict)], digest)
 
-    gating = [(t, v) for t, v in results if t["name"] not in known]
-    listed = [(t, v) for t, v in results if t["name"] in known]
+    if args.sim == "verilator":
+        def one(test):
+            built[test["obj"]].wait()
+            taken = cores.take_run()
+            try:
+                finish(*run_one(test))
+            finally:
+                cores.give(taken)
+
+        with concurrent.futures.ThreadPoolExecutor(len(tests)) as pool:
+            for future in [pool.submit(one, t) for t in tests]:
+                future.result()
+    else:
+        def worker():
+            while True:
+                test = queue.take()
+                if test is None:
+                    return
+                try:
+                    outcome = run_one(test)
+                finally:
+                    queue.done(test)
+                finish(*outcome)
+                if test["first"]:
+                    with lock:
+                        builds.append((os.path.basename(test["cache"]), outcome[2], 0.0,
+                                       outcome[3]))
+
+        workers = [threading.Thread(target=worker) for _ in range(jobs)]
+        for thread in workers:
+            thread.start()
+        for thread in workers:
+            thread.join()
+
+    report(results, builds, time.time() - started, args.sim)
+    gating = [(t, v) for t, v, _, _ in results if t["name"] not in known]
+    listed = [(t, v) for t, v, _, _ in results if t["name"] in known]
     passed = sum(1 for _, v in gating if v == "PASS")
     failed = sum(1 for _, v in gating if v != "PASS")
     if listed:
