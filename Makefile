@@ -17,7 +17,7 @@ COVERAGE ?= 1
 
 include tools/tools.mk
 
-.PHONY: all lint test test-full test-team test-verilator test-verilator-top coverage model openocd formal synth synth-rtr synth-tile pnr mutants clean
+.PHONY: all lint test test-full test-team test-verilator test-verilator-top coverage model openocd formal formal-full formal-files synth synth-rtr synth-tile pnr mutants clean
 
 all: lint test elab
 
@@ -79,33 +79,51 @@ model:
 	$(MAKE) -C model
 
 # Each task of each proof file is a target of its own, so that make runs
-# them in parallel. A task passes only when its status is PASS.
+# them in parallel. A task passes only when its status is PASS, and one that
+# has not decided within FORMAL_TIMEOUT seconds is ended and fails. The bound
+# keeps make formal within CI's time on 2 cores.
 FORMAL_FILES := $(wildcard formal/*/*.sby)
 FORMAL_TASKS = $(foreach file,$(FORMAL_FILES),\
   $(addprefix $(basename $(notdir $(file)))@,$(shell sby --dumptasks $(file))))
+FORMAL_TIMEOUT      ?= 1200
+FORMAL_FULL_TIMEOUT ?= 14400
 
-# Tasks named in FORMAL_SKIP are left out and reported as skipped; CI names
-# the ones whose induction is undecided (doc/known_issues.rst).
-FORMAL_SKIP ?=
+# Inductions that do not decide within CI's bound (doc/known_issues.rst):
+# the router with all 8 VCs and the NI link. make formal-full runs them with
+# the longer bound, and make formal names them.
+FORMAL_FULL := rtr_single@prove_full rtr_ni@prove
 
-formal:
+formal: formal-files
+	@for task in $(FORMAL_FULL); do echo "formal: $$task NOT RUN, in make formal-full"; done
+	@mkdir -p $(BUILD)/formal
+	@start=$$(date +%s); code=0; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) \
+	  $(addprefix proof-,$(filter-out $(FORMAL_FULL),$(FORMAL_TASKS))) || code=$$?; \
+	echo "formal: $$(( $$(date +%s) - start )) s wall"; exit $$code
+
+formal-full: formal-files
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k -j $(JOBS) FORMAL_TIMEOUT=$(FORMAL_FULL_TIMEOUT) \
+	  $(addprefix proof-,$(FORMAL_FULL))
+
+formal-files:
 	@command -v sby > /dev/null || { echo "formal: sby is not installed"; exit 1; }
-	@for task in $(FORMAL_SKIP); do \
-	  echo "$(FORMAL_TASKS)" | tr ' ' '\n' | grep -qx "$$task" || { echo "formal: no task $$task to skip"; exit 1; }; \
-	  echo "formal: $$task SKIPPED, not proved"; \
-	done
 	@test -n "$(FORMAL_FILES)" || { echo "formal: no proof files"; exit 1; }
 	@for file in $(FORMAL_FILES); do \
 	  test -n "$$(sby --dumptasks $$file)" || { echo "formal: no tasks in $$file"; exit 1; }; \
 	done
-	@mkdir -p $(BUILD)/formal
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(filter-out $(FORMAL_SKIP),$(FORMAL_TASKS)))
+	@for task in $(FORMAL_FULL); do \
+	  echo "$(FORMAL_TASKS)" | tr ' ' '\n' | grep -qx "$$task" || { echo "formal: no task $$task"; exit 1; }; \
+	done
 
-formal-%:
-	@name=$(firstword $(subst @, ,$*)); task=$(lastword $(subst @, ,$*)); \
+# timeout ends the whole process group, solvers included
+proof-%:
+	@mkdir -p $(BUILD)/formal; name=$(firstword $(subst @, ,$*)); task=$(lastword $(subst @, ,$*)); \
 	file=$$(ls formal/*/$$name.sby); start=$$(date +%s); \
-	sby -f -d $(BUILD)/formal/$$name-$$task $$file $$task > $(BUILD)/formal/$$name-$$task.log 2>&1; \
+	timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$$name-$$task $$file $$task \
+	  > $(BUILD)/formal/$$name-$$task.log 2>&1; \
 	rc=$$?; status=$$(cut -d' ' -f1 $(BUILD)/formal/$$name-$$task/status 2>/dev/null); \
+	test $$rc -eq 124 && status=TIMEOUT; \
 	echo "formal: $$name $$task $${status:-ERROR} in $$(( $$(date +%s) - start )) s"; \
 	test $$rc -eq 0 && test "$$status" = PASS
 
