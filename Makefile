@@ -176,7 +176,7 @@ openocd:
 	bash dv/openocd/run.sh
 
 mutants:
-	python3 scripts/mutants.py run --sim team
+	python3 scripts/mutants.py run --sim team --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -8,7 +8,9 @@ draw UNIT COUNT SEED   draws COUNT lines of a unit with shuf, half of them
                        control lines, picks each line's fault from the fixed
                        operator list and appends the rows to dv/mutants.tsv.
 run [--only RE]        applies each row to a copy of the tree and runs the
-                       row's test there. A row is killed when the test fails
+                       row's test there, one row a core. The copy links to
+                       every source but the changed file, and the row's test
+                       alone is built and run in it. A row is killed when the test fails
                        by a check, an assertion or the cycle watchdog. A
                        survivor named in dv/mutants_equiv.tsv is proved
                        equal to the RTL with eqy instead.
@@ -57,6 +59,14 @@ RESET = re.compile(r"if \(!rst_n|negedge rst_n")
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|grant|credit|req|ack|busy|fence|lock)\b|&&|\|\|")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
                   r"logic|end|begin|else\s*$|default:|assert|\)|\(|\.|function|endfunction|for\b)")
+
+
+def processors():
+    """Cores that this process may use, so that taskset is honoured."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 2
 
 
 def candidate_lines(unit_files):
@@ -136,12 +146,24 @@ def draw(args):
     save(rows)
 
 
+def link_tree(tree, changed):
+    """A tree of links to the sources, in which the file to be changed alone is
+    a copy of its own."""
+    for part in ("rtl", "dv", "doc", "scripts"):
+        for folder, _, files in os.walk(os.path.join(ROOT, part)):
+            target = os.path.join(tree, os.path.relpath(folder, ROOT))
+            os.makedirs(target, exist_ok=True)
+            for name in files:
+                source = os.path.join(folder, name)
+                if os.path.relpath(source, ROOT) == changed:
+                    shutil.copyfile(source, os.path.join(target, name))
+                else:
+                    os.symlink(source, os.path.join(target, name))
+
+
 def apply_row(row, tree):
     shutil.rmtree(tree, ignore_errors=True)
-    os.makedirs(tree)
-    for part in ("rtl", "dv", "doc"):
-        shutil.copytree(os.path.join(ROOT, part), os.path.join(tree, part))
-    shutil.copytree(os.path.join(ROOT, "scripts"), os.path.join(tree, "scripts"))
+    link_tree(tree, row["file"])
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
@@ -170,11 +192,15 @@ def run(args):
         env = dict(os.environ, HW_ROOT=tree)
         # The copy's own build folder holds the test log read below
         env.pop("HW_SIM_BUILD", None)
+        threads = max(1, processors() // args.jobs)
         proc = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
                                "--sim", args.sim, "--only", f"^{row['test']}$", "--jobs", "1",
+                               "--threads", str(threads), "--full",
                                "--timeout", str(args.timeout)],
                               env=env, capture_output=True, text=True)
         log = proc.stdout
+        timing = re.search(r"^\S+\s+" + re.escape(row["test"]) + r"\s+([\d.]+) s\s+([\d.]+) s cpu", log, re.M)
+        row["time"] = f"{float(timing.group(1)):.0f} s, {float(timing.group(2)):.0f} s cpu" if timing else "-"
         test_log = os.path.join(tree, "build", "sim", args.sim, "logs", row["test"] + ".log")
         text = open(test_log, errors="replace").read() if os.path.exists(test_log) else ""
         # A kill is a failed check, assertion or watchdog, never a build error or time-out
@@ -208,7 +234,7 @@ def run(args):
                 verdict = "EQUAL"
         counts[verdict] += 1
         print(f"{verdict:8s} m{int(row['id']):03d} {row['unit']:10s} {row['file']}:{row['line']} "
-              f"{row['operator']} -> {row['test']}", flush=True)
+              f"{row['operator']} -> {row['test']} ({row.get('time', '-')})", flush=True)
     killed, survived, gone = counts["KILLED"], counts["SURVIVED"], counts["GONE"]
     print(f"mutants: {killed} killed, {counts['EQUAL']} proved equal, {survived} survived, "
           f"{gone} gone, {counts['NOBUILD']} did not build")
@@ -266,7 +292,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--only", default=".")
     p_run.add_argument("--sim", default="team")
-    p_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    p_run.add_argument("--jobs", type=int, default=processors())
     p_run.add_argument("--timeout", type=int, default=300)
     p_equiv = sub.add_parser("equiv")
     p_equiv.add_argument("id", type=int)

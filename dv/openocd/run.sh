@@ -21,7 +21,7 @@ command -v "$openocd" >/dev/null 2>&1 || fail "openocd not found"
 
 # Simulation with the server compiled in
 verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style \
-  --output-split 3000 --output-split-cfuncs 300 -j 4 \
+  --output-split 3000 --output-split-cfuncs 300 -j "$(nproc)" \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
   -f "$HW_ROOT/rtl/hw_top.f" -f "$HW_ROOT/dv/models/macros.f" \
   "$here/tb_openocd.sv" "$here/hw_bitbang.c" \
