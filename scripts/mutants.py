@@ -31,6 +31,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
@@ -223,6 +224,7 @@ def run(args):
             equal_list = {int(r["id"]): r for r in csv.DictReader(handle, delimiter="\t")}
 
     counts = {"KILLED": 0, "SURVIVED": 0, "GONE": 0, "NOBUILD": 0, "EQUAL": 0}
+    started = time.time()
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(one, rows))
     for row, verdict in results:
@@ -237,7 +239,7 @@ def run(args):
               f"{row['operator']} -> {row['test']} ({row.get('time', '-')})", flush=True)
     killed, survived, gone = counts["KILLED"], counts["SURVIVED"], counts["GONE"]
     print(f"mutants: {killed} killed, {counts['EQUAL']} proved equal, {survived} survived, "
-          f"{gone} gone, {counts['NOBUILD']} did not build")
+          f"{gone} gone, {counts['NOBUILD']} did not build, in {time.time() - started:.0f} s")
     return 1 if survived else 0
 
 
