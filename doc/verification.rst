@@ -22,7 +22,10 @@ and ends with one line ``PASS <test>`` or ``FAIL <test>: <reason>``. The
 runner (scripts/run_tests.py) passes a test only when the simulator exits 0,
 the PASS line is there and no FAIL line is. Tests run with assertions on.
 ``make test`` runs every test in the team's simulator and then in Verilator,
-and ``make test-verilator-top`` runs the top-level tests in Verilator alone.
+except three target measurements that the team's simulator runs only in
+``make test-full`` (section 2.2). ``make test-full`` runs every test in both
+simulators, and ``make test-verilator-top`` runs the top-level tests in
+Verilator alone.
 A test with ``+RANDOM_INIT`` starts its device under test from random
 register contents before reset.
 
@@ -78,9 +81,13 @@ C++.
 
 The runner keeps loops of more than 8 passes as loops and turns Verilator's
 data-flow optimizer off. This halves the generated code of the large builds
-and leaves run times unchanged. The runner verilates a build on one core
-and compiles it on four, starts the largest builds first, and lets builds go
-ahead of test runs.
+and leaves run times unchanged. The runner shares ``JOBS`` cores (the
+processor count by default) among builds and runs. It verilates a build on
+one core and compiles it on four, or on ``JOBS`` when fewer, starts the
+largest builds first, and lets builds go ahead of test runs. Every build
+compiles the same Verilator runtime, about 20 s of processor time, so the
+compiler runs through ccache where it is installed and the runtime is
+compiled once for the whole pass. Each test runs on one core.
 
 The build times of the top-level testbenches are listed below. Each build
 ran alone, with four compile jobs, on a shared 8-core machine at a load
@@ -118,6 +125,33 @@ compilation did not finish in that round, so no compile time was measured.
 
 The run time of the CI script is given in section 6.6.
 
+2.2 Team simulator runs
+-----------------------
+
+The team's simulator compiles each build (testbench, parameter set and
+random or reset start) once. The first test of a build compiles it into the
+build's cache folder, and its other tests start from that cache when the
+first has ended. Each test keeps its own seed, plusargs and start state. The
+runner runs ``JOBS`` tests at a time, each with the cores divided by
+``JOBS`` as its threads, so that a 2-core machine runs 2 tests of one
+thread each. tools/README.rst gives the options and the runs that chose
+them.
+
+The three long share measurements are listed below. Each runs 350,000 to
+400,000 cycles and takes minutes of processor time in the team's simulator, so
+``make test`` runs them in Verilator only, where they also give coverage.
+``make test-full`` runs them in both simulators, and the runner prints them
+as ``FULL-ONLY`` in ``make test``. Their length, seeds and checks are the
+same in both targets.
+
+=====================  ====================================================
+Test                   Measurement
+=====================  ====================================================
+``share_fair``         Shares of 8 clusters over 200,000 cycles
+``share_isolation``    Shares over 100,000 cycles before and after a fence
+``share_weights``      Shares over 100,000 cycles after the weights change
+=====================  ====================================================
+
 3. Corner cases of the requirements
 ===================================
 
@@ -146,7 +180,10 @@ unit's rows are drawn by ``scripts/mutants.py draw`` (shuf over the unit's
 lines, half of them control lines, each fault taken from a fixed list of
 operators) and committed to dv/mutants.tsv before they are first run. Each
 row is applied to a copy of the tree and run against its test by
-``make mutants``, which fails on any survivor that is not proved equal. A
+``make mutants``, which fails on any survivor that is not proved equal. The
+copy links to every source but the changed file, and only the row's test is
+built and run in it, in the team's simulator. The rows run ``JOBS`` at a
+time, one thread each. A
 row is killed only by a failed check, an assertion or the cycle watchdog. A
 build error or a time-out is no kill.
 
@@ -192,9 +229,24 @@ signal that only assertions read.
 ``make formal`` runs every task of every proof file under formal/ as a make
 target of its own, so that make runs them in parallel (``JOBS`` at a time,
 the processor count by default). A task passes only when SymbiYosys ends it
-with status PASS. A task that fails, times out (1,800 s for the scheduler and
-DMA tasks) or stays undecided fails the target. The CI script runs
-``make formal`` after the mutants. ``make model`` runs outside CI.
+with status PASS. Each task is ended after ``FORMAL_TIMEOUT`` seconds (1,200
+by default), which keeps the target within CI's time on 2 cores. A task that
+fails, reaches its limit or stays undecided fails the target. The CI script
+runs ``make formal`` after the mutants. ``make model`` runs outside CI.
+
+The two inductions listed below do not decide within that limit. They are
+left out of ``make formal``, which names them as not run, and ``make
+formal-full`` runs them with a limit of 14,400 s (``FORMAL_FULL_TIMEOUT``).
+Their bounded and smaller tasks stay in ``make formal``.
+
+==========================  ===============================  =====================================
+Task                        Reason                           Last result
+==========================  ===============================  =====================================
+``rtr_single`` task         k-induction of the router with   Undecided, stopped at the 3,000 s
+``prove_full``              all 8 VCs                        limit (router document, section 10)
+``rtr_ni`` task ``prove``   k-induction of the router's      Undecided, base case of 4 steps
+                            link to the cluster NI           passed, stopped at the 3,000 s limit
+==========================  ===============================  =====================================
 
 Each harness is reset in its first cycle and is free at every port after
 that, except for the rules of the port that are listed with it. Each

@@ -376,7 +376,7 @@ def main():
     for test in held:
         print(f"{'FULL-ONLY':12s} {test['name']:40s} run by make test-full", flush=True)
     if not tests:
-        sys.exit("run_tests: no test selected")
+        sys.exit("run_tests: no test selected" + (" (see make test-full)" if held else ""))
     known = known_issues()
     logs = os.path.join(BUILD, args.sim, "logs")
     os.makedirs(logs, exist_ok=True)
