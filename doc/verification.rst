@@ -575,23 +575,57 @@ Total          99.0% (950/960)     98.1% (1518/1548)
 The total and every unit are above the target of 90% in both kinds. 32 of
 the 36 cover points were hit. ``SchedFenceJobEnding_C``,
 ``SchedPowerFallDraining_C``, ``SchedPowerFallFenced_C`` and
-``TileShiftInRun_C`` were not, so ``make coverage`` fails, and it is left
-out of CI until tests reach them (known issues). No directed test was added.
+``TileShiftInRun_C`` were not, so ``make coverage`` fails, and with it the
+CI script, which runs it after ``make test``, until tests reach them (known
+issues). No directed test was added.
 
 6.6 Run time
 ------------
 
-The parts of the CI script were run on a clean clone with an empty home
-folder on the 8-core machine, in two groups at once beside other work: lint,
-the Verilator pass with coverage and ``make coverage`` took 37 minutes, of
-which the 23 Verilator builds took about 20, and synthesis lint, OpenOCD,
-mutants and the proofs took 14 minutes (198 and 37 minutes of processor
-time). The team simulator's pass took 23 minutes in an earlier run of the
-script on the same machine. The whole script is therefore about an hour and
-a quarter on 8 cores, over the half hour aimed at and within CI's 120
-minutes. On 2 cores it was not run, and the processor time above (over 4
-hours) means it would exceed 120 minutes there. No test was shortened or
-dropped.
+The CI script runs the stages below in order. It prints the wall and
+processor time (user and system) of each stage and its own total at its
+end, and a failed stage fails the script after every stage has run. Each
+pass of the runner ends with its ten slowest tests and builds, with their
+processor time, and the total of its builds and runs. Jobs and threads
+follow the processor count (``nproc``, which honours taskset).
+
+=========================  ======================================================
+Stage                      Work
+=========================  ======================================================
+``make lint``              Verilator and slang lint of both builds
+``make test-team``         Every test but the three of section 2.2, in the
+                           team's simulator, one compile a build
+``make test-verilator``    Every test in Verilator, 23 builds with coverage
+``make coverage``          Figures and cover points from the Verilator pass
+``make elab``              Synthesis lint of both builds
+``make openocd``           The JTAG client against the TAP testbench
+``make mutants``           Every row of dv/mutants.tsv against its test
+``make formal``            Every proof task but the two of ``make formal-full``
+=========================  ======================================================
+
+The stages were measured on the RTL of 2026-12-21, each run once from an
+empty build folder on the shared 8-core machine, at a load average of 40 to
+60. The load stretched every wall time, so processor time is the figure to
+compare. The results are listed below.
+
+=====================  ===========================  ==============  ===========
+Stage                  Run                          Processor time  Wall time
+=====================  ===========================  ==============  ===========
+``make lint``          alone                        55 s            86 s
+``make test-team``     ``JOBS=3 THREADS=1``, with   4,614 s         39 min 46 s
+                       the three tests of ``make
+                       test-full``
+same, the CI selection the above less those three   4,222 s         not run
+``make elab``          alone                        3 s             4 s
+``make openocd``       alone                        270 s           6 min 53 s
+``make mutants``       ``JOBS=2``                   424 s           6 min 30 s
+=====================  ===========================  ==============  ===========
+
+In the team's simulator the 11 tests of the large builds of ``tb_repair``
+and ``tb_top`` took 2,304 s of the processor time, and all top-level tests
+together 4,245 s. A start of the large ``tb_repair`` build took about 2 s
+from its cache against 5 s with the compile, so nearly all of that time is
+simulation. The three tests of ``make test-full`` took 392 s.
 
 7. Not run yet
 ==============
