@@ -147,12 +147,19 @@ module hw_access_cdc_tck
   // Assertions
   // ==========================================================================
 
-  `HW_ASSERT_CLK(CdcReqRiseAfterAckLow_A, $rose(req_q) |-> !$past(ack_sync), tck_i, fabric_rst_n)
-  `HW_ASSERT_CLK(CdcReqFallAfterAck_A, $fell(req_q) |-> $past(ack_sync), tck_i, fabric_rst_n)
+  // Checked only while rst_ni is high as well. A two-state start with rst_ni
+  // low from time zero has no falling edge, so the synchronizer keeps its
+  // random start until the first TCK edge and fabric_rst_n can read high
+  // inside reset.
+  logic check_rst_n;
+  assign check_rst_n = fabric_rst_n && rst_ni;
+
+  `HW_ASSERT_CLK(CdcReqRiseAfterAckLow_A, $rose(req_q) |-> !$past(ack_sync), tck_i, check_rst_n)
+  `HW_ASSERT_CLK(CdcReqFallAfterAck_A, $fell(req_q) |-> $past(ack_sync), tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcReqFieldsStable_A, req_q && $past(req_q) |-> $stable(req_data_q), tck_i,
-                 fabric_rst_n)
-  `HW_ASSERT_CLK(CdcAckRiseWithReq_A, $rose(ack_sync) |-> req_q, tck_i, fabric_rst_n)
-  `HW_ASSERT_CLK(CdcAckFallWithoutReq_A, $fell(ack_sync) |-> !req_q, tck_i, fabric_rst_n)
-  `HW_ASSERT_CLK(CdcLaunchNotWhileBusy_A, launch_i && busy |=> !$rose(req_q), tck_i, fabric_rst_n)
+                 check_rst_n)
+  `HW_ASSERT_CLK(CdcAckRiseWithReq_A, $rose(ack_sync) |-> req_q, tck_i, check_rst_n)
+  `HW_ASSERT_CLK(CdcAckFallWithoutReq_A, $fell(ack_sync) |-> !req_q, tck_i, check_rst_n)
+  `HW_ASSERT_CLK(CdcLaunchNotWhileBusy_A, launch_i && busy |=> !$rose(req_q), tck_i, check_rst_n)
 
 endmodule
