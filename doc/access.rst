@@ -321,6 +321,12 @@ Module                  Checked
 ``hw_access``           PREADY low in reset, owner and interrupt known
 ======================  ==============================================================
 
+The assertions of ``hw_access_cdc_tck`` are disabled while ``rst_ni`` or the
+TCK side's fabric reset is low. A two-state start with ``rst_ni`` low from
+time zero has no falling edge, so the synchronizer keeps its random start
+until the first TCK edge, and the fabric reset alone could read released
+inside the power-up reset.
+
 8. Verification status
 ======================
 
