@@ -515,3 +515,64 @@ its weighted share within 0.1%, and reads in flight reached 16. The test
 fails on the SCAN payload rate, 0.539 flits a cycle against 8/9. In each of
 the 78,789 idle link cycles the unit's flit output was valid and held by the
 scheduler, so the shortfall lies beyond the unit.
+
+13. Formal proofs
+=================
+
+The proofs are tasks of ``formal/pdma/pdma.sby``, run by ``make formal``.
+Each harness has 2 clusters and keeps the package's 32 staging slots and 16
+reads in flight. It is reset in its first cycle and free at every port after
+that, except for the rules given below. The tasks are listed in the next
+table, and their results and times are given in the Verification Plan
+(section 5.3).
+
+=========  ==============================  ===============================================
+Task       Modules                         Properties
+=========  ==============================  ===============================================
+``reads``  ``hw_pdma_read``                At most 16 reads in flight, and
+                                           ``PDMA_STATUS[4:0]`` counts them
+``slots``  ``hw_pdma_read``,               A slot is allocated only when free, and every
+           ``hw_pdma_slots``,              completion, take and release finds its slot
+           ``hw_pdma_stage``               reading, ready or taken
+``log``    ``hw_pdma_log``                 Log records leave in sequence order, each once,
+                                           and a record not queued is counted as a drop
+=========  ==============================  ===============================================
+
+In ``slots`` the three modules are joined as in ``hw_pdma``. The memory
+answers with ID 0 and sends a beat only while a read is outstanding. The
+rings and the scheduler are free within these rules:
+
+* A ring that discards is granted no data read and has no take in that
+  cycle.
+* A data take is of a cluster of the build with a ready packet.
+* Every take finds room in the stage's take queues, and every word finds
+  room in the write queue. Simulation checks both (``StageTakeRoom_A``,
+  ``StageReadRoom_A``, ``StageWriteRoom_A``), and they rest on the
+  scheduler's limit of two taken packets and the access schedule of
+  section 5.2, which the harness does not hold.
+
+The properties of ``slots`` are ``SlotsAllocFree_A``,
+``SlotsCompleteReading_A``, ``SlotsTakeReady_A`` and ``SlotsReleaseTaken_A``
+of ``hw_pdma_slots``, restated in the harness. The harness also states the
+invariants on which an induction would rest. A reading slot is named by
+exactly one read in the tracker or one last word in the write queue, a
+taken slot by exactly one entry of the stage's read queue, and no other
+slot by either. A ready slot, or a reading one not discarded, lies on its
+cluster's list. Each listed slot has a place, the
+sequence number that it took on joining the list less that of the list
+head. Places are distinct within a list and below its count, ready slots
+take the first places, ``next_q`` leads to the following place, the head
+holds place 0 and the tail the last one, and the pending reads of a cluster
+are in the order of their places, the oldest at the first place after the
+ready slots.
+
+The task is bounded. Induction over one step with these invariants did not
+finish, so ``slots`` checks the properties and the invariants to a depth of
+11 cycles from reset. By the latencies of the read and the stage, that is
+just enough for the first slot to be allocated, completed, taken and
+released, so no slot is used twice and no list holds more than a few slots
+within the bound.
+``SlotsConserved_A`` (the slots in use equal the listed, taken and
+discarded ones by count) is not in the harness, because with the count of
+listed slots as an invariant the induction step did not finish either.
+Simulation checks it and every other assertion of ``hw_pdma_slots``.

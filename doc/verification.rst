@@ -275,22 +275,27 @@ properties in that bound. Simulation checks the properties
 5.3 Pattern DMA
 ---------------
 
-The harnesses (``formal/pdma``) hold single units of the DMA with 2
-clusters, because the staging buffer and the AXI channels make the whole
-DMA too large for the solvers. The tasks are listed below.
+The harnesses (``formal/pdma``) hold parts of the DMA with 2 clusters,
+because the rings, the write side and the AXI channels make the whole DMA
+too large for the solvers. The tasks are listed below.
 
-=========  =================================================  ==================  ======
+=========  =================================================  ==================  ==========
 Task       Properties                                         Result              Time
-=========  =================================================  ==================  ======
+=========  =================================================  ==================  ==========
 ``reads``  hw_pdma_read: at most 16 reads between their AR    proved, induction   13 s
            handshake and their last beat, and the count that  over 3 steps
            the DMA reports is that number
+``slots``  hw_pdma_read, hw_pdma_slots and hw_pdma_stage:    bounded, 11 cycles  2 min 13 s
+           a slot is allocated only when free and named by
+           no read, list or stage entry, and every
+           completion, take and release finds its slot
+           reading, ready or taken
 ``log``    hw_pdma_log: log records leave in the order of     proved, induction   22 s
            their sequence numbers, each once. Every failing   over 3 steps
            result takes the next number, and one that is not
            queued is counted as a drop (unless the count is
            saturated or cleared in that cycle).
-=========  =================================================  ==================  ======
+=========  =================================================  ==================  ==========
 
 The memory of ``reads`` answers with ID 0 and sends a beat only while a read
 is outstanding, which is the AXI4 rule for a slave that answers in order.
@@ -298,12 +303,26 @@ The read count of the harness closes a burst at the beat that the DMA takes
 as its last. The log records of ``log`` leave at the unit's port to the
 write channel.
 
-The staging slots (a slot never given twice or lost) are not proved. The
-slot lists take their order from the in-order return of the reads, so a
-proof needs the read side and the slot lists together, with invariants on
-the shape of each list. Simulation checks the slot count and the state of
-every slot that is allocated, completed, taken or released (``SlotsConserved_A``
-and the other assertions of hw_pdma_slots).
+The ``slots`` harness joins the read unit, the slot lists and the staging
+stage as hw_pdma does, with the memory rule of ``reads``. A ring that
+discards gets no data read and no take in that cycle, a data take finds a
+ready packet, and every take and every staged word finds room in the
+stage's queues (``StageTakeRoom_A``, ``StageReadRoom_A`` and
+``StageWriteRoom_A`` check the last rule in simulation). The harness states
+the invariants that an induction needs (the Pattern DMA document, section
+13): one holder for each reading or taken slot, and a place for each listed
+slot, with distinct places, the links of ``next_q``, the list ends and the
+pending reads in the order of their places. Induction over one step with
+them was stopped after 10 minutes without an answer, at a load average of
+30 to 50, and runs on copies of the packages with 8 slots were stopped after
+1 to 8 minutes (these copies are not kept). The task is therefore bounded
+at 11 cycles from reset. By the latencies of the read and the stage, that is
+just enough for the first slot to be allocated, completed, taken and
+released (not checked with a cover), so no slot is used twice within the
+bound. The count form of the slot property
+(``SlotsConserved_A``) is not in the harness, since the induction step with
+the count of listed slots as an invariant did not finish either. Simulation
+checks every assertion of hw_pdma_slots in every test.
 
 5.4 Allocator
 -------------
@@ -324,10 +343,11 @@ round of requests. The allocator document gives the tasks and their times.
 The wall times of the scheduler and DMA tasks above were taken from single
 runs on a shared 8-core machine, at a load average of about 30 except for
 ``answers_bmc``, which ran at about 85 and spent 40 s of its time in the
-solver. Each task uses one core. At that load ``budget`` and ``fence`` took
-303 s and 379 s, most of it in the elaboration, which is why the tasks have
-a time limit of 30 minutes rather than a few. The allocator
-document (formal section) and the router document (section 10) give the
+solver. ``slots`` ran at a load average of about 25, used 2 min of
+processor time and spent 1 min 49 s in the solver. Each task uses one core. At that load
+``budget`` and ``fence`` took 303 s and 379 s, most of it in the
+elaboration, which is why the tasks have a time limit of 30 minutes rather
+than a few. The allocator document (formal section) and the router document (section 10) give the
 times of their own tasks, the longest of which are the allocator's ``bmc``
 (3 min 18 s) and ``prove`` (3 min). The eight router tasks took 595 s one
 after another. Run 8 at a time on a quiet machine, the whole target is bound
