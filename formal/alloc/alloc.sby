@@ -3,7 +3,8 @@
 prove
 induct
 induct8
-bmc
+answers
+reach
 cover
 
 [options]
@@ -12,8 +13,10 @@ induct: mode prove
 induct: depth 4
 induct8: mode prove
 induct8: depth 4
-bmc: mode bmc
-bmc: depth 28
+answers: mode prove
+answers: depth 3
+reach: mode cover
+reach: depth 44
 cover: mode cover
 cover: depth 64
 
@@ -21,14 +24,16 @@ cover: depth 64
 prove: abc pdr
 induct: smtbmc yices
 induct8: smtbmc yices
-bmc: abc bmc3
+answers: smtbmc bitwuzla
+reach: smtbmc yices
 cover: smtbmc yices
 
 [script]
 prove: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_OWNERSHIP --top hw_alloc_fv \
 induct: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS --top hw_alloc_fv \
 induct8: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS -G FuseRecords=8 --top hw_alloc_fv \
-bmc: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_OWNERSHIP -DALLOC_FV_QUOTA -DALLOC_FV_ANSWERS --top hw_alloc_fv \
+answers: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_ANSWERS -DALLOC_FV_LEMMAS -DALLOC_FV_ANSWER_LEMMAS --top hw_alloc_fv \
+reach: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_ANSWERS -DALLOC_FV_ANSWER_COVERS --top hw_alloc_fv \
 cover: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_alloc_fv \
   hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_secded_enc.sv hw_secded_dec.sv hw_reg_answer.sv \
   hw_alloc_pkg.sv hw_alloc_find.sv hw_alloc_store.sv hw_alloc_fuse_port.sv hw_alloc_fuse.sv \

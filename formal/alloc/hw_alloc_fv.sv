@@ -335,6 +335,24 @@ module hw_alloc_fv
     end
   end
 
+  // Copies of the last answered request that were sent before its answer
+  // was taken, answered ahead of any copy sent after it
+  logic [Clusters-1:0][OwedWidth-1:0] crossing_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crossing_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Clusters; c++) begin
+        if (accepted && (rsp_cluster == 1'(c))) begin
+          crossing_q[c] <= previous_owed_d[c];
+        end else if (repeated && (rsp_cluster == 1'(c)) && (crossing_q[c] != '0)) begin
+          crossing_q[c] <= crossing_q[c] - 1'b1;
+        end
+      end
+    end
+  end
+
   // Answers to the host, interrupts, the check bits of the die's records and
   // the flit type of one-flit packets are not checked here
   logic unused_outputs;
@@ -598,16 +616,276 @@ module hw_alloc_fv
       || u_alloc.u_pipe.s3_q.answer.grant);
 `endif
 
-  // Reachability
+`ifdef ALLOC_FV_ANSWER_LEMMAS
+  // --------------------------------------------------------------------------
+  // Strengthening invariants for the induction proof of the answers
+  // --------------------------------------------------------------------------
+
+  // Per cluster, the allocator's table holds the last tag it answered as new
+  // (one behind the cache, or equal while that answer is on its way) and the
+  // answer it gave. Every request and answer in flight carries the cache's
+  // current tag or the one before it, with the contents that the cache
+  // expects, and there are never more in flight than copies sent.
+  localparam int unsigned InFlightWidth = 3;
+
+  logic [Clusters-1:0][TagWidth-1:0] f_last_tag;
+  logic [Clusters-1:0] f_answered;
+  hw_alloc_pkg::answer_t [Clusters-1:0] f_stored;
+  logic [Clusters-1:0][TagWidth-1:0] f_seq_before;
+  logic [Clusters-1:0] f_waiting;
+  logic f_boot_reading;
+  hw_alloc_pkg::stage_t f_s2;
+  hw_alloc_pkg::stage_t f_s3;
+  logic [0:0] f_s1_cluster;
+  logic [TagWidth-1:0] f_s1_tag;
+  repair_t f_s1_repair;
+  logic f_s1_request;
+
+  assign f_last_tag     = u_alloc.u_pipe.last_tag_q;
+  assign f_answered     = u_alloc.u_pipe.answered_q;
+  assign f_stored       = u_alloc.u_pipe.stored_q;
+  assign f_boot_reading = u_alloc.u_fuse.state_q <= 3'd1;
+  assign f_s2           = u_alloc.u_pipe.s2_q;
+  assign f_s3           = u_alloc.u_pipe.s3_q;
+  assign f_s1_cluster   = u_alloc.u_pipe.cluster;
+  assign f_s1_tag       = u_alloc.u_pipe.head.tag;
+  assign f_s1_repair    = u_alloc.u_pipe.fields.repair;
+  assign f_s1_request   = u_alloc.u_pipe.s1_valid_q && u_alloc.u_pipe.well_formed;
+
+  // The table is one behind the cache, or level with it while the new answer
+  // is on its way, and then its record is neither held nor free
+  logic [Clusters-1:0] f_table_tag;
+  logic [Clusters-1:0] f_table_previous;
+  logic [Clusters-1:0] f_table_waiting;
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_answer_state
+    assign f_seq_before[c] = seq_q[c] - 8'd1;
+    assign f_waiting[c] = f_answered[c] && (f_last_tag[c] == seq_q[c]);
+    assign f_table_tag[c] = (f_last_tag[c] == f_seq_before[c]) || f_waiting[c] && outstanding_q[c];
+    assign f_table_previous[c] = !(f_answered[c] && (f_last_tag[c] == f_seq_before[c]))
+        || previous_valid_q[c] && (f_stored[c] == {previous_grant_q[c], previous_value_q[c]});
+    assign f_table_waiting[c] = !(f_waiting[c] && f_stored[c].grant)
+        || !holds_q[c][IndexWidth'(f_stored[c].value)]
+           && !u_alloc.free[IndexWidth'(f_stored[c].value)];
+  end
+
+  // RSP queue, oldest entry first
+  logic [1:0] f_slot_valid;
+  head_t [1:0] f_slot_head;
+  logic [1:0] f_slot_answer;
+  logic [1:0] f_slot_ok;
+  logic [1:0] f_slot_current;
+  logic [1:0] f_slot_previous;
+  logic [1:0][0:0] f_slot_cluster;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      head_t h;
+      spare_grant_fields_t f;
+      logic [0:0] c;
+      logic g;
+      h = head_t'(u_alloc.u_rsp_queue.mem_q[u_alloc.u_rsp_queue.rd_ptr_q ^ 1'(i)]);
+      f = spare_grant_fields_t'(h.fields);
+      c = h.dst.x[0];
+      g = h.mtype == MSG_SPARE_GRANT;
+      f_slot_valid[i]    = u_alloc.u_rsp_queue.count_q > 2'(i);
+      f_slot_head[i]     = h;
+      f_slot_cluster[i]  = c;
+      f_slot_answer[i]   = f_slot_valid[i] && (g || (h.mtype == MSG_SPARE_REFUSE));
+      f_slot_current[i]  = f_slot_answer[i] && (h.tag == seq_q[c]);
+      f_slot_previous[i] = f_slot_answer[i] && (h.tag == f_seq_before[c]);
+      f_slot_ok[i]       = 1'b1;
+      if (f_slot_answer[i]) begin
+        f_slot_ok[i] = u_alloc.boot_done
+            && ((h.tag == seq_q[c]) && outstanding_q[c] && f_waiting[c]
+                && (g == f_stored[c].grant) && (f.record == f_stored[c].value)
+                && (f.repair == repair_q[c])
+             || (h.tag == f_seq_before[c]) && previous_valid_q[c]
+                && (g == previous_grant_q[c]) && (f.record == previous_value_q[c])
+                && (f.repair == previous_repair_q[c]));
+      end
+      if (f_slot_valid[i] && (h.mtype == MSG_BOOT_RECORD)) begin
+        f_slot_ok[i] = !u_alloc.boot_done && !u_alloc.free[IndexWidth'(f.record)];
+      end
+    end
+  end
+
+  // Requests and answers in flight per cluster, with the current tag and the
+  // one before it
+  logic [Clusters-1:0][InFlightWidth-1:0] f_current_count;
+  logic [Clusters-1:0][InFlightWidth-1:0] f_previous_count;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      f_current_count[c]  = '0;
+      f_previous_count[c] = '0;
+      if (f_s1_request && (f_s1_cluster == 1'(c))) begin
+        f_current_count[c]  = f_current_count[c] + InFlightWidth'(f_s1_tag == seq_q[c]);
+        f_previous_count[c] = f_previous_count[c] + InFlightWidth'(f_s1_tag == f_seq_before[c]);
+      end
+      if (u_alloc.u_pipe.s2_valid_q && (f_s2.cluster == ClusterWidth'(c))) begin
+        f_current_count[c]  = f_current_count[c] + InFlightWidth'(f_s2.tag == seq_q[c]);
+        f_previous_count[c] = f_previous_count[c] + InFlightWidth'(f_s2.tag == f_seq_before[c]);
+      end
+      if (u_alloc.u_pipe.s3_valid_q && (f_s3.cluster == ClusterWidth'(c))) begin
+        f_current_count[c]  = f_current_count[c] + InFlightWidth'(f_s3.tag == seq_q[c]);
+        f_previous_count[c] = f_previous_count[c] + InFlightWidth'(f_s3.tag == f_seq_before[c]);
+      end
+      for (int unsigned i = 0; i < 2; i++) begin
+        if (f_slot_cluster[i] == 1'(c)) begin
+          f_current_count[c]  = f_current_count[c] + InFlightWidth'(f_slot_current[i]);
+          f_previous_count[c] = f_previous_count[c] + InFlightWidth'(f_slot_previous[i]);
+        end
+      end
+    end
+  end
+
+  // A stage's request against the cache and the table
+  function automatic logic stage_ok(hw_alloc_pkg::stage_t st, logic [TagWidth-1:0] seq,
+                                    logic outstanding, repair_t repair, repair_t previous_repair,
+                                    logic [TagWidth-1:0] last_tag, logic answered,
+                                    hw_alloc_pkg::answer_t stored);
+    logic ok;
+    ok = (st.cluster < 4'd2) && (st.x == CoordWidth'(st.cluster)) && (st.y == '0);
+    if (st.is_new) begin
+      ok = ok && (st.tag == seq) && outstanding && (last_tag == seq - 8'd1) && (st.repair == repair);
+    end else begin
+      ok = ok && answered && (st.tag == last_tag) && (st.answer == stored)
+          && ((st.tag != seq) || outstanding && (st.repair == repair))
+          && ((st.tag != seq - 8'd1) || (st.repair == previous_repair));
+    end
+    return ok;
+  endfunction
+
+  // An answer value: a record of the build, or a reason
+  function automatic logic value_ok(hw_alloc_pkg::answer_t answer);
+    return answer.grant ? (answer.value < RecordWidth'(FuseRecords)) : (answer.value < 7'd8);
+  endfunction
+
+  logic f_s2_ok;
+  logic f_s3_ok;
+  logic f_s3_grant_fresh;
+
+  assign f_s2_ok = !u_alloc.u_pipe.s2_valid_q || stage_ok(
+      f_s2, seq_q[f_s2.cluster[0]], outstanding_q[f_s2.cluster[0]], repair_q[f_s2.cluster[0]],
+      previous_repair_q[f_s2.cluster[0]], f_last_tag[f_s2.cluster[0]],
+      f_answered[f_s2.cluster[0]], f_stored[f_s2.cluster[0]]);
+  assign f_s3_ok = !u_alloc.u_pipe.s3_valid_q || stage_ok(
+      f_s3, seq_q[f_s3.cluster[0]], outstanding_q[f_s3.cluster[0]], repair_q[f_s3.cluster[0]],
+      previous_repair_q[f_s3.cluster[0]], f_last_tag[f_s3.cluster[0]],
+      f_answered[f_s3.cluster[0]], f_stored[f_s3.cluster[0]]) && value_ok(f_s3.answer);
+  assign f_s3_grant_fresh = !(u_alloc.u_pipe.s3_valid_q && f_s3.is_new && f_s3.answer.grant)
+      || !holds_q[f_s3.cluster[0]][IndexWidth'(f_s3.answer.value)];
+
+  // Cache
+  OwedOutstanding_L :
+  assert property (@(posedge clk_i) f_first
+      || (outstanding_q[0] == (owed_q[0] != '0)) && (outstanding_q[1] == (owed_q[1] != '0)));
+  OwedCopies_L :
+  assert property (@(posedge clk_i) f_first
+      || (owed_q[0] <= copies_q[0]) && (copies_q[0] <= 3'd3)
+         && (owed_q[1] <= copies_q[1]) && (copies_q[1] <= 3'd3));
+  // Copies of the previous request are those owed at its answer, at most
+  // two, and those sent since
+  PreviousOwed_L :
+  assert property (@(posedge clk_i) f_first
+      || (4'(previous_owed_q[0]) + 4'(owed_q[0]) <= 4'(copies_q[0]) + 4'd2)
+         && (4'(previous_owed_q[1]) + 4'(owed_q[1]) <= 4'(copies_q[1]) + 4'd2));
+  HeldTaken_L :
+  assert property (@(posedge clk_i) f_first
+      || ((holds_q[0] | holds_q[1]) & u_alloc.free) == '0);
+  NothingBeforeBoot_L :
+  assert property (@(posedge clk_i) f_first || u_alloc.boot_done
+      || (f_answered == '0) && (outstanding_q == '0));
+  NothingHeldInBoot_L :
+  assert property (@(posedge clk_i) f_first || !f_boot_reading
+      || (holds_q == '0) && (u_alloc.u_rsp_queue.count_q == '0));
+
+  // Table
+  TableTag_L :
+  assert property (@(posedge clk_i) f_first || &f_table_tag);
+  TablePrevious_L :
+  assert property (@(posedge clk_i) f_first || &f_table_previous);
+  TableWaiting_L :
+  assert property (@(posedge clk_i) f_first || &f_table_waiting);
+  TableValue_L :
+  assert property (@(posedge clk_i) f_first || value_ok(f_stored[0]) && value_ok(f_stored[1]));
+
+  // Pipeline
+  // A request waiting in S1 was sent at most two behind, and only one
+  // answer can be taken while it waits
+  logic [TagWidth-1:0] f_s1_behind;
+  logic f_s1_new_ahead;
+
+  assign f_s1_behind = seq_q[f_s1_cluster] - f_s1_tag;
+  assign f_s1_new_ahead = u_alloc.u_pipe.s2_valid_q && f_s2.is_new
+      && (f_s2.cluster[0] == f_s1_cluster)
+      || u_alloc.u_pipe.s3_valid_q && f_s3.is_new && (f_s3.cluster[0] == f_s1_cluster);
+
+  S1Request_L :
+  assert property (@(posedge clk_i) f_first || !f_s1_request
+      || ((f_s1_behind <= 8'd2)
+          || (f_s1_behind == 8'd3) && !f_waiting[f_s1_cluster] && !f_s1_new_ahead)
+         && ((f_s1_tag != seq_q[f_s1_cluster])
+             || outstanding_q[f_s1_cluster] && (f_s1_repair == repair_q[f_s1_cluster]))
+         && ((f_s1_tag != f_seq_before[f_s1_cluster]) || !previous_valid_q[f_s1_cluster]
+             || (f_s1_repair == previous_repair_q[f_s1_cluster])));
+  S2Request_L :
+  assert property (@(posedge clk_i) f_first || f_s2_ok);
+  S3Request_L :
+  assert property (@(posedge clk_i) f_first || f_s3_ok && f_s3_grant_fresh);
+
+  // RSP queue
+  QueueShape_L :
+  assert property (@(posedge clk_i) f_first || (u_alloc.u_rsp_queue.count_q <= 2'd2)
+      && (u_alloc.u_rsp_queue.wr_ptr_q
+          == (u_alloc.u_rsp_queue.rd_ptr_q ^ u_alloc.u_rsp_queue.count_q[0])));
+  QueueAnswers_L :
+  assert property (@(posedge clk_i) f_first || f_slot_ok == 2'b11);
+  QueueOrder_L :
+  assert property (@(posedge clk_i) f_first
+      || !(f_slot_current[0] && f_slot_previous[1] && f_slot_cluster[0] == f_slot_cluster[1]));
+  QueueMarkersLast_L :
+  assert property (@(posedge clk_i) f_first
+      || !(u_alloc.u_dist.state_q == 2'd2 && u_alloc.u_dist.cluster_q == 1'b1)
+      || !f_slot_valid[0]
+      || f_slot_head[u_alloc.u_rsp_queue.count_q == 2'd2].mtype == MSG_BOOT_END);
+  DistStart_L :
+  assert property (@(posedge clk_i) f_first || (u_alloc.u_dist.state_q >= 2'd2)
+      || (u_alloc.u_dist.cluster_q == '0)
+         && (u_alloc.u_dist.state_q != 2'd0 || u_alloc.u_rsp_queue.count_q == '0));
+  DistOwned_L :
+  assert property (@(posedge clk_i) f_first || ((u_alloc.u_dist.state_q == 2'd1)
+      ? (u_alloc.u_dist.unsent_q & ~u_alloc.owned_records) == '0 : u_alloc.u_dist.unsent_q == '0));
+
+  // In flight against copies sent
+  InFlight_L :
+  assert property (@(posedge clk_i) f_first
+      || (f_current_count[0] <= owed_q[0]) && (f_previous_count[0] <= previous_owed_q[0])
+         && (f_current_count[1] <= owed_q[1]) && (f_previous_count[1] <= previous_owed_q[1]));
+`endif
+
+  // Reachability of the answers: a grant, a refusal, a repeat for a copy
+  // sent after the answer was taken, and a repeated grant for a copy that
+  // crossed it
   Granted_C :
   cover property (@(posedge clk_i) !f_first && accepted && is_grant);
-  Repeated_C :
-  cover property (@(posedge clk_i) !f_first && repeated);
+  Refused_C :
+  cover property (@(posedge clk_i) !f_first && accepted && !is_grant);
+  RetryAnswered_C :
+  cover property (@(posedge clk_i) !f_first && repeated && crossing_q[rsp_cluster] == '0);
+  RetryCrossed_C :
+  cover property (@(posedge clk_i) !f_first && repeated && is_grant
+      && crossing_q[rsp_cluster] != '0);
+
+`ifndef ALLOC_FV_ANSWER_COVERS
+  // Reachability of the rarer answers and of a relocation
   RefusedPool_C :
   cover property (@(posedge clk_i) !f_first && accepted && !is_grant
       && rsp_fields.record[2:0] == 3'(REFUSE_POOL));
   Relocated_C :
   cover property (@(posedge clk_i) !f_first && u_alloc.relocate_ack && u_alloc.relocate_found);
+`endif
 `endif
 
 endmodule
