@@ -63,6 +63,21 @@ module tb_alloc
       .irq_event_o (irq_event)
   );
 
+  tb_alloc_answers #(
+      .MeshX      (MeshX),
+      .Clusters   (Clusters),
+      .FuseRecords(FuseRecords)
+  ) u_answers (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(req_valid),
+      .req_ready_i(req_ready),
+      .req_flit_i (req_flit),
+      .rsp_valid_i(rsp_valid),
+      .rsp_ready_i(rsp_ready),
+      .rsp_flit_i (rsp_flit)
+  );
+
   hw_fuse_model #(
       .Records(FuseRecords)
   ) u_fuse (
