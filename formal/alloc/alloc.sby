@@ -3,36 +3,32 @@
 prove
 induct
 induct8
-answers
 reach
 cover
 
 [options]
 prove: mode prove
+prove: depth 3
 induct: mode prove
 induct: depth 4
 induct8: mode prove
 induct8: depth 4
-answers: mode prove
-answers: depth 3
 reach: mode cover
 reach: depth 44
 cover: mode cover
 cover: depth 64
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 induct: smtbmc yices
 induct8: smtbmc yices
-answers: smtbmc bitwuzla
 reach: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_OWNERSHIP --top hw_alloc_fv \
+prove: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_OWNERSHIP -DALLOC_FV_ANSWERS -DALLOC_FV_LEMMAS -DALLOC_FV_ANSWER_LEMMAS -DALLOC_FV_OWNERSHIP_LEMMAS --top hw_alloc_fv \
 induct: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS --top hw_alloc_fv \
 induct8: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS -G FuseRecords=8 --top hw_alloc_fv \
-answers: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_ANSWERS -DALLOC_FV_LEMMAS -DALLOC_FV_ANSWER_LEMMAS --top hw_alloc_fv \
 reach: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_ANSWERS -DALLOC_FV_ANSWER_COVERS --top hw_alloc_fv \
 cover: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_alloc_fv \
   hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_secded_enc.sv hw_secded_dec.sv hw_reg_answer.sv \

@@ -396,9 +396,8 @@ module hw_alloc_fv
     end
   end
 
-  // The properties are grouped by the proof that closes them: ownership and
-  // boot by property-directed reachability, the quota by induction, and the
-  // answers to a bound only
+  // Every group of properties is proved by k-induction. Ownership, boot and
+  // answers share their lemmas, and the quota needs only its own.
 `ifdef ALLOC_FV_OWNERSHIP
   // Record owned by at most one cluster
   OneOwner_P :
@@ -863,6 +862,128 @@ module hw_alloc_fv
   assert property (@(posedge clk_i) f_first
       || (f_current_count[0] <= owed_q[0]) && (f_previous_count[0] <= previous_owed_q[0])
          && (f_current_count[1] <= owed_q[1]) && (f_previous_count[1] <= previous_owed_q[1]));
+`endif
+
+`ifdef ALLOC_FV_OWNERSHIP_LEMMAS
+  // --------------------------------------------------------------------------
+  // Strengthening invariants for the induction proof of ownership and boot
+  // --------------------------------------------------------------------------
+
+  // Every record on its way to a cache, as a boot record not yet sent or
+  // queued, a waiting grant or a new grant in S3, is held by no cache, and
+  // no two of them name one record. Until the boot ends, the owned count of
+  // each cluster is its boot records taken, queued and still to be sent.
+  localparam int unsigned BootSumWidth = RecordWidth + 1;
+
+  logic [FuseRecords-1:0] f_held;
+  logic [FuseRecords-1:0] f_shadow_blank;
+  logic [FuseRecords-1:0] f_owner_known;
+
+  for (genvar r = 0; r < FuseRecords; r++) begin : gen_record_shadow
+    assign f_shadow_blank[r] = u_alloc.shadow[r] == '0;
+    assign f_owner_known[r]  = u_alloc.shadow[r].owner < 4'd2;
+  end
+
+  logic [1:0] f_slot_boot_record;
+  logic [1:0] f_slot_boot_end;
+  logic [1:0][IndexWidth-1:0] f_slot_record;
+  logic [1:0] f_slot_fresh;
+  logic [Clusters-1:0] f_waiting_grant;
+  logic [Clusters-1:0][IndexWidth-1:0] f_waiting_record;
+  logic [Clusters-1:0] f_waiting_written;
+  logic f_s3_new_grant;
+  logic [IndexWidth-1:0] f_s3_record;
+  logic [Clusters-1:0][BootSumWidth-1:0] f_boot_sum;
+  logic [Clusters-1:0][BootSumWidth-1:0] f_owned_boot;
+  logic [1:0] f_slot_end_ok;
+
+  assign f_held = holds_q[0] | holds_q[1];
+  assign f_s3_new_grant = u_alloc.u_pipe.s3_valid_q && f_s3.is_new && f_s3.answer.grant;
+  assign f_s3_record = IndexWidth'(f_s3.answer.value);
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_waiting
+    assign f_waiting_grant[c] = f_waiting[c] && f_stored[c].grant;
+    assign f_waiting_record[c] = IndexWidth'(f_stored[c].value);
+    assign f_waiting_written[c] = (u_alloc.record_state[f_waiting_record[c]] == RECORD_LOST)
+        || (u_alloc.shadow[f_waiting_record[c]].valid == 3'b111);
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      f_slot_boot_record[i] = f_slot_valid[i] && (f_slot_head[i].mtype == MSG_BOOT_RECORD);
+      f_slot_boot_end[i]    = f_slot_valid[i] && (f_slot_head[i].mtype == MSG_BOOT_END);
+      f_slot_record[i]      = IndexWidth'(spare_grant_fields_t'(f_slot_head[i].fields).record);
+      f_slot_fresh[i]       = !f_slot_boot_record[i]
+          || !f_held[f_slot_record[i]] && !u_alloc.u_dist.unsent_q[f_slot_record[i]];
+    end
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      f_boot_sum[c]   = BootSumWidth'(boot_count_q[c]);
+      f_owned_boot[c] = '0;
+      for (int unsigned i = 0; i < 2; i++) begin
+        f_boot_sum[c] = f_boot_sum[c]
+            + BootSumWidth'(f_slot_boot_record[i] && (f_slot_cluster[i] == 1'(c)));
+      end
+      for (int unsigned r = 0; r < FuseRecords; r++) begin
+        f_boot_sum[c] = f_boot_sum[c] + BootSumWidth'(u_alloc.u_dist.unsent_q[r]
+            && (u_alloc.shadow[r].owner[0] == 1'(c)));
+        f_owned_boot[c] = f_owned_boot[c] + BootSumWidth'(u_alloc.owned_records[r]
+            && (u_alloc.shadow[r].owner[0] == 1'(c)));
+      end
+    end
+    // A marker counts the boot records taken before it
+    for (int unsigned i = 0; i < 2; i++) begin
+      logic [0:0] c;
+      logic [BootSumWidth-1:0] ahead;
+      c = f_slot_cluster[i];
+      ahead = BootSumWidth'(boot_count_q[c])
+          + BootSumWidth'((i == 1) && f_slot_boot_record[0] && (f_slot_cluster[0] == c));
+      f_slot_end_ok[i] = !f_slot_boot_end[i] || (u_alloc.u_dist.state_q >= 2'd2)
+          && (BootSumWidth'(spare_grant_fields_t'(f_slot_head[i].fields).record) == ahead);
+    end
+  end
+
+  OwnersApart_L :
+  assert property (@(posedge clk_i) f_first || (holds_q[0] & holds_q[1]) == '0);
+  UnsentFresh_L :
+  assert property (@(posedge clk_i) f_first || (u_alloc.u_dist.unsent_q & f_held) == '0);
+  QueuedBootFresh_L :
+  assert property (@(posedge clk_i) f_first || (f_slot_fresh == 2'b11)
+      && !(f_slot_boot_record == 2'b11 && f_slot_record[0] == f_slot_record[1]));
+  WaitingFresh_L :
+  assert property (@(posedge clk_i) f_first
+      || (!f_waiting_grant[0] || !f_held[f_waiting_record[0]] && f_waiting_written[0])
+         && (!f_waiting_grant[1] || !f_held[f_waiting_record[1]] && f_waiting_written[1])
+         && !(f_waiting_grant == 2'b11 && f_waiting_record[0] == f_waiting_record[1]));
+  S3GrantFresh_L :
+  assert property (@(posedge clk_i) f_first || !f_s3_new_grant
+      || !f_held[f_s3_record] && (u_alloc.shadow[f_s3_record] == '0));
+  RelocationTaken_L :
+  assert property (@(posedge clk_i) f_first || !u_alloc.u_store.reloc_valid_q
+      || ((u_alloc.u_store.reloc_onehot_q & u_alloc.free) == '0)
+         && (!f_s3_new_grant || !u_alloc.u_store.reloc_onehot_q[f_s3_record]));
+  OwnerKnown_L :
+  assert property (@(posedge clk_i) f_first
+      || (((u_alloc.owned_records | u_alloc.waiting) & ~f_owner_known) == '0)
+         && (u_alloc.u_fuse.state_q < 3'd5 || u_alloc.u_fuse.target_q.owner < 4'd2)
+         && (!u_alloc.u_store.reloc_valid_q || u_alloc.u_store.reloc_record_q.owner < 4'd2));
+  FreeBlank_L :
+  assert property (@(posedge clk_i) f_first || (u_alloc.free & ~f_shadow_blank) == '0);
+  MarkersAfterRecords_L :
+  assert property (@(posedge clk_i) f_first
+      || !(f_slot_boot_end[0] && f_slot_boot_record[1])
+         && ((boot_ended_q == '0) || (u_alloc.u_dist.state_q >= 2'd2)
+             && (f_slot_boot_record == '0)));
+  BootSum_L :
+  assert property (@(posedge clk_i) f_first || u_alloc.boot_done || u_alloc.u_dist.state_q == 2'd0
+      || (f_boot_sum[0] == BootSumWidth'(u_alloc.owned[0]))
+         && (f_boot_sum[1] == BootSumWidth'(u_alloc.owned[1])));
+  BootOwned_L :
+  assert property (@(posedge clk_i) f_first || u_alloc.u_dist.state_q != 2'd0
+      || (boot_count_q == '0) && (holds_q == '0)
+         && (f_owned_boot[0] == BootSumWidth'(u_alloc.owned[0]))
+         && (f_owned_boot[1] == BootSumWidth'(u_alloc.owned[1])));
+  MarkerCount_L :
+  assert property (@(posedge clk_i) f_first || f_slot_end_ok == 2'b11);
 `endif
 
   // Reachability of the answers: a grant, a refusal, a repeat for a copy
