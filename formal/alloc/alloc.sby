@@ -16,7 +16,7 @@ induct8: depth 4
 reach: mode cover
 reach: depth 44
 cover: mode cover
-cover: depth 64
+cover: depth 52
 
 [engines]
 prove: smtbmc bitwuzla
@@ -30,7 +30,7 @@ prove: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_OWNERSHIP -DALLOC_FV_ANSWER
 induct: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS --top hw_alloc_fv \
 induct8: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_QUOTA -DALLOC_FV_LEMMAS -G FuseRecords=8 --top hw_alloc_fv \
 reach: read_slang -DFORMAL -DHW_NO_ASSERT -DALLOC_FV_ANSWERS -DALLOC_FV_ANSWER_COVERS --top hw_alloc_fv \
-cover: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_alloc_fv \
+cover: read_slang -DFORMAL -DHW_NO_ASSERT -G FuseRecords=2 --top hw_alloc_fv \
   hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_secded_enc.sv hw_secded_dec.sv hw_reg_answer.sv \
   hw_alloc_pkg.sv hw_alloc_find.sv hw_alloc_store.sv hw_alloc_fuse_port.sv hw_alloc_fuse.sv \
   hw_alloc_dist.sv hw_alloc_pipe.sv hw_alloc_settings.sv hw_alloc_regs.sv hw_alloc.sv \

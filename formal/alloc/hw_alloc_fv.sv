@@ -986,6 +986,7 @@ module hw_alloc_fv
   assert property (@(posedge clk_i) f_first || f_slot_end_ok == 2'b11);
 `endif
 
+`ifdef ALLOC_FV_ANSWER_COVERS
   // Reachability of the answers: a grant, a refusal, a repeat for a copy
   // sent after the answer was taken, and a repeated grant for a copy that
   // crossed it
@@ -998,9 +999,8 @@ module hw_alloc_fv
   RetryCrossed_C :
   cover property (@(posedge clk_i) !f_first && repeated && is_grant
       && crossing_q[rsp_cluster] != '0);
-
-`ifndef ALLOC_FV_ANSWER_COVERS
-  // Reachability of the rarer answers and of a relocation
+`else
+  // Reachability of a pool refusal and of a relocation
   RefusedPool_C :
   cover property (@(posedge clk_i) !f_first && accepted && !is_grant
       && rsp_fields.record[2:0] == 3'(REFUSE_POOL));
