@@ -416,8 +416,10 @@ caches, an abstract host and an abstract fuse macro:
 
 * Each record of the fuse macro starts, by a free choice made once, blank,
   owned by cluster 0 or 1 with a zero repair, or with one marker bit blown.
-  The allocator's timing resets to a one-cycle strobe and pulse. A pulse
-  blows its bit or, by a free choice, does not.
+  The allocator's timing resets to a one-cycle strobe and pulse and a
+  recovery of 2 cycles, the shortest that ``ALLOC_FUSE_TIMING`` accepts
+  (Interface Specification, section 13.4), and the port waits the same 2
+  cycles after reset. A pulse blows its bit or, by a free choice, does not.
 * Each cache keeps its sequence number, one outstanding request and the
   answer it accepted last. In any cycle it may send its current request (a
   new one when none is outstanding, else a retry), a late copy of the
@@ -427,10 +429,12 @@ caches, an abstract host and an abstract fuse macro:
   address in the window with any data, at any time.
 
 The properties are listed below. Each is written in the harness as a clocked
-assertion of one expression, and each has its concurrent counterpart in the
-RTL (section 10). ``NeverRefusedInQuota_P`` is excused after a relocation,
-because a record lost after boot may take the last record that backs a quota
-(Mailbox Protocol, section 4.1).
+assertion of one expression. The ownership, quota and boot properties have
+their concurrent counterparts in the RTL (section 10), and the answer
+properties theirs in the unit testbench, which checks them at the mailbox
+ports in both simulators (section 12). ``NeverRefusedInQuota_P`` is excused
+after a relocation, because a record lost after boot may take the last
+record that backs a quota (Mailbox Protocol, section 4.1).
 
 =====================================  ==================================================
 Property                               Harness assertion
@@ -455,19 +459,77 @@ Boot distribution                      ``BootOrder_P``: no ``BOOT_RECORD`` follo
                                        ``BOOT_RECORD`` sent to the cluster.
 =====================================  ==================================================
 
-The quota property is proved by k-induction. Thirty invariants in the
-harness make it inductive: the free count against the record states, the
-unused-quota counter against the quotas and owned counts, the record
+Every property is proved by k-induction. Thirty invariants in the harness
+make the quota property inductive: the free count against the record states,
+the unused-quota counter against the quotas and owned counts, the record
 accounting (free, lost and owned counts against the number of records) and
-the backed reservation while no record was relocated, the registered sums of a commit in its check state, the stage
-contents of S2 and S3 against the table, the ceiling, and the order of the
-boot read and of the fuse controller's reads and writes. They are proved with
-it.
+the backed reservation while no record was relocated, the registered sums of
+a commit in its check state, the stage contents of S2 and S3 against the
+table, the ceiling, and the order of the boot read and of the fuse
+controller's reads and writes. They are proved with it.
 
-The commands below are run from the repository root with ``sby -f --prefix
-build/formal/alloc formal/alloc/alloc.sby TASK``. ``make formal`` runs the
-five tasks, which SymbiYosys runs side by side in about 3 minutes. The results
-were measured with these commands on a machine shared with other jobs.
+The ownership, boot and answer properties are proved together over 3 steps,
+with those thirty invariants and thirty-two more, which tie each cache to the
+table, the pipeline, the RSP queue and the records:
+
+* The table's last tag is one behind the cache's sequence number, or level
+  with it while the new answer is on its way. In the first case the stored
+  answer is the one the cache took last, and in the second a stored grant
+  names a record that is neither free nor held by a cache.
+* Every request in S2 and S3 and every answer in the RSP queue carries the
+  cache's current tag or the one before it, with the repair and answer that
+  the cache expects for it.
+* A request waiting in S1 was sent at most two numbers behind. It can fall
+  three behind only after its cluster's answer was taken while it waited,
+  and then no other answer can be taken before it leaves, because the next
+  new request is queued behind it.
+* The requests and answers in flight with the current tag are at most the
+  copies the cache sent of its request, and those with the tag before at
+  most the copies of the previous request not yet answered. Each cache has
+  at most three copies of a request, and at most two of them cross its
+  answer.
+* Every record on its way to a cache (a boot record not yet sent or still
+  queued, a grant waiting in the RSP queue, a new grant in S3) is held by no
+  cache, and no two of them name one record. A record taken by S2 keeps a
+  blank shadow until S3 writes it, and a free record is blank, which tells
+  the grant in S3 apart from a waiting one. Owned and waiting records name
+  a cluster of the build.
+* Until ``boot_done`` the owned count of each cluster equals its boot records
+  taken, queued and not yet sent, and a queued ``BOOT_END`` carries the
+  boot records taken before it. Both markers follow every boot record in the
+  RSP queue, so no ``BOOT_RECORD`` is queued after ``boot_done``.
+
+Each harness cache counts the copies of its last answered request that were
+sent before the answer was taken, so that the cover statements tell a repeat
+for such a crossing copy from a repeat for a copy sent afterwards. The cover
+statements are listed below with the step from reset at which they were
+reached. The ``reach`` task holds the first four on 4 records, and the
+``cover`` task the other two on 2 records, where the boot read is 10 cycles
+shorter. A cover statement that is not reached fails its task.
+
+===================  ===============================================  =====
+Cover statement      Event                                            Step
+===================  ===============================================  =====
+``Refused_C``        A cache takes a refusal                          33
+``Granted_C``        A cache takes a grant                            37
+``RetryAnswered_C``  A repeat answers a copy sent after the answer    38
+                     was taken
+``RetryCrossed_C``   A repeated grant answers a copy that was sent    40
+                     before the grant was taken
+``RefusedPool_C``    A cache takes a ``POOL`` refusal, 2 records      27
+``Relocated_C``      A failed record is relocated, 2 records          47
+===================  ===============================================  =====
+
+The boot read of 4 records takes 20 cycles at the harness's timing. The
+first grant needs the boot distribution and a settings commit as well, so it
+is taken at step 37.
+
+The tasks are run from the repository root with ``sby -f -d
+build/formal/alloc-TASK formal/alloc/alloc.sby TASK``, and ``make formal``
+runs each as a target of its own. The times below are wall times, measured
+with one task run at a time on the 8-core machine while other jobs held a
+load average of 23 to 43. Each task used one core, and its processor time
+was within 15% of its wall time.
 
 .. list-table::
    :header-rows: 1
@@ -478,38 +540,32 @@ were measured with these commands on a machine shared with other jobs.
      - Method
      - Result
    * - ``prove``
-     - ``OneOwner_P``, ``BootOrder_P``, ``BootCount_P``, 4 records
-     - property-directed reachability (abc pdr)
-     - Proved, unbounded, 3 min
+     - ``OneOwner_P``, ``NoSecondGrant_P``, ``BootOrder_P``, ``BootCount_P``,
+       ``AnswerForSent_P``, ``RepeatIdentical_P``, ``RepeatForCopy_P`` and the
+       62 invariants, 4 records
+     - k-induction, depth 3 (bitwuzla)
+     - Proved, unbounded, 26 s
    * - ``induct``
      - ``NeverRefusedInQuota_P`` and the 30 invariants, 4 records
-     - k-induction, depth 4
-     - Proved, unbounded, 5 s
+     - k-induction, depth 4 (yices)
+     - Proved, unbounded, 11 s
    * - ``induct8``
      - the same, 8 records
-     - k-induction, depth 4
-     - Proved, unbounded, 7 s
-   * - ``bmc``
-     - all nine properties, 4 records
-     - bounded (abc bmc3)
-     - No failure within 28 cycles of reset, 3 min 18 s
+     - k-induction, depth 4 (yices)
+     - Proved, unbounded, 16 s
+   * - ``reach``
+     - the four answer cover statements, with the answer properties checked
+       along each trace
+     - cover, depth 44 (yices)
+     - All reached by step 40, 1 min 39 s
    * - ``cover``
-     - four cover statements, 4 records
-     - cover, depth 40
-     - A repeated answer at step 26, a grant and a POOL refusal at step
-       27, a relocation at step 39, 70 s
+     - ``RefusedPool_C``, ``Relocated_C``, 2 records
+     - cover, depth 52 (yices)
+     - Both reached by step 47, 2 min 39 s
 
-``NoSecondGrant_P``, ``AnswerForSent_P`` and the two repeat properties are
-proved to 28 cycles only. The boot read and distribution of 4 records take
-about 20 of them, so the bound covers the first requests, their retries and
-one settings commit, but not a long run. Plain induction does not close on
-them: they tie the caches' 8-bit sequence numbers and copy counts to answers
-held in the table, S2, S3 and the RSP queue, and induction reaches states in
-which a copy waiting in S1 is older than the numbers can tell apart, so the
-invariant would need a bound on the answers a cache can take while one of its
-copies waits. Property-directed reachability had not closed them after 15
-to 30 minutes. The same rules are checked in every simulation by the RTL's
-assertions and by the unit testbench against the reference model.
+The proofs hold for 2 clusters and 4 records (8 for the quota), with caches
+that send at most three copies of a request and only the current, previous
+or a two-behind tag. The larger builds are checked by simulation only.
 
 12. Verification status
 =======================
@@ -527,6 +583,15 @@ timing register are checked by the assertions of section 10 only, and the
 Known Issues list them. Of the other top-level tests only
 ``top_first_cycle``, ``top_fabric_reset``, ``job_reset`` and ``fence_lrc``
 were run after the port change.
+
+The unit testbench checks the answer properties at the mailbox ports with
+concurrent assertions, in both simulators and in every ``alloc_`` test.
+Per cluster and tag it counts the copies of a request taken and the answers
+given. No answer may come without a copy still owed one, every repeat must
+equal the first answer in its grant or refusal and its record or reason, and
+a first grant must name a record that no grant or ``BOOT_RECORD`` has named
+since reset. The four answer cover statements of section 11 stand beside
+them as cover properties.
 
 Synthesized alone for the large build by the block synthesis script of the
 flow (tools README), at the slow ASAP7 corner with

@@ -308,15 +308,23 @@ and the other assertions of hw_pdma_slots).
 5.4 Allocator
 -------------
 
-The allocator's proofs (``formal/alloc``, on 2 clusters and 4 records) show
-that a record is owned by at most one cluster and that the boot records and
-markers go out in order and in number, by PDR, and that no cluster whose
-setting was accepted is refused inside its quota, by k-induction over 4
-steps (also with 8 records). The properties that a request gets no second
-grant and that every answer is for a request that was sent are checked to a
-depth of 28 cycles only. Induction does not close on them, and the first
-grant is reachable at step 27, so the bound covers little more than one
-round of requests. The allocator document gives the tasks and their times.
+The allocator's proofs (``formal/alloc``, on 2 clusters and 4 records) are
+all by k-induction. That no cluster whose setting was accepted is refused
+inside its quota is proved over 4 steps (also with 8 records). That a record
+is owned by at most one cluster, that the boot records and markers go out in
+order and in number, and the answer properties (no second grant of a record
+to a cache, an answer only for a request sent, and every repeat identical and
+for a copy sent) are proved together over 3 steps. Their invariants tie each
+cache's sequence number and copy counts to the table, the requests in S1 to
+S3 and the answers in the RSP queue, and keep every record on its way to a
+cache apart from the records the caches hold. Four cover statements show
+that a grant, a refusal, a repeat for a copy sent after its answer and a
+repeated grant for a copy that crossed it are reachable, by step 40 from
+reset, and the ``cover`` task reaches a relocation at step 47 on 2 records.
+The harness runs the fuse port at the shortest timing that the timing
+register accepts, so the first grant is taken at step 37. The unit testbench
+checks the answer properties at the mailbox ports with concurrent assertions
+in both simulators. The allocator document gives the tasks and their times.
 
 5.5 Run times
 -------------
@@ -326,11 +334,11 @@ runs on a shared 8-core machine, at a load average of about 30 except for
 ``answers_bmc``, which ran at about 85 and spent 40 s of its time in the
 solver. Each task uses one core. At that load ``budget`` and ``fence`` took
 303 s and 379 s, most of it in the elaboration, which is why the tasks have
-a time limit of 30 minutes rather than a few. The allocator
-document (formal section) and the router document (section 10) give the
-times of their own tasks, the longest of which are the allocator's ``bmc``
-(3 min 18 s) and ``prove`` (3 min). The eight router tasks took 595 s one
-after another. Run 8 at a time on a quiet machine, the whole target is bound
+a time limit of 30 minutes rather than a few. The allocator document
+(formal section) and the router document (section 10) give the times of
+their own tasks. The allocator's five tasks took 5 min 11 s one after
+another, the longest being ``cover`` (2 min 39 s), and the eight router tasks
+595 s. Run 8 at a time on a quiet machine, the whole target is bound
 by its longest task, and on 2 cores it needs about half of the summed task
 times, about 15 minutes.
 

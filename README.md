@@ -109,7 +109,7 @@ Each figure names the make target that measured it.
 | Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 126 ps worst slack (hw_rtr), 1,586,406 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
 | Credit conservation and no interleaving with the lookahead bypass, one router (2 VCs) and router-to-router link | proved (k-induction) | proved | `make formal` |
 | Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s (skipped in CI); NI link checked to 8 cycles only | proved | `make formal` |
-| Allocator ownership, quota and answer properties | one owner a record and no refusal inside a quota proved; one answer per request checked to 28 cycles only, which with the timed fuse port reach no grant | proved | `make formal` |
+| Allocator ownership, quota and answer properties (2 clusters, 4 records) | one owner a record, no refusal inside a quota and one answer per request proved; a grant, a refusal and both kinds of repeated answer reached by step 40 | proved | `make formal` |
 | Scheduler (2 clusters): admitted cost within the power budget | proved (k-induction) | proved | `make formal` |
 | Scheduler (2 clusters): a unit without progress for more than `PROGRESS_TIMEOUT` cycles leaves its cluster ACTIVE, FENCED the cycle after the drain | proved (k-induction) | proved | `make formal` |
 | Scheduler (2 clusters): completion and job event queues never overflow, every answer holds its reservation | checked to 8 cycles only | proved | `make formal` |
