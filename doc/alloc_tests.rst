@@ -150,6 +150,11 @@ Interrupt events                Only bits 6 and 7. A fuse-done event after progr
 Reset                           ``req_ready_o``, ``rsp_valid_o``, the fuse strobe and the events
                                 stay low while ``rst_ni`` is low
 Latency                         Cycles from the REQ tail taken to the RSP taken, worst and mean
+Answer properties               Concurrent assertions of ``tb_alloc_answers`` at the mailbox ports:
+                                per cluster and tag, no answer without a copy of the request
+                                still owed one, every repeat equal to the first answer, and a
+                                first grant only of a record that no grant or ``BOOT_RECORD``
+                                has named since reset
 ==============================  ==================================================================
 
 A quiet point waits until every answer is out and ``ALLOC_STATUS`` has
