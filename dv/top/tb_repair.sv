@@ -91,6 +91,43 @@ module tb_repair
     assign lrc_rsp_flit[c]  = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_flit_i;
   end
 
+  // The testbench can hold a cache's REQ or RSP handshake, as a network
+  // interface that is not ready would, and release every hold in one cycle
+  logic [Clusters-1:0] hold_req = '0;
+  logic [Clusters-1:0] hold_rsp = '0;
+  longint unsigned     lrc_cmd_cycle[Clusters];
+
+  for (genvar c = 0; c < Clusters; c++) begin : g_hold
+    always @(hold_req[c]) begin
+      if (hold_req[c]) begin
+        force u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_valid_o = 1'b0;
+        force u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_ready_i = 1'b0;
+      end else begin
+        release u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_valid_o;
+        release u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_ready_i;
+      end
+    end
+
+    always @(hold_rsp[c]) begin
+      if (hold_rsp[c]) begin
+        force u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_valid_i = 1'b0;
+        force u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_ready_o = 1'b0;
+      end else begin
+        release u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_valid_i;
+        release u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_ready_o;
+      end
+    end
+
+    // Last command taken by the cache
+    initial lrc_cmd_cycle[c] = 0;
+    always @(posedge clk) begin
+      if (u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.cmd_valid_i === 1'b1 &&
+          u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.cmd_ready_o === 1'b1) begin
+        lrc_cmd_cycle[c] = cycle;
+      end
+    end
+  end
+
   tb_repair_latency #(
     .Clusters(Clusters)
   ) u_latency (
@@ -123,8 +160,14 @@ module tb_repair
   bit              shift_seen[Clusters];
   longint unsigned reset_release_cycle;
 
+  // Chain shifts and updates while a run is on the SRAM test bus, and the
+  // cycles of every update
+  int unsigned     shifts_in_run[Clusters];
+  longint unsigned update_cycles[Clusters][$];
+
   initial begin
     foreach (test_en_q[c]) begin
+      shifts_in_run[c]     = 0;
       test_en_q[c]         = 1'b0;
       pin_shifts[c]        = 0;
       last_shift_cycle[c]  = 0;
@@ -149,6 +192,11 @@ module tb_repair
       if (repair_req[c].update === 1'b1) begin
         pin_shifts[c]         = 0;
         last_update_cycle[c]  = cycle;
+        update_cycles[c].push_back(cycle);
+      end
+      if (sram_req[c].test_en === 1'b1 &&
+          (repair_req[c].shift === 1'b1 || repair_req[c].update === 1'b1)) begin
+        shifts_in_run[c]++;
       end
     end
   end
@@ -217,6 +265,7 @@ module tb_repair
   `include "tb_repair_tests.svh"
   `include "tb_repair_cases.svh"
   `include "tb_repair_soft.svh"
+  `include "tb_repair_gate.svh"
 
   // ==========================================================================
   // Test selection
@@ -285,6 +334,11 @@ module tb_repair
       if (selected("boot_mbist")) test_boot_mbist();
       if (selected("service")) test_service();
       if (selected("fuse_regs")) test_fuse_regs();
+      if (selected("reload_in_run")) test_reload_in_run();
+      if (selected("grant_in_run")) test_grant_in_run();
+      if (selected("report_burst")) test_report_burst();
+      if (selected("answer_burst")) test_answer_burst();
+      if (selected("wait_bound")) test_wait_bound();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
