@@ -960,9 +960,13 @@ task automatic do_check_state(input host_e host, input string where);
   int unsigned   base[Clusters];
   logic [31:0]   value;
   int unsigned   fuse_wrong;
+  int unsigned   total;
+  path_packet_queue_t lists[Clusters];
+  logic [31:0]   by_cluster[Clusters][$];
 
   check_alloc_registers(host, where);
   fuse_wrong = 0;
+  total      = 0;
   for (int r = 0; r < FuseRecords; r++) begin
     if (u_harness.u_fuse.contents(r) != image.read(r)) begin
       if (fuse_wrong == 0) begin
@@ -974,22 +978,33 @@ task automatic do_check_state(input host_e host, input string where);
   end
   checks++;
 
-  // Cache registers of every powered cluster in one batch
+  // Cache registers of every powered cluster in one batch. A cluster takes
+  // one register command at a time, so the reads go round the clusters and
+  // each cluster's round trip overlaps the others'.
   for (int c = 0; c < Clusters; c++) begin
-    base[c] = packets.size();
+    base[c] = total;
     if (!power_on[c]) continue;
-    packets.push_back(read_reg(c, lrc_reg(CREG_LRC_STATUS), 32'h0, 32'h0));
-    packets.push_back(read_reg(c, lrc_reg(CREG_LRC_LAST), 32'h0, 32'h0));
-    packets.push_back(read_reg(c, lrc_reg(CREG_LRC_COUNTS), 32'h0, 32'h0));
-    packets.push_back(read_reg(c, lrc_reg(CREG_LRC_CHAIN), 32'h0, 32'h0));
-    packets.push_back(read_reg(c, lrc_reg(CREG_LRC_UNREPAIRED), 32'h0, 32'h0));
-    if (Srams > 32) packets.push_back(read_reg(c, lrc_reg(CREG_LRC_UNREPAIRED + 8'h4), 32'h0,
-                                               32'h0));
+    lists[c].push_back(read_reg(c, lrc_reg(CREG_LRC_STATUS), 32'h0, 32'h0));
+    lists[c].push_back(read_reg(c, lrc_reg(CREG_LRC_LAST), 32'h0, 32'h0));
+    lists[c].push_back(read_reg(c, lrc_reg(CREG_LRC_COUNTS), 32'h0, 32'h0));
+    lists[c].push_back(read_reg(c, lrc_reg(CREG_LRC_CHAIN), 32'h0, 32'h0));
+    lists[c].push_back(read_reg(c, lrc_reg(CREG_LRC_UNREPAIRED), 32'h0, 32'h0));
+    if (Srams > 32) lists[c].push_back(read_reg(c, lrc_reg(CREG_LRC_UNREPAIRED + 8'h4), 32'h0,
+                                                32'h0));
     for (int i = 0; i < LrcEntries; i++) begin
-      packets.push_back(read_reg(c, lrc_reg(CREG_LRC_ENTRY + 8'(4 * i)), 32'h0, 32'h0));
+      lists[c].push_back(read_reg(c, lrc_reg(CREG_LRC_ENTRY + 8'(4 * i)), 32'h0, 32'h0));
     end
+    total += lists[c].size();
   end
+  interleave(lists, packets);
   batch_read(host, packets);
+
+  // Values back in cluster order
+  foreach (packets[i]) by_cluster[packets[i].cluster].push_back(batch_values[i]);
+  batch_values.delete();
+  for (int c = 0; c < Clusters; c++) begin
+    foreach (by_cluster[c][k]) batch_values.push_back(by_cluster[c][k]);
+  end
 
   for (int c = 0; c < Clusters; c++) begin
     int unsigned      at;
