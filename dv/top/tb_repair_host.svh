@@ -960,9 +960,9 @@ task automatic do_check_state(input host_e host, input string where);
   int unsigned   base[Clusters];
   logic [31:0]   value;
   int unsigned   fuse_wrong;
-  int unsigned   total;
+  int unsigned        total;
   path_packet_queue_t lists[Clusters];
-  logic [31:0]   by_cluster[Clusters][$];
+  logic [31:0]        by_cluster[Clusters][$];
 
   check_alloc_registers(host, where);
   fuse_wrong = 0;
@@ -1003,7 +1003,7 @@ task automatic do_check_state(input host_e host, input string where);
   foreach (packets[i]) by_cluster[packets[i].cluster].push_back(batch_values[i]);
   batch_values.delete();
   for (int c = 0; c < Clusters; c++) begin
-    foreach (by_cluster[c][k]) batch_values.push_back(by_cluster[c][k]);
+    for (int k = 0; k < by_cluster[c].size(); k++) batch_values.push_back(by_cluster[c][k]);
   end
 
   for (int c = 0; c < Clusters; c++) begin

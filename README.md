@@ -103,7 +103,7 @@ Each figure names the make target that measured it.
 | Router zero-load body latency, corner to corner (4x4) | 2.00 cycles a hop | none | `make test` (rtr_measure_4x4) |
 | Stream rate of one bypassed VC inside a 9-flit packet | 1.000 of the link, credit loop 4 cycles | none | `make test` (rtr_measure_4x4) |
 | Stream rate of two buffered VCs of one network | 1.000 of the link | none | `make test` (rtr_measure_4x4) |
-| Spare requests of all 16 clusters back to back, answer time | worst 96, mean 60.0 cycles (the repair gate staggers the caches' starts, doc/known_issues.rst) | every request within 400 cycles | `make test` (repair_latency_large) |
+| Spare requests of all 16 clusters back to back, answer time | worst 98, mean 39.8 cycles, every cache starting in the same cycle | every request within 400 cycles | `make test` (repair_answer_burst_large) |
 | Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
 | hw_rtr at 360 MHz, ASAP7 slow corner | 370 ps slack, 53,375 cells | slack >= 0 | `make synth-rtr` |
 | Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 126 ps worst slack (hw_rtr), 1,586,406 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
