@@ -507,8 +507,14 @@ Test                               Build   Design before the changes            
 ``repair_answer_burst_large``      large   pass, 55,622 cycles                     pass, 52,430 cycles
 =================================  ======  ======================================  ========================
 
-The two small tests of the chain hold failed in Verilator on the design
-before the changes with the same first failures. In ``repair_reload_in_run``
+In Verilator the two small tests of the chain hold failed on the design
+before the changes with the same first failures, and the three small tests
+passed on the design with them, as did ``repair_soft_full`` with the reads
+in turn. The two large tests and ``repair_soft_full_large`` passed in
+Verilator on the design with the changes, through the runner, in 107 s,
+144 s and 235 s, with the same cycle counts as in the team's simulator. The
+large build took 1,976 s to verilate and 1,297 s to compile at a load of 30
+to 50, far above the 5 minutes of section 7. In ``repair_reload_in_run``
 the RELOAD was taken 237 cycles into a run of 2,569 cycles, and with the
 changes its update came 644 cycles after the run ended, which is the load
 time less the start cycle. In ``repair_grant_in_run`` the answers were let
