@@ -39,6 +39,7 @@ File                        Contents
 ``tb_job_tests.svh``        Register, normal job, admission, fence and log tests
 ``tb_job_errors.svh``       Malformed descriptor, AXI error and reset tests
 ``tb_job_review.svh``       Tests of design review findings R4, R8 and R10
+``tb_job_fence.svh``        Fences that meet an ending job or a power fall
 ``tb_job.f``                File list, used after ``rtl/hw_top.f``,
                             ``dv/models/macros.f``, ``dv/ref/ref.f``,
                             ``dv/bfm/bfm.f`` and ``dv/models/models.f``
@@ -259,6 +260,27 @@ Test                    Stimulus and checks
                         FENCED with no result, while a job of cluster 0 ends as planned.
                         After power returns and a release a job runs whole (design review,
                         R8).
+``fence_ending``        Cluster 1's chains are held not ready and it gets a job of one
+                        pattern on chains of 8 cells, a set-up and two data packets, so
+                        every packet is sent and none is credited. Once ``CL_CTRL`` shows
+                        the job ending (job state 3, cost 700 in ``JOB_STATUS``) the host
+                        fences the cluster. It must become FENCED with cause host and
+                        interrupt 1, the job must end FENCED with a prefix of its results,
+                        and its cost must be released (``JOB_STATUS`` zero). After the
+                        release a job runs whole (``SchedFenceJobEnding_C``).
+``fence_power``         Cluster 3 runs a job of 24 patterns on chains ready 30 percent of
+                        the cycles. After 40 shifts the host fences it, and power is
+                        switched off as the tile's fence rises, while the NI still sinks
+                        the job's packets. ``CL_CTRL`` must show FENCED with causes host and
+                        power, interrupt 1 is raised and the job ends FENCED with a prefix
+                        of its results. A release written with power off must stay pending
+                        (``CL_CTRL[2]``) and take effect once power and the repair chain are
+                        back, with the causes cleared. The host then fences the idle
+                        cluster and power falls while it is FENCED: cause power is added,
+                        the state stays, ``FENCE_STATUS`` shows it fenced and no second
+                        fence interrupt is raised. After power returns and a release a
+                        job runs whole (``SchedPowerFallDraining_C`` and
+                        ``SchedPowerFallFenced_C``).
 ``random``              Four rounds on every cluster, each with a new read latency (1 to 4,
                         10 to 40 or 60 to 160 cycles), a ready chance of 30 to 100 percent
                         and a budget of 600 to 4,095. Each ring gets 1 to 3 jobs of 1 to
@@ -294,6 +316,15 @@ Reset values of ``LOG_BASE`` and       Not checked. ``PDMA_STATUS[24]`` (log rin
 ``LOG_SIZE``                           checked at reset.
 Number of AXI errors of a burst        ``PDMA_COUNTS[7:0]`` counts each error beat (section 14.7).
                                        The test accepts a count per beat or per burst.
+Power fall while the cluster drains    The drain lasts some tens of cycles, too short to read the
+                                       state back at the fall. ``fence_power`` switches power off
+                                       as the tile's fence rises, checks that both causes are
+                                       recorded, and the cover point ``SchedPowerFallDraining_C``
+                                       shows that the scheduler saw the fall in DRAINING.
+Power fall while FENCED                Raises no fence interrupt, because bit 1 is raised when a
+                                       cluster becomes FENCED.
+Jobs admitted while a job is ending    ``JOB_STATUS[20:16]`` is not checked while the job is
+                                       ending. Its cost must still be counted.
 =====================================  ==============================================================
 
 6. Running
