@@ -40,6 +40,8 @@ File                        Contents
 ``tb_job_errors.svh``       Malformed descriptor, AXI error and reset tests
 ``tb_job_review.svh``       Tests of design review findings R4, R8 and R10
 ``tb_job_fence.svh``        Fences that meet an ending job or a power fall
+``tb_job_regs.svh``         Register table, cluster registers and interrupt sources
+                            (Host Access Path Top-Level Tests, section 7)
 ``tb_job.f``                File list, used after ``rtl/hw_top.f``,
                             ``dv/models/macros.f``, ``dv/ref/ref.f``,
                             ``dv/bfm/bfm.f`` and ``dv/models/models.f``

@@ -265,7 +265,144 @@ checks IDCODE 0x14850001 and lengths of 32 for IDCODE, 44 for FABRIC and 1
 for every other code, and prints ``PASS openocd`` or ``FAIL openocd:
 <reason>``.
 
-7. Results
+7. Register table and interrupt sources
+========================================
+
+Every register of the hub and of a cluster, and every interrupt source, is
+tested from the hosts by four tests of ``tb_job`` (Pattern DMA Test Job
+Test Plan), whose harness answers on the fuse macro and the AXI port, so the
+allocator and the repair caches boot and jobs can run. The tests are listed
+below.
+
+=========================  ======  ===============================================================
+Test                       Build   Contents
+=========================  ======  ===============================================================
+``job_reg_table``          small   Hub register table from both hosts (section 7.1)
+``job_reg_table_large``    large   The same table in the large build
+``job_cluster_regs``       small   Cluster register table through ``REG_RD`` and ``REG_WR``
+                                   (section 7.2)
+``job_irq_sources``        small   Interrupt bits 0 to 5 (section 7.3)
+=========================  ======  ===============================================================
+
+7.1 Hub register table
+----------------------
+
+The table is a constant list in the testbench, written from the register
+maps of the Interface Specification (sections 9.2, 10.6, 13.3, 13.4 and
+14.7). Each row holds an address, an access kind, a reset value, the bits
+whose reset value the specification gives, the bits of the register's
+fields and two legal values to write. Per-cluster and per-record arrays get
+one row for each entry of the build. Another register is added as one more
+row. The access kinds and what is checked for each are listed below.
+
+==========  ==========================================================================
+Kind        Checks
+==========  ==========================================================================
+RW          Reset value. A write by the host without the lock is refused (PSLVERR or
+            DENIED) and the value is unchanged. The owner writes both values and
+            the reset value back, each read back under the fields.
+RO          Reset value. Refused write without the lock. A write by the owner may be
+            answered either way and leaves the value unchanged.
+WO          The read answers without error. Refused write without the lock. No write
+            by the owner, because each write has an effect.
+Side        RW registers whose writes act (``IRQ_STATUS``, ``CL_CTRL``, ``LOG_HEAD``,
+            ``RING_CTRL``): reset value and the refused write without the lock only.
+Unmapped    Entries past the build's clusters and records: reads and writes of both
+            hosts answer PSLVERR or an error status.
+==========  ==========================================================================
+
+Bits outside the fields must read zero in every row. ``LOCK`` is read by
+both hosts before, between and after the passes. The test runs two passes,
+APB owning the lock in the first and JTAG in the second, each starting from
+the reset values that the first pass restores. APB makes every access of the
+table. A JTAG access costs about 700 fabric cycles, so JTAG covers every
+register once, not every entry of an array: in the APB pass it reads the
+first entry of each array and every other row at reset and is refused
+without the lock, and in its own pass it writes one value and the reset
+value back to each RW row of that set. The test then checks that no memory
+read was issued.
+
+The writes that act are tested where their effect is checked: the lock by
+``top_lock`` and ``top_race``, ``IRQ_STATUS`` by ``top_irq`` and
+``job_irq_sources``, ``CL_CTRL`` by ``job_fenced`` and the fence tests,
+``INJ_COMMIT`` and ``CQ_POP`` by the path tests, the DMA's ring and log
+registers by ``job_regs``, and the allocator's commits by
+``repair_fuse_regs`` and the repair tests.
+
+7.2 Cluster register table
+--------------------------
+
+The cluster registers (Interface Specification, section 8.2) are reached
+by ``REG_RD`` and ``REG_WR`` commands that the lock owner stages in
+``INJ_DATA`` and commits. The answer is taken from the completion queue,
+past any cache report, and popped. The table of the cluster farthest from
+the hub is run from APB: every row is read at reset, and each RW row is
+written with both values and its reset value, each read back. For the RW
+rows of the NI and the repair enable a commit by the host without the lock
+is refused. In the JTAG pass the NI's registers and ``LRC_CONFIG`` are run
+with one value and the reset value. ``NI_ID`` of every cluster is read
+last. A host without the lock cannot stage or commit, so no refused write
+reaches a cluster, and writes to a cluster's read-only registers are not
+sent.
+
+7.3 Interrupt sources
+---------------------
+
+Each source is raised with ``IRQ_ENABLE`` clear. The test waits for its
+status bit, checks that no other of bits 0 to 5 is set and that ``irq_o``
+stays low, sets the bit's enable and sees ``irq_o`` high, clears the enable
+and sees it low, sets it again and clears the status bit, after which
+``irq_o`` must be low and the bit clear. The sources and their clears are
+listed below.
+
+===  ====================  ==========================================  ==========================
+Bit  Source                Cause in the test                           Clear
+===  ====================  ==========================================  ==========================
+0    Completion queue      ``REG_RD`` of ``NI_ID`` answered by          ``CQ_POP``, after a
+                           cluster 1                                   write of one that must
+                                                                       leave it set
+1    Fence                 Host fence of cluster 1                     Write of one
+2    Lock broken           APB breaks a JTAG lock                      Write of one
+3    Injection error       Owner's commit of 0 flits                   Write of one
+4    Job done              Job with the interrupt bit ends OK          Write of one
+5    Job error             Job above ``POWER_BUDGET`` ends ERROR       Write of one
+6    Allocator error       Not raised                                  --
+7    Fuse programming      ``repair_fuse_regs``                        --
+===  ====================  ==========================================  ==========================
+
+Bit 6 is raised by ``reserve_broken`` or ``fuse_no_spare``, which need a
+record lost after boot, that is a fuse fault met while a granted record is
+programmed. No top-level test plants one, so bit 6 is raised in the
+allocator's unit tests only.
+
+7.4 Readings of the specification
+---------------------------------
+
+Where the specification leaves a value open, the tables take the readings
+listed below.
+
+=====================================  ==============================================================
+Case                                   Reading
+=====================================  ==============================================================
+Bits outside a register's fields       Read zero. The specification says so only for the
+                                       allocator's status and fuse registers and the low bits of
+                                       ``LOG_BASE`` and ``RING_BASE``.
+Reset of the staged settings           ``ALLOC_SETTING`` reads zero, as a reset clears the settings
+                                       (Interface Specification, section 13.5).
+``PDMA_STATUS[24]`` at reset           One, because ``LOG_SIZE`` resets to 0 and the ring reads
+                                       full below 2.
+No reset value given                   ``SCRATCH``, ``IRQ_ENABLE``, the completion queue's entry
+                                       registers, ``NI_SCRATCH``, the scan and MBIST logs and
+                                       counts, ``MBIST_PROGRAM`` and ``LRC_CHAIN``: only bits outside
+                                       the fields are checked at reset.
+Cluster state after the boot           ``CL_STATUS`` shows power good, 4 CTRL and 4 SCAN credits
+                                       and the chain loaded. ``LRC_STATUS`` shows the boot
+                                       finished, the chain loaded and repair ready, with no entry,
+                                       sequence number unchecked. ``ALLOC_COUNTS`` shows every
+                                       record free.
+=====================================  ==============================================================
+
+8. Results
 ==========
 
 Every test was run with seeds 1, 2 and 3 on both builds in the team's

@@ -99,6 +99,7 @@ module tb_job
   `include "tb_job_errors.svh"
   `include "tb_job_review.svh"
   `include "tb_job_fence.svh"
+  `include "tb_job_regs.svh"
 
   // ==========================================================================
   // Test selection
@@ -158,6 +159,9 @@ module tb_job
       if (selected("off_at_reset")) test_off_at_reset();
       if (selected("fence_ending")) test_fence_ending();
       if (selected("fence_power")) test_fence_power();
+      if (selected("reg_table")) test_reg_table();
+      if (selected("cluster_regs")) test_cluster_regs();
+      if (selected("irq_sources")) test_irq_sources();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
