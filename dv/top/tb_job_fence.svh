@@ -34,6 +34,10 @@ task automatic test_fence_ending();
   reg_write(REG_IRQ_ENABLE, 32'h0000_0032, "IRQ_ENABLE");
   wait_chain_loaded(target);
 
+  // Held chains send no heartbeat, so the progress timer is lengthened to
+  // leave the fence to the host
+  reg_write(REG_PROGRESS_TIMEOUT, 32'd20_000, "PROGRESS_TIMEOUT");
+
   // A set-up and two data packets, within the cluster's 4 SCAN credits
   set_chains(target, 8, 100);
   cluster_op(target, CL_OP_SCAN_HOLD, 1);
