@@ -312,22 +312,12 @@ typedef enum int unsigned {
   CLUSTER_WRITE
 } cluster_access_e;
 
-// One command staged and committed by the owner, answered in the
-// completion queue. The answer's read data or COMPL status is returned.
-task automatic cluster_command(input host_e owner, input int unsigned cluster,
-                               input cluster_access_e kind, input logic [11:0] addr,
-                               input logic [31:0] wdata, output logic [31:0] rdata,
-                               output status_e status);
+// One command staged and committed by the owner
+task automatic commit_command(input host_e owner, input int unsigned cluster,
+                              input cluster_access_e kind, input logic [11:0] addr,
+                              input logic [31:0] wdata);
   head_t           head;
   reg_cmd_fields_t fields;
-  logic [31:0]     value;
-  logic [31:0]     info;
-  logic [31:0]     answer;
-  cq_info_t        entry;
-  compl_fields_t   compl;
-  longint unsigned start;
-  bit              found;
-
   host_tag      = (host_tag == 8'hFF) ? 8'hC0 : host_tag + 1;
   fields        = '0;
   fields.addr   = addr;
@@ -347,6 +337,22 @@ task automatic cluster_command(input host_e owner, input int unsigned cluster,
     reg_write(REG_INJ_DATA + 12'hC, '0, "INJ_DATA[3]", owner);
   end
   reg_write(REG_INJ_COMMIT, {25'h0, VNET_CTRL, 1'b0, 4'(head.len)}, "INJ_COMMIT", owner);
+endtask
+
+// A command and its answer from the completion queue, read data or COMPL
+// status
+task automatic cluster_command(input host_e owner, input int unsigned cluster,
+                               input cluster_access_e kind, input logic [11:0] addr,
+                               input logic [31:0] wdata, output logic [31:0] rdata,
+                               output status_e status);
+  logic [31:0]     value;
+  logic [31:0]     info;
+  logic [31:0]     answer;
+  cq_info_t        entry;
+  compl_fields_t   compl;
+  longint unsigned start;
+  bit              found;
+  commit_command(owner, cluster, kind, addr, wdata);
 
   // The answer, past any cache report queued ahead of it
   rdata  = '0;
@@ -563,8 +569,6 @@ endtask
 // registers, and bit 6 has no cause that a blank fuse store can give.
 task automatic test_irq_sources();
   hw_ref_job   job;
-  logic [31:0] value;
-  status_e     status;
   int unsigned target;
 
   target = 1;
@@ -576,27 +580,9 @@ task automatic test_irq_sources();
   reg_expect(REG_IRQ_STATUS, '0, 32'h0000_00FF, "IRQ_STATUS before the sources");
   check(irq === 1'b0, "irq_o high before the sources");
 
-  // 0: an answer waits in the completion queue. The read is popped by
-  // irq_cycle, so it is issued without waiting for its answer.
-  host_tag = (host_tag == 8'hFF) ? 8'hC0 : host_tag + 1;
-  begin
-    head_t           head;
-    reg_cmd_fields_t fields;
-    fields        = '0;
-    fields.addr   = 12'h000 | CREG_NI_ID;
-    head          = '0;
-    head.dst.x    = CoordWidth'(target % MeshX);
-    head.dst.y    = CoordWidth'(target / MeshX);
-    head.dst.port = EP_CLUSTER;
-    head.src.port = EP_CTRL;
-    head.mtype    = MSG_REG_RD;
-    head.len      = LengthWidth'(1);
-    head.tag      = host_tag;
-    head.fields   = fields;
-    reg_write(REG_INJ_DATA, head[31:0], "INJ_DATA[0]");
-    reg_write(REG_INJ_DATA + 12'h4, head[63:32], "INJ_DATA[1]");
-    reg_write(REG_INJ_COMMIT, {25'h0, VNET_CTRL, 1'b0, 4'd1}, "INJ_COMMIT");
-  end
+  // 0: an answer waits in the completion queue. irq_cycle pops it, so the
+  // read is committed without waiting for its answer.
+  commit_command(HOST_APB, target, CLUSTER_READ, 12'h000 | CREG_NI_ID, '0);
   irq_cycle(IRQ_CQ_NONEMPTY, "completion queue");
   reg_expect(REG_CQ_STATUS, '0, 32'h3F, "CQ_STATUS after the pop");
 
