@@ -280,10 +280,11 @@ endtask
 
 // Every hub register from both hosts, APB owning the lock first and JTAG
 // second. Each pass starts from the reset values, which the first pass
-// restores.
+// restores. +APB_ONLY leaves JTAG out, for the large build, whose JTAG
+// accesses are those of the small build and cost most of its run time.
 task automatic test_reg_table();
   table_row_t rows[$];
-  host_e      owners[2];
+  host_e      owners[$];
 
   hub_table(rows);
   note($sformatf("register table of %0d rows", rows.size()));
@@ -292,6 +293,10 @@ task automatic test_reg_table();
 
   expect_lock(HOST_NONE, "at reset");
   owners = '{HOST_APB, HOST_JTAG};
+  if ($test$plusargs("APB_ONLY")) begin
+    owners = '{HOST_APB};
+    foreach (rows[i]) rows[i].both_hosts = 1'b0;
+  end
   foreach (owners[pass]) begin
     reg_write(REG_LOCK, lock_word(LOCK_OP_CLAIM), "LOCK claim", owners[pass]);
     expect_lock(owners[pass], "claimed");
