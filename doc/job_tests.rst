@@ -411,3 +411,21 @@ passes it. In Verilator the figures of the two other new tests differed
 from those above only by the start state (17,832 and 12,531 cycles, 3
 descriptor reads between full samples). ``job_all_large`` was not run in
 Verilator.
+
+The fence tests of the scheduler's cover points were added next and run
+at the seeds of the test list in both simulators, as listed below with the
+cycles of the team's simulator.
+
+===========================  ======  ========  ==========  ==========
+Test                         Build   Cycles    Team sim    Verilator
+===========================  ======  ========  ==========  ==========
+``job_fence_ending``         small   1,639     pass        pass
+``job_fence_power``          small   4,531     pass        pass
+===========================  ======  ========  ==========  ==========
+
+In Verilator, with coverage on, ``job_fence_ending`` hit
+``SchedFenceJobEnding_C`` once, and ``job_fence_power`` hit
+``SchedPowerFallDraining_C`` and ``SchedPowerFallFenced_C`` once each. The
+counts were read with ``scripts/coverage.py --data`` over the data files of
+the two tests alone. In ``job_fence_power`` power went off at cycle 1,070,
+as the fence of cluster 3 rose.

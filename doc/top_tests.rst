@@ -278,7 +278,7 @@ below.
 Test                       Build   Contents
 =========================  ======  ===============================================================
 ``job_reg_table``          small   Hub register table from both hosts (section 7.1)
-``job_reg_table_large``    large   The same table in the large build
+``job_reg_table_large``    large   The same table in the large build, from APB alone
 ``job_cluster_regs``       small   Cluster register table through ``REG_RD`` and ``REG_WR``
                                    (section 7.2)
 ``job_irq_sources``        small   Interrupt bits 0 to 5 (section 7.3)
@@ -320,7 +320,9 @@ register once, not every entry of an array: in the APB pass it reads the
 first entry of each array and every other row at reset and is refused
 without the lock, and in its own pass it writes one value and the reset
 value back to each RW row of that set. The test then checks that no memory
-read was issued.
+read was issued. The large build's run (``+APB_ONLY``) leaves JTAG out, since
+its JTAG accesses would repeat those of the small build and took most of its
+run time, and adds the array entries of the larger build.
 
 The writes that act are tested where their effect is checked: the lock by
 ``top_lock`` and ``top_race``, ``IRQ_STATUS`` by ``top_irq`` and
@@ -441,3 +443,29 @@ after the end of its shift, and an APB write started with a delay of 4 after
 The OpenOCD session (``make openocd``) read IDCODE 0x14850001 and found data
 registers of 32 bits for IDCODE, 44 for FABRIC and 1 for each of the other 14
 instructions.
+
+The tests of section 7 were run at the seeds of the test list in both
+simulators, with the results listed below. The cycles are those of the
+team's simulator.
+
+=========================  ======  ========  ==========  ==========
+Test                       Build   Cycles    Team sim    Verilator
+=========================  ======  ========  ==========  ==========
+``job_reg_table``          small   164,148   pass        pass
+``job_reg_table_large``    large   22,687    pass        pass
+``job_cluster_regs``       small   87,956    pass        fail
+``job_irq_sources``        small   4,991     pass        pass
+=========================  ======  ========  ==========  ==========
+
+Every check of the four tests passed in both simulators. In Verilator
+``job_cluster_regs`` printed its ``PASS`` line, but from the random start of
+seed 155 the assertions ``CdcAckFallWithoutReq_A`` and
+``CdcReqFieldsStable_A`` of ``hw_access_cdc_tck`` failed at 10 ns, inside
+the power-up reset and before the test's own steps, as in
+``job_off_at_reset``, so the runner fails it. The hub table has 129 rows in
+the small build and 334 in the large one. Most of the cycles of
+``job_reg_table`` are its 147 JTAG accesses. It took 48 s in the team's
+simulator and 314 s in Verilator with coverage, at a load average of about
+50 on the shared 8-core machine. With JTAG, the large build's run took
+170,176 cycles and 839 s in Verilator, near the runner's limit of 900 s,
+which is why it now runs from APB alone, in 47 s.

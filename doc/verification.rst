@@ -524,7 +524,13 @@ The total and every unit are above the target of 90% in both kinds. 32 of
 the 36 cover points were hit. ``SchedFenceJobEnding_C``,
 ``SchedPowerFallDraining_C``, ``SchedPowerFallFenced_C`` and
 ``TileShiftInRun_C`` were not, so ``make coverage`` fails, and it is left
-out of CI until tests reach them (known issues). No directed test was added.
+out of CI until tests reach them (known issues).
+
+The directed tests ``job_fence_ending`` and ``job_fence_power`` were then
+added for the three points of hw_sched. Run alone in Verilator with
+coverage, they hit each of the three once (Pattern DMA Test Job Test Plan,
+section 7). ``make coverage`` has not been run over the whole suite since,
+and ``TileShiftInRun_C`` has no test yet.
 
 6.6 Run time
 ------------
