@@ -608,18 +608,27 @@ empty build folder on the shared 8-core machine, at a load average of 40 to
 60. The load stretched every wall time, so processor time is the figure to
 compare. The results are listed below.
 
-=====================  ===========================  ==============  ===========
-Stage                  Run                          Processor time  Wall time
-=====================  ===========================  ==============  ===========
-``make lint``          alone                        55 s            86 s
-``make test-team``     ``JOBS=3 THREADS=1``, with   4,614 s         39 min 46 s
-                       the three tests of ``make
-                       test-full``
-same, the CI selection the above less those three   4,222 s         not run
-``make elab``          alone                        3 s             4 s
-``make openocd``       alone                        270 s           6 min 53 s
-``make mutants``       ``JOBS=2``                   424 s           6 min 30 s
-=====================  ===========================  ==============  ===========
+=========================  ===============================  ==============  ============
+Stage                      Run                              Processor time  Wall time
+=========================  ===============================  ==============  ============
+``make lint``              alone                            55 s            86 s
+``make test-team``         ``JOBS=3 THREADS=1``, with       4,614 s         39 min 46 s
+                           ``FULL=--full``, all 226 tests
+same, CI's 223 tests       sum of their runs                4,211 s         not measured
+``make test-verilator``    ``JOBS=3``, the large builds     690 to 738 s    16 to 18 min
+                           of ``tb_share``, ``tb_top`` and  each            each
+                           ``tb_job``
+``make elab``              alone                            3 s             4 s
+``make openocd``           alone                            270 s           6 min 53 s
+``make mutants``           ``JOBS=2``, 33 rows, all killed  424 s           6 min 30 s
+=========================  ===============================  ==============  ============
+
+The Verilator pass did not end within the time set aside for it, so only
+its first builds are listed. Its runs, ``make coverage`` and ``make formal``
+were not measured after this change. Of a large top-level build, verilation
+took 92 to 128 s of processor time and the compile the rest. One run of
+``top_regs_large`` from the large ``tb_top`` build took 96 s of processor
+time in Verilator and 115 s, with the compile, in the team's simulator.
 
 In the team's simulator the 11 tests of the large builds of ``tb_repair``
 and ``tb_top`` took 2,304 s of the processor time, and all top-level tests
@@ -627,8 +636,21 @@ together 4,245 s. A start of the large ``tb_repair`` build took about 2 s
 from its cache against 5 s with the compile, so nearly all of that time is
 simulation. The three tests of ``make test-full`` took 392 s.
 
+A lighter compile of the coverage builds was tried on the 4x4 build of
+``tb_mesh``. With ``OPT_FAST=-O0`` its compile took 254 s of processor time
+against 448 s at ``-O1``, but ``rtr_random_4x4`` then ran in 62 s against
+19 s. A large top-level build runs 5 to 10 tests of about 100 s each, so the
+lighter compile would cost more than it saves, and ``-O1`` is kept.
+
+Before this change the CI script took 57 min 36 s on 8 cores and 339
+minutes of processor time. The parts measured above do not add up to a
+figure for the whole script after it, and the script was not run on 2
+cores.
+
 7. Not run yet
 ==============
 
-The CI script was not run on 2 cores. ``make pnr`` was not run to its end on
-the RTL of this release (Synthesis and Timing, section 6).
+The CI script was not run whole after the changes of section 6.6, on 8 or
+on 2 cores. Its Verilator pass, ``make coverage`` and ``make formal`` were
+not measured after them. ``make pnr`` was not run to its end on the RTL of
+this release (Synthesis and Timing, section 6).
