@@ -507,9 +507,13 @@ def main():
             built[test["obj"]].wait()
             taken = cores.take_run()
             try:
-                finish(*run_one(test))
+                outcome = run_one(test)
+            except Exception as error:
+                print(f"run_tests: {test['name']}: {error}", flush=True)
+                outcome = (test, "FAIL", 0.0, 0.0)
             finally:
                 cores.give(taken)
+            finish(*outcome)
 
         with concurrent.futures.ThreadPoolExecutor(len(tests)) as pool:
             for future in [pool.submit(one, t) for t in tests]:
@@ -520,8 +524,12 @@ def main():
                 test = queue.take()
                 if test is None:
                     return
+                # A runner error fails the test rather than dropping it from the count
                 try:
                     outcome = run_one(test)
+                except Exception as error:
+                    print(f"run_tests: {test['name']}: {error}", flush=True)
+                    outcome = (test, "FAIL", 0.0, 0.0)
                 finally:
                     queue.done(test)
                 finish(*outcome)
