@@ -349,7 +349,7 @@ def report(results, builds, wall, sim):
         print(f"time: {len(builds)} builds {build_cpu:.0f} s, {len(results)} runs {run_cpu:.0f} s "
               f"of processor time, {wall:.0f} s wall")
     else:
-        print(f"time: {len(results)} runs with {len(builds)} compiles {run_cpu:.0f} s "
+        print(f"time: {len(results)} runs of {len(builds)} builds {run_cpu:.0f} s "
               f"of processor time, {wall:.0f} s wall")
 
 
