@@ -349,7 +349,7 @@ def report(results, builds, wall, sim):
         print(f"time: {len(builds)} builds {build_cpu:.0f} s, {len(results)} runs {run_cpu:.0f} s "
               f"of processor time, {wall:.0f} s wall")
     else:
-        print(f"time: {len(results)} runs with {len(builds)} compiles {run_cpu:.0f} s "
+        print(f"time: {len(results)} runs of {len(builds)} builds {run_cpu:.0f} s "
               f"of processor time, {wall:.0f} s wall")
 
 
@@ -507,9 +507,13 @@ def main():
             built[test["obj"]].wait()
             taken = cores.take_run()
             try:
-                finish(*run_one(test))
+                outcome = run_one(test)
+            except Exception as error:
+                print(f"run_tests: {test['name']}: {error}", flush=True)
+                outcome = (test, "FAIL", 0.0, 0.0)
             finally:
                 cores.give(taken)
+            finish(*outcome)
 
         with concurrent.futures.ThreadPoolExecutor(len(tests)) as pool:
             for future in [pool.submit(one, t) for t in tests]:
@@ -520,8 +524,12 @@ def main():
                 test = queue.take()
                 if test is None:
                     return
+                # A runner error fails the test rather than dropping it from the count
                 try:
                     outcome = run_one(test)
+                except Exception as error:
+                    print(f"run_tests: {test['name']}: {error}", flush=True)
+                    outcome = (test, "FAIL", 0.0, 0.0)
                 finally:
                     queue.done(test)
                 finish(*outcome)
