@@ -98,6 +98,7 @@ module tb_job
   `include "tb_job_tests.svh"
   `include "tb_job_errors.svh"
   `include "tb_job_review.svh"
+  `include "tb_job_flood.svh"
 
   // ==========================================================================
   // Test selection
@@ -155,6 +156,7 @@ module tb_job
       if (selected("slots_full")) test_slots_full();
       if (selected("late_log")) test_late_log();
       if (selected("off_at_reset")) test_off_at_reset();
+      if (selected("report_flood")) test_report_flood();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 

@@ -283,12 +283,13 @@ endtask
 
 task automatic cluster_op(input int unsigned cluster, input cluster_op_e kind,
                           input int unsigned first = 0, input int unsigned second = 0,
-                          input int unsigned third = 0);
+                          input int unsigned third = 0, input sram_defect_t defect = '0);
   cluster_op_t op;
   op.kind   = kind;
   op.first  = first;
   op.second = second;
   op.third  = third;
+  op.defect = defect;
   u_harness.cluster_ops[cluster].push_back(op);
 endtask
 

@@ -246,6 +246,22 @@ always @(posedge clk) begin : axi_monitor
 end
 
 // ============================================================================
+// MBIST runs on the SRAM test buses
+// ============================================================================
+
+logic            test_en_q[MaxClusters];
+longint unsigned run_starts[MaxClusters][$];
+
+initial foreach (test_en_q[c]) test_en_q[c] = 1'b0;
+
+always @(posedge clk) begin : sram_monitor
+  for (int c = 0; c < Clusters; c++) begin
+    if (sram_req[c].test_en === 1'b1 && !test_en_q[c]) run_starts[c].push_back(cycle);
+    test_en_q[c] = (sram_req[c].test_en === 1'b1);
+  end
+end
+
+// ============================================================================
 // Scan shifts, and outputs idle in reset
 // ============================================================================
 
