@@ -33,12 +33,14 @@ listed below.
 File                        Contents
 ==========================  ===========================================================
 ``tb_job.sv``               Harness, clock, reset, test selection
-``tb_job_monitor.svh``      AXI monitor, job ends, scan shifts, outputs in reset
+``tb_job_monitor.svh``      AXI monitor, job ends, MBIST runs, scan shifts, outputs in
+                            reset
 ``tb_job_host.svh``         Register accesses, memory calls and cluster settings
 ``tb_job_steps.svh``        Ring and log models, posting, end-of-job scoreboard
 ``tb_job_tests.svh``        Register, normal job, admission, fence and log tests
 ``tb_job_errors.svh``       Malformed descriptor, AXI error and reset tests
 ``tb_job_review.svh``       Tests of design review findings R4, R8 and R10
+``tb_job_flood.svh``        Cache report flood beside every cluster's jobs
 ``tb_job.f``                File list, used after ``rtl/hw_top.f``,
                             ``dv/models/macros.f``, ``dv/ref/ref.f``,
                             ``dv/bfm/bfm.f`` and ``dv/models/models.f``
@@ -95,6 +97,13 @@ testbench moves ``LOG_HEAD`` to the tail, as software does.
 After a job that ran whole, the cells of every chain must hold the stimulus
 of window ``N``, and the chain model must have captured once for each
 pattern run since its length was set.
+
+The cache reports of ``report_flood`` are predicted by the other models of
+the reference package. The March model runs March C- over the planted
+defects and gives the failing words, the analysis rules give the BIRA's
+result, and the cache model gives the report that the result causes. The
+path model turns the failing words into the ``MBIST_FAIL`` and ``COMPL``
+answers of each run.
 
 3. Checks
 =========
@@ -259,6 +268,24 @@ Test                    Stimulus and checks
                         FENCED with no result, while a job of cluster 0 ends as planned.
                         After power returns and a release a job runs whole (design review,
                         R8).
+``report_flood``        Cluster 1 floods cache reports while every cluster runs three jobs
+                        of 14 patterns on chains of 48 cells. The jobs run first alone and
+                        then again beside ten host ``MBIST_RUN`` commands to cluster 1, one
+                        per SRAM, each committed when the injection register is free.
+                        Every SRAM holds three words of three stuck-at-0 bits in three
+                        rows, so each run gives six failing words and one UNREPAIRABLE
+                        report. For the first 6,000 cycles of the flood the host reads
+                        nothing: exactly 4 runs must reach the SRAM bus (one report in
+                        the report entry, two in the cache's queue, and the fourth result
+                        held because the queue lacks room for two) and ``CQ_STATUS`` must
+                        hold the 28 entries of the model. The host then pops one entry
+                        every 200 cycles. The fifth run must reach the bus before the
+                        next pop after the first report is popped. Every report must be
+                        read in the cache model's order and every answer in its run's
+                        order, ``SCHED_STATUS`` must count no message and drop none, and
+                        each cluster's jobs, from the enable to the last status write, may
+                        take at most 110 percent of their time alone. The jobs must end
+                        after the hold and before the last pop.
 ``random``              Four rounds on every cluster, each with a new read latency (1 to 4,
                         10 to 40 or 60 to 160 cycles), a ready chance of 30 to 100 percent
                         and a budget of 600 to 4,095. Each ring gets 1 to 3 jobs of 1 to

@@ -318,9 +318,9 @@ task automatic test_report_flood();
         $sformatf("jobs ended at cycle %0d, outside the flood from %0d to %0d", last_end,
                   start + FloodHold, flood_last_pop));
   for (int c = 0; c < Clusters; c++) begin
-    $display("MEASURE report flood: cluster %0d%s jobs span %0d cycles alone, %0d under the flood (%0d %%)",
-             c, (c == cluster) ? " (flooding)" : "", alone[c], flooded[c],
-             (alone[c] == 0) ? 0 : (100 * flooded[c]) / alone[c]);
+    $display("MEASURE report flood: cluster %0d jobs span %0d cycles alone, %0d under the flood (%0d %%)%s",
+             c, alone[c], flooded[c], (alone[c] == 0) ? 0 : (100 * flooded[c]) / alone[c],
+             (c == cluster) ? ", flooding cluster" : "");
     check(alone[c] != 0 && 100 * flooded[c] <= FloodSlowdown * alone[c],
           $sformatf("cluster %0d: jobs span %0d cycles under the flood, %0d alone, above %0d %%", c,
                     flooded[c], alone[c], FloodSlowdown));
