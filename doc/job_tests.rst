@@ -405,3 +405,40 @@ passes it. In Verilator the figures of the two other new tests differed
 from those above only by the start state (17,832 and 12,531 cycles, 3
 descriptor reads between full samples). ``job_all_large`` was not run in
 Verilator.
+
+The report flood test was added after the cache reports received their
+credit. It was run at the seed of the test list in the team's simulator
+(``make test-team ONLY='^job_report_flood$'``) and in Verilator
+(``make test-verilator ONLY='^job_report_flood$' COVERAGE=0``), and every
+other test of the testbench was run again in the team's simulator
+(``make test-team ONLY='^job_'``). All passed, ``job_off_at_reset`` as the
+listed known issue. The results are listed below.
+
+===========================  ======  ========  ==========  ==========
+Test                         Build   Cycles    Team sim    Verilator
+===========================  ======  ========  ==========  ==========
+``job_report_flood``         small   37,802    pass        pass
+===========================  ======  ========  ==========  ==========
+
+Both simulators gave the same figures. With no entry read, the fourth run
+reached the SRAM bus 2,158 cycles into the flood, no fifth run followed,
+and ``CQ_STATUS`` held 28 entries at the end of the hold. The fifth run
+reached the bus 80 cycles after the first report was popped. The host read
+the 10 reports and 80 entries in all over 24,540 cycles, and the last job
+ended 12,007 cycles after the enable, inside that window. The spans of each
+cluster's jobs are listed below.
+
+=======  ============  ==============  =====
+Cluster  Alone         Under flood     Ratio
+=======  ============  ==============  =====
+0        11,589        11,591          100 %
+1        11,854        11,856          100 %
+2        11,990        11,992          100 %
+3        12,005        12,007          100 %
+=======  ============  ==============  =====
+
+Cluster 1 is the flooding cluster. Each run adds six ``MBIST_FAIL``, one
+``COMPL`` and one report, besides heartbeats, to the controller's inbound
+stream, so the sink is far from saturated. The figures show that reports
+are kept apart from answers, not a limit of the sink's rate. No planted
+fault was run against the test.

@@ -29,7 +29,7 @@ localparam int unsigned FloodJobs     = 3;
 localparam int unsigned FloodPatterns = 14;
 localparam int unsigned FloodChain    = 48;
 
-// Job span under the flood, in percent of the span alone
+// Limit of the job span under the flood, in percent of the span alone
 localparam int unsigned FloodSlowdown = 110;
 
 // ============================================================================
