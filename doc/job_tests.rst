@@ -33,7 +33,8 @@ listed below.
 File                        Contents
 ==========================  ===========================================================
 ``tb_job.sv``               Harness, clock, reset, test selection
-``tb_job_monitor.svh``      AXI monitor, job ends, scan shifts, outputs in reset
+``tb_job_monitor.svh``      AXI monitor, job ends, MBIST runs, scan shifts, outputs in
+                            reset
 ``tb_job_host.svh``         Register accesses, memory calls and cluster settings
 ``tb_job_steps.svh``        Ring and log models, posting, end-of-job scoreboard
 ``tb_job_tests.svh``        Register, normal job, admission, fence and log tests
@@ -42,6 +43,7 @@ File                        Contents
 ``tb_job_fence.svh``        Fences that meet an ending job or a power fall
 ``tb_job_regs.svh``         Register table, cluster registers and interrupt sources
                             (Host Access Path Top-Level Tests, section 7)
+``tb_job_flood.svh``        Cache report flood beside every cluster's jobs
 ``tb_job.f``                File list, used after ``rtl/hw_top.f``,
                             ``dv/models/macros.f``, ``dv/ref/ref.f``,
                             ``dv/bfm/bfm.f`` and ``dv/models/models.f``
@@ -98,6 +100,13 @@ testbench moves ``LOG_HEAD`` to the tail, as software does.
 After a job that ran whole, the cells of every chain must hold the stimulus
 of window ``N``, and the chain model must have captured once for each
 pattern run since its length was set.
+
+The cache reports of ``report_flood`` are predicted by the other models of
+the reference package. The March model runs March C- over the planted
+defects and gives the failing words, the analysis rules give the BIRA's
+result, and the cache model gives the report that the result causes. The
+path model turns the failing words into the ``MBIST_FAIL`` and ``COMPL``
+answers of each run.
 
 3. Checks
 =========
@@ -283,6 +292,24 @@ Test                    Stimulus and checks
                         fence interrupt is raised. After power returns and a release a
                         job runs whole (``SchedPowerFallDraining_C`` and
                         ``SchedPowerFallFenced_C``).
+``report_flood``        Cluster 1 floods cache reports while every cluster runs three jobs
+                        of 14 patterns on chains of 48 cells. The jobs run first alone and
+                        then again beside ten host ``MBIST_RUN`` commands to cluster 1, one
+                        per SRAM, each committed when the injection register is free.
+                        Every SRAM holds three words of three stuck-at-0 bits in three
+                        rows, so each run gives six failing words and one UNREPAIRABLE
+                        report. For the first 6,000 cycles of the flood the host reads
+                        nothing: exactly 4 runs must reach the SRAM bus (one report in
+                        the report entry, two in the cache's queue, and the fourth result
+                        held because the queue lacks room for two) and ``CQ_STATUS`` must
+                        hold the 28 entries of the model. The host then pops one entry
+                        every 200 cycles. The fifth run must reach the bus before the
+                        next pop after the first report is popped. Every report must be
+                        read in the cache model's order and every answer in its run's
+                        order, ``SCHED_STATUS`` must count no message and drop none, and
+                        each cluster's jobs, from the enable to the last status write, may
+                        take at most 110 percent of their time alone. The jobs must end
+                        after the hold and before the last pop.
 ``random``              Four rounds on every cluster, each with a new read latency (1 to 4,
                         10 to 40 or 60 to 160 cycles), a ready chance of 30 to 100 percent
                         and a budget of 600 to 4,095. Each ring gets 1 to 3 jobs of 1 to
@@ -429,3 +456,40 @@ In Verilator, with coverage on, ``job_fence_ending`` hit
 counts were read with ``scripts/coverage.py --data`` over the data files of
 the two tests alone. In ``job_fence_power`` power went off at cycle 1,070,
 as the fence of cluster 3 rose.
+
+The report flood test was added after the cache reports received their
+credit. It was run at the seed of the test list in the team's simulator
+(``make test-team ONLY='^job_report_flood$'``) and in Verilator
+(``make test-verilator ONLY='^job_report_flood$' COVERAGE=0``), and every
+other test of the testbench was run again in the team's simulator
+(``make test-team ONLY='^job_'``). All passed, ``job_off_at_reset`` as the
+listed known issue. The results are listed below.
+
+===========================  ======  ========  ==========  ==========
+Test                         Build   Cycles    Team sim    Verilator
+===========================  ======  ========  ==========  ==========
+``job_report_flood``         small   37,802    pass        pass
+===========================  ======  ========  ==========  ==========
+
+Both simulators gave the same figures. With no entry read, the fourth run
+reached the SRAM bus 2,158 cycles into the flood, no fifth run followed,
+and ``CQ_STATUS`` held 28 entries at the end of the hold. The fifth run
+reached the bus 80 cycles after the first report was popped. The host read
+the 10 reports and 80 entries in all over 24,540 cycles, and the last job
+ended 12,007 cycles after the enable, inside that window. The spans of each
+cluster's jobs are listed below.
+
+=======  ============  ==============  =====
+Cluster  Alone         Under flood     Ratio
+=======  ============  ==============  =====
+0        11,589        11,591          100 %
+1        11,854        11,856          100 %
+2        11,990        11,992          100 %
+3        12,005        12,007          100 %
+=======  ============  ==============  =====
+
+Cluster 1 is the flooding cluster. Each run adds six ``MBIST_FAIL``, one
+``COMPL`` and one report, besides heartbeats, to the controller's inbound
+stream, so the sink is far from saturated. The figures show that reports
+are kept apart from answers, not a limit of the sink's rate. No planted
+fault was run against the test.

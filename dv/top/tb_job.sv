@@ -100,6 +100,7 @@ module tb_job
   `include "tb_job_review.svh"
   `include "tb_job_fence.svh"
   `include "tb_job_regs.svh"
+  `include "tb_job_flood.svh"
 
   // ==========================================================================
   // Test selection
@@ -162,6 +163,7 @@ module tb_job
       if (selected("reg_table")) test_reg_table();
       if (selected("cluster_regs")) test_cluster_regs();
       if (selected("irq_sources")) test_irq_sources();
+      if (selected("report_flood")) test_report_flood();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
