@@ -314,7 +314,9 @@ downstream VC. Three rules keep the order:
   lookaheads at the input.
 * An NI delivers inbound packets of one virtual network to its clients in the
   order in which their heads arrived, and injects packets of one virtual
-  network in queue order.
+  network in queue order. The controller NI, which may have two SCAN packets
+  open at once on the two SCAN VCs, sends their heads in the order in which
+  the scheduler handed them over.
 
 The router test checks the order per source, destination and virtual network.
 
@@ -969,6 +971,8 @@ Address     Name                    Type  Contents
 0x110       ``JOB_TIMEOUT``         RW    Job timeout (section 10.6)
 0x114       ``JOB_STATUS``          RO    Admitted cost and job counts (section 10.6)
 0x118       ``FENCE_STATUS``        RO    Fenced and draining clusters (section 10.6)
+0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length (section 10.6)
+0x120       ``SLOT_STATUS``         RO    Slipped launches and slot length (section 10.6)
 0x200+4i    ``INJ_DATA[i]``         RW    Staged packet, 18 words: flit ``i/2`` payload, low word first
 0x280       ``INJ_COMMIT``          WO    [3:0] length, [6:5] VNET (CTRL or SCAN)
 0x284       ``INJ_STATUS``          RO    [0] pending, [1] error, [15:8] packets injected (own host)
@@ -1176,24 +1180,43 @@ pending. A backlogged class that waits for a packet, a credit or room keeps
 its deficit, of which at most 8 flits are kept when a new quantum is
 added.
 
+The controller launches SCAN packets on a grid of slots of ``S`` cycles,
+``S`` being ``SLOT_CTRL[3:0]``. A slot carries at most one SCAN packet of a
+job or a host, whatever its length, and every SCAN packet takes one slot.
+A launch is the cycle in which the scheduler hands the packet's head to
+the controller NI, and it is made in the first cycle of a slot. The first
+cycle after reset starts a slot, and each slot starts ``S`` cycles after
+the one before it, whether it carries a packet or not, so a packet chosen
+while a slot is under way waits for the next slot start. Host CTRL packets take no slot. They are charged to the host class's
+deficit and handed to the NI beside the SCAN packets, so they never delay a
+launch. A slot takes the value of ``SLOT_CTRL`` that holds in its first
+cycle, so a value written while traffic runs takes effect at the next slot
+start and the slot in progress keeps its length.
+
+A launch slips when its packet is due in the first cycle of a slot but its
+head cannot be handed in that cycle, because the controller NI holds two
+SCAN packets not yet sent or a DMA flit is late. The slot then starts in the
+cycle in which the head is handed, and every later slot moves with it. Each
+slipped launch is counted in ``SLOT_STATUS``.
+
 A cluster that is draining or fenced keeps its share of the link as idle
-time. When the round robin arrives at it, the scheduler places an idle slot
-in the order of chosen packets, so the slot starts after the tail of the
-packet chosen before it, then moves on. The slot must hold the mesh idle
-for as long as the cluster's packets would have taken, also while the mesh,
-not the scheduler, limits the rate of the injection link. The scheduler
-therefore counts the SCAN flits that it has handed to the controller NI and
-that the NI has not yet sent into the mesh, and keeps a running average of
-the cycles per SCAN flit that the NI sends while it holds any, from its
-first flit sent after it held none (each 9 flits moving the average a
-sixteenth of the way). The slot starts when the NI
-holds no SCAN flit and lasts the quantum times that average, less the 9
-cycles that the next packet takes to enter the NI. Other clusters'
-rates therefore do not change when a cluster is fenced. A weight written
-while traffic runs takes effect at the class's next quantum. A weight of 0
-is refused. A cluster can have at most 4 SCAN packets in flight (section 7),
-so a weight whose quantum is more than 4 packets is served in proportion
-only while the credit loop is shorter than the class's visit.
+slots. When the round robin arrives at it, the scheduler places a run of as
+many idle slots as the cluster's weight in the order of chosen SCAN
+packets, sets the cluster's deficit to zero and moves on. Nothing is
+launched in an idle slot, and packets still in the NI or the mesh neither
+shorten nor lengthen it. A backlogged cluster of weight ``w`` fills ``w``
+slots in each round with 9-flit packets, so after a fence the round keeps
+its length in cycles and the other clusters' rates do not change, as long
+as no launch slips. While backlogged, the link carries 8 payload flits every
+``S`` cycles. A SCAN packet shorter than 9 flits takes a whole slot but is
+charged only its flits. ``S = 9`` gives the full link rate for wafer sort,
+with no bound on the change of the other rates when a cluster is fenced.
+
+A weight written while traffic runs takes effect at the class's next
+quantum or idle run. A weight of 0 is refused. A cluster can have at most 4
+SCAN packets in flight (section 7), so a weight whose quantum is more than 4
+packets is served in proportion only while the credit loop is shorter than
+the class's visit.
 
 10.5 Fencing
 ------------
@@ -1259,6 +1282,12 @@ Address     Name                    Type  Contents
 0x114       ``JOB_STATUS``          RO    [12:0] sum of admitted costs, [20:16] jobs admitted, [28:24] jobs
                                           ready
 0x118       ``FENCE_STATUS``        RO    [15:0] cluster ``c`` FENCED, [31:16] cluster ``c`` DRAINING
+0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length ``S`` in cycles, 9 to 15, reset 11. A write
+                                          below 9 is refused. An accepted write clears
+                                          ``SLOT_STATUS[15:0]``.
+0x120       ``SLOT_STATUS``         RO    [15:0] SCAN launches that slipped since reset or the last accepted
+                                          write of ``SLOT_CTRL``, saturating at 65,535, [19:16] length of
+                                          the slot last started
 0x480+4c    ``CL_WEIGHT[c]``        RW    [3:0] weight of cluster ``c``, reset 1. A write of 0 is refused.
 0x4C0+4c    ``CL_CTRL[c]``          RW    Write: [0] release, [1] fence. Read: [1:0] state (0 ACTIVE,
                                           1 DRAINING, 2 FENCED), [2] release pending, [7:4] causes since
@@ -1269,7 +1298,10 @@ Address     Name                    Type  Contents
 
 A write of ``CL_CTRL`` with both bits set is refused. A fence bit written to
 a cluster that is not ACTIVE changes nothing and answers without error. Power
-and timer causes are recorded in every state.
+and timer causes are recorded in every state. Bits [31:4] of ``SLOT_CTRL``
+are ignored on a write and read zero. A slip is counted in the cycle in
+which its late head is handed to the NI, and a slip counted in the cycle of
+an accepted ``SLOT_CTRL`` write is added after the clear.
 
 11. Contention outcomes
 =======================
@@ -1294,6 +1326,13 @@ Release written in the cycle a fence starts   Fence first, the release is refuse
 Fence cause while the cluster drains          Cause recorded, state unchanged
 Answer of a job and end of drain in a cycle   Answer queued ahead of the end event
 Host SCAN packet for a cluster with a job     Waits until the job has ended
+``SLOT_CTRL`` written while packets launch    Slot in progress keeps its length, later
+                                              slots take the new one
+Slip in the cycle of a ``SLOT_CTRL`` write    Count cleared, then the slip counted
+Host CTRL packet in the cycle of a launch     Both handed to the NI, the launch on time
+Two open SCAN packets for one cluster         Delivered in the order of their launches
+Fence or power fall while a SCAN packet of    Packet sent whole by the controller, sunk
+the cluster is open                           to its tail by the cluster NI
 Grant while a fuse commit runs                Record waiting, programmed by the same commit
 Relocation while a fuse commit runs           Replacement programmed by the same commit
 Fuse commit before the boot has ended         Refused with ERROR, ``fuse_commit_refused`` set

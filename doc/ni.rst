@@ -19,8 +19,9 @@ Module                 Function
 =====================  ==========================================================
 ``hw_ni_inbound``      Eight VC buffers, head order per virtual network, drain
                        arbiter, credit return and inbound queues
-``hw_ni_outbound``     Outbound queues, whole-packet count, VC selection, credit
-                       counters and link output flop
+``hw_ni_outbound``     Outbound queues, SCAN packet buffers in hub mode,
+                       whole-packet count, VC selection, credit counters and
+                       link output flop
 ``hw_ni_sink``         Delivers or sinks whole SCAN packets under fence
 ``hw_ni_dispatch``     Decodes CTRL commands and hands them to the units or to
                        the register unit
@@ -142,24 +143,31 @@ rate and two flits keep the stream at one flit a cycle.
 5. Outbound path
 ================
 
-Each virtual network has one outbound queue. Injection is store and
-forward. A packet is injected only once its tail is in the queue, counted by
-a per-queue count of tails, so a client that stops in mid-packet never
-leaves a partial packet holding a router VC. Packets of one virtual network
-are injected in queue order and their flits are sent back to back on their
-VC, while flits of different virtual networks may interleave on the link.
+5.1 Queues
+----------
+
+Each virtual network has one outbound queue, except SCAN in hub mode, which
+has two packet buffers (section 5.3). Injection is store and forward. A
+packet is injected only once its tail is in the queue, counted by a
+per-queue count of tails, so a client that stops in mid-packet never leaves
+a partial packet holding a router VC. Packets of one virtual network are
+injected in queue order. The flits of a packet are sent in order on its VC,
+and flits of different virtual networks may interleave on the link.
 
 The queue depths are given below. A packet longer than its queue can never
 be injected, and an assertion reports it.
 
-==========  ======================  ======================
+==========  ======================  ==============================
 VNET        Cluster mode            Hub mode
-==========  ======================  ======================
+==========  ======================  ==============================
 CTRL        4 flits                 4 flits
-SCAN        none                    18 flits (2 packets)
+SCAN        none                    2 packet buffers of 9 flits
 REQ         2 flits                 2 flits
 RSP         none                    4 flits
-==========  ======================  ======================
+==========  ======================  ==============================
+
+5.2 VCs and link
+----------------
 
 One ``hw_credit_cnt`` per router input VC starts at 4. A new packet takes a
 VC of its virtual network only when that VC is free, which means the
@@ -175,6 +183,55 @@ XY route of the packet at the NI's own router (``x_i``, ``y_i``), computed
 from the head's destination and kept for the packet's body and tail, and the
 head's ``la_port`` field is set to it. The router can then bypass the head
 at the first hop.
+
+5.3 Two open SCAN packets in hub mode
+-------------------------------------
+
+In hub mode up to two SCAN packets are open at once, one on each SCAN VC,
+so a packet that waits for credits at the first hop does not hold back the
+next one, which the controller launches in its next slot (Scheduler,
+section 6.3). The SCAN packets are held in two packet buffers of 9 flits,
+written in turn. ``tx_ready_o[SCAN]`` is high for a head only while the
+buffer in turn is empty, and stays high from the head to the tail, so a
+packet is never stalled once its head is taken. A buffer is empty again in
+the cycle after its tail is granted the link. The allocator NI sends no
+SCAN packets and leaves its buffers unused.
+
+A buffered packet opens when its tail is in, a SCAN VC is free, and the
+other buffer holds no older packet that is not yet open. The older packet
+therefore always sends its head first, and SCAN heads leave in the order in
+which they were handed over. A packet takes VC 0 when both are free and the
+free one otherwise. Because a VC is free only once the packet before it has
+sent its tail and got back all its credits, the two open packets are
+always on different VCs.
+
+The SCAN virtual network takes part in the round robin of section 5.2 as
+one requester. When it is granted, the flit is taken from the older open
+packet if that has a credit, and otherwise from the younger open packet or
+the packet being opened. The choice is made in the grant cycle from the
+credit counters, a credit arriving in that cycle included, so a packet
+without a credit never takes the cycle from one that has one. The flits of
+the two packets may interleave on the link.
+
+Two open packets may be for the same cluster, and they are delivered in the
+order in which they were handed over. Three rules that hold without this
+change keep the order.
+
+* The NI sends the older packet's head first, as above, and its lookahead
+  reaches the router's input first.
+* In every router, a head is offered to switch allocation only after the
+  older head of its virtual network at the same input, if bound for the
+  same output, has won the switch (Router, section 7, and Interface
+  Specification, section 5.4). Both packets follow the same XY route, so
+  they meet this rule at every router and the older head's lookahead
+  reaches each next router first.
+* The cluster NI delivers the packets of one virtual network in the order
+  in which their heads arrived (section 4.2).
+
+The router's input VC choice stays round robin. The NI in hub mode is never
+fenced. Every packet in its buffers is sent whole, also when the scheduler
+fences its cluster or the cluster's power falls while the packet is open,
+and the cluster NI sinks a fenced packet to its tail (section 9.2).
 
 6. Cluster commands
 ===================
@@ -370,7 +427,11 @@ stream and on internal streams, the absence of overflow in every VC buffer,
 order queue and answer queue, packet framing on each inbound VC (no
 interleaving) and on each outbound queue, whole-packet injection, injection
 only with a credit and a head only on a free VC, a one-hot ``cmd_valid_o``,
-and credit counters within range.
+and credit counters within range. In hub mode they also check that at most
+two SCAN packets are open and on different VCs, that SCAN heads leave in
+the order in which they were written, that a SCAN head is taken only into
+an empty buffer, and that ``tx_ready_o[SCAN]`` stays high from a head to
+its tail.
 
 The fence has assertions of its own, listed below.
 

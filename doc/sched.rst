@@ -18,12 +18,13 @@ the job event queue that the DMA takes.
 Every cycle each class of the round robin (one per cluster and one for the
 hosts) shows from flops whether its next packet can be sent. The round robin
 makes at most one decision a cycle. It either chooses a packet of the class
-it is visiting, places an idle slot for a fenced cluster, or moves to the
-next class that has something to do. A choice takes the credit, the
+it is visiting, places a run of idle slots for a fenced cluster, or moves to
+the next class that has something to do. A choice takes the credit, the
 reservation and, for a job packet, the DMA's packet in the same cycle, so
-the next cycle's eligibility already sees them. Chosen packets and idle
-slots wait in a two-entry queue in front of the streamer, which sends one
-flit a cycle.
+the next cycle's eligibility already sees them. Chosen SCAN packets and idle
+slot runs wait in a two-entry queue in front of the streamer, which launches
+one SCAN packet at the start of each slot of ``SLOT_CTRL`` cycles. Chosen
+CTRL packets take no slot and pass on a lane of their own.
 
 Inbound messages are reassembled in one register stage and decoded into a
 message that reaches every cluster's state and both queues in the next
@@ -46,8 +47,8 @@ Module                   Contents
 ``hw_sched_job``         Job state of every cluster, admission, admitted cost, end events
 ``hw_sched_age``         Age matrix, used for the ready jobs and for the end events
 ``hw_sched_drr``         Deficit round robin over the classes
-``hw_sched_pace``        SCAN flits held by the controller NI, its rate, idle slot length
-``hw_sched_stream``      Choice queue, DMA flit buffer and streamer with a registered flit
+``hw_sched_pace``        Slot timer: slot length, slot starts and slip count
+``hw_sched_stream``      SCAN queue, CTRL lane, DMA flit buffer and registered output flits
 ``hw_sched_sink``        Inbound CTRL reassembly and message decode
 ``hw_sched_cq``          Completion queue (``hw_fifo``) and its reservation count
 ``hw_sched_jq``          Job event queue and its reservation count
@@ -75,8 +76,6 @@ Port                Dir   Type                               Description
 ``rx_valid_i``      in    logic [3:0]                        Inbound stream from the controller NI
 ``rx_ready_o``      out   logic [3:0]                        CTRL high from the first cycle after reset
 ``rx_flit_i``       in    ``pkt_flit_t`` [3:0]               Inbound flit
-``ni_scan_sent_i``  in    logic                              The controller NI sent a SCAN flit into the mesh
-                                                             (its link output valid with VNET SCAN)
 ``pwr_ok_i``        in    logic [C-1:0]                      Synchronized cluster power good
 ``chain_loaded_i``  in    logic [C-1:0]                      Repair chain of each cluster loaded (from the LRCs)
 ``fence_o``         out   logic [C-1:0]                      Fence to the cluster NIs, high in DRAINING and
@@ -98,7 +97,8 @@ Port                Dir   Type                               Description
 ``irq_event_o``     out   logic [7:0]                        Bit 0 level, bits 1 and 3 pulses (section 3.3)
 ==================  ====  =================================  =================================================
 
-Only the CTRL and SCAN entries of ``tx_valid_o`` are ever set. Only
+Only the CTRL and SCAN entries of ``tx_valid_o`` are ever set, and both
+can hand over a flit in the same cycle. Only
 ``rx_ready_o[VNET_CTRL]`` is set, because no other virtual network carries
 traffic to the controller. While ``rst_ni`` is low no transfer is accepted
 on any port, and every valid and ready output is low.
@@ -127,6 +127,10 @@ Address     Name                    Type  Contents
 0x110       ``JOB_TIMEOUT``         RW    [31:0] job timeout in cycles, 0 disables, reset 0
 0x114       ``JOB_STATUS``          RO    Admitted cost, jobs admitted and jobs ready
 0x118       ``FENCE_STATUS``        RO    Clusters FENCED and DRAINING
+0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length ``S`` in cycles, 9 to 15, reset 11
+                                          (section 11.4)
+0x120       ``SLOT_STATUS``         RO    [15:0] launches that slipped (saturates at 65,535), [19:16]
+                                          length of the last slot started
 0x200+4i    ``INJ_DATA[i]``         RW    Staged word ``i`` of 18 of the reading or writing host, reset 0
 0x280       ``INJ_COMMIT``          WO    [3:0] length in flits, [6:5] VNET
 0x284       ``INJ_STATUS``          RO    [0] pending, [1] error, [15:8] packets injected (wraps)
@@ -154,9 +158,10 @@ The answer to each access follows the rules below.
   changes nothing.
 * A write of a refused value answers with ``error`` and changes nothing.
   The refused values are a ``PROGRESS_TIMEOUT`` below 1,024, a weight of 0
-  in bits [3:0] of ``HOST_WEIGHT`` or ``CL_WEIGHT``, and a ``CL_CTRL`` write
-  with both bits set or with the release bit to a cluster that is not
-  FENCED.
+  in bits [3:0] of ``HOST_WEIGHT`` or ``CL_WEIGHT``, a slot length below 9
+  in bits [3:0] of ``SLOT_CTRL``, and a ``CL_CTRL`` write with both bits set
+  or with the release bit to a cluster that is not FENCED.
+* An accepted write of ``SLOT_CTRL`` also clears ``SLOT_STATUS[15:0]``.
 * A write to a read-only register is ignored without error, and a read of a
   write-only register returns zero.
 * Reads of ``CQ_FIELDS``, ``CQ_INFO`` and ``CQ_DATA`` return zero while the
@@ -318,6 +323,8 @@ backlogged     Job ADMITTED, that is its last packet not yet taken / a host pack
 idle           Cluster DRAINING or FENCED / never
 length         ``pkt_info.len`` / length of the host candidate
 weight         ``CL_WEIGHT`` / ``HOST_WEIGHT``
+room           A free entry in the SCAN queue / a free entry in the SCAN queue for a
+               SCAN candidate, an empty CTRL lane for a CTRL candidate
 =============  ==========================================================================
 
 The condition on host SCAN packets keeps the window of uncredited SCAN
@@ -334,10 +341,12 @@ tells whether the class's quantum has been added. The quantum of a class is
 9 flits for each unit of weight. The decision of a cycle is one of the
 following.
 
-* Serve: the class at the position is eligible and its deficit is at least
-  its packet's length, and the choice queue has a free entry. The packet is
-  chosen and its length subtracted from the deficit. The position stays.
-* Wait: the class could be served but the choice queue is full.
+* Serve: the class at the position is eligible, its deficit is at least
+  its packet's length, and it has room. The packet is chosen and its length
+  subtracted from the deficit. The position stays.
+* Idle: the class at the position is idle and the SCAN queue has a free
+  entry. An idle slot run is placed (section 6.4).
+* Wait: the class could be served or placed but has no room.
 * Move: the position has no quantum added, or its class can no longer be
   served. The next class in index order, wrapping, that is eligible or idle
   becomes the position, with its quantum added. The class left keeps its
@@ -351,52 +360,145 @@ is backlogged but waits for a packet, a credit or room keeps at most 8
 flits of its deficit when its next quantum is added, so no deficit exceeds
 its quantum plus 8 flits (143 flits at weight 15). Because every move costs
 a cycle, a visit of a class that sends one 9-flit packet costs at most
-three decisions, which the one-ahead choice queue hides.
+three decisions. A slot lasts at least 9 cycles, so the SCAN queue is
+refilled long before its next entry is due.
 
-6.3 Idle slots
---------------
+6.3 Slot grid
+-------------
 
-When the position arrives at an idle cluster, the next decision places an
-idle slot in the choice queue, as soon as the queue has a free entry, and
-the cluster loses its deficit. The round robin then moves on. The slot
-carries its length, computed in that cycle from the cluster's weight and
-the average below. A weight written while traffic runs is used at the
-class's next arrival.
+SCAN packets are launched on a grid of slots. A slot lasts ``S`` cycles,
+where ``S`` is ``SLOT_CTRL[3:0]``, and carries at most one SCAN packet, of
+a job or of a host, of any length from 1 to 9 flits. A packet is launched in
+the cycle in which the streamer hands its head to the controller NI, which
+is the cycle in which ``tx_valid_o[VNET_SCAN]`` and ``tx_ready_i[VNET_SCAN]``
+are both high with a head flit. The grid is kept at this hand-over and not
+at the injection link. The NI passes each packet on after a delay that
+varies with the credits of the first hop, but it cannot send faster or
+slower than the hand-over for long, because a mesh that falls behind the
+grid fills the NI's two SCAN packet buffers and the next launch slips.
 
-A slot must keep the mesh idle for as long as the cluster's packets would
-have taken, also while the mesh limits the rate at which the controller NI
-sends. The NI holds up to two SCAN packets and sends a packet only once it
-holds all of it, so flits that the streamer handed over before a slot
-would still leave during it. ``hw_sched_pace`` therefore counts the SCAN
-flits handed to the NI and not yet sent into the mesh (``ni_scan_sent_i``),
-and measures the rate at which the NI sends them. Its figures are listed
-below.
+``hw_sched_pace`` counts the cycles of the slot in progress. The first cycle
+after reset starts a slot, and each slot starts ``S`` cycles after the one
+before it unless a launch slips. In the first cycle of a slot, the oldest
+entry of the SCAN queue takes the slot as listed below.
 
-============================  ===============================================================
-Item                          Value
-============================  ===============================================================
-Sample                        Cycles of a sending run, up to and including the cycle of
-                              every ninth flit sent, saturating at 255
-Sending run                   From a cycle in which the NI sends a SCAN flit to the first
-                              cycle in which it holds none
-Average ``A``                 Cycles per 9 flits, with 8 fraction bits, 9 after reset
-Update on each sample         ``A = A - A/16 + sample/16`` (shifts, truncated)
-Slot ``L`` at weight ``w``    ``w * A`` rounded to whole cycles, less 9
-============================  ===============================================================
+====================  ================================================================
+Oldest SCAN entry     Slot
+====================  ================================================================
+Packet                Launched. Its head is handed in this cycle and its other flits
+                      in the next cycles, one a cycle.
+Idle slot run         Idle. Nothing is handed on the SCAN stream, and the run has one
+                      slot fewer to go.
+None                  Empty. A packet chosen during the slot waits for the next slot.
+====================  ================================================================
 
-Because the quantum is 9 flits for each unit of weight, ``w * A`` is the
-quantum times the average cycles per flit, and the 9 cycles taken off are
-the time in which the next packet enters the NI. The average never falls
-below 9, so ``L`` is never negative. The cycles in which an empty NI fills
-with its next packet lie outside every sending run and are left out of the
-sample, because ``L`` already takes them off.
+A slot takes the length that ``SLOT_CTRL`` holds in its first cycle. A write
+takes effect at the end of the cycle of the request, so the slot in
+progress keeps its length and every slot that starts later has the new one.
+A rewrite therefore never shortens or stretches a slot that has started,
+and the grid goes on from the end of that slot. ``SLOT_STATUS[19:16]``
+shows the length of the last slot started.
 
-While a slot is at the head of the choice queue the streamer sends nothing.
-The slot starts in the first cycle in which the streamer's output register
-is empty and the NI holds no SCAN flit, and the next packet's head is handed
-to the NI ``L`` cycles later (2 cycles later when ``L`` is below 2). The
-NI sends that packet once its tail is in, so the injection link stays idle
-for about ``L + 10`` cycles.
+A launch slips when the oldest SCAN entry in the first cycle of a slot is a
+packet whose head is not handed in that cycle. This happens when the NI
+has no empty SCAN packet buffer (section 7.3), when the previous packet's
+tail is still being handed because a DMA flit came late, or when the DMA
+has not yet presented the head. The slot then starts in the cycle in which
+the head is handed, and later slots are placed ``S`` cycles apart from
+there, so the grid moves later by the cycles waited. Idle and empty slots
+never slip. Each slipped launch adds one to ``SLOT_STATUS[15:0]`` in the
+cycle in which its head is handed, whatever the number of cycles waited.
+The count saturates at 65,535 and is cleared by reset and by an accepted
+write of ``SLOT_CTRL``. A slip counted in the cycle of that write is added
+after the clear, so the count then reads 1.
+
+6.4 Idle slot runs
+------------------
+
+When the position arrives at a cluster that is DRAINING or FENCED, the next
+decision places an idle slot run in the SCAN queue, as soon as the queue
+has a free entry, and the cluster loses its deficit. The round robin then
+moves on. The run has ``w`` slots, where ``w`` is the cluster's
+``CL_WEIGHT`` at that arrival. This is the number of 9-flit packets that
+its quantum of ``9w`` flits holds, and the number of slots that the cluster
+filled in each turn while it was backlogged, because the at most 8 flits of
+deficit that it kept never pay for another such packet. A weight written
+while a run waits or runs changes only the next run.
+
+A run takes the next ``w`` slots whose first cycle finds it the oldest SCAN
+entry, and it leaves the queue in the first cycle of its last slot. Nothing
+is launched in its slots. Packets that the NI or the mesh still holds do not
+shorten a run, and slips of other launches do not lengthen it. A run takes
+no credit, reservation or DMA packet, and it neither starts nor restarts a
+progress timer.
+
+The fence state machine (section 9.1) decides only where runs are placed.
+Every arrival at a cluster that is not ACTIVE in the cycle of the decision
+places one run. A cluster that becomes DRAINING therefore places its first
+run at the next arrival of the round robin, and the packets chosen for it
+before that cycle are launched in their slots and sent whole. A cluster that
+becomes ACTIVE again is served from its next arrival, and a run already
+placed for it is completed.
+
+6.5 Host and CTRL packets
+-------------------------
+
+The host class takes its turn in the round like a cluster, with the quantum
+of ``HOST_WEIGHT``. A host SCAN packet takes one slot, like a job packet. A
+host CTRL packet takes no slot. It is charged to the host class's deficit
+in flits like any packet, and is handed to the NI over the CTRL lane of the
+streamer, which works beside the SCAN lane in every cycle, including the
+first cycle of a slot and the slots of an idle run. The two lanes reach the
+NI on their own streams (``tx_valid_o[VNET_CTRL]`` and
+``tx_valid_o[VNET_SCAN]``), so a CTRL packet never delays a launch. The
+scheduler sends no CTRL packet of its own. The packets of a job, its
+``SCAN_SETUP`` included, are SCAN packets and take slots.
+
+In the NI, CTRL and SCAN share the injection link by round robin over the
+virtual networks (Network Interface, section 5.2), so a CTRL packet of at
+most 2 flits holds back the SCAN flits of its slot by at most 2 link
+cycles. A slot that carries a 9-flit packet leaves ``S - 9`` link cycles
+free, besides the cycles in which the SCAN packets wait for credits.
+
+6.6 Rates
+---------
+
+Each SCAN packet and each idle slot costs one slot of ``S`` cycles, whatever
+its route and however long the mesh holds its flits. When every class is
+backlogged with 9-flit packets, a class of weight ``w`` fills ``w`` slots in
+each round, and the round lasts ``S`` times the sum of the weights of the
+classes that are served or idle. A fenced cluster's run fills the slots that
+its packets filled, so the round keeps its length in cycles and every other
+class keeps its rate, as long as no launch slips. For example, 8 clusters at
+weights 1, 2, 3, 4, 1, 2, 3, 4 make a round of 20 slots, which is 220 cycles
+at ``S = 11``. When a weight-4 cluster is fenced, its 4 packets are replaced
+by an idle run of 4 slots, 44 cycles, and the round stays at 220 cycles.
+
+A slip adds the cycles that its launch waited to the round. If the slips
+add ``D`` more cycles to each round after a fence than before it, the other
+clusters' rates fall by ``D / (20 S + D)`` in the example, so at ``S = 11``
+a difference of 4.4 cycles a round reaches the 2% of the requirement.
+
+While a class is backlogged with 9-flit ``SCAN_DATA`` packets, each of its
+slots carries 8 payload flits. With every slot filled, the link carries 8
+payload flits every ``S`` cycles, which is the figure below.
+
+=====  ==================================
+``S``  Payload flits a cycle, every slot
+       filled
+=====  ==================================
+9      0.889
+10     0.800
+11     0.727
+12     0.667
+=====  ==================================
+
+A SCAN packet shorter than 9 flits (a ``SCAN_SETUP``, the last
+``SCAN_DATA`` packet of a job, or a short host packet) takes a whole slot
+but is charged only its flits, so a turn that holds one can take one slot
+more than ``w``. ``S = 9`` gives the full link rate for wafer sort, and
+there a launch slips whenever a packet waits a cycle in the mesh, so the
+other clusters' rates are not held.
 
 7. Injection
 ============
@@ -404,31 +506,74 @@ for about ``L + 10`` cycles.
 7.1 Choices and takes
 ---------------------
 
-A choice is a host packet, a job packet or an idle slot, and enters a
-``hw_fifo`` of 2 entries: the one being streamed and the next. The round
-robin chooses only while that queue has a free entry, which is a flop
-output. A job packet is taken from the DMA in the cycle of its choice
-(``take_valid_o`` with the cluster), so at most two taken packets are not
-yet fully streamed. The choice of a job packet spends the cluster's SCAN
-credit, pushes an entry marked as a job packet into the cluster's window of
-uncredited SCAN packets, and reserves ``pkt_info.answers`` entries of the job
-event queue, or 1 entry for a one-flit ``SCAN_SETUP``.
+A choice is a host packet, a job packet or an idle slot run. SCAN packets
+and runs enter the SCAN queue, a ``hw_fifo`` of 2 entries: the entry that
+holds the slot in progress or the next one, and one behind it. A host CTRL
+packet enters the CTRL lane, which holds one packet. The round robin
+chooses a SCAN packet or a run only while the SCAN queue has a free entry,
+and a CTRL packet only while the CTRL lane is empty, both from flops. A job
+packet is taken from the DMA in the cycle of its choice (``take_valid_o``
+with the cluster), so at most two taken packets are not yet fully streamed.
+The choice of a job packet spends the cluster's SCAN credit, pushes an entry
+marked as a job packet into the cluster's window of uncredited SCAN
+packets, and reserves ``pkt_info.answers`` entries of the job event queue,
+or 1 entry for a one-flit ``SCAN_SETUP``. A packet leaves its queue when
+its tail is handed to the NI, and a run in the first cycle of its last slot.
 
 7.2 Streamer
 ------------
 
-The streamer loads its registered output flit whenever it is empty or the
-NI takes it. A host packet's flits come from the host's pending payload. A
-job packet's flits come from a ``hw_fifo`` of 2 flits that takes the DMA's
+Each lane has a registered output flit. The SCAN lane loads a packet's head
+in the cycle before the first cycle of its slot, so that the head is offered
+in that cycle, and then loads the next flit whenever the NI takes one.
+Between a packet's tail and the next slot's first cycle the SCAN stream
+carries nothing. The CTRL lane loads a CTRL packet's first flit in the cycle
+after its choice and the next whenever the NI takes one, with no regard to
+the slots.
+
+A host packet's flits come from the host's pending payload, and each host
+has one pending packet, so the two lanes never read the same host. A job
+packet's flits come from a ``hw_fifo`` of 2 flits that takes the DMA's
 flits whenever it is not full, so ``dma_ready_o`` depends on no link input
 and the DMA can present the next packet's head while the current one is
-still streamed. The head and tail bits sent are those of the flit count of
-the choice, and an assertion checks them against the DMA's. When the DMA
-presents each head no later than the cycle after the previous packet's tail
-was taken and no later than the second cycle after the take, back-to-back
-job packets leave at one flit a cycle. After a one-flit ``SCAN_SETUP`` the
-next packet's head can come up to two cycles late, which leaves at most two
-idle cycles per job.
+still streamed. A job packet is taken one slot or more before its launch,
+so a DMA that keeps to the timing of Interface Specification, section 14.8,
+has presented its head before its slot starts. The head and tail bits sent
+are those of the flit count of the choice, and an assertion checks them
+against the DMA's.
+
+7.3 Controller NI
+-----------------
+
+The controller NI has two SCAN packet buffers and keeps up to two SCAN
+packets open, one on each SCAN VC (Network Interface, section 5.3). It takes
+a SCAN head only into an empty buffer, and then takes the rest of the packet
+without a stall, so ``tx_ready_i[VNET_SCAN]`` is low at a launch only while
+both buffers hold packets. The buffers are written in turn, so a launch
+finds its buffer empty when the packet launched two slots earlier has sent
+its tail into the mesh.
+
+The NI can grant a packet's head in the cycle after its tail is handed, and
+grants its 9 flits in 9 cycles when nothing holds it. A packet that waits
+``g`` cycles in all (for a free VC, for credits, or behind CTRL flits) has
+its buffer empty again ``18 + g`` cycles after its launch. Launches
+therefore never slip while no 9-flit packet waits more than ``2S - 18``
+cycles, which is listed below. The older open packet has the first claim on
+the link, so the younger one does not add to its wait.
+
+=====  ===================================
+``S``  Largest wait ``g`` of a packet with
+       no slip
+=====  ===================================
+9      0
+10     2
+11     4
+12     6
+=====  ===================================
+
+With one SCAN packet open at a time, each 9-flit packet waited 1 to 3
+cycles between its head and its tail behind the lookahead router's first
+hop (Known Issues, section 2).
 
 8. Answers
 ==========
@@ -542,8 +687,9 @@ and no REGS or MBIST command is outstanding. An LRC command does not hold the dr
 because the LRC answers it itself. In the cycle of that decision the
 cluster's ADMITTED or ENDING job ends FENCED and its cost is released.
 Packets chosen before the cycle in which the cluster became DRAINING stay in
-the choice queue and are streamed whole, because the streamer does not look
-at the fence state.
+their queue and are launched and streamed whole, because the streamer does
+not look at the fence state. From that cycle the round robin places an idle
+slot run at each arrival at the cluster (section 6.4).
 
 A release written while the cluster is FENCED is held pending. The cluster
 becomes ACTIVE in the cycle after the first cycle in which the release is
@@ -598,16 +744,20 @@ Module                         Properties
                                ACTIVE clusters, takes only of admitted jobs, cost stable while
                                READY, no job while an end event waits
 ``hw_sched_age``               Total order of the members, one oldest candidate
-``hw_sched_drr``               One position, a served packet fits its deficit, eligible and a free
-                               entry, targets are stops and passed classes are not, deficit bound,
+``hw_sched_drr``               One position, a served packet fits its deficit, eligible and with
+                               room, an idle run only for an idle class and as long as its weight,
+                               targets are stops and passed classes are not, deficit bound,
                                quantum plus 8 flits on arrival, weights not zero
-``hw_sched_pace``              A flit sent only while one is held, a sending run only while one
-                               is held, at most 19 flits held (two packets and the NI's link
-                               register), average at least 9 cycles per 9 flits, weight and slot
-                               length not zero
+``hw_sched_pace``              Slot length within 9 to 15 and stable through a slot, a slot
+                               starts exactly ``S`` cycles after the last unless a launch waits,
+                               a slip counted only for a head handed after its slot's first
+                               cycle, count saturates
 ``hw_sched_stream``            Handshake on every VNET and on the DMA flits, pushes legal and only
-                               into a free entry, at most two takes open, DMA flits only of taken
-                               packets with matching head and tail, whole packets
+                               into a free entry, SCAN heads only in the first cycle of a slot,
+                               nothing on the SCAN stream in an idle slot, CTRL lane only CTRL
+                               packets of at most 2 flits, at most two takes open, DMA flits only
+                               of taken packets with matching head and tail, whole packets on each
+                               lane
 ``hw_sched_sink``              Handshake on CTRL, no traffic on other VNETs, heads and tails in
                                order, ready held high
 ``hw_sched_cq``                Reservation at most 32, queued plus reserved at most 32, free count
@@ -619,6 +769,10 @@ Module                         Properties
 
 11. Verification status
 =======================
+
+The results in sections 11.1 to 11.3 were measured on the earlier design,
+whose idle slots were paced by a running average of the controller NI's
+SCAN rate. None of them has been run on the slot grid of section 6.3.
 
 11.1 Lint and synthesis
 -----------------------
@@ -715,6 +869,19 @@ design, which counted its cycles from the tail handed to the NI, had let
 them rise by 17.2% to 17.5%. The stopped cluster was fenced 1,067 cycles
 after it stopped.
 
+11.4 Slot length
+----------------
+
+The reset value of ``SLOT_CTRL`` is set by measurement. It is the smallest
+``S`` at which ``share_isolation`` moves every other cluster's rate by at
+most 1.5% (the target is 2%) and at which no launch slips in
+``share_fair``, ``share_isolation`` and ``share_weights``. These tests
+print on their ``MEASURE`` lines, at ``S`` = 9, 10, 11 and 12, the other
+clusters' rate change, the slip count of ``SLOT_STATUS`` and the SCAN
+payload rate, whose expected value is 8 flits every ``S`` cycles
+(section 6.6). The reset value of 11 in the register map is provisional,
+because the measurement has not been run.
+
 12. Known limits
 ================
 
@@ -726,7 +893,9 @@ written (Interface Specification, section 10.5), so these tests fail until
 they release the fence and clear interrupt bit 1 after power-up. They were
 not run with this version.
 
-The rule of section 6.3 assumes that the NI sends at its measured rate as
-soon as it holds a whole packet again. An NI that sends two SCAN packets at
-once on its two VCs loses that overlap after each slot, and the slot does
-not make up for it.
+The rates of section 6.6 hold only while no launch slips and every class
+fills its turn. A cluster whose quantum holds more packets than its 4 SCAN
+credits can cover within a round (Interface Specification, section 10.4)
+fills fewer slots than its idle run will, so fencing it slows the other
+clusters. A turn that holds a short packet takes one slot more than the
+class's weight.
