@@ -380,10 +380,11 @@ grid fills the NI's two SCAN packet buffers and the next launch slips.
 ``hw_sched_pace`` counts the cycles of the slot in progress. The first cycle
 after reset starts a slot, and each slot starts ``S`` cycles after the one
 before it unless a launch slips. In the first cycle of a slot, the oldest
-entry of the SCAN queue takes the slot as listed below.
+entry of the SCAN queue that still has a slot to take, which excludes a
+packet whose slot has started, takes the slot as listed below.
 
 ====================  ================================================================
-Oldest SCAN entry     Slot
+Entry                 Slot
 ====================  ================================================================
 Packet                Launched. Its head is handed in this cycle and its other flits
                       in the next cycles, one a cycle.
@@ -399,8 +400,8 @@ A rewrite therefore never shortens or stretches a slot that has started,
 and the grid goes on from the end of that slot. ``SLOT_STATUS[19:16]``
 shows the length of the last slot started.
 
-A launch slips when the oldest SCAN entry in the first cycle of a slot is a
-packet whose head is not handed in that cycle. This happens when the NI
+A launch slips when the entry that takes a slot is a packet whose head is
+not handed in the slot's first cycle. This happens when the NI
 has no empty SCAN packet buffer (section 7.3), when the previous packet's
 tail is still being handed because a DMA flit came late, or when the DMA
 has not yet presented the head. The slot then starts in the cycle in which
