@@ -212,3 +212,111 @@ test). The credit loops allow one bypassed VC to stream at the full link rate
 and two buffered VCs to fill the link (``rtr_measure_4x4``). A cluster's NI is
 always on and keeps the link rules while the cluster is off, so the router
 sees ordinary traffic.
+
+7. Review of paced injection
+============================
+
+The plan's first fix for the isolation loss under the lookahead router kept
+the link at one flit a cycle with two open SCAN packets, chose the oldest VC
+first and counted idle slots in link cycles. It was reviewed from the
+requirements and the plan, and the plan was rewritten around the slot grid.
+The findings of that review are listed below. None of the tests named has
+yet run on the slot grid.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+P1   With two 4-flit VCs reused only when all credits    critical  SCAN packets are launched on a grid of ``S``-cycle  ``share_isolation`` at ``S`` = 9, 10, 11 and
+     are back and the 6-cycle buffered loop, 9-flit                slots (``SLOT_CTRL``, reset value by measurement),  12, with the slips of ``SLOT_STATUS`` counted
+     packets through a buffered hop ran at 9 in 11                 and an idle slot costs the same ``S`` cycles as a   and printed
+     cycles, so 9-cycle idle slots were short and a                packet.
+     fenced weight-4 cluster sped the others up by
+     about 4%.
+P2   The oldest-first VC choice, made one cycle ahead    critical  Dropped. Each input's VC choice stays round robin.  The router tests, unchanged
+     of switch allocation, named a VC with no credit in
+     its credit-wait cycles, so a hop ran at 4 flits in
+     6 cycles.
+P3   Two open packets kept to different clusters left    major     Two open packets may be for one cluster. The NI     Two open packets of one cluster, delivered in
+     a weight-4 cluster's consecutive packets running              sends heads in hand-over order, and the routers'    the order of their launches
+     alone, which cost 2.3% on a fence.                            head-age rule and the cluster NI's head order keep
+                                                                   the order.
+P4   An idle slot counted in cycles that could carry a   major     Slots lie on a fixed grid. Nothing is launched in   ``share_isolation`` with the fence raised while
+     SCAN flit also counted the cycles spent finishing             an idle slot, and packets still in the NI or the    a packet of the fenced cluster is open
+     the other open packet, which shortened the round              mesh do not shorten it.
+     by 7 cycles in 180 (4%).
+P5   Two ready packets a cluster were too few for a      major     Four packets landed or in flight for every          ``share_fair`` at weights 1 to 4
+     weight-4 turn, which then got 14% of the link                 admitted cluster, a read issued at each take, and
+     instead of 20%.                                               the deficit kept while a packet is fetched.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The Scheduler, Network Interface and Interface Specification sections that
+describe the grid were then reviewed from the documents alone. The cases
+worked were a fence and a power fall while both SCAN VCs hold open packets,
+weights and ``S`` rewritten while both are open, host SCAN and CTRL packets
+between two launches, slips, idle runs that meet a release, the deficit
+rules with idle runs and ``SCAN_SETUP`` packets, reset in mid-slot, and the
+no-slip condition against the router's credit loops. The NI's stream was
+worked cycle by cycle with every flit's credit returning a fixed number of
+cycles after its grant (3 on the NI's bypassed first hop, 5 buffered, 6 for
+a buffered router hop behind it), for 8 clusters at weights 1 to 4 with one
+weight-4 cluster fenced. The findings below are to be fixed in the
+specification before the RTL.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+P6   ``S`` = 11 with a 6-cycle loop on the route. Each   critical  State the no-slip condition as the two VCs'         ``share_isolation`` at ``S`` = 9 to 12 with a
+     packet waits exactly 4 cycles, the largest wait               sustained rate for each credit loop (3 packets in   host reading a register of a running cluster
+     the grid allows, so the run has no margin. One                31 cycles at 5, 2 in 23 at 6, 1 in 12 at 7) plus    about every 200 cycles, slips counted and the
+     2-flit host CTRL packet (both hosts' packets, 4               the CTRL flits a slot can carry, and choose ``S``   rate change printed; the same run without the
+     flits, at a 5-cycle loop) delays a tail, the                  above it (12 for a 6-cycle loop). Drop the claim    host traffic for comparison
+     launch two slots later slips, and the two VCs                 that a CTRL packet never delays a launch: it
+     then stay at 2 packets in 23 cycles, slipping                 never delays the launch it meets, but can delay
+     about every other launch. Before the fence a                  the launch two slots later.
+     round takes 231.6 cycles, after it 220, because
+     the idle run lets the stream catch up: the other
+     clusters speed up by 5.3%.
+P7   A take within 3 cycles of a slot start into an      major     A queued packet takes a slot only if its head is    A scheduler test with one cluster whose packets
+     empty SCAN queue (after an empty slot, or a                   in the SCAN lane's register in the cycle before     become ready at every phase of the slot,
+     cluster that becomes eligible alone). The entry               the slot starts. Otherwise the slot is empty and    expecting no slip; ``share_fair`` and
+     takes that slot, but its head reaches the lane                the packet takes the next one, so a slip counts     ``share_isolation`` print the slip count from
+     3 cycles after the take at the earliest, so the               only a late NI or a late DMA flit.                  reset
+     launch slips although the NI and the DMA kept
+     their timing. Scheduler, section 7.2 says a job
+     packet is taken a slot or more before its launch.
+     The slip count of any run with idle phases is not
+     zero, which breaks the rule that sets ``S``.
+P8   The older open packet waits for credits at the      minor     The Scheduler says that the ready is low at a       NI test in hub mode: credits withheld from the
+     first hop while the younger one, which the NI                 launch while the buffer in turn holds a packet,     older packet's VC until the younger packet has
+     serves in those cycles, sends its tail. The next              as the Network Interface does.                      left, then a launch
+     launch goes to the older packet's buffer, which
+     is full, so ``tx_ready`` is low with one buffer
+     empty. Scheduler, section 7.3 says it is low only
+     while both buffers hold packets.
+P9   A cluster is fenced after 2 of the 4 packets of     minor     A class that becomes idle while at the position is  ``share_isolation`` with the fence raised in
+     its turn were chosen. Section 6.2 of the                      left by a move. Its run is placed at the next       mid-turn, the slot sequence checked against the
+     Scheduler places a run at once (6 slots in that               arrival.                                            reference model
+     round), section 6.4 only at the next arrival, so
+     the reference model and the RTL can differ.
+P10  A job's ``SCAN_SETUP`` starts a turn with a         minor     State that a ``SCAN_SETUP`` leaves 8 flits of       ``share_fair`` at weights 1 to 4, with slots
+     deficit of ``9w``. It and ``w - 1`` data packets              deficit, that a short last packet adds one slot to  per turn and the payload checked against the
+     fill ``w`` slots and leave 8 flits, so the turn               its turn, and that the expected payload is 8        reference model
+     holding the set-up has no extra slot. The extra               flits for each slot that carries a full data
+     slot comes from a last data packet of 8 flits or              packet, counted by the reference model.
+     fewer. The payload of 8 flits every ``S`` cycles
+     also leaves out the slots of set-up and short
+     packets.
+P11  The Scheduler, section 7.3 takes its figure of 1    minor     State the figure as measured by ``share_fair`` on   None, a document change
+     to 3 cycles of wait a packet from the known issues            the earlier design and drop the reference.
+     list.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The other cases held. A fence or power fall while both VCs are open leaves
+both packets to be sent whole and sunk by the cluster NI, and the idle run
+starts at the next arrival. A weight or ``S`` written while both VCs are
+open changes only later quanta, runs and slots. An idle run placed before a
+release is completed, and the cluster is served from its next arrival.
+Reset clears the grid, the queues and the NI together, and the first cycle
+after it starts an empty slot. At 8 clusters of weights 1 to 4 a round is 20
+slots, and the other rates move by 2% when slips add 0.41 ``S`` cycles to a
+round (4.5 at ``S`` = 11), and by 1.5% at 0.30 ``S`` (3.4 at ``S`` = 11).
