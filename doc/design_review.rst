@@ -265,49 +265,49 @@ specification before the RTL.
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
 ===  ==================================================  ========  ==================================================  ==============================================
-P6   ``S`` = 11 with a 6-cycle loop on the route. Each   critical  State the no-slip condition as the two VCs'         ``share_isolation`` at ``S`` = 9 to 12 with a
-     packet waits exactly 4 cycles, the largest wait               sustained rate for each credit loop (3 packets in   host reading a register of a running cluster
-     the grid allows, so the run has no margin. One                31 cycles at 5, 2 in 23 at 6, 1 in 12 at 7) plus    about every 200 cycles, slips counted and the
-     2-flit host CTRL packet (both hosts' packets, 4               the CTRL flits a slot can carry, and choose ``S``   rate change printed; the same run without the
-     flits, at a 5-cycle loop) delays a tail, the                  above it (12 for a 6-cycle loop). Drop the claim    host traffic for comparison
-     launch two slots later slips, and the two VCs                 that a CTRL packet never delays a launch: it
-     then stay at 2 packets in 23 cycles, slipping                 never delays the launch it meets, but can delay
-     about every other launch. Before the fence a                  the launch two slots later.
-     round takes 231.6 cycles, after it 220, because
-     the idle run lets the stream catch up: the other
+P6   ``S`` = 11 with a 6-cycle loop on the route. Each   critical  The controller NI grants a CTRL flit only in a      ``share_isolation`` at ``S`` = 9 to 12 with a
+     packet waits exactly 4 cycles, the largest wait               cycle in which no SCAN flit can go, so CTRL         host reading a register of a running cluster
+     the grid allows, so the run has no margin. One                traffic never changes the SCAN stream and never     about every 200 cycles, slips counted and the
+     2-flit host CTRL packet (both hosts' packets, 4               delays a launch (Scheduler, section 6.5, with the   rate change printed; the same run without the
+     flits, at a 5-cycle loop) delays a tail, the                  CTRL wait bound, none at ``S`` = 9). The no-slip    host traffic for comparison
+     launch two slots later slips, and the two VCs                 condition is the two VCs' sustained rate for the
+     then stay at 2 packets in 23 cycles, slipping                 first hop's credit loop (1 packet in 9 cycles at
+     about every other launch. Before the fence a                  3, 3 in 31 at 5, 2 in 23 at 6, 1 in 12 at 7)
+     round takes 231.6 cycles, after it 220, because               against ``S`` (section 7.3). The reset ``S`` stays
+     the idle run lets the stream catch up: the other              11 until the sweep of section 11.4 sets it.
      clusters speed up by 5.3%.
-P7   A take within 3 cycles of a slot start into an      major     A queued packet takes a slot only if its head is    A scheduler test with one cluster whose packets
-     empty SCAN queue (after an empty slot, or a                   in the SCAN lane's register in the cycle before     become ready at every phase of the slot,
-     cluster that becomes eligible alone). The entry               the slot starts. Otherwise the slot is empty and    expecting no slip; ``share_fair`` and
-     takes that slot, but its head reaches the lane                the packet takes the next one, so a slip counts     ``share_isolation`` print the slip count from
-     3 cycles after the take at the earliest, so the               only a late NI or a late DMA flit.                  reset
-     launch slips although the NI and the DMA kept
+P7   A take within 3 cycles of a slot start into an      major     A packet takes a slot only if its head is in the    A scheduler test with one cluster whose packets
+     empty SCAN queue (after an empty slot, or a                   SCAN lane's output register at the start of the     become ready at every phase of the slot,
+     cluster that becomes eligible alone). The entry               slot's first cycle. Otherwise the slot is empty     expecting no slip; ``share_fair`` and
+     takes that slot, but its head reaches the lane                and the packet takes a later one, so a slip counts  ``share_isolation`` print the slip count from
+     3 cycles after the take at the earliest, so the               only a launch held by the NI (Scheduler, section    reset
+     launch slips although the NI and the DMA kept                 6.3).
      their timing. Scheduler, section 7.2 says a job
      packet is taken a slot or more before its launch.
      The slip count of any run with idle phases is not
      zero, which breaks the rule that sets ``S``.
-P8   The older open packet waits for credits at the      minor     The Scheduler says that the ready is low at a       NI test in hub mode: credits withheld from the
-     first hop while the younger one, which the NI                 launch while the buffer in turn holds a packet,     older packet's VC until the younger packet has
-     serves in those cycles, sends its tail. The next              as the Network Interface does.                      left, then a launch
-     launch goes to the older packet's buffer, which
+P8   The older open packet waits for credits at the      minor     The Scheduler, section 7.3 says that the ready is   NI test in hub mode: credits withheld from the
+     first hop while the younger one, which the NI                 low at a launch while the buffer in turn holds a    older packet's VC until the younger packet has
+     serves in those cycles, sends its tail. The next              packet, whatever the other buffer holds, as the     left, then a launch
+     launch goes to the older packet's buffer, which               Network Interface does.
      is full, so ``tx_ready`` is low with one buffer
      empty. Scheduler, section 7.3 says it is low only
      while both buffers hold packets.
 P9   A cluster is fenced after 2 of the 4 packets of     minor     A class that becomes idle while at the position is  ``share_isolation`` with the fence raised in
-     its turn were chosen. Section 6.2 of the                      left by a move. Its run is placed at the next       mid-turn, the slot sequence checked against the
-     Scheduler places a run at once (6 slots in that               arrival.                                            reference model
+     its turn were chosen. Section 6.2 of the                      left by a move, and its run is placed at the next   mid-turn, the slot sequence checked against the
+     Scheduler places a run at once (6 slots in that               arrival (Scheduler, section 6.2).                   reference model
      round), section 6.4 only at the next arrival, so
      the reference model and the RTL can differ.
-P10  A job's ``SCAN_SETUP`` starts a turn with a         minor     State that a ``SCAN_SETUP`` leaves 8 flits of       ``share_fair`` at weights 1 to 4, with slots
-     deficit of ``9w``. It and ``w - 1`` data packets              deficit, that a short last packet adds one slot to  per turn and the payload checked against the
-     fill ``w`` slots and leave 8 flits, so the turn               its turn, and that the expected payload is 8        reference model
-     holding the set-up has no extra slot. The extra               flits for each slot that carries a full data
-     slot comes from a last data packet of 8 flits or              packet, counted by the reference model.
-     fewer. The payload of 8 flits every ``S`` cycles
-     also leaves out the slots of set-up and short
+P10  A job's ``SCAN_SETUP`` starts a turn with a         minor     The Scheduler, section 6.6 states that a            ``share_fair`` at weights 1 to 4, with slots
+     deficit of ``9w``. It and ``w - 1`` data packets              ``SCAN_SETUP`` and ``w - 1`` data packets fill      per turn and the payload checked against the
+     fill ``w`` slots and leave 8 flits, so the turn               ``w`` slots and leave 8 flits, that only a last     reference model
+     holding the set-up has no extra slot. The extra               data packet of 8 flits or fewer adds a slot, and
+     slot comes from a last data packet of 8 flits or              that the expected payload is 8 flits for each slot
+     fewer. The payload of 8 flits every ``S`` cycles              that carries a 9-flit ``SCAN_DATA`` packet,
+     also leaves out the slots of set-up and short                 counted by the reference model.
      packets.
-P11  The Scheduler, section 7.3 takes its figure of 1    minor     State the figure as measured by ``share_fair`` on   None, a document change
-     to 3 cycles of wait a packet from the known issues            the earlier design and drop the reference.
+P11  The Scheduler, section 7.3 takes its figure of 1    minor     The figure is stated as measured by ``share_fair``  None, a document change
+     to 3 cycles of wait a packet from the known issues            on the earlier design, without the reference.
      list.
 ===  ==================================================  ========  ==================================================  ==============================================
 

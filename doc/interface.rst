@@ -1188,14 +1188,17 @@ the controller NI, and it is made in the first cycle of a slot. The first
 cycle after reset starts a slot, and each slot starts ``S`` cycles after
 the one before it, whether it carries a packet or not, so a packet chosen
 while a slot is under way waits for the next slot start. Host CTRL packets take no slot. They are charged to the host class's
-deficit and handed to the NI beside the SCAN packets, so they never delay a
-launch. A slot takes the value of ``SLOT_CTRL`` that holds in its first
+deficit and handed to the NI beside the SCAN packets, and the controller NI
+sends a CTRL flit only in a cycle in which no SCAN flit can go, so they
+never delay a launch. A slot takes the value of ``SLOT_CTRL`` that holds in its first
 cycle, so a value written while traffic runs takes effect at the next slot
 start and the slot in progress keeps its length.
 
 A launch slips when its packet is due in the first cycle of a slot but its
-head cannot be handed in that cycle, because the controller NI holds two
-SCAN packets not yet sent or a DMA flit is late. The slot then starts in the
+head cannot be handed in that cycle, because the controller NI's SCAN
+packet buffer in turn still holds a packet. A packet whose head is not
+ready at the scheduler's output when its slot starts leaves the slot empty
+and takes a later one, which is not a slip. The slot then starts in the
 cycle in which the head is handed, and every later slot moves with it. Each
 slipped launch is counted in ``SLOT_STATUS``.
 

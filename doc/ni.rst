@@ -205,8 +205,10 @@ free one otherwise. Because a VC is free only once the packet before it has
 sent its tail and got back all its credits, the two open packets are
 always on different VCs.
 
-The SCAN virtual network takes part in the round robin of section 5.2 as
-one requester. When it is granted, the flit is taken from the older open
+In hub mode SCAN has priority on the link. The other virtual networks take
+part in the round robin of section 5.2 only in cycles in which no SCAN flit
+can be granted, so CTRL traffic never delays a SCAN flit (Scheduler,
+section 6.5). When SCAN is granted, the flit is taken from the older open
 packet if that has a credit, and otherwise from the younger open packet or
 the packet being opened. The choice is made in the grant cycle from the
 credit counters, a credit arriving in that cycle included, so a packet

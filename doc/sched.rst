@@ -344,11 +344,14 @@ following.
 * Serve: the class at the position is eligible, its deficit is at least
   its packet's length, and it has room. The packet is chosen and its length
   subtracted from the deficit. The position stays.
-* Idle: the class at the position is idle and the SCAN queue has a free
-  entry. An idle slot run is placed (section 6.4).
+* Idle: the class at the position was idle when the position arrived at
+  it, is still idle, and the SCAN queue has a free entry. An idle slot run
+  is placed (section 6.4).
 * Wait: the class could be served or placed but has no room.
 * Move: the position has no quantum added, or its class can no longer be
-  served. The next class in index order, wrapping, that is eligible or idle
+  served. A class that becomes idle while it is at the position can no
+  longer be served, so it is left by a move and places its run at the next
+  arrival. The next class in index order, wrapping, that is eligible or idle
   becomes the position, with its quantum added. The class left keeps its
   deficit when it is backlogged and loses it otherwise. Every class passed on
   the way gets its quantum when backlogged and loses its deficit otherwise.
@@ -379,19 +382,22 @@ grid fills the NI's two SCAN packet buffers and the next launch slips.
 
 ``hw_sched_pace`` counts the cycles of the slot in progress. The first cycle
 after reset starts a slot, and each slot starts ``S`` cycles after the one
-before it unless a launch slips. In the first cycle of a slot, the oldest
-entry of the SCAN queue that still has a slot to take, which excludes a
-packet whose slot has started, takes the slot as listed below.
+before it unless a launch slips. The first cycle of a slot is taken as
+listed below. A packet takes the slot only if its head is in the SCAN
+lane's output register at the start of that cycle, that is, if the head was
+loaded in the cycle before (section 7.2).
 
-====================  ================================================================
-Entry                 Slot
-====================  ================================================================
-Packet                Launched. Its head is handed in this cycle and its other flits
-                      in the next cycles, one a cycle.
-Idle slot run         Idle. Nothing is handed on the SCAN stream, and the run has one
-                      slot fewer to go.
-None                  Empty. A packet chosen during the slot waits for the next slot.
-====================  ================================================================
+=============================  =======================================================
+State in the first cycle       Slot
+=============================  =======================================================
+Head in the output register    Launched. The head is offered in this cycle and the
+                               other flits follow, one in each cycle in which the NI
+                               takes one.
+Idle slot run oldest entry     Idle. No head is offered on the SCAN stream, and the
+                               run has one slot fewer to go.
+Any other                      Empty. A packet whose head is not yet in the register
+                               waits for the next slot.
+=============================  =======================================================
 
 A slot takes the length that ``SLOT_CTRL`` holds in its first cycle. A write
 takes effect at the end of the cycle of the request, so the slot in
@@ -400,14 +406,16 @@ A rewrite therefore never shortens or stretches a slot that has started,
 and the grid goes on from the end of that slot. ``SLOT_STATUS[19:16]``
 shows the length of the last slot started.
 
-A launch slips when the entry that takes a slot is a packet whose head is
-not handed in the slot's first cycle. This happens when the NI
-has no empty SCAN packet buffer (section 7.3), when the previous packet's
-tail is still being handed because a DMA flit came late, or when the DMA
-has not yet presented the head. The slot then starts in the cycle in which
-the head is handed, and later slots are placed ``S`` cycles apart from
-there, so the grid moves later by the cycles waited. Idle and empty slots
-never slip. Each slipped launch adds one to ``SLOT_STATUS[15:0]`` in the
+A launch slips when the head offered in a slot's first cycle is not handed
+in that cycle, because the NI's SCAN packet buffer in turn still holds a
+packet (section 7.3). The slot then starts in the cycle in which the head
+is handed, and later slots are placed ``S`` cycles apart from there, so the
+grid moves later by the cycles waited. Idle and empty slots never slip. A
+packet taken into an empty queue shortly before a slot starts, or whose
+head or previous tail comes late from the DMA, leaves that slot empty and
+takes a later one, and this is not a slip. A DMA that keeps to the timing
+of Interface Specification, section 14.8 has the head of a packet taken 4
+or more cycles before a slot starts in the register in time. Each slipped launch adds one to ``SLOT_STATUS[15:0]`` in the
 cycle in which its head is handed, whatever the number of cycles waited.
 The count saturates at 65,535 and is cleared by reset and by an accepted
 write of ``SLOT_CTRL``. A slip counted in the cycle of that write is added
@@ -451,15 +459,28 @@ in flits like any packet, and is handed to the NI over the CTRL lane of the
 streamer, which works beside the SCAN lane in every cycle, including the
 first cycle of a slot and the slots of an idle run. The two lanes reach the
 NI on their own streams (``tx_valid_o[VNET_CTRL]`` and
-``tx_valid_o[VNET_SCAN]``), so a CTRL packet never delays a launch. The
-scheduler sends no CTRL packet of its own. The packets of a job, its
-``SCAN_SETUP`` included, are SCAN packets and take slots.
+``tx_valid_o[VNET_SCAN]``). The scheduler sends no CTRL packet of its own.
+The packets of a job, its ``SCAN_SETUP`` included, are SCAN packets and
+take slots.
 
-In the NI, CTRL and SCAN share the injection link by round robin over the
-virtual networks (Network Interface, section 5.2), so a CTRL packet of at
-most 2 flits holds back the SCAN flits of its slot by at most 2 link
-cycles. A slot that carries a 9-flit packet leaves ``S - 9`` link cycles
-free, besides the cycles in which the SCAN packets wait for credits.
+In hub mode the NI grants a CTRL flit the injection link only in a cycle in
+which no SCAN flit can go, that is, while every open SCAN packet waits for a
+credit or no SCAN packet is open or ready to open (Network Interface,
+section 5.3). Every SCAN flit therefore leaves the NI in the same cycle as
+it would without CTRL traffic, and a CTRL packet never delays a launch,
+also not one of a later slot. CTRL flits use the cycles that the SCAN
+stream leaves free: ``S - 9`` link cycles of each slot that carries a
+9-flit packet, and the cycles in which the SCAN packets wait for credits.
+
+A CTRL flit waits only while a SCAN flit is granted in every cycle. While
+the SCAN packets do not wait for credits, this lasts at most the 9 flits of
+one packet. In any case the run is at most the 18 flits that the two
+buffers hold and 9 flits for each launch during it, which bounds it by
+``(27 S - 9) / (S - 9)`` cycles for ``S`` of 10 or more (144 at
+``S = 11``). At ``S = 9`` there is no bound: while every slot carries a
+9-flit packet and the first hop takes a flit every cycle, a CTRL packet
+waits until an empty, idle or short slot or a credit wait leaves a cycle
+free, and the progress timer of its unit counts meanwhile.
 
 6.6 Rates
 ---------
@@ -480,9 +501,10 @@ add ``D`` more cycles to each round after a fence than before it, the other
 clusters' rates fall by ``D / (20 S + D)`` in the example, so at ``S = 11``
 a difference of 4.4 cycles a round reaches the 2% of the requirement.
 
-While a class is backlogged with 9-flit ``SCAN_DATA`` packets, each of its
-slots carries 8 payload flits. With every slot filled, the link carries 8
-payload flits every ``S`` cycles, which is the figure below.
+Each slot that carries a 9-flit ``SCAN_DATA`` packet carries 8 payload
+flits, and the expected SCAN payload of a run is 8 flits for each such slot,
+counted by the reference model. With every slot filled by one, the link
+carries 8 payload flits every ``S`` cycles, which is the figure below.
 
 =====  ==================================
 ``S``  Payload flits a cycle, every slot
@@ -496,8 +518,13 @@ payload flits every ``S`` cycles, which is the figure below.
 
 A SCAN packet shorter than 9 flits (a ``SCAN_SETUP``, the last
 ``SCAN_DATA`` packet of a job, or a short host packet) takes a whole slot
-but is charged only its flits, so a turn that holds one can take one slot
-more than ``w``. ``S = 9`` gives the full link rate for wafer sort, and
+but is charged only its flits. A job's first turn starts with a deficit of
+``9w`` flits. Its 1-flit ``SCAN_SETUP`` and ``w - 1`` data packets fill
+the ``w`` slots of that turn and leave 8 flits, which pay for no 9-flit
+packet, so the set-up adds no slot. A turn takes one slot more than ``w``
+only when the deficit left after its 9-flit packets, at most 8 flits
+carried from earlier turns included, pays for a last data packet of 8 flits
+or fewer. ``S = 9`` gives the full link rate for wafer sort, and
 there a launch slips whenever a packet waits a cycle in the mesh, so the
 other clusters' rates are not held.
 
@@ -519,16 +546,18 @@ The choice of a job packet spends the cluster's SCAN credit, pushes an entry
 marked as a job packet into the cluster's window of uncredited SCAN
 packets, and reserves ``pkt_info.answers`` entries of the job event queue,
 or 1 entry for a one-flit ``SCAN_SETUP``. A packet leaves its queue when
-its tail is handed to the NI, and a run in the first cycle of its last slot.
+its tail is loaded into the lane's output register, and a run in the first
+cycle of its last slot.
 
 7.2 Streamer
 ------------
 
-Each lane has a registered output flit. The SCAN lane loads a packet's head
-in the cycle before the first cycle of its slot, so that the head is offered
-in that cycle, and then loads the next flit whenever the NI takes one.
-Between a packet's tail and the next slot's first cycle the SCAN stream
-carries nothing. The CTRL lane loads a CTRL packet's first flit in the cycle
+Each lane has a registered output flit. The SCAN lane loads the head of the
+oldest queued packet as soon as the head is available and the register is
+empty or its flit is taken, and offers the head to the NI only from the
+first cycle of the slot that it takes (section 6.3). It then loads the
+next flit whenever the NI takes one. Between a packet's tail and the next
+slot's first cycle the SCAN stream carries nothing. The CTRL lane loads a CTRL packet's first flit in the cycle
 after its choice and the next whenever the NI takes one, with no regard to
 the slots.
 
@@ -537,44 +566,51 @@ has one pending packet, so the two lanes never read the same host. A job
 packet's flits come from a ``hw_fifo`` of 2 flits that takes the DMA's
 flits whenever it is not full, so ``dma_ready_o`` depends on no link input
 and the DMA can present the next packet's head while the current one is
-still streamed. A job packet is taken one slot or more before its launch,
-so a DMA that keeps to the timing of Interface Specification, section 14.8,
-has presented its head before its slot starts. The head and tail bits sent
+still streamed. With a DMA that keeps to the timing of Interface
+Specification, section 14.8, a job packet's head is in the register by the
+fourth cycle after its take once the previous packet's tail has been
+loaded, so a packet taken 4 or more cycles before a slot starts takes that
+slot. The head and tail bits sent
 are those of the flit count of the choice, and an assertion checks them
 against the DMA's.
 
 7.3 Controller NI
 -----------------
 
-The controller NI has two SCAN packet buffers and keeps up to two SCAN
-packets open, one on each SCAN VC (Network Interface, section 5.3). It takes
-a SCAN head only into an empty buffer, and then takes the rest of the packet
-without a stall, so ``tx_ready_i[VNET_SCAN]`` is low at a launch only while
-both buffers hold packets. The buffers are written in turn, so a launch
-finds its buffer empty when the packet launched two slots earlier has sent
-its tail into the mesh.
+The controller NI has two SCAN packet buffers, written in turn, and keeps
+up to two SCAN packets open, one on each SCAN VC (Network Interface,
+section 5.3). It takes a SCAN head only while the buffer in turn is empty,
+and then takes the rest of the packet without a stall, so
+``tx_ready_i[VNET_SCAN]`` is low at a launch while the buffer in turn
+holds a packet, whatever the other buffer holds. The buffer in turn holds
+the packet launched two launches earlier and is empty again in the cycle
+after that packet's tail is granted the link.
 
 The NI can grant a packet's head in the cycle after its tail is handed, and
-grants its 9 flits in 9 cycles when nothing holds it. A packet that waits
-``g`` cycles in all (for a free VC, for credits, or behind CTRL flits) has
-its buffer empty again ``18 + g`` cycles after its launch. Launches
-therefore never slip while no 9-flit packet waits more than ``2S - 18``
-cycles, which is listed below. The older open packet has the first claim on
-the link, so the younger one does not add to its wait.
+grants its 9 flits in 9 cycles when nothing holds it. The older open packet
+has the first claim on the link, and CTRL flits take only the cycles that
+no SCAN flit can use (section 6.5), so neither the younger packet nor CTRL
+traffic adds to a packet's wait. Launches then do not slip as long as the
+two SCAN VCs together send one 9-flit packet in ``S`` cycles or faster. A
+VC takes a new packet only once all its 4 credits are back, so their
+sustained rate is set by the credit loop of the first hop, which the hops
+behind it can lengthen. The rates for the loops of the mesh are listed
+below, with the smallest ``S`` that they keep up with. Where the two are
+equal, the stream has no margin.
 
-=====  ===================================
-``S``  Largest wait ``g`` of a packet with
-       no slip
-=====  ===================================
-9      0
-10     2
-11     4
-12     6
-=====  ===================================
+===========  ========================  =============  ===========
+Credit loop  Two VCs send              Cycles a       Smallest
+(cycles)                               packet         ``S``
+===========  ========================  =============  ===========
+3            1 packet in 9 cycles      9              9
+5            3 packets in 31 cycles    10.3           11
+6            2 packets in 23 cycles    11.5           12
+7            1 packet in 12 cycles     12             12
+===========  ========================  =============  ===========
 
-With one SCAN packet open at a time, each 9-flit packet waited 1 to 3
-cycles between its head and its tail behind the lookahead router's first
-hop (Known Issues, section 2).
+On the earlier design, with one SCAN packet open at a time, each 9-flit
+packet of ``share_fair`` waited 1 to 3 cycles for credits between its head
+and its tail behind the lookahead router's first hop.
 
 8. Answers
 ==========
@@ -746,7 +782,8 @@ Module                         Properties
                                READY, no job while an end event waits
 ``hw_sched_age``               Total order of the members, one oldest candidate
 ``hw_sched_drr``               One position, a served packet fits its deficit, eligible and with
-                               room, an idle run only for an idle class and as long as its weight,
+                               room, an idle run only for a class idle since its arrival and as long
+                               as its weight,
                                targets are stops and passed classes are not, deficit bound,
                                quantum plus 8 flits on arrival, weights not zero
 ``hw_sched_pace``              Slot length within 9 to 15 and stable through a slot, a slot
@@ -755,8 +792,9 @@ Module                         Properties
                                cycle, count saturates
 ``hw_sched_stream``            Handshake on every VNET and on the DMA flits, pushes legal and only
                                into a free entry, SCAN heads only in the first cycle of a slot,
-                               nothing on the SCAN stream in an idle slot, CTRL lane only CTRL
-                               packets of at most 2 flits, at most two takes open, DMA flits only
+                               CTRL lane only CTRL
+                               packets of at most 2 flits, no SCAN head offered in an idle or empty
+                               slot, at most two takes open, DMA flits only
                                of taken packets with matching head and tail, whole packets on each
                                lane
 ``hw_sched_sink``              Handshake on CTRL, no traffic on other VNETs, heads and tails in
@@ -878,10 +916,12 @@ The reset value of ``SLOT_CTRL`` is set by measurement. It is the smallest
 most 1.5% (the target is 2%) and at which no launch slips in
 ``share_fair``, ``share_isolation`` and ``share_weights``. These tests
 print on their ``MEASURE`` lines, at ``S`` = 9, 10, 11 and 12, the other
-clusters' rate change, the slip count of ``SLOT_STATUS`` and the SCAN
-payload rate, whose expected value is 8 flits every ``S`` cycles
-(section 6.6). The reset value of 11 in the register map is provisional,
-because the measurement has not been run.
+clusters' rate change, the fence time, the slip count of ``SLOT_STATUS``
+and the SCAN payload, whose expected value is 8 flits for each slot that
+carries a 9-flit ``SCAN_DATA`` packet (section 6.6). ``share_isolation``
+runs both without host traffic and with a host reading a register of a
+running cluster about every 200 cycles. The reset value of 11 in the
+register map is provisional, because the measurement has not been run.
 
 12. Known limits
 ================
@@ -898,5 +938,5 @@ The rates of section 6.6 hold only while no launch slips and every class
 fills its turn. A cluster whose quantum holds more packets than its 4 SCAN
 credits can cover within a round (Interface Specification, section 10.4)
 fills fewer slots than its idle run will, so fencing it slows the other
-clusters. A turn that holds a short packet takes one slot more than the
-class's weight.
+clusters. A turn that ends with a data packet of 8 flits or fewer can take
+one slot more than the class's weight (section 6.6).
