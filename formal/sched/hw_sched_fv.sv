@@ -18,7 +18,6 @@ module hw_sched_fv
     input logic      [NumVnets-1:0]                   tx_ready_i,
     input logic      [NumVnets-1:0]                   rx_valid_i,
     input pkt_flit_t [NumVnets-1:0]                   rx_flit_i,
-    input logic                                       ni_scan_sent_i,
     input logic      [Clusters-1:0]                   pwr_ok_i,
     input logic      [Clusters-1:0]                   chain_loaded_i,
     input logic      [Clusters-1:0]                   job_valid_i,
@@ -61,7 +60,6 @@ module hw_sched_fv
       .rx_valid_i    (rx_valid_i),
       .rx_ready_o    (rx_ready),
       .rx_flit_i     (rx_flit_i),
-      .ni_scan_sent_i(ni_scan_sent_i),
       .pwr_ok_i      (pwr_ok_i),
       .chain_loaded_i(chain_loaded_i),
       .fence_o       (fence),
@@ -478,6 +476,49 @@ module hw_sched_fv
       end
     end
   end
+`endif
+`ifdef SCHED_FV_SLOT
+  // --------------------------------------------------------------------------
+  // Slot grid
+  // --------------------------------------------------------------------------
+
+  logic f_head_offered;
+  logic [SlipWidth-1:0] f_slips_q;
+  logic f_count_slip_q;
+
+  assign f_head_offered = tx_valid[VNET_SCAN] && tx_flit[VNET_SCAN].head;
+
+  // Expected slip count, from the waits that the NI's ready causes
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      f_slips_q      <= '0;
+      f_count_slip_q <= 1'b0;
+    end else begin
+      if (u_sched.slot_write) begin
+        f_slips_q <= SlipWidth'(f_count_slip_q && f_head_offered && tx_ready_i[VNET_SCAN]);
+      end else if (f_count_slip_q && f_head_offered && tx_ready_i[VNET_SCAN]
+                   && f_slips_q != '1) begin
+        f_slips_q <= f_slips_q + 1'b1;
+      end
+      f_count_slip_q <= f_head_offered && !tx_ready_i[VNET_SCAN];
+    end
+  end
+
+  SlotHeadInFirst_P :
+  assert property (@(posedge clk_i) f_first || !f_head_offered || u_sched.u_pace.first_o);
+  SlotIdleNoHead_P :
+  assert property (@(posedge clk_i) f_first || !u_sched.u_stream.idle_slot || !f_head_offered);
+  SlotLength_P :
+  assert property (@(posedge clk_i) f_first
+      || (u_sched.u_pace.length_q >= SlotWidth'(SlotMin)
+          && u_sched.u_pace.count_q < u_sched.u_pace.length_q));
+  SlotSlips_P :
+  assert property (@(posedge clk_i) f_first || u_sched.slot_status.slips == f_slips_q);
+  SlotWaitOffers_L :
+  assert property (@(posedge clk_i) f_first || !u_sched.u_pace.waiting_q
+      || (f_count_slip_q && u_sched.u_stream.scan_head_ready && u_sched.u_pace.first_o));
+  SlotRegister_L :
+  assert property (@(posedge clk_i) f_first || u_sched.slot_length >= SlotWidth'(SlotMin));
 `endif
 `ifdef SCHED_FV_AGE
   // Age matrices of the job unit order their members

@@ -1,8 +1,9 @@
-# Scheduler between free hosts, clusters and DMA: queues, budget, fencing
+# Scheduler between free hosts, clusters and DMA: queues, budget, fencing, slots
 [tasks]
 answers_bmc
 budget
 fence
+slot
 
 [options]
 answers_bmc: mode bmc
@@ -18,6 +19,7 @@ smtbmc yices
 answers_bmc: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_QUEUES -DSCHED_FV_EVENTS -DSCHED_FV_RESERVE -DSCHED_FV_AGE --top hw_sched_fv \
 budget: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_BUDGET -DSCHED_FV_AGE --top hw_sched_fv \
 fence: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_FENCE --top hw_sched_fv \
+slot: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_SLOT --top hw_sched_fv \
   hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_reg_answer.sv \
   hw_sched_pkg.sv hw_sched_host.sv hw_sched_fence.sv hw_sched_cluster.sv hw_sched_age.sv \
   hw_sched_job.sv hw_sched_jq.sv hw_sched_drr.sv hw_sched_pace.sv hw_sched_stream.sv \

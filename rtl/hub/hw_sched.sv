@@ -23,8 +23,6 @@ module hw_sched
     input  logic       [    NumVnets-1:0]                   rx_valid_i,
     output logic       [    NumVnets-1:0]                   rx_ready_o,
     input  pkt_flit_t  [    NumVnets-1:0]                   rx_flit_i,
-    // The controller NI sent a SCAN flit into the mesh
-    input  logic                                            ni_scan_sent_i,
     // Clusters
     input  logic       [    Clusters-1:0]                   pwr_ok_i,
     input  logic       [    Clusters-1:0]                   chain_loaded_i,
@@ -71,6 +69,9 @@ module hw_sched
   logic [Clusters-1:0][WeightWidth-1:0] cl_weight;
   logic [Clusters-1:0] host_fence;
   logic [Clusters-1:0] host_release;
+  logic [SlotWidth-1:0] slot_length;
+  logic slot_write;
+  slot_status_t slot_status;
   logic inj_error;
 
   // Host class
@@ -116,22 +117,23 @@ module hw_sched
   logic [Classes-1:0] class_idle;
   logic [Classes-1:0][LengthWidth-1:0] class_length;
   logic [Classes-1:0][WeightWidth-1:0] class_weight;
+  logic [Classes-1:0] class_room;
   logic serve;
   logic serve_idle;
   logic [Classes-1:0] serve_class;
   logic [ClassIndexWidth-1:0] serve_index;
   logic [WeightWidth-1:0] idle_weight;
-  logic [SlotWidth-1:0] idle_length;
-  logic ni_empty;
   logic host_serve;
   logic job_take;
 
-  // Streamer
-  logic slot_free;
+  // Streamer and slot timer
+  logic scan_free;
+  logic ctrl_free;
   logic choice_push;
   choice_t choice;
-  logic sent;
-  logic [HostIndexWidth-1:0] sent_host;
+  logic slot_first;
+  logic head_offer;
+  logic head_handed;
 
   // Completion sink
   rx_msg_t msg;
@@ -180,6 +182,9 @@ module hw_sched
       .cl_weight_o       (cl_weight),
       .host_weight_o     (host_weight),
       .progress_timeout_o(progress_timeout),
+      .slot_length_o     (slot_length),
+      .slot_write_o      (slot_write),
+      .slot_status_i     (slot_status),
       .budget_o          (budget),
       .job_timeout_o     (job_timeout),
       .job_status_i      (job_status),
@@ -215,7 +220,6 @@ module hw_sched
 
     assign room_ok[h]     = (CqCountWidth'(host_desc[h].need) <= cq_free);
     assign host_chosen[h] = grant && (grant_host == HostIndexWidth'(h));
-    assign host_sent[h]   = sent && (sent_host == HostIndexWidth'(h));
   end
 
   // A host packet is eligible when its target cluster allows it
@@ -332,12 +336,14 @@ module hw_sched
       class_idle[c]     = !active[c];
       class_length[c]   = pkt_info_i[c].len;
       class_weight[c]   = cl_weight[c];
+      class_room[c]     = scan_free;
     end
     class_eligible[HostClassIndex] = (host_eligible != '0);
     class_backlog[HostClassIndex]  = host_backlog;
     class_idle[HostClassIndex]     = 1'b0;
     class_length[HostClassIndex]   = grant_desc.length;
     class_weight[HostClassIndex]   = host_weight;
+    class_room[HostClassIndex]     = (grant_desc.vnet == VNET_CTRL) ? ctrl_free : scan_free;
   end
 
   hw_sched_drr #(
@@ -350,7 +356,8 @@ module hw_sched
       .idle_i       (class_idle),
       .length_i     (class_length),
       .weight_i     (class_weight),
-      .slot_free_i  (slot_free),
+      .room_i       (class_room),
+      .scan_free_i  (scan_free),
       .serve_o      (serve),
       .idle_o       (serve_idle),
       .class_o      (serve_class),
@@ -372,27 +379,28 @@ module hw_sched
   hw_sched_pace u_pace (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .handed_i(tx_valid_o[VNET_SCAN] && tx_ready_i[VNET_SCAN]),
-      .sent_i  (ni_scan_sent_i),
-      .weight_i(idle_weight),
-      .slot_o  (idle_length),
-      .empty_o (ni_empty)
+      .length_i(slot_length),
+      .clear_i (slot_write),
+      .offer_i (head_offer),
+      .handed_i(head_handed),
+      .first_o (slot_first),
+      .status_o(slot_status)
   );
 
   always_comb begin
     choice        = '0;
     choice.source = SOURCE_IDLE;
-    choice.vnet   = VNET_CTRL;
-    choice.length = idle_length;
+    choice.vnet   = VNET_SCAN;
+    choice.length = RunWidth'(idle_weight);
     if (host_serve) begin
       choice.source = SOURCE_HOST;
       choice.host   = grant_host;
       choice.vnet   = grant_desc.vnet;
-      choice.length = SlotWidth'(grant_desc.length);
+      choice.length = RunWidth'(grant_desc.length);
     end else if (job_take) begin
       choice.source = SOURCE_DMA;
       choice.vnet   = VNET_SCAN;
-      choice.length = SlotWidth'(take_info.len);
+      choice.length = RunWidth'(take_info.len);
     end
   end
 
@@ -403,7 +411,8 @@ module hw_sched
       .rst_ni     (rst_ni),
       .push_i     (choice_push),
       .choice_i   (choice),
-      .slot_free_o(slot_free),
+      .scan_free_o(scan_free),
+      .ctrl_free_o(ctrl_free),
       .payload_i  (payload),
       .dma_valid_i(dma_valid_i),
       .dma_ready_o(dma_ready_o),
@@ -411,9 +420,10 @@ module hw_sched
       .tx_valid_o (tx_valid_o),
       .tx_ready_i (tx_ready_i),
       .tx_flit_o  (tx_flit_o),
-      .ni_empty_i (ni_empty),
-      .sent_o     (sent),
-      .sent_host_o(sent_host)
+      .first_i    (slot_first),
+      .offer_o    (head_offer),
+      .handed_o   (head_handed),
+      .sent_o     (host_sent)
   );
 
   // ==========================================================================

@@ -17,8 +17,9 @@ module hw_sched_drr
     input  logic [    Classes-1:0]                  idle_i,
     input  logic [    Classes-1:0][LengthWidth-1:0] length_i,
     input  logic [    Classes-1:0][WeightWidth-1:0] weight_i,
-    // The streamer can take a choice
-    input  logic                                    slot_free_i,
+    // Room for the class's next packet, and for an idle run
+    input  logic [    Classes-1:0]                  room_i,
+    input  logic                                    scan_free_i,
     output logic                                    serve_o,
     output logic                                    idle_o,
     output logic [    Classes-1:0]                  class_o,
@@ -31,6 +32,7 @@ module hw_sched_drr
   // Round-robin position, one-hot, and whether its quantum has been added
   logic [Classes-1:0] current_q, current_d;
   logic visit_q, visit_d;
+  logic arrived_idle_q, arrived_idle_d;
   logic [DeficitWidth-1:0] deficit_q[Classes];
   logic [DeficitWidth-1:0] deficit_d[Classes];
   logic [DeficitWidth-1:0] topped[Classes];
@@ -40,7 +42,9 @@ module hw_sched_drr
   logic [Classes-1:0] fits;
   logic [Classes-1:0] serve_ok;
   logic here_serve_ok;
+  logic here_room;
   logic here_idle;
+  logic here_place;
   logic [LengthWidth-1:0] here_length;
   logic [WeightWidth-1:0] here_weight;
   logic [DeficitWidth-1:0] here_deficit;
@@ -104,13 +108,17 @@ module hw_sched_drr
   end
 
   assign here_serve_ok = ((current_q & serve_ok) != '0);
+  assign here_room     = ((current_q & room_i) != '0);
   assign here_idle     = ((current_q & idle_i) != '0);
 
   // A class is served while it is eligible and its deficit covers its next
-  // packet. A class that is fenced holds the link idle for its share.
-  assign serve_o       = visit_q && here_serve_ok && slot_free_i;
-  assign idle_o        = visit_q && here_idle && slot_free_i;
-  assign leave         = visit_q && !here_idle && !here_serve_ok;
+  // packet. A class that was fenced when the position arrived places an
+  // idle run for its share. One that becomes fenced during its visit is
+  // left, and places its run at the next arrival.
+  assign here_place    = arrived_idle_q && here_idle;
+  assign serve_o       = visit_q && here_serve_ok && here_room;
+  assign idle_o        = visit_q && here_place && scan_free_i;
+  assign leave         = visit_q && !here_place && !here_serve_ok;
   assign move          = !visit_q || leave;
 
   assign class_o       = current_q;
@@ -146,9 +154,10 @@ module hw_sched_drr
   assign passed       = (stop_above != '0) ? (above & below_target) : (above | below_target);
 
   always_comb begin
-    current_d = current_q;
-    visit_d   = visit_q;
-    deficit_d = deficit_q;
+    current_d      = current_q;
+    visit_d        = visit_q;
+    arrived_idle_d = arrived_idle_q;
+    deficit_d      = deficit_q;
 
     // Leaving the current class, or idle time chosen for it
     if (leave) begin
@@ -170,8 +179,9 @@ module hw_sched_drr
 
     // Arrival at the next stop
     if (move && found) begin
-      current_d = target;
-      visit_d   = 1'b1;
+      current_d      = target;
+      visit_d        = 1'b1;
+      arrived_idle_d = ((target & idle_i) != '0);
       for (int unsigned k = 0; k < Classes; k++) begin
         if (passed[k]) begin
           deficit_d[k] = backlog_i[k] ? topped[k] : '0;
@@ -194,14 +204,16 @@ module hw_sched_drr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      current_q <= Classes'(1) << (Classes - 1);
-      visit_q   <= 1'b0;
+      current_q      <= Classes'(1) << (Classes - 1);
+      visit_q        <= 1'b0;
+      arrived_idle_q <= 1'b0;
       for (int unsigned k = 0; k < Classes; k++) begin
         deficit_q[k] <= '0;
       end
     end else begin
-      current_q <= current_d;
-      visit_q   <= visit_d;
+      current_q      <= current_d;
+      visit_q        <= visit_d;
+      arrived_idle_q <= arrived_idle_d;
       deficit_q <= deficit_d;
     end
   end
@@ -217,7 +229,10 @@ module hw_sched_drr
   `HW_ASSERT(DrrServeFits_A, serve_o |-> here_deficit >= DeficitWidth'(here_length))
   `HW_ASSERT(DrrServeEligible_A, serve_o |-> (class_o & eligible_i) != '0)
   `HW_ASSERT(DrrNotBoth_A, !(serve_o && idle_o))
-  `HW_ASSERT(DrrServeWhenFree_A, serve_o || idle_o |-> slot_free_i)
+  `HW_ASSERT(DrrServeWithRoom_A, serve_o |-> (class_o & room_i) != '0)
+  `HW_ASSERT(DrrIdleWhenFree_A, idle_o |-> scan_free_i)
+  `HW_ASSERT(DrrIdleSinceArrival_A, idle_o |-> arrived_idle_q && (class_o & idle_i) != '0)
+  `HW_ASSERT(DrrIdleRunWeight_A, idle_o |-> idle_weight_o != '0)
   `HW_ASSERT(DrrTargetIsStop_A, move && found |-> $onehot(target) && (target & stop) != '0)
   `HW_ASSERT(DrrPassedNotStop_A, move && found |-> (passed & stop) == '0)
   `HW_ASSERT(DrrLengthLegal_A, serve_o |-> here_length inside {[1 : MaxPacketFlits]})

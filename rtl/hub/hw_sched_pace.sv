@@ -1,132 +1,103 @@
 // ============================================================================
-// hw_sched_pace.sv  Idle slot length from the controller NI's SCAN rate
+// hw_sched_pace.sv  SCAN slot timer and slip count
 // ============================================================================
 
 module hw_sched_pace
   import hw_pkg::*;
   import hw_sched_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    // SCAN flit handed to the controller NI, and one sent by it into the mesh
-    input  logic                   handed_i,
-    input  logic                   sent_i,
-    // Weight of the idle slot being chosen, and its length in streamer cycles
-    input  logic [WeightWidth-1:0] weight_i,
-    output logic [  SlotWidth-1:0] slot_o,
-    // The NI holds no SCAN flit
-    output logic                   empty_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    // Slot length register and its accepted write
+    input  logic [SlotWidth-1:0] length_i,
+    input  logic                 clear_i,
+    // SCAN head offered in a first cycle, and handed to the NI
+    input  logic                 offer_i,
+    input  logic                 handed_i,
+    // First cycle of a slot, repeated while its launch waits
+    output logic                 first_o,
+    output slot_status_t         status_o
 );
 
   `include "hw_assert.svh"
 
-  localparam int unsigned FlitCountWidth = $clog2(SampleFlits);
-  localparam int unsigned ProductWidth = WeightWidth + AverageWidth;
-  localparam logic [SampleWidth-1:0] SampleMax = '1;
-  localparam logic [AverageWidth-1:0] AverageReset = AverageWidth'(SampleFlits) << AverageFraction;
-  localparam logic [ProductWidth-1:0] ProductHalf = ProductWidth'(1) << (AverageFraction - 1);
+  localparam logic [SlipWidth-1:0] SlipMax = '1;
 
-  // The streamer's output register puts a cycle between the end of the
-  // count and the next head reaching the NI, so the count is one short
-  localparam int unsigned SlotOverhead = SlotEntry + 1;
-
-  logic [HeldWidth-1:0] held_q;
-  logic holding;
-  logic sending_q;
-  logic sending;
-  logic [SampleWidth-1:0] cycles_q;
-  logic [SampleWidth-1:0] cycles_now;
-  logic [FlitCountWidth-1:0] flits_q;
-  logic sample_done;
-  logic [AverageWidth-1:0] average_q;
-  logic [ProductWidth-1:0] product;
-  logic [ProductWidth-AverageFraction-1:0] cycles_per_slot;
+  logic [SlotWidth-1:0] count_q;
+  logic [SlotWidth-1:0] length_q;
+  logic waiting_q;
+  logic [SlipWidth-1:0] slips_q;
+  logic [SlipWidth-1:0] slips_kept;
+  logic hold;
+  logic slip;
 
   // ==========================================================================
-  // SCAN flits held by the NI
+  // Slot count
   // ==========================================================================
+
+  // A head that the NI does not take holds the count at the first cycle, so
+  // the slot starts when the head is handed and the grid moves with it
+  assign first_o = (count_q == '0);
+  assign hold    = first_o && offer_i && !handed_i;
+  assign slip    = first_o && handed_i && waiting_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
+      count_q   <= '0;
+      length_q  <= SlotWidth'(SlotReset);
+      waiting_q <= 1'b0;
+    end else if (first_o) begin
+      waiting_q <= hold;
+      if (!hold) begin
+        count_q  <= SlotWidth'(1);
+        length_q <= length_i;
+      end
+    end else if (count_q == length_q - 1'b1) begin
+      count_q <= '0;
     end else begin
-      held_q <= held_q + HeldWidth'(handed_i) - HeldWidth'(sent_i);
+      count_q <= count_q + 1'b1;
     end
   end
 
-  assign holding = (held_q != '0);
-  assign empty_o = !holding;
-
-  // Sending run, from the first flit sent until the NI holds none again
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sending_q <= 1'b0;
-    end else if (sent_i) begin
-      sending_q <= (held_q != HeldWidth'(1)) || handed_i;
-    end else if (!holding) begin
-      sending_q <= 1'b0;
-    end
-  end
-
-  assign sending = holding && (sending_q || sent_i);
-
   // ==========================================================================
-  // Cycles per 9 flits sent
+  // Slip count
   // ==========================================================================
 
-  // Cycles count only within a sending run, and the cycle of the ninth flit
-  // closes the sample. The cycles in which an empty NI fills with the next
-  // packet are left out, because the slot length already takes them off.
-  assign cycles_now = (cycles_q == SampleMax) ? SampleMax : cycles_q + SampleWidth'(sending);
-  assign sample_done = sent_i && (flits_q == FlitCountWidth'(SampleFlits - 1));
+  // A slip in the cycle of a clear is counted after it
+  assign slips_kept = clear_i ? '0 : slips_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycles_q <= '0;
-      flits_q  <= '0;
-    end else if (sample_done) begin
-      cycles_q <= '0;
-      flits_q  <= '0;
+      slips_q <= '0;
+    end else if (slip && (slips_kept != SlipMax)) begin
+      slips_q <= slips_kept + 1'b1;
     end else begin
-      cycles_q <= cycles_now;
-      flits_q  <= flits_q + FlitCountWidth'(sent_i);
+      slips_q <= slips_kept;
     end
   end
 
-  // Running average, a sixteenth of the way to each sample
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      average_q <= AverageReset;
-    end else if (sample_done) begin
-      average_q <= average_q - (average_q >> AverageShift) +
-          (AverageWidth'(cycles_now) << (AverageFraction - AverageShift));
-    end
+  always_comb begin
+    status_o        = '0;
+    status_o.slips  = slips_q;
+    status_o.length = length_q;
   end
-
-  // ==========================================================================
-  // Slot length
-  // ==========================================================================
-
-  // Weight times the average, rounded to whole cycles, less the time the
-  // next packet takes to enter the NI
-  assign product = ProductWidth'(weight_i) * ProductWidth'(average_q) + ProductHalf;
-  assign cycles_per_slot = product[ProductWidth-1:AverageFraction];
-  assign slot_o = (cycles_per_slot > (ProductWidth - AverageFraction)'(SlotOverhead)) ?
-      SlotWidth'(cycles_per_slot - (ProductWidth - AverageFraction)'(SlotOverhead)) :
-      SlotWidth'(1);
-
-  logic unused_product;
-  assign unused_product = ^product[AverageFraction-1:0];
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `HW_ASSERT(PaceSentHeld_A, sent_i |-> holding)
-  `HW_ASSERT(PaceRunHeld_A, sending_q |-> holding)
-  `HW_ASSERT(PaceHeldBound_A, held_q <= HeldWidth'(HeldMax))
-  `HW_ASSERT(PaceAverageFloor_A, average_q >= AverageReset)
-  `HW_ASSERT(PaceWeightLegal_A, weight_i != '0)
-  `HW_ASSERT(PaceSlotLegal_A, slot_o != '0)
+  `HW_ASSERT(PaceLengthLegal_A, length_q >= SlotWidth'(SlotMin))
+  `HW_ASSERT(PaceCountInSlot_A, count_q < length_q)
+  `HW_ASSERT(PaceOfferInFirst_A, offer_i |-> first_o)
+  `HW_ASSERT(PaceHandedOffered_A, handed_i |-> offer_i)
+  `HW_ASSERT(PaceWaitKeepsOffer_A, waiting_q |-> offer_i)
+  // The count is still held in the cycle in which reset is released
+  `HW_ASSERT(PaceStartStep_A, first_o && !hold |=> count_q == SlotWidth'(1) || !$past(rst_ni))
+  `HW_ASSERT(PaceCountStep_A,
+             !first_o && (count_q != length_q - 1'b1) |=> count_q == $past(count_q) + 1'b1)
+  `HW_ASSERT(PaceSlotEnds_A, !first_o && (count_q == length_q - 1'b1) |=> first_o)
+  `HW_ASSERT(PaceLengthStable_A, !first_o |=> $stable(length_q))
+  `HW_ASSERT(PaceSlipSaturates_A, slips_q == SlipMax && !clear_i |=> slips_q == SlipMax)
+  `HW_ASSERT(PaceSlipOnlyLate_A, !slip && !clear_i |=> $stable(slips_q))
 
 endmodule

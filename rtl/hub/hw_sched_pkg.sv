@@ -53,24 +53,18 @@ package hw_sched_pkg;
   localparam int unsigned JobTimeoutWidth = 32;
   localparam int unsigned JobCountWidth = $clog2(MaxClusters + 1);
 
-  // A packet streamed while the next one waits chosen
-  localparam int unsigned ChoiceDepth = 2;
+  // SCAN queue: the entry that takes the next slot and one behind it
+  localparam int unsigned ScanQueueDepth = 2;
   localparam int unsigned SkidDepth = 2;
 
-  // Idle slot pacing. The average is kept in cycles per 9 SCAN flits, with
-  // 8 fraction bits, so that a weight times the average is the cluster's
-  // share in cycles. Each sample moves it a sixteenth of the way. SCAN flits
-  // held by the controller NI fit its queue of 2 packets and its link
-  // register.
-  localparam int unsigned HeldWidth = 5;
-  localparam int unsigned HeldMax = 2 * MaxPacketFlits + 1;
-  localparam int unsigned SampleFlits = MaxPacketFlits;
-  localparam int unsigned SampleWidth = 8;
-  localparam int unsigned AverageFraction = 8;
-  localparam int unsigned AverageShift = 4;
-  localparam int unsigned AverageWidth = SampleWidth + AverageFraction;
-  localparam int unsigned SlotWidth = 12;
-  localparam int unsigned SlotEntry = MaxPacketFlits;
+  // Slot grid. The reset length is a placeholder until it is measured.
+  localparam int unsigned SlotWidth = 4;
+  localparam int unsigned SlotMin = MaxPacketFlits;
+  localparam int unsigned SlotReset = 11;
+  localparam int unsigned SlipWidth = 16;
+
+  // Flits of a packet or slots of an idle run
+  localparam int unsigned RunWidth = (LengthWidth > WeightWidth) ? LengthWidth : WeightWidth;
 
   // ==========================================================================
   // Pending host packet
@@ -97,7 +91,7 @@ package hw_sched_pkg;
   // Stream choices
   // ==========================================================================
 
-  // An idle choice holds the streamer for its length in cycles
+  // An idle choice holds the SCAN lane for its length in slots
   typedef enum logic [1:0] {
     SOURCE_HOST = 2'd0,
     SOURCE_DMA  = 2'd1,
@@ -108,7 +102,7 @@ package hw_sched_pkg;
     source_e                   source;
     logic [HostIndexWidth-1:0] host;
     vnet_e                     vnet;
-    logic [SlotWidth-1:0]      length;
+    logic [RunWidth-1:0]       length;
   } choice_t;
 
   // ==========================================================================
@@ -122,6 +116,12 @@ package hw_sched_pkg;
     logic [1:0]                 zero_low;
     logic [CqCountWidth-1:0]    reserved;
   } sched_status_t;
+
+  typedef struct packed {
+    logic [11:0]            zero;
+    logic [SlotWidth-1:0]   length;
+    logic [SlipWidth-1:0]   slips;
+  } slot_status_t;
 
   typedef struct packed {
     logic [18:0]            zero;

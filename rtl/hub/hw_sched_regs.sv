@@ -36,6 +36,10 @@ module hw_sched_regs
     output logic [Clusters-1:0][WeightWidth-1:0] cl_weight_o,
     output logic [WeightWidth-1:0] host_weight_o,
     output logic [TimeoutWidth-1:0] progress_timeout_o,
+    // Slot grid
+    output logic [SlotWidth-1:0] slot_length_o,
+    output logic slot_write_o,
+    input slot_status_t slot_status_i,
     // Jobs
     output logic [JobCostWidth-1:0] budget_o,
     output logic [JobTimeoutWidth-1:0] job_timeout_o,
@@ -74,6 +78,8 @@ module hw_sched_regs
   logic sel_job_timeout;
   logic sel_job_status;
   logic sel_fence_status;
+  logic sel_slot_ctrl;
+  logic sel_slot_status;
   logic sel_data;
   logic sel_commit;
   logic sel_inj_status;
@@ -95,6 +101,7 @@ module hw_sched_regs
   logic [WeightWidth-1:0] host_weight_q;
   logic [JobTimeoutWidth-1:0] job_timeout_q;
   logic [Clusters-1:0][WeightWidth-1:0] cl_weight_q;
+  logic [SlotWidth-1:0] slot_length_q;
   logic inj_error_q;
 
   // ==========================================================================
@@ -117,6 +124,8 @@ module hw_sched_regs
   assign sel_job_timeout = (req.addr == REG_JOB_TIMEOUT);
   assign sel_job_status = (req.addr == REG_JOB_STATUS);
   assign sel_fence_status = (req.addr == REG_FENCE_STATUS);
+  assign sel_slot_ctrl = (req.addr == REG_SLOT_CTRL);
+  assign sel_slot_status = (req.addr == REG_SLOT_STATUS);
   assign sel_data = aligned && (word_index < WordIndexWidth'(InjectWords)) &&
       (req.addr[RegAddrWidth-1:DataWindowLsb] == REG_INJ_DATA[RegAddrWidth-1:DataWindowLsb]);
   assign sel_commit = (req.addr == REG_INJ_COMMIT);
@@ -137,7 +146,8 @@ module hw_sched_regs
        REG_CL_CTRL[RegAddrWidth-1:ClusterWindowLsb]);
 
   assign mapped = host_known && (sel_sched_status || sel_timeout || sel_budget ||
-      sel_host_weight || sel_job_timeout || sel_job_status || sel_fence_status || sel_data ||
+      sel_host_weight || sel_job_timeout || sel_job_status || sel_fence_status ||
+      sel_slot_ctrl || sel_slot_status || sel_data ||
       sel_commit || sel_inj_status || sel_cq_status || sel_cq_fields || sel_cq_info ||
       sel_cq_data || sel_cq_pop || sel_cl_status || sel_cl_weight || sel_cl_ctrl);
 
@@ -181,6 +191,9 @@ module hw_sched_regs
     if (sel_host_weight || sel_cl_weight) begin
       value_refused = (req.wdata[WeightWidth-1:0] == '0);
     end
+    if (sel_slot_ctrl) begin
+      value_refused = (req.wdata[SlotWidth-1:0] < SlotWidth'(SlotMin));
+    end
     if (sel_cl_ctrl) begin
       value_refused = (ctrl_write.fence && ctrl_write.release_fence) ||
                       (ctrl_write.release_fence && (cluster_ctrl.state != FENCE_FENCED));
@@ -212,6 +225,7 @@ module hw_sched_regs
   assign data_o        = req.wdata;
   assign commit_data_o = inj_commit_t'(req.wdata);
   assign cq_pop_o      = owner_write && sel_cq_pop;
+  assign slot_write_o  = owner_write && sel_slot_ctrl && !value_refused;
   assign refused       = |(commit_o & commit_refused_i) || (owner_write && value_refused);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,6 +235,7 @@ module hw_sched_regs
       host_weight_q <= WeightWidth'(HostWeightReset);
       job_timeout_q <= '0;
       cl_weight_q   <= '{default: WeightWidth'(ClusterWeightReset)};
+      slot_length_q <= SlotWidth'(SlotReset);
       inj_error_q   <= 1'b0;
     end else begin
       if (owner_write && !value_refused) begin
@@ -236,6 +251,9 @@ module hw_sched_regs
         if (sel_job_timeout) begin
           job_timeout_q <= req.wdata[JobTimeoutWidth-1:0];
         end
+        if (sel_slot_ctrl) begin
+          slot_length_q <= req.wdata[SlotWidth-1:0];
+        end
         for (int unsigned c = 0; c < Clusters; c++) begin
           if (sel_cl_weight && (cluster_index == ClusterWidth'(c))) begin
             cl_weight_q[c] <= req.wdata[WeightWidth-1:0];
@@ -250,6 +268,7 @@ module hw_sched_regs
   assign budget_o           = budget_q;
   assign host_weight_o      = host_weight_q;
   assign job_timeout_o      = job_timeout_q;
+  assign slot_length_o      = slot_length_q;
   assign cl_weight_o        = cl_weight_q;
   assign inj_error_o        = inj_error_q;
 
@@ -286,6 +305,8 @@ module hw_sched_regs
         sel_job_timeout:  read_word = RegDataWidth'(job_timeout_q);
         sel_job_status:   read_word = RegDataWidth'(job_status_i);
         sel_fence_status: read_word = {draining, fenced};
+        sel_slot_ctrl:    read_word = RegDataWidth'(slot_length_q);
+        sel_slot_status:  read_word = RegDataWidth'(slot_status_i);
         sel_data:         read_word = staged_word;
         sel_inj_status:   read_word = RegDataWidth'(inj_status_i[host]);
         sel_cq_status:    read_word = RegDataWidth'(cq_count_i);
@@ -324,7 +345,7 @@ module hw_sched_regs
 
   `HW_ASSERT(RegsOneSelect_A, $onehot0({sel_sched_status, sel_timeout, sel_budget, sel_host_weight,
                                         sel_job_timeout, sel_job_status, sel_fence_status,
-                                        sel_data, sel_commit, sel_inj_status, sel_cq_status,
+                                        sel_slot_ctrl, sel_slot_status, sel_data, sel_commit, sel_inj_status, sel_cq_status,
                                         sel_cq_fields, sel_cq_info, sel_cq_data, sel_cq_pop,
                                         sel_cl_status, sel_cl_weight, sel_cl_ctrl}))
   `HW_ASSERT(
@@ -334,6 +355,7 @@ module hw_sched_regs
   `HW_ASSERT(RegsCommitNeedsOwner_A, (commit_o & ~commit_refused_i) != '0 |-> owner_write)
   `HW_ASSERT(RegsTimeoutLegal_A, timeout_q >= TimeoutWidth'(MinProgressTimeout))
   `HW_ASSERT(RegsWeightsLegal_A, host_weight_q != '0)
+  `HW_ASSERT(RegsSlotLegal_A, slot_length_q >= SlotWidth'(SlotMin))
   `HW_ASSERT(RegsOneControl_A, $onehot0({host_fence_o, host_release_o}))
 
 endmodule

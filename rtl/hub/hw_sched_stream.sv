@@ -1,5 +1,5 @@
 // ============================================================================
-// hw_sched_stream.sv  Packet streamer onto the injection link
+// hw_sched_stream.sv  SCAN slot lane and CTRL lane to the controller NI
 // ============================================================================
 
 module hw_sched_stream
@@ -8,41 +8,43 @@ module hw_sched_stream
 (
     input  logic                                                                 clk_i,
     input  logic                                                                 rst_ni,
-    // Chosen packet or idle time
+    // Chosen packet or idle slot run
     input  logic                                                                 push_i,
     input  choice_t                                                              choice_i,
-    output logic                                                                 slot_free_o,
+    output logic                                                                 scan_free_o,
+    output logic                                                                 ctrl_free_o,
     input  logic      [      NumHosts-1:0][MaxPacketFlits-1:0][PayloadWidth-1:0] payload_i,
     // Flits of packets taken from the DMA
     input  logic                                                                 dma_valid_i,
     output logic                                                                 dma_ready_o,
     input  pkt_flit_t                                                            dma_flit_i,
-    // NI client side, and the NI holding no SCAN flit
+    // NI client side
     output logic      [      NumVnets-1:0]                                       tx_valid_o,
     input  logic      [      NumVnets-1:0]                                       tx_ready_i,
     output pkt_flit_t [      NumVnets-1:0]                                       tx_flit_o,
-    input  logic                                                                 ni_empty_i,
+    // Slot timer
+    input  logic                                                                 first_i,
+    output logic                                                                 offer_o,
+    output logic                                                                 handed_o,
     // Tail of a host packet accepted
-    output logic                                                                 sent_o,
-    output logic      [HostIndexWidth-1:0]                                       sent_host_o
+    output logic      [      NumHosts-1:0]                                       sent_o
 );
 
   `include "hw_assert.svh"
 
-  localparam int unsigned ChoiceCountWidth = $clog2(ChoiceDepth + 1);
+  localparam int unsigned QueueCountWidth = $clog2(ScanQueueDepth + 1);
   localparam int unsigned SkidCountWidth = $clog2(SkidDepth + 1);
-  localparam int unsigned OpenWidth = $clog2(ChoiceDepth + 1);
+  localparam int unsigned OpenWidth = $clog2(ScanQueueDepth + 1);
 
-  // Choices, the oldest being streamed
-  logic choice_ready;
-  logic current_valid;
-  choice_t current;
-  logic [ChoiceCountWidth-1:0] choice_count;
-  logic [SlotWidth-1:0] index_q;
-  logic [SlotWidth-1:0] last;
-  logic idle_run;
-  logic advance;
-  logic current_done;
+  // Choices
+  logic scan_push;
+  logic ctrl_push;
+  logic scan_valid;
+  logic scan_done;
+  choice_t scan_entry;
+  logic [QueueCountWidth-1:0] scan_count;
+  logic scan_packet;
+  logic scan_run;
 
   // DMA flits
   logic out_of_reset_q;
@@ -56,45 +58,65 @@ module hw_sched_stream
   logic dma_take;
   logic dma_tail;
 
-  // Output flit
-  logic out_valid_q;
-  vnet_e out_vnet_q;
-  source_e out_source_q;
-  logic [HostIndexWidth-1:0] out_host_q;
-  pkt_flit_t out_flit_q;
-  logic [PayloadWidth-1:0] host_payload;
-  logic flit_ready;
-  logic out_accept;
-  logic out_load;
-  logic load_flit;
+  // SCAN lane
+  logic [RunWidth-1:0] scan_index_q;
+  logic [RunWidth-1:0] scan_last;
+  logic scan_flit_ready;
+  logic scan_load;
+  logic scan_accept;
+  logic scan_head_ready;
+  logic idle_slot;
+  logic scan_out_valid_q;
+  source_e scan_out_source_q;
+  logic [HostIndexWidth-1:0] scan_out_host_q;
+  pkt_flit_t scan_out_flit_q;
+  logic [PayloadWidth-1:0] scan_payload;
 
-  // Whole-packet check
-  logic open_q;
-  vnet_e open_vnet_q;
+  // CTRL lane
+  logic ctrl_valid_q;
+  logic [HostIndexWidth-1:0] ctrl_host_q;
+  logic [RunWidth-1:0] ctrl_length_q;
+  logic [RunWidth-1:0] ctrl_index_q;
+  logic ctrl_load;
+  logic ctrl_last;
+  logic ctrl_accept;
+  logic ctrl_out_valid_q;
+  logic [HostIndexWidth-1:0] ctrl_out_host_q;
+  pkt_flit_t ctrl_out_flit_q;
+  logic [PayloadWidth-1:0] ctrl_payload;
+
+  // Whole-packet checks
+  logic scan_open_q;
+  logic ctrl_open_q;
 
   // ==========================================================================
   // Choices
   // ==========================================================================
 
-  // Two choices at most: the one being streamed and the next, which the DMA
-  // has had time to present by the time the first one ends
+  // SCAN packets and idle runs share the slot queue, host CTRL packets take
+  // the lane beside it
+  assign ctrl_push = push_i && (choice_i.source == SOURCE_HOST) && (choice_i.vnet == VNET_CTRL);
+  assign scan_push = push_i && !ctrl_push;
+
   hw_fifo #(
       .Width($bits(choice_t)),
-      .Depth(ChoiceDepth)
-  ) u_choices (
+      .Depth(ScanQueueDepth)
+  ) u_scan_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
-      .in_valid_i (push_i),
-      .in_ready_o (choice_ready),
+      .in_valid_i (scan_push),
+      .in_ready_o (scan_free_o),
       .in_data_i  (choice_i),
-      .out_valid_o(current_valid),
-      .out_ready_i(current_done),
-      .out_data_o (current),
-      .count_o    (choice_count)
+      .out_valid_o(scan_valid),
+      .out_ready_i(scan_done),
+      .out_data_o (scan_entry),
+      .count_o    (scan_count)
   );
 
-  assign slot_free_o = choice_ready;
+  assign scan_packet = scan_valid && (scan_entry.source != SOURCE_IDLE);
+  assign scan_run    = scan_valid && (scan_entry.source == SOURCE_IDLE);
+  assign ctrl_free_o = !ctrl_valid_q;
 
   // ==========================================================================
   // DMA flits
@@ -142,86 +164,146 @@ module hw_sched_stream
   end
 
   // ==========================================================================
-  // Packet being read out
+  // SCAN lane
   // ==========================================================================
 
-  assign out_accept = out_valid_q && tx_ready_i[out_vnet_q];
-  assign out_load   = !out_valid_q || out_accept;
+  // The head is loaded as soon as it is there and offered only in the first
+  // cycle of a slot, which it takes only if it was loaded before that cycle
+  assign scan_accept = tx_valid_o[VNET_SCAN] && tx_ready_i[VNET_SCAN];
+  assign scan_head_ready = scan_out_valid_q && scan_out_flit_q.head;
+  assign offer_o = first_i && scan_head_ready;
+  assign handed_o = offer_o && tx_ready_i[VNET_SCAN];
 
   always_comb begin
-    flit_ready = 1'b0;
-    unique case (current.source)
-      SOURCE_HOST: flit_ready = 1'b1;
-      SOURCE_DMA:  flit_ready = skid_valid;
-      default:     flit_ready = 1'b0;
+    scan_flit_ready = 1'b0;
+    unique case (scan_entry.source)
+      SOURCE_HOST: scan_flit_ready = 1'b1;
+      SOURCE_DMA:  scan_flit_ready = skid_valid;
+      default:     scan_flit_ready = 1'b0;
     endcase
   end
 
-  // Packets run one count a flit. Idle time runs one count a cycle once the
-  // NI has sent every SCAN flit handed to it, so that a slot holds the mesh
-  // idle also while the mesh limits the rate at which the NI sends.
-  assign load_flit = current_valid && out_load && flit_ready;
-  assign idle_run = current_valid && (current.source == SOURCE_IDLE) && !out_valid_q && ni_empty_i;
-  assign advance = load_flit || idle_run;
-  assign last = current.length - 1'b1;
-  assign current_done = advance && (index_q == last);
-  assign skid_pop = load_flit && (current.source == SOURCE_DMA);
+  assign scan_last = scan_entry.length - 1'b1;
+  assign scan_load = scan_packet && scan_flit_ready && (!scan_out_valid_q || scan_accept);
+  assign skid_pop = scan_load && (scan_entry.source == SOURCE_DMA);
+
+  // A run counts its slots. It takes a first cycle that finds no head
+  // waiting, and leaves the queue in the first cycle of its last slot.
+  assign idle_slot = first_i && !scan_head_ready && scan_run;
+  assign scan_done = (scan_load || idle_slot) && (scan_index_q == scan_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_q <= '0;
-    end else if (current_done) begin
-      index_q <= '0;
-    end else if (advance) begin
-      index_q <= index_q + 1'b1;
+      scan_index_q <= '0;
+    end else if (scan_done) begin
+      scan_index_q <= '0;
+    end else if (scan_load || idle_slot) begin
+      scan_index_q <= scan_index_q + 1'b1;
     end
   end
 
-  // ==========================================================================
-  // Output flit
-  // ==========================================================================
-
   always_comb begin
-    host_payload = '0;
+    scan_payload = '0;
     for (int unsigned i = 0; i < MaxPacketFlits; i++) begin
-      if (index_q == SlotWidth'(i)) begin
-        host_payload = payload_i[current.host][i];
+      if (scan_index_q == RunWidth'(i)) begin
+        scan_payload = payload_i[scan_entry.host][i];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      out_vnet_q   <= VNET_CTRL;
-      out_source_q <= SOURCE_HOST;
-      out_host_q   <= '0;
-      out_flit_q   <= '0;
-    end else if (out_load) begin
-      out_valid_q <= load_flit;
-      if (load_flit) begin
-        out_vnet_q <= current.vnet;
-        out_source_q <= current.source;
-        out_host_q <= current.host;
-        out_flit_q.head <= (index_q == '0);
-        out_flit_q.tail <= (index_q == last);
-        out_flit_q.payload <= (current.source == SOURCE_DMA) ? skid_flit.payload : host_payload;
-      end
+      scan_out_valid_q  <= 1'b0;
+      scan_out_source_q <= SOURCE_HOST;
+      scan_out_host_q   <= '0;
+      scan_out_flit_q   <= '0;
+    end else if (scan_load) begin
+      scan_out_valid_q        <= 1'b1;
+      scan_out_source_q       <= scan_entry.source;
+      scan_out_host_q         <= scan_entry.host;
+      scan_out_flit_q.head    <= (scan_index_q == '0);
+      scan_out_flit_q.tail    <= (scan_index_q == scan_last);
+      scan_out_flit_q.payload <=
+          (scan_entry.source == SOURCE_DMA) ? skid_flit.payload : scan_payload;
+    end else if (scan_accept) begin
+      scan_out_valid_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // CTRL lane
+  // ==========================================================================
+
+  assign ctrl_accept = tx_valid_o[VNET_CTRL] && tx_ready_i[VNET_CTRL];
+  assign ctrl_load   = ctrl_valid_q && (!ctrl_out_valid_q || ctrl_accept);
+  assign ctrl_last   = (ctrl_index_q == ctrl_length_q - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_valid_q  <= 1'b0;
+      ctrl_host_q   <= '0;
+      ctrl_length_q <= '0;
+      ctrl_index_q  <= '0;
+    end else if (ctrl_push) begin
+      ctrl_valid_q  <= 1'b1;
+      ctrl_host_q   <= choice_i.host;
+      ctrl_length_q <= choice_i.length;
+      ctrl_index_q  <= '0;
+    end else if (ctrl_load) begin
+      ctrl_valid_q <= !ctrl_last;
+      ctrl_index_q <= ctrl_index_q + 1'b1;
     end
   end
 
   always_comb begin
-    for (int unsigned v = 0; v < NumVnets; v++) begin
-      tx_valid_o[v] = out_valid_q && (out_vnet_q == vnet_e'(v));
-      tx_flit_o[v]  = out_flit_q;
+    ctrl_payload = '0;
+    for (int unsigned i = 0; i < MaxCtrlFlits; i++) begin
+      if (ctrl_index_q == RunWidth'(i)) begin
+        ctrl_payload = payload_i[ctrl_host_q][i];
+      end
     end
   end
 
-  assign sent_o      = out_accept && out_flit_q.tail && (out_source_q == SOURCE_HOST);
-  assign sent_host_o = out_host_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_out_valid_q <= 1'b0;
+      ctrl_out_host_q  <= '0;
+      ctrl_out_flit_q  <= '0;
+    end else if (ctrl_load) begin
+      ctrl_out_valid_q        <= 1'b1;
+      ctrl_out_host_q         <= ctrl_host_q;
+      ctrl_out_flit_q.head    <= (ctrl_index_q == '0);
+      ctrl_out_flit_q.tail    <= ctrl_last;
+      ctrl_out_flit_q.payload <= ctrl_payload;
+    end else if (ctrl_accept) begin
+      ctrl_out_valid_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    tx_valid_o = '0;
+    tx_flit_o  = '0;
+    tx_valid_o[VNET_SCAN] = scan_out_valid_q && (!scan_out_flit_q.head || first_i);
+    tx_flit_o[VNET_SCAN]  = scan_out_flit_q;
+    tx_valid_o[VNET_CTRL] = ctrl_out_valid_q;
+    tx_flit_o[VNET_CTRL]  = ctrl_out_flit_q;
+  end
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHosts; h++) begin
+      sent_o[h] = (scan_accept && scan_out_flit_q.tail && (scan_out_source_q == SOURCE_HOST) &&
+                   (scan_out_host_q == HostIndexWidth'(h))) ||
+                  (ctrl_accept && ctrl_out_flit_q.tail &&
+                   (ctrl_out_host_q == HostIndexWidth'(h)));
+    end
+  end
 
   logic unused_count;
-  assign unused_count = ^{choice_count, skid_count};
+  assign unused_count = ^{scan_count, skid_count, scan_entry.vnet};
 
   // ==========================================================================
   // Assertions
@@ -229,11 +311,15 @@ module hw_sched_stream
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q      <= 1'b0;
-      open_vnet_q <= VNET_CTRL;
-    end else if (out_accept) begin
-      open_q      <= !out_flit_q.tail;
-      open_vnet_q <= out_vnet_q;
+      scan_open_q <= 1'b0;
+      ctrl_open_q <= 1'b0;
+    end else begin
+      if (scan_accept) begin
+        scan_open_q <= !scan_out_flit_q.tail;
+      end
+      if (ctrl_accept) begin
+        ctrl_open_q <= !ctrl_out_flit_q.tail;
+      end
     end
   end
 
@@ -242,23 +328,30 @@ module hw_sched_stream
   end
 
   `HW_ASSERT_HANDSHAKE(StreamDmaHandshake_A, dma_valid_i, dma_ready_o, dma_flit_i)
-  `HW_ASSERT(StreamPushWhenFree_A, push_i |-> slot_free_o)
+  `HW_ASSERT(StreamScanPushFree_A, scan_push |-> scan_free_o)
+  `HW_ASSERT(StreamCtrlPushFree_A, ctrl_push |-> ctrl_free_o)
   `HW_ASSERT(
       StreamPushLength_A,
       push_i && choice_i.source != SOURCE_IDLE |-> choice_i.length inside {[1 : MaxPacketFlits]})
   `HW_ASSERT(StreamPushIdleLength_A,
              push_i && choice_i.source == SOURCE_IDLE |-> choice_i.length != '0)
   `HW_ASSERT(StreamPushVnet_A, push_i |-> choice_i.vnet inside {VNET_CTRL, VNET_SCAN})
-  `HW_ASSERT(StreamDmaScan_A,
-             push_i && choice_i.source == SOURCE_DMA |-> choice_i.vnet == VNET_SCAN)
-  `HW_ASSERT(StreamTwoTakes_A, dma_open_q <= OpenWidth'(ChoiceDepth))
+  `HW_ASSERT(StreamScanQueueScan_A, scan_push |-> choice_i.vnet == VNET_SCAN)
+  `HW_ASSERT(StreamCtrlLength_A, ctrl_push |-> choice_i.length inside {[1 : MaxCtrlFlits]})
+  `HW_ASSERT(StreamTwoTakes_A, dma_open_q <= OpenWidth'(ScanQueueDepth))
   `HW_ASSERT(StreamDmaFlitTaken_A, dma_valid_i |-> dma_open_q != '0)
-  `HW_ASSERT(
-      StreamDmaTailMatches_A,
-      skid_pop |-> (skid_flit.tail == (index_q == last)) && (skid_flit.head == (index_q == '0)))
-  `HW_ASSERT(StreamHeadOpens_A, out_valid_q && !open_q |-> out_flit_q.head)
-  `HW_ASSERT(StreamWholePacket_A,
-             out_valid_q && open_q |-> !out_flit_q.head && (out_vnet_q == open_vnet_q))
+  `HW_ASSERT(StreamDmaTailMatches_A,
+             skid_pop |-> (skid_flit.tail == (scan_index_q == scan_last)) &&
+                          (skid_flit.head == (scan_index_q == '0)))
+  `HW_ASSERT(StreamHeadInFirst_A, tx_valid_o[VNET_SCAN] && tx_flit_o[VNET_SCAN].head |-> first_i)
+  `HW_ASSERT(StreamIdleNoLaunch_A, idle_slot |-> !handed_o)
+  `HW_ASSERT(StreamScanHeadOpens_A, scan_out_valid_q && !scan_open_q |-> scan_out_flit_q.head)
+  `HW_ASSERT(StreamScanWhole_A, scan_out_valid_q && scan_open_q |-> !scan_out_flit_q.head)
+  `HW_ASSERT(StreamCtrlHeadOpens_A, ctrl_out_valid_q && !ctrl_open_q |-> ctrl_out_flit_q.head)
+  `HW_ASSERT(StreamCtrlWhole_A, ctrl_out_valid_q && ctrl_open_q |-> !ctrl_out_flit_q.head)
   `HW_ASSERT(StreamCtrlScanOnly_A, tx_valid_o[VNET_REQ] == 1'b0 && tx_valid_o[VNET_RSP] == 1'b0)
+  `HW_ASSERT(StreamLanesOtherHosts_A,
+             ctrl_valid_q && scan_packet && scan_entry.source == SOURCE_HOST |->
+                 scan_entry.host != ctrl_host_q)
 
 endmodule

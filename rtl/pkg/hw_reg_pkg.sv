@@ -26,6 +26,8 @@ package hw_reg_pkg;
   localparam logic [RegAddrWidth-1:0] REG_JOB_TIMEOUT = 12'h110;
   localparam logic [RegAddrWidth-1:0] REG_JOB_STATUS = 12'h114;
   localparam logic [RegAddrWidth-1:0] REG_FENCE_STATUS = 12'h118;
+  localparam logic [RegAddrWidth-1:0] REG_SLOT_CTRL = 12'h11C;
+  localparam logic [RegAddrWidth-1:0] REG_SLOT_STATUS = 12'h120;
   localparam logic [RegAddrWidth-1:0] REG_INJ_DATA = 12'h200;
   localparam logic [RegAddrWidth-1:0] REG_INJ_COMMIT = 12'h280;
   localparam logic [RegAddrWidth-1:0] REG_INJ_STATUS = 12'h284;

@@ -179,11 +179,6 @@ module hw_hub
   logic                                            event_valid;
   logic                                            event_ready;
   job_event_t                                      job_event;
-  logic                                            ctrl_scan_sent;
-
-  // The scheduler paces idle slots by the SCAN flits that leave the NI. The
-  // lookahead marks the send, one cycle ahead of the flit on the link.
-  assign ctrl_scan_sent = ctrl_out_la_o.valid && (ctrl_out_la_o.vnet == VNET_SCAN);
 
   hw_sched #(
       .MeshX(MeshX),
@@ -200,7 +195,6 @@ module hw_hub
       .rx_valid_i    (ctrl_rx_valid),
       .rx_ready_o    (ctrl_rx_ready),
       .rx_flit_i     (ctrl_rx_flit),
-      .ni_scan_sent_i(ctrl_scan_sent),
       .pwr_ok_i      (pwr_ok_i),
       .chain_loaded_i(chain_loaded_i),
       .fence_o       (fence_o),

@@ -56,6 +56,8 @@
 #define HW_REG_JOB_TIMEOUT        0x110u
 #define HW_REG_JOB_STATUS         0x114u
 #define HW_REG_FENCE_STATUS       0x118u
+#define HW_REG_SLOT_CTRL          0x11Cu
+#define HW_REG_SLOT_STATUS        0x120u
 #define HW_REG_INJ_DATA(i)        (0x200u + 4u * (i))
 #define HW_REG_INJ_COMMIT         0x280u
 #define HW_REG_INJ_STATUS         0x284u
@@ -92,6 +94,11 @@
 #define HW_JOB_STATUS_READY(v)    (((v) >> 24) & 0x1Fu)
 #define HW_FENCE_STATUS_FENCED(v)   ((v) & 0xFFFFu)
 #define HW_FENCE_STATUS_DRAINING(v) (((v) >> 16) & 0xFFFFu)
+#define HW_SLOT_LENGTH_MIN        9u
+#define HW_SLOT_LENGTH_MAX        15u
+#define HW_SLOT_CTRL_LENGTH(v)    ((v) & 0xFu)
+#define HW_SLOT_STATUS_SLIPS(v)   ((v) & 0xFFFFu)
+#define HW_SLOT_STATUS_LENGTH(v)  (((v) >> 16) & 0xFu)
 
 #define HW_CL_CTRL_RELEASE        (1u << 0)
 #define HW_CL_CTRL_FENCE          (1u << 1)
