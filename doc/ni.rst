@@ -19,9 +19,11 @@ Module                 Function
 =====================  ==========================================================
 ``hw_ni_inbound``      Eight VC buffers, head order per virtual network, drain
                        arbiter, credit return and inbound queues
-``hw_ni_outbound``     Outbound queues, SCAN packet buffers in hub mode,
-                       whole-packet count, VC selection, credit counters and
-                       link output flop
+``hw_ni_outbound``     Outbound queues, whole-packet count, VC selection,
+                       credit counters, SCAN priority in hub mode and link
+                       output flop
+``hw_ni_scan_buf``     The two SCAN packet buffers of hub mode, their open
+                       order and the choice between two open packets
 ``hw_ni_sink``         Delivers or sinks whole SCAN packets under fence
 ``hw_ni_dispatch``     Decodes CTRL commands and hands them to the units or to
                        the register unit
@@ -31,8 +33,9 @@ Module                 Function
 ``hw_ni_pkg``          Internal types and queue depths
 =====================  ==========================================================
 
-Only ``hw_ni_inbound`` and ``hw_ni_outbound`` are used in hub mode. Every
-queue and buffer is built from flops with ``hw_fifo``.
+Only ``hw_ni_inbound``, ``hw_ni_outbound`` and ``hw_ni_scan_buf`` are used
+in hub mode. Every queue is built from flops with ``hw_fifo``, and the SCAN
+packet buffers are flop arrays.
 
 2. Parameters
 =============
@@ -432,8 +435,9 @@ only with a credit and a head only on a free VC, a one-hot ``cmd_valid_o``,
 and credit counters within range. In hub mode they also check that at most
 two SCAN packets are open and on different VCs, that SCAN heads leave in
 the order in which they were written, that a SCAN head is taken only into
-an empty buffer, and that ``tx_ready_o[SCAN]`` stays high from a head to
-its tail.
+an empty buffer, that ``tx_ready_o[SCAN]`` stays high from a head to its
+tail, that the older open packet is served first when it has a credit, and
+that SCAN wins the link whenever a SCAN flit can go.
 
 The fence has assertions of its own, listed below.
 

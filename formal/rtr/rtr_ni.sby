@@ -19,8 +19,8 @@ smtbmc yices
 read_slang -DFORMAL -DHW_NO_ASSERT --top hw_rtr_ni \
   hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_rr_arb.sv hw_credit_cnt.sv \
   hw_rtr_route.sv hw_rtr_input.sv hw_rtr_output.sv hw_rtr.sv \
-  hw_ni_pkg.sv hw_ni_inbound.sv hw_ni_outbound.sv hw_ni_sink.sv hw_ni_dispatch.sv \
-  hw_ni_regs.sv hw_ni_msg.sv hw_ni.sv \
+  hw_ni_pkg.sv hw_ni_inbound.sv hw_ni_scan_buf.sv hw_ni_outbound.sv hw_ni_sink.sv \
+  hw_ni_dispatch.sv hw_ni_regs.sv hw_ni_msg.sv hw_ni.sv \
   hw_fifo_lemmas.sv hw_rtr_input_lemmas.sv hw_rtr_lemmas.sv \
   hw_rtr_fv_source.sv hw_rtr_fv_sink.sv hw_rtr_link_check.sv hw_rtr_ni.sv
 prep -top hw_rtr_ni
@@ -44,6 +44,7 @@ rtl/rtr/hw_rtr_output.sv
 rtl/rtr/hw_rtr.sv
 rtl/ni/hw_ni_pkg.sv
 rtl/ni/hw_ni_inbound.sv
+rtl/ni/hw_ni_scan_buf.sv
 rtl/ni/hw_ni_outbound.sv
 rtl/ni/hw_ni_sink.sv
 rtl/ni/hw_ni_dispatch.sv

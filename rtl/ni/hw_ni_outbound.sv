@@ -33,10 +33,24 @@ module hw_ni_outbound #(
   pkt_flit_t [NumVnets-1:0] queue_flit;
   logic      [NumVnets-1:0] queue_has_packet;
 
+  // SCAN packet buffers in hub mode
+  logic                     scan_req;
+  logic                     scan_grant;
+  pkt_flit_t                scan_flit;
+  logic                     scan_vc;
+  logic      [         1:0] scan_open_count;
+
   for (genvar v = 0; v < NumVnets; v++) begin : gen_queue
     localparam int unsigned Depth = hw_ni_pkg::tx_queue_depth(HubMode, vnet_e'(v));
 
-    if (Depth > 0) begin : gen_fifo
+    if (HubMode && (v == VNET_SCAN)) begin : gen_scan
+      logic unused_scan;
+
+      assign queue_valid[v]      = 1'b0;
+      assign queue_flit[v]       = '0;
+      assign queue_has_packet[v] = 1'b0;
+      assign unused_scan         = queue_pop[v] | queue_valid[v] | queue_has_packet[v];
+    end else if (Depth > 0) begin : gen_fifo
       localparam int unsigned CountWidth = $clog2(Depth + 1);
 
       logic                  push;
@@ -138,6 +152,31 @@ module hw_ni_outbound #(
          (credit_give[vc] && (credit_count[vc] == CreditWidth'(VcDepth - 1))));
   end
 
+  if (HubMode) begin : gen_scan_buf
+    hw_ni_scan_buf u_scan_buf (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .in_valid_i        (in_valid_i[VNET_SCAN]),
+        .in_ready_o        (in_ready_o[VNET_SCAN]),
+        .in_flit_i         (in_flit_i[VNET_SCAN]),
+        .vc_free_i         (vc_free[VNET_SCAN*VcsPerVnet+:VcsPerVnet]),
+        .credit_available_i(credit_available[VNET_SCAN*VcsPerVnet+:VcsPerVnet]),
+        .req_o             (scan_req),
+        .grant_i           (scan_grant),
+        .flit_o            (scan_flit),
+        .vc_o              (scan_vc),
+        .open_count_o      (scan_open_count)
+    );
+  end else begin : gen_no_scan_buf
+    assign scan_req        = 1'b0;
+    assign scan_flit       = '0;
+    assign scan_vc         = 1'b0;
+    assign scan_open_count = '0;
+
+    logic unused_scan_buf;
+    assign unused_scan_buf = scan_req | scan_vc;
+  end
+
   // ==========================================================================
   // Injection arbitration
   // ==========================================================================
@@ -149,6 +188,7 @@ module hw_ni_outbound #(
   logic [NumVnets-1:0] new_vc;
   logic [NumVnets-1:0] use_vc;
   logic [NumVnets-1:0] inject_req;
+  logic [NumVnets-1:0] arb_req;
   logic [NumVnets-1:0] inject_grant;
   logic [VnetWidth-1:0] inject_vnet;
   logic inject_valid;
@@ -160,26 +200,40 @@ module hw_ni_outbound #(
     localparam int unsigned Vc1 = v * VcsPerVnet + 1;
 
     assign new_vc[v] = !vc_free[Vc0];
-    assign use_vc[v] = sending_q[v] ? packet_vc_q[v] : new_vc[v];
 
-    // A new packet needs all of it queued and a free VC of its network
-    assign inject_req[v] = sending_q[v] ?
-        (queue_valid[v] && credit_available[{VnetWidth'(v), packet_vc_q[v]}]) :
-        (queue_has_packet[v] && (vc_free[Vc0] || vc_free[Vc1]));
+    if (HubMode && (v == VNET_SCAN)) begin : gen_scan_req
+      logic unused_new_vc;
 
-    `HW_ASSERT(InjectWholePacket_A,
-               inject_grant[v] && !sending_q[v] |-> queue_has_packet[v] && queue_flit[v].head)
-    `HW_ASSERT(InjectNoGap_A, sending_q[v] |-> queue_valid[v])
-    `HW_ASSERT(InjectHeadOnFreeVc_A,
-               inject_grant[v] && !sending_q[v] |-> vc_free[{VnetWidth'(v), new_vc[v]}])
+      assign use_vc[v]     = scan_vc;
+      assign inject_req[v] = scan_req;
+      assign unused_new_vc = new_vc[v];
+    end else begin : gen_queue_req
+      assign use_vc[v] = sending_q[v] ? packet_vc_q[v] : new_vc[v];
+
+      // A new packet needs all of it queued and a free VC of its network
+      assign inject_req[v] = sending_q[v] ?
+          (queue_valid[v] && credit_available[{VnetWidth'(v), packet_vc_q[v]}]) :
+          (queue_has_packet[v] && (vc_free[Vc0] || vc_free[Vc1]));
+
+      `HW_ASSERT(InjectWholePacket_A,
+                 inject_grant[v] && !sending_q[v] |-> queue_has_packet[v] && queue_flit[v].head)
+      `HW_ASSERT(InjectNoGap_A, sending_q[v] |-> queue_valid[v])
+      `HW_ASSERT(InjectHeadOnFreeVc_A,
+                 inject_grant[v] && !sending_q[v] |-> vc_free[{VnetWidth'(v), new_vc[v]}])
+    end
   end
+
+  // A SCAN flit that can go takes the link before any other network, so
+  // CTRL traffic never delays the slot grid of the controller
+  assign arb_req = (HubMode && inject_req[VNET_SCAN]) ? NumVnets'(1) << VNET_SCAN : inject_req;
+  assign scan_grant = HubMode && inject_grant[VNET_SCAN];
 
   hw_rr_arb #(
       .Num(NumVnets)
   ) u_inject_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (inject_req),
+      .req_i    (arb_req),
       .advance_i(1'b1),
       .grant_o  (inject_grant),
       .index_o  (inject_vnet),
@@ -188,7 +242,8 @@ module hw_ni_outbound #(
 
   assign queue_pop   = inject_grant;
   assign inject_vc   = {inject_vnet, use_vc[inject_vnet]};
-  assign inject_flit = queue_flit[inject_vnet];
+  assign inject_flit = (HubMode && (inject_vnet == VnetWidth'(VNET_SCAN))) ? scan_flit :
+      queue_flit[inject_vnet];
 
   always_comb begin
     credit_take = '0;
@@ -203,9 +258,11 @@ module hw_ni_outbound #(
     packet_vc_d = packet_vc_q;
     vc_busy_d   = vc_busy_q;
     if (inject_valid) begin
-      sending_d[inject_vnet]   = !inject_flit.tail;
-      packet_vc_d[inject_vnet] = use_vc[inject_vnet];
-      vc_busy_d[inject_vc]     = !inject_flit.tail;
+      if (!scan_grant) begin
+        sending_d[inject_vnet]   = !inject_flit.tail;
+        packet_vc_d[inject_vnet] = use_vc[inject_vnet];
+      end
+      vc_busy_d[inject_vc] = !inject_flit.tail;
     end
   end
 
@@ -285,6 +342,10 @@ module hw_ni_outbound #(
 
   `HW_ASSERT(InjectOneFlit_A, $onehot0(credit_take))
   `HW_ASSERT(InjectWithCredit_A, inject_valid |-> credit_available[inject_vc])
-  `HW_ASSERT(InjectBusyMatchesSending_A, $countones(vc_busy_q) == $countones(sending_q))
+  `HW_ASSERT(InjectBusyMatchesSending_A,
+             $countones(vc_busy_q) == $countones(sending_q) + 32'(scan_open_count))
+  if (HubMode) begin : gen_scan_assert
+    `HW_ASSERT(InjectScanFirst_A, inject_req[VNET_SCAN] |-> scan_grant)
+  end
 
 endmodule

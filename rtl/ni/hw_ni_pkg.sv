@@ -26,7 +26,7 @@ package hw_ni_pkg;
   function automatic int unsigned tx_queue_depth(bit hub_mode, vnet_e vnet);
     unique case (vnet)
       VNET_CTRL: return 2 * MaxCtrlFlits;
-      VNET_SCAN: return hub_mode ? 2 * MaxPacketFlits : 0;
+      VNET_SCAN: return 0;
       VNET_REQ:  return 2;
       default:   return hub_mode ? 4 : 0;
     endcase
