@@ -350,11 +350,15 @@ module tb_ni #(
   int unsigned credit_vc                   [       $];
   int unsigned credit_return_percent = 100;
   bit          credit_hold = 1'b0;
+  bit          credit_hold_vc              [  NumVcs];
   ni_packet    link_packets                [NumVnets] [$];
+  ni_packet    link_expect                 [  NumVcs];
 
   task automatic reset_outbound();
     foreach (out_credits[v]) out_credits[v] = VcDepth;
     foreach (out_assembly[v]) out_assembly[v] = null;
+    foreach (link_expect[v]) link_expect[v] = null;
+    foreach (credit_hold_vc[v]) credit_hold_vc[v] = 1'b0;
     credit_vc.delete();
     foreach (link_packets[v]) link_packets[v].delete();
   endtask
@@ -390,6 +394,9 @@ module tb_ni #(
           out_assembly[v]       = new();
           out_assembly[v].vnet  = flit.ctrl.vnet;
           out_assembly[v].cycle = cycle;
+          // Two SCAN packets can be open in hub mode, so each is matched to
+          // the client's packets in the order of the heads
+          if (HubMode && flit.ctrl.vnet == VNET_SCAN) link_expect[v] = next_scan_expected(flit);
         end else if (out_assembly[v] == null) begin
           fail($sformatf("body flit on VC %0d outside a packet", v));
           out_assembly[v] = new();
@@ -399,19 +406,163 @@ module tb_ni #(
         out_assembly[v].flits.push_back(flit.payload);
         credit_vc.push_back(v);
         if (flit.ctrl.ftype[1]) begin
-          outbound_packet(out_assembly[v]);
+          if (HubMode && flit.ctrl.vnet == VNET_SCAN) begin
+            hub_scan_packet(out_assembly[v], link_expect[v]);
+          end else begin
+            outbound_packet(out_assembly[v]);
+          end
           out_assembly[v] = null;
         end
       end
-      if (!credit_hold && credit_vc.size() != 0 && $urandom_range(99) < credit_return_percent) begin
-        int unsigned v;
-        v = credit_vc.pop_front();
-        link_credit_in.valid <= 1'b1;
-        link_credit_in.vc    <= VcIndexWidth'(v);
-        out_credits[v]++;
-      end else begin
-        link_credit_in <= '0;
+      // Credits return in flit order, skipping the VCs held back
+      begin
+        int pick;
+        pick = -1;
+        if (!credit_hold && $urandom_range(99) < credit_return_percent) begin
+          foreach (credit_vc[i]) if (pick < 0 && !credit_hold_vc[credit_vc[i]]) pick = i;
+        end
+        if (pick >= 0) begin
+          int unsigned v;
+          v = credit_vc[pick];
+          credit_vc.delete(pick);
+          link_credit_in.valid <= 1'b1;
+          link_credit_in.vc    <= VcIndexWidth'(v);
+          out_credits[v]++;
+        end else begin
+          link_credit_in <= '0;
+        end
       end
+    end
+  end
+
+  // ==========================================================================
+  // Hub-mode SCAN buffers, modelled from the Network Interface rules
+  // ==========================================================================
+
+  // The model keeps the NI's credit counts of the two SCAN VCs, the open
+  // packets oldest first, and the two buffers written in turn. A buffer
+  // holds a packet from its head's hand-over until the cycle after its tail
+  // is granted. Grants are seen on the lookahead, one cycle late.
+  int              model_credit    [VcsPerVnet];
+  int unsigned     model_open_vc   [$];
+  int unsigned     model_open_buf  [$];
+  longint unsigned model_tail_at   [$];
+  bit              model_busy      [2];
+  int unsigned     model_write_turn;
+  int unsigned     model_open_turn;
+  bit              model_in_packet;
+  longint unsigned model_cycle;
+  int unsigned     two_open_cycles;
+  int unsigned     younger_grants;
+  int unsigned     ctrl_in_gaps;
+
+  task automatic reset_hub_model();
+    foreach (model_credit[k]) model_credit[k] = VcDepth;
+    model_open_vc.delete();
+    model_open_buf.delete();
+    model_tail_at.delete();
+    foreach (model_busy[b]) model_busy[b] = 1'b0;
+    model_write_turn = 0;
+    model_open_turn  = 0;
+    model_in_packet  = 1'b0;
+  endtask
+
+  function automatic bit vc_open(int unsigned vc);
+    foreach (model_open_vc[i]) if (model_open_vc[i] == vc) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A SCAN flit could have been granted in cycle g
+  function automatic bit scan_could_go(longint unsigned g);
+    foreach (model_open_vc[i]) if (model_credit[model_open_vc[i]] > 0) return 1'b1;
+    if (model_open_vc.size() >= 2 || model_tail_at.size() == 0 || model_tail_at[0] + 1 > g) begin
+      return 1'b0;
+    end
+    for (int unsigned k = 0; k < VcsPerVnet; k++) begin
+      if (!vc_open(k) && model_credit[k] == VcDepth) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !HubMode) begin
+      reset_hub_model();
+      model_cycle = 0;
+    end else begin
+      longint unsigned grant_cycle;
+      grant_cycle = model_cycle - 1;
+
+      // Grant of the cycle before
+      if (link_la_out.valid && link_la_out.vnet == VNET_CTRL) begin
+        if (scan_could_go(grant_cycle)) fail("CTRL flit granted while a SCAN flit could go");
+        if (model_open_vc.size() != 0) ctrl_in_gaps++;
+      end
+      if (link_la_out.valid && link_la_out.vnet == VNET_SCAN) begin
+        int unsigned vc;
+        int          position;
+        vc = link_la_out.vc;
+        position = -1;
+        foreach (model_open_vc[i]) if (model_open_vc[i] == vc) position = i;
+        if (link_la_out.ftype[0]) begin
+          if (position >= 0) fail($sformatf("SCAN head on VC %0d of an open packet", vc));
+          if (model_open_vc.size() >= 2) fail("third SCAN packet opened");
+          if (model_tail_at.size() == 0 || model_tail_at[0] + 1 > grant_cycle) begin
+            fail("SCAN head granted before its tail was in its buffer");
+          end
+          if (vc == 1 && model_credit[0] == VcDepth && !vc_open(0)) begin
+            fail("SCAN packet opened on VC 1 while VC 0 was free");
+          end
+          position = model_open_vc.size();
+          model_open_vc.push_back(vc);
+          model_open_buf.push_back(model_open_turn);
+          model_open_turn = 1 - model_open_turn;
+          if (model_tail_at.size() != 0) void'(model_tail_at.pop_front());
+        end else if (position < 0) begin
+          fail($sformatf("SCAN flit on VC %0d outside an open packet", vc));
+          position = 0;
+        end
+        // The older open packet has the first claim on the link
+        for (int i = 0; i < position; i++) begin
+          if (model_credit[model_open_vc[i]] > 0) begin
+            fail("younger SCAN packet granted while the older one had a credit");
+          end
+        end
+        if (position > 0) younger_grants++;
+        if (model_credit[vc] <= 0) fail($sformatf("SCAN grant on VC %0d without a credit", vc));
+        model_credit[vc]--;
+        if (link_la_out.ftype[1] && position < model_open_vc.size()) begin
+          model_busy[model_open_buf[position]] = 1'b0;
+          model_open_vc.delete(position);
+          model_open_buf.delete(position);
+        end
+      end
+      if (model_open_vc.size() == 2) two_open_cycles++;
+
+      // Credit given in this cycle
+      if (link_credit_in.valid && link_credit_in.vc / VcsPerVnet == VNET_SCAN) begin
+        model_credit[link_credit_in.vc%VcsPerVnet]++;
+      end
+
+      // Ready of this cycle: high inside a packet, else the buffer in turn empty
+      if (model_in_packet && !tx_ready[VNET_SCAN]) fail("tx_ready_o[SCAN] low inside a packet");
+      // The NI takes nothing in the first cycle after reset
+      if (!model_in_packet && model_cycle != 0 &&
+          tx_ready[VNET_SCAN] == model_busy[model_write_turn]) begin
+        fail($sformatf(
+             "tx_ready_o[SCAN] %0d with the buffer in turn %s",
+             tx_ready[VNET_SCAN],
+             model_busy[model_write_turn] ? "holding a packet" : "empty"
+             ));
+      end
+      if (tx_valid[VNET_SCAN] && tx_ready[VNET_SCAN]) begin
+        if (tx_flit[VNET_SCAN].head) model_busy[model_write_turn] = 1'b1;
+        model_in_packet = !tx_flit[VNET_SCAN].tail;
+        if (tx_flit[VNET_SCAN].tail) begin
+          model_tail_at.push_back(model_cycle);
+          model_write_turn = 1 - model_write_turn;
+        end
+      end
+      model_cycle++;
     end
   end
 
@@ -521,6 +672,14 @@ module tb_ni #(
       end
     end
   end
+
+  function automatic ni_packet next_scan_expected(flit_t flit);
+    if (expect_link[VNET_SCAN].size() == 0) begin
+      fail($sformatf("unexpected SCAN head %016h", flit.payload));
+      return null;
+    end
+    return expect_link[VNET_SCAN].pop_front();
+  endfunction
 
   function automatic void inbound_packet(ni_packet packet);
     vnet_e v;
@@ -839,6 +998,21 @@ module tb_ni #(
     if (dst.port == EP_CTRL) return PORT_WEST;
     if (dst.port == EP_ALLOC) return PORT_SOUTH;
     return PORT_LOCAL;
+  endfunction
+
+  // SCAN packet of the hub-mode NI, matched when its head left
+  function automatic void hub_scan_packet(ni_packet packet, ni_packet want);
+    head_t head;
+    head_t want_head;
+    if (want == null) return;
+    head = packet.flits[0];
+    want_head = want.flits[0];
+    if (head.la_port != first_hop(head.dst)) fail("SCAN head with a wrong lookahead port");
+    head.la_port = want_head.la_port;
+    packet.flits[0] = head;
+    if (!same_packet(packet, want)) begin
+      fail($sformatf("SCAN packet head %016h, want %016h", packet.flits[0], want.flits[0]));
+    end
   endfunction
 
   // Outbound packets seen on the link
@@ -1779,6 +1953,63 @@ module tb_ni #(
     end
     set_backpressure(100);
 
+    // The older packet waits for credits while the younger leaves. The next
+    // head goes to the older packet's buffer, so it waits for that tail.
+    phase = "hub two open SCAN packets";
+    begin
+      ni_packet older;
+      ni_packet younger;
+      ni_packet next;
+      int unsigned base;
+      base = VNET_SCAN * VcsPerVnet;
+      while (credit_vc.size() != 0) @(posedge clk_i);
+      foreach (credit_hold_vc[v]) credit_hold_vc[v] = (v / VcsPerVnet == VNET_SCAN);
+      older   = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      younger = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      next    = make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom);
+      tx_queue[VNET_SCAN].push_back(older);
+      tx_queue[VNET_SCAN].push_back(younger);
+      tx_queue[VNET_SCAN].push_back(next);
+      repeat (40) @(posedge clk_i);
+      if (out_credits[base] != 0 || out_credits[base+1] != 0) begin
+        fail("two open SCAN packets did not each spend their VC's credits");
+      end
+      if (tx_current[VNET_SCAN] != next || tx_index[VNET_SCAN] != 0) begin
+        fail("third SCAN head taken while both buffers hold packets");
+      end
+      credit_hold_vc[base+1] = 1'b0;
+      repeat (40) @(posedge clk_i);
+      if (link_expect[base+1] != null && out_assembly[base+1] != null) begin
+        fail("younger SCAN packet did not leave while the older one waited");
+      end
+      if (tx_current[VNET_SCAN] != next || tx_index[VNET_SCAN] != 0) begin
+        fail("SCAN head taken while the buffer in turn holds the older packet");
+      end
+      credit_hold_vc[base] = 1'b0;
+      wait_quiet(2000);
+    end
+
+    // CTRL and SCAN together under random credits, with the link shared
+    phase = "hub SCAN beside CTRL";
+    credit_return_percent = 40;
+    for (int i = 0; i < 80; i++) begin
+      tx_queue[VNET_SCAN].push_back(make_packet(VNET_SCAN, MSG_SCAN_DATA, 9, new_tag(), $urandom));
+      if (i % 3 == 0) begin
+        tx_queue[VNET_CTRL].push_back(make_packet(VNET_CTRL, MSG_COMPL, $urandom_range(2, 1),
+                                                  new_tag(), $urandom));
+      end
+    end
+    wait_quiet(40000);
+    set_backpressure(100);
+    if (two_open_cycles == 0 || younger_grants == 0 || ctrl_in_gaps == 0) begin
+      fail($sformatf(
+           "cases not reached: %0d cycles with two open, %0d younger grants, %0d CTRL in gaps",
+           two_open_cycles,
+           younger_grants,
+           ctrl_in_gaps
+           ));
+    end
+
     phase = "hub reset under traffic";
     for (int i = 0; i < 10; i++) begin
       ni_packet packet;
@@ -1830,6 +2061,9 @@ module tb_ni #(
     @(negedge clk_i);
     rst_ni = 1'b1;
 
+    two_open_cycles = 0;
+    younger_grants  = 0;
+    ctrl_in_gaps    = 0;
     if (HubMode) hub_tests();
     else if (test_name == "fence") fence_tests();
     else if (test_name == "fence_midpacket") fence_midpacket_tests();
@@ -1840,6 +2074,10 @@ module tb_ni #(
         "%s: %0d CTRL and %0d SCAN packets sent, %0d SCAN and %0d RSP delivered, credits CTRL %0d SCAN %0d",
         TestName, ctrl_sent, scan_sent, rx_packets[VNET_SCAN], rx_packets[VNET_RSP],
         credits_seen_ctrl, credits_seen_scan);
+    if (HubMode) begin
+      $display("%s: %0d cycles with two SCAN packets open, %0d younger grants, %0d CTRL flits in gaps",
+               TestName, two_open_cycles, younger_grants, ctrl_in_gaps);
+    end
     if (failures == 0) $display("PASS %s %s", TestName, test_name);
     $finish;
   end
