@@ -127,7 +127,7 @@ Address     Name                    Type  Contents
 0x110       ``JOB_TIMEOUT``         RW    [31:0] job timeout in cycles, 0 disables, reset 0
 0x114       ``JOB_STATUS``          RO    Admitted cost, jobs admitted and jobs ready
 0x118       ``FENCE_STATUS``        RO    Clusters FENCED and DRAINING
-0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length ``S`` in cycles, 9 to 15, reset 11
+0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length ``S`` in cycles, 9 to 15, reset 12
                                           (section 11.4)
 0x120       ``SLOT_STATUS``         RO    [15:0] launches that slipped (saturates at 65,535), [19:16]
                                           length of the last slot started
@@ -467,10 +467,14 @@ In hub mode the NI grants a CTRL flit the injection link only in a cycle in
 which no SCAN flit can go, that is, while every open SCAN packet waits for a
 credit or no SCAN packet is open or ready to open (Network Interface,
 section 5.3). Every SCAN flit therefore leaves the NI in the same cycle as
-it would without CTRL traffic, and a CTRL packet never delays a launch,
-also not one of a later slot. CTRL flits use the cycles that the SCAN
-stream leaves free: ``S - 9`` link cycles of each slot that carries a
-9-flit packet, and the cycles in which the SCAN packets wait for credits.
+it would without CTRL traffic, and a CTRL packet never delays a launch at
+the injection link, also not one of a later slot. CTRL flits use the
+cycles that the SCAN stream leaves free: ``S - 9`` link cycles of each slot
+that carries a 9-flit packet, and the cycles in which the SCAN packets wait
+for credits. In the routers, a CTRL packet that takes the same output link
+as a SCAN packet competes with it in switch allocation, so it can lengthen
+that packet's credit wait by up to its 2 flits. The margin of ``S`` over
+the rate of section 7.3 must cover this.
 
 A CTRL flit waits only while a SCAN flit is granted in every cycle. While
 the SCAN packets do not wait for credits, this lasts at most the 9 flits of
@@ -763,7 +767,8 @@ Module                         Properties
                                with an admitted job, idle slots only for non-ACTIVE clusters,
                                ``fence_o`` matches the state, queue level on interrupt bit 0
 ``hw_sched_regs``              One register selected, writes by the owner, one commit at a time,
-                               legal timeout and weight, one control a write, answer known
+                               legal timeout, weight and slot length, one control a write,
+                               answer known
 ``hw_sched_host``              Chosen only when offered, sent only when chosen, one pending
                                packet, pending length and VNET legal, no write after the lock left
 ``hw_sched_cluster``           Credits within 0 to 4, spent only when held, SCAN credits plus
@@ -811,7 +816,8 @@ Module                         Properties
 
 The results in sections 11.1 to 11.3 were measured on the earlier design,
 whose idle slots were paced by a running average of the controller NI's
-SCAN rate. None of them has been run on the slot grid of section 6.3.
+SCAN rate. None of them has been repeated on the slot grid of section 6.3.
+Sections 11.4 and 11.5 hold the runs on the slot grid.
 
 11.1 Lint and synthesis
 -----------------------
@@ -915,13 +921,58 @@ The reset value of ``SLOT_CTRL`` is set by measurement. It is the smallest
 ``S`` at which ``share_isolation`` moves every other cluster's rate by at
 most 1.5% (the target is 2%) and at which no launch slips in
 ``share_fair``, ``share_isolation`` and ``share_weights``. These tests
-print on their ``MEASURE`` lines, at ``S`` = 9, 10, 11 and 12, the other
-clusters' rate change, the fence time, the slip count of ``SLOT_STATUS``
-and the SCAN payload, whose expected value is 8 flits for each slot that
-carries a 9-flit ``SCAN_DATA`` packet (section 6.6). ``share_isolation``
-runs both without host traffic and with a host reading a register of a
-running cluster about every 200 cycles. The reset value of 11 in the
-register map is provisional, because the measurement has not been run.
+print on their ``MEASURE`` lines the other clusters' rate change, the
+fence time, the slip count of ``SLOT_STATUS`` and the SCAN payload, whose
+expected value is 8 flits for each slot that carries a 9-flit
+``SCAN_DATA`` packet (section 6.6). The runs at each ``S``, made with
+``make test-team`` on the tests named ``share_isolation_s9`` to
+``share_isolation_s12``, ``share_fair_s12`` and ``share_weights_s12``
+and on ``share_fair`` and ``share_isolation`` at the earlier reset value of
+11, are listed below.
+
+=====  ========================  =========================  ==========  ========
+``S``  Worst rate change         Slips in ``share_fair``    Fence time  Rule met
+       in ``share_isolation``    and ``share_isolation``
+=====  ========================  =========================  ==========  ========
+9      1.60%                     11,717 of 18,517           1,110       No
+10     2.05%                     5,464 of 18,031            1,072       No
+11     0.22%                     2 and 2                    1,108       No
+12     0.24%                     0 and 0                    1,186       Yes
+=====  ========================  =========================  ==========  ========
+
+The slip counts at 9 and 10 are those of ``share_isolation`` alone, out of
+its launches. The fence time runs from the stop to interrupt bit 1, in
+cycles.
+``share_weights_s12`` had no slip either, so the reset value is 12. At
+``S = 12`` the SCAN payload of ``share_fair_s12`` was 133,333 flits in
+200,000 cycles, exactly 8 flits every 12 cycles, and every share in the
+three tests was within 0.3% of its weight's.
+
+11.5 Slot grid runs
+-------------------
+
+The other runs on the slot grid are listed below with their results.
+
+===================================================  ==========================================
+Run                                                  Result
+===================================================  ==========================================
+``make lint``                                        No warning in either build
+Formal tasks ``budget``, ``fence`` and ``slot`` of   Proved by k-induction in 231 s, 240 s and
+``formal/sched/sched.sby``                           122 s
+``tile_ni``, ``tile_ni_init``, ``tile_ni_hub``,      Passed in both simulators
+``tile_ni_fence``, ``tile_ni_fence_midpacket``
+``top_random``, ``job_all``, ``job_random_1``,       Passed in the team's simulator, not run in
+``path_scan_multi``                                  Verilator
+===================================================  ==========================================
+
+``tile_ni_hub`` checks every cycle of the hub-mode NI against the rules of
+Network Interface, section 5.3: the ready of the buffer in turn, heads in
+hand-over order, the older open packet first when it has a credit, VC 0
+first, and no CTRL flit in a cycle in which a SCAN flit could go. In one
+run it saw 468 cycles with two SCAN packets open, 242 grants to the younger
+one and 59 CTRL flits sent between SCAN flits. It also holds back the
+credits of the older packet's VC until the younger packet has left, and
+checks that the next head waits for the older packet's buffer.
 
 12. Known limits
 ================

@@ -57,10 +57,10 @@ package hw_sched_pkg;
   localparam int unsigned ScanQueueDepth = 2;
   localparam int unsigned SkidDepth = 2;
 
-  // Slot grid. The reset length is a placeholder until it is measured.
+  // Slot grid. The reset length is the one that the sharing tests chose.
   localparam int unsigned SlotWidth = 4;
   localparam int unsigned SlotMin = MaxPacketFlits;
-  localparam int unsigned SlotReset = 11;
+  localparam int unsigned SlotReset = 12;
   localparam int unsigned SlipWidth = 16;
 
   // Flits of a packet or slots of an idle run
