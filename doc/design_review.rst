@@ -267,15 +267,15 @@ specification before the RTL.
 ===  ==================================================  ========  ==================================================  ==============================================
 P6   ``S`` = 11 with a 6-cycle loop on the route. Each   critical  The controller NI grants a CTRL flit only in a      ``share_isolation`` at ``S`` = 9 to 12 with a
      packet waits exactly 4 cycles, the largest wait               cycle in which no SCAN flit can go, so CTRL         host reading a register of a running cluster
-     the grid allows, so the run has no margin. One                traffic never changes the SCAN stream and never     about every 200 cycles, slips counted and the
-     2-flit host CTRL packet (both hosts' packets, 4               delays a launch (Scheduler, section 6.5, with the   rate change printed; the same run without the
-     flits, at a 5-cycle loop) delays a tail, the                  CTRL wait bound, none at ``S`` = 9). The no-slip    host traffic for comparison
-     launch two slots later slips, and the two VCs                 condition is the two VCs' sustained rate for the
-     then stay at 2 packets in 23 cycles, slipping                 first hop's credit loop (1 packet in 9 cycles at
-     about every other launch. Before the fence a                  3, 3 in 31 at 5, 2 in 23 at 6, 1 in 12 at 7)
-     round takes 231.6 cycles, after it 220, because               against ``S`` (section 7.3). The reset ``S`` stays
-     the idle run lets the stream catch up: the other              11 until the sweep of section 11.4 sets it.
-     clusters speed up by 5.3%.
+     the grid allows, so the run has no margin. One                traffic never delays a SCAN flit at the injection   about every 200 cycles, slips counted and the
+     2-flit host CTRL packet (both hosts' packets, 4               link, though in the routers it can still lengthen   rate change printed; the same run without the
+     flits, at a 5-cycle loop) delays a tail, the                  a credit wait by its 2 flits (Scheduler, section    host traffic for comparison
+     launch two slots later slips, and the two VCs                 6.5, with the CTRL wait bound, none at ``S`` = 9).
+     then stay at 2 packets in 23 cycles, slipping                 The no-slip condition is the two VCs' sustained
+     about every other launch. Before the fence a                  rate for the first hop's credit loop (1 packet in
+     round takes 231.6 cycles, after it 220, because               9 cycles at 3, 3 in 31 at 5, 2 in 23 at 6, 1 in 12
+     the idle run lets the stream catch up: the other              at 7) against ``S`` (section 7.3). The sweep of
+     clusters speed up by 5.3%.                                    section 11.4 set the reset ``S`` to 12.
 P7   A take within 3 cycles of a slot start into an      major     A packet takes a slot only if its head is in the    A scheduler test with one cluster whose packets
      empty SCAN queue (after an empty slot, or a                   SCAN lane's output register at the start of the     become ready at every phase of the slot,
      cluster that becomes eligible alone). The entry               slot's first cycle. Otherwise the slot is empty     expecting no slip; ``share_fair`` and
