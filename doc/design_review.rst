@@ -275,7 +275,7 @@ P6   ``S`` = 11 with a 6-cycle loop on the route. Each   critical  The controlle
      about every other launch. Before the fence a                  rate for the first hop's credit loop (1 packet in
      round takes 231.6 cycles, after it 220, because               9 cycles at 3, 3 in 31 at 5, 2 in 23 at 6, 1 in 12
      the idle run lets the stream catch up: the other              at 7) against ``S`` (section 7.3). The sweep of
-     clusters speed up by 5.3%.                                    section 11.4 set the reset ``S`` to 12.
+     clusters speed up by 5.3%.                                    section 11.4 set the reset ``S`` to 13.
 P7   A take within 3 cycles of a slot start into an      major     A packet takes a slot only if its head is in the    A scheduler test with one cluster whose packets
      empty SCAN queue (after an empty slot, or a                   SCAN lane's output register at the start of the     become ready at every phase of the slot,
      cluster that becomes eligible alone). The entry               slot's first cycle. Otherwise the slot is empty     expecting no slip; ``share_fair`` and

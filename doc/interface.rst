@@ -1285,7 +1285,7 @@ Address     Name                    Type  Contents
 0x114       ``JOB_STATUS``          RO    [12:0] sum of admitted costs, [20:16] jobs admitted, [28:24] jobs
                                           ready
 0x118       ``FENCE_STATUS``        RO    [15:0] cluster ``c`` FENCED, [31:16] cluster ``c`` DRAINING
-0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length ``S`` in cycles, 9 to 15, reset 12. A write
+0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length ``S`` in cycles, 9 to 15, reset 13. A write
                                           below 9 is refused. An accepted write clears
                                           ``SLOT_STATUS[15:0]``.
 0x120       ``SLOT_STATUS``         RO    [15:0] SCAN launches that slipped since reset or the last accepted

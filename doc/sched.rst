@@ -127,7 +127,7 @@ Address     Name                    Type  Contents
 0x110       ``JOB_TIMEOUT``         RW    [31:0] job timeout in cycles, 0 disables, reset 0
 0x114       ``JOB_STATUS``          RO    Admitted cost, jobs admitted and jobs ready
 0x118       ``FENCE_STATUS``        RO    Clusters FENCED and DRAINING
-0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length ``S`` in cycles, 9 to 15, reset 12
+0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length ``S`` in cycles, 9 to 15, reset 13
                                           (section 11.4)
 0x120       ``SLOT_STATUS``         RO    [15:0] launches that slipped (saturates at 65,535), [19:16]
                                           length of the last slot started
@@ -924,29 +924,37 @@ most 1.5% (the target is 2%) and at which no launch slips in
 print on their ``MEASURE`` lines the other clusters' rate change, the
 fence time, the slip count of ``SLOT_STATUS`` and the SCAN payload, whose
 expected value is 8 flits for each slot that carries a 9-flit
-``SCAN_DATA`` packet (section 6.6). The runs at each ``S``, made with
-``make test-team`` on the tests named ``share_isolation_s9`` to
-``share_isolation_s12``, ``share_fair_s12`` and ``share_weights_s12``
-and on ``share_fair`` and ``share_isolation`` at the earlier reset value of
-11, are listed below.
+``SCAN_DATA`` packet (section 6.6). The runs, made with ``make test-team``,
+are listed below. The tests named ``share_isolation_s9`` to
+``share_isolation_s12``, ``share_fair_s12`` and ``share_weights_s12`` write
+their ``S`` before the jobs start. The rows marked "reset" ran
+``share_fair`` and ``share_isolation`` with ``S`` as the reset value, and
+the row of 13 ran both with ``+SLOT=13`` given to the simulator, as no
+test of the list writes 13.
 
-=====  ========================  =========================  ==========  ========
-``S``  Worst rate change         Slips in ``share_fair``    Fence time  Rule met
-       in ``share_isolation``    and ``share_isolation``
-=====  ========================  =========================  ==========  ========
-9      1.60%                     11,717 of 18,517           1,110       No
-10     2.05%                     5,464 of 18,031            1,072       No
-11     0.22%                     2 and 2                    1,108       No
-12     0.24%                     0 and 0                    1,186       Yes
-=====  ========================  =========================  ==========  ========
+=========  ========================  =========================  ==========  ========
+``S``      Worst rate change         Slips in ``share_fair``    Fence time  Rule met
+           in ``share_isolation``    and ``share_isolation``
+=========  ========================  =========================  ==========  ========
+9          1.60%                     11,717 of 18,517           1,110       No
+10         2.05%                     5,464 of 18,031            1,072       No
+11 reset   0.22%                     2 and 2                    1,108       No
+12         0.24%                     0 and 0                    1,186       No
+12 reset   0.24%                     1 and 1                    1,179       No
+13         0.26%                     0 and 0                    1,130       Yes
+13 reset   0.26%                     0 and 0                    1,120       Yes
+=========  ========================  =========================  ==========  ========
 
 The slip counts at 9 and 10 are those of ``share_isolation`` alone, out of
 its launches. The fence time runs from the stop to interrupt bit 1, in
-cycles.
-``share_weights_s12`` had no slip either, so the reset value is 12. At
-``S = 12`` the SCAN payload of ``share_fair_s12`` was 133,333 flits in
-200,000 cycles, exactly 8 flits every 12 cycles, and every share in the
-three tests was within 0.3% of its weight's.
+cycles. At 12 a launch slipped once in about 16,000 in each test, and only
+with the grid's phase that the reset value gives, so 12 has no margin for
+the mesh's longest credit waits and the reset value is 13. At the reset
+value ``share_fair`` carried 123,077 payload flits in 200,000 cycles,
+exactly 8 flits every 13 cycles, and every share was within 0.2% of its
+weight's. A host reading a register of cluster 0 every 200 cycles
+(``share_polled_s12``) left the other clusters' rates within 0.24% and
+caused no slip at 12.
 
 11.5 Slot grid runs
 -------------------

@@ -60,7 +60,7 @@ package hw_sched_pkg;
   // Slot grid. The reset length is the one that the sharing tests chose.
   localparam int unsigned SlotWidth = 4;
   localparam int unsigned SlotMin = MaxPacketFlits;
-  localparam int unsigned SlotReset = 12;
+  localparam int unsigned SlotReset = 13;
   localparam int unsigned SlipWidth = 16;
 
   // Flits of a packet or slots of an idle run
