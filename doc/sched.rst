@@ -952,7 +952,8 @@ with the grid's phase that the reset value gives, so 12 has no margin for
 the mesh's longest credit waits and the reset value is 13. At the reset
 value ``share_fair`` carried 123,077 payload flits in 200,000 cycles,
 exactly 8 flits every 13 cycles, and every share was within 0.2% of its
-weight's. A host reading a register of cluster 0 every 200 cycles
+weight's. ``share_weights`` at the reset value had no slip either, with
+every share within 0.4% of its weight's. A host reading a register of cluster 0 every 200 cycles
 (``share_polled_s12``) left the other clusters' rates within 0.24% and
 caused no slip at 12.
 
@@ -965,8 +966,8 @@ The other runs on the slot grid are listed below with their results.
 Run                                                  Result
 ===================================================  ==========================================
 ``make lint``                                        No warning in either build
-Formal tasks ``budget``, ``fence`` and ``slot`` of   Proved by k-induction in 231 s, 240 s and
-``formal/sched/sched.sby``                           122 s
+Formal tasks ``budget``, ``fence`` and ``slot`` of   Proved by k-induction in 150 s, 78 s and
+``formal/sched/sched.sby``                           85 s
 ``tile_ni``, ``tile_ni_init``, ``tile_ni_hub``,      Passed in both simulators
 ``tile_ni_fence``, ``tile_ni_fence_midpacket``
 ``top_random``, ``job_all``, ``job_random_1``,       Passed in the team's simulator, not run in
