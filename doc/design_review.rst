@@ -278,3 +278,111 @@ first chain load of the large build (a boot read of about 8,600 cycles and a
 load of 2,565), and the drain of RSP and of cluster-to-hub CTRL at link rate.
 No cluster can be reset alone, because ``pwr_ok_i`` resets nothing in the
 block.
+
+8. Review of paced injection
+============================
+
+The plan's first fix for the isolation loss under the lookahead router kept
+the link at one flit a cycle with two open SCAN packets, chose the oldest VC
+first and counted idle slots in link cycles. It was reviewed from the
+requirements and the plan, and the plan was rewritten around the slot grid.
+The findings of that review are listed below. None of the tests named has
+yet run on the slot grid.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+P1   With two 4-flit VCs reused only when all credits    critical  SCAN packets are launched on a grid of ``S``-cycle  ``share_isolation`` at ``S`` = 9, 10, 11 and
+     are back and the 6-cycle buffered loop, 9-flit                slots (``SLOT_CTRL``, reset value by measurement),  12, with the slips of ``SLOT_STATUS`` counted
+     packets through a buffered hop ran at 9 in 11                 and an idle slot costs the same ``S`` cycles as a   and printed
+     cycles, so 9-cycle idle slots were short and a                packet.
+     fenced weight-4 cluster sped the others up by
+     about 4%.
+P2   The oldest-first VC choice, made one cycle ahead    critical  Dropped. Each input's VC choice stays round robin.  The router tests, unchanged
+     of switch allocation, named a VC with no credit in
+     its credit-wait cycles, so a hop ran at 4 flits in
+     6 cycles.
+P3   Two open packets kept to different clusters left    major     Two open packets may be for one cluster. The NI     Two open packets of one cluster, delivered in
+     a weight-4 cluster's consecutive packets running              sends heads in hand-over order, and the routers'    the order of their launches
+     alone, which cost 2.3% on a fence.                            head-age rule and the cluster NI's head order keep
+                                                                   the order.
+P4   An idle slot counted in cycles that could carry a   major     Slots lie on a fixed grid. Nothing is launched in   ``share_isolation`` with the fence raised while
+     SCAN flit also counted the cycles spent finishing             an idle slot, and packets still in the NI or the    a packet of the fenced cluster is open
+     the other open packet, which shortened the round              mesh do not shorten it.
+     by 7 cycles in 180 (4%).
+P5   Two ready packets a cluster were too few for a      major     Four packets landed or in flight for every          ``share_fair`` at weights 1 to 4
+     weight-4 turn, which then got 14% of the link                 admitted cluster, a read issued at each take, and
+     instead of 20%.                                               the deficit kept while a packet is fetched.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The Scheduler, Network Interface and Interface Specification sections that
+describe the grid were then reviewed from the documents alone. The cases
+worked were a fence and a power fall while both SCAN VCs hold open packets,
+weights and ``S`` rewritten while both are open, host SCAN and CTRL packets
+between two launches, slips, idle runs that meet a release, the deficit
+rules with idle runs and ``SCAN_SETUP`` packets, reset in mid-slot, and the
+no-slip condition against the router's credit loops. The NI's stream was
+worked cycle by cycle with every flit's credit returning a fixed number of
+cycles after its grant (3 on the NI's bypassed first hop, 5 buffered, 6 for
+a buffered router hop behind it), for 8 clusters at weights 1 to 4 with one
+weight-4 cluster fenced. The findings below are to be fixed in the
+specification before the RTL.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+P6   ``S`` = 11 with a 6-cycle loop on the route. Each   critical  The controller NI grants a CTRL flit only in a      ``share_isolation`` at ``S`` = 9 to 12 with a
+     packet waits exactly 4 cycles, the largest wait               cycle in which no SCAN flit can go, so CTRL         host reading a register of a running cluster
+     the grid allows, so the run has no margin. One                traffic never delays a SCAN flit at the injection   about every 200 cycles, slips counted and the
+     2-flit host CTRL packet (both hosts' packets, 4               link, though in the routers it can still lengthen   rate change printed; the same run without the
+     flits, at a 5-cycle loop) delays a tail, the                  a credit wait by its 2 flits (Scheduler, section    host traffic for comparison
+     launch two slots later slips, and the two VCs                 6.5, with the CTRL wait bound, none at ``S`` = 9).
+     then stay at 2 packets in 23 cycles, slipping                 The no-slip condition is the two VCs' sustained
+     about every other launch. Before the fence a                  rate for the first hop's credit loop (1 packet in
+     round takes 231.6 cycles, after it 220, because               9 cycles at 3, 3 in 31 at 5, 2 in 23 at 6, 1 in 12
+     the idle run lets the stream catch up: the other              at 7) against ``S`` (section 7.3). The sweep of
+     clusters speed up by 5.3%.                                    section 11.4 set the reset ``S`` to 13.
+P7   A take within 3 cycles of a slot start into an      major     A packet takes a slot only if its head is in the    A scheduler test with one cluster whose packets
+     empty SCAN queue (after an empty slot, or a                   SCAN lane's output register at the start of the     become ready at every phase of the slot,
+     cluster that becomes eligible alone). The entry               slot's first cycle. Otherwise the slot is empty     expecting no slip; ``share_fair`` and
+     takes that slot, but its head reaches the lane                and the packet takes a later one, so a slip counts  ``share_isolation`` print the slip count from
+     3 cycles after the take at the earliest, so the               only a launch held by the NI (Scheduler, section    reset
+     launch slips although the NI and the DMA kept                 6.3).
+     their timing. Scheduler, section 7.2 says a job
+     packet is taken a slot or more before its launch.
+     The slip count of any run with idle phases is not
+     zero, which breaks the rule that sets ``S``.
+P8   The older open packet waits for credits at the      minor     The Scheduler, section 7.3 says that the ready is   NI test in hub mode: credits withheld from the
+     first hop while the younger one, which the NI                 low at a launch while the buffer in turn holds a    older packet's VC until the younger packet has
+     serves in those cycles, sends its tail. The next              packet, whatever the other buffer holds, as the     left, then a launch
+     launch goes to the older packet's buffer, which               Network Interface does.
+     is full, so ``tx_ready`` is low with one buffer
+     empty. Scheduler, section 7.3 says it is low only
+     while both buffers hold packets.
+P9   A cluster is fenced after 2 of the 4 packets of     minor     A class that becomes idle while at the position is  ``share_isolation`` with the fence raised in
+     its turn were chosen. Section 6.2 of the                      left by a move, and its run is placed at the next   mid-turn, the slot sequence checked against the
+     Scheduler places a run at once (6 slots in that               arrival (Scheduler, section 6.2).                   reference model
+     round), section 6.4 only at the next arrival, so
+     the reference model and the RTL can differ.
+P10  A job's ``SCAN_SETUP`` starts a turn with a         minor     The Scheduler, section 6.6 states that a            ``share_fair`` at weights 1 to 4, with slots
+     deficit of ``9w``. It and ``w - 1`` data packets              ``SCAN_SETUP`` and ``w - 1`` data packets fill      per turn and the payload checked against the
+     fill ``w`` slots and leave 8 flits, so the turn               ``w`` slots and leave 8 flits, that only a last     reference model
+     holding the set-up has no extra slot. The extra               data packet of 8 flits or fewer adds a slot, and
+     slot comes from a last data packet of 8 flits or              that the expected payload is 8 flits for each slot
+     fewer. The payload of 8 flits every ``S`` cycles              that carries a 9-flit ``SCAN_DATA`` packet,
+     also leaves out the slots of set-up and short                 counted by the reference model.
+     packets.
+P11  The Scheduler, section 7.3 takes its figure of 1    minor     The figure is stated as measured by ``share_fair``  None, a document change
+     to 3 cycles of wait a packet from the known issues            on the earlier design, without the reference.
+     list.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The other cases held. A fence or power fall while both VCs are open leaves
+both packets to be sent whole and sunk by the cluster NI, and the idle run
+starts at the next arrival. A weight or ``S`` written while both VCs are
+open changes only later quanta, runs and slots. An idle run placed before a
+release is completed, and the cluster is served from its next arrival.
+Reset clears the grid, the queues and the NI together, and the first cycle
+after it starts an empty slot. At 8 clusters of weights 1 to 4 a round is 20
+slots, and the other rates move by 2% when slips add 0.41 ``S`` cycles to a
+round (4.5 at ``S`` = 11), and by 1.5% at 0.30 ``S`` (3.4 at ``S`` = 11).
