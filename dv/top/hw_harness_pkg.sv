@@ -47,4 +47,9 @@ package hw_harness_pkg;
   logic tile_fence[MaxClusters];
   logic tile_loaded[MaxClusters];
 
+  // SCAN stream from the scheduler to the controller NI
+  logic sched_scan_valid;
+  logic sched_scan_ready;
+  pkt_flit_t sched_scan_flit;
+
 endpackage

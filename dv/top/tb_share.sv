@@ -77,16 +77,26 @@ module tb_share
 
   localparam int unsigned LinkGapBins = 48;
 
+  link_flit_t cluster_arrival[Clusters];
+
+  for (genvar c = 0; c < Clusters; c++) begin : g_arrival
+    assign cluster_arrival[c] = tile_out_flit[c][PORT_LOCAL];
+  end
+
   tb_share_monitor #(
     .MeshX   (MeshX),
     .Clusters(Clusters),
     .GapBins (LinkGapBins)
   ) u_link (
-    .clk_i   (clk),
-    .rst_ni  (rst_n),
-    .cycle_i (cycle),
-    .link_i  (ctrl_flit),
-    .credit_i(ctrl_credit)
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .cycle_i       (cycle),
+    .link_i        (ctrl_flit),
+    .credit_i      (ctrl_credit),
+    .handed_valid_i(hw_harness_pkg::sched_scan_valid),
+    .handed_ready_i(hw_harness_pkg::sched_scan_ready),
+    .handed_flit_i (hw_harness_pkg::sched_scan_flit),
+    .arrival_i     (cluster_arrival)
   );
 
   // Flits to each cluster at a fixed period, with +LINK_TRACE=<cycles>
@@ -128,6 +138,7 @@ module tb_share
   int unsigned     fence_rises[Clusters];
   longint unsigned fence_rise[Clusters];
   longint unsigned fence_fall[Clusters];
+  int              fence_held[Clusters][VcsPerVnet];
   longint unsigned loaded_rise[Clusters];
   int unsigned     irq_rises;
   longint unsigned irq_rise;
@@ -140,6 +151,7 @@ module tb_share
       fence_rise[c]  = 0;
       fence_fall[c]  = 0;
       loaded_rise[c] = 0;
+      for (int v = 0; v < int'(VcsPerVnet); v++) fence_held[c][v] = -1;
     end
     irq_q     = 1'b0;
     irq_rises = 0;
@@ -151,6 +163,9 @@ module tb_share
       if (fence[c] === 1'b1 && !fence_q[c]) begin
         fence_rises[c]++;
         fence_rise[c] = cycle;
+        for (int v = 0; v < int'(VcsPerVnet); v++) begin
+          fence_held[c][v] = u_link.held_cluster[VNET_SCAN*VcsPerVnet+v];
+        end
       end
       if (fence[c] !== 1'b1 && fence_q[c]) fence_fall[c] = cycle;
       if (chain_loaded[c] === 1'b1 && !loaded_q[c]) loaded_rise[c] = cycle;
@@ -286,6 +301,7 @@ module tb_share
   `include "tb_share_tests.svh"
   `include "tb_share_fence.svh"
   `include "tb_share_review.svh"
+  `include "tb_share_pace.svh"
 
   // ==========================================================================
   // Test selection
@@ -304,6 +320,7 @@ module tb_share
       "share_fair":      return 1_200_000;
       "share_isolation": return 1_200_000;
       "share_weights":   return 1_000_000;
+      "pace_fence_open": return 1_000_000;
       default:           return 600_000;
     endcase
   endfunction
@@ -327,6 +344,7 @@ module tb_share
     path = new(MeshX, MeshY);
     host_init();
     jobs_init();
+    slot_init();
 
     // Both resets at power-up, outputs checked idle by the monitor
     u_harness.u_jtag.trst_assert();
@@ -335,6 +353,7 @@ module tb_share
     rst_n = 1'b1;
     jtag_trst_release();
     repeat (8) @(posedge clk);
+    slot_start();
 
     // One fork branch per test, which Verilator compiles as a function of
     // its own
@@ -354,8 +373,23 @@ module tb_share
       if (selected("fence_job_timer")) test_fence_job_timer();
       if (selected("fence_lrc_load")) test_fence_lrc_load();
       if (selected("share_deficit_cap")) test_share_deficit_cap();
+      if (selected("pace_fence_open")) test_pace_fence_open();
+      if (selected("pace_power_open")) test_pace_power_open();
+      if (selected("pace_same_cluster")) test_pace_same_cluster();
+      if (selected("pace_slot_rewrite")) test_pace_slot_rewrite();
+      if (selected("pace_slot_regs")) test_pace_slot_regs();
+      if (selected("pace_lone_cluster")) test_pace_lone_cluster();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
+
+    // Every SCAN packet that left the controller reached its cluster NI
+    for (int wait_cycles = 0; wait_cycles < 5_000 && u_link.scan_outstanding() != 0;
+         wait_cycles += 10) begin
+      repeat (10) @(posedge clk);
+    end
+    check(u_link.scan_outstanding() == 0,
+          $sformatf("%0d SCAN packets sent into the mesh never reached their cluster NI",
+                    u_link.scan_outstanding()));
 
     // Whole-run checks
     check(u_harness.model_errors() == "", $sformatf("cluster models:%s", u_harness.model_errors()));

@@ -16,7 +16,13 @@ module tb_share_monitor
     input longint unsigned cycle_i,
     // Controller to router (0,0) west, and its credits from the router
     input link_flit_t      link_i,
-    input link_credit_t    credit_i
+    input link_credit_t    credit_i,
+    // SCAN stream from the scheduler into the controller NI
+    input logic            handed_valid_i,
+    input logic            handed_ready_i,
+    input pkt_flit_t       handed_flit_i,
+    // Local output port of each cluster's router, into the cluster NI
+    input link_flit_t      arrival_i      [Clusters]
 );
 
   // ==========================================================================
@@ -57,6 +63,43 @@ module tb_share_monitor
   int              order_cluster     [$];
   longint unsigned order_cycle       [$];
 
+  // VC held by a packet from its head until its last credit is home, and
+  // heads sent while the other SCAN VC was held by the same or another cluster
+  int              held_cluster      [     NumVcs];
+  longint unsigned pairs_same;
+  longint unsigned pairs_other;
+
+  // Run of SCAN heads to one cluster on the link, and the cycle of its last
+  int              run_cluster;
+  int unsigned     run_length;
+  longint unsigned run_at;
+
+  // Slot grid at the hand-over: launches are SCAN heads handed to the NI.
+  // A launch whose distance from the last is no whole number of slots has
+  // slipped. Between two calls of grid_restart the counts cover one setting.
+  int unsigned     slot_length;
+  int unsigned     slot_previous;
+  bit              slot_changing;
+  longint unsigned launches;
+  longint unsigned off_grid;
+  longint unsigned last_launch;
+  longint unsigned min_launch_gap;
+  longint unsigned max_launch_gap;
+  pkt_flit_t       handed_head       [$];
+
+  // SCAN packets to each cluster, numbered in link order and in arrival order
+  // at the cluster NI, each known by its head and first body flit
+  typedef logic [2*PayloadWidth-1:0] signature_t;
+  signature_t      sent_signature    [longint];
+  bit              sent_complete     [longint];
+  signature_t      arrived_signature [longint];
+  bit              arrived_complete  [longint];
+  longint unsigned scan_sent         [MaxClusters];
+  longint unsigned scan_arrived      [MaxClusters];
+  longint unsigned scan_compared     [MaxClusters];
+  longint          sent_key          [     NumVcs];
+  longint          arrival_key       [MaxClusters][NumVcs];
+
   // Link rule violations, with the first one kept
   int unsigned     errors;
   string           first_error;
@@ -89,6 +132,12 @@ module tb_share_monitor
       flits_left[v]   = 0;
       in_flight[v]    = 0;
     end
+    foreach (held_cluster[v]) held_cluster[v] = -1;
+    pairs_same  = 0;
+    pairs_other = 0;
+    run_cluster = -1;
+    run_length  = 0;
+    run_at      = 0;
     busy_cycles = 0;
     idle_cycles = 0;
     idle_sendable = 0;
@@ -111,7 +160,87 @@ module tb_share_monitor
     first_error = "";
     order_on    = 1'b0;
     clear();
+    slot_length    = 0;
+    slot_previous  = 0;
+    slot_changing  = 1'b0;
+    grid_restart();
+    foreach (scan_sent[c]) begin
+      scan_sent[c]     = 0;
+      scan_arrived[c]  = 0;
+      scan_compared[c] = 0;
+      for (int v = 0; v < int'(NumVcs); v++) arrival_key[c][v] = -1;
+    end
+    foreach (sent_key[v]) sent_key[v] = -1;
   end
+
+  // Counts of the grid start again, with the slot length to check against
+  function automatic void grid_restart();
+    launches       = 0;
+    off_grid       = 0;
+    last_launch    = 0;
+    min_launch_gap = 0;
+    max_launch_gap = 0;
+  endfunction
+
+  // A new slot length has been written. The gap to the next launch may hold
+  // slots of both lengths, and the counts start again as the slip count does.
+  function automatic void slot_change(int unsigned length);
+    slot_previous = slot_length;
+    slot_length   = length;
+    slot_changing = (slot_previous != 0);
+    off_grid      = 0;
+  endfunction
+
+  function automatic bit whole_slots(longint unsigned gap, int unsigned first, int unsigned second);
+    if (second == 0) return (gap % first) == 0;
+    for (longint unsigned used = 0; used <= gap; used += first) begin
+      if ((gap - used) % second == 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic longint unsigned scan_outstanding();
+    longint unsigned total;
+    total = 0;
+    foreach (scan_sent[c]) total += scan_sent[c] - scan_arrived[c];
+    return total;
+  endfunction
+
+  function automatic longint key_of(int cluster, longint unsigned index);
+    return (longint'(cluster) << 40) | longint'(index);
+  endfunction
+
+  // Head fields that the routers keep, la_port cleared
+  function automatic logic [PayloadWidth-1:0] route_free(logic [PayloadWidth-1:0] payload);
+    head_t head;
+    head         = head_t'(payload);
+    head.la_port = port_e'(0);
+    return PayloadWidth'(head);
+  endfunction
+
+  // Compares the packets of a cluster known on both sides, in order
+  function automatic void compare_order(int cluster);
+    longint key;
+    forever begin
+      key = key_of(cluster, scan_compared[cluster]);
+      if (!sent_complete.exists(key) || !arrived_complete.exists(key)) break;
+      if (!sent_complete[key] || !arrived_complete[key]) break;
+      if (sent_signature[key] != arrived_signature[key]) begin
+        violation($sformatf(
+                  "SCAN packet %0d to cluster %0d: arrived head %016h data %016h, sent head %016h data %016h",
+                  scan_compared[cluster], cluster,
+                  arrived_signature[key][2*PayloadWidth-1:PayloadWidth],
+                  arrived_signature[key][PayloadWidth-1:0],
+                  sent_signature[key][2*PayloadWidth-1:PayloadWidth],
+                  sent_signature[key][PayloadWidth-1:0]));
+      end
+      sent_signature.delete(key);
+      sent_complete.delete(key);
+      arrived_signature.delete(key);
+      arrived_complete.delete(key);
+      scan_compared[cluster]++;
+    end
+  endfunction
 
   function automatic int cluster_of_head(head_t head);
     if (head.dst.port != EP_CLUSTER) return -1;
@@ -180,6 +309,22 @@ module tb_share_monitor
           end
           head_cycle[vc]  = cycle_i;
           head_length[vc] = head.len;
+
+          // Heads sent while the other SCAN VC is held
+          if (flit.ctrl.vnet == VNET_SCAN) begin
+            if (held_cluster[vc^1] >= 0) begin
+              if (held_cluster[vc^1] == cluster) pairs_same++;
+              else pairs_other++;
+            end
+            held_cluster[vc] = cluster;
+            if (cluster == run_cluster) begin
+              run_length++;
+            end else begin
+              run_cluster = cluster;
+              run_length  = 1;
+            end
+            run_at = cycle_i;
+          end
           open_cluster[vc] = cluster;
           open_data[vc]    = (flit.ctrl.vnet == VNET_SCAN && head.mtype == MSG_SCAN_DATA);
           flits_left[vc]   = (head.len == 0) ? 0 : head.len - 1;
@@ -242,6 +387,119 @@ module tb_share_monitor
         idle_cycles++;
         if (sendable) idle_sendable++;
         if (starved) idle_credit_stall++;
+      end
+
+      // A VC is free again once its tail is sent and every credit is home
+      foreach (held_cluster[v]) begin
+        if (held_cluster[v] >= 0 && open_cluster[v] < 0 && in_flight[v] == 0) begin
+          held_cluster[v] = -1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Launches at the scheduler's hand-over
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    longint unsigned gap;
+    int unsigned     shortest;
+    if (!rst_ni) begin
+      handed_head.delete();
+      last_launch = 0;
+    end else if (handed_valid_i === 1'b1 && handed_ready_i === 1'b1 &&
+                 handed_flit_i.head === 1'b1) begin
+      handed_head.push_back(handed_flit_i);
+      if (launches != 0 && slot_length != 0) begin
+        gap      = cycle_i - last_launch;
+        shortest = slot_length;
+        if (slot_changing && slot_previous < shortest) shortest = slot_previous;
+        if (gap < shortest) begin
+          violation($sformatf("SCAN launches %0d cycles apart at a slot length of %0d", gap,
+                              shortest));
+        end
+        if (slot_changing ? !whole_slots(gap, slot_previous, slot_length) :
+            !whole_slots(gap, slot_length, 0)) begin
+          off_grid++;
+        end
+        if (min_launch_gap == 0 || gap < min_launch_gap) min_launch_gap = gap;
+        if (gap > max_launch_gap) max_launch_gap = gap;
+        slot_changing = 1'b0;
+      end
+      launches++;
+      last_launch = cycle_i;
+    end
+  end
+
+  // ==========================================================================
+  // Order of SCAN packets: hand-over, injection link, arrival
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    flit_t flit;
+    head_t head;
+    int    vc;
+    int    cluster;
+    longint key;
+    if (rst_ni && link_i.valid === 1'b1 && link_i.flit.ctrl.vnet == VNET_SCAN) begin
+      flit = link_i.flit;
+      vc   = {flit.ctrl.vnet, flit.ctrl.vc};
+      if (flit.ctrl.ftype[0]) begin
+        head = head_t'(flit.payload);
+
+        // Heads leave the controller NI in hand-over order
+        if (handed_head.size() == 0) begin
+          violation($sformatf("SCAN head to %0d.%0d on the link with none handed over",
+                              head.dst.x, head.dst.y));
+        end else begin
+          if (route_free(handed_head[0].payload) != route_free(flit.payload)) begin
+            violation($sformatf("SCAN head %016h on the link, the oldest handed over is %016h",
+                                flit.payload, handed_head[0].payload));
+          end
+          void'(handed_head.pop_front());
+        end
+
+        cluster = cluster_of_head(head);
+        if (cluster >= 0 && cluster < int'(Clusters)) begin
+          key = key_of(cluster, scan_sent[cluster]);
+          scan_sent[cluster]++;
+          sent_signature[key] = {route_free(flit.payload), PayloadWidth'(0)};
+          sent_complete[key]  = flit.ctrl.ftype[1];
+          sent_key[vc]        = flit.ctrl.ftype[1] ? -1 : key;
+          if (flit.ctrl.ftype[1]) compare_order(cluster);
+        end
+      end else if (sent_key[vc] >= 0) begin
+        key = sent_key[vc];
+        sent_signature[key][PayloadWidth-1:0] = flit.payload;
+        sent_complete[key] = 1'b1;
+        sent_key[vc]       = -1;
+        compare_order(int'(key >>> 40));
+      end
+    end
+
+    // Arrivals at each cluster NI
+    for (int c = 0; c < int'(Clusters); c++) begin
+      if (rst_ni && arrival_i[c].valid === 1'b1 && arrival_i[c].flit.ctrl.vnet == VNET_SCAN) begin
+        flit = arrival_i[c].flit;
+        vc   = {flit.ctrl.vnet, flit.ctrl.vc};
+        if (flit.ctrl.ftype[0]) begin
+          if (scan_arrived[c] >= scan_sent[c]) begin
+            violation($sformatf("SCAN head %016h arrived at cluster %0d, which was sent %0d",
+                                flit.payload, c, scan_sent[c]));
+          end
+          key = key_of(c, scan_arrived[c]);
+          scan_arrived[c]++;
+          arrived_signature[key] = {route_free(flit.payload), PayloadWidth'(0)};
+          arrived_complete[key]  = flit.ctrl.ftype[1];
+          arrival_key[c][vc]     = flit.ctrl.ftype[1] ? -1 : key;
+        end else if (arrival_key[c][vc] >= 0) begin
+          key = arrival_key[c][vc];
+          arrived_signature[key][PayloadWidth-1:0] = flit.payload;
+          arrived_complete[key] = 1'b1;
+          arrival_key[c][vc]    = -1;
+        end
+        compare_order(c);
       end
     end
   end

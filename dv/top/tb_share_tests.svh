@@ -23,6 +23,13 @@ localparam real             RateLimit     = 0.02;
 localparam longint unsigned FenceLimit    = 2048;
 localparam int unsigned     ReadsInFlight = 16;
 
+// Slot grid registers and their limits
+localparam logic [RegAddrWidth-1:0] SlotCtrlAddr   = 12'h11C;
+localparam logic [RegAddrWidth-1:0] SlotStatusAddr = 12'h120;
+localparam int unsigned             SlotReset      = 11;
+localparam int unsigned             SlotMin        = 9;
+localparam int unsigned             SlotMax        = 15;
+
 // Warm-up: every measured cluster has had this many SCAN_DATA packets
 localparam int unsigned     WarmPackets = 16;
 localparam longint unsigned WarmCycles  = 2_000;
@@ -44,6 +51,82 @@ typedef struct {
 } link_sample_t;
 
 share_job_t share_jobs[ShareCount];
+
+// ============================================================================
+// Slot grid
+// ============================================================================
+
+// Slot length in force. A length given with +SLOT=<cycles> is written before
+// the jobs start, and the test then measures its figures without judging
+// the ones that the specification states only for the reset value.
+int unsigned slot_length;
+int unsigned slot_request;
+bit          slot_swept;
+
+task automatic slot_init();
+  slot_length  = SlotReset;
+  slot_request = 0;
+  slot_swept   = $value$plusargs("SLOT=%d", slot_request) && slot_request != 0;
+endtask
+
+// Slot length at reset, read from SLOT_CTRL, sets the monitor's grid
+task automatic slot_start();
+  logic [31:0] value;
+  host_read(HOST_APB, SlotCtrlAddr, value, "SLOT_CTRL");
+  if (value[3:0] >= SlotMin) slot_length = value[3:0];
+  u_link.slot_change(slot_length);
+  u_link.grid_restart();
+endtask
+
+task automatic read_slot_status(output int unsigned slips, output int unsigned length);
+  logic [31:0] value;
+  host_read(HOST_APB, SlotStatusAddr, value, "SLOT_STATUS");
+  slips  = value[15:0];
+  length = value[19:16];
+  check(value[31:20] == '0, $sformatf("SLOT_STATUS %08h, bits [31:20] not zero", value));
+endtask
+
+// An accepted write: the grid takes the new length and the count restarts
+task automatic write_slot(input int unsigned length);
+  logic [31:0] value;
+  host_write(HOST_APB, SlotCtrlAddr, 32'(length), "SLOT_CTRL");
+  u_link.slot_change(length);
+  slot_length = length;
+  host_read(HOST_APB, SlotCtrlAddr, value, "SLOT_CTRL");
+  check(value == 32'(length), $sformatf("SLOT_CTRL reads %08h after writing %0d", value, length));
+endtask
+
+// Slips counted by the scheduler against launches off the monitor's grid.
+// A launch off the grid has slipped, so the count is never below the
+// monitor's. Where none may slip, both must be zero.
+task automatic report_slips(input string what, input bit none_allowed);
+  int unsigned slips;
+  int unsigned length;
+  read_slot_status(slips, length);
+  $display("MEASURE slips = %0d at S = %0d (SLOT_STATUS), %0d of %0d launches off the grid, launch gaps %0d to %0d, %s",
+           slips, slot_length, u_link.off_grid, u_link.launches, u_link.min_launch_gap,
+           u_link.max_launch_gap, what);
+  check(length == slot_length, $sformatf("%s: SLOT_STATUS shows a last slot of %0d cycles, S is %0d",
+                                         what, length, slot_length));
+  check(slips >= u_link.off_grid, $sformatf("%s: %0d slips counted, %0d launches off the grid", what,
+                                            slips, u_link.off_grid));
+  if (none_allowed) begin
+    check(slips == 0 && u_link.off_grid == 0,
+          $sformatf("%s: %0d slips counted and %0d launches off the grid at S = %0d", what, slips,
+                    u_link.off_grid, slot_length));
+  end
+endtask
+
+// The swept length, written before any job
+task automatic slot_sweep();
+  if (!slot_swept) return;
+  check(slot_request >= SlotMin && slot_request <= SlotMax,
+        $sformatf("+SLOT=%0d outside %0d to %0d", slot_request, SlotMin, SlotMax));
+  write_slot(slot_request);
+  u_link.grid_restart();
+  $display("MEASURE slot length S = %0d (reset value %0d), figures measured and not judged",
+           slot_length, SlotReset);
+endtask
 
 // Counts of the link monitor between clock edges
 task automatic sample_link(output link_sample_t sample);
@@ -93,6 +176,7 @@ task automatic start_share(input int unsigned weights[ShareCount],
 
   check(Clusters == MaxClusters, "the sharing tests need the large build");
   claim(HOST_APB);
+  slot_sweep();
   patterns_init();
   log_init();
   for (int k = 0; k < ShareCount; k++) set_weight(ShareClusters[k], weights[k]);
@@ -166,29 +250,30 @@ task automatic report_link(input string what, input link_sample_t first,
   gap_text(first, last);
 endtask
 
-// SCAN payload over a window with every measured cluster admitted
+// SCAN payload over a window in which every measured cluster is backlogged
+// with SCAN_DATA packets: 8 payload flits in every slot. The window may cut
+// one packet of each cluster at each end, which is the tolerance.
 task automatic check_payload(input string what, input link_sample_t first,
                              input link_sample_t last);
   longint unsigned cycles;
   longint unsigned payload;
-  longint unsigned setups;
-  longint unsigned floor_flits;
-  real             target;
+  longint          expected;
+  longint          difference;
+  longint          tolerance;
   cycles  = last.at - first.at;
   payload = 0;
   foreach (last.payload[c]) payload += last.payload[c] - first.payload[c];
-  setups  = last.setups - first.setups;
-
-  // Eight of every nine flits at full rate, less one flit of each set-up;
-  // the window may cut one packet of each cluster at each end
-  target      = (real'(cycles) - real'(setups)) * 8.0 / 9.0 / real'(cycles);
-  floor_flits = longint'((real'(cycles) - real'(setups)) * 8.0 / 9.0) - 2 * 8 * ShareCount;
+  expected   = longint'(real'(cycles) * 8.0 / real'(slot_length));
+  difference = longint'(payload) - expected;
+  tolerance  = 2 * 8 * ShareCount;
   report_link(what, first, last);
-  $display("MEASURE scan payload rate = %.4f target %.4f (8/9 of %0d cycles less %0d SCAN_SETUP flits), %s",
-           ratio(payload, cycles), target, cycles, setups, what);
-  check(payload >= floor_flits,
-        $sformatf("%s: %0d SCAN payload flits in %0d cycles, full link rate gives %0d", what,
-                  payload, cycles, floor_flits));
+  $display("MEASURE scan payload rate = %.4f target %.4f (8 flits every %0d cycles), %0d flits against %0d, tolerance %0d, %s",
+           ratio(payload, cycles), 8.0 / real'(slot_length), slot_length, payload, expected,
+           tolerance, what);
+  if (slot_swept) return;
+  check(difference <= tolerance && difference >= -tolerance,
+        $sformatf("%s: %0d SCAN payload flits in %0d cycles, 8 every %0d cycles gives %0d", what,
+                  payload, cycles, slot_length, expected));
 endtask
 
 // Idle cycles from each tail to the next head, as a histogram
@@ -284,6 +369,7 @@ task automatic test_share_fair();
   check_payload("fair", first, last);
   check_backlogged("fair", first, last);
   check_reads_in_flight();
+  report_slips("fair", !slot_swept);
 
   finish_share(600_000);
   host_read(HOST_APB, REG_FENCE_STATUS, value, "FENCE_STATUS");
@@ -295,6 +381,91 @@ task automatic test_share_fair();
                                                          ShareClusters[k]));
   end
   release_lock(HOST_APB);
+endtask
+
+// ============================================================================
+// Register reads beside the measurement
+// ============================================================================
+
+// With +POLL=<cycles> a host reads NI_ID of a running cluster at that period
+// through the completion queue, so CTRL packets share the link with the
+// SCAN stream.
+localparam logic [TagWidth-1:0] ReadTag = 8'hC0;
+
+int unsigned poll_period;
+bit          poll_run;
+bit          poll_busy;
+int unsigned poll_sent;
+int unsigned poll_answered;
+
+task automatic poll_reads(input int unsigned cluster);
+  reg_cmd_fields_t fields;
+  logic [63:0]     head;
+  logic [31:0]     value;
+  logic [31:0]     info;
+  logic [31:0]     data;
+  inj_commit_t     commit;
+  cq_info_t        decoded;
+  logic [31:0]     id;
+  longint unsigned next;
+  poll_busy = 1'b1;
+  next      = cycle;
+  while (poll_run) begin
+    while (cycle < next && poll_run) @(posedge clk);
+    next += poll_period;
+    host_read(HOST_APB, REG_INJ_STATUS, value, "INJ_STATUS");
+    if (!value[0]) begin
+      fields      = '0;
+      fields.addr = cluster_reg(UNIT_REGS, CREG_NI_ID);
+      head        = path.head_word(cluster, MSG_REG_RD, 1, ReadTag + TagWidth'(poll_sent % 32),
+                                   fields);
+      commit        = '0;
+      commit.length = 4'd1;
+      commit.vnet   = VNET_CTRL;
+      host_write(HOST_APB, REG_INJ_DATA, head[31:0], "INJ_DATA[0]");
+      host_write(HOST_APB, REG_INJ_DATA + 4, head[63:32], "INJ_DATA[1]");
+      host_write(HOST_APB, REG_INJ_COMMIT, 32'(commit), "INJ_COMMIT");
+      poll_sent++;
+    end
+
+    // Every answer is the register's value
+    host_read(HOST_APB, REG_CQ_STATUS, value, "CQ_STATUS");
+    for (int i = 0; i < int'(value[5:0]); i++) begin
+      host_read(HOST_APB, REG_CQ_INFO, info, "CQ_INFO");
+      host_read(HOST_APB, REG_CQ_FIELDS, data, "CQ_FIELDS");
+      host_write(HOST_APB, REG_CQ_POP, 32'h0, "CQ_POP");
+      decoded = info;
+      id      = ni_id_value(cluster);
+      check(decoded.mtype == MSG_RD_DATA && decoded.cluster == ClusterWidth'(cluster) &&
+            data[11:0] == id[11:0],
+            $sformatf("register read of cluster %0d answered info %08h fields %08h", cluster,
+                      info, data));
+      poll_answered++;
+    end
+  end
+  poll_busy = 1'b0;
+endtask
+
+task automatic poll_start(input int unsigned cluster);
+  poll_sent     = 0;
+  poll_answered = 0;
+  poll_busy     = 1'b0;
+  poll_run      = $value$plusargs("POLL=%d", poll_period) && poll_period != 0;
+  if (!poll_run) return;
+  $display("MEASURE host reads of cluster %0d every %0d cycles beside the SCAN stream", cluster,
+           poll_period);
+  fork
+    poll_reads(cluster);
+  join_none
+endtask
+
+task automatic poll_stop();
+  if (!poll_run) return;
+  poll_run = 1'b0;
+  wait (!poll_busy);
+  $display("MEASURE host reads: %0d sent, %0d answered", poll_sent, poll_answered);
+  check(poll_sent > 0 && poll_answered + 1 >= poll_sent,
+        $sformatf("host reads: %0d sent, %0d answered", poll_sent, poll_answered));
 endtask
 
 // ============================================================================
@@ -316,6 +487,7 @@ task automatic test_share_isolation();
   real             before_rate;
   real             after_rate;
   real             change;
+  real             worst;
   bit              seen;
 
   // The heaviest cluster stops, and its share becomes idle link time
@@ -327,6 +499,7 @@ task automatic test_share_isolation();
   end
   start_share(ShareWeights, patterns);
   host_write(HOST_APB, REG_IRQ_ENABLE, 32'(1 << IRQ_FENCE), "IRQ_ENABLE");
+  poll_start(ShareClusters[0]);
 
   sample_link(first);
   repeat (window) @(posedge clk);
@@ -354,6 +527,7 @@ task automatic test_share_isolation();
   repeat (window) @(posedge clk);
   sample_link(last);
   report_link("after the fence", after, last);
+  worst = 0.0;
   for (int k = 0; k < ShareCount; k++) begin
     if (k == stopped_slot) continue;
     before_rate = ratio(middle.flits[ShareClusters[k]] - first.flits[ShareClusters[k]],
@@ -363,9 +537,15 @@ task automatic test_share_isolation();
     change      = relative(after_rate, before_rate);
     $display("MEASURE rate cluster %0d = %.5f before, %.5f after, change %.2f%% (limit %.0f%%)",
              ShareClusters[k], before_rate, after_rate, 100.0 * change, 100.0 * RateLimit);
+    if (change > worst) worst = change;
+    if (slot_swept) continue;
     check(change < RateLimit, $sformatf("cluster %0d rate %.5f before and %.5f after the fence",
                                         ShareClusters[k], before_rate, after_rate));
   end
+  $display("MEASURE worst rate change = %.2f%% at S = %0d (limit %.0f%%)", 100.0 * worst,
+           slot_length, 100.0 * RateLimit);
+  report_slips("isolation", !slot_swept);
+  poll_stop();
   check(last.flits[stopped] - after.flits[stopped] == 0,
         $sformatf("%0d flits sent to fenced cluster %0d", last.flits[stopped] -
                   after.flits[stopped], stopped));
@@ -413,6 +593,7 @@ task automatic test_share_weights();
   sample_link(last);
   check_shares("turned weights", second, last, TurnedWeights);
   check_backlogged("turned weights", second, last);
+  report_slips("weights", !slot_swept);
 
   finish_share(800_000);
   release_lock(HOST_APB);
