@@ -28,7 +28,9 @@ Top-Level Tests, section 1.1), which contains the following parts:
 A link monitor on the controller's link into router (0,0), described in
 section 2.1, and the pin monitors are part of the testbench. The monitors
 take the mesh and hub links from the harness, whose probes are bound to the
-routers' flit and credit ports, so no monitor names a net inside hw_top.
+routers' flit and credit ports, so no monitor names a net inside hw_top. One
+more probe, bound to the ports of hw_sched, shows the monitor the SCAN
+stream that the scheduler hands to the controller NI (Scheduler, section 2).
 
 The files of the testbench are listed below.
 
@@ -43,6 +45,8 @@ File                          Contents
 ``tb_share_fence.svh``        Directed fencing cases
 ``tb_share_review.svh``       Deficit cap and chain loads behind LRC commands
                               (design review, R5 and R12)
+``tb_share_pace.svh``         Slot grid, open SCAN packets and slot registers
+``hw_sched_probe.sv``         Scheduler's SCAN stream, bound to hw_sched
 ``tb_share.f``                File list, used after ``rtl/hw_top.f``,
                               ``dv/models/macros.f``, ``dv/ref/ref.f``,
                               ``dv/bfm/bfm.f`` and ``dv/models/models.f``
@@ -91,6 +95,28 @@ credit (at most 4 flits without credit), no head inside an open packet, no
 body flit outside one, a tail exactly at the length of the head, and every
 destination a cluster of the build.
 
+The monitor also checks the order of SCAN packets in every test. The heads
+on the link must leave in the order in which the scheduler handed them to
+the controller NI, with ``la_port`` left out of the comparison because the
+routers rewrite it. The SCAN packets to each cluster are numbered in the
+order of their heads on the link and again in the order of their heads at
+the local output of the cluster's router, and each is known by its head and
+its first body flit. Packet ``n`` must be the same on both sides, so a
+packet that overtakes an earlier one of its cluster, or is lost or
+duplicated, is a link error. At the end of every test each SCAN packet sent
+must have arrived, within 5,000 cycles.
+
+The launches of the slot grid are the SCAN heads that the scheduler hands
+over. Two launches must be at least ``S`` cycles apart, and a launch whose
+distance from the one before is not a whole number of slots is counted as
+off the grid. A launch off the grid has slipped, so ``SLOT_STATUS`` must
+count at least as many slips. After a write of ``SLOT_CTRL`` the distance to
+the next launch may hold slots of the old and the new length.
+
+A SCAN VC of the link is held by a packet from its head until its tail has
+been sent and all its credits are home. The monitor counts the heads sent
+while the other SCAN VC was held, by the same cluster or by another one.
+
 For the analysis of a missed figure the monitor also counts the idle link
 cycles, those of them in which an open packet's VC had no credit, the idle
 cycles between a tail and the next head and between the head and the tail of
@@ -109,9 +135,14 @@ Share of a cluster     Flits to the cluster over the flits to all measured clust
                        in the window. Its error is the difference from
                        weight / sum of weights, relative to that target.
 Link utilisation       Link cycles with a flit over the window's cycles
-SCAN payload rate      SCAN payload flits over the window's cycles. Full link rate
-                       less packet overheads is 8/9 of the cycles, less one flit for
-                       every ``SCAN_SETUP`` in the window.
+SCAN payload rate      SCAN payload flits over the window's cycles. With every class
+                       backlogged with ``SCAN_DATA`` packets each slot carries 8
+                       payload flits, so the target is 8 flits every ``S`` cycles
+                       (Scheduler, section 6.6). The tolerance is one packet of
+                       each measured cluster at each end of the window (128
+                       flits).
+Slips                  ``SLOT_STATUS[15:0]`` at the end of the measurement, beside
+                       the monitor's launches off the grid
 Rate of a cluster      Flits to the cluster over the window's cycles
 Fence time             Cycles from the stop (the first cycle of the chains' hold,
                        the power switch turned off, or the first ``SCAN_DATA`` of a
@@ -131,14 +162,24 @@ Review Findings, row 7). A window that a cluster could not fill would show as
 a missed share.
 
 Each figure is printed on a ``MEASURE`` line beside its target, and a missed
-target is a failed check.
+target is a failed check. The sharing tests read ``SLOT_CTRL`` after reset
+and take its value as ``S``. With ``+SLOT=<cycles>`` a test writes that
+length before the jobs start and only measures the payload rate, the rate
+change after the fence and the slips, because the specification states
+them for the reset value alone (Scheduler, section 11.4). Its other checks
+stand.
 
 3. Tests
 ========
 
 A test is chosen by ``+TEST=<name>``. ``+LINK_TRACE=<cycles>`` prints the
-monitor's counts at that period, and ``+WINDOW=<cycles>`` sets the window of
-``share_isolation``. The tests are listed below.
+monitor's counts at that period, ``+WINDOW=<cycles>`` sets the window of
+``share_isolation`` and ``+SLOT=<cycles>`` the slot length (section 2.2).
+With ``+POLL=<cycles>`` ``share_isolation`` also reads ``NI_ID`` of cluster 0
+from the APB host at that period through the completion queue, from the
+warm-up to the end of the measurement, so CTRL packets share the link with
+the SCAN stream. Every answer must be ``RD_DATA`` with the register's value.
+The tests are listed below.
 
 =======================  ======================================================
 Test                     Stimulus and checks
@@ -149,8 +190,8 @@ Test                     Stimulus and checks
                          the warm-up ``JOB_STATUS`` must show 8 jobs admitted
                          at a cost of 800. Over 200,000 cycles each share must
                          be within 3 percent of its target, and the SCAN
-                         payload must reach full link rate less packet
-                         overheads. The memory model and ``PDMA_STATUS`` must
+                         payload must be 8 flits every ``S`` cycles. No launch
+                         may slip. The memory model and ``PDMA_STATUS`` must
                          show 16 reads in flight. Every job must end with its
                          expected status and the log must hold the one failing
                          result. No cluster may be fenced.
@@ -162,13 +203,14 @@ Test                     Stimulus and checks
                          every credit home in ``CL_STATUS``). The rate of every
                          other cluster over 100,000 cycles from the fence must
                          differ from its rate before the stop by less than 2
-                         percent, and no flit may go to cluster 15. Its job
-                         ends FENCED and the others OK or FAIL.
+                         percent, and no flit may go to cluster 15. No launch
+                         may slip. Its job ends FENCED and the others OK or
+                         FAIL.
 ``share_weights``        The same clusters with weights 1, 2, 3, 4, 1, 2, 3, 4
                          for 50,000 cycles (shares checked), then 4, 3, 2, 1,
                          4, 3, 2, 1 written while the jobs run. After 2,000
                          cycles the shares over 100,000 cycles must follow the
-                         new weights within 3 percent.
+                         new weights within 3 percent. No launch may slip.
 ``fence_power_vc``       Jobs on clusters 15, 0, 5 and 10. In the cycle after a
                          ``SCAN_DATA`` head to cluster 15 leaves the
                          controller, the power switch of cluster 15 is turned
@@ -256,7 +298,64 @@ Test                     Stimulus and checks
                          every credit home, and the job end FENCED with job
                          state none in ``CL_CTRL``. After the release a job
                          must end OK.
+``share_polled``         ``share_isolation`` with a read every 200 cycles. The
+                         rate change and the slips are checked as without
+                         the reads, because CTRL flits take only cycles that
+                         no SCAN flit can use.
+``pace_fence_open``      Clusters 15, 0, 5 and 10 at weights 2, 1, 1, 1. The
+                         delay from the start of a ``CL_CTRL`` write to the
+                         fence is first measured on cluster 15 while it is
+                         idle. With the jobs running, the host fence of
+                         cluster 15 is then timed to rise just after the head
+                         that follows its last packet of a turn, so that the
+                         two SCAN VCs are held by a packet of cluster 15 and
+                         one of another cluster. A fence that misses this
+                         case is released and a new job started, at most 6
+                         times. Each fence must make the cluster FENCED
+                         within 2,048 cycles with cause host and every credit
+                         home, and end its job FENCED. No head may go to it
+                         after it is FENCED, the others must receive flits
+                         and end OK, and after a release a job must end OK.
+``pace_power_open``      The same clusters. The power of cluster 15 falls
+                         when its two packets hold both SCAN VCs with body
+                         flits still to be sent. It must be FENCED within
+                         2,048 cycles with cause power and every credit home,
+                         the others must go on and end OK, and after power
+                         returns and a release a job must end OK.
+``pace_same_cluster``    The same clusters with jobs of 2 patterns. At least
+                         one head of cluster 15 must be sent while its earlier
+                         packet holds the other SCAN VC, and every job must
+                         end OK. The order is checked by the monitor.
+``pace_slot_rewrite``    The same clusters. ``SLOT_CTRL`` is written to 15, 9,
+                         12 and back to its first value while the jobs run,
+                         3,000 cycles apart. The launches must keep the grid
+                         of each length with the slips counted, none may slip
+                         at 15, a write must clear the count, and
+                         ``SLOT_STATUS[19:16]`` must show the new length.
+                         Every job must end OK with all its results, and
+                         every packet arrive in order.
+``pace_slot_regs``       ``SLOT_CTRL`` and ``SLOT_STATUS`` read by both hosts at
+                         reset (11 and 0x000B0000), written and read back from
+                         the APB host and then from the JTAG host, each while
+                         it owns the lock. Lengths below 9 (8, 7, 0, and 0 in
+                         bits [3:0] with the upper bits set) are refused with
+                         an error and change nothing, a write from the host
+                         without the lock is refused, bits [31:4] are ignored
+                         and read zero, 9 and 15 are taken, and a write of
+                         ``SLOT_STATUS`` changes nothing.
+``pace_lone_cluster``    A job of 2 patterns on cluster 15 alone, whose
+                         packets are chosen at every phase of the slot by its
+                         credit loop. It must end OK and no launch may slip.
 =======================  ======================================================
+
+The sharing tests are also listed at ``S`` = 9, 10, 11 and 12 with
+``+SLOT``, as ``share_fair_s9``, ``share_isolation_s10`` and so on. These
+rows measure the figures from which the reset value of ``SLOT_CTRL`` is
+chosen (Scheduler, section 11.4) and belong to the full run, not to CI.
+Each prints the rate change of the other clusters, the slips of
+``SLOT_STATUS`` and the SCAN payload. ``share_polled_s9`` to
+``share_polled_s12`` measure ``share_isolation`` with a read every 200
+cycles at the same lengths, for comparison with the rows without reads.
 
 Every test ends with the whole-run checks: no SRAM bus error in the cluster
 models, no unexpected completion entry, no link rule broken, no AXI or fuse
@@ -266,10 +365,10 @@ every cluster output idle three cycles after its power fell.
 4. Running
 ==========
 
-``make test-team ONLY='^(share|fence)_'`` runs the tests in the team's
-simulator and ``make test-verilator ONLY='^(share|fence)_'`` in Verilator.
-All of them run in the large build, which Verilator builds once for the ten
-tests.
+``make test-team ONLY='^(share|fence|pace)_'`` runs the tests in the team's
+simulator and ``make test-verilator ONLY='^(share|fence|pace)_'`` in
+Verilator. All of them run in the large build, which Verilator builds once
+for every test of the testbench.
 
 5. Results
 ==========
