@@ -18,7 +18,8 @@ The testbench instantiates the top-level harness (Host Access Path
 Top-Level Tests, section 1.1), which contains the following parts:
 
 * hw_top, with the APB host, which makes every access, and the JTAG host,
-  which only takes the TAP through its reset at power-up.
+  which takes the TAP through its reset at power-up and makes the JTAG
+  accesses of ``pace_slot_regs``.
 * The AXI memory model on ``axi_req_o`` and ``axi_rsp_i``, reset with the
   fabric, with a read latency of 100 cycles.
 * A blank fuse macro model, so the allocator boots every cache empty.
@@ -491,10 +492,27 @@ Both misses come from the pace of the link. A slot of the quantum's 36
 cycles would still leave the other rates about 9 percent higher, because
 each packet takes about 15 cycles and not 9.
 
-5.4 Not tested
+5.4 Slot grid tests
+-------------------
+
+The checks of the slot grid, the ``pace_`` tests and the rows of the slot
+length sweep have not yet run on an RTL with the slot grid. On the RTL
+without it they were run in the team's simulator (``pace_slot_regs``,
+``pace_same_cluster``, ``fence_power_vc`` and ``fence_lrc``), where they fail
+only on the missing ``SLOT_CTRL`` and on launches closer than a slot, with
+every SCAN packet in order and none lost.
+
+5.5 Not tested
 --------------
 
 A release written while a cluster is DRAINING is not tested. In every case
 built here the drain lasts 2 to 103 cycles, and its start is known only
-after the fact, so the cycle of the write cannot be placed in it. The JTAG host makes no access and no test starts
-from random register contents.
+after the fact, so the cycle of the write cannot be placed in it. The JTAG
+host makes no access outside ``pace_slot_regs``, and no test starts from
+random register contents.
+
+A slip in the cycle of an accepted ``SLOT_CTRL`` write, and a refused write
+that leaves the slip count as it was, are not tested, because the tests
+cannot place a write in a given cycle. Which class a slot was given to is
+not checked against a model of the round robin, only the shares, rates,
+payload and grid that result.
