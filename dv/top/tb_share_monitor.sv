@@ -85,6 +85,7 @@ module tb_share_monitor
   longint unsigned last_launch;
   longint unsigned min_launch_gap;
   longint unsigned max_launch_gap;
+  longint unsigned off_grid_at       [$];
   pkt_flit_t       handed_head       [$];
 
   // SCAN packets to each cluster, numbered in link order and in arrival order
@@ -177,6 +178,7 @@ module tb_share_monitor
   function automatic void grid_restart();
     launches       = 0;
     off_grid       = 0;
+    off_grid_at.delete();
     last_launch    = 0;
     min_launch_gap = 0;
     max_launch_gap = 0;
@@ -189,6 +191,7 @@ module tb_share_monitor
     slot_length   = length;
     slot_changing = (slot_previous != 0);
     off_grid      = 0;
+    off_grid_at.delete();
   endfunction
 
   function automatic bit whole_slots(longint unsigned gap, int unsigned first, int unsigned second);
@@ -422,6 +425,7 @@ module tb_share_monitor
         if (slot_changing ? !whole_slots(gap, slot_previous, slot_length) :
             !whole_slots(gap, slot_length, 0)) begin
           off_grid++;
+          if (off_grid_at.size() < 8) off_grid_at.push_back(cycle_i);
         end
         if (min_launch_gap == 0 || gap < min_launch_gap) min_launch_gap = gap;
         if (gap > max_launch_gap) max_launch_gap = gap;

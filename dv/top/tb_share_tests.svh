@@ -102,7 +102,11 @@ endtask
 task automatic report_slips(input string what, input bit none_allowed);
   int unsigned slips;
   int unsigned length;
+  string       text;
   read_slot_status(slips, length);
+  text = "";
+  foreach (u_link.off_grid_at[i]) text = {text, $sformatf(" %0d", u_link.off_grid_at[i])};
+  if (text != "") note($sformatf("launches off the grid at cycles%s", text));
   $display("MEASURE slips = %0d at S = %0d (SLOT_STATUS), %0d of %0d launches off the grid, launch gaps %0d to %0d, %s",
            slips, slot_length, u_link.off_grid, u_link.launches, u_link.min_launch_gap,
            u_link.max_launch_gap, what);
