@@ -132,8 +132,8 @@ The figures are computed as listed below.
 =====================  ==============================================================
 Figure                 Definition
 =====================  ==============================================================
-Share of a cluster     Flits to the cluster over the flits to all measured clusters,
-                       in the window. Its error is the difference from
+Share of a cluster     SCAN flits to the cluster over the SCAN flits to all measured
+                       clusters, in the window. Its error is the difference from
                        weight / sum of weights, relative to that target.
 Link utilisation       Link cycles with a flit over the window's cycles
 SCAN payload rate      SCAN payload flits over the window's cycles. With every class
@@ -144,7 +144,7 @@ SCAN payload rate      SCAN payload flits over the window's cycles. With every c
                        flits).
 Slips                  ``SLOT_STATUS[15:0]`` at the end of the measurement, beside
                        the monitor's launches off the grid
-Rate of a cluster      Flits to the cluster over the window's cycles
+Rate of a cluster      SCAN flits to the cluster over the window's cycles
 Fence time             Cycles from the stop (the first cycle of the chains' hold,
                        the power switch turned off, or the first ``SCAN_DATA`` of a
                        job whose chains are never ready) to the rise of ``irq_o``

@@ -135,7 +135,9 @@ endtask
 // Counts of the link monitor between clock edges
 task automatic sample_link(output link_sample_t sample);
   @(negedge clk);
-  sample.flits     = u_link.flits;
+
+  // SCAN flits alone, so host reads of a cluster do not count in its share
+  foreach (sample.flits[c]) sample.flits[c] = u_link.flits[c] - u_link.ctrl_flits[c];
   sample.payload   = u_link.payload;
   sample.setups    = 0;
   foreach (u_link.setups[c]) sample.setups += u_link.setups[c];
