@@ -495,12 +495,46 @@ each packet takes about 15 cycles and not 9.
 5.4 Slot grid tests
 -------------------
 
-The checks of the slot grid, the ``pace_`` tests and the rows of the slot
-length sweep have not yet run on an RTL with the slot grid. On the RTL
-without it they were run in the team's simulator (``pace_slot_regs``,
-``pace_same_cluster``, ``fence_power_vc`` and ``fence_lrc``), where they fail
-only on the missing ``SLOT_CTRL`` and on launches closer than a slot, with
-every SCAN packet in order and none lost.
+The tests below were run once in the team's simulator on the first RTL of
+the slot grid, at the seeds of the test list and ``S`` = 11 unless the row
+says otherwise. ``pace_slot_regs`` also passed in Verilator. The verdicts
+are listed below.
+
+=======================  =======  =========================================================
+Test                     Verdict  Result
+=======================  =======  =========================================================
+``share_fair``           fail     2 slips, at cycles 8,625 and 8,639, every share within
+                                  0.05% of its target, payload 0.7273 against 0.7273
+``share_isolation``      fail     The same 2 slips, others' rates moved by 0.22% at most,
+                                  fenced 1,108 cycles after the stop
+``share_weights``        fail     The same 2 slips, shares within 0.1% after the change
+``share_polled``         fail     The same 2 slips, and cluster 0's share counted the
+                                  reads' CTRL flits (10.4%), which the shares no longer
+                                  do. Not run again since. Others' rates moved by 0.22%,
+                                  as without the reads, with 916 of 917 reads answered
+``pace_fence_open``      pass     Case reached at the first fence, with the SCAN VCs held
+                                  by clusters 0 and 15
+``pace_power_open``      pass     Fenced 52 cycles after the power fell
+``pace_same_cluster``    pass     386 heads sent while the other SCAN VC held a packet of
+                                  the same cluster, 3,076 packets in order, 1 slip at
+                                  cycle 8,625
+``pace_slot_rewrite``    fail     After the rewrite to 9, 151 slips counted against 152
+                                  launches off the grid. None at 15, 11 and 12
+``pace_slot_regs``       pass
+``pace_lone_cluster``    pass     No slip in 769 launches
+=======================  =======  =========================================================
+
+The rows of the slot length sweep that were run give the figures below.
+The slips are those of the whole test.
+
+=====  ===================  =================  =================  ===============
+``S``  Largest rate change  Slips, isolation   Slips, fair        Payload, fair
+=====  ===================  =================  =================  ===============
+9      1.60%                11,717             not run            not run
+10     2.05%                5,464              not run            not run
+11     0.22%                2                  2                  0.7273
+12     0.24%                0                  0                  0.6667
+=====  ===================  =================  =================  ===============
 
 5.5 Not tested
 --------------
