@@ -504,7 +504,7 @@ are listed below.
 Test                     Verdict  Result
 =======================  =======  =========================================================
 ``share_fair``           fail     2 slips, at cycles 8,625 and 8,639, every share within
-                                  0.05% of its target, payload 0.7273 against 0.7273
+                                  0.1% of its target, payload 0.7273 against 0.7273
 ``share_isolation``      fail     The same 2 slips, others' rates moved by 0.22% at most,
                                   fenced 1,108 cycles after the stop
 ``share_weights``        fail     The same 2 slips, shares within 0.1% after the change
