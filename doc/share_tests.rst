@@ -497,8 +497,9 @@ each packet takes about 15 cycles and not 9.
 
 The tests below were run once in the team's simulator on the first RTL of
 the slot grid, at the seeds of the test list and ``S`` = 11 unless the row
-says otherwise. ``pace_slot_regs`` also passed in Verilator. The verdicts
-are listed below.
+says otherwise. ``pace_slot_regs``, ``pace_power_open`` and
+``share_isolation`` were also run in Verilator, with the same verdicts and
+figures. The verdicts are listed below.
 
 =======================  =======  =========================================================
 Test                     Verdict  Result
