@@ -158,6 +158,11 @@ def main():
 
     # Data of every test, from the current tree
     tests = [t["name"] for t in run_tests.read_list(args.list) if re.search(args.only, t["name"])]
+    # Rows that Verilator runs only in make test-full leave no data in make test
+    full = [name for name in tests if run_tests.full_only(name, "verilator")]
+    tests = [name for name in tests if name not in full]
+    if full:
+        print(f"coverage: {len(full)} rows of make test-full alone are not counted: {' '.join(full)}")
     manifest = {}
     path = os.path.join(run_tests.COVER_DATA, "manifest.tsv")
     if os.path.exists(path):

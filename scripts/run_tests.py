@@ -279,11 +279,18 @@ def judge(test, code, log):
 
 # Target measurements whose length the team's simulator cannot afford in
 # make test. Verilator runs them there, with coverage, and make test-full runs
-# them in both simulators.
+# them in both simulators. The slot length sweep (names ending in _sN) only
+# chooses the reset slot length and runs in make test-full alone.
+SWEEP = re.compile(r"^share_\w+_s\d+$")
 FULL_ONLY = {
-    "team": {"share_fair", "share_isolation", "share_weights"},
+    "team": {"share_fair", "share_isolation", "share_weights", "share_polled",
+             "repair_latency_large", "repair_answer_burst_large"},
     "verilator": set(),
 }
+
+
+def full_only(name, sim):
+    return name in FULL_ONLY[sim] or SWEEP.match(name) is not None
 
 
 def processors():
@@ -371,7 +378,7 @@ def main():
     started = time.time()
 
     tests = [t for t in read_list(args.list) if re.search(args.only, t["name"])]
-    held = [t for t in tests if t["name"] in FULL_ONLY[args.sim] and not args.full]
+    held = [t for t in tests if full_only(t["name"], args.sim) and not args.full]
     tests = [t for t in tests if t not in held]
     for test in held:
         print(f"{'FULL-ONLY':12s} {test['name']:40s} run by make test-full", flush=True)
