@@ -13,6 +13,7 @@ PARAMS_large := -GMeshX=4 -GMeshY=4 -GSrams=64 -GFuseRecords=128
 JOBS    ?= $(shell nproc)
 THREADS ?=
 ONLY    ?= .
+MUTANTS_ONLY ?= .
 COVERAGE ?= 1
 
 include tools/tools.mk
@@ -176,7 +177,7 @@ openocd:
 	bash dv/openocd/run.sh
 
 mutants:
-	python3 scripts/mutants.py run --sim team --jobs $(JOBS)
+	python3 scripts/mutants.py run --sim team --jobs $(JOBS) --only '$(MUTANTS_ONLY)'
 
 clean:
 	rm -rf $(BUILD)
