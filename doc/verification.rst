@@ -191,16 +191,24 @@ build error or a time-out is no kill.
 Unit          Share  Drawn  Result (``make mutants``)
 ============  =====  =====  ==========================================
 hw_access     3      3      3 killed
-hw_ni         4      4      4 killed
+hw_ni         4      6      6 killed
 hw_scanhost   3      3      3 killed
 hw_mbist      3      3      3 killed
 hw_rtr        5      9      6 killed, 3 removed (rows 16 to 18, lines gone)
-hw_sched      3      3      3 killed
+hw_sched      3      6      5 killed, 1 removed (row 19, line gone)
 hw_bira       3      3      3 killed
-hw_lrc        2      3      3 killed
+hw_lrc        2      4      4 killed
 hw_alloc      3      5      4 killed, 1 removed (row 29, did not build)
 hw_pdma       1      1      1 killed
 ============  =====  =====  ==========================================
+
+Rows 38 to 43 were drawn for the parts added with the slot grid and the
+report credits: two for the controller NI's SCAN packet buffers
+(hw_ni_scan_buf), two for the streamer's CTRL lane, one for the report
+entries of the completion queue and one for the chain hold of the cache.
+The slot grid removed the line of scheduler row 19, so that row left the
+table. ``make mutants MUTANTS_ONLY='^(ni|sched|lrc)$'`` killed all 15 rows of
+those units, the new ones included, with the tests that the table names.
 
 The lookahead pipeline replaced the lines of router rows 16 to 18, so they
 left the table, row 17 (proved equal before) among them, and rows 32 to 34
