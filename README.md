@@ -61,7 +61,9 @@ The features below are built and tested.
   8-entry fail list.
 - Local repair cache of 32 entries per cluster, loaded from the fuse records
   at boot, with spare requests carrying sequence numbers and retries, and
-  the repair chain reloaded after boot, each grant and each power-up.
+  the repair chain reloaded after boot, each grant and each power-up. A
+  chain load never runs under an MBIST run, and each cache report holds a
+  reserved completion-queue entry and a credit, so no report is dropped.
 - Spare allocator with reserved quotas, capped shared pools and a ceiling of
   28 records per cluster, idempotent answers, boot read with SEC-DED
   correction, boot distribution, and fuse programming behind the answer, on
@@ -73,8 +75,13 @@ The features below are built and tested.
   and error handling that stops only the failing cluster's ring.
 - Job admission oldest ready first under a programmable shift-power budget,
   with over-budget and fenced jobs ended at once.
-- Weighted deficit round robin over the clusters and the host class, with
-  a fenced cluster's share kept as idle time paced by the mesh.
+- Weighted deficit round robin over the clusters and the host class. SCAN
+  packets launch on a grid of slots of programmable length, one packet a
+  slot, and a fenced cluster's turn becomes a run of idle slots, so the
+  other clusters keep their rates. Host CTRL packets pass on a lane of
+  their own beside the slots.
+- Controller NI with two SCAN packets open at once, one on each SCAN VC,
+  sent in the order of their launch and ahead of CTRL flits.
 - Per-cluster fence, drain and timeout state machine with a progress timer
   per unit, a job timer, heartbeats from the scan host and MBIST, and a
   release that waits for power and the repair chain.
@@ -83,15 +90,15 @@ The features below are built and tested.
   into every unit, gathered from the Verilator pass of the tests.
 - In-flight soft repair: with a cache's soft-repair enable set, a result is
   applied at once as soft entries and requested as usual, and an MBIST run
-  starts, and ends, only with the repair chain loaded.
+  starts, and ends, only with the repair chain loaded. A run that waits
+  32,768 cycles for the cache ends with status BUSY.
 - Layout of every unit of both builds with the ASAP7 flow at both corners,
   equivalence of each routed netlist with its RTL, and a gate-level test of
   the small build's netlist from unknown state (tools/README.rst).
 
-The hub NI with a packet open on each SCAN VC and a register test of every
-register are not built, the SCAN payload and fencing rate targets and four
-cover points are missed, and two router inductions are undecided. doc/known_issues.rst lists
-them with the failing tests.
+CI's time on a machine of 2 cores is over its budget, interrupt bit 6 is
+raised at the top level by no test, and two router inductions are
+undecided. doc/known_issues.rst lists these with the other known issues.
 
 ## Measured results
 
@@ -106,16 +113,16 @@ Each figure names the make target that measured it.
 | Spare requests of all 16 clusters back to back, answer time | worst 98, mean 39.8 cycles, every cache starting in the same cycle | every request within 400 cycles | `make test` (repair_answer_burst_large) |
 | Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
 | hw_rtr at 360 MHz, ASAP7 slow corner | 370 ps slack, 53,375 cells | slack >= 0 | `make synth-rtr` |
-| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 126 ps worst slack (hw_rtr), 1,586,406 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
+| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 69 ps worst slack (hw_pdma), 1,598,140 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
 | Credit conservation and no interleaving with the lookahead bypass, one router (2 VCs) and router-to-router link | proved (k-induction) | proved | `make formal` |
-| Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s (skipped in CI); NI link checked to 8 cycles only | proved | `make formal` |
+| Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s; NI link checked to 8 cycles only | proved | `make formal-full` |
 | Allocator ownership, quota and answer properties (2 clusters, 4 records) | one owner a record, no refusal inside a quota and one answer per request proved; a grant, a refusal and both kinds of repeated answer reached by step 40 | proved | `make formal` |
 | Scheduler (2 clusters): admitted cost within the power budget | proved (k-induction) | proved | `make formal` |
 | Scheduler (2 clusters): a unit without progress for more than `PROGRESS_TIMEOUT` cycles leaves its cluster ACTIVE, FENCED the cycle after the drain | proved (k-induction) | proved | `make formal` |
 | Scheduler (2 clusters): completion and job event queues never overflow, every answer holds its reservation | checked to 8 cycles only | proved | `make formal` |
 | DMA reads outstanding, read unit alone | at most 16, proved (k-induction) | proved | `make formal` |
 | DMA log records in sequence order, every gap counted as a drop, log unit alone | proved (k-induction) | proved | `make formal` |
-| DMA staging slots never given twice or lost | not proved, assertions in simulation only | proved | none |
+| DMA staging slots never given twice or lost, read unit, slot lists and stage together | checked to 11 cycles only; induction stopped after 10 minutes without an answer | proved | `make formal` |
 | Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
 | Weighted shares of 8 clusters at weights 1 to 4 over 200,000 cycles, large build | worst error 0.1% | within 3% | `make test` (share_fair) |
 | Shares after the weights change while traffic runs | worst error 0.2% | within 3% | `make test` (share_weights) |
@@ -132,18 +139,23 @@ TCK at 50 MHz). doc/synthesis.rst gives the constraints and paths.
 
 | Unit | Instances | Cells | Slack clk_i | Slack TCK |
 |---|---|---|---|---|
-| hw_access | 1 | 1,651 | 1,177 ps | 2,574 ps |
-| hw_sched | 1 | 51,658 | 217 ps | - |
-| hw_pdma | 1 | 46,885 | 219 ps | - |
-| hw_alloc | 1 | 36,464 | 473 ps | - |
-| hw_ni | 18 | 271,415 | 851 ps | - |
-| hw_rtr | 16 | 773,568 | 126 ps | - |
-| hw_scanhost | 16 | 74,496 | 416 ps | - |
-| hw_mbist | 16 | 82,048 | 1,043 ps | - |
-| hw_bira | 16 | 116,128 | 351 ps | - |
-| hw_lrc | 16 | 123,488 | 790 ps | - |
-| hw_hub, hw_tile glue and hw_top | 33 | 8,605 | 1,231 ps | 7,900 ps |
-| Total | | 1,586,406 | 126 ps | 2,574 ps |
+| hw_access | 1 | 1,675 | 1,170 ps | 2,574 ps |
+| hw_sched | 1 | 56,424 | 166 ps | - |
+| hw_pdma | 1 | 46,450 | 69 ps | - |
+| hw_alloc | 1 | 36,400 | 623 ps | - |
+| hw_ni | 18 | 274,265 | 1,026 ps | - |
+| hw_rtr | 16 | 772,560 | 115 ps | - |
+| hw_scanhost | 16 | 73,648 | 719 ps | - |
+| hw_mbist | 16 | 82,384 | 1,032 ps | - |
+| hw_bira | 16 | 117,408 | 589 ps | - |
+| hw_lrc | 16 | 124,672 | 759 ps | - |
+| hw_hub, hw_tile glue and hw_top | 18 | 12,254 | 1,158 ps | 7,900 ps |
+| Total | | 1,598,140 | 69 ps | 2,574 ps |
+
+The worst path is in hw_pdma, from a ring's state to the staging slots'
+list. Its RTL is unchanged since the earlier run, which gave the unit
+219 ps, and the cause of the difference was not found. 69 ps before
+placement is a thin margin, and the path is listed in doc/known_issues.rst.
 
 `make pnr` lays out each unit alone at the WC and BC corners and proves each
 routed netlist equal to its RTL. On the RTL of this release it was run for
@@ -175,12 +187,14 @@ The test command is `make test`. The other targets are listed below.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds, and the register header |
-| `make test` | Every test of dv/tests.list in the team's simulator and then in Verilator |
+| `make test` | Every test of dv/tests.list in the team's simulator and then in Verilator, but the long share and answer-time measurements and the slot length sweep, which the team's simulator runs only in `make test-full` (doc/verification.rst, section 2.2) |
+| `make test-full` | Every test of dv/tests.list in both simulators, the slot length sweep included |
 | `make test-verilator-top` | The top-level tests in Verilator alone |
 | `make coverage` | Line and branch coverage of rtl/ per unit and the hit count of every cover point, from the data of the Verilator pass (doc/verification.rst, section 6) |
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Runs the mutants of dv/mutants.tsv against their tests, and proves the survivors of dv/mutants_equiv.tsv equal to the RTL |
-| `make formal` | SymbiYosys proofs of the router, its links, the scheduler, the DMA and the allocator, every task in parallel (`JOBS` at a time) |
+| `make formal` | SymbiYosys proofs of the router, its links, the scheduler, the DMA and the allocator, every task in parallel (`JOBS` at a time), each ended after `FORMAL_TIMEOUT` (1,200 s) |
+| `make formal-full` | The two long router inductions (8 VCs, NI link), with a limit of 14,400 s |
 | `make model` | Murphi models of the mailbox, checked with rumur |
 | `make openocd` | OpenOCD reads IDCODE and walks the instruction register over remote_bitbang |
 | `make synth` | Synthesis and timing of the large build, whole, with cells and slack per unit |
