@@ -219,6 +219,9 @@ module hw_sched_cq
   `HW_ASSERT(CqDepthFits_A, QueueDepth < (1 << CqCountWidth))
   `HW_ASSERT(CqReportHasRoom_A, report |-> push_ready)
   `HW_ASSERT(CqReportNotMatched_A, !(report && matched_i))
+  `HW_ASSERT(CqReportCredited_A,
+             answer && (msg_i.kind == KIND_REPORT) && msg_i.from_cluster |-> !source_busy)
+  `HW_ASSERT(CqCreditNotBusy_A, (report_credit_q & report_busy_q) == '0)
   `HW_ASSERT(CqReportsTrackBusy_A, reports_q == CqCountWidth'($countones(report_busy_q)))
   `HW_ASSERT(CqReportPopBusy_A, report_pop |-> head_busy)
   `HW_ASSERT(CqCreditAfterPop_A, report_credit_o != '0 |-> $past(report_pop))
