@@ -89,9 +89,10 @@ FORMAL_TIMEOUT      ?= 1200
 FORMAL_FULL_TIMEOUT ?= 14400
 
 # Inductions that do not decide within CI's bound (doc/known_issues.rst):
-# the router with all 8 VCs and the NI link. make formal-full runs them with
-# the longer bound, and make formal names them.
-FORMAL_FULL := rtr_single@prove_full rtr_ni@prove
+# the router with all 8 VCs, the NI link and the scheduler's answer queues.
+# make formal-full runs them with the longer bound, and make formal names
+# them.
+FORMAL_FULL := rtr_single@prove_full rtr_ni@prove sched@answers
 
 formal: formal-files
 	@for task in $(FORMAL_FULL); do echo "formal: $$task NOT RUN, in make formal-full"; done

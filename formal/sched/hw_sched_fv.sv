@@ -102,6 +102,18 @@ module hw_sched_fv
     end
   end
 
+  // A queue slot holds an entry when it lies from the read pointer up to the
+  // write pointer, wrapping. Comparisons with the slot number keep the
+  // induction step small, where the age of each slot would not.
+  function automatic logic f_live(logic [5:0] slot, logic [5:0] rd_ptr, logic [5:0] wr_ptr,
+                                  logic some);
+    if (rd_ptr < wr_ptr) begin
+      return slot >= rd_ptr && slot < wr_ptr;
+    end else begin
+      return some && (slot >= rd_ptr || slot < wr_ptr);
+    end
+  endfunction
+
   // ==========================================================================
   // Rules at the ports
   // ==========================================================================
@@ -119,26 +131,37 @@ module hw_sched_fv
     end
   end
 
-  // ==========================================================================
-  // Reservations held by the clusters
-  // ==========================================================================
-
+  // Width of the reservation counts below
   localparam int unsigned HeldWidth = 8;
 
-  logic [HeldWidth-1:0] f_held_jq;
+  // ==========================================================================
+  // Served class
+  // ==========================================================================
 
-  // Entries held by the job packets of both clusters
+  // The queue proofs cut the round robin, the pacing and the streamer, so
+  // that their outputs are free, and take this rule of the round robin as
+  // an assumption. Task serve proves it on the whole unit.
+  logic f_serve_legal;
+
+  assign f_serve_legal = !u_sched.serve || (u_sched.serve_index < 2'(Clusters + 1)
+      && u_sched.serve_class == 3'b001 << u_sched.serve_index
+      && (u_sched.serve_class & u_sched.class_eligible) != '0);
+
+`ifdef SCHED_FV_CUT
   always_comb begin
-    f_held_jq = '0;
-    for (int unsigned i = 0; i < ScanWindow; i++) begin
-      if (u_sched.gen_cluster[0].u_cluster.scan_job_q[i]) begin
-        f_held_jq = f_held_jq + HeldWidth'(u_sched.gen_cluster[0].u_cluster.scan_left_q[i]);
-      end
-      if (u_sched.gen_cluster[1].u_cluster.scan_job_q[i]) begin
-        f_held_jq = f_held_jq + HeldWidth'(u_sched.gen_cluster[1].u_cluster.scan_left_q[i]);
-      end
+    if (!f_first) begin
+      assume (f_serve_legal);
     end
   end
+`endif
+
+`ifdef SCHED_FV_SERVE
+  ServeLegal_P :
+  assert property (@(posedge clk_i) f_first || f_serve_legal);
+  DrrPosition_L :
+  assert property (@(posedge clk_i) f_first || (u_sched.u_drr.current_q != '0
+      && (u_sched.u_drr.current_q & (u_sched.u_drr.current_q - 1'b1)) == '0));
+`endif
 
 `ifdef SCHED_FV_QUEUES
   // Completion queue: a matched answer always has room, and queued plus
@@ -163,13 +186,18 @@ module hw_sched_fv
 `endif
 
 `ifdef SCHED_FV_RESERVE
+  // ==========================================================================
+  // Reservations held by the clusters
+  // ==========================================================================
+
+  `define FV_CL(c) u_sched.gen_cluster[c].u_cluster
+
   // Every reserved entry is held by a command or an uncredited SCAN packet,
   // or is a remainder given back in the cycle before. The reservation of
   // each cluster is kept apart here: entries reserved by its packets, less
   // its matched answers and its remainders given back.
   logic [Clusters-1:0][HeldWidth-1:0] f_cq_reserved_q;
   logic [Clusters-1:0][ReleaseWidth-1:0] f_cq_release_q;
-  logic [Clusters-1:0][HeldWidth-1:0] f_cq_held;
 
   for (genvar c = 0; c < Clusters; c++) begin : gen_cq_share
     always_ff @(posedge clk_i) begin
@@ -185,21 +213,90 @@ module hw_sched_fv
       end
     end
 
+    // Entries of each command and each window slot, with what they gave back
+    // in the cycle before, and what they gain and lose in this cycle
+    logic [NumUnits-1:0][HeldWidth-1:0] f_unit_res_q;
+    logic [NumUnits-1:0][ReleaseWidth-1:0] f_unit_rel_q;
+    logic [ScanWindow-1:0][HeldWidth-1:0] f_slot_res_q;
+    logic [ScanWindow-1:0][ReleaseWidth-1:0] f_slot_rel_q;
+    logic [7:0][HeldWidth-1:0] f_leaf;
+    logic [7:0][HeldWidth-1:0] f_add;
+    logic [7:0][HeldWidth-1:0] f_sub;
+    logic [7:0][HeldWidth-1:0] f_rel;
+    logic [HeldWidth-1:0] f_sum;
+    logic [HeldWidth-1:0] f_given;
+
     always_comb begin
-      f_cq_held[c] = '0;
       for (int unsigned u = 0; u < NumUnits; u++) begin
-        f_cq_held[c] = f_cq_held[c] + HeldWidth'(u_sched.gen_cluster[c].u_cluster.unit_left_q[u]);
+        f_leaf[u] = f_unit_res_q[u];
+        f_add[u]  = (`FV_CL(c).ctrl_spend && u_sched.grant_desc.unit == unit_e'(u))
+            ? HeldWidth'(u_sched.grant_desc.need) : '0;
+        f_sub[u]  = HeldWidth'(`FV_CL(c).unit_matched && u_sched.msg.unit == unit_e'(u)
+                               && u_sched.u_cq.answer);
+        f_rel[u]  = HeldWidth'(f_unit_rel_q[u]);
       end
       for (int unsigned i = 0; i < ScanWindow; i++) begin
-        if (!u_sched.gen_cluster[c].u_cluster.scan_job_q[i]) begin
-          f_cq_held[c] = f_cq_held[c] + HeldWidth'(u_sched.gen_cluster[c].u_cluster.scan_left_q[i]);
-        end
+        f_leaf[NumUnits+i] = f_slot_res_q[i];
+        f_add[NumUnits+i]  = (`FV_CL(c).host_scan_spend && `FV_CL(c).scan_tail == ScanPtrWidth'(i))
+            ? HeldWidth'(u_sched.grant_desc.need) : '0;
+        f_sub[NumUnits+i]  = HeldWidth'(`FV_CL(c).scan_charge[i] && !`FV_CL(c).scan_job_q[i]
+                                        && u_sched.u_cq.answer);
+        f_rel[NumUnits+i]  = HeldWidth'(f_slot_rel_q[i]);
       end
     end
 
+    for (genvar u = 0; u < NumUnits; u++) begin : gen_unit
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          f_unit_res_q[u] <= '0;
+          f_unit_rel_q[u] <= '0;
+        end else begin
+          f_unit_res_q[u] <= f_unit_res_q[u] + f_add[u] - f_sub[u] - f_rel[u];
+          f_unit_rel_q[u] <= (u_sched.msg.unit == unit_e'(u)) ? `FV_CL(c).unit_release : '0;
+        end
+      end
+
+      CqUnitHeld_L :
+      assert property (@(posedge clk_i) f_first || f_unit_res_q[u]
+          == HeldWidth'(`FV_CL(c).unit_left_q[u]) + HeldWidth'(f_unit_rel_q[u]));
+    end
+
+    for (genvar i = 0; i < ScanWindow; i++) begin : gen_slot
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          f_slot_res_q[i] <= '0;
+          f_slot_rel_q[i] <= '0;
+        end else begin
+          f_slot_res_q[i] <= f_slot_res_q[i] + f_add[NumUnits+i] - f_sub[NumUnits+i]
+              - f_rel[NumUnits+i];
+          f_slot_rel_q[i] <= (`FV_CL(c).scan_popped[i] && !`FV_CL(c).scan_job_q[i])
+              ? ReleaseWidth'(`FV_CL(c).scan_left_q[i]) : '0;
+        end
+      end
+
+      CqSlotHeld_L :
+      assert property (@(posedge clk_i) f_first || f_slot_res_q[i]
+          == (`FV_CL(c).scan_job_q[i] ? '0 : HeldWidth'(`FV_CL(c).scan_left_q[i]))
+             + HeldWidth'(f_slot_rel_q[i]));
+    end
+
+    hw_sched_fv_sum #(
+        .Width(HeldWidth)
+    ) u_sum (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .check_i(!f_first),
+        .leaf_i (f_leaf),
+        .add_i  (f_add),
+        .sub_i  (f_sub),
+        .rel_i  (f_rel),
+        .sum_o  (f_sum),
+        .rel_o  (f_given)
+    );
+
     CqClusterHeld_L :
     assert property (@(posedge clk_i) f_first
-        || f_cq_reserved_q[c] == f_cq_held[c] + HeldWidth'(f_cq_release_q[c]));
+        || (f_cq_reserved_q[c] == f_sum && HeldWidth'(f_cq_release_q[c]) == f_given));
   end
 
   CqShares_L :
@@ -213,7 +310,6 @@ module hw_sched_fv
 
   // Cluster state: the window of uncredited SCAN packets, and entries held
   // only by live packets and outstanding commands
-  `define FV_CL(c) u_sched.gen_cluster[c].u_cluster
   for (genvar c = 0; c < Clusters; c++) begin : gen_cluster_lemma
     ScanWindow_L :
     assert property (@(posedge clk_i) f_first || (
@@ -268,6 +364,7 @@ module hw_sched_fv
 
   end
 
+`ifndef SCHED_FV_CUT
   // One class visited at a time
   logic [Clusters:0] f_current;
 
@@ -276,6 +373,7 @@ module hw_sched_fv
   DrrOneCurrent_L :
   assert property (@(posedge clk_i) f_first
       || (f_current != '0 && (f_current & (f_current - 1'b1)) == '0));
+`endif
 
   CqLevel_L :
   assert property (@(posedge clk_i) f_first
@@ -286,44 +384,203 @@ module hw_sched_fv
 
 `endif
 
+`ifdef SCHED_FV_REPORTS
+  // ==========================================================================
+  // Report entries and credits
+  // ==========================================================================
+
+  // The LRC of each cluster holds one report credit from reset, spends it on
+  // a report and gets it back on report_credit_o. Here the credit is taken
+  // when the report is decoded, which also covers its time in the mesh.
+  localparam int unsigned CqSlots = CqDepth + Clusters;
+  localparam int unsigned EntryBits = $bits(cq_entry_t);
+
+  logic [Clusters-1:0] f_report_msg;
+  logic [Clusters-1:0] f_lrc_credit_q;
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_report_rule
+    assign f_report_msg[c] = u_sched.msg.valid && u_sched.msg.from_cluster
+        && u_sched.msg.kind == KIND_REPORT && u_sched.msg.entry.cluster == ClusterWidth'(c);
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || u_sched.u_cq.report_credit_q[c]) begin
+        f_lrc_credit_q[c] <= 1'b1;
+      end else if (f_report_msg[c]) begin
+        f_lrc_credit_q[c] <= 1'b0;
+      end
+    end
+
+    always_comb begin
+      if (!f_first && f_report_msg[c]) begin
+        assume (f_lrc_credit_q[c]);
+      end
+    end
+
+    // One credit a cluster, at the LRC, in a queued report or on its way back
+    ReportCreditOne_P :
+    assert property (@(posedge clk_i) f_first || 2'(f_lrc_credit_q[c])
+        + 2'(u_sched.u_cq.report_busy_q[c]) + 2'(u_sched.u_cq.report_credit_q[c]) == 2'd1);
+  end
+
+  // A report sent with its credit is queued in its cluster's report entry
+  ReportQueued_P :
+  assert property (@(posedge clk_i) f_first || f_report_msg == '0
+      || (u_sched.u_cq.report_push && u_sched.u_cq.push_ready));
+
+  // Decoded message of the sink, from a cluster of the build
+  SinkMessage_L :
+  assert property (@(posedge clk_i) f_first || !u_sched.msg.valid
+      || ((!u_sched.msg.from_cluster || u_sched.msg.entry.cluster < ClusterWidth'(Clusters))
+          && (u_sched.msg.kind != KIND_REPORT || u_sched.msg.from_cluster)));
+
+  // Marked entries in the queue. The slot of each cluster's report is
+  // recorded when it is queued, so that every marked entry is tied to one
+  // busy flag without counting entries.
+  logic [CqSlots-1:0] f_cq_live;
+  logic [CqSlots-1:0] f_cq_marked;
+  logic [CqSlots-1:0][ClusterWidth-1:0] f_cq_cluster;
+  logic [Clusters-1:0][5:0] f_report_slot_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < CqSlots; i++) begin
+      logic [EntryBits:0] slot;
+      cq_entry_t entry;
+      slot  = u_sched.u_cq.u_queue.mem_q[i];
+      entry = cq_entry_t'(slot[EntryBits-1:0]);
+      f_cq_live[i] = f_live(6'(i), u_sched.u_cq.u_queue.rd_ptr_q, u_sched.u_cq.u_queue.wr_ptr_q,
+                            u_sched.u_cq.u_queue.count_q != '0);
+      f_cq_marked[i]  = f_cq_live[i] && slot[EntryBits];
+      f_cq_cluster[i] = entry.cluster;
+    end
+  end
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_report_slot
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        f_report_slot_q[c] <= '0;
+      end else if (u_sched.u_cq.report_push && u_sched.msg.entry.cluster == ClusterWidth'(c)) begin
+        f_report_slot_q[c] <= u_sched.u_cq.u_queue.wr_ptr_q;
+      end
+    end
+
+    CqReportPlaced_L :
+    assert property (@(posedge clk_i) f_first || !u_sched.u_cq.report_busy_q[c]
+        || (f_report_slot_q[c] < 6'(CqSlots) && f_cq_marked[f_report_slot_q[c]]
+            && f_cq_cluster[f_report_slot_q[c]] == ClusterWidth'(c)));
+  end
+
+  CqPointers_L :
+  assert property (@(posedge clk_i) f_first || (u_sched.u_cq.u_queue.rd_ptr_q < 6'(CqSlots)
+      && u_sched.u_cq.u_queue.count_q <= 6'(CqSlots)
+      && 7'(u_sched.u_cq.u_queue.wr_ptr_q)
+         == ((7'(u_sched.u_cq.u_queue.rd_ptr_q) + 7'(u_sched.u_cq.u_queue.count_q)
+              >= 7'(CqSlots))
+             ? 7'(u_sched.u_cq.u_queue.rd_ptr_q) + 7'(u_sched.u_cq.u_queue.count_q) - 7'(CqSlots)
+             : 7'(u_sched.u_cq.u_queue.rd_ptr_q) + 7'(u_sched.u_cq.u_queue.count_q))));
+  for (genvar i = 0; i < CqSlots; i++) begin : gen_mark_lemma
+    CqMarkOwned_L :
+    assert property (@(posedge clk_i) f_first || !f_cq_marked[i]
+        || (f_cq_cluster[i] < ClusterWidth'(Clusters)
+            && u_sched.u_cq.report_busy_q[f_cq_cluster[i][0]]
+            && f_report_slot_q[f_cq_cluster[i][0]] == 6'(i)));
+  end
+`endif
+
 `ifdef SCHED_FV_EVENTS
+  // Entries of each job packet in a window slot, with what they gave back in
+  // the cycle before, and what they gain and lose in this cycle
+  logic [Clusters-1:0][ScanWindow-1:0][HeldWidth-1:0] f_job_res_q;
+  logic [Clusters-1:0][ScanWindow-1:0][ReleaseWidth-1:0] f_job_rel_q;
+  logic [7:0][HeldWidth-1:0] f_job_leaf;
+  logic [7:0][HeldWidth-1:0] f_job_add;
+  logic [7:0][HeldWidth-1:0] f_job_sub;
+  logic [7:0][HeldWidth-1:0] f_job_rel;
+  logic [HeldWidth-1:0] f_held_jq;
+  logic [HeldWidth-1:0] f_given_jq;
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_job_share
+    for (genvar i = 0; i < ScanWindow; i++) begin : gen_slot
+      localparam int unsigned Leaf = c * ScanWindow + i;
+
+      assign f_job_leaf[Leaf] = f_job_res_q[c][i];
+      assign f_job_add[Leaf] = (u_sched.gen_cluster[c].u_cluster.job_grant_i
+          && u_sched.gen_cluster[c].u_cluster.scan_tail == ScanPtrWidth'(i))
+          ? HeldWidth'(u_sched.gen_cluster[c].u_cluster.job_need_now) : '0;
+      assign f_job_sub[Leaf] = HeldWidth'(u_sched.gen_cluster[c].u_cluster.scan_charge[i]
+          && u_sched.gen_cluster[c].u_cluster.scan_job_q[i]);
+      assign f_job_rel[Leaf] = HeldWidth'(f_job_rel_q[c][i]);
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          f_job_res_q[c][i] <= '0;
+          f_job_rel_q[c][i] <= '0;
+        end else begin
+          f_job_res_q[c][i] <= f_job_res_q[c][i] + f_job_add[Leaf] - f_job_sub[Leaf]
+              - f_job_rel[Leaf];
+          f_job_rel_q[c][i] <= (u_sched.gen_cluster[c].u_cluster.scan_popped[i]
+                                && u_sched.gen_cluster[c].u_cluster.scan_job_q[i])
+              ? ReleaseWidth'(u_sched.gen_cluster[c].u_cluster.scan_left_q[i]) : '0;
+        end
+      end
+
+      JqSlotHeld_L :
+      assert property (@(posedge clk_i) f_first || f_job_res_q[c][i]
+          == (u_sched.gen_cluster[c].u_cluster.scan_job_q[i]
+              ? HeldWidth'(u_sched.gen_cluster[c].u_cluster.scan_left_q[i]) : '0)
+             + HeldWidth'(f_job_rel_q[c][i]));
+    end
+  end
+
+  hw_sched_fv_sum #(
+      .Width(HeldWidth)
+  ) u_job_sum (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .check_i(!f_first),
+      .leaf_i (f_job_leaf),
+      .add_i  (f_job_add),
+      .sub_i  (f_job_sub),
+      .rel_i  (f_job_rel),
+      .sum_o  (f_held_jq),
+      .rel_o  (f_given_jq)
+  );
+
   JqHeld_L :
-  assert property (@(posedge clk_i) f_first
-      || HeldWidth'(u_sched.u_jq.reserved_q) == f_held_jq + HeldWidth'(u_sched.u_jq.release_q));
-  JqFree_L :
-  assert property (@(posedge clk_i) f_first || u_sched.u_jq.free_q
-      == 6'(JobAnswerEntries) - u_sched.u_jq.answers_q - u_sched.u_jq.reserved_q);
-  JqLevel_L :
-  assert property (@(posedge clk_i) f_first
-      || 7'(u_sched.u_jq.answers_q) + 7'(u_sched.u_jq.reserved_q) <= 7'(JobAnswerEntries));
+  assert property (@(posedge clk_i) f_first || (HeldWidth'(u_sched.u_jq.reserved_q) == f_held_jq
+      && HeldWidth'(u_sched.u_jq.release_q) == f_given_jq));
 
   // Job event queue contents: each cluster's end event is pending in the job
   // unit or queued, exactly while the unit waits for the DMA to take it
   localparam int unsigned JqDepth = JobAnswerEntries + Clusters;
 
   logic [JqDepth-1:0] f_jq_live;
-  logic [5:0] f_jq_ends;
-  logic [Clusters-1:0][5:0] f_jq_cluster_ends;
+  logic [JqDepth-1:0] f_jq_end;
+  logic [JqDepth-1:0][ClusterWidth-1:0] f_jq_cluster;
+  logic [Clusters-1:0] f_end_queued;
+  logic [Clusters-1:0][5:0] f_end_slot_q;
 
   always_comb begin
-    f_jq_ends         = '0;
-    f_jq_cluster_ends = '0;
     for (int unsigned i = 0; i < JqDepth; i++) begin
-      logic [6:0] age;
-      age = (6'(i) >= u_sched.u_jq.rd_ptr_q) ? 7'(i) - 7'(u_sched.u_jq.rd_ptr_q)
-          : 7'(i) + 7'(JqDepth) - 7'(u_sched.u_jq.rd_ptr_q);
-      f_jq_live[i] = age < 7'(u_sched.u_jq.count_q);
-      if (f_jq_live[i] && u_sched.u_jq.mem_q[i].kind == JOB_EVENT_END) begin
-        f_jq_ends = f_jq_ends + 1'b1;
-        for (int unsigned c = 0; c < Clusters; c++) begin
-          if (u_sched.u_jq.mem_q[i].cluster == ClusterWidth'(c)) begin
-            f_jq_cluster_ends[c] = f_jq_cluster_ends[c] + 1'b1;
-          end
-        end
-      end
+      f_jq_live[i] = f_live(6'(i), u_sched.u_jq.rd_ptr_q, u_sched.u_jq.wr_ptr_q,
+                            u_sched.u_jq.count_q != '0);
+      f_jq_end[i]  = f_jq_live[i] && u_sched.u_jq.mem_q[i].kind == JOB_EVENT_END;
+      f_jq_cluster[i] = u_sched.u_jq.mem_q[i].cluster;
     end
   end
 
+  // Slot of each cluster's queued end event, recorded when it is queued
+  assign f_end_queued = u_sched.u_job.end_wait_q & ~u_sched.u_job.end_pending_q;
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_end_slot
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        f_end_slot_q[c] <= '0;
+      end else if (u_sched.u_jq.end_push
+                   && u_sched.u_jq.end_event_i.cluster == ClusterWidth'(c)) begin
+        f_end_slot_q[c] <= 6'(u_sched.u_jq.end_ptr);
+      end
+    end
+  end
 
   for (genvar i = 0; i < Clusters; i++) begin : gen_end_age_row
     EndAgeSelf_L :
@@ -349,15 +606,23 @@ module hw_sched_fv
          >= 7'(JqDepth)) ? 7'(u_sched.u_jq.rd_ptr_q) + 7'(u_sched.u_jq.count_q) - 7'(JqDepth)
          : 7'(u_sched.u_jq.rd_ptr_q) + 7'(u_sched.u_jq.count_q))));
   JqCount_L :
-  assert property (@(posedge clk_i) f_first
-      || u_sched.u_jq.count_q == 6'(u_sched.u_jq.answers_q) + f_jq_ends);
-  JqEndsKnown_L :
-  assert property (@(posedge clk_i) f_first
-      || f_jq_ends == f_jq_cluster_ends[0] + f_jq_cluster_ends[1]);
+  assert property (@(posedge clk_i) f_first || u_sched.u_jq.count_q
+      == 6'(u_sched.u_jq.answers_q) + 6'(f_end_queued[0]) + 6'(f_end_queued[1]));
   for (genvar c = 0; c < Clusters; c++) begin : gen_end_lemma
-    JqOneEnd_L :
-    assert property (@(posedge clk_i) f_first || f_jq_cluster_ends[c]
-        + 6'(u_sched.u_job.end_pending_q[c]) == 6'(u_sched.u_job.end_wait_q[c]));
+    JqEndPending_L :
+    assert property (@(posedge clk_i) f_first
+        || !u_sched.u_job.end_pending_q[c] || u_sched.u_job.end_wait_q[c]);
+    JqEndPlaced_L :
+    assert property (@(posedge clk_i) f_first || !f_end_queued[c]
+        || (f_end_slot_q[c] < 6'(JqDepth) && f_jq_end[f_end_slot_q[c]]
+            && f_jq_cluster[f_end_slot_q[c]] == ClusterWidth'(c)));
+  end
+  for (genvar i = 0; i < JqDepth; i++) begin : gen_end_entry
+    JqEndOwned_L :
+    assert property (@(posedge clk_i) f_first || !f_jq_end[i]
+        || (f_jq_cluster[i] < ClusterWidth'(Clusters)
+            && f_end_queued[f_jq_cluster[i][0]]
+            && f_end_slot_q[f_jq_cluster[i][0]] == 6'(i)));
   end
 `endif
 
