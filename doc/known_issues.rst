@@ -253,10 +253,15 @@ bounded                                sent are checked to 28 cycles on 2 cluste
                                        pipeline and the RSP queue. The allocator tests check them in
                                        simulation.
 Scheduler answer properties are        The completion queue and the job event queue never overflowing,
-bounded                                and every answer holding its reservation, are checked to 8
-                                       cycles from reset on 2 clusters (``make formal``), which fills
-                                       neither queue. Induction with the harness's lemmas ran 15
-                                       minutes without an answer, and PDR 20 minutes. Simulation
+bounded                                every answer holding its reservation, and a report sent with its
+                                       credit being queued in its cluster's report entry, are checked
+                                       to 10 cycles from reset on 2 clusters (``make formal``),
+                                       which fills neither queue. Their induction (``make
+                                       formal-full``) was stopped undecided after 20 minutes. Its
+                                       lemmas on the queue contents, report credits, SCAN windows and
+                                       single reservations close with the others assumed, but the
+                                       lemmas that add the reservations of a cluster's commands and
+                                       window slots up to the queue totals do not decide. Simulation
                                        checks the properties.
 DMA proofs are of single units         The read limit and the log order are proved on hw_pdma_read and
                                        hw_pdma_log alone, with the memory's ordering and beat rule

@@ -630,8 +630,9 @@ Module                         Properties
                                order, ready held high
 ``hw_sched_cq``                Reservation at most 32, answers queued plus reserved at most 32, free
                                count consistent, a matched answer always has room, a reservation
-                               fits, a report with a clear busy flag always has room, marked
-                               entries equal the busy flags, a credit only after a pop
+                               fits, a report with a clear busy flag always has room, a report
+                               never meets its cluster's busy flag, marked entries equal the busy
+                               flags, a credit only after a pop and never for a busy entry
 ``hw_sched_jq``                Event handshake, no overflow, answer reservations at most 32, free
                                count consistent, a reservation fits, at most one end entry per
                                cluster
@@ -735,6 +736,19 @@ by 0.59% to 0.87% in both simulators, where the idle slot of the earlier
 design, which counted its cycles from the tail handed to the NI, had let
 them rise by 17.2% to 17.5%. The stopped cluster was fenced 1,067 cycles
 after it stopped.
+
+11.4 Formal proofs
+------------------
+
+The unit's proofs run on the 2x1 mesh with the queue depths of the package.
+The Verification Plan (section 5.2) gives their rules, results and times.
+The admission within the budget, the fence of a unit without progress and
+the round robin's choice of an eligible class are proved by k-induction.
+The queue properties (no overflow of either queue, every answer within its
+reservation, a report sent with its credit queued in its cluster's report
+entry and the credit conserved) are checked from reset to a bound that
+fills neither queue (``make formal``). Their induction (``make
+formal-full``) does not decide within CI's time.
 
 12. Known limits
 ================

@@ -234,7 +234,7 @@ by default), which keeps the target within CI's time on 2 cores. A task that
 fails, reaches its limit or stays undecided fails the target. The CI script
 runs ``make formal`` after the mutants. ``make model`` runs outside CI.
 
-The two inductions listed below do not decide within that limit. They are
+The three inductions listed below do not decide within that limit. They are
 left out of ``make formal``, which names them as not run, and ``make
 formal-full`` runs them with a limit of 14,400 s (``FORMAL_FULL_TIMEOUT``).
 Their bounded and smaller tasks stay in ``make formal``.
@@ -246,6 +246,8 @@ Task                        Reason                           Last result
 ``prove_full``              all 8 VCs                        limit (router document, section 10)
 ``rtr_ni`` task ``prove``   k-induction of the router's      Undecided, base case of 4 steps
                             link to the cluster NI           passed, stopped at the 3,000 s limit
+``sched`` task ``answers``  k-induction of the scheduler's   Undecided, base case of 2 steps
+                            answer queues (section 5.2)      passed, stopped at 1,200 s
 ==========================  ===============================  =====================================
 
 Each harness is reset in its first cycle and is free at every port after
@@ -269,38 +271,50 @@ by a link, and a router with a cluster NI on its local port.
 -------------
 
 The harness (``formal/sched``) holds the whole hw_sched of the 2x1 mesh
-(2 clusters), with the completion queue of 32 entries and the job event
-queue of 34 entries of the package. Hosts, cluster messages, the DMA and
-the power inputs are free. One rule holds at the inbound port. A
-``CREDIT`` of a cluster returns no more SCAN credits than the cluster has
-uncredited SCAN packets and no more CTRL credits than it has spent, because
-the NI returns one credit for each packet that it took (Interface
-Specification, credits of the cluster NI).
+(2 clusters), with the completion queue of 32 answer entries and 2 report
+entries and the job event queue of 34 entries of the package. The RTL has
+no parameter for these depths. Hosts, cluster messages, the DMA and the
+power inputs are free. Two rules hold at the inbound port. A ``CREDIT`` of
+a cluster returns no more SCAN credits than the cluster has uncredited SCAN
+packets and no more CTRL credits than it has spent, because the NI returns
+one credit for each packet that it took (Interface Specification, credits
+of the cluster NI). The LRC of each cluster holds one report credit from
+reset, spends it on an ``LRC_REPORT`` and gets it back on
+``report_credit_o``. The harness takes the credit when the report is
+decoded, which also covers its time in the mesh.
 
 The tasks and their results are listed below.
 
 ===============  =========================================  ==================  ==========
 Task             Properties                                 Result              Time
 ===============  =========================================  ==================  ==========
-``budget``       The admitted sum never exceeds             proved, induction   42 s
+``budget``       The admitted sum never exceeds             proved, induction   29 s
                  ``POWER_BUDGET``, except after a write     over 3 steps
                  that lowered it and until the sum is
                  back within it. No admission takes the
                  sum over the budget.
-``fence``        An ACTIVE cluster whose REGS, SCAN or      proved, induction   40 s
+``fence``        An ACTIVE cluster whose REGS, SCAN or      proved, induction   47 s
                  MBIST unit has had work outstanding for    over 3 steps
                  more than ``PROGRESS_TIMEOUT`` cycles
                  without a sign of progress is DRAINING
                  or FENCED (timeout unchanged for 3
                  cycles). A DRAINING cluster whose drain
                  has ended is FENCED in the next cycle.
-``answers_bmc``  Completion queue: a matched answer         bounded, 8 cycles   7 min 13 s
+``serve``        A class served by the round robin is the   proved, induction   26 s
+                 one class of its position, and it is       over 2 steps
+                 eligible.
+``answers_bmc``  Completion queue: a matched answer         bounded, 10 cycles  2 min 40 s
                  always has room, queued plus reserved
-                 entries at most 32. Job event queue: no
-                 overflow, answers plus reservations at
-                 most 32. Every reserved entry is held
-                 by a command or an uncredited SCAN
-                 packet, end events one a cluster.
+                 answer entries at most 32, a report sent
+                 with its credit is queued in its
+                 cluster's report entry, and each
+                 cluster's credit is at the LRC, in a
+                 queued report or on its way back. Job
+                 event queue: no overflow, answers plus
+                 reservations at most 32. Every reserved
+                 entry is held by a command or an
+                 uncredited SCAN packet, end events one
+                 a cluster.
 ===============  =========================================  ==================  ==========
 
 The constant of the fence property is 0. The quiet count is zero in the
@@ -310,19 +324,45 @@ the unit), so with a timeout of ``T`` the cluster is DRAINING at the latest
 decoded. It is FENCED in the cycle after its NI has returned every credit
 and answered every command, which the NI of a fenced cluster does.
 
-The answer properties did not close by induction. The harness carries
-lemmas that tie the reservation of each cluster to the entries held by its
-commands and SCAN window, the reservation totals of both queues to the sum
-of the clusters' shares, the end events in the job event queue to the job
-unit's pending ends, and the age matrices to a total order. They removed
-every counterexample to induction found. The last induction step then ran
-for 15 minutes in yices, and for 10 minutes in boolector and bitwuzla,
-without an answer, and PDR had not converged after 20 minutes (all at a
-load average of 30 to 85). The task is therefore bounded at 8 cycles from
-reset, which fills neither queue. The lemmas are checked with the
-properties in that bound. Simulation checks the properties
-(``CqNoOverbook_A``, ``CqMatchedHasRoom_A``, ``JqNoOverflow_A``,
-``JqNoOverbook_A``) in every test.
+The answer properties do not close by induction within CI's time. Task
+``answers`` states them with the lemmas that an induction needs and is left
+out of ``make formal`` (section 5). To keep its step small it cuts the
+round robin, the pacing and the streamer, whose outputs are then free, and
+assumes the rule that ``serve`` proves. Its lemmas are listed below.
+
+* The report entries and end events in the queues: a slot holds an entry
+  when it lies between the read and the write pointer, and the slot of each
+  cluster's report and end event is recorded when it is queued. Every
+  marked entry and every end event belongs to the recorded slot of a cluster
+  whose busy flag is set or whose end event is queued, and the queue counts
+  follow from the flags.
+* The SCAN window of each cluster, its credits, the outstanding commands and
+  the pending host packets, and the age matrices of the job unit.
+* The reservation of every command and window slot, as a count of its own
+  equal to the entries it holds and the remainder it gave back in the cycle
+  before. These counts are added up to each cluster's share and to the
+  totals of both queues in a tree of counts that adds two terms at a time.
+
+Each counterexample to induction that a solver returned was removed. On
+the completion queue side, each group was then checked alone with the other
+lemmas assumed, which proves nothing by itself but shows where the time
+goes. The queue contents and report credits closed in 77 s, the SCAN
+windows in 30 s, the counts of single commands and slots in 46 s, the queue
+totals with the properties in 39 s and each cluster's share against its
+tree in 73 s. The nodes of the tree did not decide in yices, bitwuzla or
+boolector within the 1 to 2 minutes that they were given, nor did one sum
+of all eight counts within 4 minutes in yices and 2 minutes in z3. With
+the gains and losses of the leaves cut free, the nodes alone still did not
+decide within 10 minutes in yices (that task is not kept), so the sums
+themselves are what the solvers fail on. The whole task was stopped after
+20 minutes without an answer. ``answers_bmc``
+therefore checks the properties and every lemma on the uncut unit from
+reset to 10 cycles. The tenth cycle took the solver 73 s where the ninth
+took 19 s, and an eleventh was stopped after 1.5 minutes. That bound fills
+neither queue. Simulation checks the properties (``CqNoOverbook_A``,
+``CqMatchedHasRoom_A``, ``CqReportHasRoom_A``, ``CqReportCredited_A``,
+``CqCreditNotBusy_A``, ``JqNoOverflow_A``, ``JqNoOverbook_A``) in every
+test.
 
 5.3 Pattern DMA
 ---------------
@@ -400,14 +440,16 @@ in both simulators. The allocator document gives the tasks and their times.
 5.5 Run times
 -------------
 
-The wall times of the scheduler and DMA tasks above were taken from single
-runs on a shared 8-core machine, at a load average of about 30 except for
-``answers_bmc``, which ran at about 85 and spent 40 s of its time in the
-solver. ``slots`` ran at a load average of about 25, used 2 min of
-processor time and spent 1 min 49 s in the solver. Each task uses one core.
-At that load ``budget`` and ``fence`` took 303 s and 379 s, most of it in
-the elaboration, which is why the tasks have a time limit of 30 minutes
-rather than a few. The allocator document (formal section) and the router
+The wall times of the scheduler tasks above were taken from single runs of
+each task as ``make formal`` starts it, one task at a time, on a shared
+8-core machine at a load average of about 8.
+``answers_bmc`` spent 1 min 42 s of its time in the solver. The DMA tasks
+ran at a load average of about 30, except ``slots``, which ran at about 25,
+used 2 min of processor time and spent 1 min 49 s in the solver. Each task
+uses one core. In an earlier run at a load average of 30 or more,
+``budget`` and ``fence`` took 303 s and 379 s, most of it in the
+elaboration, which is why the tasks have a time limit of 30 minutes rather
+than a few. The allocator document (formal section) and the router
 document (section 10) give the times of their own tasks. The allocator's
 five tasks took 5 min 11 s one after another, the longest being ``cover``
 (2 min 39 s), and the eight router tasks 595 s. Run 8 at a time on a quiet
