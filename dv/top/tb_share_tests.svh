@@ -99,21 +99,27 @@ endtask
 // Slips counted by the scheduler against launches off the monitor's grid.
 // A launch off the grid has slipped, so the count is never below the
 // monitor's. Where none may slip, both must be zero.
+// The register is sampled some cycles into the read, and the launches that
+// slip meanwhile are not in it, so the count is held against the monitor's
+// figure from before the read.
 task automatic report_slips(input string what, input bit none_allowed);
-  int unsigned slips;
-  int unsigned length;
-  string       text;
+  int unsigned     slips;
+  int unsigned     length;
+  longint unsigned off_grid_before;
+  string           text;
+  off_grid_before = u_link.off_grid;
   read_slot_status(slips, length);
   text = "";
   foreach (u_link.off_grid_at[i]) text = {text, $sformatf(" %0d", u_link.off_grid_at[i])};
   if (text != "") note($sformatf("launches off the grid at cycles%s", text));
-  $display("MEASURE slips = %0d at S = %0d (SLOT_STATUS), %0d of %0d launches off the grid, launch gaps %0d to %0d, %s",
-           slips, slot_length, u_link.off_grid, u_link.launches, u_link.min_launch_gap,
-           u_link.max_launch_gap, what);
+  $display("MEASURE slips = %0d at S = %0d (SLOT_STATUS), %0d of %0d launches off the grid (%0d before the read), launch gaps %0d to %0d, %s",
+           slips, slot_length, u_link.off_grid, u_link.launches, off_grid_before,
+           u_link.min_launch_gap, u_link.max_launch_gap, what);
   check(length == slot_length, $sformatf("%s: SLOT_STATUS shows a last slot of %0d cycles, S is %0d",
                                          what, length, slot_length));
-  check(slips >= u_link.off_grid, $sformatf("%s: %0d slips counted, %0d launches off the grid", what,
-                                            slips, u_link.off_grid));
+  check(slips >= off_grid_before,
+        $sformatf("%s: %0d slips counted, %0d launches off the grid before the read", what, slips,
+                  off_grid_before));
   if (none_allowed) begin
     check(slips == 0 && u_link.off_grid == 0,
           $sformatf("%s: %0d slips counted and %0d launches off the grid at S = %0d", what, slips,
