@@ -26,7 +26,7 @@ localparam int unsigned     ReadsInFlight = 16;
 // Slot grid registers and their limits
 localparam logic [RegAddrWidth-1:0] SlotCtrlAddr   = 12'h11C;
 localparam logic [RegAddrWidth-1:0] SlotStatusAddr = 12'h120;
-localparam int unsigned             SlotReset      = 11;
+localparam int unsigned             SlotReset      = 13;
 localparam int unsigned             SlotMin        = 9;
 localparam int unsigned             SlotMax        = 15;
 
