@@ -23,10 +23,17 @@ localparam int unsigned ScanVc1 = VNET_SCAN * VcsPerVnet + 1;
 
 share_job_t pace_jobs[PaceCount];
 
-task automatic pace_begin();
+// Open-packet tests run at the shortest slot, because at the reset length
+// the mesh keeps up with the grid and the controller NI rarely holds two
+// SCAN packets. A swept length given with +SLOT is kept.
+task automatic pace_begin(input bit open_packets = 1'b0);
   check(Clusters == MaxClusters, "the slot tests need the large build");
   claim(HOST_APB);
   slot_sweep();
+  if (open_packets && !slot_swept) begin
+    write_slot(SlotMin);
+    u_link.grid_restart();
+  end
   patterns_init();
   log_init();
   host_write(HOST_APB, REG_IRQ_ENABLE, 32'(1 << IRQ_FENCE), "IRQ_ENABLE");
@@ -109,7 +116,7 @@ task automatic test_pace_fence_open();
   bit              met;
   bit              ended;
 
-  pace_begin();
+  pace_begin(1'b1);
 
   // Cycles from the start of a CL_CTRL write to the fence, on the idle cluster
   rises = irq_rises;
@@ -182,7 +189,7 @@ task automatic test_pace_power_open();
   bit              reached;
   bit              ended;
 
-  pace_begin();
+  pace_begin(1'b1);
   pace_jobs_start(SharePatterns);
 
   // Both SCAN VCs held by the victim, with body flits of one still to send
@@ -229,7 +236,7 @@ task automatic test_pace_same_cluster();
   longint unsigned compared;
 
   // The order itself is checked by the link monitor on every packet
-  pace_begin();
+  pace_begin(1'b1);
   pairs = u_link.pairs_same;
   pace_jobs_start(2);
   pace_finish(STATUS_OK);
