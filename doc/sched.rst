@@ -836,8 +836,8 @@ Module                         Properties
 
 The results in sections 11.1 to 11.3 were measured on the earlier design,
 whose idle slots were paced by a running average of the controller NI's
-SCAN rate. None of them has been repeated on the slot grid of section 6.3.
-Sections 11.4 and 11.5 hold the runs on the slot grid.
+SCAN rate. Sections 11.4 and 11.5 hold the runs on the slot grid of section
+6.3, which repeat the sharing tests of section 11.3 and none of the rest.
 
 11.1 Lint and synthesis
 -----------------------
@@ -981,19 +981,68 @@ caused no slip at 12.
 11.5 Slot grid runs
 -------------------
 
-The other runs on the slot grid are listed below with their results.
+The runs on the merged design at the reset ``S`` of 13 are listed below.
+The tests ran at the seeds of the test list, in the team's simulator with
+``make test-team FULL=--full`` and in Verilator with ``make test-verilator
+COVERAGE=0``, with ``ONLY`` naming the tests. ``make test`` holds
+``share_fair``, ``share_isolation``, ``share_weights`` and ``share_polled``
+back from the team's simulator, and ``make test-full`` runs them there.
+The figures are those of Weighted Sharing and Fencing Test Plan, section
+5.4.
 
 ===================================================  ==========================================
 Run                                                  Result
 ===================================================  ==========================================
 ``make lint``                                        No warning in either build
-Formal tasks ``budget``, ``fence`` and ``slot`` of   Proved by k-induction in 150 s, 78 s and
-``formal/sched/sched.sby``                           85 s
+``share_fair``, ``share_isolation``,                 Passed in both simulators
+``share_weights``, ``share_polled``,
+``share_deficit_cap``
+``pace_fence_open``, ``pace_power_open``,            Passed in both simulators
+``pace_same_cluster``, ``pace_slot_rewrite``,
+``pace_slot_regs``, ``pace_lone_cluster``
 ``tile_ni``, ``tile_ni_init``, ``tile_ni_hub``,      Passed in both simulators
 ``tile_ni_fence``, ``tile_ni_fence_midpacket``
-``top_random``, ``job_all``, ``job_random_1``,       Passed in the team's simulator, not run in
-``path_scan_multi``                                  Verilator
+``job_reg_table``, ``job_all``, ``path_scan_multi``  Passed in both simulators
+Formal tasks ``budget``, ``fence`` and ``slot`` of   Proved by k-induction in 150 s, 78 s and
+``formal/sched/sched.sby``                           85 s before the merge, not run again
+``top_random``, ``job_random_1``                     Passed in the team's simulator before the
+                                                     merge, not run again
 ===================================================  ==========================================
+
+The share figures of the tests at the reset value are listed below beside
+their targets.
+
+==================================================  ==================  =============  ====
+Figure                                              Measured            Target         Met
+==================================================  ==================  =============  ====
+Largest share error, ``share_fair``                 0.1%                3%             yes
+Largest share error after the weight change,        0.4%                3%             yes
+``share_weights``
+Largest share error before the stop,                0.2%                3%             yes
+``share_isolation``
+Worst rate change of the others after the fence,    0.26%               2%             yes
+``share_isolation`` and ``share_polled``
+Fence time, ``share_isolation``                     1,120 cycles        2,048 cycles   yes
+Slips in each of the four sharing tests             0                   0              yes
+SCAN payload, ``share_fair``                        123,077 flits in    123,077 flits  yes
+                                                    200,000 cycles      (8 every 13
+                                                                        cycles)
+==================================================  ==================  =============  ====
+
+``pace_fence_open``, ``pace_power_open`` and ``pace_same_cluster`` write a
+slot of 9 before their jobs. At 13 the mesh kept up with the grid, and in
+the team's simulator none of the three reached its case of two open SCAN
+packets, so each failed. At 9 each reached it, with slips that these tests
+allow.
+
+``pace_slot_rewrite`` had failed on the first RTL of the slot grid with 151
+slips counted against 152 launches off the grid after the rewrite to 9.
+The count follows section 6.3. The test read the monitor's count only after
+the read of ``SLOT_STATUS`` had returned, so a launch that slipped while the
+read was under way was in the monitor's count and not in the value read. The
+test now compares the count with the monitor's figure from before the read.
+In the run at the reset value it counted 150 slips at 9 against 150
+launches off the grid, 149 of them before the read.
 
 ``tile_ni_hub`` checks every cycle of the hub-mode NI against the rules of
 Network Interface, section 5.3: the ready of the buffer in turn, heads in

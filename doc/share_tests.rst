@@ -111,7 +111,9 @@ The launches of the slot grid are the SCAN heads that the scheduler hands
 over. Two launches must be at least ``S`` cycles apart, and a launch whose
 distance from the one before is not a whole number of slots is counted as
 off the grid. A launch off the grid has slipped, so ``SLOT_STATUS`` must
-count at least as many slips. After a write of ``SLOT_CTRL`` the distance to
+count at least as many slips. The monitor's count is taken before the read
+of ``SLOT_STATUS`` starts, because a launch that slips while the read is under
+way can be missing from the value read. After a write of ``SLOT_CTRL`` the distance to
 the next launch may hold slots of the old and the new length.
 
 A SCAN VC of the link is held by a packet from its head until its tail has
@@ -143,7 +145,8 @@ SCAN payload rate      SCAN payload flits over the window's cycles. With every c
                        each measured cluster at each end of the window (128
                        flits).
 Slips                  ``SLOT_STATUS[15:0]`` at the end of the measurement, beside
-                       the monitor's launches off the grid
+                       the monitor's launches off the grid before the read and
+                       after it
 Rate of a cluster      SCAN flits to the cluster over the window's cycles
 Fence time             Cycles from the stop (the first cycle of the chains' hold,
                        the power switch turned off, or the first ``SCAN_DATA`` of a
@@ -336,7 +339,7 @@ Test                     Stimulus and checks
                          Every job must end OK with all its results, and
                          every packet arrive in order.
 ``pace_slot_regs``       ``SLOT_CTRL`` and ``SLOT_STATUS`` read by both hosts at
-                         reset (11 and 0x000B0000), written and read back from
+                         reset (13 and 0x000D0000), written and read back from
                          the APB host and then from the JTAG host, each while
                          it owns the lock. Lengths below 9 (8, 7, 0, and 0 in
                          bits [3:0] with the upper bits set) are refused with
@@ -348,6 +351,13 @@ Test                     Stimulus and checks
                          packets are chosen at every phase of the slot by its
                          credit loop. It must end OK and no launch may slip.
 =======================  ======================================================
+
+``pace_fence_open``, ``pace_power_open`` and ``pace_same_cluster`` write
+``SLOT_CTRL`` to 9 before their jobs start, unless ``+SLOT`` is given. At the
+reset length of 13 the mesh keeps up with the grid, so the controller NI
+seldom holds two SCAN packets and the cases that these tests need do not
+arise. At 9 the mesh falls behind the grid and launches slip, which these
+tests allow.
 
 The sharing tests are also listed at ``S`` = 9, 10, 11 and 12 with
 ``+SLOT``, as ``share_fair_s9``, ``share_isolation_s10`` and so on. These
@@ -369,7 +379,10 @@ every cluster output idle three cycles after its power fell.
 ``make test-team ONLY='^(share|fence|pace)_'`` runs the tests in the team's
 simulator and ``make test-verilator ONLY='^(share|fence|pace)_'`` in
 Verilator. All of them run in the large build, which Verilator builds once
-for every test of the testbench.
+for every test of the testbench. ``share_fair``, ``share_isolation``,
+``share_weights`` and ``share_polled`` run in the team's simulator only in
+``make test-full``, and the rows of the slot length sweep (names ending in
+``_s9`` to ``_s12``) only in ``make test-full`` in both simulators.
 
 5. Results
 ==========
@@ -495,38 +508,49 @@ each packet takes about 15 cycles and not 9.
 5.4 Slot grid tests
 -------------------
 
-The tests below were run once in the team's simulator on the first RTL of
-the slot grid, at the seeds of the test list and ``S`` = 11 unless the row
-says otherwise. ``pace_slot_regs``, ``pace_power_open`` and
-``share_isolation`` were also run in Verilator, with the same verdicts and
-figures. The verdicts are listed below.
+The tests below ran on the merged design at the reset ``S`` of 13 and the
+seeds of the test list, in the team's simulator with ``make test-team
+FULL=--full`` and in Verilator with ``make test-verilator COVERAGE=0``, with
+``ONLY`` naming the tests. ``pace_fence_open``, ``pace_power_open`` and
+``pace_same_cluster`` run at 9 (section 3). Both simulators ran the same
+number of cycles and printed the same figures, except that ``pace_slot_rewrite``
+saw 2 launches in the team's simulator and 1 in Verilator between the rewrite
+to 12 and its read of the count. The verdicts are listed below.
 
-=======================  =======  =========================================================
-Test                     Verdict  Result
-=======================  =======  =========================================================
-``share_fair``           fail     2 slips, at cycles 8,625 and 8,639, every share within
-                                  0.1% of its target, payload 0.7273 against 0.7273
-``share_isolation``      fail     The same 2 slips, others' rates moved by 0.22% at most,
-                                  fenced 1,108 cycles after the stop
-``share_weights``        fail     The same 2 slips, shares within 0.1% after the change
-``share_polled``         fail     The same 2 slips, and cluster 0's share counted the
-                                  reads' CTRL flits (10.4%), which the shares no longer
-                                  do. Not run again since. Others' rates moved by 0.22%,
-                                  as without the reads, with 916 of 917 reads answered
-``pace_fence_open``      pass     Case reached at the first fence, with the SCAN VCs held
-                                  by clusters 0 and 15
-``pace_power_open``      pass     Fenced 52 cycles after the power fell
-``pace_same_cluster``    pass     386 heads sent while the other SCAN VC held a packet of
-                                  the same cluster, 3,076 packets in order, 1 slip at
-                                  cycle 8,625
-``pace_slot_rewrite``    fail     After the rewrite to 9, 151 slips counted against 152
-                                  launches off the grid. None at 15, 11 and 12
-``pace_slot_regs``       pass
-``pace_lone_cluster``    pass     No slip in 769 launches
-=======================  =======  =========================================================
+=======================  ========  =========  =======  ===================================================
+Test                     Team sim  Verilator  Cycles   Result
+=======================  ========  =========  =======  ===================================================
+``share_fair``           pass      pass       333,388  Every share within 0.1% of its target, payload
+                                                       123,077 flits against 123,077 (8 every 13 cycles),
+                                                       no slip in 15,860 launches
+``share_isolation``      pass      pass       399,724  Others' rates moved by 0.26% at most, fenced 1,120
+                                                       cycles after the stop, shares within 0.2%, no slip
+                                                       in 14,406 launches
+``share_weights``        pass      pass       313,468  Every share within 0.4% of its target, no slip in
+                                                       12,175 launches
+``share_polled``         pass      pass       399,737  As ``share_isolation``, 774 of 775 reads answered,
+                                                       within the test's allowance of one
+``share_deficit_cap``    pass      pass       40,526   Longest run of packets to cluster 0 after the
+                                                       stall 1, 76 of 308 packets to it in 4,000 cycles
+``pace_fence_open``      pass      pass       54,397   Case reached at the first fence, fence time 48
+                                                       cycles, 793 slips at 9, each off the grid
+``pace_power_open``      pass      pass       54,636   Fenced 54 cycles after the power fell, 796 slips
+                                                       at 9
+``pace_same_cluster``    pass      pass       31,326   387 heads sent while the other SCAN VC held a
+                                                       packet of the same cluster, 3,076 packets in
+                                                       order, 1,536 slips at 9
+``pace_slot_rewrite``    pass      pass       39,792   No slip at 13, 15 and 12, 150 slips at 9 with 150
+                                                       launches off the grid (149 before the read)
+``pace_slot_regs``       pass      pass       15,155
+``pace_lone_cluster``    pass      pass       15,490   No slip in 769 launches
+=======================  ========  =========  =======  ===================================================
 
-The rows of the slot length sweep that were run give the figures below.
-The slips are those of the whole test.
+On the first RTL of the slot grid, at a reset ``S`` of 11, every sharing test
+slipped twice, and ``pace_slot_rewrite`` failed on the read race that section
+2.1 describes. The rows of the slot length sweep that were run then, in the
+team's simulator, give the figures below. The slips are those of the whole
+test. The sweep was not run again on the merged design, and the reset value
+was chosen from the sweep of Scheduler, section 11.4.
 
 =====  ===================  =================  =================  ===============
 ``S``  Largest rate change  Slips, isolation   Slips, fair        Payload, fair
@@ -545,6 +569,9 @@ built here the drain lasts 2 to 103 cycles, and its start is known only
 after the fact, so the cycle of the write cannot be placed in it. The JTAG
 host makes no access outside ``pace_slot_regs``, and no test starts from
 random register contents.
+
+The ``fence_`` tests of the testbench and the rows of the slot length sweep
+were not run on the merged design.
 
 A slip in the cycle of an accepted ``SLOT_CTRL`` write, and a refused write
 that leaves the slip count as it was, are not tested, because the tests
