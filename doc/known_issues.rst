@@ -23,9 +23,6 @@ Proof of the DMA's staging slots       A staging slot never given twice or lost 
                                        assertions of hw_pdma_slots in simulation only. The slot lists
                                        take their order from the in-order return of the reads, so a
                                        proof needs the read unit and the slot lists together.
-Hub NI with a packet open on each      The controller NI injects one SCAN packet at a time on one VC.
-SCAN VC                                Keeping a packet open on each SCAN VC, which the SCAN payload
-                                       target needs (section 2), is not built.
 Register test of every register        ``repair_fuse_regs`` tests the allocator's fuse registers from
                                        both hosts and interrupt bit 7. A table-driven test of every
                                        register of the specification from both hosts, and interrupt bits
@@ -53,26 +50,6 @@ requirement's figure.
 =====================================  ================================================================
 Target                                 Best figure and reason
 =====================================  ================================================================
-SCAN payload at full link rate less    0.7619 payload flits a cycle against 0.8889 with 8 clusters
-packet overheads, 8 clusters admitted  admitted (``share_fair``, with the lookahead router). The link
-                                       carried 0.857 flits a cycle, every packet followed its
-                                       predecessor with no gap, and each 9-flit packet held 1 or 2 idle
-                                       cycles between its head and its tail, in which the controller
-                                       NI's one SCAN VC waits for credits. Two attempts: a trial hub NI
-                                       with a packet open on each SCAN VC reached 0.6867 on the plain
-                                       pipeline and was not taken in, and the lookahead router gives
-                                       0.7619 as shipped (0.5387 before it).
-Other clusters' rates move by less     6.93% to 7.14% with the lookahead router (``share_isolation``),
-than 2% when one is fenced             against 0.59% to 0.87% with the plain pipeline. The link carried
-                                       0.857 flits a cycle before the stop and 0.637 after the fence.
-                                       Two attempts: the idle slot no longer counts the cycles in which
-                                       the emptied NI fills with its next packet (7.35% to 7.56%
-                                       before), which gained about 0.4%. Most of the loss is in the
-                                       mesh: after the fence, every packet to clusters 9 and 10 waits 3
-                                       cycles for credits between its head and its tail, where every
-                                       packet waited 1 or 2 before. No SCAN VC is held during an idle
-                                       slot. The fence time, 1,176 cycles, is within the 2,048 of the
-                                       target.
 Line and branch coverage of 90%,       ``make coverage`` over all 226 tests gives 99.0% of line points
 every cover point hit                  (950 of 960) and 98.1% of branch points (1,518 of 1,548), above
                                        the target, but 4 of the 36 cover points were never hit:
@@ -95,12 +72,6 @@ The tests below fail. They run in ``make test`` but do not fail it.
 =====================================  ================================================================
 Test                                   Reason
 =====================================  ================================================================
-test ``share_fair``                    Fails its SCAN payload check only (section 2). Every share is
-                                       within 0.1% of its weight's, against 3%.
-test ``share_isolation``               Fails its rate check after the fence (section 2), since the
-                                       lookahead router. The shares before the stop are within 0.2% of
-                                       the weights, and the stopped cluster was fenced 1,176 cycles
-                                       after it stopped.
 test ``job_off_at_reset``              Fails in Verilator only. From the random start of seed 120 the
                                        assertion ``CdcReqFieldsStable_A`` of ``hw_access_cdc_tck``
                                        fails at 10 ns, inside the power-up reset and before the test's
