@@ -286,8 +286,8 @@ The plan's first fix for the isolation loss under the lookahead router kept
 the link at one flit a cycle with two open SCAN packets, chose the oldest VC
 first and counted idle slots in link cycles. It was reviewed from the
 requirements and the plan, and the plan was rewritten around the slot grid.
-The findings of that review are listed below. None of the tests named has
-yet run on the slot grid.
+The findings of that review are listed below, with the tests that they
+asked for. Section 8.1 says which of them ran on the slot grid.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
@@ -386,3 +386,35 @@ Reset clears the grid, the queues and the NI together, and the first cycle
 after it starts an empty slot. At 8 clusters of weights 1 to 4 a round is 20
 slots, and the other rates move by 2% when slips add 0.41 ``S`` cycles to a
 round (4.5 at ``S`` = 11), and by 1.5% at 0.30 ``S`` (3.4 at ``S`` = 11).
+
+8.1 Tests run
+-------------
+
+The tests below ran on the slot grid at the reset slot length of 13 in both
+simulators, and the sweep rows in the team's simulator (Scheduler, sections
+11.4 and 11.5, and the Sharing Test Plan).
+
+=====  ===============================================  ============================================
+Row    Test                                             Result
+=====  ===============================================  ============================================
+P1     ``share_isolation``, and ``share_isolation_s9``  0.26% rate change and no slip at 13. 1.60%,
+       to ``share_isolation_s12``                       2.05%, 0.22% and 0.24% at 9 to 12, with
+                                                        11,717, 5,464, 2 and 0 slips
+P2     The router tests, unchanged                      Pass
+P3     ``pace_same_cluster``                            387 heads sent beside the same cluster's
+                                                        open packet, every packet in order
+P4     ``pace_fence_open``                              Pass, at a slot of 9, where the NI holds
+                                                        two packets open
+P5     ``share_fair``                                   Shares within 0.1%, no slip
+P6     ``share_polled``                                 0.26% rate change, no slip
+P7     ``pace_lone_cluster``, slips printed from reset  No slip in 769 launches
+P8     ``tile_ni_hub``                                  Pass, the older packet's credits held
+P9     ``share_isolation``                              Pass. The slot sequence is not checked
+                                                        against the reference model
+P10    ``share_fair``                                   Payload 8 flits every 13 cycles. Slots a
+                                                        turn are not checked against the model
+=====  ===============================================  ============================================
+
+The scheduler test of P7 with packets ready at every phase of the slot, and
+the reference-model checks of P9 and P10, are not built (Known Issues,
+section 4).
