@@ -83,8 +83,10 @@ The runner keeps loops of more than 8 passes as loops and turns Verilator's
 data-flow optimizer off. This halves the generated code of the large builds
 and leaves run times unchanged. The runner shares ``JOBS`` cores (the
 processor count by default) among builds and runs. It verilates a build on
-one core and compiles it on four, or on ``JOBS`` when fewer, starts the
-largest builds first, and lets builds go ahead of test runs. Every build
+one core and compiles it on a quarter of ``JOBS`` (at least one, at most
+four), so that several builds compile at once, and starts the largest builds
+first. A compile waiting for cores goes ahead of test runs, and runs take
+the cores that the builds leave idle. Every build
 compiles the same Verilator runtime, about 20 s of processor time, so the
 compiler runs through ccache where it is installed and the runtime is
 compiled once for the whole pass. Each test runs on one core.

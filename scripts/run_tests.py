@@ -86,13 +86,16 @@ def build_weight(test):
 
 class Cores:
     """Processor cores shared by builds and runs. Verilation takes one core,
-    in the order of the builds' numbers, and compiling takes several, the
-    heaviest build first. Both go ahead of waiting runs."""
+    in the order of the builds' numbers (the heaviest first), and compiling
+    takes a quarter of the cores. A waiting compile goes ahead of runs, and
+    runs fill the cores that builds leave idle."""
 
     def __init__(self, count):
         self.count = count
         self.free = count
-        self.build_share = min(BUILD_CORES, count)
+        # A compile's last large file leaves its other jobs idle, so each
+        # compile takes a quarter of the cores and several compile at once
+        self.build_share = max(1, min(BUILD_CORES, count // 4))
         self.next_build = 0
         self.verilating = 0
         self.compiling = []
@@ -112,7 +115,7 @@ class Cores:
     def take_compile(self, weight):
         with self.cond:
             self.compiling.append(weight)
-            while self.free < self.build_share or weight < max(self.compiling):
+            while self.free < self.build_share:
                 self.cond.wait()
             self.compiling.remove(weight)
             self.free -= self.build_share
@@ -121,7 +124,7 @@ class Cores:
 
     def take_run(self):
         with self.cond:
-            while self.free < 1 or self.verilating or self.compiling:
+            while self.free < 1 or self.compiling:
                 self.cond.wait()
             self.free -= 1
         return 1
