@@ -387,7 +387,7 @@ Task       Properties                                         Result            
 ``reads``  hw_pdma_read: at most 16 reads between their AR    proved, induction   13 s
            handshake and their last beat, and the count that  over 3 steps
            the DMA reports is that number
-``slots``  hw_pdma_read, hw_pdma_slots and hw_pdma_stage:    bounded, 11 cycles  2 min 13 s
+``slots``  hw_pdma_read, hw_pdma_slots and hw_pdma_stage:     bounded, 11 cycles  2 min 13 s
            a slot is allocated only when free and named by
            no read, list or stage entry, and every
            completion, take and release finds its slot
@@ -729,9 +729,46 @@ against 448 s at ``-O1``, but ``rtr_random_4x4`` then ran in 62 s against
 lighter compile would cost more than it saves, and ``-O1`` is kept.
 
 Before this change the CI script took 57 min 36 s on 8 cores and 339
-minutes of processor time. The parts measured above do not add up to a
-figure for the whole script after it, and the script was not run on 2
-cores.
+minutes of processor time.
+
+The whole script was then run twice on clean clones with an empty HOME, on
+the RTL of 2026-12-21. The first run, on 2 cores (taskset -c 0,1, the other
+processes of the machine held on its other cores), was of the tree before
+the slot grid was merged. It was stopped after its team's simulator pass and
+the first two builds of its Verilator pass, so it gives no whole 2-core
+time. The second run, on 8 cores, was of the final RTL, with the earlier
+compile share of the runner (four cores a compile, the heaviest build
+first, runs held until every build had started its compile). Its stages
+are listed below, as far as it had run when these figures were written.
+
+=======================  =====================  =======================  =====================
+Stage                    2 cores, wall          8 cores, wall            Processor time
+=======================  =====================  =======================  =====================
+``make lint``            56 s                   44 s                     45 s to 56 s
+``make test-team``       2,352 s                642 s                    4,415 s to 4,641 s
+Large Verilator build    508 s to 690 s each    about 8 to 11 min        498 s to 828 s each
+``make elab``            not run                3 s, beside the pass     3 s
+``make openocd``         not run                71 s, beside the pass    not measured
+``make mutants``         not run                90 s, beside the pass    not measured
+=======================  =====================  =======================  =====================
+
+On 8 cores the Verilator pass kept only 3 to 4 cores busy, because each
+compile held four cores while its last large file ran alone and no run
+started before every build had started its compile. The runner now
+compiles on a quarter of the cores and lets runs take idle cores, which
+kept 4 builds busy on 4 cores in a trial of four unit builds, but the whole
+pass was not run again with it.
+
+From the processor times measured, about 7,000 s for the 23 Verilator
+builds, 4,400 s to 4,600 s for each simulator's runs and about 1,000 s for
+the proofs, the script needs about 290 minutes of processor time, so about
+150 minutes on 2 cores, over the budget of 100 minutes and CI's limit of 120
+(Known Issues, section 2). Most of it is the Verilator builds, whose large
+form holds 100 MB to 114 MB of C++ because Verilator emits the code of each
+of the 16 tiles for its own instance. Verilating the large ``tb_top`` with
+``-fno-gate``, with ``-fno-subst-const``, or with the tile coordinates made
+public or forceable gave 100 MB to 114 MB each, against 106 MB without, so
+none of them was kept.
 
 7. Not run yet
 ==============
