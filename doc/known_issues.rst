@@ -55,28 +55,35 @@ requirement's figure.
 =====================================  ================================================================
 Target                                 Best figure and reason
 =====================================  ================================================================
-CI script within 100 minutes on 2      The CI script was run on 2 cores (taskset -c 0,1, a clean clone,
-cores                                  an empty HOME) on the RTL of 2026-12-21 before the slot grid was
-                                       merged. Lint took 56 s and the team's simulator's pass 2,352 s
-                                       of wall time (4,641 s of processor time). The Verilator pass
-                                       then built its large testbenches one at a time, 508 s to 690 s
-                                       of wall time each (620 s to 828 s of processor time), and the
-                                       run was stopped after its first two builds, so no whole 2-core
-                                       time was measured. From the processor time of the stages, about
-                                       7,000 s for the 23 Verilator builds and about 4,600 s for the
-                                       Verilator runs alone, the script needs about 150 minutes on 2
-                                       cores, over the budget and over CI's limit of 120 (Verification
-                                       Plan, section 6.6). Two attempts: one compile a build in the
-                                       team's simulator, jobs and threads sized by the cores, mutants
-                                       from linked copies and bounded proofs (339 minutes of processor
-                                       time before, about 290 after); then the long measurements of the
-                                       team's simulator moved to make test-full, and four Verilator
-                                       settings that keep the tile coordinates from being folded in
-                                       (-fno-gate, -fno-subst-const, public and forceable coordinates),
-                                       none of which shrank a large build's 100 MB to 114 MB of C++,
-                                       because Verilator emits the code of each of the 16 tile
-                                       instances separately. One top-level testbench a build, or a tile
-                                       verilated once as a block of its own, is not built.
+CI script within 40 minutes on 8       On 8 cores, a clean clone of the final RTL took 44 s for lint,
+cores and 100 minutes on 2 cores       642 s for the team's simulator's pass and about 59 minutes for
+                                       the Verilator pass, whose compiles then kept only 3 to 4 cores
+                                       busy, so the script takes over an hour there (Verification Plan,
+                                       section 6.6). The runner now compiles several builds at once and
+                                       lets runs use idle cores, which was not measured on the whole
+                                       pass. The CI script was also run on 2 cores (taskset -c 0,1, a
+                                       clean clone, an empty HOME) on the RTL of 2026-12-21 before the
+                                       slot grid was merged. Lint took 56 s and the team's simulator's
+                                       pass 2,352 s of wall time (4,641 s of processor time). The
+                                       Verilator pass then built its large testbenches one at a time,
+                                       508 s to 690 s of wall time each (620 s to 828 s of processor
+                                       time), and the run was stopped after its first two builds, so no
+                                       whole 2-core time was measured. From the processor time of the
+                                       stages, about 7,000 s for the 23 Verilator builds and about
+                                       4,600 s for the Verilator runs alone, the script needs about 150
+                                       minutes on 2 cores, over the budget and over CI's limit of 120
+                                       (Verification Plan, section 6.6). Two attempts: one compile a
+                                       build in the team's simulator, jobs and threads sized by the
+                                       cores, mutants from linked copies and bounded proofs (339
+                                       minutes of processor time before, about 290 after); then the
+                                       long measurements of the team's simulator moved to make
+                                       test-full, and four Verilator settings that keep the tile
+                                       coordinates from being folded in (-fno-gate, -fno-subst-const,
+                                       public and forceable coordinates), none of which shrank a large
+                                       build's 100 MB to 114 MB of C++, because Verilator emits the
+                                       code of each of the 16 tile instances separately. One top-level
+                                       testbench a build, or a tile verilated once as a block of its
+                                       own, is not built.
 =====================================  ================================================================
 
 3. Failing tests
@@ -259,4 +266,9 @@ Slow large repair tests under load     ``repair_soft_full_large`` runs 98,336 cy
                                        load near 50 on 8 cores it took 1,495 s of wall time, past the
                                        test runner's limit of 900 s, and ``repair_answer_burst_large``
                                        and ``repair_report_burst_large`` came close to it.
+Long Verilator runs near the runner's  With coverage, ``share_isolation`` took 715 s of processor time
+limit                                  in Verilator and the other 400,000-cycle sharing runs are as
+                                       long, against the runner's limit of 900 s a test. A machine much
+                                       slower than the 8-core one of these runs, or one loaded by other
+                                       work, can end them at the limit, which fails the test.
 =====================================  ================================================================
