@@ -752,7 +752,10 @@ Large Verilator build    508 s to 690 s each    about 8 to 11 min        498 s t
 ``make mutants``         not run                90 s, beside the pass    not measured
 =======================  =====================  =======================  =====================
 
-On 8 cores the Verilator pass kept only 3 to 4 cores busy, because each
+On 8 cores the Verilator pass took 3,475 s of wall time and 13,679 s of
+processor time, with 250 of 250 tests passed, and ``make coverage`` then
+gave 99.4% of line points (983 of 989) and 98.6% of branch points (1,589
+of 1,612), with all 36 cover points hit. The pass kept only 3 to 4 cores busy, because each
 compile held four cores while its last large file ran alone and no run
 started before every build had started its compile. The runner now
 compiles on a quarter of the cores and lets runs take idle cores, which

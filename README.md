@@ -132,8 +132,8 @@ Each figure names the make target that measured it.
 | SCAN payload on the injection link, 8 clusters admitted | 123,077 flits in 200,000 cycles, 8 flits every 13 cycles (0.615 a cycle) | 8 flits a slot of 13 cycles | `make test` (share_fair, in Verilator), `make test-full` |
 | Slot length sweep, S = 9 to 12: other clusters' worst rate change and slips of share_isolation | 9: 1.60%, 11,717 slips; 10: 2.05%, 5,464; 11: 0.22%, 2; 12: 0.24%, 0 with S written, 1 from reset | reset S is the smallest with no slip and a margin to 2% | `make test-full` (share_*_sN) |
 | DMA reads outstanding | 16 | 16 | `make test` (job_all, pdma_reads_in_flight) |
-| Line and branch points of rtl/ hit, all 226 tests | 99.0% of lines, 98.1% of branches; 32 of 36 cover points hit | 90% each; every cover point hit: not met (4 cover points) | `make coverage` |
-| Mutants of every unit | 33 killed of 33 rows | all killed or proved equal | `make mutants` |
+| Line and branch points of rtl/ hit, the 250 tests of the Verilator pass | 99.4% of lines (983 of 989), 98.6% of branches (1,589 of 1,612); 36 of 36 cover points hit | 90% each; every cover point hit | `make coverage` |
+| Mutants of every unit | 38 killed of 38 rows | all killed or proved equal | `make mutants` |
 
 `make synth` gave the cells and worst setup slack of each unit below, for
 the large build at the ASAP7 slow corner before placement (clk_i at 360 MHz,
