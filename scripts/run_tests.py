@@ -97,27 +97,24 @@ class Cores:
         # compile takes a quarter of the cores and several compile at once
         self.build_share = max(1, min(BUILD_CORES, count // 4))
         self.next_build = 0
-        self.verilating = 0
-        self.compiling = []
+        self.compiling = 0
         self.cond = threading.Condition()
 
     def take_verilation(self, number):
         with self.cond:
-            self.verilating += 1
             while self.free < 1 or number != self.next_build:
                 self.cond.wait()
-            self.verilating -= 1
             self.next_build += 1
             self.free -= 1
             self.cond.notify_all()
         return 1
 
-    def take_compile(self, weight):
+    def take_compile(self):
         with self.cond:
-            self.compiling.append(weight)
+            self.compiling += 1
             while self.free < self.build_share:
                 self.cond.wait()
-            self.compiling.remove(weight)
+            self.compiling -= 1
             self.free -= self.build_share
             self.cond.notify_all()
         return self.build_share
@@ -427,7 +424,7 @@ def main():
                 finally:
                     cores.give(taken)
                 if code == 0:
-                    taken = cores.take_compile(weights[obj])
+                    taken = cores.take_compile()
                     try:
                         code, compile_seconds, compile_cpu = run(compile_cmd, log,
                                                                  args.build_timeout, "ab")
