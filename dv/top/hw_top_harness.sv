@@ -14,15 +14,15 @@ module hw_top_harness
     parameter int unsigned Srams       = SmallSrams,
     parameter int unsigned FuseRecords = SmallRecords,
     parameter int unsigned MaxDefects  = 16,
-    // The fuse macro reads blank and programs nothing, so the caches boot
-    // empty and every repair request is refused
-    parameter bit          FuseIdle    = 1'b0,
     parameter int unsigned Clusters    = MeshX * MeshY
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  longint unsigned                                   cycle_i,
     input  logic            [Clusters-1:0]                    power_on_i,
+    // The fuse macro reads blank and programs nothing, so the caches boot
+    // empty and every repair request is refused. Set before the first clock.
+    input  logic                                              fuse_idle_i,
     // Pins of the top level
     output logic                                              tdo_o,
     output logic                                              tdo_oe_o,
@@ -170,8 +170,8 @@ module hw_top_harness
   fuse_req_t fuse_model_req;
   fuse_rsp_t fuse_model_rsp;
 
-  assign fuse_model_req = FuseIdle ? '0 : fuse_req_o;
-  assign fuse_rsp_o     = FuseIdle ? '0 : fuse_model_rsp;
+  assign fuse_model_req = fuse_idle_i ? '0 : fuse_req_o;
+  assign fuse_rsp_o     = fuse_idle_i ? '0 : fuse_model_rsp;
 
   // Clocked like the other models, because from a random start the strobe
   // keeps its start value until the design's first clock edge in reset

@@ -35,13 +35,13 @@ hw_top_harness #(
     .MeshX      (MeshX),
     .MeshY      (MeshY),
     .Srams      (Srams),
-    .FuseRecords(FuseRecords),
-    .FuseIdle   (FuseIdle)
+    .FuseRecords(FuseRecords)
 ) u_harness (
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .cycle_i         (cycle),
     .power_on_i      (power_on),
+    .fuse_idle_i     (fuse_idle),
     .tdo_o           (tdo),
     .tdo_oe_o        (tdo_oe),
     .prdata_o        (prdata),

@@ -113,7 +113,7 @@ endfunction
 // AXI master
 // ============================================================================
 
-always @(posedge clk) begin : axi_monitor
+always @(posedge clk) if (group == GROUP_JOB) begin : axi_monitor
   axi_read_t read;
   axi_addr_t address;
   axi_data_t beat;
@@ -254,7 +254,7 @@ longint unsigned run_starts[MaxClusters][$];
 
 initial foreach (test_en_q[c]) test_en_q[c] = 1'b0;
 
-always @(posedge clk) begin : sram_monitor
+always @(posedge clk) if (group == GROUP_JOB) begin : sram_monitor
   for (int c = 0; c < Clusters; c++) begin
     if (sram_req[c].test_en === 1'b1 && !test_en_q[c]) run_starts[c].push_back(cycle);
     test_en_q[c] = (sram_req[c].test_en === 1'b1);
@@ -265,7 +265,7 @@ end
 // Scan shifts, and outputs idle in reset
 // ============================================================================
 
-always @(posedge clk) begin : scan_monitor
+always @(posedge clk) if (group == GROUP_JOB) begin : scan_monitor
   for (int c = 0; c < Clusters; c++) begin
     if (scan_req[c].shift === 1'b1 && scan_rsp[c].ready === 1'b1) begin
       pin_shifts[c]++;
@@ -283,7 +283,7 @@ initial begin
   reset_violations = 0;
 end
 
-always @(posedge clk) begin : reset_monitor
+always @(posedge clk) if (group == GROUP_JOB) begin : reset_monitor
   if (!rst_n && !rst_n_q) begin
     if (scan_req !== '0 || sram_req !== '0 || pready !== 1'b0 || axi_req.ar_valid !== 1'b0 ||
         axi_req.aw_valid !== 1'b0 || axi_req.w_valid !== 1'b0 || axi_req.r_ready !== 1'b0 ||

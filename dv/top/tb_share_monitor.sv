@@ -13,6 +13,8 @@ module tb_share_monitor
 ) (
     input logic            clk_i,
     input logic            rst_ni,
+    // Counts and checks stay idle while low
+    input logic            enable_i,
     input longint unsigned cycle_i,
     // Controller to router (0,0) west, and its credits from the router
     input link_flit_t      link_i,
@@ -261,7 +263,7 @@ module tb_share_monitor
   // Flits
   // ==========================================================================
 
-  always @(posedge clk_i) begin
+  always @(posedge clk_i) if (enable_i) begin
     if (!rst_ni) begin
       foreach (open_cluster[v]) begin
         open_cluster[v] = -1;
@@ -405,7 +407,7 @@ module tb_share_monitor
   // Launches at the scheduler's hand-over
   // ==========================================================================
 
-  always @(posedge clk_i) begin
+  always @(posedge clk_i) if (enable_i) begin
     longint unsigned gap;
     int unsigned     shortest;
     if (!rst_ni) begin
@@ -440,7 +442,7 @@ module tb_share_monitor
   // Order of SCAN packets: hand-over, injection link, arrival
   // ==========================================================================
 
-  always @(posedge clk_i) begin
+  always @(posedge clk_i) if (enable_i) begin
     flit_t flit;
     head_t head;
     int    vc;

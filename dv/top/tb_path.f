@@ -1,7 +1,0 @@
---timescale 1ns/1ps
-+incdir+${HW_ROOT}/dv/top
-${HW_ROOT}/dv/top/hw_harness_pkg.sv
-${HW_ROOT}/dv/top/hw_rtr_probe.sv
-${HW_ROOT}/dv/top/hw_tile_probe.sv
-${HW_ROOT}/dv/top/hw_top_harness.sv
-${HW_ROOT}/dv/top/tb_path.sv
