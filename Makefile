@@ -47,7 +47,7 @@ lint:
 # top-level tests in Verilator alone. The Verilator builds carry line, branch
 # and user coverage unless COVERAGE=0, and make coverage reports the data
 # that they leave.
-VERILATOR_TOP ?= ^(top_|path_|repair_|job_|share_|fence_)
+VERILATOR_TOP ?= ^(top_|path_|repair_|job_|share_|fence_|pace_)
 
 COVERAGE_FLAG := $(if $(filter 1,$(COVERAGE)),--coverage)
 
