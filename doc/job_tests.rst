@@ -5,8 +5,10 @@ Pattern DMA Test Job Test Plan
 1. Testbench
 ============
 
-The testbench ``tb_job`` runs hw_top in either build with test jobs that the
-pattern DMA fetches from memory. Software's side is played by the testbench:
+The ``job`` group of the top-level testbench ``tb_top`` (Host Access Path
+Top-Level Tests, section 1) runs hw_top in either build with test jobs that
+the pattern DMA fetches from memory. Software's side is played by the
+testbench:
 it writes descriptors and pattern data into an AXI memory model, programs
 each cluster's descriptor ring and the miscompare log ring through the hub
 registers, and advances ``RING_TAIL``. The DMA reads the descriptors and the
@@ -15,8 +17,7 @@ scan hosts shift the patterns through the scan chain models, and the DMA
 writes each job's status words and log records back to memory. Every job is
 checked through what lands in memory and what the registers show.
 
-The testbench instantiates the top-level harness (Host Access Path
-Top-Level Tests, section 1.1), which holds the JTAG and APB hosts, the AXI
+The top-level harness (Host Access Path Top-Level Tests, section 1.1) holds the JTAG and APB hosts, the AXI
 memory model on ``axi_req_o`` and ``axi_rsp_i``, the fuse macro model, and
 one cluster model and power switch per cluster. The memory model answers
 reads after 90 to 110 cycles and writes after 20, and every ready and every
@@ -26,13 +27,13 @@ cycles unless a test slows them. Every test starts the design from random
 register contents (``+RANDOM_INIT``).
 
 Expected values come from the reference model and the Interface
-Specification. No RTL body is read. The testbench is made of the files
-listed below.
+Specification. No RTL body is read. The group is made of the files listed
+below.
 
 ==========================  ===========================================================
 File                        Contents
 ==========================  ===========================================================
-``tb_job.sv``               Harness, clock, reset, test selection
+``tb_top.sv``               Block ``g_job``: the files below and test selection
 ``tb_job_monitor.svh``      AXI monitor, job ends, MBIST runs, scan shifts, outputs in
                             reset
 ``tb_job_host.svh``         Register accesses, memory calls and cluster settings
@@ -44,9 +45,6 @@ File                        Contents
 ``tb_job_regs.svh``         Register table, cluster registers and interrupt sources
                             (Host Access Path Top-Level Tests, section 7)
 ``tb_job_flood.svh``        Cache report flood beside every cluster's jobs
-``tb_job.f``                File list, used after ``rtl/hw_top.f``,
-                            ``dv/models/macros.f``, ``dv/ref/ref.f``,
-                            ``dv/bfm/bfm.f`` and ``dv/models/models.f``
 ``hw_ref_job.svh``          Job and log reference, in ``hw_ref_pkg``
 ==========================  ===========================================================
 
@@ -361,7 +359,7 @@ Jobs admitted while a job is ending    ``JOB_STATUS[20:16]`` is not checked whil
 
 ``make test-team ONLY=job_`` runs the tests in the team's simulator and
 ``make test-verilator ONLY=job_`` in Verilator. The runner builds the
-testbench once for each build.
+top-level testbench once for each build.
 
 7. Results
 ==========

@@ -81,9 +81,12 @@ cores and 100 minutes on 2 cores       642 s for the team's simulator's pass and
                                        coordinates from being folded in (-fno-gate, -fno-subst-const,
                                        public and forceable coordinates), none of which shrank a large
                                        build's 100 MB to 114 MB of C++, because Verilator emits the
-                                       code of each of the 16 tile instances separately. One top-level
-                                       testbench a build, or a tile verilated once as a block of its
-                                       own, is not built.
+                                       code of each of the 16 tile instances separately. The five
+                                       top-level testbenches were then merged into one, which makes 2
+                                       Verilator builds of hw_top instead of 9 and saves about 3,000 s
+                                       of processor time (Verification Plan, section 2.1). The whole
+                                       script was not run again after the merge. A tile verilated once
+                                       as a block of its own is not built.
 =====================================  ================================================================
 
 3. Failing tests
@@ -134,6 +137,13 @@ testbenches are long                   processor time, of which verilation is 92
                                        a testbench calls its host models and its multi-access steps
                                        through the processes described there, because Verilator copies
                                        a task into every call.
+Runs of the merged top-level           In the team's simulator, ``share_deficit_cap`` runs 24 s to 27 s
+testbench are slower in the team's     from a compiled build against 8 s to 9.5 s before the merge, and
+simulator                              ``repair_boot_small`` 17.6 s against 14.0 s. ``top_regs`` is
+                                       unchanged. A build without the cache holds, one without the other
+                                       groups and one with a fixed clock period were as slow, so the
+                                       cause is not known. The 95 top-level tests of ``make test-team``
+                                       took 6,202 s of processor time (Verification Plan, section 2.1).
 Grant bound checked in directed tests  The four-grant bound of a waiting flit is checked only in
 only                                   ``rtr_la_conflict``, ``rtr_head_streams`` and ``rtr_fan_in``, at
                                        one output of router (0,0) each, and not in the random tests.

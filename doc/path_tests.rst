@@ -5,9 +5,10 @@ Host-to-Cluster Path Test Plan
 1. Testbench
 ============
 
-The path testbench ``tb_path`` instantiates the top-level harness (Host
-Access Path Top-Level Tests, section 1.1) in either build, with a JTAG host,
-an APB host and one cluster model per cluster. Every test drives
+The path tests form the ``path`` group of the top-level testbench
+``tb_top`` (Host Access Path Top-Level Tests, section 1), which runs the
+top-level harness in either build, with a JTAG host, an APB host and one
+cluster model per cluster. Every test drives
 the main test path from a host register interface: packets are staged in
 ``INJ_DATA``, committed by ``INJ_COMMIT``, injected by the scheduler, carried
 by the routers to a cluster's network interface and executed by its register
@@ -19,24 +20,29 @@ the DMA, allocator and caches are not tested here.
 
 Expected values come from the reference model and from the Interface
 Specification alone. The RTL of the hub, the network interface, the routers
-and the tile units is not read. The testbench is made of the files listed
+and the tile units is not read. The group is made of the files listed
 below.
 
 ==========================  ====================================================
 File                        Contents
 ==========================  ====================================================
-``tb_path.sv``              Harness, monitors, watchdog, test selection
+``tb_top.sv``               Block ``g_path``: reset monitor and test selection,
+                            inside block ``g_mesh``, which holds the path
+                            host, the models and the MBIST run monitor of the
+                            ``path``, ``repair`` and ``share`` groups
 ``tb_path_host.svh``        Register access, injection, completion reads,
                             status sweeps, packet and cluster helpers
 ``tb_path_mbist.svh``       MBIST tests
 ``tb_path_scan.svh``        Scan and all-cluster tests
 ``tb_path_reset.svh``       Lock, commit, reset, random-start and large-build
                             tests
-``tb_path.f``               File list, used after ``rtl/hw_top.f``,
-                            ``dv/ref/ref.f``, ``dv/bfm/bfm.f`` and
-                            ``dv/models/models.f``
 ``hw_ref_path.svh``         Path part of the reference model, in ``hw_ref_pkg``
 ==========================  ====================================================
+
+The three groups of ``g_mesh`` share one path model, of the class that the
+``repair`` group needs (``hw_ref_repair_path``). It checks every completion
+entry but a cache report as the plain path model does, and a cache report
+that no test expects is refused as unexpected by either model.
 
 2. Reference model
 ==================
@@ -236,6 +242,7 @@ Test                     Build  Team sim    Verilator
 ``large_smoke``          large  pass        pass
 =======================  =====  ==========  ==========
 
-The fuse macro of this testbench never answers, so the allocator's boot read
+The fuse macro never answers in this group, so the allocator's boot read
 does not end, no LRC finishes its boot and no spare request is made. The
-repair path is tested by ``tb_repair`` (Test, Repair and Reboot Test Plan).
+repair path is tested by the ``repair`` group (Test, Repair and Reboot Test
+Plan).

@@ -5,15 +5,15 @@ Test, Repair and Reboot Test Plan
 1. Testbench
 ============
 
-The testbench ``tb_repair`` runs hw_top in either build through the whole
-repair path: an MBIST run injected by a host finds defects in a cluster
+The ``repair`` group of the top-level testbench ``tb_top`` (Host Access
+Path Top-Level Tests, section 1) runs hw_top in either build through the
+whole repair path: an MBIST run injected by a host finds defects in a cluster
 SRAM, the redundancy analyser chooses spares, the local repair cache (LRC)
 asks the allocator for them over the mailbox, the allocator grants fuse
 records and programs them, and the cache loads the repair chain. A fabric
 reset then reads the records back from the fuse macro into the caches.
 
-The testbench instantiates the top-level harness (Host Access Path
-Top-Level Tests, section 1.1), which holds a JTAG host and an APB host, one
+The top-level harness (Host Access Path Top-Level Tests, section 1.1) holds a JTAG host and an APB host, one
 cluster model and one power switch per cluster, and a fuse macro model that
 keeps its contents across fabric resets. Each cluster model carries the whole
 repair chain of its build, one 40-bit wrapper per SRAM in SRAM order, and
@@ -29,12 +29,13 @@ state. The testbench can also hold the REQ or the RSP handshake of a cache
 at its ports, by forcing the valid and ready of that stream low on both
 sides, as a network interface that is not ready would. A hold delays a
 packet and never drops or alters one, and every hold is released at one
-falling edge. The testbench is made of the files listed below.
+falling edge. The group is made of the files listed below.
 
 ==============================  ====================================================
 File                            Contents
 ==============================  ====================================================
-``tb_repair.sv``                Harness, pin monitors, test selection
+``tb_top.sv``                   Block ``g_repair``: cache holds, pin monitors and
+                                test selection, and the cache stream probes
 ``tb_repair_host.svh``          Repair models, waits, settings, state checks
 ``tb_repair_tests.svh``         Boot, repair and reboot test and answer-time test
 ``tb_repair_cases.svh``         Directed cases
@@ -42,9 +43,6 @@ File                            Contents
 ``tb_repair_gate.svh``          Chain loads under a run, the bounded MBIST wait,
                                 report and answer bursts
 ``tb_repair_latency.sv``        Answer-time monitor
-``tb_repair.f``                 File list, used after ``rtl/hw_top.f``,
-                                ``dv/ref/ref.f``, ``dv/bfm/bfm.f`` and
-                                ``dv/models/models.f``
 ``hw_cluster_model.sv``         Cluster SRAMs and wrappers on the repair chain
 ``hw_power_switch.sv``          Cluster power switch
 ``hw_ref_repair.svh``           Analyser rules, cache model and report
@@ -52,7 +50,7 @@ File                            Contents
 ==============================  ====================================================
 
 The host register steps, the injection and the completion-queue reads are
-those of the host-to-cluster path testbench.
+those of the ``path`` group.
 
 2. Reference model
 ==================
@@ -392,8 +390,8 @@ small build are the following. The large build adds ``-GMeshX=4 -GMeshY=4
 
    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
      -f rtl/hw_top.f -f dv/ref/ref.f -f dv/bfm/bfm.f -f dv/models/models.f \
-     -f dv/top/tb_repair.f --top-module tb_repair -Mdir build/repairtb/small -j 2
-   build/repairtb/small/Vtb_repair +TEST=boot +verilator+seed+81 \
+     -f dv/top/tb_top.f --top-module tb_top -Mdir build/toptb/small -j 2
+   build/toptb/small/Vtb_top +GROUP=repair +TEST=boot +verilator+seed+81 \
      +verilator+error+limit+1000
 
 7. Results
@@ -405,8 +403,9 @@ soft repair and the MBIST repair gate in the design, on a machine at a load
 of 50 to 80 on 8 cores. The results are listed below with the cycles that
 the team's simulator ran. A test marked "not run" was not run in that
 simulator after these changes. At that load the Verilator builds of the
-testbench did not finish within the runner's 900 s limit, and took 2,929 s
-and 1,119 s with the limit raised to 3,600 s.
+repair tests, then a testbench of their own, did not finish within the
+runner's 900 s limit, and took 2,929 s and 1,119 s with the limit raised to
+3,600 s.
 
 ==============================  ======  ========  ==========  ==========
 Test                            Build   Cycles    Team sim    Verilator
@@ -468,9 +467,10 @@ Each time is that of the first register read that showed the new state.
 Polling starts only after the completion queue has been read and goes in
 steps of 20 cycles, so the times are upper bounds.
 
-The Verilator builds of the testbench, in a fresh build folder through the
-test runner with two compile jobs on a shared machine, are listed below.
-Both are within the 5 minutes that a testbench build may take.
+The Verilator builds of the repair tests, when they were a testbench of
+their own, in a fresh build folder through the test runner with two compile
+jobs on a shared machine, are listed below. Both are within the 5 minutes
+that a testbench build may take.
 
 =======  ============  ============  ==========
 Build    Verilation    C++ compile   Total

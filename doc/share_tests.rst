@@ -5,7 +5,8 @@ Weighted Sharing and Fencing Test Plan
 1. Testbench
 ============
 
-The testbench ``tb_share`` runs hw_top in the large build (4 x 4 mesh, 16
+The ``share`` group of the top-level testbench ``tb_top`` (Host Access Path
+Top-Level Tests, section 1) runs hw_top in the large build (4 x 4 mesh, 16
 clusters of 64 SRAMs, 128 fuse records) with test jobs taken from the
 pattern DMA's descriptor rings. It measures the requirement's fairness and
 isolation targets on the injection link and drives the fence, drain and
@@ -14,8 +15,8 @@ timeout cases of the scheduler (Interface Specification, sections 10.4 and
 Interface Specification and from the reference model (scan scoreboard, March
 engine, hub register model). The RTL bodies are not read.
 
-The testbench instantiates the top-level harness (Host Access Path
-Top-Level Tests, section 1.1), which contains the following parts:
+The top-level harness (Host Access Path Top-Level Tests, section 1.1)
+contains the following parts:
 
 * hw_top, with the APB host, which makes every access, and the JTAG host,
   which takes the TAP through its reset at power-up and makes the JTAG
@@ -27,18 +28,20 @@ Top-Level Tests, section 1.1), which contains the following parts:
   chains, a cell model on each of its 64 SRAMs and the whole repair chain.
 
 A link monitor on the controller's link into router (0,0), described in
-section 2.1, and the pin monitors are part of the testbench. The monitors
+section 2.1, and the pin monitors are part of the group. They check only
+while a test of the group runs. The monitors
 take the mesh and hub links from the harness, whose probes are bound to the
 routers' flit and credit ports, so no monitor names a net inside hw_top. One
 more probe, bound to the ports of hw_sched, shows the monitor the SCAN
 stream that the scheduler hands to the controller NI (Scheduler, section 2).
 
-The files of the testbench are listed below.
+The files of the group are listed below.
 
 ============================  =====================================================
 File                          Contents
 ============================  =====================================================
-``tb_share.sv``               Harness, pin monitors, watchdog and test selection
+``tb_top.sv``                 Block ``g_share``: pin monitors and test selection,
+                              and the link monitor's instance
 ``tb_share_monitor.sv``       Injection link monitor
 ``tb_share_jobs.svh``         Pattern block, rings, descriptors, job ends, scheduler
                               register helpers and the job step process
@@ -48,13 +51,10 @@ File                          Contents
                               (design review, R5 and R12)
 ``tb_share_pace.svh``         Slot grid, open SCAN packets and slot registers
 ``hw_sched_probe.sv``         Scheduler's SCAN stream, bound to hw_sched
-``tb_share.f``                File list, used after ``rtl/hw_top.f``,
-                              ``dv/models/macros.f``, ``dv/ref/ref.f``,
-                              ``dv/bfm/bfm.f`` and ``dv/models/models.f``
 ============================  =====================================================
 
-The host access, injection and completion-queue steps are those of the path
-testbench (Host-to-Cluster Path Test Plan), taken by include. The path
+The host access, injection and completion-queue steps are those of the
+``path`` group (Host-to-Cluster Path Test Plan), which the two groups share. The path
 model's status sweeps are turned off, because they assume host packets alone.
 The job steps that the tests call most run in a process of their own, as the
 host accesses do, which keeps every function of the Verilator build under
@@ -378,8 +378,8 @@ every cluster output idle three cycles after its power fell.
 
 ``make test-team ONLY='^(share|fence|pace)_'`` runs the tests in the team's
 simulator and ``make test-verilator ONLY='^(share|fence|pace)_'`` in
-Verilator. All of them run in the large build, which Verilator builds once
-for every test of the testbench. ``share_fair``, ``share_isolation``,
+Verilator. All of them run in the large build of ``tb_top``, which Verilator
+builds once for every large top-level test. ``share_fair``, ``share_isolation``,
 ``share_weights`` and ``share_polled`` run in the team's simulator only in
 ``make test-full``, and the rows of the slot length sweep (names ending in
 ``_s9`` to ``_s12``) only in ``make test-full`` in both simulators.
@@ -421,8 +421,8 @@ were run again with a limit of 3,600 s (``scripts/run_tests.py --timeout``).
 Then ``share_isolation`` and ``share_weights`` passed, the other clusters'
 rates moving by 0.59 to 0.87 percent at the fence, and ``share_fair`` failed
 its SCAN payload check alone, with the same payload rate and shares as in the
-table of section 5.2. The new tests are listed below. No test of ``tb_share`` was run in Verilator
-in that round, because the load left no time for its build.
+table of section 5.2. The new tests are listed below. No test of the group
+was run in Verilator in that round, because the load left no time for its build.
 
 =========================  ==========  ==========  =======
 Test                       Team sim    Verilator   Cycles
@@ -570,7 +570,7 @@ after the fact, so the cycle of the write cannot be placed in it. The JTAG
 host makes no access outside ``pace_slot_regs``, and no test starts from
 random register contents.
 
-The ``fence_`` tests of the testbench and the rows of the slot length sweep
+The ``fence_`` tests of the group and the rows of the slot length sweep
 were not run on the merged design.
 
 A slip in the cycle of an accepted ``SLOT_CTRL`` write, and a refused write

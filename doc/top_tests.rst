@@ -5,39 +5,69 @@ Host Access Path Top-Level Tests
 1. Testbench
 ============
 
-The testbench ``tb_top`` drives hw_top from a JTAG host and an APB host and
-checks every answer against the hub part of the transaction-level reference
-model. It instantiates the top-level harness (section 1.1) with the fuse
-macro left unanswered, so the allocator stays in its boot read and the
-repair caches stay idle, and no test sends a packet to a cluster. The
-expected values come from the Interface Specification (sections 3, 4, 9
-and 11) and no design internals are read. ``tb_top`` takes the build
-parameters of hw_top (``MeshX``, ``MeshY``, ``Srams``, ``FuseRecords``) and
-passes them down, so both builds are run from one testbench by parameter
-overrides.
+The top-level testbench ``tb_top`` holds one instance of the top-level
+harness (section 1.1) and the tests of five groups, so each build of hw_top
+is compiled once for every top-level test. A test is chosen at run time by
+``+GROUP=<group>`` and ``+TEST=<name>``. The group is needed because two
+groups have tests of the same name (``regs`` and ``random``). Each group
+keeps its helpers, monitors and whole-run checks in a block of its own in
+``tb_top.sv``, and its monitors check only while one of its tests runs. The
+groups are listed below.
 
-The fabric clock runs at 2.78 ns. TCK runs at 20 ns by default with its
-edges 333 ps off the fabric grid, a ratio of 7.19 that walks the phase of
-every crossing. A test may change the TCK period and phase or slow the fabric
-clock. A watchdog ends the run with ``$fatal`` after 4,000,000 fabric cycles
-(``+WATCHDOG=n`` changes it). Each test prints one verdict line, ``PASS
-<test>`` or ``FAIL <test>: <reason>``, calls ``$error`` on every failed check
-and ends with ``$finish``.
+==========  =================================  ==========  ======  ======================================
+Group       Test names                         Fuse macro  Builds  Test plan
+==========  =================================  ==========  ======  ======================================
+``top``     ``top_``                           idle        both    this document
+``path``    ``path_``                          idle        both    Host-to-Cluster Path Test Plan
+``repair``  ``repair_``                        answers     both    Test, Repair and Reboot Test Plan
+``job``     ``job_``                           answers     both    Pattern DMA Test Job Test Plan
+``share``   ``share_``, ``fence_``, ``pace_``  answers     large   Weighted Sharing and Fencing Test Plan
+==========  =================================  ==========  ======  ======================================
 
-The testbench is made of the files listed below.
+The tests of the ``share`` group name clusters of the large build, so the
+small build holds none of them and fails such a test at once. The clock,
+the power-up resets, the watchdog, the error count and the verdict are the
+same for every group. The fabric clock runs at 2.78 ns. Both resets are
+asserted at power-up and the fabric reset is released in mid-cycle. The
+watchdog limit depends on the group and the test (4,000,000 fabric cycles
+for the ``top`` group) and ``+WATCHDOG=n`` changes it. When it expires the
+run prints ``FAIL <test>`` with what the models still wait for and ends with
+``$fatal``. Each test prints one verdict line, ``PASS <test>`` or ``FAIL
+<test>: <reason>``, calls ``$error`` on every failed check and ends with
+``$finish``.
+
+The ``top`` group drives hw_top from a JTAG host and an APB host and checks
+every answer against the hub part of the transaction-level reference model.
+The fuse macro is left unanswered, so the allocator stays in its boot read
+and the repair caches stay idle, and no test sends a packet to a cluster.
+The expected values come from the Interface Specification (sections 3, 4, 9
+and 11) and no design internals are read. TCK runs at 20 ns by default with
+its edges 333 ps off the fabric grid, a ratio of 7.19 that walks the phase
+of every crossing. A test may change the TCK period and phase or slow the
+fabric clock.
+
+``tb_top`` takes the build parameters of hw_top (``MeshX``, ``MeshY``,
+``Srams``, ``FuseRecords``) and passes them down, so both builds are run from
+one testbench by parameter overrides. The testbench and the ``top`` group
+are made of the files listed below.
 
 ================================  =====================================================
 File                              Contents
 ================================  =====================================================
-``dv/top/tb_top.sv``              Harness, clocks, resets, checks, watchdog
+``dv/top/tb_top.sv``              Clock, resets, checks, watchdog, the group blocks
+                                  and test selection
 ``dv/top/tb_top_access.svh``      TAP, register, lock, same-cycle and interrupt tests
 ``dv/top/tb_top_reset.svh``       Reset tests and the random-start smoke test
 ``dv/top/tb_top.f``               File list of the testbench
 ``dv/top/hw_top_harness.sv``      Top-level harness
-``dv/top/tb_harness_pins.svh``    Harness instance and its pins, in every testbench
+``dv/top/tb_harness_pins.svh``    Harness instance and its pins
+``dv/top/tb_top_hosts.svh``       One process for each host model
 ``dv/top/hw_harness_pkg.sv``      Cluster model settings and the sampled links
 ``dv/top/hw_rtr_probe.sv``        Probe bound to every router's flit and credit ports
 ``dv/top/hw_tile_probe.sv``       Probe bound to every tile's fence and chain status
+``dv/top/hw_sched_probe.sv``      Probe bound to the scheduler's SCAN hand-over
+``dv/top/tb_repair_latency.sv``   Spare request answer times (``repair`` group)
+``dv/top/tb_share_monitor.sv``    Injection link counts (``share`` group)
 ``dv/bfm/hw_jtag_host.sv``        JTAG host
 ``dv/bfm/hw_apb_host.sv``         APB host
 ``dv/bfm/bfm.f``                  File list of the hosts
@@ -47,11 +77,9 @@ File                              Contents
 1.1 Top-level harness
 ---------------------
 
-Every top-level testbench (``tb_top``, ``tb_path``, ``tb_repair``, ``tb_job``
-and ``tb_share``) instantiates one harness, ``hw_top_harness``, which holds
-hw_top with everything on its pins. The testbench keeps the clock, the
-fabric reset, the power switch controls and the checks. The harness takes
-the parameters listed below.
+The harness, ``hw_top_harness``, holds hw_top with everything on its pins.
+The testbench keeps the clock, the fabric reset, the power switch controls
+and the checks. The harness takes the parameters listed below.
 
 ===============  ==============  ============================================================
 Parameter        Default         Meaning
@@ -61,8 +89,11 @@ Parameter        Default         Meaning
 ``Srams``        16              SRAMs of each cluster
 ``FuseRecords``  32              Records of the fuse store
 ``MaxDefects``   16              Defects that each SRAM model holds
-``FuseIdle``     0               1 leaves the fuse macro unanswered (``tb_top``, ``tb_path``)
 ===============  ==============  ============================================================
+
+The input ``fuse_idle_i`` leaves the fuse macro unanswered when high. The
+testbench sets it before the first clock edge for the ``top`` and ``path``
+groups and holds it for the whole run.
 
 The harness contains the following models:
 
@@ -237,7 +268,7 @@ The make include of the tools folder holds the command.
 
    export HW_ROOT=$PWD
    <simulator> -f rtl/hw_top.f -f dv/models/macros.f -f dv/ref/ref.f -f dv/bfm/bfm.f \
-       -f dv/models/models.f -f dv/top/tb_top.f --top tb_top --seed 1 +TEST=regs
+       -f dv/models/models.f -f dv/top/tb_top.f --top tb_top --seed 1 +GROUP=top +TEST=regs
 
 In Verilator the tests are run by ``make test-verilator ONLY=top_``, which
 builds the testbench once for each build with the options that the
@@ -245,10 +276,10 @@ Verification Plan (section 2.1) gives, and ``+verilator+rand+reset+2`` gives
 a random start.
 
 With the harness in place the 15 ``top_`` tests passed in the team's
-simulator. Verilator verilated the large build of ``tb_top`` in 107 s of
-processor time (25 minutes of wall time at a load average near 70), and its
-compilation and the Verilator runs of the ``top_`` tests were not finished
-in that round.
+simulator. Verilator verilated the large build of the access tests, then a
+testbench of their own, in 107 s of processor time (25 minutes of wall time
+at a load average near 70), and its compilation and the Verilator runs of
+the ``top_`` tests were not finished in that round.
 
 6. OpenOCD session
 ==================
@@ -269,8 +300,8 @@ for every other code, and prints ``PASS openocd`` or ``FAIL openocd:
 ========================================
 
 Every register of the hub and of a cluster, and every interrupt source, is
-tested from the hosts by four tests of ``tb_job`` (Pattern DMA Test Job
-Test Plan), whose harness answers on the fuse macro and the AXI port, so the
+tested from the hosts by four tests of the ``job`` group (Pattern DMA Test
+Job Test Plan), for which the fuse macro and the AXI port answer, so the
 allocator and the repair caches boot and jobs can run. The tests are listed
 below.
 

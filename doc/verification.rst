@@ -48,16 +48,13 @@ Testbench             Device under test         Document
 ``tb_bira``           hw_bira                   Repair unit testbenches
 ``tb_lrc``            hw_lrc                    Repair unit testbenches
 ``tb_alloc``          hw_alloc                  Allocator unit testbench
-``tb_top``            hw_top, host access       Top-level access test plan
-``tb_path``           hw_top, main path         Main path test plan
-``tb_repair``         hw_top, test, repair and  Test, Repair and Reboot Test Plan
-                      reboot
+``tb_top``            hw_top, in five groups:   Top-level access test plan (section 1)
+                      host access, main path,   and the test plan of each group
+                      test, repair and reboot,
+                      test jobs through the
+                      DMA, shares and fencing
 ``tb_pdma``           hw_pdma with the AXI      Pattern DMA unit testbench
                       memory model
-``tb_job``            hw_top, test jobs         Pattern DMA Test Job Test Plan
-                      through the DMA
-``tb_share``          hw_top (large build),     Weighted Sharing and Fencing Test Plan
-                      shares and fencing
 ====================  ========================  ===============================================
 
 The test list, dv/tests.list, names each test with its testbench, file
@@ -72,7 +69,7 @@ that runs all of its tests. It expands a task in place at every call, with
 every task that the task calls, and compiles each process into one C++
 function. The top-level testbenches are written with this in mind. Each
 host model (JTAG and APB) is driven from a process of its own, and so are the
-checked register accesses and, in ``tb_path``, the injection and
+checked register accesses and, in the path host, the injection and
 completion-queue steps. A test calls them through short tasks that hand over
 a request and wait for its end, which costs only delta cycles. Each test
 runs in a fork branch of its own, which Verilator compiles as a separate
@@ -91,9 +88,14 @@ compiles the same Verilator runtime, about 20 s of processor time, so the
 compiler runs through ccache where it is installed and the runtime is
 compiled once for the whole pass. Each test runs on one core.
 
-The build times of the top-level testbenches are listed below. Each build
-ran alone, with four compile jobs, on a shared 8-core machine at a load
-average of about 3.5.
+The top-level tests were first written as five testbenches (``tb_top``,
+``tb_path``, ``tb_repair``, ``tb_job`` and ``tb_share``), which made nine
+Verilator builds of hw_top. They are now the groups of the same names in
+one testbench, ``tb_top`` (Host Access Path Top-Level Tests, section 1),
+which makes one build of each size, and the figures below that name the
+former testbenches were taken before the merge. The build times of the
+former testbenches are listed below. Each build ran alone, with four
+compile jobs, on a shared 8-core machine at a load average of about 3.5.
 
 ===========  =====  ==========  =======  =====
 Testbench    Build  Verilation  Compile  Total
@@ -104,7 +106,7 @@ Testbench    Build  Verilation  Compile  Total
 ``tb_path``  large  68 s        63 s     131 s
 ===========  =====  ==========  =======  =====
 
-Every top-level testbench now instantiates one harness (Host Access Path
+Every top-level build instantiates one harness (Host Access Path
 Top-Level Tests, section 1.1), whose cluster models hold a cell array for
 every SRAM. The cells are a class, so the large build compiles one copy of
 their code for all 1,024 SRAMs, and each cluster has one process for its
@@ -124,6 +126,45 @@ In the regression round with the harness, at a load average near 70, the
 large builds of ``tb_path``, ``tb_repair`` and ``tb_top`` verilated in 115 s,
 110 s and 107 s of processor time (25 to 27 minutes of wall time). Their
 compilation did not finish in that round, so no compile time was measured.
+
+The two builds of the merged testbench and, for comparison, the small
+``tb_job`` build of the tree before the merge were measured by ``make
+test-verilator ... JOBS=2 COVERAGE=0`` on the shared 8-core machine at a
+load average of 12 to 28. With two jobs the runner compiles on one core.
+The figures are listed below.
+
+=========================  ==========  ============  ============  =========  =============
+Build                      Verilation  Verilation    Compile,      C++        Verilator
+                           (CPU)       and compile   wall          output     memory
+                                       (CPU)
+=========================  ==========  ============  ============  =========  =============
+``tb_job`` small, before   92 s        367 s         405 s         43 MB      1.3 GB
+``tb_top`` small           118 s       577 s         622 s         60 MB      5.7 GB
+``tb_top`` large           232 s       975 s         1,044 s       135 MB     9.3 GB
+=========================  ==========  ============  ============  =========  =============
+
+The nine builds before the merge were four small ones of about 370 s of
+processor time each, by the ``tb_job`` figure, and five large ones of 498 s
+to 828 s each with coverage (section 6.6), about 5,000 s in all. The two
+builds of the merged testbench take about 1,550 s without coverage, so a
+Verilator pass saves roughly 3,000 s of processor time, about 25 minutes
+on 2 cores. The large build was not measured with coverage. The team's
+simulator compiles hw_top 4 times instead of 12 (each size with and without
+a random start), which saves only seconds. In the team's simulator,
+``share_deficit_cap`` took 24 s to 27 s from a compiled build against 8 s
+to 9.5 s before the merge, ``repair_boot_small`` 17.6 s against 14.0 s,
+and ``top_regs`` 12 s in both (one run each, on the same machine), so runs
+of the large build got slower (Known Issues, section 4).
+
+After the merge, ``make test-team
+ONLY='^(top_|path_|repair_|job_|share_|fence_|pace_)' JOBS=3`` passed the
+95 top-level tests that it runs outside ``make test-full`` in 6,202 s of
+processor time (2,341 s of wall time), and ``share_fair`` passed in the
+team's simulator with ``FULL=--full``. In Verilator, 18 top-level tests
+passed on the two builds above, two or more of each group in each build and
+``share_isolation`` among them. The other top-level tests were not run in
+Verilator after the merge, and the other tests of ``make test-full`` were
+not run in the team's simulator.
 
 The run time of the CI script is given in section 6.6.
 
