@@ -140,10 +140,12 @@ testbenches are long                   processor time, of which verilation is 92
 Runs of the merged top-level           In the team's simulator, ``share_deficit_cap`` runs 24 s to 27 s
 testbench are slower in the team's     from a compiled build against 8 s to 9.5 s before the merge, and
 simulator                              ``repair_boot_small`` 17.6 s against 14.0 s. ``top_regs`` is
-                                       unchanged. A build without the cache holds, one without the other
-                                       groups and one with a fixed clock period were as slow, so the
-                                       cause is not known. The 95 top-level tests of ``make test-team``
-                                       took 6,202 s of processor time (Verification Plan, section 2.1).
+                                       unchanged. Builds without the cache holds, without the other
+                                       groups, with a fixed clock period, with the plain path model and
+                                       a fixed fuse idle level, or with the group's tests started from
+                                       an initial block of their own were as slow, so the cause is not
+                                       known. The 95 top-level tests of ``make test-team`` took 6,202 s
+                                       of processor time (Verification Plan, section 2.1).
 Grant bound checked in directed tests  The four-grant bound of a waiting flit is checked only in
 only                                   ``rtr_la_conflict``, ``rtr_head_streams`` and ``rtr_fan_in``, at
                                        one output of router (0,0) each, and not in the random tests.
