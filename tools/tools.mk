@@ -41,7 +41,7 @@ GATE_CELL_DIR     ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS        := $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
                      asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
                      asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
-GATE_SIM_CMD      ?= poppy sim --threads 4 -nospecify --seed 1 --top tb_gate
+GATE_SIM_CMD      ?= poppy sim --threads 2 -nospecify --seed 1 --top tb_gate
 
 .PHONY: gate
 gate:
