@@ -40,10 +40,6 @@ Layout of this release's RTL           ``make pnr`` lays out every unit of both 
                                        synthesized and timed whole again before placement (``make
                                        synth``). The glue of hw_hub, hw_tile and hw_top is not laid
                                        out.
-Gate-level boot, test, repair and      The gate-level test runs the small build's netlist through
-reboot test                            reset, IDCODE, the boot read and every chain load. The top-level
-                                       repair test binds its monitors to the routers' and tiles' ports,
-                                       which the flat netlist lacks, so it does not run on the netlist.
 =====================================  ================================================================
 
 2. Missed targets

@@ -260,18 +260,123 @@ of both builds is not signed off (known issues).
 ``make gate`` synthesizes the small build whole and simulates the netlist in
 the team's simulator with the PDK's functional cell models, four-state and
 without timing, so every register starts unknown. The testbench
-(``dv/gate/tb_gate.sv``) holds reset for 16 cycles and checks that every
-control output (handshakes, strobes and enables of every port) is known
-inside reset and in each of the 200 cycles after it. It then reads IDCODE
-over JTAG, waits for the allocator's boot read of the blank fuse macro over
-APB, and waits for every cluster's repair chain to be loaded after the boot
-distribution through the mesh (``CL_STATUS[12]``). On the RTL of this release the netlist held 364,511
-cells, of which 89,790 registers, and the test passed: every control output
-was known, IDCODE read 0x14850001, and the boot had ended and every chain
-was loaded when the test ended, 3,075 cycles after it started. A copy of an
-earlier netlist with the buffer of ``tdo_o`` replaced by an inverter failed
-the test.
+(``dv/gate/tb_gate.sv``) runs the boot, test, repair and reboot flow through
+the pins alone. It holds the JTAG and APB hosts, the AXI memory, the fuse
+macro model, and on every cluster a power switch and a cluster model with
+the SRAM cell models and the wrappers' repair registers. Every expected value
+comes from the reference model: the March engine gives the failing words,
+the analyser rules give the analysis, which the exhaustive solver must judge
+valid, the cache model gives the requests and the cache registers, the
+allocator model gives the answers, the registers and the fuse programming,
+and the path model gives every completion-queue entry. The same testbench
+runs on the RTL as the test ``top_gate_flow`` in both simulators.
 
-The boot, test, repair and reboot test of the top-level testbench is not run
-on the netlist, because that testbench binds its monitors to the routers' and
-tiles' ports, which the flat netlist does not keep.
+The control outputs are sampled at every falling edge of the fabric clock
+from the fourth edge inside the first reset to the end of the test, through
+the fabric reset of the reboot. They are ``tdo_oe_o``, ``pready_o``,
+``pslverr_o``, ``irq_o``, the valid and ready bits of ``axi_req_o``, the
+strobe and write bits of ``fuse_req_o``, and of every cluster the shift and
+capture of ``scan_req_o``, the test enable, request and write of
+``sram_req_o``, and the shift and update of ``repair_req_o``. A failed step
+ends the test. The steps are listed below.
+
+==================  ===========================================  =============================================
+Step                Stimulus                                     Checks
+==================  ===========================================  =============================================
+Reset               ``rst_ni`` and ``trst_ni`` low for 16        Control outputs known from the fourth edge
+                    cycles from unknown state
+IDCODE              JTAG IDCODE scan                             0x14850001
+Boot                Blank fuse macro                             One read of every record in order,
+                                                                 ``ALLOC_STATUS``, ``ALLOC_COUNTS``,
+                                                                 ``ALLOC_FUSE``, ``ALLOC_ACTIVE[c]`` and
+                                                                 ``ALLOC_STATE[k]`` equal to the model,
+                                                                 ``CL_STATUS[12]`` of every cluster
+Test                Over APB: the lock, program on grant at      Two ``MBIST_FAIL`` and ``COMPL`` FAIL as the
+                    the macro's minimum times, quota 1 and cap   March engine predicts, one request granted
+                    0 for every cluster. One stuck-at-0 cell     by the model
+                    in SRAM 1 of cluster 1 (row 5, column 1,
+                    bit 9) and a March C- ``MBIST_RUN`` over
+                    16 rows of 2 words
+Repair              None                                         Fuse operations and contents equal to the
+                                                                 model's programming, ``IRQ_STATUS`` bit 7
+                                                                 raised and cleared, the allocator registers
+                                                                 and ``ALLOC_SHADOW[0]``, and through
+                                                                 ``REG_RD`` ``LRC_STATUS``, ``LRC_LAST``,
+                                                                 ``LRC_UNREPAIRED0``, ``LRC_ENTRY[0]``
+                                                                 (granted) and ``LRC_CHAIN`` against the
+                                                                 loads seen at the pins. Every wrapper
+                                                                 register of the cluster equal to the
+                                                                 cache model
+Rerun               Over APB: the same ``MBIST_RUN``             ``COMPL`` OK, no request and no report, the
+                                                                 same cache checks, completion queue empty,
+                                                                 ``SCHED_STATUS`` zero
+Reboot              ``rst_ni`` low for 16 cycles, fuses and      Boot read, record 0 owned by cluster 1,
+                    SRAMs kept                                   allocator registers, and the cache registers
+                                                                 and wrappers of every cluster, with the
+                                                                 record as a fuse-loaded entry of cluster 1
+Last rerun          Over JTAG: the lock and the same             ``COMPL`` OK, no request, allocator and cache
+                    ``MBIST_RUN``, settings back at zero         of cluster 1 as before, queue empty
+End                 None                                         No bus, chain, fuse or JTAG protocol error in
+                                                                 the models
+==================  ===========================================  =============================================
+
+The run of ``make gate`` on the RTL of this release gave the figures below.
+The machine was shared, at a load average of 30 to 45 on 8 cores.
+
+==================================  ===============================================================
+Figure                              Value
+==================================  ===============================================================
+Cells of the netlist                358,395, of which 88,142 registers
+Worst setup slack, ``clk_i``        74.7 ps
+Wall time of ``make gate``          313 s (216 s of processor time): synthesis 262 s, simulation
+                                    51 s with its compile, on two threads
+Simulated cycles                    23,065, about 450 a second of wall time with the compile
+Result                              PASS, 860 checks, every control output known in all 23,062
+                                    sampled cycles
+Boot                                Done 2,192 cycles after reset, every chain loaded 2,888
+                                    cycles after reset, and the same within 2 cycles at the reboot
+Test                                ``COMPL`` FAIL 1,101 cycles after the ``MBIST_RUN`` was
+                                    staged, with the grant and the chain load before it. Fuse
+                                    programming of 10 operations done by cycle 4,182
+Reruns                              ``COMPL`` OK 418 cycles after staging over APB, 9,518 over
+                                    JTAG
+==================================  ===============================================================
+
+Three other runs of the simulation alone on the same netlist took 33 s,
+63 s and 77 s of wall time. The whole flow runs on the netlist in about a
+minute, so nothing was cut. Every cycle count that the test prints was the
+same in the RTL runs of ``top_gate_flow`` in both simulators, which passed
+as listed below. They ran through the test runner with two jobs, without
+coverage, at the same load.
+
+=================  ======  =============================================================
+Simulator          Result  Time
+=================  ======  =============================================================
+Team's simulator   PASS    36 s of wall time with the compile (30 s of processor time)
+Verilator          PASS    9.5 s run, after a build of 35 s verilation and 195 s compile
+                           on one core
+=================  ======  =============================================================
+
+Three copies of the netlist, each with one planted fault, were run with the
+same command. Each failed the test, as listed below.
+
+=============================================  ==========================================================
+Fault in the copy                              First failure
+=============================================  ==========================================================
+Update pin of cluster 1's repair chain         Step repair: ``LRC_CHAIN`` counts 3 loads where the
+(``repair_req_o[3]``) held low                 wrappers saw none, and SRAM 1's wrapper register reads
+                                               zero instead of the row repair
+Fuse strobe (``fuse_req_o[13]``) driven from   A control output unknown at the fourth edge inside reset,
+an undriven net                                then no fuse operation in the boot read and every record
+                                               read as lost
+Fuse write select (``fuse_req_o[12]``) held    Step repair: 192 fuse operations where the model expects
+low at the pin                                 10, record 0 blank, and the allocator relocates the record
+                                               until every record is lost
+=============================================  ==========================================================
+
+The top-level repair testbench (Test, Repair and Reboot Test Plan) is not
+run on the netlist, because it binds its monitors to the routers' and tiles'
+ports, which the flat netlist does not keep. The gate-level test covers less
+than it does: one cluster, one defect, one record, the settings written over
+APB alone, and no scan, DMA or power switching. The netlist is simulated
+without timing, so the test checks function and reset, not timing.

@@ -58,6 +58,9 @@ Testbench             Device under test         Document
                       through the DMA
 ``tb_share``          hw_top (large build),     Weighted Sharing and Fencing Test Plan
                       shares and fencing
+``tb_gate``           hw_top (small build),     Synthesis and Timing, section 7
+                      RTL or netlist, boot,
+                      test, repair and reboot
 ====================  ========================  ===============================================
 
 The test list, dv/tests.list, names each test with its testbench, file

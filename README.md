@@ -93,8 +93,9 @@ The features below are built and tested.
   starts, and ends, only with the repair chain loaded. A run that waits
   32,768 cycles for the cache ends with status BUSY.
 - Layout of every unit of both builds with the ASAP7 flow at both corners,
-  equivalence of each routed netlist with its RTL, and a gate-level test of
-  the small build's netlist from unknown state (tools/README.rst).
+  equivalence of each routed netlist with its RTL, and the boot, test,
+  repair and reboot flow run on the small build's netlist from unknown state
+  (tools/README.rst).
 
 CI's time on a machine of 2 cores is over its budget, interrupt bit 6 is
 raised at the top level by no test, and two router inductions are
@@ -177,10 +178,10 @@ and doc/known_issues.rst).
 | hw_rtr | 61,349 | 8,631 um2 | 902 ps | 74 ps | 1,536 ps | 34 ps | proved |
 | hw_mbist | 5,232 | 787 um2 | 1,395 ps | 37 ps | 1,753 ps | 28 ps | proved |
 
-`make gate` ran the small build's netlist (364,511 cells) from unknown state
-through reset, IDCODE, the boot read and every cluster's chain load, with
-every control output known from inside reset on (doc/synthesis.rst,
-section 7).
+`make gate` ran the small build's netlist (358,395 cells) from unknown state
+through the boot, test, repair and reboot flow and passed, with every control
+output known from inside reset to the end, in 23,065 cycles and 51 s of
+simulation (doc/synthesis.rst, section 7).
 
 ## Running
 
@@ -203,7 +204,7 @@ The test command is `make test`. The other targets are listed below.
 | `make synth-rtr` | Synthesis and timing of hw_rtr alone |
 | `make synth-tile` | Synthesis and timing of hw_lrc and hw_mbist, each alone |
 | `make pnr` | Every unit of both builds laid out alone at both corners, each routed netlist proved equal to its RTL, and the reports checked (doc/synthesis.rst, section 6) |
-| `make gate` | The small build synthesized whole and its netlist run from unknown state in the gate-level test |
+| `make gate` | The small build synthesized whole and its netlist run from unknown state through the boot, test, repair and reboot flow |
 
 `make test ONLY=regex` runs a subset. The tools each step uses, with their
 versions and commands, are described in tools/README.rst.
