@@ -101,6 +101,7 @@ module tb_job
   `include "tb_job_fence.svh"
   `include "tb_job_regs.svh"
   `include "tb_job_flood.svh"
+  `include "tb_job_irq_alloc.svh"
 
   // ==========================================================================
   // Test selection
@@ -164,6 +165,7 @@ module tb_job
       if (selected("cluster_regs")) test_cluster_regs();
       if (selected("irq_sources")) test_irq_sources();
       if (selected("report_flood")) test_report_flood();
+      if (selected("irq_alloc") || selected("irq_alloc_short")) test_irq_alloc(test_name != "irq_alloc");
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
