@@ -582,7 +582,11 @@ grant set and no retry round, so the fuse commit, the retry rounds and the
 timing register are checked by the assertions of section 10 only, and the
 Known Issues list them. Of the other top-level tests only
 ``top_first_cycle``, ``top_fabric_reset``, ``job_reset`` and ``fence_lrc``
-were run after the port change.
+were run after the port change. Later, ``job_irq_alloc`` and
+``job_irq_alloc_large`` (Host Access Path Top-Level Tests, section 7.4) ran
+fuse commits with one retry round at the top level, with a record that
+fails, its relocation and a failure with no record left, and compared every
+fuse operation with the reference model.
 
 The unit testbench checks the answer properties at the mailbox ports with
 concurrent assertions, in both simulators and in every ``alloc_`` test.

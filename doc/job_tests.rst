@@ -44,6 +44,8 @@ File                        Contents
 ``tb_job_regs.svh``         Register table, cluster registers and interrupt sources
                             (Host Access Path Top-Level Tests, section 7)
 ``tb_job_flood.svh``        Cache report flood beside every cluster's jobs
+``tb_job_irq_alloc.svh``    Allocator error interrupt from fuse faults (Host Access Path
+                            Top-Level Tests, section 7.4)
 ``tb_job.f``                File list, used after ``rtl/hw_top.f``,
                             ``dv/models/macros.f``, ``dv/ref/ref.f``,
                             ``dv/bfm/bfm.f`` and ``dv/models/models.f``

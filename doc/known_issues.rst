@@ -20,15 +20,6 @@ link and of the 8-VC router            single router with 8 VCs (``rtr_single.sb
                                        5). The 2-VC router and the router pair are proved, and the NI
                                        link is checked to 8 cycles only (task ``bmc``), since the ninth
                                        step alone ran for over 10 minutes.
-Interrupt bit 6 at the top level       ``job_irq_sources`` raises interrupt bits 0 to 5 at the top
-                                       level, sees each on ``irq_o``, masks it and clears it, and
-                                       ``repair_fuse_regs`` does the same for bit 7. Bit 6 (allocator
-                                       error) needs a record lost after the boot, which no top-level
-                                       test plants, so it is raised in the allocator's unit tests only.
-                                       The register tables (``job_reg_table``, ``job_reg_table_large``,
-                                       ``job_cluster_regs``) cover every register of the specification.
-                                       Their JTAG passes cover the first entry of each array, and the
-                                       large build runs from APB alone.
 Layout of this release's RTL           ``make pnr`` lays out every unit of both builds alone. On the
                                        RTL before the repair-path and paced-injection changes,
                                        hw_access (both builds), hw_rtr, hw_ni, hw_mbist, hw_scanhost,
@@ -91,7 +82,20 @@ cores and 100 minutes on 2 cores       642 s for the team's simulator's pass and
 
 Tests listed here run in ``make test`` but do not fail it.
 
-No test of the list is known to fail.
+=====================================  ================================================================
+Test                                   Reason
+=====================================  ================================================================
+test ``job_irq_alloc_short``           Fails its check that interrupt bit 6 is raised again. With
+                                       ``reserve_broken`` set and one record free against an unused
+                                       quota of 2, a write of ``ALLOC_CTRL[1]`` leaves
+                                       ``reserve_broken`` reading set, as the Interface Specification
+                                       (section 13.3) gives, but ``IRQ_STATUS`` bit 6 stays clear and
+                                       ``irq_o`` low. The specification raises bit 6 whenever the
+                                       sticky bit goes from clear to set (Host Access Path Top-Level
+                                       Tests, section 7.5). Whether the specification or the design
+                                       changes is not decided. Every other check of the test passes,
+                                       and ``job_irq_alloc`` runs the same steps without this one.
+=====================================  ================================================================
 
 4. Weaknesses
 =============
@@ -174,6 +178,12 @@ Allocator verify failure meeting a     The allocator tests plant fuse faults onl
 grant is not tested                    in flight. A relocation takes the lowest free record in a cycle
                                        without a request, so the record it takes while grants stream in
                                        depends on timing, and the reference model does not predict it.
+A grant that finds no free record is   ``reserve_broken`` has two causes. ``job_irq_alloc`` raises it
+not raised at the top level            at the top level by a record lost after the boot that leaves
+                                       fewer free records than the unused quota. The other cause, a
+                                       grant from the reservation that finds no free record and is
+                                       refused with NO_RECORD, is reached in the allocator's unit
+                                       tests only.
 Allocator proofs cover 2 clusters and  The ownership, boot and answer properties are proved by
 4 records                              k-induction on 2 clusters and 4 records (8 for the quota), with
                                        caches that send at most three copies of a request, tagged with

@@ -269,7 +269,7 @@ for every other code, and prints ``PASS openocd`` or ``FAIL openocd:
 ========================================
 
 Every register of the hub and of a cluster, and every interrupt source, is
-tested from the hosts by four tests of ``tb_job`` (Pattern DMA Test Job
+tested from the hosts by seven tests of ``tb_job`` (Pattern DMA Test Job
 Test Plan), whose harness answers on the fuse macro and the AXI port, so the
 allocator and the repair caches boot and jobs can run. The tests are listed
 below.
@@ -282,6 +282,10 @@ Test                       Build   Contents
 ``job_cluster_regs``       small   Cluster register table through ``REG_RD`` and ``REG_WR``
                                    (section 7.2)
 ``job_irq_sources``        small   Interrupt bits 0 to 5 (section 7.3)
+``job_irq_alloc``          small   Interrupt bit 6 from fuse faults (section 7.4)
+``job_irq_alloc_large``    large   The same in the large build
+``job_irq_alloc_short``    small   The same, with the sticky bit also cleared while the
+                                   reserve is short (section 7.4)
 =========================  ======  ===============================================================
 
 7.1 Hub register table
@@ -360,7 +364,7 @@ listed below.
 ===  ====================  ==========================================  ==========================
 Bit  Source                Cause in the test                           Clear
 ===  ====================  ==========================================  ==========================
-0    Completion queue      ``REG_RD`` of ``NI_ID`` answered by          ``CQ_POP``, after a
+0    Completion queue      ``REG_RD`` of ``NI_ID`` answered by         ``CQ_POP``, after a
                            cluster 1                                   write of one that must
                                                                        leave it set
 1    Fence                 Host fence of cluster 1                     Write of one
@@ -368,16 +372,69 @@ Bit  Source                Cause in the test                           Clear
 3    Injection error       Owner's commit of 0 flits                   Write of one
 4    Job done              Job with the interrupt bit ends OK          Write of one
 5    Job error             Job above ``POWER_BUDGET`` ends ERROR       Write of one
-6    Allocator error       Not raised                                  --
+6    Allocator error       A granted record fails its programming      ``ALLOC_CTRL[1]`` and a
+                           (``job_irq_alloc``, section 7.4)            write of one
 7    Fuse programming      ``repair_fuse_regs``                        --
 ===  ====================  ==========================================  ==========================
 
-Bit 6 is raised by ``reserve_broken`` or ``fuse_no_spare``, which need a
-record lost after boot, that is a fuse fault met while a granted record is
-programmed. No top-level test plants one, so bit 6 is raised in the
-allocator's unit tests only.
+7.4 Allocator error
+-------------------
 
-7.4 Readings of the specification
+Bit 6 is raised when ``reserve_broken`` or ``fuse_no_spare`` goes from clear
+to set, and both need a record lost after the boot. ``job_irq_alloc`` causes
+each of them through a real fuse fault met while a granted record is
+programmed. Its expected values come from the allocator, cache, repair
+analysis and path parts of the reference model.
+
+The fuse macro model is loaded, during a fabric reset, with every record
+lost except the top three. Even records have one marker blown and odd ones
+are valid records with two data bits flipped, so the boot read finds them
+lost by rows 2 and 3 of its table (Interface Specification, section 12.2).
+The test checks that the boot read takes one read of each record in order
+and that ``ALLOC_STATUS``, ``ALLOC_COUNTS``, ``ALLOC_FUSE``,
+``ALLOC_FUSE_RESULT`` and every ``ALLOC_ACTIVE``, ``ALLOC_STATE`` and
+non-free ``ALLOC_SHADOW`` entry match the model, and it repeats that check
+after every step below. The cluster farthest from the hub then gets a quota
+of the three free records, with no caps, and fuse programming by commit
+with a retry limit of 1. The steps are listed below.
+
+===  ==========================================================  ===============================
+#    Stimulus                                                    Expected
+===  ==========================================================  ===============================
+1    One stuck-at-0 cell in SRAM 0, found by an ``MBIST_RUN``    One spare asked for and granted,
+     through the injection registers                             the lowest free record waiting
+2    A data bit of that record's target stuck at 0 in the        Record lost, its repair moved to
+     macro, then a fuse commit                                   the next free record and
+                                                                 programmed, ``reserve_broken``
+                                                                 set (1 record free against an
+                                                                 unused quota of 2), bits 6 and
+                                                                 7 set
+3    Quota lowered to 2 and ``ALLOC_CTRL[1]``                    ``reserve_broken`` clear and
+                                                                 staying clear
+4    The same on SRAM 1 and the last free record                 Record lost with no record left,
+                                                                 ``fuse_no_spare`` set, the
+                                                                 owner keeps its count, bits 6
+                                                                 and 7 set
+===  ==========================================================  ===============================
+
+After each fault the test sees bits 6 and 7 set and no other, ``irq_o``
+low while every enable is clear, clears bit 7, and sees ``irq_o`` high with
+the enable of bit 6 set, low when it is cleared and high again when it is
+set. After step 2 bit 6 is cleared by a write of one while the sticky bit
+stays set, and ``irq_o`` falls. After step 4 ``ALLOC_CTRL[1]`` clears the
+sticky bit while bit 6 stays set and ``irq_o`` stays high, and a write of
+one then clears it and ``irq_o`` falls. Every fuse operation of each commit
+and the fuse contents after it are compared with the model. At the end the
+cache's ``LRC_STATUS`` and its two entries, and the repair registers of both
+SRAM wrappers, hold the two repairs.
+
+``job_irq_alloc_short`` adds one step after the write of one in step 2.
+``ALLOC_CTRL[1]`` is written while the reserve is still short, so
+``reserve_broken`` must read set again, and since it was cleared and set,
+bit 6 must be raised again and ``irq_o`` must rise (section 7.5). The test
+then clears bit 6 and goes on as ``job_irq_alloc``.
+
+7.5 Readings of the specification
 ---------------------------------
 
 Where the specification leaves a value open, the tables take the readings
@@ -402,6 +459,10 @@ Cluster state after the boot           ``CL_STATUS`` shows power good, 4 CTRL an
                                        finished, the chain loaded and repair ready, with no entry,
                                        sequence number unchecked. ``ALLOC_COUNTS`` shows every
                                        record free.
+Sticky clear while a condition holds   ``ALLOC_CTRL[1]`` clears ``reserve_broken`` and the shortfall
+                                       sets it again in the next cycle (Interface Specification,
+                                       section 13.3), which is a rise from clear to set, so interrupt
+                                       bit 6 is raised again.
 =====================================  ==============================================================
 
 8. Results
@@ -455,6 +516,9 @@ Test                       Build   Cycles    Team sim    Verilator
 ``job_reg_table_large``    large   22,687    pass        pass
 ``job_cluster_regs``       small   87,956    pass        fail
 ``job_irq_sources``        small   4,991     pass        pass
+``job_irq_alloc``          small   11,747    pass        pass
+``job_irq_alloc_large``    large   31,291    pass        pass
+``job_irq_alloc_short``    small   12,023    fail        fail
 =========================  ======  ========  ==========  ==========
 
 Every check of the four tests passed in both simulators. In Verilator
@@ -469,3 +533,12 @@ simulator and 314 s in Verilator with coverage, at a load average of about
 50 on the shared 8-core machine. With JTAG, the large build's run took
 170,176 cycles and 839 s in Verilator, near the runner's limit of 900 s,
 which is why it now runs from APB alone, in 47 s.
+
+The allocator error tests took the same cycles in both simulators. In
+``job_irq_alloc`` each fuse commit ended with the fuse operations and
+contents that the model gives. The first commit took 26 operations for the
+failed record with its retry round and for the programmed replacement, and
+the second took 12 in the small build and 14 in the large one, whose target
+record has more bits set. ``job_irq_alloc_short`` failed only its two checks
+of the second rise (Known Issues, failing tests). ``job_irq_alloc`` also
+passed at seeds 1 to 4 in the team's simulator.

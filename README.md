@@ -96,9 +96,11 @@ The features below are built and tested.
   equivalence of each routed netlist with its RTL, and a gate-level test of
   the small build's netlist from unknown state (tools/README.rst).
 
-CI's time on a machine of 2 cores is over its budget, interrupt bit 6 is
-raised at the top level by no test, and two router inductions are
-undecided. doc/known_issues.rst lists these with the other known issues.
+CI's time on a machine of 2 cores is over its budget, two router
+inductions are undecided, and a clear of the allocator's sticky status
+while a reserve is still short raises no second allocator interrupt, which
+the specification asks for. doc/known_issues.rst lists these with the other
+known issues.
 
 ## Measured results
 
