@@ -210,12 +210,13 @@ count since the last clear.
 
 A descriptor read is one beat, which holds words 0 to 3. The beat is
 registered in the descriptor buffer, and two pipeline stages follow. The
-first computes ``N + 1``, ``L``, the end address and the checks of the zero
-fields, the alignment, ``N`` and the cost. The second multiplies
-``(N + 1) * L``, a 17 by 12 bit product, and rounds the packet count up from
-the length. The length comparison and the verdict follow from the second
-stage's registers. The buffer and the stages take a descriptor every cycle,
-so the check never holds the R channel.
+first computes the end address, the checks of the zero fields, the
+alignment, ``N`` and the cost, and the parts of the slice count
+``(N + 1) * L``. These are the two halves of ``N * (L - 1)``, split at bit 5
+of ``L - 1``, and ``N + L``. The second adds the parts and rounds the packet
+count up from the length. The length comparison and the verdict follow from
+the second stage's registers. The buffer and the stages take a descriptor
+every cycle, so the check never holds the R channel.
 
 5. Staging buffer
 =================

@@ -56,6 +56,10 @@ module hw_pdma_read
   localparam int unsigned TrackCountWidth = $clog2(MaxReadsOutstanding + 1);
   localparam int unsigned LengthLsb = SliceLsb;
   localparam int unsigned ProductWidth = AxiAddrWidth - SliceLsb;
+  localparam int unsigned LengthSplit = ChainLengthWidth / 2;
+  localparam int unsigned LowWidth = PatternWidth + LengthSplit;
+  localparam int unsigned HighWidth = PatternWidth + ChainLengthWidth - LengthSplit;
+  localparam int unsigned SumWidth = PatternWidth + 1;
 
   // Request choice
   logic [Clusters-1:0] urgent;
@@ -103,8 +107,9 @@ module hw_pdma_read
   logic [ClusterWidth-1:0] check_cluster_q;
   logic check_error_q;
   pdma_desc_t check_desc_q;
-  logic [PatternWidth:0] check_patterns_q;
-  logic [ChainLengthWidth:0] check_length_q;
+  logic [LowWidth-1:0] check_low_q;
+  logic [HighWidth-1:0] check_high_q;
+  logic [SumWidth-1:0] check_sum_q;
   logic check_formed_q;
   logic verdict_valid_q;
   logic [ClusterWidth-1:0] verdict_cluster_q;
@@ -326,21 +331,26 @@ module hw_pdma_read
   // Counts, end address and zero fields
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_valid_q    <= 1'b0;
-      check_cluster_q  <= '0;
-      check_error_q    <= 1'b0;
-      check_desc_q     <= '0;
-      check_patterns_q <= '0;
-      check_length_q   <= '0;
-      check_formed_q   <= 1'b0;
+      check_valid_q   <= 1'b0;
+      check_cluster_q <= '0;
+      check_error_q   <= 1'b0;
+      check_desc_q    <= '0;
+      check_low_q     <= '0;
+      check_high_q    <= '0;
+      check_sum_q     <= '0;
+      check_formed_q  <= 1'b0;
     end else begin
       check_valid_q <= desc_valid_q;
       if (desc_valid_q) begin
         check_cluster_q <= desc_cluster_q;
         check_error_q <= desc_error_q;
         check_desc_q <= held_desc;
-        check_patterns_q <= {1'b0, held_desc.setup.patterns} + 1'b1;
-        check_length_q <= {1'b0, held_desc.setup.length_m1} + 1'b1;
+        check_low_q <= LowWidth'(held_desc.setup.patterns) *
+                       LowWidth'(held_desc.setup.length_m1[LengthSplit-1:0]);
+        check_high_q <= HighWidth'(held_desc.setup.patterns) *
+                        HighWidth'(held_desc.setup.length_m1[ChainLengthWidth-1:LengthSplit]);
+        check_sum_q <= SumWidth'(held_desc.setup.patterns) +
+                       SumWidth'(held_desc.setup.length_m1) + 1'b1;
         check_formed_q   <= (held_desc.addr[BlockLsb-1:0] == '0) &&
                             !(end_addr[AxiAddrWidth] && (end_addr[AxiAddrWidth-1:0] != '0)) &&
                             (held_desc.setup.patterns != '0) && (held_desc.setup.zero == '0) &&
@@ -350,7 +360,9 @@ module hw_pdma_read
     end
   end
 
-  // Slices (N + 1) * L and packets rounded up
+  // Slices (N + 1) * L and packets rounded up. The product is summed from
+  // the two halves of N * (L - 1) and from N + L, all formed in the stage
+  // before, so that the multiply is split over two stages.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       verdict_valid_q   <= 1'b0;
@@ -367,7 +379,9 @@ module hw_pdma_read
         verdict_error_q <= check_error_q;
         verdict_formed_q <= check_formed_q;
         verdict_desc_q <= check_desc_q;
-        product_q <= ProductWidth'(check_patterns_q) * ProductWidth'(check_length_q);
+        product_q <= ProductWidth'(check_low_q) +
+                     (ProductWidth'(check_high_q) << LengthSplit) +
+                     ProductWidth'(check_sum_q);
         packets_q <= PacketCountWidth'(check_desc_q.length[AxiAddrWidth-1:BlockLsb]) +
                      PacketCountWidth'(check_desc_q.length[BlockLsb-1:0] != '0);
       end
