@@ -279,9 +279,12 @@ taken packet always finds its data in the RAM.
 --------------------
 
 A slot is free, reading, ready (on its cluster's list) or taken. A data read
-takes the lowest free slot and appends it to the cluster's list. The take of
-a packet moves the list's head slot to the stream, and the slot is freed when
-its last word has been read. A cluster's list holds its slots reading or
+takes the lowest free slot, which is reserved at the load of the AR register
+and joins the end of the cluster's list in the next cycle. The AR register
+holds one read, so loads are at least two cycles apart and the lists and
+refill levels are current at every load. The take of a packet moves the
+list's head slot to the stream, and the slot is freed when its last word has
+been read. A cluster's list holds its slots reading or
 ready, that is its packets being fetched or landed. A free slot goes to a
 cluster whose job has reads left by the first of the following levels that
 has a request.
@@ -435,11 +438,12 @@ Module                 Properties
                        read of one beat, ID zero, one grant, data read only with a free
                        slot and below the cap of 16, level 1 served first and level 2
                        before level 3, nothing issued or accepted in reset
-``hw_pdma_slots``      Slots conserved (free, listed, taken or discarded), allocation of a
-                       free slot, completion of a reading slot, take of the cluster's ready
-                       head slot, release of a taken slot, no allocation or take of a
-                       cluster that discards, ready slots within the list, list and owed
-                       reads within the cap of 16, free flag exact
+``hw_pdma_slots``      Slots conserved (free, listed, joining, taken or discarded),
+                       allocation of a free slot, allocations at least two cycles apart, a
+                       joining slot reading and not discarded, completion of a reading slot,
+                       take of the cluster's ready head slot, release of a taken slot, no
+                       allocation or take of a cluster that discards, ready slots within the
+                       list, list and owed reads within the cap of 16, free flag exact
 ``hw_pdma_stage``      Flit valid held and stable until ready, whole packets, room in both
                        take queues, the word FIFO and the write queue, one RAM access a cycle,
                        beats in order, no bubble inside a packet
@@ -460,22 +464,27 @@ small and the large build, and the whole design passed the project's lint
 and synthesis lint targets for both builds.
 
 Synthesized alone at the slow ASAP7 corner with 700 ps input and output
-delays, the unit met the 2.78 ns clock in both builds. The figures are given
-in the next table.
+delays, by the synthesis step of ``make pnr`` run for this unit only, the
+unit met the 2.78 ns clock in both builds. The figures are given in the
+next table.
 
 ==================================  ================  ================
 Figure                              Large build       Small build
 ==================================  ================  ================
-Cells                               48,358            23,697
-Registers                           9,893             5,467
-Worst setup slack                   365 ps            382 ps
+Cells                               46,812            22,896
+Registers                           9,929             5,500
+Worst setup slack                   427 ps            523 ps
 ==================================  ================  ================
 
-In the large build the longest path runs from a ring's count of reads left
-through the read request, the refill levels and the arbiters to the link
-registers of the slot lists. The next is the descriptor check's multiply
-(368 ps). The ring engines hold 23,593 of the cells and the log record
-buffer most of the 4,778 of ``hw_pdma_log``.
+In the large build the longest path runs from ``take_cluster_i`` through
+the take to the head registers of the slot lists (``list_head_q``). Paths
+from a ring's state through the read request, the refill levels and the
+arbiters end at the AR register (461 ps), the slot states (511 ps) and the
+joining slot's registers (543 ps), and no longer reach the lists. The
+descriptor check's partial products have 574 ps. Before the slot's join
+was moved to the cycle after the load and the multiply was split, the same
+step gave 148 ps in the large build, from a ring's state to the list counts
+and the links (``next_q``, 157 ps), and 203 ps for the multiply.
 
 A unit smoke test, kept outside the project's test list, ran in both
 simulators for both builds on seeds 1 to 4 while every cluster was held at 4
@@ -507,8 +516,8 @@ The unit testbench (Pattern DMA unit testbench) passed all 22 of its tests
 in both simulators. In ``pdma_staging`` every one of the 225 takes in the
 measuring window of the small build, and of the 424 in the large build,
 found the cluster's next packet ready, and the link carried a flit in every
-cycle. The top-level job tests (``job_`` rows) passed all 17 in the team's
-simulator; they were not run in Verilator after the refill change.
+cycle. The top-level job tests (``job_`` rows) passed all 27 in the team's
+simulator. They were not run in Verilator after the slot join change.
 
 The weighted sharing test ``share_fair`` (large build, 8 clusters at weights
 1 to 4, 200,000 cycles) was run in the team's simulator. Every cluster got
@@ -553,13 +562,15 @@ rings and the scheduler are free within these rules:
   section 5.2, which the harness does not hold.
 
 The properties of ``slots`` are ``SlotsAllocFree_A``,
-``SlotsCompleteReading_A``, ``SlotsTakeReady_A`` and ``SlotsReleaseTaken_A``
-of ``hw_pdma_slots``, restated in the harness. The harness also states the
-invariants on which an induction would rest. A reading slot is named by
+``SlotsAllocApart_A``, ``SlotsJoinReading_A``, ``SlotsCompleteReading_A``,
+``SlotsTakeReady_A`` and ``SlotsReleaseTaken_A`` of ``hw_pdma_slots``,
+restated in the harness. The harness also states the invariants on which an
+induction would rest. A reading slot is named by
 exactly one read in the tracker or one last word in the write queue, a
 taken slot by exactly one entry of the stage's read queue, and no other
-slot by either. A ready slot, or a reading one not discarded, lies on its
-cluster's list. Each listed slot has a place, the
+slot by either. A ready slot, or a reading one that is not discarded and
+not joining its list in that cycle, lies on its cluster's list. Each listed
+slot has a place, the
 sequence number that it took on joining the list less that of the list
 head. Places are distinct within a list and below its count, ready slots
 take the first places, ``next_q`` leads to the following place, the head

@@ -235,11 +235,14 @@ module hw_pdma_slots_fv
   // Each slot keeps the sequence number that it took on joining its list,
   // and each list the number of its head, so a slot's place in its list is
   // the difference. Lists hold at most 16 slots, and 5 bits tell every
-  // place apart.
+  // place apart. A slot joins its list in the cycle after its allocation.
   localparam int unsigned SeqWidth = 5;
 
   logic [StagingSlots-1:0][SeqWidth-1:0] f_seq_q;
   logic [Clusters-1:0][SeqWidth-1:0] f_head_seq_q;
+  logic [ClusterIndexWidth-1:0] f_join_index;
+
+  assign f_join_index = ClusterIndexWidth'(u_slots.join_cluster_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -250,9 +253,9 @@ module hw_pdma_slots_fv
           f_head_seq_q[c] <= f_head_seq_q[c] + 1'b1;
         end
       end
-      if (alloc) begin
-        f_seq_q[alloc_slot] <= f_head_seq_q[ClusterIndexWidth'(alloc_cluster)]
-            + SeqWidth'(u_slots.list_count_q[ClusterIndexWidth'(alloc_cluster)]);
+      if (u_slots.join_q) begin
+        f_seq_q[u_slots.join_slot_q] <= f_head_seq_q[f_join_index]
+            + SeqWidth'(u_slots.list_count_q[f_join_index]);
       end
     end
   end
@@ -278,7 +281,8 @@ module hw_pdma_slots_fv
     for (int unsigned s = 0; s < StagingSlots; s++) begin
       f_state[s]  = u_slots.state_q[s];
       f_listed[s] = (f_state[s] == SLOT_READY)
-                    || ((f_state[s] == SLOT_READING) && !u_slots.discarded_q[s]);
+                    || ((f_state[s] == SLOT_READING) && !u_slots.discarded_q[s]
+                        && !(u_slots.join_q && (u_slots.join_slot_q == SlotWidth'(s))));
       f_owner[s]  = ClusterIndexWidth'(u_slots.owner_q[s]);
       f_place[s]  = f_seq_q[s] - f_head_seq_q[f_owner[s]];
     end
@@ -391,6 +395,10 @@ module hw_pdma_slots_fv
       SlotsTakeReady_P : assert (!take_data || u_slots.take_ok);
       SlotsReleaseTaken_P :
       assert (!release_slot || (f_state[released_slot] == SLOT_TAKEN));
+      SlotsAllocApart_P : assert (!alloc || !u_slots.join_q);
+      SlotsJoinReading_P :
+      assert (!u_slots.join_q || ((f_state[u_slots.join_slot_q] == SLOT_READING)
+                                  && !u_slots.discarded_q[u_slots.join_slot_q]));
     end
   end
 

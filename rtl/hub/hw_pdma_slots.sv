@@ -41,12 +41,13 @@ module hw_pdma_slots
   localparam int unsigned ClusterIndexWidth = (Clusters > 1) ? $clog2(Clusters) : 1;
 
   slot_state_e [StagingSlots-1:0] state_q, state_d;
+  slot_state_e [StagingSlots-1:0] state_kept;
   logic [StagingSlots-1:0][ClusterWidth-1:0] owner_q;
   logic [StagingSlots-1:0][SlotWidth-1:0] next_q;
   logic [StagingSlots-1:0] discarded_q, discarded_d;
   logic [StagingSlots-1:0] free;
   logic [StagingSlots-1:0] free_first;
-  logic [StagingSlots-1:0] free_next;
+  logic [StagingSlots-1:0] free_kept;
   logic [StagingSlots-1:0] owner_discarding;
   logic free_any_q;
 
@@ -56,7 +57,12 @@ module hw_pdma_slots
   logic [Clusters-1:0][SlotCountWidth-1:0] ready_count_q;
   logic [Clusters-1:0][SlotCountWidth-1:0] owed_count_q;
 
+  logic join_q;
+  logic [ClusterWidth-1:0] join_cluster_q;
+  logic [SlotWidth-1:0] join_slot_q;
+
   logic [ClusterIndexWidth-1:0] alloc_index;
+  logic [ClusterIndexWidth-1:0] join_index;
   logic [ClusterIndexWidth-1:0] take_index;
   logic [ClusterWidth-1:0] complete_owner;
   logic complete_kept;
@@ -74,19 +80,23 @@ module hw_pdma_slots
   end
 
   assign free_first = free & (~free + 1'b1);
+
   // Registered from the next state, so that the request choice of the read
-  // side starts from a flop
+  // side starts from a flop. The allocation only selects between the two
+  // results at the end, because it comes late from that choice.
   always_comb begin
     for (int unsigned s = 0; s < StagingSlots; s++) begin
-      free_next[s] = (state_d[s] == SLOT_FREE);
+      free_kept[s] = (state_kept[s] == SLOT_FREE);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_any_q <= 1'b1;
+    end else if (alloc_i) begin
+      free_any_q <= ((free_kept & ~free_first) != '0);
     end else begin
-      free_any_q <= (free_next != '0);
+      free_any_q <= (free_kept != '0);
     end
   end
 
@@ -121,27 +131,32 @@ module hw_pdma_slots
   // takes a free slot, a completion a reading one, a take a ready one and a
   // release a taken one
   always_comb begin
-    state_d     = state_q;
+    state_kept  = state_q;
     discarded_d = discarded_q;
     for (int unsigned s = 0; s < StagingSlots; s++) begin
       if (owner_discarding[s]) begin
         if (state_q[s] == SLOT_READY) begin
-          state_d[s] = SLOT_FREE;
+          state_kept[s] = SLOT_FREE;
         end
         if (state_q[s] == SLOT_READING) begin
           discarded_d[s] = 1'b1;
         end
       end
       if (complete_i && (complete_slot_i == SlotWidth'(s))) begin
-        state_d[s]     = complete_kept ? SLOT_READY : SLOT_FREE;
+        state_kept[s]  = complete_kept ? SLOT_READY : SLOT_FREE;
         discarded_d[s] = 1'b0;
       end
       if (take_i && (take_slot_o == SlotWidth'(s))) begin
-        state_d[s] = SLOT_TAKEN;
+        state_kept[s] = SLOT_TAKEN;
       end
       if (release_i && (release_slot_i == SlotWidth'(s))) begin
-        state_d[s] = SLOT_FREE;
+        state_kept[s] = SLOT_FREE;
       end
+    end
+
+    // Allocation last
+    state_d = state_kept;
+    for (int unsigned s = 0; s < StagingSlots; s++) begin
       if (alloc_i && free_first[s]) begin
         state_d[s]     = SLOT_READING;
         discarded_d[s] = 1'b0;
@@ -158,11 +173,15 @@ module hw_pdma_slots
     end else begin
       state_q     <= state_d;
       discarded_q <= discarded_d;
-      if (alloc_i) begin
-        owner_q[alloc_slot_o] <= alloc_cluster_i;
-        if (list_count_q[alloc_index] != '0) begin
-          next_q[list_tail_q[alloc_index]] <= alloc_slot_o;
+      // The owner of a free slot is never read, so every free slot takes
+      // the cluster of the choice and an allocation needs no write enable
+      for (int unsigned s = 0; s < StagingSlots; s++) begin
+        if (free[s]) begin
+          owner_q[s] <= alloc_cluster_i;
         end
+      end
+      if (join_q && (list_count_q[join_index] != '0)) begin
+        next_q[list_tail_q[join_index]] <= join_slot_q;
       end
     end
   end
@@ -173,9 +192,28 @@ module hw_pdma_slots
   // Packet lists
   // ==========================================================================
 
+  // A slot joins its list in the cycle after its allocation, so that the
+  // read choice does not reach the list pointers. Allocations are at least
+  // two cycles apart, as the AR register holds one read, so the lists are
+  // current again at the next one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_q         <= 1'b0;
+      join_cluster_q <= '0;
+      join_slot_q    <= '0;
+    end else begin
+      join_q <= alloc_i;
+      if (alloc_i) begin
+        join_cluster_q <= alloc_cluster_i;
+        join_slot_q    <= alloc_slot_o;
+      end
+    end
+  end
+
   // Slots join their cluster's list in read order, and the reads return in
   // that order, so the ready slots are always the oldest ones of the list
   assign alloc_index = ClusterIndexWidth'(alloc_cluster_i);
+  assign join_index  = ClusterIndexWidth'(join_cluster_q);
   assign take_index  = ClusterIndexWidth'(take_cluster_i);
   assign take_slot_o = list_head_q[take_index];
 
@@ -188,19 +226,21 @@ module hw_pdma_slots
       owed_count_q  <= '0;
     end else begin
       for (int unsigned c = 0; c < Clusters; c++) begin
-        logic alloc_here;
+        logic join_here;
         logic take_here;
         logic complete_here;
-        alloc_here    = alloc_i && (alloc_cluster_i == ClusterWidth'(c));
+        join_here     = join_q && (join_cluster_q == ClusterWidth'(c));
         take_here     = take_i && (take_cluster_i == ClusterWidth'(c));
         complete_here = complete_kept && (complete_owner == ClusterWidth'(c));
 
-        // Takes not yet followed by a read of the cluster
+        // Takes not yet followed by a read of the cluster. A joining slot was
+        // read in the cycle before, so a take that meets it still counts when
+        // nothing was owed.
         if (discard_i[c]) begin
           owed_count_q[c] <= '0;
-        end else if (take_here && !alloc_here) begin
+        end else if (take_here && !(join_here && (owed_count_q[c] != '0))) begin
           owed_count_q[c] <= owed_count_q[c] + 1'b1;
-        end else if (alloc_here && !take_here && (owed_count_q[c] != '0)) begin
+        end else if (join_here && !take_here && (owed_count_q[c] != '0)) begin
           owed_count_q[c] <= owed_count_q[c] - 1'b1;
         end
 
@@ -208,25 +248,25 @@ module hw_pdma_slots
           list_count_q[c]  <= '0;
           ready_count_q[c] <= '0;
         end else begin
-          list_count_q[c]  <= list_count_q[c] + SlotCountWidth'(alloc_here) -
+          list_count_q[c]  <= list_count_q[c] + SlotCountWidth'(join_here) -
                               SlotCountWidth'(take_here);
           ready_count_q[c] <= ready_count_q[c] + SlotCountWidth'(complete_here) -
                               SlotCountWidth'(take_here);
         end
 
-        // An allocation into an empty list, or into a list whose last slot
-        // is taken in the same cycle, becomes the head
+        // A slot joining an empty list, or a list whose last slot is taken
+        // in the same cycle, becomes the head
         if (take_here) begin
           if (list_count_q[c] == SlotCountWidth'(1)) begin
-            list_head_q[c] <= alloc_slot_o;
+            list_head_q[c] <= join_slot_q;
           end else begin
             list_head_q[c] <= next_q[list_head_q[c]];
           end
-        end else if (alloc_here && (list_count_q[c] == '0)) begin
-          list_head_q[c] <= alloc_slot_o;
+        end else if (join_here && (list_count_q[c] == '0)) begin
+          list_head_q[c] <= join_slot_q;
         end
-        if (alloc_here) begin
-          list_tail_q[c] <= alloc_slot_o;
+        if (join_here) begin
+          list_tail_q[c] <= join_slot_q;
         end
       end
     end
@@ -273,7 +313,8 @@ module hw_pdma_slots
   logic [SlotCountWidth-1:0] orphan_count;
   logic [SlotCountWidth-1:0] listed_total;
 
-  // Every slot is free, on exactly one list, taken, or a discarded read
+  // Every slot is free, on exactly one list, joining one, taken, or a
+  // discarded read
   always_comb begin
     taken_count  = '0;
     orphan_count = '0;
@@ -291,7 +332,11 @@ module hw_pdma_slots
     end
   end
 
-  `HW_ASSERT(SlotsConserved_A, used == listed_total + taken_count + orphan_count)
+  `HW_ASSERT(SlotsConserved_A,
+             used == listed_total + SlotCountWidth'(join_q) + taken_count + orphan_count)
+  `HW_ASSERT(SlotsAllocApart_A, alloc_i |-> !join_q)
+  `HW_ASSERT(SlotsJoinReading_A,
+             join_q |-> (state_q[join_slot_q] == SLOT_READING) && !discarded_q[join_slot_q])
   `HW_ASSERT(SlotsAllocFree_A, alloc_i |-> free_any_o && (free != '0))
   `HW_ASSERT(SlotsFreeAnyExact_A, free_any_o == (free != '0))
   `HW_ASSERT(SlotsCompleteReading_A, complete_i |-> state_q[complete_slot_i] == SLOT_READING)
