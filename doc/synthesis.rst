@@ -133,20 +133,21 @@ path between the clocks falls under one of these exceptions.
 ==========
 
 ``make synth`` gave the following figures for the whole design, on the RTL
-of this release before the idle slot's correction in hw_sched_pace.
+of this release with the staging slots' join of hw_pdma (Pattern DMA
+document, section 5.3).
 
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               1,586,406
-Registers                           381,004
-Cell area                           236,288 um2
-Worst setup slack, ``clk_i``        126 ps, hw_rtr, an input's lookahead register through the
-                                    switch allocation of the lookahead to the port register of an
-                                    output (``u_output.packet_port_q``)
-Worst setup slack, ``tck_i``        2,574 ps, answer data into the TAP status (maximum delay)
-Slack, layout estimate              299 ps (wires, clock tree and port buffers estimated)
-Run time                            1,425 s on a machine shared with other runs
+Cells                               1,598,465
+Registers                           382,560
+Cell area                           237,473 um2
+Worst setup slack, ``clk_i``        58 ps, hw_sched, a host's pending descriptor
+                                    (``u_host.pending_desc_q``) to the deficit counters of the
+                                    weighted round robin (``u_drr.deficit_q``)
+Worst setup slack, ``tck_i``        2,571 ps, answer data into the TAP's read data (maximum delay)
+Slack, layout estimate              296 ps (wires, clock tree and port buffers estimated)
+Run time                            644 s on a machine shared with other runs
 ==================================  ==============================================================
 
 The cells and worst setup slack of each unit are listed below. Cells are
@@ -157,27 +158,37 @@ dash marks a unit without endpoints in that clock.
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,651      1,177        2,574
-hw_sched        1          51,658     217          \-
-hw_pdma         1          46,885     219          \-
-hw_alloc        1          36,464     473          \-
-hw_ni           18         271,415    851          \-
-hw_rtr          16         773,568    126          \-
-hw_scanhost     16         74,496     416          \-
-hw_mbist        16         82,048     1,043        \-
-hw_bira         16         116,128    351          \-
-hw_lrc          16         123,488    790          \-
-hw_hub          1          3          \-           \-
-hw_tile         16         8,464      \-           \-
-hw_top          1          138        1,231        7,900
-Total                      1,586,406
+hw_access       1          1,679      1,299        2,571
+hw_sched        1          56,367     58           \-
+hw_pdma         1          46,646     114          \-
+hw_alloc        1          36,593     180          \-
+hw_ni           18         274,256    921          \-
+hw_rtr          16         772,560    115          \-
+hw_scanhost     16         73,648     719          \-
+hw_mbist        16         82,384     1,032        \-
+hw_bira         16         117,408    589          \-
+hw_lrc          16         124,672    759          \-
+hw_hub          1          2          \-           \-
+hw_tile         16         12,112     \-           \-
+hw_top          1          138        1,158        7,900
+Total                      1,598,465
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
 of hw_top in ``clk_i`` is a cluster output (``scan_req_o``), and in ``tck_i``
-it is ``tdo_o``. The scheduler's round robin, at 22 ps in the previous
-run, is no longer among the worst paths of hw_sched, whose worst is now
-217 ps. No stage was added to it, and why the path moved was not traced.
+it is ``tdo_o``.
+
+The slack of a unit moves between runs whose sources differ only in another
+unit, because a change anywhere in the sources reorders the synthesis of the
+whole design. The run above and a run with a variant of hw_pdma that also
+chose its list counts by the take at the end differed only in hw_pdma.
+hw_sched gave 58 and -6 ps in them, and hw_alloc 180 and 495 ps. The
+variant was not kept, since its run failed. The run before the staging
+slots' join, whose sources differed further only in three assertion lines
+of hw_sched_cq, gave hw_sched 166 ps and hw_alloc 623 ps. The earlier
+difference of hw_pdma, 219 ps and then 69 ps on unchanged RTL, is most
+likely of the same kind. A margin before placement therefore holds only
+where it exceeds this spread, which reached 443 ps.
 
 5. Paths
 ========
@@ -187,22 +198,38 @@ of the fuse store through the find-first of the grant stage to the write
 enables of the 4,096-bit fuse shadow, 74 ps short. A relocated record now
 has its data written in the cycle after its take, and the shadow's write
 enables no longer wait for the take (allocator document, section 4). The
-clock was not relaxed. The tightest paths are listed below.
+clock was not relaxed.
+
+In the run before this one, hw_pdma had 69 ps from a ring's state through
+the read choice and the tail pointer of the chosen cluster to the links of
+the staging slots' lists (``u_slots.next_q``). A slot now joins its list in
+the cycle after its allocation, from registers, and the descriptor check's
+multiply is split over its two stages (Pattern DMA document, sections 4.2
+and 5.3). The links now have 1,794 ps, and the unit's worst paths start in
+hw_sched and enter through the take. Within hw_pdma, the longest path from
+a ring to the AR register has 286 ps. The tightest paths are listed below.
 
 ==============  ====================================================================
 Unit            Path
 ==============  ====================================================================
+hw_sched        A host's pending descriptor to the deficit counters of the weighted
+                round robin (``u_drr.deficit_q``), slack 58 ps.
+hw_pdma         A host's pending descriptor in hw_sched through the scheduler's take
+                to a ring's count of packets left (``u_ring.takes_left_q``), slack
+                114 ps. The take reaches the DMA 1,737 ps into the cycle.
 hw_rtr          An input's lookahead register through the lookahead's switch
-                allocation to the port register of an output
-                (``u_output.packet_port_q``), slack 126 ps.
-hw_pdma         The descriptor's chain length through the multiplier of the
-                descriptor check (``u_read.product_q``), slack 219 ps.
-hw_sched        A cluster's CTRL credit counter (``u_cluster.ctrl_credits_q``),
-                slack 217 ps.
+                allocation to the lookahead register of an output
+                (``u_output.out_la_q``), slack 115 ps.
+hw_alloc        The fuse store's record state to the one-hot relocation register
+                (``u_store.reloc_onehot_q``), slack 180 ps.
 hw_bira         The fail list's column match to its entries (``u_list.entry_q``),
-                slack 351 ps.
-hw_alloc        The fuse shadow's record data (``u_store.shadow_q``), slack 473 ps.
+                slack 589 ps.
 ==============  ====================================================================
+
+The path into hw_pdma crosses two units. The layout constraints of a unit
+give each port 700 ps (section 6), and the take arrives about 1,040 ps
+later than that, so hw_pdma synthesized alone has 427 ps (Pattern DMA
+document, section 12) where the whole design gives it 114 ps.
 
 6. Layout
 =========

@@ -113,7 +113,7 @@ Each figure names the make target that measured it.
 | Spare requests of all 16 clusters back to back, answer time | worst 98, mean 39.8 cycles, every cache starting in the same cycle | every request within 400 cycles | `make test` (repair_answer_burst_large) |
 | Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
 | hw_rtr at 360 MHz, ASAP7 slow corner | 370 ps slack, 53,375 cells | slack >= 0 | `make synth-rtr` |
-| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 69 ps worst slack (hw_pdma), 1,598,140 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
+| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 58 ps worst slack (hw_sched), 1,598,465 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
 | Credit conservation and no interleaving with the lookahead bypass, one router (2 VCs) and router-to-router link | proved (k-induction) | proved | `make formal` |
 | Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s; NI link checked to 8 cycles only | proved | `make formal-full` |
 | Allocator ownership, quota and answer properties (2 clusters, 4 records) | one owner a record, no refusal inside a quota and one answer per request proved; a grant, a refusal and both kinds of repeated answer reached by step 40 | proved | `make formal` |
@@ -141,23 +141,26 @@ TCK at 50 MHz). doc/synthesis.rst gives the constraints and paths.
 
 | Unit | Instances | Cells | Slack clk_i | Slack TCK |
 |---|---|---|---|---|
-| hw_access | 1 | 1,675 | 1,170 ps | 2,574 ps |
-| hw_sched | 1 | 56,424 | 166 ps | - |
-| hw_pdma | 1 | 46,450 | 69 ps | - |
-| hw_alloc | 1 | 36,400 | 623 ps | - |
-| hw_ni | 18 | 274,265 | 1,026 ps | - |
+| hw_access | 1 | 1,679 | 1,299 ps | 2,571 ps |
+| hw_sched | 1 | 56,367 | 58 ps | - |
+| hw_pdma | 1 | 46,646 | 114 ps | - |
+| hw_alloc | 1 | 36,593 | 180 ps | - |
+| hw_ni | 18 | 274,256 | 921 ps | - |
 | hw_rtr | 16 | 772,560 | 115 ps | - |
 | hw_scanhost | 16 | 73,648 | 719 ps | - |
 | hw_mbist | 16 | 82,384 | 1,032 ps | - |
 | hw_bira | 16 | 117,408 | 589 ps | - |
 | hw_lrc | 16 | 124,672 | 759 ps | - |
-| hw_hub, hw_tile glue and hw_top | 18 | 12,254 | 1,158 ps | 7,900 ps |
-| Total | | 1,598,140 | 69 ps | 2,574 ps |
+| hw_hub, hw_tile glue and hw_top | 18 | 12,252 | 1,158 ps | 7,900 ps |
+| Total | | 1,598,465 | 58 ps | 2,571 ps |
 
-The worst path is in hw_pdma, from a ring's state to the staging slots'
-list. Its RTL is unchanged since the earlier run, which gave the unit
-219 ps, and the cause of the difference was not found. 69 ps before
-placement is a thin margin, and the path is listed in doc/known_issues.rst.
+The worst path is in hw_sched, from a host's pending descriptor to the
+deficit counters of the weighted round robin. The path of hw_pdma from a
+ring's state to the staging slots' lists, 69 ps in the run before, is gone.
+Its worst path now comes from the scheduler's take. The slack of a unit
+moves by up to several hundred picoseconds between runs whose sources
+differ only in another unit, so the margins of hw_sched, hw_pdma and
+hw_alloc are thin (doc/synthesis.rst, section 4, and doc/known_issues.rst).
 
 `make pnr` lays out each unit alone at the WC and BC corners and proves each
 routed netlist equal to its RTL. On the RTL of this release it was run for
