@@ -384,16 +384,16 @@ too large for the solvers. The tasks are listed below.
 =========  =================================================  ==================  ==========
 Task       Properties                                         Result              Time
 =========  =================================================  ==================  ==========
-``reads``  hw_pdma_read: at most 16 reads between their AR    proved, induction   9 s
+``reads``  hw_pdma_read: at most 16 reads between their AR    proved, induction   10 s
            handshake and their last beat, and the count that  over 3 steps
            the DMA reports is that number
-``slots``  hw_pdma_read, hw_pdma_slots and hw_pdma_stage:     bounded, 11 cycles  5 min 27 s
+``slots``  hw_pdma_read, hw_pdma_slots and hw_pdma_stage:     bounded, 11 cycles  8 min 20 s
            a slot is allocated only when free and named by
            no read, list or stage entry, it joins its list
            reading in the next cycle, and every completion,
            take and release finds its slot reading, ready
            or taken
-``log``    hw_pdma_log: log records leave in the order of     proved, induction   19 s
+``log``    hw_pdma_log: log records leave in the order of     proved, induction   26 s
            their sequence numbers, each once. Every failing   over 3 steps
            result takes the next number, and one that is not
            queued is counted as a drop (unless the count is
@@ -456,7 +456,7 @@ each task as ``make formal`` starts it, one task at a time, on a shared
 8-core machine at a load average of about 8.
 ``answers_bmc`` spent 1 min 42 s of its time in the solver. The DMA tasks
 ran two at a time at a load average of about 30, and ``slots`` used 1 min
-56 s of processor time. Each task
+55 s of processor time. Each task
 uses one core. In an earlier run at a load average of 30 or more,
 ``budget`` and ``fence`` took 303 s and 379 s, most of it in the
 elaboration, which is why the tasks have a time limit of 30 minutes rather
