@@ -354,7 +354,9 @@ the answer to each access follows the rules below.
 
 The interrupt events are registered, so each is one cycle after its cause.
 Bit 6 pulses when ``reserve_broken`` or ``fuse_no_spare`` goes from clear to
-set, and bit 7 as given in section 7.4.
+set, and bit 7 as given in section 7.4. A clear by ``ALLOC_CTRL[1]`` whose
+bit is set again by its cause counts as such a rise, so a host that clears
+the bits while the reserve is still short is interrupted again.
 
 9. Reset
 ========

@@ -1645,7 +1645,8 @@ Bit     Name                     Meaning
 ======  =======================  ================================================
 
 Interrupt bit 6 (allocator error) is raised when ``reserve_broken`` or
-``fuse_no_spare`` goes from clear to set. Interrupt bit 7 (fuse programming
+``fuse_no_spare`` goes from clear to set, a clear that the condition sets
+again included. Interrupt bit 7 (fuse programming
 done) is raised once when a fuse commit ends. Outside a fuse commit it is
 raised when a record's programming ends, as programmed or failed, and no
 record is left waiting. The refusal of a fuse commit raises no interrupt.

@@ -76,22 +76,7 @@ cores and 100 minutes on 2 cores       642 s for the team's simulator's pass and
 3. Failing tests
 ================
 
-Tests listed here run in ``make test`` but do not fail it.
-
-=====================================  ================================================================
-Test                                   Reason
-=====================================  ================================================================
-test ``job_irq_alloc_short``           Fails its check that interrupt bit 6 is raised again. With
-                                       ``reserve_broken`` set and one record free against an unused
-                                       quota of 2, a write of ``ALLOC_CTRL[1]`` leaves
-                                       ``reserve_broken`` reading set, as the Interface Specification
-                                       (section 13.3) gives, but ``IRQ_STATUS`` bit 6 stays clear and
-                                       ``irq_o`` low. The specification raises bit 6 whenever the
-                                       sticky bit goes from clear to set (Host Access Path Top-Level
-                                       Tests, section 7.5). Whether the specification or the design
-                                       changes is not decided. Every other check of the test passes,
-                                       and ``job_irq_alloc`` runs the same steps without this one.
-=====================================  ================================================================
+Tests listed here run in ``make test`` but do not fail it. None is listed.
 
 4. Weaknesses
 =============

@@ -514,19 +514,18 @@ Test                       Build   Cycles    Team sim    Verilator
 =========================  ======  ========  ==========  ==========
 ``job_reg_table``          small   164,148   pass        pass
 ``job_reg_table_large``    large   22,687    pass        pass
-``job_cluster_regs``       small   87,956    pass        fail
+``job_cluster_regs``       small   87,956    pass        pass
 ``job_irq_sources``        small   4,991     pass        pass
 ``job_irq_alloc``          small   11,747    pass        pass
 ``job_irq_alloc_large``    large   31,291    pass        pass
-``job_irq_alloc_short``    small   12,023    fail        fail
+``job_irq_alloc_short``    small   12,023    pass        pass
 =========================  ======  ========  ==========  ==========
 
-Every check of the four tests passed in both simulators. In Verilator
-``job_cluster_regs`` printed its ``PASS`` line, but from the random start of
-seed 155 the assertions ``CdcAckFallWithoutReq_A`` and
-``CdcReqFieldsStable_A`` of ``hw_access_cdc_tck`` failed at 10 ns, inside
-the power-up reset and before the test's own steps, as in
-``job_off_at_reset``, so the runner fails it. The hub table has 129 rows in
+Every check of the four tests passed in both simulators. ``job_cluster_regs``
+once failed in Verilator from the random start of seed 155, on the crossing
+assertions of ``hw_access_cdc_tck`` inside the power-up reset, as
+``job_off_at_reset`` did. It passes since those assertions are held off
+during reset. The hub table has 129 rows in
 the small build and 334 in the large one. Most of the cycles of
 ``job_reg_table`` are its 147 JTAG accesses. It took 48 s in the team's
 simulator and 314 s in Verilator with coverage, at a load average of about
@@ -539,6 +538,9 @@ The allocator error tests took the same cycles in both simulators. In
 contents that the model gives. The first commit took 26 operations for the
 failed record with its retry round and for the programmed replacement, and
 the second took 12 in the small build and 14 in the large one, whose target
-record has more bits set. ``job_irq_alloc_short`` failed only its two checks
-of the second rise (Known Issues, failing tests). ``job_irq_alloc`` also
+record has more bits set. ``job_irq_alloc_short`` first failed its two checks
+of the second rise, because the allocator raised bit 6 only when the sticky
+bit had read clear in the cycle before. The allocator now counts a clear
+that the condition sets again as a rise (Spare Allocator, section 8), and
+the test passes. ``job_irq_alloc`` also
 passed at seeds 1 to 4 in the team's simulator.

@@ -294,8 +294,10 @@ module hw_alloc_regs
           fuse_result_q.relocated <= fuse_result_q.relocated + 1'b1;
         end
       end
-      // Interrupt bit 6 when an error bit goes from clear to set
-      alloc_error_q <= (reserve_set && !reserve_broken_q) || (no_spare_i && !fuse_no_spare_q);
+      // Interrupt bit 6 when an error bit goes from clear to set. A clear
+      // that its own cause sets again counts as a new rise.
+      alloc_error_q <= (reserve_set && !(reserve_broken_q && !clear)) ||
+                       (no_spare_i && !(fuse_no_spare_q && !clear));
       // Bit 7 once at the end of a fuse commit, and outside one when the
       // last waiting record ends
       fuse_done_q   <= fuse_commit_end_i || (fuse_done_i && !fuse_commit_active_i);
