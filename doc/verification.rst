@@ -10,8 +10,9 @@ The block has one transaction-level reference model, the package
 engine over its own SRAM model, the hub register and lock model, and the
 scheduler's path model (packets, credits, reservations and expected
 completion-queue entries), the allocator's accounting, an exhaustive repair
-solver, and the job models of the pattern DMA (descriptors, packets, status
-words and log records). The router testbench keeps its own delivery
+solver, the job models of the pattern DMA (descriptors, packets, status
+words and log records), and the scheduler's slot grid model (turns of the
+weighted round robin, idle slot runs and the payload of each slot). The router testbench keeps its own delivery
 scoreboard. The model and the tests were written from the Interface
 Specification and the unit documents' port tables, without reading the RTL
 bodies. Where a test and the RTL disagreed, the specification decided which

@@ -16,5 +16,6 @@ package hw_ref_pkg;
   `include "hw_ref_repair.svh"
   `include "hw_ref_job.svh"
   `include "hw_ref_pdma.svh"
+  `include "hw_ref_slot.svh"
 
 endpackage
