@@ -52,4 +52,9 @@ package hw_harness_pkg;
   logic sched_scan_ready;
   pkt_flit_t sched_scan_flit;
 
+  // Scheduler reset and its takes of DMA packets
+  logic sched_reset_n;
+  logic sched_take_valid;
+  logic [3:0] sched_take_cluster;
+
 endpackage

@@ -96,6 +96,9 @@ module tb_share
     .handed_valid_i(hw_harness_pkg::sched_scan_valid),
     .handed_ready_i(hw_harness_pkg::sched_scan_ready),
     .handed_flit_i (hw_harness_pkg::sched_scan_flit),
+    .sched_reset_ni(hw_harness_pkg::sched_reset_n),
+    .take_valid_i  (hw_harness_pkg::sched_take_valid),
+    .take_cluster_i(hw_harness_pkg::sched_take_cluster),
     .arrival_i     (cluster_arrival)
   );
 

@@ -21,9 +21,15 @@ module tb_share_monitor
     input logic            handed_valid_i,
     input logic            handed_ready_i,
     input pkt_flit_t       handed_flit_i,
+    // Scheduler reset and its takes of DMA packets
+    input logic            sched_reset_ni,
+    input logic            take_valid_i,
+    input logic [     3:0] take_cluster_i,
     // Local output port of each cluster's router, into the cluster NI
     input link_flit_t      arrival_i      [Clusters]
 );
+
+  localparam int unsigned MaxSlotCycles = 16;
 
   // ==========================================================================
   // Counts since reset, read by the testbench between clock edges
@@ -87,6 +93,70 @@ module tb_share_monitor
   longint unsigned max_launch_gap;
   longint unsigned off_grid_at       [$];
   pkt_flit_t       handed_head       [$];
+
+  // Slot log. The grid starts in the first cycle after the scheduler's reset.
+  // While log_on is set every launch is kept with its place in the order of
+  // launches since reset, and with the SCAN payload that the link had
+  // carried when it was handed over.
+  longint unsigned grid_origin;
+  bit              sched_reset_q;
+  bit              log_on;
+  longint unsigned log_first;
+  longint unsigned launch_cycle      [$];
+  int              launch_cluster    [$];
+  int unsigned     launch_flits      [$];
+  bit              launch_data       [$];
+  longint unsigned launch_link_payload[$];
+  longint unsigned launch_total;
+  longint unsigned tail_total;
+  longint unsigned take_total;
+  longint unsigned last_take         [MaxClusters];
+
+  // Runs of takes of one cluster
+  int              take_run_cluster;
+  int unsigned     take_run_length;
+  longint unsigned take_run_at;
+
+  // Phases of takes and launches on the grid from reset, while phase_on is
+  // set. A take that finds every earlier packet handed whole finds the lane
+  // idle, and its launch may come no later than the first slot that starts
+  // 4 or more cycles after it.
+  bit              phase_on;
+  longint unsigned take_phases       [MaxSlotCycles];
+  longint unsigned idle_take_phases  [MaxSlotCycles];
+  longint unsigned launch_delays     [3*MaxSlotCycles];
+  longint unsigned phase_launches;
+  longint unsigned off_phase;
+  longint unsigned late_launches;
+  bit              idle_take_waiting;
+  longint unsigned idle_take_at;
+
+  function automatic void log_start();
+    log_on    = 1'b1;
+    log_first = launch_total;
+    launch_cycle.delete();
+    launch_cluster.delete();
+    launch_flits.delete();
+    launch_data.delete();
+    launch_link_payload.delete();
+  endfunction
+
+  function automatic void phase_start();
+    phase_on          = 1'b1;
+    phase_launches    = 0;
+    off_phase         = 0;
+    late_launches     = 0;
+    idle_take_waiting = 1'b0;
+    foreach (take_phases[p]) begin
+      take_phases[p]      = 0;
+      idle_take_phases[p] = 0;
+    end
+    foreach (launch_delays[d]) launch_delays[d] = 0;
+  endfunction
+
+  function automatic longint unsigned phase_of(longint unsigned at);
+    return (at - grid_origin) % slot_length;
+  endfunction
 
   // SCAN packets to each cluster, numbered in link order and in arrival order
   // at the cluster NI, each known by its head and first body flit
@@ -172,6 +242,20 @@ module tb_share_monitor
       for (int v = 0; v < int'(NumVcs); v++) arrival_key[c][v] = -1;
     end
     foreach (sent_key[v]) sent_key[v] = -1;
+    grid_origin      = 0;
+    sched_reset_q    = 1'b0;
+    log_on           = 1'b0;
+    log_first        = 0;
+    launch_total     = 0;
+    tail_total       = 0;
+    take_total       = 0;
+    take_run_cluster = -1;
+    take_run_length  = 0;
+    take_run_at      = 0;
+    foreach (last_take[c]) last_take[c] = 0;
+    phase_on = 1'b0;
+    phase_start();
+    phase_on = 1'b0;
   end
 
   // Counts of the grid start again, with the slot length to check against
@@ -433,6 +517,88 @@ module tb_share_monitor
       end
       launches++;
       last_launch = cycle_i;
+    end
+  end
+
+  // ==========================================================================
+  // Slot log and phases
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    head_t           head;
+    int              cluster;
+    longint unsigned phase;
+    longint unsigned delay;
+    longint unsigned latest;
+    if (sched_reset_ni === 1'b1 && !sched_reset_q) begin
+      grid_origin  = cycle_i;
+      launch_total = 0;
+      tail_total   = 0;
+      take_total   = 0;
+    end
+    sched_reset_q = (sched_reset_ni === 1'b1);
+
+    // Takes of DMA packets
+    if (sched_reset_ni === 1'b1 && take_valid_i === 1'b1) begin
+      cluster = int'(take_cluster_i);
+      if (phase_on && slot_length != 0) begin
+        phase = phase_of(cycle_i);
+        take_phases[phase]++;
+        if (take_total == launch_total && tail_total == launch_total && !idle_take_waiting) begin
+          idle_take_phases[phase]++;
+          idle_take_waiting = 1'b1;
+          idle_take_at      = cycle_i;
+        end
+      end
+      take_total++;
+      last_take[cluster] = cycle_i;
+      if (cluster == take_run_cluster) begin
+        take_run_length++;
+      end else begin
+        take_run_cluster = cluster;
+        take_run_length  = 1;
+      end
+      take_run_at = cycle_i;
+    end
+
+    // Heads and tails handed to the controller NI
+    if (sched_reset_ni === 1'b1 && handed_valid_i === 1'b1 && handed_ready_i === 1'b1) begin
+      if (handed_flit_i.head === 1'b1) begin
+        head = head_t'(handed_flit_i.payload);
+        if (log_on) begin
+          launch_cycle.push_back(cycle_i);
+          launch_cluster.push_back(cluster_of_head(head));
+          launch_flits.push_back(head.len);
+          launch_data.push_back(head.mtype == MSG_SCAN_DATA);
+          launch_link_payload.push_back(sum(payload));
+        end
+        if (phase_on && slot_length != 0) begin
+          phase_launches++;
+          if (phase_of(cycle_i) != 0) begin
+            off_phase++;
+            if (off_phase == 1) begin
+              violation($sformatf("SCAN launch at phase %0d of the slot grid from reset",
+                                  phase_of(cycle_i)));
+            end
+          end
+          if (idle_take_waiting) begin
+            delay  = cycle_i - idle_take_at;
+            latest = idle_take_at + 4 + (slot_length - phase_of(idle_take_at + 4)) % slot_length;
+            launch_delays[(delay < 3 * MaxSlotCycles) ? delay : 3 * MaxSlotCycles - 1]++;
+            if (cycle_i > latest) begin
+              late_launches++;
+              if (late_launches == 1) begin
+                violation($sformatf(
+                          "SCAN packet taken at cycle %0d with the lane idle launched at %0d, its slot started at %0d",
+                          idle_take_at, cycle_i, latest));
+              end
+            end
+            idle_take_waiting = 1'b0;
+          end
+        end
+        launch_total++;
+      end
+      if (handed_flit_i.tail === 1'b1) tail_total++;
     end
   end
 
