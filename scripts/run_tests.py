@@ -284,6 +284,7 @@ def judge(test, code, log):
 SWEEP = re.compile(r"^share_\w+_s\d+$")
 FULL_ONLY = {
     "team": {"share_fair", "share_isolation", "share_weights", "share_polled",
+             "share_isolation_mid_turn",
              "repair_latency_large", "repair_answer_burst_large"},
     "verilator": set(),
 }

@@ -305,6 +305,7 @@ module tb_share
   `include "tb_share_fence.svh"
   `include "tb_share_review.svh"
   `include "tb_share_pace.svh"
+  `include "tb_share_slots.svh"
 
   // ==========================================================================
   // Test selection
@@ -382,6 +383,7 @@ module tb_share
       if (selected("pace_slot_rewrite")) test_pace_slot_rewrite();
       if (selected("pace_slot_regs")) test_pace_slot_regs();
       if (selected("pace_lone_cluster")) test_pace_lone_cluster();
+      if (selected("pace_ready_phase")) test_pace_ready_phase();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 

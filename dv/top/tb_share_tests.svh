@@ -375,10 +375,13 @@ task automatic test_share_fair();
   start_share(ShareWeights, patterns);
 
   sample_link(first);
+  u_link.log_start();
   repeat (FairWindow) @(posedge clk);
   sample_link(last);
+  u_link.log_on = 1'b0;
   check_shares("fair", first, last, ShareWeights);
   check_payload("fair", first, last);
+  compare_slots("fair", ShareWeights, 0, u_link.launch_cycle.size() - 1, -1, -1);
   check_backlogged("fair", first, last);
   check_reads_in_flight();
   report_slips("fair", !slot_swept);
@@ -501,10 +504,17 @@ task automatic test_share_isolation();
   real             change;
   real             worst;
   bit              seen;
+  bit              mid_turn;
+  int unsigned     before_end;
+  int unsigned     after_begin;
+  int              fence_entry;
+  int unsigned     fenced_turn;
 
-  // The heaviest cluster stops, and its share becomes idle link time
+  // The heaviest cluster stops, and its share becomes idle link time. With
+  // +MID_TURN the host fences it after 1 to 3 packets of its turn instead.
   stopped_slot = 3;
   stopped      = ShareClusters[stopped_slot];
+  mid_turn     = $test$plusargs("MID_TURN");
   if (!$value$plusargs("WINDOW=%d", window)) window = 100_000;
   for (int k = 0; k < ShareCount; k++) begin
     patterns[k] = patterns_for(real'(ShareWeights[k]) / 20.0 * real'(2 * window + 6_000));
@@ -514,18 +524,25 @@ task automatic test_share_isolation();
   poll_start(ShareClusters[0]);
 
   sample_link(first);
+  u_link.log_start();
   repeat (window) @(posedge clk);
   sample_link(middle);
+  before_end = u_link.launch_cycle.size();
   check_shares("before the stop", first, middle, ShareWeights);
   report_link("before the stop", first, middle);
 
-  // Chains of the stopped cluster hold ready low from the next edge
+  // The stop: chains held not ready from the next edge, or the host's fence
   rises = irq_rises;
-  cluster_op(stopped, CL_OP_SCAN_HOLD, 1);
-  @(posedge clk);
-  @(negedge clk);
-  stop_at = u_harness.hold_cycle[stopped];
-  note($sformatf("cluster %0d stops accepting at cycle %0d", stopped, stop_at));
+  if (mid_turn) begin
+    fence_mid_turn(stopped, stop_at);
+    note($sformatf("cluster %0d fenced by the host from cycle %0d", stopped, stop_at));
+  end else begin
+    cluster_op(stopped, CL_OP_SCAN_HOLD, 1);
+    @(posedge clk);
+    @(negedge clk);
+    stop_at = u_harness.hold_cycle[stopped];
+    note($sformatf("cluster %0d stops accepting at cycle %0d", stopped, stop_at));
+  end
   wait_fence_irq(rises, 20_000, seen);
   check(seen, $sformatf("cluster %0d not fenced 20,000 cycles after it stopped", stopped));
   fence_time = irq_rise - stop_at;
@@ -536,8 +553,10 @@ task automatic test_share_isolation();
 
   // Rates of the others over an equal window from the fence on
   sample_link(after);
+  after_begin = u_link.launch_cycle.size();
   repeat (window) @(posedge clk);
   sample_link(last);
+  u_link.log_on = 1'b0;
   report_link("after the fence", after, last);
   worst = 0.0;
   for (int k = 0; k < ShareCount; k++) begin
@@ -557,11 +576,31 @@ task automatic test_share_isolation();
   $display("MEASURE worst rate change = %.2f%% at S = %0d (limit %.0f%%)", 100.0 * worst,
            slot_length, 100.0 * RateLimit);
   report_slips("isolation", !slot_swept);
+
+  // Slot sequence: the two windows apart, or through the fence in mid-turn
+  if (mid_turn) begin
+    fence_entry = last_launch_of(stopped, fenced_turn);
+    $display("MEASURE fence in mid-turn: cluster %0d fenced after %0d of the %0d packets of its turn",
+             stopped, fenced_turn, ShareWeights[stopped_slot]);
+    check(fenced_turn >= 1 && fenced_turn < ShareWeights[stopped_slot],
+          $sformatf("cluster %0d fenced after %0d packets of its turn, not in mid-turn", stopped,
+                    fenced_turn));
+    check(u_link.last_take[stopped] < fence_rise[stopped],
+          $sformatf("cluster %0d packet taken at cycle %0d, its fence rose at %0d", stopped,
+                    u_link.last_take[stopped], fence_rise[stopped]));
+    compare_slots("through the fence", ShareWeights, 0, u_link.launch_cycle.size() - 1,
+                  stopped_slot, fence_entry);
+  end else begin
+    compare_slots("before the stop", ShareWeights, 0, before_end - 1, -1, -1);
+    compare_slots("after the fence", ShareWeights, after_begin, u_link.launch_cycle.size() - 1,
+                  stopped_slot, -1);
+  end
   poll_stop();
   check(last.flits[stopped] - after.flits[stopped] == 0,
         $sformatf("%0d flits sent to fenced cluster %0d", last.flits[stopped] -
                   after.flits[stopped], stopped));
-  check_fenced(stopped, CauseProgress, 4'(1 << UNIT_SCAN), "stopped cluster");
+  if (mid_turn) check_fenced(stopped, CauseHost, '0, "cluster fenced in mid-turn");
+  else check_fenced(stopped, CauseProgress, 4'(1 << UNIT_SCAN), "stopped cluster");
   check_credits_home(stopped, 1'b1, "stopped cluster");
   clear_fence_irq();
 
