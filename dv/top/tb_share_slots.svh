@@ -213,13 +213,14 @@ function automatic int last_launch_of(int unsigned cluster, output int unsigned 
   return last;
 endfunction
 
-// Host fence written right after the first take of the cluster's turn, so
-// the fence rises before the turn's last packet is chosen
-task automatic fence_mid_turn(input int unsigned cluster, output longint unsigned stop_at);
+// Host fence written right after the given take of the cluster's turn. The
+// write takes less than a slot, so the fence rises before the next take.
+task automatic fence_mid_turn(input int unsigned cluster, input int unsigned packets,
+                              output longint unsigned stop_at);
   longint unsigned start;
   start = cycle;
   do @(negedge clk);
-  while (!(u_link.take_run_cluster == int'(cluster) && u_link.take_run_length == 1 &&
+  while (!(u_link.take_run_cluster == int'(cluster) && u_link.take_run_length == packets &&
            u_link.take_run_at + 1 >= cycle) && cycle - start < 20_000);
   stop_at = cycle;
   host_write(HOST_APB, cl_reg(REG_CL_CTRL, cluster), 32'h2, "host fence in mid-turn");

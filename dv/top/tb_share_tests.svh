@@ -505,16 +505,18 @@ task automatic test_share_isolation();
   real             worst;
   bit              seen;
   bit              mid_turn;
+  int unsigned     mid_packets;
   int unsigned     before_end;
   int unsigned     after_begin;
   int              fence_entry;
   int unsigned     fenced_turn;
 
   // The heaviest cluster stops, and its share becomes idle link time. With
-  // +MID_TURN the host fences it after 1 to 3 packets of its turn instead.
+  // +MID_TURN=<packets> the host fences it after that many packets of its
+  // turn instead.
   stopped_slot = 3;
   stopped      = ShareClusters[stopped_slot];
-  mid_turn     = $test$plusargs("MID_TURN");
+  mid_turn     = $value$plusargs("MID_TURN=%d", mid_packets) && mid_packets != 0;
   if (!$value$plusargs("WINDOW=%d", window)) window = 100_000;
   for (int k = 0; k < ShareCount; k++) begin
     patterns[k] = patterns_for(real'(ShareWeights[k]) / 20.0 * real'(2 * window + 6_000));
@@ -534,7 +536,7 @@ task automatic test_share_isolation();
   // The stop: chains held not ready from the next edge, or the host's fence
   rises = irq_rises;
   if (mid_turn) begin
-    fence_mid_turn(stopped, stop_at);
+    fence_mid_turn(stopped, mid_packets, stop_at);
     note($sformatf("cluster %0d fenced by the host from cycle %0d", stopped, stop_at));
   end else begin
     cluster_op(stopped, CL_OP_SCAN_HOLD, 1);
