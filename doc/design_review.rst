@@ -407,14 +407,27 @@ P4     ``pace_fence_open``                              Pass, at a slot of 9, wh
                                                         two packets open
 P5     ``share_fair``                                   Shares within 0.1%, no slip
 P6     ``share_polled``                                 0.26% rate change, no slip
-P7     ``pace_lone_cluster``, slips printed from reset  No slip in 769 launches
+P7     ``pace_ready_phase``, ``pace_lone_cluster``,     No slip in 769 launches in each. In
+       slips printed from reset                         ``pace_ready_phase`` every phase of the
+                                                        slot had a take with the lane idle, every
+                                                        launch fell on a slot start, and a packet
+                                                        taken 1 to 3 cycles before a slot start
+                                                        left it empty and took the next, unslipped
 P8     ``tile_ni_hub``                                  Pass, the older packet's credits held
-P9     ``share_isolation``                              Pass. The slot sequence is not checked
-                                                        against the reference model
-P10    ``share_fair``                                   Payload 8 flits every 13 cycles. Slots a
-                                                        turn are not checked against the model
+P9     ``share_isolation_mid_turn``, and the windows    Fenced after 2 of the 4 packets of a turn.
+       of ``share_isolation``                           Every slot through the fence matched the
+                                                        reference model, with the idle run placed
+                                                        at the next arrival. Both windows of
+                                                        ``share_isolation`` matched
+P10    ``share_fair``                                   Every slot of the window matched the
+                                                        model, each turn of ``w`` slots, and the
+                                                        payload handed over and on the link
+                                                        equalled the model's (122,904 flits)
 =====  ===============================================  ============================================
 
-The scheduler test of P7 with packets ready at every phase of the slot, and
-the reference-model checks of P9 and P10, are not built (Known Issues,
-section 4).
+The slot comparisons hold only while every measured cluster is backlogged
+with 9-flit packets. The two turns named in P10, the one that holds a job's
+``SCAN_SETUP`` and one that ends with a data packet of 8 flits or fewer, are
+not compared, because the set-up's turn ends before the job's first data
+packets are read and the jobs of these tests have no short data packet
+(Weighted Sharing and Fencing Test Plan, section 2.3).

@@ -255,11 +255,19 @@ Slot length margin                     At S = 12 a launch slipped once in about 
                                        the sharing tests, so the reset value is 13. A route with longer
                                        credit waits than those of the sharing tests can still slip, and
                                        each slip is counted in ``SLOT_STATUS``.
-Slot grid checks left to the full run  The reference-model checks that review findings P9 and P10 ask
-                                       for (which class each slot went to, and the payload a slot) are
-                                       not built. A slip in the cycle of a ``SLOT_CTRL`` write, and a
-                                       refused write leaving the count unchanged, are not tested,
-                                       because the tests cannot place a write in a given cycle.
+Slot sequence compared in steady       The slot sequence is compared with the reference model only
+windows only                           while every measured cluster is backlogged with 9-flit packets
+                                       (``share_fair``, ``share_isolation``,
+                                       ``share_isolation_mid_turn``). The turns that hold a job's
+                                       ``SCAN_SETUP``, the cycles between the stop and the fence of
+                                       ``share_isolation``, the weight change of ``share_weights`` and
+                                       host SCAN packets are not compared. The model's fence in
+                                       ``share_isolation_mid_turn`` is placed after the cluster's last
+                                       packet launched, because the scheduler's fence output is not
+                                       probed. No planted fault has been run against the comparison. A
+                                       slip in the cycle of a ``SLOT_CTRL`` write, and a refused write
+                                       leaving the count unchanged, are not tested, because the tests
+                                       cannot place a write in a given cycle.
 Slow large repair tests under load     ``repair_soft_full_large`` runs 98,336 cycles, limited by the
                                        APB accesses of its state checks. On 2 cores with nothing else
                                        running it took 232 s in the team's simulator, but at a machine

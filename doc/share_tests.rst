@@ -31,7 +31,8 @@ section 2.1, and the pin monitors are part of the testbench. The monitors
 take the mesh and hub links from the harness, whose probes are bound to the
 routers' flit and credit ports, so no monitor names a net inside hw_top. One
 more probe, bound to the ports of hw_sched, shows the monitor the SCAN
-stream that the scheduler hands to the controller NI (Scheduler, section 2).
+stream that the scheduler hands to the controller NI, its reset and its
+takes of DMA packets (Scheduler, section 2).
 
 The files of the testbench are listed below.
 
@@ -47,7 +48,10 @@ File                          Contents
 ``tb_share_review.svh``       Deficit cap and chain loads behind LRC commands
                               (design review, R5 and R12)
 ``tb_share_pace.svh``         Slot grid, open SCAN packets and slot registers
-``hw_sched_probe.sv``         Scheduler's SCAN stream, bound to hw_sched
+``tb_share_slots.svh``        Slot sequence against the reference model, ready
+                              phases of a lone cluster
+``hw_sched_probe.sv``         Scheduler's SCAN stream, reset and takes of DMA
+                              packets, bound to hw_sched
 ``tb_share.f``                File list, used after ``rtl/hw_top.f``,
                               ``dv/models/macros.f``, ``dv/ref/ref.f``,
                               ``dv/bfm/bfm.f`` and ``dv/models/models.f``
@@ -116,6 +120,16 @@ of ``SLOT_STATUS`` starts, because a launch that slips while the read is under
 way can be missing from the value read. After a write of ``SLOT_CTRL`` the distance to
 the next launch may hold slots of the old and the new length.
 
+The grid starts in the first cycle in which the scheduler's reset is
+released (Scheduler, section 6.3). While a test asks for it, the monitor
+logs every launch with its cycle, cluster, length and type, and with the
+SCAN payload that the link had carried at that cycle. It also counts the
+takes of DMA packets (``take_valid_o`` with ``take_cluster_o``), and can
+record the phase of each take and each launch on the grid from reset. A
+take finds the lane idle when every packet taken before it has been handed
+over whole. Such a packet must be launched no later than the first slot
+that starts 4 or more cycles after its take (Scheduler, section 7.2).
+
 A SCAN VC of the link is held by a packet from its head until its tail has
 been sent and all its credits are home. The monitor counts the heads sent
 while the other SCAN VC was held, by the same cluster or by another one.
@@ -173,184 +187,250 @@ change after the fence and the slips, because the specification states
 them for the reset value alone (Scheduler, section 11.4). Its other checks
 stand.
 
+2.3 Slot sequence
+-----------------
+
+The slot sequence is checked against the slot grid model of the reference
+model (``hw_ref_slot``), which follows Scheduler, sections 6.2 to 6.6. The
+model runs the deficit round robin one decision at a time over the clusters
+and the host class, with quanta of 9 flits a unit of weight, at most 8
+flits carried into a new quantum, a run of ``w`` idle slots placed at each
+arrival at a cluster that is not ACTIVE, and a class that becomes idle at
+the position left by a move. Its inputs are the weights, the packets of
+each class with their flit counts, and the fence, release, weight and stop
+events, each placed after a number of choices. Its output is the class of
+every slot, idle slots marked, and the payload of every slot, which is 8
+flits for a 9-flit ``SCAN_DATA`` packet. The model takes every backlogged
+class to be eligible at each visit and the SCAN queue never to run dry, so
+it has no empty slot. Host CTRL packets take no slot and are left out.
+
+The slots seen are rebuilt from the launch log. Each launch is a slot of
+its cluster, and a gap of ``m`` slots between two launches holds ``m - 1``
+slots without a launch, which must be the model's idle slots. The
+comparison starts at the first turn of cluster 0 in the window, where the
+model starts with cluster 0 at the position and its quantum added, and runs
+to the last launch of the window. Every slot must hold the cluster and the
+payload of the model's. The payload that the link carried between the first
+and the last launch compared must lie within 18 flits of the model's: the
+16 payload flits that the controller NI's two SCAN packet buffers hold, and
+one flit at each end for the edge on which the link count is sampled. The
+shortest and longest turn of each measured cluster are printed.
+
+The sharing tests measure every class backlogged with 9-flit ``SCAN_DATA``
+packets. The turn that holds a job's ``SCAN_SETUP`` is not compared,
+because the job's first data packets are read from memory after it and are
+not ready within that turn.
+
 3. Tests
 ========
 
 A test is chosen by ``+TEST=<name>``. ``+LINK_TRACE=<cycles>`` prints the
 monitor's counts at that period, ``+WINDOW=<cycles>`` sets the window of
 ``share_isolation`` and ``+SLOT=<cycles>`` the slot length (section 2.2).
+With ``+MID_TURN=<packets>`` ``share_isolation`` fences cluster 15 from the
+host right after that many packets of one of its turns are taken, in place
+of the chains' hold.
 With ``+POLL=<cycles>`` ``share_isolation`` also reads ``NI_ID`` of cluster 0
 from the APB host at that period through the completion queue, from the
 warm-up to the end of the measurement, so CTRL packets share the link with
 the SCAN stream. Every answer must be ``RD_DATA`` with the register's value.
 The tests are listed below.
 
-=======================  ======================================================
-Test                     Stimulus and checks
-=======================  ======================================================
-``share_fair``           Eight clusters (0, 5, 10, 15, 3, 6, 9, 12) with
-                         weights 1, 2, 3, 4, 1, 2, 3, 4 run jobs of 4, 9, 14
-                         and 19 patterns, so all of them end together. After
-                         the warm-up ``JOB_STATUS`` must show 8 jobs admitted
-                         at a cost of 800. Over 200,000 cycles each share must
-                         be within 3 percent of its target, and the SCAN
-                         payload must be 8 flits every ``S`` cycles. No launch
-                         may slip. The memory model and ``PDMA_STATUS`` must
-                         show 16 reads in flight. Every job must end with its
-                         expected status and the log must hold the one failing
-                         result. No cluster may be fenced.
-``share_isolation``      The same clusters and weights. After a window of
-                         100,000 cycles (shares checked) cluster 15 (weight 4)
-                         holds its chains not ready. It must be FENCED within
-                         2,048 cycles of the stop by its scan progress timer
-                         (``CL_CTRL`` causes and unit bits, ``FENCE_STATUS``,
-                         every credit home in ``CL_STATUS``). The rate of every
-                         other cluster over 100,000 cycles from the fence must
-                         differ from its rate before the stop by less than 2
-                         percent, and no flit may go to cluster 15. No launch
-                         may slip. Its job ends FENCED and the others OK or
-                         FAIL.
-``share_weights``        The same clusters with weights 1, 2, 3, 4, 1, 2, 3, 4
-                         for 50,000 cycles (shares checked), then 4, 3, 2, 1,
-                         4, 3, 2, 1 written while the jobs run. After 2,000
-                         cycles the shares over 100,000 cycles must follow the
-                         new weights within 3 percent. No launch may slip.
-``fence_power_vc``       Jobs on clusters 15, 0, 5 and 10. In the cycle after a
-                         ``SCAN_DATA`` head to cluster 15 leaves the
-                         controller, the power switch of cluster 15 is turned
-                         off, so the packet's body flits are in the mesh. The
-                         cluster must be FENCED within 2,048 cycles with cause
-                         power and every credit home. No head may go to it
-                         after it is FENCED. The other clusters must receive
-                         flits in the 5,000 cycles after the fence and their
-                         jobs must end OK. After power returns and a release,
-                         a new job on cluster 15 must end OK.
-``fence_hung_polled``    A job on cluster 9. ``REG_RD`` packets of ``NI_ID`` are
-                         injected every 500 cycles, and the chains hold ready
-                         low just after one of them. The cluster must be
-                         FENCED within 2,048 cycles of the stall by its scan
-                         timer alone. At least two reads committed during the
-                         stall must be answered with data, at least two later
-                         ones with ``COMPL`` FENCED from REGS, and no read
-                         after a FENCED answer with data. The job ends FENCED.
-``fence_slow_axi``       ``PROGRESS_TIMEOUT`` at its minimum of 1,024 and a
-                         memory read latency of 1,536 cycles. A job of 2
-                         patterns on cluster 2 must end OK with the cluster
-                         never fenced, while the longest wait between two of
-                         its ``SCAN_DATA`` packets exceeds the timeout.
-``fence_slow_axi_1100``  The same at a read latency of 1,100 cycles, where
-                         the wait from the job's ``SCAN_SETUP`` to its first
-                         ``SCAN_DATA`` must exceed the timeout.
-``fence_mbist_long``     ``PROGRESS_TIMEOUT`` at 1,024. March C- over 1,024 rows
-                         of 8 words on cluster 1 (81,920 operations) with a
-                         checkerboard run queued behind it. Meanwhile a job
-                         on cluster 4 whose chains are never ready must be
-                         FENCED within 2,048 cycles of its first
-                         ``SCAN_DATA`` by the scan timer. Both MBIST runs must
-                         be answered as the March model predicts, the second
-                         after the first left the bus, and cluster 1 never
-                         fenced.
-``fence_release``        A job on cluster 7. A release of the ACTIVE cluster
-                         and a write of both bits must be refused. Its power
-                         falls, it must be FENCED with cause power and its job
-                         end FENCED. A fence bit then changes nothing. A
-                         release while the power is off must be held pending
-                         with the cluster FENCED. When the power returns the
-                         cluster must turn ACTIVE only after its repair chain
-                         is loaded (at least 2,560 shifts), with no cause
-                         left. A host fence and release follow, then a job
-                         that must end OK.
-``fence_lrc``            After the allocator's boot and a quota of 4 for every
-                         cluster, three failing bits in one word of SRAM 1 of
-                         cluster 15 make its cache request spare row 0. The
-                         host fences the cluster when the request leaves the
-                         tile. The fence must rise before the grant can reach
-                         the cluster, that is before the grant's head leaves
-                         the allocator plus 2 cycles for each of the 7 routers
-                         on its way. While FENCED the
-                         wrapper of SRAM 1 must receive the spare row through
-                         the repair chain. After the release ``LRC_STATUS``
-                         must show one entry and nothing outstanding,
-                         ``LRC_ENTRY[0]`` the soft row, ``LRC_ENTRY[1]``
-                         nothing, and ``ALLOC_ACTIVE`` one record owned. March
-                         C- must then pass on the repaired SRAM.
-``fence_lrc_load``       ``PROGRESS_TIMEOUT`` at 1,024. Two ``LRC_CMD`` RELOAD
-                         to cluster 11 back to back, each answered after a
-                         whole load of the 2,560-bit chain. Both must be
-                         answered OK more than two loads after the first
-                         commit, with the cluster never fenced. Then a
-                         RELOAD is outstanding when the host fences the
-                         cluster: it must be FENCED (cause host, every
-                         credit home) before the RELOAD's ``COMPL`` reaches
-                         the controller, and the ``COMPL`` must be OK. After
-                         the release a job must end OK (design review, R5).
-``share_deficit_cap``    Clusters 0, 5, 10 and 15 at weight 1 with jobs of 2
-                         patterns and ``PROGRESS_TIMEOUT`` at 65,535. Once all
-                         stream, the chains of cluster 0 are held for 6,000
-                         cycles, so its job stays backlogged without credits.
-                         In the 4,000 cycles after they run again, cluster 0
-                         must never take two ``SCAN_DATA`` packets with no
-                         packet to another cluster between them, because at
-                         most 8 flits of its deficit are kept when a quantum
-                         of 9 is added. No cluster may be fenced and every
-                         job must end OK (design review, R12).
-``fence_job_timer``      ``JOB_TIMEOUT`` of 20,000 and a job of 19 patterns on
-                         cluster 6. DRAINING must start 20,000 cycles after
-                         admission (checked against the ``SCAN_SETUP`` on the
-                         link, within 32 cycles before and 8 after), the
-                         cluster must be FENCED with cause job timer alone and
-                         every credit home, and the job end FENCED with job
-                         state none in ``CL_CTRL``. After the release a job
-                         must end OK.
-``share_polled``         ``share_isolation`` with a read every 200 cycles. The
-                         rate change and the slips are checked as without
-                         the reads, because CTRL flits take only cycles that
-                         no SCAN flit can use.
-``pace_fence_open``      Clusters 15, 0, 5 and 10 at weights 2, 1, 1, 1. The
-                         delay from the start of a ``CL_CTRL`` write to the
-                         fence is first measured on cluster 15 while it is
-                         idle. With the jobs running, the host fence of
-                         cluster 15 is then timed to rise just after the head
-                         that follows its last packet of a turn, so that the
-                         two SCAN VCs are held by a packet of cluster 15 and
-                         one of another cluster. A fence that misses this
-                         case is released and a new job started, at most 6
-                         times. Each fence must make the cluster FENCED
-                         within 2,048 cycles with cause host and every credit
-                         home, and end its job FENCED. No head may go to it
-                         after it is FENCED, the others must receive flits
-                         and end OK, and after a release a job must end OK.
-``pace_power_open``      The same clusters. The power of cluster 15 falls
-                         when its two packets hold both SCAN VCs with body
-                         flits still to be sent. It must be FENCED within
-                         2,048 cycles with cause power and every credit home,
-                         the others must go on and end OK, and after power
-                         returns and a release a job must end OK.
-``pace_same_cluster``    The same clusters with jobs of 2 patterns. At least
-                         one head of cluster 15 must be sent while its earlier
-                         packet holds the other SCAN VC, and every job must
-                         end OK. The order is checked by the monitor.
-``pace_slot_rewrite``    The same clusters. ``SLOT_CTRL`` is written to 15, 9,
-                         12 and back to its first value while the jobs run,
-                         3,000 cycles apart. The launches must keep the grid
-                         of each length with the slips counted, none may slip
-                         at 15, a write must clear the count, and
-                         ``SLOT_STATUS[19:16]`` must show the new length.
-                         Every job must end OK with all its results, and
-                         every packet arrive in order.
-``pace_slot_regs``       ``SLOT_CTRL`` and ``SLOT_STATUS`` read by both hosts at
-                         reset (13 and 0x000D0000), written and read back from
-                         the APB host and then from the JTAG host, each while
-                         it owns the lock. Lengths below 9 (8, 7, 0, and 0 in
-                         bits [3:0] with the upper bits set) are refused with
-                         an error and change nothing, a write from the host
-                         without the lock is refused, bits [31:4] are ignored
-                         and read zero, 9 and 15 are taken, and a write of
-                         ``SLOT_STATUS`` changes nothing.
-``pace_lone_cluster``    A job of 2 patterns on cluster 15 alone, whose
-                         packets are chosen at every phase of the slot by its
-                         credit loop. It must end OK and no launch may slip.
-=======================  ======================================================
+============================  ======================================================
+Test                          Stimulus and checks
+============================  ======================================================
+``share_fair``                Eight clusters (0, 5, 10, 15, 3, 6, 9, 12) with
+                              weights 1, 2, 3, 4, 1, 2, 3, 4 run jobs of 4, 9, 14
+                              and 19 patterns, so all of them end together. After
+                              the warm-up ``JOB_STATUS`` must show 8 jobs admitted
+                              at a cost of 800. Over 200,000 cycles each share must
+                              be within 3 percent of its target, and the SCAN
+                              payload must be 8 flits every ``S`` cycles. The slot
+                              sequence of the window must match the reference
+                              model (section 2.3). No launch
+                              may slip. The memory model and ``PDMA_STATUS`` must
+                              show 16 reads in flight. Every job must end with its
+                              expected status and the log must hold the one failing
+                              result. No cluster may be fenced.
+``share_isolation``           The same clusters and weights. After a window of
+                              100,000 cycles (shares checked) cluster 15 (weight 4)
+                              holds its chains not ready. It must be FENCED within
+                              2,048 cycles of the stop by its scan progress timer
+                              (``CL_CTRL`` causes and unit bits, ``FENCE_STATUS``,
+                              every credit home in ``CL_STATUS``). The rate of every
+                              other cluster over 100,000 cycles from the fence must
+                              differ from its rate before the stop by less than 2
+                              percent, and no flit may go to cluster 15. The slot
+                              sequences of the window before the stop and of the
+                              window after the fence must match the reference
+                              model, the second with an idle run of 4 slots in
+                              place of each turn of cluster 15. No launch
+                              may slip. Its job ends FENCED and the others OK or
+                              FAIL.
+``share_isolation_mid_turn``  ``share_isolation`` with windows of 50,000 cycles,
+                              in which the host fences cluster 15 by ``CL_CTRL``
+                              right after the second packet of one of its turns
+                              is taken (``+MID_TURN=2``). The write takes less
+                              than a slot, so the fence must rise after 1 to 3 of
+                              the 4 packets of that turn. Its chains stay ready. The
+                              slot sequence from the first window to the end of
+                              the second is compared with the model, in which the
+                              cluster becomes idle after its last packet launched.
+                              Its next turn must then be an idle run of 4 slots at
+                              its next arrival, and no run may come earlier. The
+                              cluster's last take must come before its fence rise
+                              at the tile. The fence must show the host cause
+                              alone.
+``share_weights``             The same clusters with weights 1, 2, 3, 4, 1, 2, 3, 4
+                              for 50,000 cycles (shares checked), then 4, 3, 2, 1,
+                              4, 3, 2, 1 written while the jobs run. After 2,000
+                              cycles the shares over 100,000 cycles must follow the
+                              new weights within 3 percent. No launch may slip.
+``fence_power_vc``            Jobs on clusters 15, 0, 5 and 10. In the cycle after a
+                              ``SCAN_DATA`` head to cluster 15 leaves the
+                              controller, the power switch of cluster 15 is turned
+                              off, so the packet's body flits are in the mesh. The
+                              cluster must be FENCED within 2,048 cycles with cause
+                              power and every credit home. No head may go to it
+                              after it is FENCED. The other clusters must receive
+                              flits in the 5,000 cycles after the fence and their
+                              jobs must end OK. After power returns and a release,
+                              a new job on cluster 15 must end OK.
+``fence_hung_polled``         A job on cluster 9. ``REG_RD`` packets of ``NI_ID`` are
+                              injected every 500 cycles, and the chains hold ready
+                              low just after one of them. The cluster must be
+                              FENCED within 2,048 cycles of the stall by its scan
+                              timer alone. At least two reads committed during the
+                              stall must be answered with data, at least two later
+                              ones with ``COMPL`` FENCED from REGS, and no read
+                              after a FENCED answer with data. The job ends FENCED.
+``fence_slow_axi``            ``PROGRESS_TIMEOUT`` at its minimum of 1,024 and a
+                              memory read latency of 1,536 cycles. A job of 2
+                              patterns on cluster 2 must end OK with the cluster
+                              never fenced, while the longest wait between two of
+                              its ``SCAN_DATA`` packets exceeds the timeout.
+``fence_slow_axi_1100``       The same at a read latency of 1,100 cycles, where
+                              the wait from the job's ``SCAN_SETUP`` to its first
+                              ``SCAN_DATA`` must exceed the timeout.
+``fence_mbist_long``          ``PROGRESS_TIMEOUT`` at 1,024. March C- over 1,024 rows
+                              of 8 words on cluster 1 (81,920 operations) with a
+                              checkerboard run queued behind it. Meanwhile a job
+                              on cluster 4 whose chains are never ready must be
+                              FENCED within 2,048 cycles of its first
+                              ``SCAN_DATA`` by the scan timer. Both MBIST runs must
+                              be answered as the March model predicts, the second
+                              after the first left the bus, and cluster 1 never
+                              fenced.
+``fence_release``             A job on cluster 7. A release of the ACTIVE cluster
+                              and a write of both bits must be refused. Its power
+                              falls, it must be FENCED with cause power and its job
+                              end FENCED. A fence bit then changes nothing. A
+                              release while the power is off must be held pending
+                              with the cluster FENCED. When the power returns the
+                              cluster must turn ACTIVE only after its repair chain
+                              is loaded (at least 2,560 shifts), with no cause
+                              left. A host fence and release follow, then a job
+                              that must end OK.
+``fence_lrc``                 After the allocator's boot and a quota of 4 for every
+                              cluster, three failing bits in one word of SRAM 1 of
+                              cluster 15 make its cache request spare row 0. The
+                              host fences the cluster when the request leaves the
+                              tile. The fence must rise before the grant can reach
+                              the cluster, that is before the grant's head leaves
+                              the allocator plus 2 cycles for each of the 7 routers
+                              on its way. While FENCED the
+                              wrapper of SRAM 1 must receive the spare row through
+                              the repair chain. After the release ``LRC_STATUS``
+                              must show one entry and nothing outstanding,
+                              ``LRC_ENTRY[0]`` the soft row, ``LRC_ENTRY[1]``
+                              nothing, and ``ALLOC_ACTIVE`` one record owned. March
+                              C- must then pass on the repaired SRAM.
+``fence_lrc_load``            ``PROGRESS_TIMEOUT`` at 1,024. Two ``LRC_CMD`` RELOAD
+                              to cluster 11 back to back, each answered after a
+                              whole load of the 2,560-bit chain. Both must be
+                              answered OK more than two loads after the first
+                              commit, with the cluster never fenced. Then a
+                              RELOAD is outstanding when the host fences the
+                              cluster: it must be FENCED (cause host, every
+                              credit home) before the RELOAD's ``COMPL`` reaches
+                              the controller, and the ``COMPL`` must be OK. After
+                              the release a job must end OK (design review, R5).
+``share_deficit_cap``         Clusters 0, 5, 10 and 15 at weight 1 with jobs of 2
+                              patterns and ``PROGRESS_TIMEOUT`` at 65,535. Once all
+                              stream, the chains of cluster 0 are held for 6,000
+                              cycles, so its job stays backlogged without credits.
+                              In the 4,000 cycles after they run again, cluster 0
+                              must never take two ``SCAN_DATA`` packets with no
+                              packet to another cluster between them, because at
+                              most 8 flits of its deficit are kept when a quantum
+                              of 9 is added. No cluster may be fenced and every
+                              job must end OK (design review, R12).
+``fence_job_timer``           ``JOB_TIMEOUT`` of 20,000 and a job of 19 patterns on
+                              cluster 6. DRAINING must start 20,000 cycles after
+                              admission (checked against the ``SCAN_SETUP`` on the
+                              link, within 32 cycles before and 8 after), the
+                              cluster must be FENCED with cause job timer alone and
+                              every credit home, and the job end FENCED with job
+                              state none in ``CL_CTRL``. After the release a job
+                              must end OK.
+``share_polled``              ``share_isolation`` with a read every 200 cycles. The
+                              rate change and the slips are checked as without
+                              the reads, because CTRL flits take only cycles that
+                              no SCAN flit can use.
+``pace_fence_open``           Clusters 15, 0, 5 and 10 at weights 2, 1, 1, 1. The
+                              delay from the start of a ``CL_CTRL`` write to the
+                              fence is first measured on cluster 15 while it is
+                              idle. With the jobs running, the host fence of
+                              cluster 15 is then timed to rise just after the head
+                              that follows its last packet of a turn, so that the
+                              two SCAN VCs are held by a packet of cluster 15 and
+                              one of another cluster. A fence that misses this
+                              case is released and a new job started, at most 6
+                              times. Each fence must make the cluster FENCED
+                              within 2,048 cycles with cause host and every credit
+                              home, and end its job FENCED. No head may go to it
+                              after it is FENCED, the others must receive flits
+                              and end OK, and after a release a job must end OK.
+``pace_power_open``           The same clusters. The power of cluster 15 falls
+                              when its two packets hold both SCAN VCs with body
+                              flits still to be sent. It must be FENCED within
+                              2,048 cycles with cause power and every credit home,
+                              the others must go on and end OK, and after power
+                              returns and a release a job must end OK.
+``pace_same_cluster``         The same clusters with jobs of 2 patterns. At least
+                              one head of cluster 15 must be sent while its earlier
+                              packet holds the other SCAN VC, and every job must
+                              end OK. The order is checked by the monitor.
+``pace_slot_rewrite``         The same clusters. ``SLOT_CTRL`` is written to 15, 9,
+                              12 and back to its first value while the jobs run,
+                              3,000 cycles apart. The launches must keep the grid
+                              of each length with the slips counted, none may slip
+                              at 15, a write must clear the count, and
+                              ``SLOT_STATUS[19:16]`` must show the new length.
+                              Every job must end OK with all its results, and
+                              every packet arrive in order.
+``pace_slot_regs``            ``SLOT_CTRL`` and ``SLOT_STATUS`` read by both hosts at
+                              reset (13 and 0x000D0000), written and read back from
+                              the APB host and then from the JTAG host, each while
+                              it owns the lock. Lengths below 9 (8, 7, 0, and 0 in
+                              bits [3:0] with the upper bits set) are refused with
+                              an error and change nothing, a write from the host
+                              without the lock is refused, bits [31:4] are ignored
+                              and read zero, 9 and 15 are taken, and a write of
+                              ``SLOT_STATUS`` changes nothing.
+``pace_lone_cluster``         A job of 2 patterns on cluster 15 alone, whose
+                              packets are chosen at every phase of the slot by its
+                              credit loop. It must end OK and no launch may slip.
+``pace_ready_phase``          A job of 2 patterns on cluster 10 alone, with its
+                              chains ready in half of the cycles at random, so its
+                              credits, and with them its takes, come at any phase
+                              of the slot. Every phase must see a take that finds
+                              the lane idle. No launch may slip, every launch must
+                              fall on a slot start of the grid from reset, and
+                              every packet taken with the lane idle must be
+                              launched no later than the first slot that starts 4
+                              or more cycles after its take. The job must end OK.
+============================  ======================================================
 
 ``pace_fence_open``, ``pace_power_open`` and ``pace_same_cluster`` write
 ``SLOT_CTRL`` to 9 before their jobs start, unless ``+SLOT`` is given. At the
@@ -380,9 +460,10 @@ every cluster output idle three cycles after its power fell.
 simulator and ``make test-verilator ONLY='^(share|fence|pace)_'`` in
 Verilator. All of them run in the large build, which Verilator builds once
 for every test of the testbench. ``share_fair``, ``share_isolation``,
-``share_weights`` and ``share_polled`` run in the team's simulator only in
-``make test-full``, and the rows of the slot length sweep (names ending in
-``_s9`` to ``_s12``) only in ``make test-full`` in both simulators.
+``share_weights``, ``share_polled`` and ``share_isolation_mid_turn`` run in
+the team's simulator only in ``make test-full``, and the rows of the slot
+length sweep (names ending in ``_s9`` to ``_s12``) only in ``make
+test-full`` in both simulators.
 
 5. Results
 ==========
@@ -575,6 +656,60 @@ were not run on the merged design.
 
 A slip in the cycle of an accepted ``SLOT_CTRL`` write, and a refused write
 that leaves the slip count as it was, are not tested, because the tests
-cannot place a write in a given cycle. Which class a slot was given to is
-not checked against a model of the round robin, only the shares, rates,
-payload and grid that result.
+cannot place a write in a given cycle. The class of each slot is compared
+with the reference model only in the windows of section 2.3. The turns
+that hold a job's ``SCAN_SETUP``, the cycles between the stop and the fence
+of ``share_isolation``, the weight change of ``share_weights`` and host
+SCAN packets are not compared. In ``share_isolation_mid_turn`` the model's
+fence is placed after the fenced cluster's last packet launched, which the
+launch log gives, because the scheduler's fence output is not probed. The
+cluster's last take is checked to come before its fence rise at the tile.
+
+5.6 Slot sequence and ready phases
+----------------------------------
+
+The tests below ran with the slot grid model at the reset ``S`` of 13, in
+the team's simulator with ``make test-team FULL=--full`` and in Verilator
+with ``make test-verilator COVERAGE=0``, with ``ONLY`` naming the tests.
+Their figures are listed below.
+
+============================  ========  =========  =======  ==============================================
+Test                          Team sim  Verilator  Cycles   Result
+============================  ========  =========  =======  ==============================================
+``share_fair``                pass      pass       333,388  15,363 slots of the window as the model's, each
+                                                            turn of ``w`` slots, 122,904 payload flits
+                                                            handed over and on the link against 122,904
+``share_isolation``           pass      pass       399,724  7,671 slots before the stop and 7,686 after the
+                                                            fence as the model's, with an idle run of 4
+                                                            slots for each turn of cluster 15 after it.
+                                                            Link payload 6 flits (Verilator 7) below the
+                                                            model's after the fence
+``share_isolation_mid_turn``  pass      pass       256,816  Fenced after 2 of the 4 packets of a turn, the
+                                                            fence rising at the tile 4 cycles after the
+                                                            write started. 7,688 slots through the fence
+                                                            as the model's, the idle run placed at the
+                                                            next arrival. Others' rates moved by 0.52% at
+                                                            most, no slip
+``pace_ready_phase``          pass      pass       15,890   No slip in 769 launches, every launch on a slot
+                                                            start of the grid from reset, a take with the
+                                                            lane idle at each of the 13 phases
+============================  ========  =========  =======  ==============================================
+
+In ``pace_ready_phase`` a packet taken with the lane idle 4 or more cycles
+before a slot start was launched in that slot, 4 to 13 cycles after its
+take, and one taken 1 to 3 cycles before it left that slot empty and was
+launched in the next, 14 to 16 cycles after its take, without a slip. The
+two simulators drew different random ready patterns for the chains, so the
+takes fell on the phases in different numbers (between 8 and 68 a phase
+with the lane idle), with the same cycle count and launches. The link's
+payload count is read at the edge of a launch by another process than the
+one that counts it, so the simulators can differ by a flit at each end of a
+comparison, as in ``share_isolation``. Every other figure was the same in
+both.
+
+An earlier form of ``share_isolation_mid_turn`` wrote the fence right after
+the first packet of the turn. It ran in both simulators, fenced after 1 of
+the 4 packets, and 7,687 slots through the fence matched the model.
+``pace_lone_cluster``, ``pace_slot_rewrite`` and ``fence_hung_polled`` were
+run again in both simulators on the changed monitor and probe, and passed.
+
