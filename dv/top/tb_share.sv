@@ -96,6 +96,9 @@ module tb_share
     .handed_valid_i(hw_harness_pkg::sched_scan_valid),
     .handed_ready_i(hw_harness_pkg::sched_scan_ready),
     .handed_flit_i (hw_harness_pkg::sched_scan_flit),
+    .sched_reset_ni(hw_harness_pkg::sched_reset_n),
+    .take_valid_i  (hw_harness_pkg::sched_take_valid),
+    .take_cluster_i(hw_harness_pkg::sched_take_cluster),
     .arrival_i     (cluster_arrival)
   );
 
@@ -302,6 +305,7 @@ module tb_share
   `include "tb_share_fence.svh"
   `include "tb_share_review.svh"
   `include "tb_share_pace.svh"
+  `include "tb_share_slots.svh"
 
   // ==========================================================================
   // Test selection
@@ -379,6 +383,7 @@ module tb_share
       if (selected("pace_slot_rewrite")) test_pace_slot_rewrite();
       if (selected("pace_slot_regs")) test_pace_slot_regs();
       if (selected("pace_lone_cluster")) test_pace_lone_cluster();
+      if (selected("pace_ready_phase")) test_pace_ready_phase();
     join
     if (tests_selected == 0) fail($sformatf("unknown test %s", test_name));
 
