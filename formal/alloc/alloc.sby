@@ -45,6 +45,7 @@ opt -full
 
 [files]
 rtl/include/hw_assert.svh
+formal/include/hw_fv_reset.svh
 rtl/pkg/hw_pkg.sv
 rtl/pkg/hw_reg_pkg.sv
 rtl/common/hw_fifo.sv

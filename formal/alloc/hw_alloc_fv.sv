@@ -382,19 +382,7 @@ module hw_alloc_fv
   end
 
 `ifdef FORMAL
-  logic f_first = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    f_first <= 1'b0;
-  end
-
-  always_comb begin
-    if (f_first) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "hw_fv_reset.svh"
 
   // Every group of properties is proved by k-induction. Ownership, boot and
   // answers share their lemmas, and the quota needs only its own.

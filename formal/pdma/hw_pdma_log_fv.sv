@@ -87,19 +87,7 @@ module hw_pdma_log_fv
                             end_status, end_cause, log_tail, log_full, log_idle, log_error};
 
 `ifdef FORMAL
-  logic f_first = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    f_first <= 1'b0;
-  end
-
-  always_comb begin
-    if (f_first) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "hw_fv_reset.svh"
 
   // ==========================================================================
   // Expected sequence numbers

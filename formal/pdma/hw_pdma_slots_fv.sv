@@ -165,45 +165,13 @@ module hw_pdma_slots_fv
                             desc, data_error, error_resp, used, flit_valid, flit};
 
 `ifdef FORMAL
-  logic f_first = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    f_first <= 1'b0;
-  end
-
-  always_comb begin
-    if (f_first) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "hw_fv_reset.svh"
 
   // ==========================================================================
   // Memory
   // ==========================================================================
 
-  // In order with ID 0, and a beat only while a read is outstanding, as in
-  // the reads task
-  localparam int unsigned CountWidth = 8;
-
-  logic [CountWidth-1:0] f_reads_q;
-
-  always_comb begin
-    if (r_valid_i) begin
-      assume (f_reads_q != '0);
-      assume (r_i.id == '0);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      f_reads_q <= '0;
-    end else begin
-      f_reads_q <= f_reads_q + CountWidth'(ar_valid && ar_ready_i)
-          - CountWidth'(r_valid_i && r_ready && u_read.beat_last);
-    end
-  end
+  `include "hw_pdma_fv_read_port.svh"
 
   // ==========================================================================
   // Rings and scheduler

@@ -36,6 +36,8 @@ opt -full
 
 [files]
 rtl/include/hw_assert.svh
+formal/include/hw_fv_reset.svh
+formal/pdma/hw_pdma_fv_read_port.svh
 rtl/pkg/hw_pkg.sv
 rtl/pkg/hw_reg_pkg.sv
 rtl/common/hw_fifo.sv

@@ -393,20 +393,7 @@ module hw_rtr_ni #(
   end
 
 `ifdef FORMAL
-  // Reset in the first cycle only
-  logic f_first = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    f_first <= 1'b0;
-  end
-
-  always_comb begin
-    if (f_first) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "hw_fv_reset.svh"
 
   NiLemmas_P :
   assert property (@(posedge clk_i) !rst_ni || (&ni_vnet_ok));

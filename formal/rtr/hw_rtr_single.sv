@@ -166,20 +166,7 @@ module hw_rtr_single #(
   // ==========================================================================
 
 `ifdef FORMAL
-  // Reset in the first cycle only
-  logic f_first = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    f_first <= 1'b0;
-  end
-
-  always_comb begin
-    if (f_first) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "hw_fv_reset.svh"
 
   // Heads delivered on VC 0 of the east output, against vacuous proofs
   logic [1:0] f_heads_q = '0;

@@ -28,6 +28,7 @@ opt -full
 
 [files]
 rtl/include/hw_assert.svh
+formal/include/hw_fv_reset.svh
 rtl/pkg/hw_pkg.sv
 rtl/common/hw_fifo.sv
 rtl/common/hw_rr_arb.sv

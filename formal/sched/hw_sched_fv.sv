@@ -86,19 +86,7 @@ module hw_sched_fv
                             dma_ready, event_data, reg_rsp, irq_event};
 
 `ifdef FORMAL
-  logic f_first = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    f_first <= 1'b0;
-  end
-
-  always_comb begin
-    if (f_first) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "hw_fv_reset.svh"
 
   // A queue slot holds an entry when it lies from the read pointer up to the
   // write pointer, wrapping. Comparisons with the slot number keep the
