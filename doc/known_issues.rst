@@ -271,9 +271,4 @@ limit                                  in Verilator and the other 400,000-cycle 
                                        long, against the runner's limit of 900 s a test. A machine much
                                        slower than the 8-core one of these runs, or one loaded by other
                                        work, can end them at the limit, which fails the test.
-Synthesis lint warning in              ``make elab`` warns that a read of the SCAN packet buffer
-hw_ni_scan_buf                         ``mem_q`` (9 entries) at line 102 of hw_ni_scan_buf can pass its
-                                       last entry, where simulation gives x and a netlist any value.
-                                       Whether an out-of-range index can reach that read was not
-                                       checked.
 =====================================  ================================================================

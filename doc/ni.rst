@@ -208,6 +208,12 @@ free one otherwise. Because a VC is free only once the packet before it has
 sent its tail and got back all its credits, the two open packets are
 always on different VCs.
 
+Each buffer reads its packet through an index that is zero until the head
+is granted, counts the flits sent and returns to zero after the tail.
+Because a packet has at most 9 flits, the index never passes the last
+entry. Its 4 bits could name entries 9 to 15, and those values, which never
+occur, read the last entry so that simulation and netlist agree.
+
 In hub mode SCAN has priority on the link. The other virtual networks take
 part in the round robin of section 5.2 only in cycles in which no SCAN flit
 can be granted, so CTRL traffic never delays a SCAN flit (Scheduler,
@@ -436,8 +442,9 @@ and credit counters within range. In hub mode they also check that at most
 two SCAN packets are open and on different VCs, that SCAN heads leave in
 the order in which they were written, that a SCAN head is taken only into
 an empty buffer, that ``tx_ready_o[SCAN]`` stays high from a head to its
-tail, that the older open packet is served first when it has a credit, and
-that SCAN wins the link whenever a SCAN flit can go.
+tail, that each buffer's read index stays below the length of the packet
+written, that the older open packet is served first when it has a credit,
+and that SCAN wins the link whenever a SCAN flit can go.
 
 The fence has assertions of its own, listed below.
 

@@ -447,7 +447,37 @@ register accepts, so the first grant is taken at step 37. The unit testbench
 checks the answer properties at the mailbox ports with concurrent assertions
 in both simulators. The allocator document gives the tasks and their times.
 
-5.5 Run times
+5.5 Controller NI SCAN buffers
+------------------------------
+
+The harness (``formal/ni``) holds hw_ni_scan_buf alone. The client stream,
+the VC and credit inputs and the grant are free under two rules. A packet
+has at most 9 flits, so the ninth flit taken is a tail, and the link grants
+only a request. The harness counts the flits of the packet being handed
+over, follows the buffer in turn and keeps the length of the packet last
+written into each buffer. Its lemmas tie each buffer's state to these
+counts. A filling buffer is the one in turn and holds no tail below its
+fill, and a whole packet has its tail in its last entry only. The tasks are
+listed below.
+
+=========  =================================================  ==================  ==========
+Task       Properties                                         Result              Time
+=========  =================================================  ==================  ==========
+``prove``  Each buffer's read index is below 9, is zero       proved, induction   13 s
+           while its packet is not open, and is below the     over 2 steps
+           length of the open packet
+``cover``  A 9-flit packet sends its tail from the last       reached at steps    45 s
+           entry, and two packets are open at once            19 and 7
+=========  =================================================  ==================  ==========
+
+In a bounded run to 26 cycles on a copy of the RTL whose tail no longer
+clears the read index, ``ScanBufReadIdle_P`` failed at step 4. Without the
+9-flit rule, the lemma on the fill count failed at step 11 of the same run
+(these copies are not kept).
+Both times were taken at a load average of about 30, and ``prove`` used
+3 s of processor time.
+
+5.6 Run times
 -------------
 
 The wall times of the scheduler tasks above were taken from single runs of

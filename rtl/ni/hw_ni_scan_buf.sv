@@ -98,10 +98,15 @@ module hw_ni_scan_buf
     end
   end
 
-  assign req_o     = (can_send != '0) || can_open;
-  assign pick_flit = mem_q[pick][read_q[pick]];
-  assign flit_o    = pick_flit;
-  assign vc_o      = opening ? open_vc : vc_q[pick];
+  assign req_o = (can_send != '0) || can_open;
+  assign flit_o = pick_flit;
+  assign vc_o = opening ? open_vc : vc_q[pick];
+
+  // The read index never passes the last entry (ScanBufReadInside_A), but its
+  // bits can name 9 to 15. Those values read the last entry, so that the
+  // simulator and every netlist give the same flit.
+  assign pick_flit = (read_q[pick] < IndexWidth'(MaxPacketFlits)) ? mem_q[pick][read_q[pick]]
+                                                                   : mem_q[pick][MaxPacketFlits-1];
 
   // ==========================================================================
   // Buffer state
@@ -190,5 +195,22 @@ module hw_ni_scan_buf
   `HW_ASSERT(ScanBufOlderFirst_A,
              grant_i && can_send[older] |-> pick == older)
   `HW_ASSERT(ScanBufOpenStays_A, (opened_q & ~open) != '0 |-> $past(grant_i && pick_flit.tail))
+
+  // Read index: zero until the head is sent, then inside the packet written
+  logic [Buffers-1:0][FillWidth-1:0] length_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      length_q <= '0;
+    end else if (push && in_flit_i.tail) begin
+      length_q[write_sel_q] <= fill_q[write_sel_q] + 1'b1;
+    end
+  end
+
+  for (genvar b = 0; b < Buffers; b++) begin : gen_read_assert
+    `HW_ASSERT(ScanBufReadInside_A, read_q[b] < IndexWidth'(MaxPacketFlits))
+    `HW_ASSERT(ScanBufReadIdle_A, !open[b] |-> read_q[b] == '0)
+    `HW_ASSERT(ScanBufReadInPacket_A, open[b] |-> FillWidth'(read_q[b]) < length_q[b])
+  end
 
 endmodule

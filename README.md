@@ -123,6 +123,7 @@ Each figure names the make target that measured it.
 | DMA reads outstanding, read unit alone | at most 16, proved (k-induction) | proved | `make formal` |
 | DMA log records in sequence order, every gap counted as a drop, log unit alone | proved (k-induction) | proved | `make formal` |
 | DMA staging slots never given twice or lost, read unit, slot lists and stage together | checked to 11 cycles only; induction stopped after 10 minutes without an answer | proved | `make formal` |
+| Controller NI SCAN packet buffers, read index inside the buffer and the packet written | proved (k-induction); a 9-flit packet's tail read from the last entry at step 19 | proved | `make formal` |
 | Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
 | Weighted shares of 8 clusters at weights 1 to 4 over 200,000 cycles, large build, slot length 13 | worst error 0.1%, no slip | within 3% | `make test` (share_fair, in Verilator), `make test-full` (both simulators) |
 | Shares after the weights change while traffic runs | worst error 0.4%, no slip | within 3% | `make test` (share_weights, in Verilator), `make test-full` |
@@ -195,7 +196,7 @@ The test command is `make test`. The other targets are listed below.
 | `make coverage` | Line and branch coverage of rtl/ per unit and the hit count of every cover point, from the data of the Verilator pass (doc/verification.rst, section 6) |
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Runs the mutants of dv/mutants.tsv against their tests, and proves the survivors of dv/mutants_equiv.tsv equal to the RTL |
-| `make formal` | SymbiYosys proofs of the router, its links, the scheduler, the DMA and the allocator, every task in parallel (`JOBS` at a time), each ended after `FORMAL_TIMEOUT` (1,200 s) |
+| `make formal` | SymbiYosys proofs of the router, its links, the controller NI's SCAN buffers, the scheduler, the DMA and the allocator, every task in parallel (`JOBS` at a time), each ended after `FORMAL_TIMEOUT` (1,200 s) |
 | `make formal-full` | The two long router inductions (8 VCs, NI link), with a limit of 14,400 s |
 | `make model` | Murphi models of the mailbox, checked with rumur |
 | `make openocd` | OpenOCD reads IDCODE and walks the instruction register over remote_bitbang |
