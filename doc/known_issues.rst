@@ -271,4 +271,9 @@ limit                                  in Verilator and the other 400,000-cycle 
                                        long, against the runner's limit of 900 s a test. A machine much
                                        slower than the 8-core one of these runs, or one loaded by other
                                        work, can end them at the limit, which fails the test.
+Bounded NI link proof under load       At a load average of about 30 on 8 cores, task ``bmc`` of
+                                       ``rtr_ni.sby`` was still in step 7 of its 8 steps when ``make
+                                       formal`` ended it at 1,200 s, which fails the target. Two runs
+                                       on the same solver model ended so. Its time on an idle machine
+                                       is not recorded.
 =====================================  ================================================================
