@@ -215,7 +215,10 @@ Thin synthesis margin in hw_pdma       ``make synth`` gave hw_pdma 114 ps of set
                                        1,737 ps into the cycle, beyond the 700 ps that the unit's own
                                        constraints give a port. hw_pdma alone has 427 ps. The take is
                                        not registered, since that would change the take's timing at the
-                                       ports.
+                                       ports. Because the take arrives later than the unit constraints
+                                       assume, the layout of hw_pdma and hw_sched alone (``make pnr``)
+                                       does not time this path, and only ``make synth`` does, before
+                                       placement.
 Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
                                        sources differ only in another unit: hw_sched gave 58 ps and
                                        -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of
