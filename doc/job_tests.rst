@@ -45,6 +45,8 @@ File                        Contents
 ``tb_job_regs.svh``         Register table, cluster registers and interrupt sources
                             (Host Access Path Top-Level Tests, section 7)
 ``tb_job_flood.svh``        Cache report flood beside every cluster's jobs
+``tb_job_irq_alloc.svh``    Allocator error interrupt from fuse faults (Host Access Path
+                            Top-Level Tests, section 7.4)
 ``hw_ref_job.svh``          Job and log reference, in ``hw_ref_pkg``
 ==========================  ===========================================================
 

@@ -20,15 +20,6 @@ link and of the 8-VC router            single router with 8 VCs (``rtr_single.sb
                                        5). The 2-VC router and the router pair are proved, and the NI
                                        link is checked to 8 cycles only (task ``bmc``), since the ninth
                                        step alone ran for over 10 minutes.
-Interrupt bit 6 at the top level       ``job_irq_sources`` raises interrupt bits 0 to 5 at the top
-                                       level, sees each on ``irq_o``, masks it and clears it, and
-                                       ``repair_fuse_regs`` does the same for bit 7. Bit 6 (allocator
-                                       error) needs a record lost after the boot, which no top-level
-                                       test plants, so it is raised in the allocator's unit tests only.
-                                       The register tables (``job_reg_table``, ``job_reg_table_large``,
-                                       ``job_cluster_regs``) cover every register of the specification.
-                                       Their JTAG passes cover the first entry of each array, and the
-                                       large build runs from APB alone.
 Layout of this release's RTL           ``make pnr`` lays out every unit of both builds alone. On the
                                        RTL before the repair-path and paced-injection changes,
                                        hw_access (both builds), hw_rtr, hw_ni, hw_mbist, hw_scanhost,
@@ -40,10 +31,6 @@ Layout of this release's RTL           ``make pnr`` lays out every unit of both 
                                        synthesized and timed whole again before placement (``make
                                        synth``). The glue of hw_hub, hw_tile and hw_top is not laid
                                        out.
-Gate-level boot, test, repair and      The gate-level test runs the small build's netlist through
-reboot test                            reset, IDCODE, the boot read and every chain load. The top-level
-                                       repair test binds its monitors to the routers' and tiles' ports,
-                                       which the flat netlist lacks, so it does not run on the netlist.
 =====================================  ================================================================
 
 2. Missed targets
@@ -92,9 +79,7 @@ cores and 100 minutes on 2 cores       642 s for the team's simulator's pass and
 3. Failing tests
 ================
 
-Tests listed here run in ``make test`` but do not fail it.
-
-No test of the list is known to fail.
+Tests listed here run in ``make test`` but do not fail it. None is listed.
 
 4. Weaknesses
 =============
@@ -144,8 +129,12 @@ simulator                              ``repair_boot_small`` 17.6 s against 14.0
                                        groups, with a fixed clock period, with the plain path model and
                                        a fixed fuse idle level, or with the group's tests started from
                                        an initial block of their own were as slow, so the cause is not
-                                       known. The 95 top-level tests of ``make test-team`` took 6,202 s
-                                       of processor time (Verification Plan, section 2.1).
+                                       known. A second pair of runs, by processor time, gave
+                                       ``repair_boot_small`` 13.5 s against 11.7 s, ``job_regs`` 6.7 s
+                                       against 5.1 s and ``share_deficit_cap`` about the same, so how
+                                       much slower the runs are is not settled either. The 95 top-level
+                                       tests of ``make test-team`` took 6,202 s of processor time
+                                       (Verification Plan, section 2.1).
 Grant bound checked in directed tests  The four-grant bound of a waiting flit is checked only in
 only                                   ``rtr_la_conflict``, ``rtr_head_streams`` and ``rtr_fan_in``, at
                                        one output of router (0,0) each, and not in the random tests.
@@ -186,6 +175,12 @@ Allocator verify failure meeting a     The allocator tests plant fuse faults onl
 grant is not tested                    in flight. A relocation takes the lowest free record in a cycle
                                        without a request, so the record it takes while grants stream in
                                        depends on timing, and the reference model does not predict it.
+A grant that finds no free record is   ``reserve_broken`` has two causes. ``job_irq_alloc`` raises it
+not raised at the top level            at the top level by a record lost after the boot that leaves
+                                       fewer free records than the unused quota. The other cause, a
+                                       grant from the reservation that finds no free record and is
+                                       refused with NO_RECORD, is reached in the allocator's unit
+                                       tests only.
 Allocator proofs cover 2 clusters and  The ownership, boot and answer properties are proved by
 4 records                              k-induction on 2 clusters and 4 records (8 for the quota), with
                                        caches that send at most three copies of a request, tagged with
@@ -229,11 +224,23 @@ Timing before placement only           ``make synth`` times data pins with ideal
                                        wires, and does not time hold. The synthesis tool warns that a
                                        change of ``test_mode_i`` reaches reset pins by two paths, which
                                        is harmless while test mode is held static.
-Thin synthesis margin in hw_pdma       ``make synth`` gave 69 ps of setup slack before placement on the
-                                       path from a ring's state to the staging slots' list of hw_pdma,
-                                       whose RTL did not change since an earlier run gave the unit 219
-                                       ps. The cause of the difference was not found, and the path is
-                                       not pipelined.
+Thin synthesis margin in hw_pdma       ``make synth`` gave hw_pdma 114 ps of setup slack before
+                                       placement, short of a clear margin. The path from a ring's state
+                                       to the staging slots' lists is gone, and the worst path now
+                                       starts in hw_sched and enters through the take, which arrives
+                                       1,737 ps into the cycle, beyond the 700 ps that the unit's own
+                                       constraints give a port. hw_pdma alone has 427 ps. The take is
+                                       not registered, since that would change the take's timing at the
+                                       ports. Because the take arrives later than the unit constraints
+                                       assume, the layout of hw_pdma and hw_sched alone (``make pnr``)
+                                       does not time this path, and only ``make synth`` does, before
+                                       placement.
+Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
+                                       sources differ only in another unit: hw_sched gave 58 ps and
+                                       -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of
+                                       hw_pdma. hw_sched (58 ps), hw_pdma (114 ps) and hw_alloc
+                                       (180 ps) therefore have no margin that a change elsewhere keeps.
+                                       hw_rtr (115 ps) gave the same slack in every run.
 A soft request stuck at its retry      Soft queued entries are requested one at a time behind the
 limit holds the later soft requests    outstanding request. They stay applied, but no record is asked
                                        for them until a RESTART or an answer ends the stuck request.
@@ -267,11 +274,19 @@ Slot length margin                     At S = 12 a launch slipped once in about 
                                        the sharing tests, so the reset value is 13. A route with longer
                                        credit waits than those of the sharing tests can still slip, and
                                        each slip is counted in ``SLOT_STATUS``.
-Slot grid checks left to the full run  The reference-model checks that review findings P9 and P10 ask
-                                       for (which class each slot went to, and the payload a slot) are
-                                       not built. A slip in the cycle of a ``SLOT_CTRL`` write, and a
-                                       refused write leaving the count unchanged, are not tested,
-                                       because the tests cannot place a write in a given cycle.
+Slot sequence compared in steady       The slot sequence is compared with the reference model only
+windows only                           while every measured cluster is backlogged with 9-flit packets
+                                       (``share_fair``, ``share_isolation``,
+                                       ``share_isolation_mid_turn``). The turns that hold a job's
+                                       ``SCAN_SETUP``, the cycles between the stop and the fence of
+                                       ``share_isolation``, the weight change of ``share_weights`` and
+                                       host SCAN packets are not compared. The model's fence in
+                                       ``share_isolation_mid_turn`` is placed after the cluster's last
+                                       packet launched, because the scheduler's fence output is not
+                                       probed. No planted fault has been run against the comparison. A
+                                       slip in the cycle of a ``SLOT_CTRL`` write, and a refused write
+                                       leaving the count unchanged, are not tested, because the tests
+                                       cannot place a write in a given cycle.
 Slow large repair tests under load     ``repair_soft_full_large`` runs 98,336 cycles, limited by the
                                        APB accesses of its state checks. On 2 cores with nothing else
                                        running it took 232 s in the team's simulator, but at a machine
@@ -283,9 +298,9 @@ limit                                  in Verilator and the other 400,000-cycle 
                                        long, against the runner's limit of 900 s a test. A machine much
                                        slower than the 8-core one of these runs, or one loaded by other
                                        work, can end them at the limit, which fails the test.
-Synthesis lint warning in              ``make elab`` warns that a read of the SCAN packet buffer
-hw_ni_scan_buf                         ``mem_q`` (9 entries) at line 102 of hw_ni_scan_buf can pass its
-                                       last entry, where simulation gives x and a netlist any value.
-                                       Whether an out-of-range index can reach that read was not
-                                       checked.
+Bounded NI link proof under load       At a load average of about 30 on 8 cores, task ``bmc`` of
+                                       ``rtr_ni.sby`` was still in step 7 of its 8 steps when ``make
+                                       formal`` ended it at 1,200 s, which fails the target. Two runs
+                                       on the same solver model ended so. Its time on an idle machine
+                                       is not recorded.
 =====================================  ================================================================

@@ -133,20 +133,21 @@ path between the clocks falls under one of these exceptions.
 ==========
 
 ``make synth`` gave the following figures for the whole design, on the RTL
-of this release before the idle slot's correction in hw_sched_pace.
+of this release with the staging slots' join of hw_pdma (Pattern DMA
+document, section 5.3).
 
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               1,586,406
-Registers                           381,004
-Cell area                           236,288 um2
-Worst setup slack, ``clk_i``        126 ps, hw_rtr, an input's lookahead register through the
-                                    switch allocation of the lookahead to the port register of an
-                                    output (``u_output.packet_port_q``)
-Worst setup slack, ``tck_i``        2,574 ps, answer data into the TAP status (maximum delay)
-Slack, layout estimate              299 ps (wires, clock tree and port buffers estimated)
-Run time                            1,425 s on a machine shared with other runs
+Cells                               1,598,465
+Registers                           382,560
+Cell area                           237,473 um2
+Worst setup slack, ``clk_i``        58 ps, hw_sched, a host's pending descriptor
+                                    (``u_host.pending_desc_q``) to the deficit counters of the
+                                    weighted round robin (``u_drr.deficit_q``)
+Worst setup slack, ``tck_i``        2,571 ps, answer data into the TAP's read data (maximum delay)
+Slack, layout estimate              296 ps (wires, clock tree and port buffers estimated)
+Run time                            644 s on a machine shared with other runs
 ==================================  ==============================================================
 
 The cells and worst setup slack of each unit are listed below. Cells are
@@ -157,27 +158,37 @@ dash marks a unit without endpoints in that clock.
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,651      1,177        2,574
-hw_sched        1          51,658     217          \-
-hw_pdma         1          46,885     219          \-
-hw_alloc        1          36,464     473          \-
-hw_ni           18         271,415    851          \-
-hw_rtr          16         773,568    126          \-
-hw_scanhost     16         74,496     416          \-
-hw_mbist        16         82,048     1,043        \-
-hw_bira         16         116,128    351          \-
-hw_lrc          16         123,488    790          \-
-hw_hub          1          3          \-           \-
-hw_tile         16         8,464      \-           \-
-hw_top          1          138        1,231        7,900
-Total                      1,586,406
+hw_access       1          1,679      1,299        2,571
+hw_sched        1          56,367     58           \-
+hw_pdma         1          46,646     114          \-
+hw_alloc        1          36,593     180          \-
+hw_ni           18         274,256    921          \-
+hw_rtr          16         772,560    115          \-
+hw_scanhost     16         73,648     719          \-
+hw_mbist        16         82,384     1,032        \-
+hw_bira         16         117,408    589          \-
+hw_lrc          16         124,672    759          \-
+hw_hub          1          2          \-           \-
+hw_tile         16         12,112     \-           \-
+hw_top          1          138        1,158        7,900
+Total                      1,598,465
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
 of hw_top in ``clk_i`` is a cluster output (``scan_req_o``), and in ``tck_i``
-it is ``tdo_o``. The scheduler's round robin, at 22 ps in the previous
-run, is no longer among the worst paths of hw_sched, whose worst is now
-217 ps. No stage was added to it, and why the path moved was not traced.
+it is ``tdo_o``.
+
+The slack of a unit moves between runs whose sources differ only in another
+unit, because a change anywhere in the sources reorders the synthesis of the
+whole design. The run above and a run with a variant of hw_pdma that also
+chose its list counts by the take at the end differed only in hw_pdma.
+hw_sched gave 58 and -6 ps in them, and hw_alloc 180 and 495 ps. The
+variant was not kept, since its run failed. The run before the staging
+slots' join, whose sources differed further only in three assertion lines
+of hw_sched_cq, gave hw_sched 166 ps and hw_alloc 623 ps. The earlier
+difference of hw_pdma, 219 ps and then 69 ps on unchanged RTL, is most
+likely of the same kind. A margin before placement therefore holds only
+where it exceeds this spread, which reached 443 ps.
 
 5. Paths
 ========
@@ -187,22 +198,38 @@ of the fuse store through the find-first of the grant stage to the write
 enables of the 4,096-bit fuse shadow, 74 ps short. A relocated record now
 has its data written in the cycle after its take, and the shadow's write
 enables no longer wait for the take (allocator document, section 4). The
-clock was not relaxed. The tightest paths are listed below.
+clock was not relaxed.
+
+In the run before this one, hw_pdma had 69 ps from a ring's state through
+the read choice and the tail pointer of the chosen cluster to the links of
+the staging slots' lists (``u_slots.next_q``). A slot now joins its list in
+the cycle after its allocation, from registers, and the descriptor check's
+multiply is split over its two stages (Pattern DMA document, sections 4.2
+and 5.3). The links now have 1,794 ps, and the unit's worst paths start in
+hw_sched and enter through the take. Within hw_pdma, the longest path from
+a ring to the AR register has 286 ps. The tightest paths are listed below.
 
 ==============  ====================================================================
 Unit            Path
 ==============  ====================================================================
+hw_sched        A host's pending descriptor to the deficit counters of the weighted
+                round robin (``u_drr.deficit_q``), slack 58 ps.
+hw_pdma         A host's pending descriptor in hw_sched through the scheduler's take
+                to a ring's count of packets left (``u_ring.takes_left_q``), slack
+                114 ps. The take reaches the DMA 1,737 ps into the cycle.
 hw_rtr          An input's lookahead register through the lookahead's switch
-                allocation to the port register of an output
-                (``u_output.packet_port_q``), slack 126 ps.
-hw_pdma         The descriptor's chain length through the multiplier of the
-                descriptor check (``u_read.product_q``), slack 219 ps.
-hw_sched        A cluster's CTRL credit counter (``u_cluster.ctrl_credits_q``),
-                slack 217 ps.
+                allocation to the lookahead register of an output
+                (``u_output.out_la_q``), slack 115 ps.
+hw_alloc        The fuse store's record state to the one-hot relocation register
+                (``u_store.reloc_onehot_q``), slack 180 ps.
 hw_bira         The fail list's column match to its entries (``u_list.entry_q``),
-                slack 351 ps.
-hw_alloc        The fuse shadow's record data (``u_store.shadow_q``), slack 473 ps.
+                slack 589 ps.
 ==============  ====================================================================
+
+The path into hw_pdma crosses two units. The layout constraints of a unit
+give each port 700 ps (section 6), and the take arrives about 1,040 ps
+later than that, so hw_pdma synthesized alone has 427 ps (Pattern DMA
+document, section 12) where the whole design gives it 114 ps.
 
 6. Layout
 =========
@@ -260,18 +287,123 @@ of both builds is not signed off (known issues).
 ``make gate`` synthesizes the small build whole and simulates the netlist in
 the team's simulator with the PDK's functional cell models, four-state and
 without timing, so every register starts unknown. The testbench
-(``dv/gate/tb_gate.sv``) holds reset for 16 cycles and checks that every
-control output (handshakes, strobes and enables of every port) is known
-inside reset and in each of the 200 cycles after it. It then reads IDCODE
-over JTAG, waits for the allocator's boot read of the blank fuse macro over
-APB, and waits for every cluster's repair chain to be loaded after the boot
-distribution through the mesh (``CL_STATUS[12]``). On the RTL of this release the netlist held 364,511
-cells, of which 89,790 registers, and the test passed: every control output
-was known, IDCODE read 0x14850001, and the boot had ended and every chain
-was loaded when the test ended, 3,075 cycles after it started. A copy of an
-earlier netlist with the buffer of ``tdo_o`` replaced by an inverter failed
-the test.
+(``dv/gate/tb_gate.sv``) runs the boot, test, repair and reboot flow through
+the pins alone. It holds the JTAG and APB hosts, the AXI memory, the fuse
+macro model, and on every cluster a power switch and a cluster model with
+the SRAM cell models and the wrappers' repair registers. Every expected value
+comes from the reference model: the March engine gives the failing words,
+the analyser rules give the analysis, which the exhaustive solver must judge
+valid, the cache model gives the requests and the cache registers, the
+allocator model gives the answers, the registers and the fuse programming,
+and the path model gives every completion-queue entry. The same testbench
+runs on the RTL as the test ``top_gate_flow`` in both simulators.
 
-The boot, test, repair and reboot test of the top-level testbench is not run
-on the netlist, because that testbench binds its monitors to the routers' and
-tiles' ports, which the flat netlist does not keep.
+The control outputs are sampled at every falling edge of the fabric clock
+from the fourth edge inside the first reset to the end of the test, through
+the fabric reset of the reboot. They are ``tdo_oe_o``, ``pready_o``,
+``pslverr_o``, ``irq_o``, the valid and ready bits of ``axi_req_o``, the
+strobe and write bits of ``fuse_req_o``, and of every cluster the shift and
+capture of ``scan_req_o``, the test enable, request and write of
+``sram_req_o``, and the shift and update of ``repair_req_o``. A failed step
+ends the test. The steps are listed below.
+
+==================  ===========================================  =============================================
+Step                Stimulus                                     Checks
+==================  ===========================================  =============================================
+Reset               ``rst_ni`` and ``trst_ni`` low for 16        Control outputs known from the fourth edge
+                    cycles from unknown state
+IDCODE              JTAG IDCODE scan                             0x14850001
+Boot                Blank fuse macro                             One read of every record in order,
+                                                                 ``ALLOC_STATUS``, ``ALLOC_COUNTS``,
+                                                                 ``ALLOC_FUSE``, ``ALLOC_ACTIVE[c]`` and
+                                                                 ``ALLOC_STATE[k]`` equal to the model,
+                                                                 ``CL_STATUS[12]`` of every cluster
+Test                Over APB: the lock, program on grant at      Two ``MBIST_FAIL`` and ``COMPL`` FAIL as the
+                    the macro's minimum times, quota 1 and cap   March engine predicts, one request granted
+                    0 for every cluster. One stuck-at-0 cell     by the model
+                    in SRAM 1 of cluster 1 (row 5, column 1,
+                    bit 9) and a March C- ``MBIST_RUN`` over
+                    16 rows of 2 words
+Repair              None                                         Fuse operations and contents equal to the
+                                                                 model's programming, ``IRQ_STATUS`` bit 7
+                                                                 raised and cleared, the allocator registers
+                                                                 and ``ALLOC_SHADOW[0]``, and through
+                                                                 ``REG_RD`` ``LRC_STATUS``, ``LRC_LAST``,
+                                                                 ``LRC_UNREPAIRED0``, ``LRC_ENTRY[0]``
+                                                                 (granted) and ``LRC_CHAIN`` against the
+                                                                 loads seen at the pins. Every wrapper
+                                                                 register of the cluster equal to the
+                                                                 cache model
+Rerun               Over APB: the same ``MBIST_RUN``             ``COMPL`` OK, no request and no report, the
+                                                                 same cache checks, completion queue empty,
+                                                                 ``SCHED_STATUS`` zero
+Reboot              ``rst_ni`` low for 16 cycles, fuses and      Boot read, record 0 owned by cluster 1,
+                    SRAMs kept                                   allocator registers, and the cache registers
+                                                                 and wrappers of every cluster, with the
+                                                                 record as a fuse-loaded entry of cluster 1
+Last rerun          Over JTAG: the lock and the same             ``COMPL`` OK, no request, allocator and cache
+                    ``MBIST_RUN``, settings back at zero         of cluster 1 as before, queue empty
+End                 None                                         No bus, chain, fuse or JTAG protocol error in
+                                                                 the models
+==================  ===========================================  =============================================
+
+The run of ``make gate`` on the RTL of this release gave the figures below.
+The machine was shared, at a load average of 30 to 45 on 8 cores.
+
+==================================  ===============================================================
+Figure                              Value
+==================================  ===============================================================
+Cells of the netlist                358,395, of which 88,142 registers
+Worst setup slack, ``clk_i``        74.7 ps
+Wall time of ``make gate``          313 s (216 s of processor time): synthesis 262 s, simulation
+                                    51 s with its compile, on two threads
+Simulated cycles                    23,065, about 450 a second of wall time with the compile
+Result                              PASS, 860 checks, every control output known in all 23,062
+                                    sampled cycles
+Boot                                Done 2,192 cycles after reset, every chain loaded 2,888
+                                    cycles after reset, and the same within 2 cycles at the reboot
+Test                                ``COMPL`` FAIL 1,101 cycles after the ``MBIST_RUN`` was
+                                    staged, with the grant and the chain load before it. Fuse
+                                    programming of 10 operations done by cycle 4,182
+Reruns                              ``COMPL`` OK 418 cycles after staging over APB, 9,518 over
+                                    JTAG
+==================================  ===============================================================
+
+Three other runs of the simulation alone on the same netlist took 33 s,
+63 s and 77 s of wall time. The whole flow runs on the netlist in about a
+minute, so nothing was cut. Every cycle count that the test prints was the
+same in the RTL runs of ``top_gate_flow`` in both simulators, which passed
+as listed below. They ran through the test runner with two jobs, without
+coverage, at the same load.
+
+=================  ======  =============================================================
+Simulator          Result  Time
+=================  ======  =============================================================
+Team's simulator   PASS    36 s of wall time with the compile (30 s of processor time)
+Verilator          PASS    9.5 s run, after a build of 35 s verilation and 195 s compile
+                           on one core
+=================  ======  =============================================================
+
+Three copies of the netlist, each with one planted fault, were run with the
+same command. Each failed the test, as listed below.
+
+=============================================  ==========================================================
+Fault in the copy                              First failure
+=============================================  ==========================================================
+Update pin of cluster 1's repair chain         Step repair: ``LRC_CHAIN`` counts 3 loads where the
+(``repair_req_o[3]``) held low                 wrappers saw none, and SRAM 1's wrapper register reads
+                                               zero instead of the row repair
+Fuse strobe (``fuse_req_o[13]``) driven from   A control output unknown at the fourth edge inside reset,
+an undriven net                                then no fuse operation in the boot read and every record
+                                               read as lost
+Fuse write select (``fuse_req_o[12]``) held    Step repair: 192 fuse operations where the model expects
+low at the pin                                 10, record 0 blank, and the allocator relocates the record
+                                               until every record is lost
+=============================================  ==========================================================
+
+The top-level repair testbench (Test, Repair and Reboot Test Plan) is not
+run on the netlist, because it binds its monitors to the routers' and tiles'
+ports, which the flat netlist does not keep. The gate-level test covers less
+than it does: one cluster, one defect, one record, the settings written over
+APB alone, and no scan, DMA or power switching. The netlist is simulated
+without timing, so the test checks function and reset, not timing.

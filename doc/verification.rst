@@ -10,8 +10,9 @@ The block has one transaction-level reference model, the package
 engine over its own SRAM model, the hub register and lock model, and the
 scheduler's path model (packets, credits, reservations and expected
 completion-queue entries), the allocator's accounting, an exhaustive repair
-solver, and the job models of the pattern DMA (descriptors, packets, status
-words and log records). The router testbench keeps its own delivery
+solver, the job models of the pattern DMA (descriptors, packets, status
+words and log records), and the scheduler's slot grid model (turns of the
+weighted round robin, idle slot runs and the payload of each slot). The router testbench keeps its own delivery
 scoreboard. The model and the tests were written from the Interface
 Specification and the unit documents' port tables, without reading the RTL
 bodies. Where a test and the RTL disagreed, the specification decided which
@@ -55,6 +56,9 @@ Testbench             Device under test         Document
                       DMA, shares and fencing
 ``tb_pdma``           hw_pdma with the AXI      Pattern DMA unit testbench
                       memory model
+``tb_gate``           hw_top (small build),     Synthesis and Timing, section 7
+                      RTL or netlist, boot,
+                      test, repair and reboot
 ====================  ========================  ===============================================
 
 The test list, dv/tests.list, names each test with its testbench, file
@@ -153,8 +157,11 @@ simulator compiles hw_top 4 times instead of 12 (each size with and without
 a random start), which saves only seconds. In the team's simulator,
 ``share_deficit_cap`` took 24 s to 27 s from a compiled build against 8 s
 to 9.5 s before the merge, ``repair_boot_small`` 17.6 s against 14.0 s,
-and ``top_regs`` 12 s in both (one run each, on the same machine), so runs
-of the large build got slower (Known Issues, section 4).
+and ``top_regs`` 12 s in both (one run each, on the same machine). A second
+pair of runs gave, in processor time, ``repair_boot_small`` 13.5 s against
+11.7 s, ``job_regs`` 6.7 s against 5.1 s and ``share_deficit_cap`` about the
+same, so runs got slower by an amount these runs do not settle (Known
+Issues, section 4).
 
 After the merge, ``make test-team
 ONLY='^(top_|path_|repair_|job_|share_|fence_|pace_)' JOBS=3`` passed the
@@ -425,15 +432,16 @@ too large for the solvers. The tasks are listed below.
 =========  =================================================  ==================  ==========
 Task       Properties                                         Result              Time
 =========  =================================================  ==================  ==========
-``reads``  hw_pdma_read: at most 16 reads between their AR    proved, induction   13 s
+``reads``  hw_pdma_read: at most 16 reads between their AR    proved, induction   10 s
            handshake and their last beat, and the count that  over 3 steps
            the DMA reports is that number
-``slots``  hw_pdma_read, hw_pdma_slots and hw_pdma_stage:     bounded, 11 cycles  2 min 13 s
+``slots``  hw_pdma_read, hw_pdma_slots and hw_pdma_stage:     bounded, 11 cycles  8 min 20 s
            a slot is allocated only when free and named by
-           no read, list or stage entry, and every
-           completion, take and release finds its slot
-           reading, ready or taken
-``log``    hw_pdma_log: log records leave in the order of     proved, induction   22 s
+           no read, list or stage entry, it joins its list
+           reading in the next cycle, and every completion,
+           take and release finds its slot reading, ready
+           or taken
+``log``    hw_pdma_log: log records leave in the order of     proved, induction   26 s
            their sequence numbers, each once. Every failing   over 3 steps
            result takes the next number, and one that is not
            queued is counted as a drop (unless the count is
@@ -488,15 +496,45 @@ register accepts, so the first grant is taken at step 37. The unit testbench
 checks the answer properties at the mailbox ports with concurrent assertions
 in both simulators. The allocator document gives the tasks and their times.
 
-5.5 Run times
+5.5 Controller NI SCAN buffers
+------------------------------
+
+The harness (``formal/ni``) holds hw_ni_scan_buf alone. The client stream,
+the VC and credit inputs and the grant are free under two rules. A packet
+has at most 9 flits, so the ninth flit taken is a tail, and the link grants
+only a request. The harness counts the flits of the packet being handed
+over, follows the buffer in turn and keeps the length of the packet last
+written into each buffer. Its lemmas tie each buffer's state to these
+counts. A filling buffer is the one in turn and holds no tail below its
+fill, and a whole packet has its tail in its last entry only. The tasks are
+listed below.
+
+=========  =================================================  ==================  ==========
+Task       Properties                                         Result              Time
+=========  =================================================  ==================  ==========
+``prove``  Each buffer's read index is below 9, is zero       proved, induction   13 s
+           while its packet is not open, and is below the     over 2 steps
+           length of the open packet
+``cover``  A 9-flit packet sends its tail from the last       reached at steps    45 s
+           entry, and two packets are open at once            19 and 7
+=========  =================================================  ==================  ==========
+
+In a bounded run to 26 cycles on a copy of the RTL whose tail no longer
+clears the read index, ``ScanBufReadIdle_P`` failed at step 4. Without the
+9-flit rule, the lemma on the fill count failed at step 11 of the same run
+(these copies are not kept).
+Both times were taken at a load average of about 30, and ``prove`` used
+3 s of processor time.
+
+5.6 Run times
 -------------
 
 The wall times of the scheduler tasks above were taken from single runs of
 each task as ``make formal`` starts it, one task at a time, on a shared
 8-core machine at a load average of about 8.
 ``answers_bmc`` spent 1 min 42 s of its time in the solver. The DMA tasks
-ran at a load average of about 30, except ``slots``, which ran at about 25,
-used 2 min of processor time and spent 1 min 49 s in the solver. Each task
+ran two at a time at a load average of about 30, and ``slots`` used 1 min
+55 s of processor time. Each task
 uses one core. In an earlier run at a load average of 30 or more,
 ``budget`` and ``fence`` took 303 s and 379 s, most of it in the
 elaboration, which is why the tasks have a time limit of 30 minutes rather

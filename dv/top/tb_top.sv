@@ -251,6 +251,9 @@ module tb_top
     .handed_valid_i(hw_harness_pkg::sched_scan_valid),
     .handed_ready_i(hw_harness_pkg::sched_scan_ready),
     .handed_flit_i (hw_harness_pkg::sched_scan_flit),
+    .sched_reset_ni(hw_harness_pkg::sched_reset_n),
+    .take_valid_i  (hw_harness_pkg::sched_take_valid),
+    .take_cluster_i(hw_harness_pkg::sched_take_cluster),
     .arrival_i     (cluster_arrival)
   );
 
@@ -441,6 +444,7 @@ module tb_top
     `include "tb_job_fence.svh"
     `include "tb_job_regs.svh"
     `include "tb_job_flood.svh"
+    `include "tb_job_irq_alloc.svh"
 
     task automatic run();
       job_init();
@@ -474,6 +478,7 @@ module tb_top
         if (selected("cluster_regs")) test_cluster_regs();
         if (selected("irq_sources")) test_irq_sources();
         if (selected("report_flood")) test_report_flood();
+        if (selected("irq_alloc") || selected("irq_alloc_short")) test_irq_alloc(test_name != "irq_alloc");
       join
     endtask
 
@@ -965,6 +970,7 @@ module tb_top
       `include "tb_share_fence.svh"
       `include "tb_share_review.svh"
       `include "tb_share_pace.svh"
+      `include "tb_share_slots.svh"
 
       task automatic run();
         models_init();
@@ -998,6 +1004,7 @@ module tb_top
           if (selected("pace_slot_rewrite")) test_pace_slot_rewrite();
           if (selected("pace_slot_regs")) test_pace_slot_regs();
           if (selected("pace_lone_cluster")) test_pace_lone_cluster();
+          if (selected("pace_ready_phase")) test_pace_ready_phase();
         join
       endtask
 

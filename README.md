@@ -93,12 +93,15 @@ The features below are built and tested.
   starts, and ends, only with the repair chain loaded. A run that waits
   32,768 cycles for the cache ends with status BUSY.
 - Layout of every unit of both builds with the ASAP7 flow at both corners,
-  equivalence of each routed netlist with its RTL, and a gate-level test of
-  the small build's netlist from unknown state (tools/README.rst).
+  equivalence of each routed netlist with its RTL, and the boot, test,
+  repair and reboot flow run on the small build's netlist from unknown state
+  (tools/README.rst).
 
-CI's time on a machine of 2 cores is over its budget, interrupt bit 6 is
-raised at the top level by no test, and two router inductions are
-undecided. doc/known_issues.rst lists these with the other known issues.
+CI's time on a machine of 2 cores is over its budget, two router
+inductions are undecided, and a clear of the allocator's sticky status
+while a reserve is still short raises no second allocator interrupt, which
+the specification asks for. doc/known_issues.rst lists these with the other
+known issues.
 
 ## Measured results
 
@@ -113,7 +116,7 @@ Each figure names the make target that measured it.
 | Spare requests of all 16 clusters back to back, answer time | worst 98, mean 39.8 cycles, every cache starting in the same cycle | every request within 400 cycles | `make test` (repair_answer_burst_large) |
 | Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
 | hw_rtr at 360 MHz, ASAP7 slow corner | 370 ps slack, 53,375 cells | slack >= 0 | `make synth-rtr` |
-| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 69 ps worst slack (hw_pdma), 1,598,140 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
+| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 58 ps worst slack (hw_sched), 1,598,465 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
 | Credit conservation and no interleaving with the lookahead bypass, one router (2 VCs) and router-to-router link | proved (k-induction) | proved | `make formal` |
 | Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s; NI link checked to 8 cycles only | proved | `make formal-full` |
 | Allocator ownership, quota and answer properties (2 clusters, 4 records) | one owner a record, no refusal inside a quota and one answer per request proved; a grant, a refusal and both kinds of repeated answer reached by step 40 | proved | `make formal` |
@@ -123,6 +126,7 @@ Each figure names the make target that measured it.
 | DMA reads outstanding, read unit alone | at most 16, proved (k-induction) | proved | `make formal` |
 | DMA log records in sequence order, every gap counted as a drop, log unit alone | proved (k-induction) | proved | `make formal` |
 | DMA staging slots never given twice or lost, read unit, slot lists and stage together | checked to 11 cycles only; induction stopped after 10 minutes without an answer | proved | `make formal` |
+| Controller NI SCAN packet buffers, read index inside the buffer and the packet written | proved (k-induction); a 9-flit packet's tail read from the last entry at step 19 | proved | `make formal` |
 | Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
 | Weighted shares of 8 clusters at weights 1 to 4 over 200,000 cycles, large build, slot length 13 | worst error 0.1%, no slip | within 3% | `make test` (share_fair, in Verilator), `make test-full` (both simulators) |
 | Shares after the weights change while traffic runs | worst error 0.4%, no slip | within 3% | `make test` (share_weights, in Verilator), `make test-full` |
@@ -141,23 +145,26 @@ TCK at 50 MHz). doc/synthesis.rst gives the constraints and paths.
 
 | Unit | Instances | Cells | Slack clk_i | Slack TCK |
 |---|---|---|---|---|
-| hw_access | 1 | 1,675 | 1,170 ps | 2,574 ps |
-| hw_sched | 1 | 56,424 | 166 ps | - |
-| hw_pdma | 1 | 46,450 | 69 ps | - |
-| hw_alloc | 1 | 36,400 | 623 ps | - |
-| hw_ni | 18 | 274,265 | 1,026 ps | - |
+| hw_access | 1 | 1,679 | 1,299 ps | 2,571 ps |
+| hw_sched | 1 | 56,367 | 58 ps | - |
+| hw_pdma | 1 | 46,646 | 114 ps | - |
+| hw_alloc | 1 | 36,593 | 180 ps | - |
+| hw_ni | 18 | 274,256 | 921 ps | - |
 | hw_rtr | 16 | 772,560 | 115 ps | - |
 | hw_scanhost | 16 | 73,648 | 719 ps | - |
 | hw_mbist | 16 | 82,384 | 1,032 ps | - |
 | hw_bira | 16 | 117,408 | 589 ps | - |
 | hw_lrc | 16 | 124,672 | 759 ps | - |
-| hw_hub, hw_tile glue and hw_top | 18 | 12,254 | 1,158 ps | 7,900 ps |
-| Total | | 1,598,140 | 69 ps | 2,574 ps |
+| hw_hub, hw_tile glue and hw_top | 18 | 12,252 | 1,158 ps | 7,900 ps |
+| Total | | 1,598,465 | 58 ps | 2,571 ps |
 
-The worst path is in hw_pdma, from a ring's state to the staging slots'
-list. Its RTL is unchanged since the earlier run, which gave the unit
-219 ps, and the cause of the difference was not found. 69 ps before
-placement is a thin margin, and the path is listed in doc/known_issues.rst.
+The worst path is in hw_sched, from a host's pending descriptor to the
+deficit counters of the weighted round robin. The path of hw_pdma from a
+ring's state to the staging slots' lists, 69 ps in the run before, is gone.
+Its worst path now comes from the scheduler's take. The slack of a unit
+moves by up to several hundred picoseconds between runs whose sources
+differ only in another unit, so the margins of hw_sched, hw_pdma and
+hw_alloc are thin (doc/synthesis.rst, section 4, and doc/known_issues.rst).
 
 `make pnr` lays out each unit alone at the WC and BC corners and proves each
 routed netlist equal to its RTL. On the RTL of this release it was run for
@@ -177,10 +184,10 @@ and doc/known_issues.rst).
 | hw_rtr | 61,349 | 8,631 um2 | 902 ps | 74 ps | 1,536 ps | 34 ps | proved |
 | hw_mbist | 5,232 | 787 um2 | 1,395 ps | 37 ps | 1,753 ps | 28 ps | proved |
 
-`make gate` ran the small build's netlist (364,511 cells) from unknown state
-through reset, IDCODE, the boot read and every cluster's chain load, with
-every control output known from inside reset on (doc/synthesis.rst,
-section 7).
+`make gate` ran the small build's netlist (358,395 cells) from unknown state
+through the boot, test, repair and reboot flow and passed, with every control
+output known from inside reset to the end, in 23,065 cycles and 51 s of
+simulation (doc/synthesis.rst, section 7).
 
 ## Running
 
@@ -195,7 +202,7 @@ The test command is `make test`. The other targets are listed below.
 | `make coverage` | Line and branch coverage of rtl/ per unit and the hit count of every cover point, from the data of the Verilator pass (doc/verification.rst, section 6) |
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Runs the mutants of dv/mutants.tsv against their tests, and proves the survivors of dv/mutants_equiv.tsv equal to the RTL |
-| `make formal` | SymbiYosys proofs of the router, its links, the scheduler, the DMA and the allocator, every task in parallel (`JOBS` at a time), each ended after `FORMAL_TIMEOUT` (1,200 s) |
+| `make formal` | SymbiYosys proofs of the router, its links, the controller NI's SCAN buffers, the scheduler, the DMA and the allocator, every task in parallel (`JOBS` at a time), each ended after `FORMAL_TIMEOUT` (1,200 s) |
 | `make formal-full` | The two long router inductions (8 VCs, NI link), with a limit of 14,400 s |
 | `make model` | Murphi models of the mailbox, checked with rumur |
 | `make openocd` | OpenOCD reads IDCODE and walks the instruction register over remote_bitbang |
@@ -203,7 +210,7 @@ The test command is `make test`. The other targets are listed below.
 | `make synth-rtr` | Synthesis and timing of hw_rtr alone |
 | `make synth-tile` | Synthesis and timing of hw_lrc and hw_mbist, each alone |
 | `make pnr` | Every unit of both builds laid out alone at both corners, each routed netlist proved equal to its RTL, and the reports checked (doc/synthesis.rst, section 6) |
-| `make gate` | The small build synthesized whole and its netlist run from unknown state in the gate-level test |
+| `make gate` | The small build synthesized whole and its netlist run from unknown state through the boot, test, repair and reboot flow |
 
 `make test ONLY=regex` runs a subset. The tools each step uses, with their
 versions and commands, are described in tools/README.rst.
