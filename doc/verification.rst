@@ -87,7 +87,12 @@ processor count by default) among builds and runs. It verilates a build on
 one core and compiles it on a quarter of ``JOBS`` (at least one, at most
 four), so that several builds compile at once, and starts the largest builds
 first. A compile waiting for cores goes ahead of test runs, and runs take
-the cores that the builds leave idle. Every build
+the cores that the builds leave idle. A build also holds an estimate of
+its peak memory from its verilation to the end of its compile (10 GB for a
+large hw_top build, 6 GB for a small one, 1.5 GB for the others), and waits
+while the builds in progress hold more than 90% of the memory free at the
+start, so that the two tb_top builds and the gate-level testbench's RTL
+build do not exhaust the memory together. Every build
 compiles the same Verilator runtime, about 20 s of processor time, so the
 compiler runs through ccache where it is installed and the runtime is
 compiled once for the whole pass. Each test runs on one core.

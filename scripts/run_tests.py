@@ -84,15 +84,39 @@ def build_weight(test):
     return weight
 
 
+def build_memory(test):
+    """Memory in GB that a Verilator build of the test may take at its peak.
+    The large and small tb_top builds verilate in about 9.3 GB and 5.7 GB."""
+    if "rtl/hw_top.f" not in test["files"]:
+        return 1.5
+    return 10.0 if "MeshX=4" in test["params"] else 6.0
+
+
+def available_memory():
+    """MemAvailable of /proc/meminfo in GB, or None where it cannot be read."""
+    try:
+        with open("/proc/meminfo") as meminfo:
+            for line in meminfo:
+                if line.startswith("MemAvailable:"):
+                    return int(line.split()[1]) / (1024 * 1024)
+    except OSError:
+        pass
+    return None
+
+
 class Cores:
     """Processor cores shared by builds and runs. Verilation takes one core,
     in the order of the builds' numbers (the heaviest first), and compiling
     takes a quarter of the cores. A waiting compile goes ahead of runs, and
     runs fill the cores that builds leave idle."""
 
-    def __init__(self, count):
+    def __init__(self, count, memory=None):
         self.count = count
         self.free = count
+        # Builds hold their memory from verilation to the compile's end, and
+        # a build that would pass the budget waits unless no other is held
+        self.memory = memory
+        self.memory_held = 0.0
         # A compile's last large file leaves its other jobs idle, so each
         # compile takes a quarter of the cores and several compile at once
         self.build_share = max(1, min(BUILD_CORES, count // 4))
@@ -100,14 +124,25 @@ class Cores:
         self.compiling = 0
         self.cond = threading.Condition()
 
-    def take_verilation(self, number):
+    def memory_short(self, need):
+        if self.memory is None or self.memory_held == 0.0:
+            return False
+        return self.memory_held + need > self.memory
+
+    def take_verilation(self, number, need=0.0):
         with self.cond:
-            while self.free < 1 or number != self.next_build:
+            while self.free < 1 or number != self.next_build or self.memory_short(need):
                 self.cond.wait()
             self.next_build += 1
             self.free -= 1
+            self.memory_held += need
             self.cond.notify_all()
         return 1
+
+    def give_memory(self, need):
+        with self.cond:
+            self.memory_held -= need
+            self.cond.notify_all()
 
     def take_compile(self):
         with self.cond:
@@ -393,7 +428,8 @@ def main():
 
     # Verilator builds once per testbench and parameter set. Builds start
     # largest first and go ahead of the runs.
-    cores = Cores(jobs)
+    memory = available_memory()
+    cores = Cores(jobs, None if memory is None else 0.9 * memory)
     coverage = args.coverage and args.sim == "verilator"
     if coverage:
         os.makedirs(COVER_DATA, exist_ok=True)
@@ -404,12 +440,14 @@ def main():
     if args.sim == "verilator":
         commands = {}
         weights = {}
+        needs = {}
         for test in tests:
             obj, binary, cmd = verilator_build(test, coverage, cores.build_share)
             test["binary"] = binary
             test["obj"] = obj
             commands[obj] = cmd
             weights[obj] = max(weights.get(obj, 0), build_weight(test))
+            needs[obj] = max(needs.get(obj, 0.0), build_memory(test))
             built[obj] = threading.Event()
         order = sorted(commands, key=lambda obj: -weights[obj])
 
@@ -418,8 +456,10 @@ def main():
             log = os.path.join(obj, "build.log")
             verilate, compile_cmd = commands[obj]
             code = -1
+            held = False
             try:
-                taken = cores.take_verilation(number)
+                taken = cores.take_verilation(number, needs[obj])
+                held = True
                 try:
                     code, verilate_seconds, verilate_cpu = run(verilate, log, args.build_timeout)
                 finally:
@@ -438,6 +478,8 @@ def main():
                           f"verilation, {compile_seconds:.1f} s compile, {cpu:.1f} s processor",
                           flush=True)
             finally:
+                if held:
+                    cores.give_memory(needs[obj])
                 if code != 0:
                     broken.add(obj)
                     print(f"BUILD FAILED {obj} (see {log})", flush=True)
