@@ -406,11 +406,12 @@ Beyond the test list, the team's simulator ran ``random`` at 24 more seeds
 and every other test except ``regs`` at 3 more seeds, and all of them
 passed. Coverage was not collected.
 
-The testbench was then moved onto the top-level harness, and the tests of
-the design review findings were added. Every test was run again in the
-team's simulator at the seeds of the test list, on the 8-core machine at a
-load average of 50 to 95, and every one passed, ``job_regs`` included. The
-new tests are listed below with the cycles of the team's simulator.
+The job tests, then a testbench of their own, were moved onto the top-level
+harness, and the tests of the design review findings were added. Every test
+was run again in the team's simulator at the seeds of the test list, on the
+8-core machine at a load average of 50 to 95, and every one passed,
+``job_regs`` included. The new tests are listed below with the cycles of the
+team's simulator.
 
 ===========================  ======  ========  ==========  ==========
 Test                         Build   Cycles    Team sim    Verilator
@@ -428,16 +429,16 @@ job's last shift, the status write followed 4 cycles later and was answered
 after 1,500 more, and the next job read its first data 118 cycles after
 that.
 
-Verilator ran the 19 tests of the small build with the harness, each at the
-seed of the test list (546 s of verilation and 879 s of compilation at that
-load), and 18 passed. ``job_off_at_reset`` printed its ``PASS`` line, but at
-10 ns, inside the power-up reset and before the test's own steps, the
-assertion ``CdcReqFieldsStable_A`` of ``hw_access_cdc_tck`` failed from the
-random start of seed 120, so the runner fails it. The team's simulator
-passes it. In Verilator the figures of the two other new tests differed
-from those above only by the start state (17,832 and 12,531 cycles, 3
-descriptor reads between full samples). ``job_all_large`` was not run in
-Verilator.
+Verilator ran the 19 tests of the small build with the harness, then a build
+of the job tests alone, each at the seed of the test list (546 s of
+verilation and 879 s of compilation at that load), and 18 passed.
+``job_off_at_reset`` printed its ``PASS`` line, but at 10 ns, inside the
+power-up reset and before the test's own steps, the assertion
+``CdcReqFieldsStable_A`` of ``hw_access_cdc_tck`` failed from the random
+start of seed 120, so the runner fails it. The team's simulator passes it.
+In Verilator the figures of the two other new tests differed from those
+above only by the start state (17,832 and 12,531 cycles, 3 descriptor reads
+between full samples). ``job_all_large`` was not run in Verilator.
 
 The fence tests of the scheduler's cover points were added next and run
 at the seeds of the test list in both simulators, as listed below with the
@@ -461,7 +462,7 @@ The report flood test was added after the cache reports received their
 credit. It was run at the seed of the test list in the team's simulator
 (``make test-team ONLY='^job_report_flood$'``) and in Verilator
 (``make test-verilator ONLY='^job_report_flood$' COVERAGE=0``), and every
-other test of the testbench was run again in the team's simulator
+other ``job_`` test was run again in the team's simulator
 (``make test-team ONLY='^job_'``). All passed, ``job_off_at_reset`` as the
 listed known issue. The results are listed below.
 

@@ -27,7 +27,7 @@ large one (``MeshX`` and ``MeshY`` of 4).
 --------------------
 
 ``hw_axi_mem`` in ``dv/bfm`` is the AXI4 slave that the requirements ask
-for, and the top-level testbenches use it as well. It keeps a sparse memory
+for, and the top-level testbench uses it as well. It keeps a sparse memory
 of 16-byte words, so any 32-bit address can be used, and answers in order
 with ID 0. The first R beat of a read can be taken at the ``ReadLatency``-th
 edge after its AR handshake, and the following beats one a cycle. A write is

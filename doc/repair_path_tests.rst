@@ -34,8 +34,10 @@ falling edge. The group is made of the files listed below.
 ==============================  ====================================================
 File                            Contents
 ==============================  ====================================================
-``tb_top.sv``                   Block ``g_repair``: cache holds, pin monitors and
-                                test selection, and the cache stream probes
+``tb_top.sv``                   Block ``g_repair``: cache holds, chain and pin
+                                monitors and test selection. The cache stream
+                                probes and the answer-time monitor's instance
+                                sit outside the block.
 ``tb_repair_host.svh``          Repair models, waits, settings, state checks
 ``tb_repair_tests.svh``         Boot, repair and reboot test and answer-time test
 ``tb_repair_cases.svh``         Directed cases
@@ -389,8 +391,9 @@ small build are the following. The large build adds ``-GMeshX=4 -GMeshY=4
 .. code-block:: sh
 
    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-     -f rtl/hw_top.f -f dv/ref/ref.f -f dv/bfm/bfm.f -f dv/models/models.f \
-     -f dv/top/tb_top.f --top-module tb_top -Mdir build/toptb/small -j 2
+     -f rtl/hw_top.f -f dv/models/macros.f -f dv/ref/ref.f -f dv/bfm/bfm.f \
+     -f dv/models/models.f -f dv/top/tb_top.f --top-module tb_top \
+     -Mdir build/toptb/small -j 2
    build/toptb/small/Vtb_top +GROUP=repair +TEST=boot +verilator+seed+81 \
      +verilator+error+limit+1000
 

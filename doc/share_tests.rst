@@ -41,8 +41,9 @@ The files of the group are listed below.
 ============================  =====================================================
 File                          Contents
 ============================  =====================================================
-``tb_top.sv``                 Block ``g_share``: pin monitors and test selection,
-                              and the link monitor's instance
+``tb_top.sv``                 Block ``g_share``: pin monitors and test selection.
+                              The link monitor's instance sits outside the
+                              block and counts only during a ``share`` test.
 ``tb_share_monitor.sv``       Injection link monitor
 ``tb_share_jobs.svh``         Pattern block, rings, descriptors, job ends, scheduler
                               register helpers and the job step process
@@ -492,18 +493,19 @@ Test                     Team sim    Verilator   Cycles   Team sim  Verilator
 ``fence_job_timer``      pass        pass        38,343   14 s      33 s
 =======================  ==========  ==========  =======  ========  =========
 
-The testbench was then moved onto the top-level harness, with a cell model
-on every SRAM and the links taken from probes, and the tests of the design
-review findings were added. Every test was run again in the team's simulator,
-on the same machine at a load average of 50 to 95. The seven ``fence_`` tests
-of the table passed. ``share_fair``, ``share_isolation`` and ``share_weights``
-were ended by the runner's limit of 900 s, which the load made too short, and
-were run again with a limit of 3,600 s (``scripts/run_tests.py --timeout``).
-Then ``share_isolation`` and ``share_weights`` passed, the other clusters'
-rates moving by 0.59 to 0.87 percent at the fence, and ``share_fair`` failed
-its SCAN payload check alone, with the same payload rate and shares as in the
-table of section 5.2. The new tests are listed below. No test of the group
-was run in Verilator in that round, because the load left no time for its build.
+The share tests, then a testbench of their own, were moved onto the
+top-level harness, with a cell model on every SRAM and the links taken from
+probes, and the tests of the design review findings were added. Every test
+was run again in the team's simulator, on the same machine at a load average
+of 50 to 95. The seven ``fence_`` tests of the table passed. ``share_fair``,
+``share_isolation`` and ``share_weights`` were ended by the runner's limit
+of 900 s, which the load made too short, and were run again with a limit of
+3,600 s (``scripts/run_tests.py --timeout``). Then ``share_isolation`` and
+``share_weights`` passed, the other clusters' rates moving by 0.59 to 0.87
+percent at the fence, and ``share_fair`` failed its SCAN payload check
+alone, with the same payload rate and shares as in the table of section 5.2.
+The new tests are listed below. No test of the group was run in Verilator in
+that round, because the load left no time for its build.
 
 =========================  ==========  ==========  =======
 Test                       Team sim    Verilator   Cycles
@@ -513,11 +515,11 @@ Test                       Team sim    Verilator   Cycles
 ``share_deficit_cap``      pass        not run     44,413
 =========================  ==========  ==========  =======
 
-The Verilator build took 70 s of verilation and 138 s of compilation on 2
-cores. The team's simulator compiles the design in every run, and its times
-include that. Earlier runs of the same tests at a load average of about 22
-took up to 190 s in the team's simulator and 389 s in Verilator, within the
-runner's limit of 900 s.
+The Verilator build of the share tests before the move took 70 s of
+verilation and 138 s of compilation on 2 cores. The team's simulator
+compiles the design in every run, and its times include that. Earlier runs
+of the same tests at a load average of about 22 took up to 190 s in the
+team's simulator and 389 s in Verilator, within the runner's limit of 900 s.
 
 5.2 Figures
 -----------

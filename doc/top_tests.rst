@@ -11,8 +11,10 @@ is compiled once for every top-level test. A test is chosen at run time by
 ``+GROUP=<group>`` and ``+TEST=<name>``. The group is needed because two
 groups have tests of the same name (``regs`` and ``random``). Each group
 keeps its helpers, monitors and whole-run checks in a block of its own in
-``tb_top.sv``, and its monitors check only while one of its tests runs. The
-groups are listed below.
+``tb_top.sv``, and its monitors check only while one of its tests runs.
+The instances of the answer-time monitor (``repair``) and the link monitor
+(``share``) sit outside the group blocks, because Verilator fails on a task
+that reads an instance inside a generate block. The groups are listed below.
 
 ==========  =================================  ==========  ======  ======================================
 Group       Test names                         Fuse macro  Builds  Test plan

@@ -71,7 +71,7 @@ both simulators.
 Verilator builds each testbench once for each parameter set, into one binary
 that runs all of its tests. It expands a task in place at every call, with
 every task that the task calls, and compiles each process into one C++
-function. The top-level testbenches are written with this in mind. Each
+function. The top-level testbench is written with this in mind. Each
 host model (JTAG and APB) is driven from a process of its own, and so are the
 checked register accesses and, in the path host, the injection and
 completion-queue steps. A test calls them through short tasks that hand over
@@ -760,7 +760,7 @@ Stage                      Work
 ``make lint``              Verilator and slang lint of both builds
 ``make test-team``         Every test but the three of section 2.2, in the
                            team's simulator, one compile a build
-``make test-verilator``    Every test in Verilator, 23 builds with coverage
+``make test-verilator``    Every test in Verilator, 17 builds with coverage
 ``make coverage``          Figures and cover points from the Verilator pass
 ``make elab``              Synthesis lint of both builds
 ``make openocd``           The JTAG client against the TAP testbench
@@ -768,10 +768,11 @@ Stage                      Work
 ``make formal``            Every proof task but the two of ``make formal-full``
 =========================  ======================================================
 
-The stages were measured on the RTL of 2026-12-21, each run once from an
-empty build folder on the shared 8-core machine, at a load average of 40 to
-60. The load stretched every wall time, so processor time is the figure to
-compare. The results are listed below.
+The stages were measured on the RTL of 2026-12-21, before the top-level
+testbenches were merged, each run once from an empty build folder on the
+shared 8-core machine, at a load average of 40 to 60. The load stretched
+every wall time, so processor time is the figure to compare. The results are
+listed below.
 
 =========================  ===============================  ==============  ============
 Stage                      Run                              Processor time  Wall time
@@ -796,29 +797,32 @@ took 92 to 128 s of processor time and the compile the rest. One run of
 time in Verilator and 115 s, with the compile, in the team's simulator.
 
 In the team's simulator the 11 tests of the large builds of ``tb_repair``
-and ``tb_top`` took 2,304 s of the processor time, and all top-level tests
-together 4,245 s. A start of the large ``tb_repair`` build took about 2 s
-from its cache against 5 s with the compile, so nearly all of that time is
-simulation. The three tests of ``make test-full`` took 392 s.
+and ``tb_top``, as they were before the merge, took 2,304 s of the processor
+time, and all top-level tests together 4,245 s. A start of the large
+``tb_repair`` build took about 2 s from its cache against 5 s with the
+compile, so nearly all of that time is simulation. The three tests of ``make
+test-full`` took 392 s.
 
 A lighter compile of the coverage builds was tried on the 4x4 build of
 ``tb_mesh``. With ``OPT_FAST=-O0`` its compile took 254 s of processor time
 against 448 s at ``-O1``, but ``rtr_random_4x4`` then ran in 62 s against
-19 s. A large top-level build runs 5 to 10 tests of about 100 s each, so the
-lighter compile would cost more than it saves, and ``-O1`` is kept.
+19 s. A large top-level build then ran 5 to 10 tests of about 100 s each,
+and the merged large build runs 39 in ``make test``, so the lighter compile
+would cost more than it saves, and ``-O1`` is kept.
 
 Before this change the CI script took 57 min 36 s on 8 cores and 339
 minutes of processor time.
 
 The whole script was then run twice on clean clones with an empty HOME, on
-the RTL of 2026-12-21. The first run, on 2 cores (taskset -c 0,1, the other
-processes of the machine held on its other cores), was of the tree before
-the slot grid was merged. It was stopped after its team's simulator pass and
-the first two builds of its Verilator pass, so it gives no whole 2-core
-time. The second run, on 8 cores, was of the final RTL, with the earlier
-compile share of the runner (four cores a compile, the heaviest build
-first, runs held until every build had started its compile). Its stages
-are listed below, as far as it had run when these figures were written.
+the RTL of 2026-12-21 before the merge of the top-level testbenches. The
+first run, on 2 cores (taskset -c 0,1, the other processes of the machine
+held on its other cores), was of the tree before the slot grid was merged.
+It was stopped after its team's simulator pass and the first two builds of
+its Verilator pass, so it gives no whole 2-core time. The second run, on 8
+cores, was of the final RTL, with the earlier compile share of the runner
+(four cores a compile, the heaviest build first, runs held until every build
+had started its compile). Its stages are listed below, as far as it had run
+when these figures were written.
 
 =======================  =====================  =======================  =====================
 Stage                    2 cores, wall          8 cores, wall            Processor time
@@ -841,21 +845,26 @@ compiles on a quarter of the cores and lets runs take idle cores, which
 kept 4 builds busy on 4 cores in a trial of four unit builds, but the whole
 pass was not run again with it.
 
-From the processor times measured, about 7,000 s for the 23 Verilator
-builds, 4,400 s to 4,600 s for each simulator's runs and about 1,000 s for
-the proofs, the script needs about 290 minutes of processor time, so about
-150 minutes on 2 cores, over the budget of 100 minutes and CI's limit of 120
-(Known Issues, section 2). Most of it is the Verilator builds, whose large
-form holds 100 MB to 114 MB of C++ because Verilator emits the code of each
-of the 16 tiles for its own instance. Verilating the large ``tb_top`` with
-``-fno-gate``, with ``-fno-subst-const``, or with the tile coordinates made
-public or forceable gave 100 MB to 114 MB each, against 106 MB without, so
-none of them was kept.
+From the processor times measured before the merge, about 7,000 s for the 23
+Verilator builds of that tree, 4,400 s to 4,600 s for each simulator's runs
+and about 1,000 s for the proofs, the script needed about 290 minutes of
+processor time, so about 150 minutes on 2 cores, over the budget of 100
+minutes and CI's limit of 120 (Known Issues, section 2). Most of it was the
+Verilator builds, whose large form held 100 MB to 114 MB of C++ because
+Verilator emits the code of each of the 16 tiles for its own instance.
+Verilating the large ``tb_top`` of that tree with ``-fno-gate``, with
+``-fno-subst-const``, or with the tile coordinates made public or forceable
+gave 100 MB to 114 MB each, against 106 MB without, so none of them was
+kept. After the merge the test list makes 17 Verilator builds. The two
+builds of the merged testbench save about 3,000 s of processor time, and its
+large build holds 135 MB of C++ (section 2.1). The script's time was not
+estimated again after the merge.
 
 7. Not run yet
 ==============
 
-The CI script was not run whole after the changes of section 6.6, on 8 or
-on 2 cores. Its Verilator pass, ``make coverage`` and ``make formal`` were
-not measured after them. ``make pnr`` was not run to its end on the RTL of
-this release (Synthesis and Timing, section 6).
+The CI script was not run whole after the changes of section 6.6 or after
+the merge of the top-level testbenches (section 2.1), on 8 or on 2 cores.
+Its Verilator pass, ``make coverage`` and ``make formal`` were not measured
+after them. ``make pnr`` was not run to its end on the RTL of this release
+(Synthesis and Timing, section 6).
