@@ -275,9 +275,8 @@ Every miss is printed with its shape, its verdict, its cells and the spares
 taken. A share below the target fails the test, which then stays in the
 suite and is listed as a known issue. The test runs with ``make test-team
 ONLY=bira_measure`` in the team's simulator and with ``make test-verilator
-VERILATOR_UNITS=bira_measure`` in Verilator, through the test list. Both
-testbenches run in Verilator with ``make test-verilator
-VERILATOR_UNITS='^(bira_|lrc_)'``.
+ONLY=bira_measure`` in Verilator, through the test list. Both testbenches
+run in Verilator with ``make test-verilator ONLY='^(bira_|lrc_)'``.
 
 7. Results
 ==========
