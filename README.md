@@ -10,7 +10,7 @@ cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
 4,096-bit fuse store) and a small build (2x2, 4 clusters of 16 SRAMs,
 1,024 bits).
 
-## Block diagram
+## 1. Block diagram
 
 ```
              JTAG   APB4          AXI4          fuse macro
@@ -34,9 +34,24 @@ cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
               cluster 0 (outside the block)
 ```
 
-## Features
+## 2. Release
 
-The features below are built and tested.
+This is the first release of Haworth-PSN. It holds the features that the
+requirements give to their first, second and third releases, as far as the
+RTL holds them. The layout of the large build through `make pnr` is not
+finished and is not claimed (section 2.2). The features that the
+requirements place after the third release (scan broadcast, scan
+decompression and compaction, logic BIST, IEEE 1500 wrappers and ECC logs)
+are not part of it.
+
+### 2.1 Features
+
+The boot, test, repair and reboot flow runs in both builds with no
+stand-ins. A host starts an MBIST run over JTAG or APB, its command goes
+through the scheduler and the routers to the cluster, a failing SRAM is
+repaired through its local cache, the mailbox and the fuse store, and the
+repair is read back at the next boot. The units of that flow are listed
+below.
 
 - IEEE 1149.1 TAP with IDCODE, BYPASS and a FABRIC register for one hub
   register access, crossing to the fabric clock by a four-phase handshake.
@@ -45,10 +60,8 @@ The features below are built and tested.
 - Host injection of whole packets with end-to-end credits per cluster, a
   completion-queue reservation for every answer a packet can cause, and one
   command outstanding per cluster unit.
-- Five-port router with 4 virtual networks of 2 VCs, 4-flit buffers, XY
-  lookahead routing, credit flow control, VC selection from free-VC queues,
-  speculative switch allocation and lookahead bypass, and packets of one flow
-  kept in order across the two VCs.
+- Job admission oldest ready first under a programmable shift-power budget,
+  with over-budget and fenced jobs ended at once.
 - Network interface for clusters and hub endpoints, with per-VNET queues,
   store-and-forward injection, command dispatch, cluster registers, credit
   return and fencing of CTRL and SCAN traffic.
@@ -56,25 +69,29 @@ The features below are built and tested.
   per pattern and a log of the first 8 failing patterns.
 - MBIST with March C-, checkerboard and 16-element programmed microcode,
   compare pipelined over a read latency of 1 to 4 cycles.
+- Local repair cache of 32 entries per cluster, loaded from the fuse records
+  at boot, with the repair chain reloaded after boot, each grant and each
+  power-up. A chain load never runs under an MBIST run, and each cache report
+  holds a reserved completion-queue entry and a credit, so no report is
+  dropped.
+- Spare allocator with reserved quotas, capped shared pools and a ceiling of
+  28 records per cluster, boot read with SEC-DED correction and boot
+  distribution.
+
+The features of the second release are listed below. The router pipeline
+and the repair search replace the plain five-stage pipeline and the
+must-repair-only analysis of the first release.
+
+- Five-port router with 4 virtual networks of 2 VCs, 4-flit buffers, XY
+  lookahead routing, credit flow control, VC selection from free-VC queues,
+  speculative switch allocation and lookahead bypass, and packets of one flow
+  kept in order across the two VCs.
 - Redundancy analysis of each SRAM with 2 spare rows and 2 spare columns:
   must-repair while MBIST runs, then an exhaustive search pipelined over an
   8-entry fail list.
-- Local repair cache of 32 entries per cluster, loaded from the fuse records
-  at boot, with spare requests carrying sequence numbers and retries, and
-  the repair chain reloaded after boot, each grant and each power-up. A
-  chain load never runs under an MBIST run, and each cache report holds a
-  reserved completion-queue entry and a credit, so no report is dropped.
-- Spare allocator with reserved quotas, capped shared pools and a ceiling of
-  28 records per cluster, idempotent answers, boot read with SEC-DED
-  correction, boot distribution, and fuse programming behind the answer, on
-  each grant or by a host's fuse commit, with programmable macro timing,
-  pulse retry, read-back and relocation.
-- Pattern DMA with a 128-bit AXI4 master, one descriptor ring per cluster,
-  up to 16 reads of 64 bytes outstanding into a 32-slot staging buffer of
-  2 KB on a single-port macro, a miscompare log ring and status write-back,
-  and error handling that stops only the failing cluster's ring.
-- Job admission oldest ready first under a programmable shift-power budget,
-  with over-budget and fenced jobs ended at once.
+- Spare requests with sequence numbers, resent after a programmable timeout
+  up to a limit, and answered idempotently, a repeat getting the stored
+  answer.
 - Weighted deficit round robin over the clusters and the host class. SCAN
   packets launch on a grid of slots of programmable length, one packet a
   slot, and a fenced cluster's turn becomes a run of idle slots, so the
@@ -85,86 +102,107 @@ The features below are built and tested.
 - Per-cluster fence, drain and timeout state machine with a progress timer
   per unit, a job timer, heartbeats from the scan host and MBIST, and a
   release that waits for power and the repair chain.
-- Murphi models of the spare-request mailbox and of the allocator pipeline.
-- Line and branch coverage of the RTL per unit and SVA cover points bound
-  into every unit, gathered from the Verilator pass of the tests.
+
+The features of the third release are listed below.
+
+- Pattern DMA with a 128-bit AXI4 master, one descriptor ring per cluster,
+  up to 16 reads of 64 bytes outstanding into a 32-slot staging buffer of
+  2 KB on a single-port macro, a miscompare log ring and status write-back,
+  and error handling that stops only the failing cluster's ring.
+- Fuse programming behind the answer, on each grant or by a host's fuse
+  commit, with programmable macro timing, pulse retry, read-back and
+  relocation.
 - In-flight soft repair: with a cache's soft-repair enable set, a result is
   applied at once as soft entries and requested as usual, and an MBIST run
   starts, and ends, only with the repair chain loaded. A run that waits
   32,768 cycles for the cache ends with status BUSY.
-- Layout of every unit of both builds with the ASAP7 flow at both corners,
-  equivalence of each routed netlist with its RTL, and the boot, test,
-  repair and reboot flow run on the small build's netlist from unknown state
-  (tools/README.rst).
+- Hub, cluster, DMA and allocator registers, a register header for software
+  (sw/include), and eight interrupt sources with status and enable
+  (completion queue, fence, lock broken, injection error, job done, job
+  error, allocator error and fuse programming).
 
-CI's time on a machine of 2 cores is over its budget, two router
-inductions are undecided, and a clear of the allocator's sticky status
-while a reserve is still short raises no second allocator interrupt, which
-the specification asks for. doc/known_issues.rst lists these with the other
-known issues.
+### 2.2 Known issues
 
-## Measured results
+doc/known_issues.rst lists every known issue with its reason. It lists two
+items as not built. The layout of this release's RTL through `make pnr` is
+not finished, so the layout of neither build is signed off, although the
+requirements ask every release to pass `make pnr`. The k-induction of the
+router with all 8 VCs and of the router's link to a cluster NI did not
+decide within 3,000 s. Credit conservation and no interleaving are
+therefore proved for one router with 2 VCs and for a router-to-router link,
+and the NI link is checked to 8 cycles only.
 
-Each figure names the make target that measured it.
+The one missed target is the run time of the CI script, which is over an
+hour on 8 cores and about 150 minutes on 2 cores by estimate, where the
+requirements aim at half an hour. No test is listed as failing. In the last
+recorded run of `make formal`, at a load average of about 30, the bounded
+NI link task was ended at the 1,200 s limit, which fails that target. The
+scheduler's answer queues and the DMA's staging slots are checked to 10 and
+11 cycles only. The synthesis slack of hw_sched (58 ps), hw_pdma (114 ps)
+and hw_alloc (180 ps) is smaller than the spread of up to 443 ps seen
+between runs whose sources differ only in another unit
+(doc/synthesis.rst, section 4).
 
-| Figure | Value | Target | Measured by |
+No listed issue is a known data corruption or a known hang at the reset
+settings. The entries below come closest.
+
+- At a slot length of 9, a CTRL flit of the controller can wait without
+  bound while every slot carries a 9-flit SCAN packet, and the cluster's
+  progress timer counts meanwhile. This is a possible hang at that setting.
+  At the reset value of 13 the wait is at most 85 cycles.
+- An outbound NI packet longer than its queue would stall injection. Only an
+  assertion catches it, and the hosts cannot cause it, because the scheduler
+  refuses CTRL packets over 2 flits.
+- A soft request stuck at its retry limit holds the cache's later soft
+  requests until a RESTART or an answer. The limit is reported to the host.
+- A cluster whose reports are not read holds its own results and requests.
+  Other clusters are not held.
+- Log records are dropped when the DMA's log writes are slow. Each drop is
+  counted and takes a sequence number, so the loss can be seen.
+- `alloc_burst` once ended without a result line under heavy load. It passed
+  alone and in the next full run, and the cause was not found.
+
+The allocator's handling of a garbled fuse read-back and of a verify
+failure that meets a grant is not tested, so a corruption there would not
+have been seen.
+
+## 3. Measured results
+
+Each figure below is given with the make target that measured it, and its
+document names the RTL that it was measured on. The targets are those of
+the requirements.
+
+| Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Router zero-load head latency, corner to corner (4x4) | 2.00 cycles a hop bypassed, 4.00 buffered | 2 bypassed, at most 4 buffered | `make test` (rtr_measure_4x4) |
-| Router zero-load body latency, corner to corner (4x4) | 2.00 cycles a hop | none | `make test` (rtr_measure_4x4) |
-| Stream rate of one bypassed VC inside a 9-flit packet | 1.000 of the link, credit loop 4 cycles | none | `make test` (rtr_measure_4x4) |
-| Stream rate of two buffered VCs of one network | 1.000 of the link | none | `make test` (rtr_measure_4x4) |
-| Spare requests of all 16 clusters back to back, answer time | worst 98, mean 39.8 cycles, every cache starting in the same cycle | every request within 400 cycles | `make test` (repair_answer_burst_large) |
-| Random repairable fault maps repaired by the BIRA | 20,000 of 20,000 (100%) | at least 99.5% | `make test` (bira_measure) |
-| hw_rtr at 360 MHz, ASAP7 slow corner | 370 ps slack, 53,375 cells | slack >= 0 | `make synth-rtr` |
-| Large build at 360 MHz and TCK at 50 MHz, ASAP7 slow corner, before placement | 58 ps worst slack (hw_sched), 1,598,465 cells | slack >= 0 | `make synth` (doc/synthesis.rst) |
-| Credit conservation and no interleaving with the lookahead bypass, one router (2 VCs) and router-to-router link | proved (k-induction) | proved | `make formal` |
-| Same, one router with 8 VCs and the NI-to-router link | undecided: induction stopped after 3,000 s; NI link checked to 8 cycles only | proved | `make formal-full` |
-| Allocator ownership, quota and answer properties (2 clusters, 4 records) | one owner a record, no refusal inside a quota and one answer per request proved; a grant, a refusal and both kinds of repeated answer reached by step 40 | proved | `make formal` |
-| Scheduler (2 clusters): admitted cost within the power budget | proved (k-induction) | proved | `make formal` |
-| Scheduler (2 clusters): a unit without progress for more than `PROGRESS_TIMEOUT` cycles leaves its cluster ACTIVE, FENCED the cycle after the drain | proved (k-induction) | proved | `make formal` |
-| Scheduler (2 clusters): completion and job event queues never overflow, every answer holds its reservation | checked to 8 cycles only | proved | `make formal` |
-| DMA reads outstanding, read unit alone | at most 16, proved (k-induction) | proved | `make formal` |
-| DMA log records in sequence order, every gap counted as a drop, log unit alone | proved (k-induction) | proved | `make formal` |
-| DMA staging slots never given twice or lost, read unit, slot lists and stage together | checked to 11 cycles only; induction stopped after 10 minutes without an answer | proved | `make formal` |
-| Controller NI SCAN packet buffers, read index inside the buffer and the packet written | proved (k-induction); a 9-flit packet's tail read from the last entry at step 19 | proved | `make formal` |
-| Mailbox model, 4 clusters | no error, 1,160,382 states | no error | `make model` |
-| Weighted shares of 8 clusters at weights 1 to 4 over 200,000 cycles, large build, slot length 13 | worst error 0.1%, no slip | within 3% | `make test` (share_fair, in Verilator), `make test-full` (both simulators) |
-| Shares after the weights change while traffic runs | worst error 0.4%, no slip | within 3% | `make test` (share_weights, in Verilator), `make test-full` |
-| A cluster that stops accepting, time to fenced | 1,120 cycles | within 2,048 | `make test` (share_isolation, in Verilator), `make test-full` |
-| Other clusters' rates after the fence, over 100,000 cycles | move by 0.26% at most, no slip | move by less than 2% | `make test` (share_isolation, in Verilator), `make test-full` |
-| Same, with a host reading a register every 200 cycles | 0.26% at most, no slip | less than 2% | `make test` (share_polled, in Verilator), `make test-full` |
-| SCAN payload on the injection link, 8 clusters admitted | 123,077 flits in 200,000 cycles, 8 flits every 13 cycles (0.615 a cycle) | 8 flits a slot of 13 cycles | `make test` (share_fair, in Verilator), `make test-full` |
-| Slot length sweep, S = 9 to 12: other clusters' worst rate change and slips of share_isolation | 9: 1.60%, 11,717 slips; 10: 2.05%, 5,464; 11: 0.22%, 2; 12: 0.24%, 0 with S written, 1 from reset | reset S is the smallest with no slip and a margin to 2% | `make test-full` (share_*_sN) |
-| DMA reads outstanding | 16 | 16 | `make test` (job_all, pdma_reads_in_flight) |
-| Line and branch points of rtl/ hit, the 250 tests of the Verilator pass | 99.4% of lines (983 of 989), 98.6% of branches (1,589 of 1,612); 36 of 36 cover points hit | 90% each; every cover point hit | `make coverage` |
-| Mutants of every unit | 38 killed of 38 rows | all killed or proved equal | `make mutants` |
+| Zero-load head latency, corner to corner (4x4), bypassed | 2 cycles a hop | 14 cycles, 2.00 a hop, in both directions | `make test` (rtr_measure_4x4) |
+| Same, buffered | at most 4 cycles a hop | 28 cycles, 4 at each of the 7 routers | `make test` (rtr_measure_4x4) |
+| Shares of 8 clusters at weights 1 to 4 over 200,000 cycles (large build) | each within 3% | largest error 0.1% | `make test` (share_fair, in Verilator), `make test-full` |
+| Shares after the weights change while traffic runs | each within 3% | largest error 0.4% | `make test` (share_weights, in Verilator), `make test-full` |
+| A cluster that stops accepting, time to fenced | within 2,048 cycles | 1,120 cycles | `make test` (share_isolation, in Verilator), `make test-full` |
+| Other clusters' rates after the fence, also with a host reading a register every 200 cycles | move by less than 2% | 0.26% at most, no slip | `make test` (share_isolation, share_polled, in Verilator), `make test-full` |
+| Spare requests of all 16 clusters back to back, answer time | every request within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in Verilator), `make test-full` |
+| Random repairable fault maps repaired | at least 99.5% of 20,000 | 20,000 of 20,000 (100.00 %) in each simulator | `make test` (bira_measure) |
+| DMA reads outstanding | 16 | 16 | `make test` (job_all, job_all_large) |
+| Boot, test, repair and reboot at the top level | passes | repair_boot_small and repair_boot_large pass in the team's simulator, top_gate_flow in both simulators | `make test` |
+| OpenOCD over remote_bitbang | IDCODE read, instruction register walked | IDCODE 0x14850001, data registers of 32 bits (IDCODE), 44 (FABRIC) and 1 for each of the other 14 instructions | `make openocd` |
+| Mailbox retry protocol, 4 clusters | rumur finds no error | no error, 1,160,382 states (allocator pipeline model, 3 clusters: no error, 394,179 states) | `make model` |
+| Credit conservation and no interleaving within a VC | proved | proved by k-induction for one router with 2 VCs and for a router-to-router link. Undecided for 8 VCs and the NI link (stopped at 3,000 s), NI link checked to 8 cycles | `make formal`, `make formal-full` |
+| Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota, an answer only for a request sent and every repeat identical, proved by k-induction | `make formal` |
+| Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget, fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
+| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 99.4% of lines (983 of 989), 98.6% of branches (1,589 of 1,612), all 36 cover points hit, over 250 tests | `make coverage` |
+| One-line RTL mutants | 30 drawn, each killed or proved equal, at most 2 waived | every row of dv/mutants.tsv killed, none waived | `make mutants` |
+| Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | no negative setup slack | 58 ps worst (hw_sched), 2,571 ps on TCK, 1,598,465 cells | `make synth` |
+| hw_rtr alone at 360 MHz, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells | `make synth-rtr` |
+| CI script, all stages | half an hour (an aim) | over an hour on 8 cores (Verilator pass 3,475 s), about 150 minutes on 2 cores by estimate | CI script (.ci/run) |
 
-`make synth` gave the cells and worst setup slack of each unit below, for
-the large build at the ASAP7 slow corner before placement (clk_i at 360 MHz,
-TCK at 50 MHz). doc/synthesis.rst gives the constraints and paths.
-
-| Unit | Instances | Cells | Slack clk_i | Slack TCK |
-|---|---|---|---|---|
-| hw_access | 1 | 1,679 | 1,299 ps | 2,571 ps |
-| hw_sched | 1 | 56,367 | 58 ps | - |
-| hw_pdma | 1 | 46,646 | 114 ps | - |
-| hw_alloc | 1 | 36,593 | 180 ps | - |
-| hw_ni | 18 | 274,256 | 921 ps | - |
-| hw_rtr | 16 | 772,560 | 115 ps | - |
-| hw_scanhost | 16 | 73,648 | 719 ps | - |
-| hw_mbist | 16 | 82,384 | 1,032 ps | - |
-| hw_bira | 16 | 117,408 | 589 ps | - |
-| hw_lrc | 16 | 124,672 | 759 ps | - |
-| hw_hub, hw_tile glue and hw_top | 18 | 12,252 | 1,158 ps | 7,900 ps |
-| Total | | 1,598,465 | 58 ps | 2,571 ps |
-
-The worst path is in hw_sched, from a host's pending descriptor to the
-deficit counters of the weighted round robin. The path of hw_pdma from a
-ring's state to the staging slots' lists, 69 ps in the run before, is gone.
-Its worst path now comes from the scheduler's take. The slack of a unit
-moves by up to several hundred picoseconds between runs whose sources
-differ only in another unit, so the margins of hw_sched, hw_pdma and
-hw_alloc are thin (doc/synthesis.rst, section 4, and doc/known_issues.rst).
+`make test` was last run whole on 8 cores before the five top-level
+testbenches were merged into one, and its Verilator pass then passed 250 of
+250 tests. After the merge the team's simulator passed the 95 top-level
+tests of `make test` and Verilator 18 of them, and the other tests were not
+run again (doc/verification.rst, sections 2.1 and 6.6). The unit documents
+and test plans give the other measured figures, such as the router's stream
+rates, the SCAN payload and the slot length sweep. doc/synthesis.rst gives
+the cells and slack of each unit.
 
 `make pnr` lays out each unit alone at the WC and BC corners and proves each
 routed netlist equal to its RTL. On the RTL of this release it was run for
@@ -189,7 +227,7 @@ through the boot, test, repair and reboot flow and passed, with every control
 output known from inside reset to the end, in 23,065 cycles and 51 s of
 simulation (doc/synthesis.rst, section 7).
 
-## Running
+## 4. Running
 
 The test command is `make test`. The other targets are listed below.
 
@@ -215,7 +253,9 @@ The test command is `make test`. The other targets are listed below.
 `make test ONLY=regex` runs a subset. The tools each step uses, with their
 versions and commands, are described in tools/README.rst.
 
-## Layout
+## 5. Folders
+
+The folders of the repository are listed below.
 
 | Folder | Contents |
 |---|---|
