@@ -11,7 +11,17 @@ reported the faults they could show, each with its failing case. A second
 review of the plan and the requirements added the cases of section 3. The
 plan was fixed for every finding. This document keeps each finding with its
 severity, its fix, and the test or run that covers it. A finding whose part
-is not built yet says so, and its rule stands in the specification.
+is not built yet says so, and its rule stands in the specification. Where a
+named test drives only part of the failing case, its row says which part is
+not driven.
+
+Every test named below runs in CI (``make test``) in both simulators, with
+these exceptions. ``share_fair``, ``share_isolation``, ``share_polled`` and
+``share_isolation_mid_turn`` run in CI in Verilator only, and in the team's
+simulator only in ``make test-full``. The slot length sweep rows (names
+ending in ``_s9`` to ``_s12``) run only in ``make test-full``. CI runs the
+proofs of ``make formal``, but not ``make formal-full``, ``make model`` or
+``make synth-rtr``.
 
 2. First review
 ===============
@@ -32,29 +42,38 @@ The findings of the first review are listed below.
 2    One descriptor ring in order with one job per       critical  One ring per cluster, admission oldest ready first  ``job_ring_isolation`` (a ring of many jobs
      cluster left cluster B idle behind A's jobs, and              under the power budget, jobs for a fenced cluster   beside other clusters' jobs), ``job_fenced``
      for ever if A was fenced.                                     end at once.                                        (jobs of a fenced cluster end FENCED).
-3    The quota check ignored records already owned and   critical  Settings accepted only after the boot read and      ``alloc_settings_reject``, ``alloc_pool_reserve``,
-     records lost at boot, so a cluster inside its                 only if the sum of max(quota, owned) fits the       ``alloc_pool_exhausted``, ``alloc_verify_no_spare``,
-     quota was refused or an owned record handed out.              usable records. Pool grants stop on a lost record.  the ownership proof (``make formal``) and the
-                                                                                                                       mailbox model (``make model``).
-4    Host-injected packets needed an admitted job, so a  major     Host packets are a class of their own with a        ``path_mbist_jtag``, ``path_mbist_apb``
-     JTAG MBIST command with no DMA job was never sent.            weight, no power cost and the target's credits.
+3    The quota check ignored records already owned and   critical  Settings accepted only after the boot read and      ``alloc_settings_reject``,
+     records lost at boot, so a cluster inside its                 only if the sum of max(quota, owned) fits the       ``alloc_pool_reserve``,
+     quota was refused or an owned record handed out.              usable records. Pool grants stop on a lost record.  ``alloc_pool_exhausted``,
+                                                                                                                       ``alloc_verify_no_spare``, the ownership and
+                                                                                                                       quota proofs (``alloc`` tasks ``prove`` and
+                                                                                                                       ``induct``, ``make formal``) and the mailbox
+                                                                                                                       model (``make model``).
+4    Host-injected packets needed an admitted job, so a  major     Host packets are a class of their own with a        ``path_mbist_jtag``, ``path_mbist_apb``, and a
+     JTAG MBIST command with no DMA job was never sent.            weight, no power cost and the target's credits.     host scan run with no DMA job
+                                                                                                                       (``path_scan_multi``, from APB). No test sends
+                                                                                                                       a scan run from JTAG.
 5    A command queued behind a long MBIST run held the   major     Per-unit one-deep command buffers, one command      ``path_long_mbist`` (command held and both
      NI's CTRL queue and tripped the progress timer.               outstanding per unit, heartbeats, per-unit timers.  answered), ``fence_mbist_long`` (not fenced at
                                                                                                                        the minimum timeout), ``tile_mbist_heartbeat``.
 6    An APB lock break while JTAG had staged half a      critical  Per-host staging, a commit checked against the      ``top_staging``, ``path_lock_break_staging``
      packet mixed JTAG's header with APB's payload.                owner, and the loser's staging cleared.
 7    Sixteen staging slots could not keep 8 clusters     critical  32 staging slots, refill of two ready packets per   ``share_fair`` (shares of 8 clusters over
-     backlogged, so the DMA set the shares.                        cluster, an NI SCAN queue of 4 packets.             200,000 cycles), ``pdma_staging_large``.
+     backlogged, so the DMA set the shares.                        cluster, an NI SCAN queue of 4 packets.             200,000 cycles), ``share_isolation`` (fence
+                                                                                                                       time and rate change of the others),
+                                                                                                                       ``pdma_staging_large``.
 8    The bypass credit loop counted from the upstream    major     Credit set at the lookahead's grant and used in     ``rtr_measure_4x4`` (one bypassed VC at the
-     grant was 5 to 6 cycles, too long for one VC to               the cycle it arrives, a 4-cycle loop.               full link rate, loop of 4 cycles) and the
-     stream.                                                                                                           credit conservation checker on every router
-                                                                                                                       link in every ``rtr_`` test.
+     grant was 5 to 6 cycles, too long for one VC to               the cycle it arrives, a 4-cycle loop.               full link rate, loop of 4 cycles), the credit
+     stream.                                                                                                           conservation checker on every router link in
+                                                                                                                       every ``rtr_`` test, and the credit proofs
+                                                                                                                       (``rtr_single`` and ``rtr_pair`` task
+                                                                                                                       ``prove``, ``make formal``).
 9    A cluster could be granted more records than its    major     A ceiling of 28 records per cluster.                ``alloc_ceiling_cap``, ``alloc_boot_ceiling``,
      32 LRC entries hold.                                                                                              ``lrc_no_entry`` and the mailbox model
                                                                                                                        (``make model``).
-10   Speculative switch allocation put four arbitration  major     Input VC arbitration moved into the buffer-write    Router synthesis and timing (``make synth-
-     levels in one 2.78 ns cycle.                                  cycle from registered state.                        rtr``) of the lookahead pipeline, 370 ps of
-                                                                                                                       slack.
+10   Speculative switch allocation put four arbitration  major     Input VC arbitration moved into the buffer-write    Router synthesis and timing
+     levels in one 2.78 ns cycle.                                  cycle from registered state.                        (``make synth-rtr``) of the lookahead
+                                                                                                                       pipeline, 370 ps of slack.
 11   A TAP reset cleared the request while the clock     major     Request cleared only by the handshake or a fabric   ``top_tap_reset``, ``top_fabric_reset``,
      side still saw it, so a write with partly reset               reset, and the TAP side discards the answer to a    ``path_reset_tap``
      fields could be executed.                                     request in flight at its reset.
@@ -105,9 +124,10 @@ R1   Refill that kept only two packets per cluster       critical  Four packets 
 R2   A fenced cluster's idle share overlapped packets    major     The idle slot is placed in take order, starts once  ``share_isolation``
      already taken, so other rates rose by 4 to 9%.                the controller NI holds no SCAN flit and lasts the
                                                                    quantum at the mesh's measured pace.
-R3   One cluster's failing patterns filled the job       major     Event intake never waits on AXI. Records wait in a  ``pdma_log_wrap``
-     event queue behind slow log writes and stalled                buffer of 8 and are dropped and counted when it is
-     every cluster.                                                full.
+R3   One cluster's failing patterns filled the job       major     Event intake never waits on AXI. Records wait in a  ``pdma_log_wrap`` drops and counts records at
+     event queue behind slow log writes and stalled                buffer of 8 and are dropped and counted when it is  a full log ring. No test holds log writes
+     every cluster.                                                full.                                               until the buffer of 8 is full while other
+                                                                                                                       clusters stream.
 R4   Reads with no slot to land in, a full event queue   major     A data read needs a reserved slot, descriptor data  ``job_slots_full``
      and a descriptor read behind them deadlocked.                 has its own buffer, intake never waits on a read.
 R5   An LRC chain reload outlasted the progress timer    major     The LRC has no progress timer and its command does  ``fence_lrc_load``
@@ -195,10 +215,14 @@ L2   The reset list named neither the inputs' request    minor     The request r
      as data, a flit granted before reset would leave              are reset. Only flit contents are data.             ``rtr_random_init_4x4``
      after it with no lookahead and no credit spent.
 T1   A flit whose lookahead lost sat in buffer write     critical  A VC counts as occupied from the cycle its          ``rtr_la_conflict_2x2``,
-     while its buffer read empty, and the next flit of             lookahead loses until its buffer is empty.          ``rtr_la_conflict_4x4`` (losers whose next flit
-     the VC bypassed and passed it.                                                                                    arrives in the next cycle, checked to leave
-                                                                                                                       behind them), the no-interleaving checker on
-                                                                                                                       every link of every ``rtr_`` test
+     while its buffer read empty, and the next flit of             lookahead loses until its buffer is empty.          ``rtr_la_conflict_4x4`` (losers whose next
+     the VC bypassed and passed it.                                                                                    flit arrives in the next cycle, checked to
+                                                                                                                       leave behind them), the no-interleaving
+                                                                                                                       checker on every link of every ``rtr_`` test,
+                                                                                                                       and the credit and no-interleaving proofs by
+                                                                                                                       induction with the bypass in (``rtr_single``
+                                                                                                                       and ``rtr_pair`` task ``prove``,
+                                                                                                                       ``make formal``)
 T5   Body flits of two inputs beat a buffered head at    minor     Speculative heads meet every other request in one   ``rtr_head_streams_2x2``,
      every grant.                                                  rotation, and are masked only when their network    ``rtr_head_streams_4x4``, and against three
                                                                    has no free VC at the output.                       streams ``rtr_fan_in_2x2``, ``rtr_fan_in_4x4``
@@ -286,30 +310,32 @@ The plan's first fix for the isolation loss under the lookahead router kept
 the link at one flit a cycle with two open SCAN packets, chose the oldest VC
 first and counted idle slots in link cycles. It was reviewed from the
 requirements and the plan, and the plan was rewritten around the slot grid.
-The findings of that review are listed below, with the tests that they
-asked for. Section 8.1 says which of them ran on the slot grid.
+The findings of that review are listed below with the tests that cover
+them, and section 8.1 gives what those tests measured on the slot grid.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
 ===  ==================================================  ========  ==================================================  ==============================================
-P1   With two 4-flit VCs reused only when all credits    critical  SCAN packets are launched on a grid of ``S``-cycle  ``share_isolation`` at ``S`` = 9, 10, 11 and
-     are back and the 6-cycle buffered loop, 9-flit                slots (``SLOT_CTRL``, reset value by measurement),  12, with the slips of ``SLOT_STATUS`` counted
-     packets through a buffered hop ran at 9 in 11                 and an idle slot costs the same ``S`` cycles as a   and printed
-     cycles, so 9-cycle idle slots were short and a                packet.
-     fenced weight-4 cluster sped the others up by
+P1   With two 4-flit VCs reused only when all credits    critical  SCAN packets are launched on a grid of ``S``-cycle  ``share_isolation`` at the reset ``S`` of 13,
+     are back and the 6-cycle buffered loop, 9-flit                slots (``SLOT_CTRL``, reset value by measurement),  and ``share_isolation_s9`` to
+     packets through a buffered hop ran at 9 in 11                 and an idle slot costs the same ``S`` cycles as a   ``share_isolation_s12`` at ``S`` = 9 to 12,
+     cycles, so 9-cycle idle slots were short and a                packet.                                             with the slips of ``SLOT_STATUS`` counted and
+     fenced weight-4 cluster sped the others up by                                                                     printed
      about 4%.
-P2   The oldest-first VC choice, made one cycle ahead    critical  Dropped. Each input's VC choice stays round robin.  The router tests, unchanged
+P2   The oldest-first VC choice, made one cycle ahead    critical  Dropped. Each input's VC choice stays round robin.  Every ``rtr_`` test, unchanged
      of switch allocation, named a VC with no credit in
      its credit-wait cycles, so a hop ran at 4 flits in
      6 cycles.
-P3   Two open packets kept to different clusters left    major     Two open packets may be for one cluster. The NI     Two open packets of one cluster, delivered in
-     a weight-4 cluster's consecutive packets running              sends heads in hand-over order, and the routers'    the order of their launches
-     alone, which cost 2.3% on a fence.                            head-age rule and the cluster NI's head order keep
+P3   Two open packets kept to different clusters left    major     Two open packets may be for one cluster. The NI     ``pace_same_cluster`` (two open packets of one
+     a weight-4 cluster's consecutive packets running              sends heads in hand-over order, and the routers'    cluster, delivered in the order of their
+     alone, which cost 2.3% on a fence.                            head-age rule and the cluster NI's head order keep  launches)
                                                                    the order.
-P4   An idle slot counted in cycles that could carry a   major     Slots lie on a fixed grid. Nothing is launched in   ``share_isolation`` with the fence raised while
-     SCAN flit also counted the cycles spent finishing             an idle slot, and packets still in the NI or the    a packet of the fenced cluster is open
-     the other open packet, which shortened the round              mesh do not shorten it.
-     by 7 cycles in 180 (4%).
+P4   An idle slot counted in cycles that could carry a   major     Slots lie on a fixed grid. Nothing is launched in   ``pace_fence_open`` raises the fence while a
+     SCAN flit also counted the cycles spent finishing             an idle slot, and packets still in the NI or the    packet of the fenced cluster is open, but
+     the other open packet, which shortened the round              mesh do not shorten it.                             judges no slot or rate. ``share_isolation``
+     by 7 cycles in 180 (4%).                                                                                          and ``share_isolation_mid_turn`` judge both
+                                                                                                                       after the fence, but do not check that a
+                                                                                                                       packet was open at it.
 P5   Two ready packets a cluster were too few for a      major     Four packets landed or in flight for every          ``share_fair`` at weights 1 to 4
      weight-4 turn, which then got 14% of the link                 admitted cluster, a read issued at each take, and
      instead of 20%.                                               the deficit kept while a packet is fetched.
@@ -331,37 +357,37 @@ specification before the RTL.
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
 ===  ==================================================  ========  ==================================================  ==============================================
-P6   ``S`` = 11 with a 6-cycle loop on the route. Each   critical  The controller NI grants a CTRL flit only in a      ``share_isolation`` at ``S`` = 9 to 12 with a
-     packet waits exactly 4 cycles, the largest wait               cycle in which no SCAN flit can go, so CTRL         host reading a register of a running cluster
-     the grid allows, so the run has no margin. One                traffic never delays a SCAN flit at the injection   about every 200 cycles, slips counted and the
-     2-flit host CTRL packet (both hosts' packets, 4               link, though in the routers it can still lengthen   rate change printed; the same run without the
-     flits, at a 5-cycle loop) delays a tail, the                  a credit wait by its 2 flits (Scheduler, section    host traffic for comparison
-     launch two slots later slips, and the two VCs                 6.5, with the CTRL wait bound, none at ``S`` = 9).
+P6   ``S`` = 11 with a 6-cycle loop on the route. Each   critical  The controller NI grants a CTRL flit only in a      ``share_polled`` (a host reads a register of a
+     packet waits exactly 4 cycles, the largest wait               cycle in which no SCAN flit can go, so CTRL         running cluster about every 200 cycles, slips
+     the grid allows, so the run has no margin. One                traffic never delays a SCAN flit at the injection   counted and the rate change printed),
+     2-flit host CTRL packet (both hosts' packets, 4               link, though in the routers it can still lengthen   ``share_polled_s9`` to ``share_polled_s12`` at
+     flits, at a 5-cycle loop) delays a tail, the                  a credit wait by its 2 flits (Scheduler, section    ``S`` = 9 to 12, and ``share_isolation``
+     launch two slots later slips, and the two VCs                 6.5, with the CTRL wait bound, none at ``S`` = 9).  without the host traffic for comparison
      then stay at 2 packets in 23 cycles, slipping                 The no-slip condition is the two VCs' sustained
      about every other launch. Before the fence a                  rate for the first hop's credit loop (1 packet in
      round takes 231.6 cycles, after it 220, because               9 cycles at 3, 3 in 31 at 5, 2 in 23 at 6, 1 in 12
      the idle run lets the stream catch up: the other              at 7) against ``S`` (section 7.3). The sweep of
      clusters speed up by 5.3%.                                    section 11.4 set the reset ``S`` to 13.
-P7   A take within 3 cycles of a slot start into an      major     A packet takes a slot only if its head is in the    A scheduler test with one cluster whose packets
-     empty SCAN queue (after an empty slot, or a                   SCAN lane's output register at the start of the     become ready at every phase of the slot,
-     cluster that becomes eligible alone). The entry               slot's first cycle. Otherwise the slot is empty     expecting no slip; ``share_fair`` and
-     takes that slot, but its head reaches the lane                and the packet takes a later one, so a slip counts  ``share_isolation`` print the slip count from
-     3 cycles after the take at the earliest, so the               only a launch held by the NI (Scheduler, section    reset
-     launch slips although the NI and the DMA kept                 6.3).
+P7   A take within 3 cycles of a slot start into an      major     A packet takes a slot only if its head is in the    ``pace_ready_phase`` (one cluster whose
+     empty SCAN queue (after an empty slot, or a                   SCAN lane's output register at the start of the     packets become ready at every phase of the
+     cluster that becomes eligible alone). The entry               slot's first cycle. Otherwise the slot is empty     slot, no slip expected) and
+     takes that slot, but its head reaches the lane                and the packet takes a later one, so a slip counts  ``pace_lone_cluster``. ``share_fair`` and
+     3 cycles after the take at the earliest, so the               only a launch held by the NI (Scheduler, section    ``share_isolation`` print the slip count from
+     launch slips although the NI and the DMA kept                 6.3).                                               reset.
      their timing. Scheduler, section 7.2 says a job
      packet is taken a slot or more before its launch.
      The slip count of any run with idle phases is not
      zero, which breaks the rule that sets ``S``.
-P8   The older open packet waits for credits at the      minor     The Scheduler, section 7.3 says that the ready is   NI test in hub mode: credits withheld from the
+P8   The older open packet waits for credits at the      minor     The Scheduler, section 7.3 says that the ready is   ``tile_ni_hub`` (credits withheld from the
      first hop while the younger one, which the NI                 low at a launch while the buffer in turn holds a    older packet's VC until the younger packet has
-     serves in those cycles, sends its tail. The next              packet, whatever the other buffer holds, as the     left, then a launch
+     serves in those cycles, sends its tail. The next              packet, whatever the other buffer holds, as the     left, then a launch)
      launch goes to the older packet's buffer, which               Network Interface does.
      is full, so ``tx_ready`` is low with one buffer
      empty. Scheduler, section 7.3 says it is low only
      while both buffers hold packets.
-P9   A cluster is fenced after 2 of the 4 packets of     minor     A class that becomes idle while at the position is  ``share_isolation`` with the fence raised in
-     its turn were chosen. Section 6.2 of the                      left by a move, and its run is placed at the next   mid-turn, the slot sequence checked against the
-     Scheduler places a run at once (6 slots in that               arrival (Scheduler, section 6.2).                   reference model
+P9   A cluster is fenced after 2 of the 4 packets of     minor     A class that becomes idle while at the position is  ``share_isolation_mid_turn`` (fence after 2 of
+     its turn were chosen. Section 6.2 of the                      left by a move, and its run is placed at the next   the 4 packets of a turn, the slot sequence
+     Scheduler places a run at once (6 slots in that               arrival (Scheduler, section 6.2).                   checked against the reference model)
      round), section 6.4 only at the next arrival, so
      the reference model and the RTL can differ.
 P10  A job's ``SCAN_SETUP`` starts a turn with a         minor     The Scheduler, section 6.6 states that a            ``share_fair`` at weights 1 to 4, with slots
@@ -400,7 +426,7 @@ Row    Test                                             Result
 P1     ``share_isolation``, and ``share_isolation_s9``  0.26% rate change and no slip at 13. 1.60%,
        to ``share_isolation_s12``                       2.05%, 0.22% and 0.24% at 9 to 12, with
                                                         11,717, 5,464, 2 and 0 slips
-P2     The router tests, unchanged                      Pass
+P2     Every ``rtr_`` test, unchanged                   Pass
 P3     ``pace_same_cluster``                            387 heads sent beside the same cluster's
                                                         open packet, every packet in order
 P4     ``pace_fence_open``                              Pass, at a slot of 9, where the NI holds
