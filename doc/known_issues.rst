@@ -5,21 +5,22 @@ Haworth-PSN Known Issues
 1. Features not built
 =====================
 
-The block is built in releases. The features below are specified but not yet
-built, or built without a check that the requirements ask for.
+The block is built in releases. The features below are not yet built, or
+built without a check that the requirements ask for.
 
 =====================================  ================================================================
 Feature                                Reason
 =====================================  ================================================================
 Router proofs by induction of the NI   The k-induction of ``rtr_ni.sby`` (task ``prove``) and of the
 link and of the 8-VC router            single router with 8 VCs (``rtr_single.sby``, task
-                                       ``prove_full``) did not finish within 3,000 s, so both are
-                                       undecided (router document, section 10.4). They run in ``make
-                                       formal-full`` with a limit of 14,400 s, and ``make formal``,
-                                       which CI runs, names them as not run (Verification Plan, section
-                                       5). The 2-VC router and the router pair are proved, and the NI
-                                       link is checked to 8 cycles only (task ``bmc``), since the ninth
-                                       step alone ran for over 10 minutes.
+                                       ``prove_full``) was stopped after 3,000 s in runs of the proof
+                                       files outside make, so both are undecided (router document,
+                                       section 10.4). They run in ``make formal-full`` with a limit of
+                                       14,400 s, and ``make formal``, which CI runs, names them as not
+                                       run (Verification Plan, section 5). The 2-VC router and the
+                                       router pair are proved, and the NI link is checked to 8 cycles
+                                       only (task ``bmc``), since the ninth step alone ran for over 10
+                                       minutes.
 Layout of this release's RTL           ``make pnr`` lays out every unit of both builds alone. On the
                                        RTL before the repair-path and paced-injection changes,
                                        hw_access (both builds), hw_rtr, hw_ni, hw_mbist, hw_scanhost,
@@ -31,6 +32,12 @@ Layout of this release's RTL           ``make pnr`` lays out every unit of both 
                                        synthesized and timed whole again before placement (``make
                                        synth``). The glue of hw_hub, hw_tile and hw_top is not laid
                                        out.
+Features planned after the third       Broadcast of one scan pattern to many clusters, a scan
+release                                decompressor and response compactor in each scan host, logic
+                                       BIST with PRPG and MISR in each cluster, IEEE 1500 wrappers
+                                       around the clusters, and SRAM ECC error logs that feed soft
+                                       repair are not built. The Interface Specification does not
+                                       describe them yet.
 =====================================  ================================================================
 
 2. Missed targets
@@ -42,38 +49,41 @@ requirement's figure.
 =====================================  ================================================================
 Target                                 Best figure and reason
 =====================================  ================================================================
-CI script within 40 minutes on 8       On 8 cores, a clean clone of the final RTL took 44 s for lint,
-cores and 100 minutes on 2 cores       642 s for the team's simulator's pass and about 59 minutes for
-                                       the Verilator pass, whose compiles then kept only 3 to 4 cores
-                                       busy, so the script takes over an hour there (Verification Plan,
-                                       section 6.6). The runner now compiles several builds at once and
-                                       lets runs use idle cores, which was not measured on the whole
-                                       pass. The CI script was also run on 2 cores (taskset -c 0,1, a
-                                       clean clone, an empty HOME) on the RTL of 2026-12-21 before the
-                                       slot grid was merged. Lint took 56 s and the team's simulator's
-                                       pass 2,352 s of wall time (4,641 s of processor time). The
-                                       Verilator pass then built its large testbenches one at a time,
-                                       508 s to 690 s of wall time each (620 s to 828 s of processor
-                                       time), and the run was stopped after its first two builds, so no
-                                       whole 2-core time was measured. From the processor time of the
-                                       stages, about 7,000 s for the 23 Verilator builds and about
-                                       4,600 s for the Verilator runs alone, the script needs about 150
-                                       minutes on 2 cores, over the budget and over CI's limit of 120
-                                       (Verification Plan, section 6.6). Two attempts: one compile a
-                                       build in the team's simulator, jobs and threads sized by the
-                                       cores, mutants from linked copies and bounded proofs (339
-                                       minutes of processor time before, about 290 after); then the
-                                       long measurements of the team's simulator moved to make
-                                       test-full, and four Verilator settings that keep the tile
-                                       coordinates from being folded in (-fno-gate, -fno-subst-const,
-                                       public and forceable coordinates), none of which shrank a large
-                                       build's 100 MB to 114 MB of C++, because Verilator emits the
-                                       code of each of the 16 tile instances separately. The five
-                                       top-level testbenches were then merged into one, which makes 2
-                                       Verilator builds of hw_top instead of 9 and saves about 3,000 s
-                                       of processor time (Verification Plan, section 2.1). The whole
-                                       script was not run again after the merge. A tile verilated once
-                                       as a block of its own is not built.
+CI script within half an hour, and     On 8 cores, a clean clone of the RTL of 2026-12-21 with the slot
+within CI's limit of 120 minutes on 2  grid merged took 44 s for ``make lint``, 642 s for
+cores                                  ``make test-team`` and 3,475 s for ``make test-verilator``,
+                                       whose compiles kept only 3 to 4 cores busy, so the script takes
+                                       over an hour there (Verification Plan, section 6.6). The runner
+                                       now compiles several builds at once and lets runs use idle
+                                       cores, which was not measured on a whole pass. The CI script was
+                                       also run on 2 cores (taskset -c 0,1, a clean clone, an empty
+                                       HOME) on the same day's RTL before the slot grid was merged.
+                                       ``make lint`` took 56 s and ``make test-team`` 2,352 s of wall
+                                       time (4,641 s of processor time). The Verilator pass then built
+                                       its large testbenches one at a time, 508 s to 690 s of wall time
+                                       each (620 s to 828 s of processor time), and the run was stopped
+                                       after its first two builds, so no whole 2-core time was
+                                       measured. From the processor time of the stages, about 7,000 s
+                                       for the 23 Verilator builds of that tree and about 4,600 s for
+                                       the Verilator runs alone, the script needs about 150 minutes on
+                                       2 cores, over CI's limit of 120 minutes. Two rounds of changes
+                                       did not bring it within the limit. The first compiled each build
+                                       once in the team's simulator, sized jobs and threads by the
+                                       cores, took mutants from linked copies and bounded the proofs
+                                       (339 minutes of processor time before, about 290 after). The
+                                       second moved the long measurements of the team's simulator to
+                                       ``make test-full`` and tried four Verilator settings that keep
+                                       the tile coordinates from being folded in (-fno-gate,
+                                       -fno-subst-const, public and forceable coordinates). None of
+                                       them shrank a large build's 100 MB to 114 MB of C++, because
+                                       Verilator emits the code of each of the 16 tile instances
+                                       separately. The five top-level testbenches were then merged into
+                                       one, which makes 2 Verilator builds of hw_top instead of 9 (17
+                                       builds in all) and saves about 3,000 s of processor time,
+                                       estimated from single builds of ``make test-verilator`` without
+                                       coverage (Verification Plan, section 2.1). The whole script was
+                                       not run again after the merge. A tile verilated once as a block
+                                       of its own is not built.
 =====================================  ================================================================
 
 3. Failing tests
@@ -101,7 +111,7 @@ Completion queue in flops              32 answer entries and one report entry a 
                                        small build, 48 in the large), of 82 bits each. The single-port
                                        RAM wrapper does not suit a queue that is written and read in
                                        one cycle.
-Mailbox models are reduced             The Mailbox Protocol document (model checking) lists what the
+Mailbox models are reduced             The Mailbox Protocol document (section 10.3) lists what the
                                        reduced models leave out. The models give every cluster one cap.
 A lookahead loses whenever its input   The bypass rule refuses a lookahead while any buffered flit of
 has a buffered request                 its input requests the switch, even for another output, to keep
@@ -111,15 +121,18 @@ switch slot                            masked, and its input's slot is unused in
 Router stream rate below the link      Within a packet one bypassed VC and two buffered VCs fill the
 rate across packets                    link, but over 9-flit packets the east link of router (0,0)
                                        carries 0.831 flits a cycle from one source VC and 0.800 from
-                                       two buffered streams (``rtr_measure_4x4``). Each packet pays for
+                                       two buffered streams (0.804 in Verilator), as
+                                       ``rtr_measure_4x4`` gives in ``make test``. Each packet pays for
                                        the return of all 4 credits of a VC before the next packet takes
                                        it (router test plan, section 6).
-Verilator builds of the top-level      A large top-level build with coverage takes 655 s to 738 s of
-testbenches are long                   processor time, of which verilation is 92 s to 128 s
-                                       (Verification Plan, section 2.1). Verilator emits the code of
-                                       each of the 16 tiles for its own instance, so a large build
-                                       holds about 110 MB of C++. The builds stay this short only while
-                                       a testbench calls its host models and its multi-access steps
+Verilator builds of the top-level      The large build of ``tb_top`` took 975 s of processor time in
+testbench are long                     ``make test-verilator`` without coverage (``JOBS=2``), 232 s of
+                                       it verilation, and needed 135 MB of C++ and 9.3 GB of memory.
+                                       The small build took 577 s, 60 MB and 5.7 GB (Verification Plan,
+                                       section 2.1). The large build with coverage was not measured.
+                                       Verilator emits the code of each of the 16 tiles for its own
+                                       instance. The builds keep to these figures only while the
+                                       testbench calls its host models and its multi-access steps
                                        through the processes described there, because Verilator copies
                                        a task into every call.
 Runs of the merged top-level           In the team's simulator, ``share_deficit_cap`` runs 24 s to 27 s
@@ -136,8 +149,9 @@ simulator                              ``repair_boot_small`` 17.6 s against 14.0
                                        tests of ``make test-team`` took 6,202 s of processor time
                                        (Verification Plan, section 2.1).
 Grant bound checked in directed tests  The four-grant bound of a waiting flit is checked only in
-only                                   ``rtr_la_conflict``, ``rtr_head_streams`` and ``rtr_fan_in``, at
-                                       one output of router (0,0) each, and not in the random tests.
+only                                   ``rtr_la_conflict_2x2``, ``rtr_head_streams_2x2``,
+                                       ``rtr_fan_in_2x2`` and their 4x4 forms, at one output of router
+                                       (0,0) each, and not in the random tests.
 RAM wrapper's 128x64 macro path is     ``hw_ram_1p`` maps the DMA's staging buffer to the kit's 64x256
 not simulated                          macro, whose model (dv/models) runs in every top-level test. Its
                                        128x64 mapping is used by no unit and has no model or test.
@@ -154,6 +168,12 @@ Review tests observe from outside      ``job_slots_full`` infers the full job ev
                                        be eligible at every visit. None of the tests of R4, R5, R8, R10
                                        and R12 has been run against a design with the finding's fault
                                        planted.
+JTAG passes of the register tables     ``job_reg_table`` runs every hub register from JTAG once, the
+are partial                            first entry of each array only, and writes each RW register with
+                                       one value and its reset value from JTAG. ``job_cluster_regs``
+                                       runs only the NI's registers and ``LRC_CONFIG`` from JTAG, and
+                                       ``job_reg_table_large`` leaves JTAG out (Host Access Path
+                                       Top-Level Tests, sections 7.1 and 7.2).
 Log records dropped under slow writes  Failing results wait for the AXI write channel in a buffer of 8
                                        and are dropped, counted and given sequence numbers when it is
                                        full, so a slow memory can cost log records.
@@ -229,12 +249,13 @@ Thin synthesis margin in hw_pdma       ``make synth`` gave hw_pdma 114 ps of set
                                        to the staging slots' lists is gone, and the worst path now
                                        starts in hw_sched and enters through the take, which arrives
                                        1,737 ps into the cycle, beyond the 700 ps that the unit's own
-                                       constraints give a port. hw_pdma alone has 427 ps. The take is
-                                       not registered, since that would change the take's timing at the
-                                       ports. Because the take arrives later than the unit constraints
-                                       assume, the layout of hw_pdma and hw_sched alone (``make pnr``)
-                                       does not time this path, and only ``make synth`` does, before
-                                       placement.
+                                       constraints give a port. Synthesized alone by the synthesis step
+                                       of ``make pnr``, the large build's hw_pdma has 427 ps. The take
+                                       is not registered, since that would change the take's timing at
+                                       the ports. Because the take arrives later than the unit
+                                       constraints assume, the layout of hw_pdma and hw_sched alone
+                                       (``make pnr``) does not time this path, and only ``make synth``
+                                       does, before placement.
 Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
                                        sources differ only in another unit: hw_sched gave 58 ps and
                                        -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of
@@ -271,9 +292,10 @@ SCAN stream                            before CTRL flits. A CTRL flit then waits
                                        progress timer counts meanwhile. In the routers CTRL packets can
                                        still lengthen a SCAN credit wait by 2 flits.
 Slot length margin                     At S = 12 a launch slipped once in about 16,000 from reset in
-                                       the sharing tests, so the reset value is 13. A route with longer
-                                       credit waits than those of the sharing tests can still slip, and
-                                       each slip is counted in ``SLOT_STATUS``.
+                                       the sharing tests (``make test-team``, Scheduler, section 11.4),
+                                       so the reset value is 13. A route with longer credit waits than
+                                       those of the sharing tests can still slip, and each slip is
+                                       counted in ``SLOT_STATUS``.
 Slot sequence compared in steady       The slot sequence is compared with the reference model only
 windows only                           while every measured cluster is backlogged with 9-flit packets
                                        (``share_fair``, ``share_isolation``,
@@ -289,18 +311,74 @@ windows only                           while every measured cluster is backlogge
                                        cannot place a write in a given cycle.
 Slow large repair tests under load     ``repair_soft_full_large`` runs 98,336 cycles, limited by the
                                        APB accesses of its state checks. On 2 cores with nothing else
-                                       running it took 232 s in the team's simulator, but at a machine
-                                       load near 50 on 8 cores it took 1,495 s of wall time, past the
-                                       test runner's limit of 900 s, and ``repair_answer_burst_large``
-                                       and ``repair_report_burst_large`` came close to it.
+                                       running it took 232 s in the team's simulator. Run outside the
+                                       test runner at a machine load of 30 to 60 on 8 cores, it took
+                                       1,495 s of wall time (388 s of processor time) in the team's
+                                       simulator, past the runner's limit of 900 s a test, and the two
+                                       burst tests of the large build took 811 s and 975 s (Test,
+                                       Repair and Reboot Test Plan, section 7.2). ``make test-team``
+                                       runs ``repair_soft_full_large`` and
+                                       ``repair_report_burst_large``, and ``repair_answer_burst_large``
+                                       runs in the team's simulator only in ``make test-full``.
 Long Verilator runs near the runner's  With coverage, ``share_isolation`` took 715 s of processor time
-limit                                  in Verilator and the other 400,000-cycle sharing runs are as
-                                       long, against the runner's limit of 900 s a test. A machine much
-                                       slower than the 8-core one of these runs, or one loaded by other
-                                       work, can end them at the limit, which fails the test.
+limit                                  in the Verilator pass of the CI script on 8 cores
+                                       (``make test-verilator``), and the other 400,000-cycle sharing
+                                       runs are as long, against the runner's limit of 900 s a test. A
+                                       machine much slower than that one, or one loaded by other work,
+                                       can end them at the limit, which fails the test.
 Bounded NI link proof under load       At a load average of about 30 on 8 cores, task ``bmc`` of
                                        ``rtr_ni.sby`` was still in step 7 of its 8 steps when ``make
                                        formal`` ended it at 1,200 s, which fails the target. Two runs
                                        on the same solver model ended so. Its time on an idle machine
                                        is not recorded.
+=====================================  ================================================================
+
+5. Held-back runs and waivers
+=============================
+
+The runs and coverage points below are left out of ``make test``, ``make
+formal`` or the coverage figures, or waived, each for the reason given. No
+mutant is waived, and dv/mutants_equiv.tsv names none. Rows 16 to 19 and 29
+left dv/mutants.tsv because their lines were gone or the row did not build
+(Verification Plan, section 4).
+
+=====================================  ================================================================
+Item                                   Reason
+=====================================  ================================================================
+Long measurements held back from the   ``make test`` runs ``share_fair``, ``share_isolation``,
+team's simulator                       ``share_weights``, ``share_polled``,
+                                       ``share_isolation_mid_turn``, ``repair_latency_large`` and
+                                       ``repair_answer_burst_large`` in Verilator only, because their
+                                       length costs the team's simulator too much of CI's time.
+                                       ``make test-full`` runs them in both simulators. Since the
+                                       top-level testbenches were merged, only ``share_fair`` of them
+                                       has run in the team's simulator (Verification Plan, section
+                                       2.1).
+Slot length sweep in make test-full    The 16 rows ``share_fair_s9`` to ``share_polled_s12`` run the
+only                                   sharing tests at S = 9 to 12 to choose the reset slot length.
+                                       They print the other clusters' rate change, the slips and the
+                                       SCAN payload without judging them, since the shorter lengths are
+                                       expected to miss them. They run only in ``make test-full``, in
+                                       both simulators, and ``make coverage`` does not count them. The
+                                       sweep was last run on the first RTL of the slot grid and not on
+                                       the merged design (Weighted Sharing and Fencing Test Plan,
+                                       section 5.4).
+Inductions left out of make formal     ``make formal`` names ``rtr_single`` task ``prove_full``,
+                                       ``rtr_ni`` task ``prove`` and ``sched`` task ``answers`` as not
+                                       run, and ``make formal-full`` runs them with its longer limit
+                                       (``FORMAL_FULL_TIMEOUT``). None of them has decided in a
+                                       recorded run (sections 1 and 4).
+Unreachable state defaults excluded    dv/cover/exclusions.tsv leaves out the default arm of the state
+from coverage                          machines of the TAP crossing, the TAP controller, the fuse
+                                       controller, the allocator's settings commit, the DMA's ring
+                                       fetch, the scheduler's fence, the analyser, the repair chain,
+                                       the cache's command state and the MBIST. Each state register is
+                                       reset and loaded only with listed states, so the arm cannot be
+                                       reached (Verification Plan, section 6.3). The stale-request
+                                       filter of the TAP crossing is the other exclusion (section 4).
+Lint rules waived                      rtl/lint.vlt turns off two Verilator rules. SYNCASYNCNET is off
+                                       for the whole design, because the assertions use the
+                                       asynchronous reset in disable iff, which Verilator reads as a
+                                       synchronous use. UNUSEDPARAM is off in the packages, whose
+                                       register map constants are used by some units only.
 =====================================  ================================================================
