@@ -46,7 +46,8 @@ files=$outdir/files.f
   echo "-f \${HW_ROOT}/rtl/hw_top.f"
 } > "$files"
 
-"$HW_ROOT/tools/synth_block.sh" "${unit_params[@]}" "$unit" "$files" \
+rm -rf "$outdir/stages"
+"$HW_ROOT/tools/synth_block.sh" "${unit_params[@]}" -s "$outdir/stages" "$unit" "$files" \
   "$HW_ROOT/syn/layout/hw_unit.sdc" "$outdir/synth" > "$outdir/synth.log" 2>&1 || {
   tail -n 20 "$outdir/synth.log"
   echo "FAIL synthesis of $unit ($build)" >&2
@@ -94,6 +95,10 @@ cp "$base/logs/asap7/$design/base/5_2_route.json" "$outdir/route.json"
 eqdir=$outdir/eqcheck
 rm -rf "$eqdir"
 mkdir -p "$eqdir/in"
+
+# The inner stages of synthesis guide the search. Without them the large
+# scheduler's admitted cost sum (16 costs added) stayed undecided after 1,200 s.
+mv "$outdir/stages" "$eqdir/in/stages"
 libdir=$FLOW_HOME/platforms/asap7/lib/NLDM
 macro_libs=("$libdir/fakeram7_64x256.lib" "$libdir/fakeram7_128x64.lib")
 
@@ -134,6 +139,7 @@ coarse_cells: true
 clock: [$clocks]
 control_rule: off
 budget_wall_s: 1200
+hints: ['in/stages']
 JOB
 (cd "$eqdir" && eqcheck --config job.yaml > eqcheck.log 2>&1) && verdict=0 || verdict=$?
 grep 'Verdict' "$eqdir/eqcheck.log" | tail -n 1 > "$outdir/eqcheck.txt" || true

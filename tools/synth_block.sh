@@ -3,22 +3,25 @@
 # synth_block.sh  Synthesize and time one block on ASAP7, slow corner
 # ============================================================================
 #
-# Usage: tools/synth_block.sh [-GNAME=VALUE]... [-u UNIT]... TOP FILELIST SDC OUTDIR
-# HW_ROOT must name the repository root; the file list refers to it.
+# Usage: tools/synth_block.sh [-GNAME=VALUE]... [-u UNIT]... [-s STAGES] TOP FILELIST SDC OUTDIR
+# HW_ROOT must name the repository root; the file list refers to it. STAGES
+# is a folder for the inner stages that guide the equivalence checker.
 
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 [-GNAME=VALUE]... [-u UNIT]... TOP FILELIST SDC OUTDIR" >&2
+  echo "usage: $0 [-GNAME=VALUE]... [-u UNIT]... [-s STAGES] TOP FILELIST SDC OUTDIR" >&2
   exit 2
 }
 
 params=()
 units=()
+stages=
 while [ $# -gt 0 ]; do
   case "$1" in
     -G?*=*) params+=("${1#-G}"); shift ;;
     -u) [ $# -ge 2 ] || usage; units+=("$2"); shift 2 ;;
+    -s) [ $# -ge 2 ] || usage; stages=$(realpath -m "$2"); shift 2 ;;
     -*) usage ;;
     *) break ;;
   esac
@@ -139,7 +142,7 @@ foreach cell [get_cells -hierarchical -filter {is_hierarchical == true} *] {
 }
 EOF
 
-  echo "synthesize"
+  echo "synthesize${stages:+ -stages $stages}"
   echo "report_results"
   echo "report_cell_usage > $outdir/cell_usage.rpt"
   echo "report_checks -path_delay max -path_count 3 -format full"
