@@ -28,7 +28,7 @@ esac
 case "$unit" in
   hw_access|hw_alloc) unit_params=("${params[@]}") ;;
   hw_sched|hw_pdma)   unit_params=("${params[@]:0:2}") ;;
-  hw_lrc)             unit_params=("${params[2]}") ;;
+  hw_lrc|hw_tile)     unit_params=("${params[2]}") ;;
   *)                  unit_params=() ;;
 esac
 
