@@ -24,11 +24,14 @@ case "$build" in
   *) echo "unknown build $build" >&2; exit 2 ;;
 esac
 
-# Parameters each unit takes
+# Module and parameters of each unit. hw_ni_hub is the NI of the hub's
+# controller port, which holds the SCAN packet buffer.
+module=$unit
 case "$unit" in
   hw_access|hw_alloc) unit_params=("${params[@]}") ;;
   hw_sched|hw_pdma)   unit_params=("${params[@]:0:2}") ;;
   hw_lrc|hw_tile)     unit_params=("${params[2]}") ;;
+  hw_ni_hub)          module=hw_ni; unit_params=(-GHubMode=1 -GEpPort=1) ;;
   *)                  unit_params=() ;;
 esac
 
@@ -47,7 +50,7 @@ files=$outdir/files.f
 } > "$files"
 
 rm -rf "$outdir/stages"
-"$HW_ROOT/tools/synth_block.sh" "${unit_params[@]}" -s "$outdir/stages" "$unit" "$files" \
+"$HW_ROOT/tools/synth_block.sh" "${unit_params[@]}" -s "$outdir/stages" "$module" "$files" \
   "$HW_ROOT/syn/layout/hw_unit.sdc" "$outdir/synth" > "$outdir/synth.log" 2>&1 || {
   tail -n 20 "$outdir/synth.log"
   echo "FAIL synthesis of $unit ($build)" >&2
@@ -64,7 +67,7 @@ flow=(
   make -f "$FLOW_HOME/Makefile"
   DESIGN_CONFIG="$HW_ROOT/syn/layout/config.mk"
   WORK_HOME="$outdir/flow"
-  HW_UNIT="$unit" HW_BUILD="$build" HW_NETLIST="$outdir/synth/$unit.v"
+  HW_UNIT="$module" HW_BUILD="$build" HW_NETLIST="$outdir/synth/$module.v"
   OPENROAD_EXE=/usr/local/bin/laypnr
   NUM_CORES="$cores"
 )
@@ -83,7 +86,7 @@ flow=(
 
 # Reports where the checker reads them
 base=$outdir/flow
-design=${unit}_${build}
+design=${module}_${build}
 cp "$base/reports/asap7/$design/base/6_corners.rpt" "$outdir/corners.rpt"
 cp "$base/logs/asap7/$design/base/5_2_route.json" "$outdir/route.json"
 
@@ -104,7 +107,7 @@ macro_libs=("$libdir/fakeram7_64x256.lib" "$libdir/fakeram7_128x64.lib")
 
 # RAM macros stay cells of their library in the reference and are compared at
 # their pins
-gatesyn ref --top "$unit" "${unit_params[@]}" --ignore-assertions \
+gatesyn ref --top "$module" "${unit_params[@]}" --ignore-assertions \
   --lib "${macro_libs[0]}" --lib "${macro_libs[1]}" \
   -o "$eqdir/in/ref.v" --findings "$eqdir/in/ref.found" \
   -f "$HW_ROOT/rtl/hw_top.f" > "$eqdir/ref.log" 2>&1 || {
@@ -130,8 +133,8 @@ cat > "$eqdir/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$unit'
-verilog_design2_top: '$unit'
+verilog_design1_top: '$module'
+verilog_design2_top: '$module'
 liberty_files: [$libs]
 mode: replace
 golden_x: free
