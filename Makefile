@@ -161,10 +161,12 @@ synth-tile:
 
 # Every unit of both builds, laid out one by one from syn/layout and checked
 # from its reports. Units without build parameters give the same netlist in
-# both builds and are laid out once, in the small build.
-PNR_UNITS_small := hw_access hw_sched hw_pdma hw_alloc hw_ni hw_rtr hw_scanhost \
-                   hw_mbist hw_bira hw_lrc
-PNR_UNITS_large := hw_access hw_sched hw_pdma hw_alloc hw_lrc
+# both builds and are laid out once, in the small build. hw_ni_hub is the NI
+# of the hub's controller port (with the SCAN packet buffer), and hw_tile is
+# one cluster's tile whole, with its glue.
+PNR_UNITS_small := hw_access hw_sched hw_pdma hw_alloc hw_ni hw_ni_hub hw_rtr \
+                   hw_scanhost hw_mbist hw_bira hw_lrc hw_tile
+PNR_UNITS_large := hw_access hw_sched hw_pdma hw_alloc hw_lrc hw_tile
 PNR_JOBS        ?= 2
 PNR_FOLDERS     := $(foreach build,$(BUILDS),$(addprefix $(BUILD)/pnr/$(build)/,$(PNR_UNITS_$(build))))
 
