@@ -20,17 +20,16 @@ link and of the 8-VC router            single router with 8 VCs (``rtr_single.sb
                                        5). The 2-VC router and the router pair are proved, and the NI
                                        link is checked to 8 cycles only (task ``bmc``), since the ninth
                                        step alone ran for over 10 minutes.
-Layout of this release's RTL           ``make pnr`` lays out every unit of both builds alone. On the
-                                       RTL before the repair-path and paced-injection changes,
-                                       hw_access (both builds), hw_rtr, hw_ni, hw_mbist, hw_scanhost,
-                                       and hw_pdma, hw_sched and hw_alloc of the small build were laid
-                                       out, all passing. hw_sched, hw_ni, hw_lrc, hw_mbist, hw_access,
-                                       hw_tile and hw_hub have changed since and were not laid out
-                                       again, so no routed netlist of them was proved equal to its RTL
-                                       (Synthesis and Timing, section 6). The large build was
-                                       synthesized and timed whole again before placement (``make
-                                       synth``). The glue of hw_hub, hw_tile and hw_top is not laid
-                                       out.
+Layout from two runs of make pnr       ``make pnr`` lays out every unit of both builds alone, and every
+                                       unit passed in one of two runs (Synthesis and Timing, section
+                                       6). Run 2 laid out hw_alloc and hw_pdma of both builds, the
+                                       hub's NI and hw_tile (large). The other units keep their figures
+                                       from run 1, since their RTL has not changed after it. The unit
+                                       folders of run 1 were not kept, so ``scripts/check_layout.py``
+                                       read their reports in that run only, and they cannot be checked
+                                       again without a new run. No single run of ``make pnr`` has laid
+                                       out every unit on this RTL. The glue of hw_hub and hw_top is not
+                                       laid out.
 =====================================  ================================================================
 
 2. Missed targets

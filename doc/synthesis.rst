@@ -238,48 +238,81 @@ document, section 12) where the whole design gives it 114 ps.
 configuration (``syn/layout/config.mk``) and one set of constraints
 (``syn/layout/hw_unit.sdc``). Units without build parameters (hw_ni, hw_rtr,
 hw_scanhost, hw_mbist, hw_bira) give the same netlist in both builds and are
-laid out once. Each unit is synthesized at the slow corner, placed and routed
+laid out once. The NI is laid out twice, as the tiles instantiate it (hw_ni)
+and as the hub's controller port does (hw_ni (hub)), because only the hub's
+NI holds the SCAN packet buffer. hw_tile, one cluster's router, NI, scan host,
+MBIST, BIRA and LRC with the tile's glue between them, is laid out whole in
+each build. Each unit is synthesized at the slow corner, placed and routed
 by the stock ASAP7 flow of OpenROAD-flow-scripts, and timed at the WC and BC
 corners with the parasitics extracted after routing. The DMA's staging buffer
 is the kit's 64x256 macro, with a halo of 2 um. Each unit's ports get a
 maximum delay of 700 ps and a minimum of 50 ps on ``clk_i``, a quarter of the
 period at either end, and hw_access keeps the TAP's delays and the crossing's
 exceptions of section 3. The routed netlist of each unit is then proved equal
-to its RTL. ``scripts/check_layout.py`` reads the reports of every unit and
-fails a unit on a missing report or field, a line it cannot parse, an
-unrouted net, a DRC violation of the router, negative setup or hold slack at
-either corner, or a netlist not proved equal.
+to its RTL, and the inner stages of the unit's synthesis guide that search.
+``scripts/check_layout.py`` reads the reports of every unit and fails a unit
+on a missing report or field, a line it cannot parse, an unrouted net, a DRC
+violation of the router, negative setup or hold slack at either corner, or a
+netlist not proved equal.
 
-The units whose layout ran on the RTL of this release are listed below.
-Cells count the standard cells of the logic (fill, tap and tie cells
-excluded). Slack is in picoseconds.
+The results below come from two runs of ``make pnr``, and the Run column
+gives the run of each unit. Run 1 laid out every unit but hw_tile (large),
+whose layout did not finish. The RTL of hw_alloc (the allocator error
+interrupt), hw_pdma (the staging slots' join and the split descriptor check)
+and the hub's NI (the SCAN packet buffer's read index) changed after run 1,
+so run 2 laid out these units again, with hw_tile (large). The RTL of the
+units that keep their run 1 figures has not changed since. The unit folders
+of run 1 were not kept, so ``scripts/check_layout.py`` read their reports in
+that run only. In run 2 it was run on the folder of each unit. Cells count
+the standard cells of the logic (fill, tap and tie cells excluded). Slack is
+in picoseconds.
 
-==================  ========  =========  ===  =======  =======  =======  =======  ==========
-Unit (build)        Cells     Area um2   DRC  WC       WC       BC       BC       Equal to
-                                              setup    hold     setup    hold     RTL
-==================  ========  =========  ===  =======  =======  =======  =======  ==========
-hw_access (small)   2,121     318.3      0    1,693    36       1,891    31       proved
-hw_access (large)   2,127     318.2      0    1,692    37       1,889    31       proved
-hw_pdma (small)     26,021    5,399.7    0    895      65       1,549    21       proved
-hw_sched (small)    36,966    5,229.8    0    635      75       1,023    34       proved
-hw_alloc (small)    11,633    1,733.0    0    1,155    77       1,628    36       proved
-hw_ni               23,553    3,404.6    0    1,042    74       1,221    34       proved
-hw_scanhost         5,005     756.2      0    1,251    36       1,313    30       proved
-hw_rtr              61,349    8,630.7    0    902      74       1,536    34       proved
-hw_mbist            5,232     786.6      0    1,395    37       1,753    28       proved
-==================  ========  =========  ===  =======  =======  =======  =======  ==========
+==================  ===  ========  =========  ===  =======  =======  =======  =======  ========  ======
+Unit (build)        Run  Cells     Area um2   DRC  WC       WC       BC       BC       Equal to  Result
+                                                   setup    hold     setup    hold     RTL
+==================  ===  ========  =========  ===  =======  =======  =======  =======  ========  ======
+hw_access (small)   1       2,121      318.3  0    1,693.4  36.3     1,891.3  31.0     proved    pass
+hw_access (large)   1       2,127      318.2  0    1,691.8  36.6     1,889.1  31.0     proved    pass
+hw_sched (small)    1      37,822    5,430.0  0    720.3    74.3     1,063.3  33.7     proved    pass
+hw_sched (large)    1      67,474    9,362.8  0    446.9    74.4     954.5    33.7     proved    pass
+hw_pdma (small)     2      26,253    5,423.1  0    930.3    66.0     1,580.9  21.4     proved    pass
+hw_pdma (large)     2      52,870    9,292.8  0    863.1    74.6     1,510.7  18.6     proved    pass
+hw_alloc (small)    2      11,586    1,732.2  0    1,165.1  71.8     1,625.3  36.4     proved    pass
+hw_alloc (large)    2      38,348    5,682.1  0    1,068.3  73.7     1,590.3  33.7     proved    pass
+hw_lrc (small)      1       8,276    1,237.9  0    931.1    55.9     1,158.7  31.0     proved    pass
+hw_lrc (large)      1       8,169    1,229.9  0    884.4    46.6     1,140.9  31.0     proved    pass
+hw_ni               1      23,553    3,404.6  0    1,041.5  74.3     1,221.0  33.7     proved    pass
+hw_ni (hub)         2      20,390    2,926.0  0    1,118.3  67.0     1,631.7  33.9     proved    pass
+hw_rtr              1      61,349    8,630.7  0    901.7    73.8     1,535.8  33.6     proved    pass
+hw_scanhost         1       5,005      756.2  0    1,250.5  35.8     1,313.1  30.1     proved    pass
+hw_mbist            1       5,281      795.8  0    1,446.1  32.3     1,779.4  27.5     proved    pass
+hw_bira             1       7,361    1,025.2  0    1,154.7  43.2     1,271.4  33.3     proved    pass
+hw_tile (small)     1      97,331   14,107.5  0    660.9    60.6     1,114.6  23.5     proved    pass
+hw_tile (large)     2      97,663   14,154.7  0    473.7    65.2     1,039.7  24.4     proved    pass
+==================  ===  ========  =========  ===  =======  =======  =======  =======  ========  ======
 
-Every net of these units was routed, with no DRC violation of the router.
-hw_sched was laid out before the idle slot's correction in hw_sched_pace, and
-hw_access (large) from the RTL before this release, which has not changed
-since. The other units were laid out only from the RTL before the lookahead
-router, the fuse commit and soft repair: hw_lrc (both builds), hw_bira and
-hw_pdma (large) were routed with no DRC violation and positive setup and
-hold slack at both corners, and the large
-build's hw_alloc failed its synthesis for layout by 43 ps, the path that the
-counted take of this release mended (section 5). Their layout on the RTL of
-this release, and a whole ``make pnr`` run, were not finished, so the layout
-of both builds is not signed off (known issues).
+Every net of every unit was routed, with no DRC violation of the router, and
+every slack is positive at both corners. Every routed netlist was proved
+equal to its RTL. The least setup slack is that of the large build's
+scheduler at WC (446.9 ps), and the least hold slack that of the large
+build's DMA at BC (18.6 ps). No single run of ``make pnr`` has laid out
+every unit on the RTL of this release (known issues).
+
+In run 1 the equivalence check of the large build's scheduler first ended
+undecided when its budget of 1,200 s ran out, on the register of the
+admitted job cost (``u_job.sum_q``), which adds the costs of 16 clusters in
+one cycle. The stages of synthesis were then given to the check as
+guidance, and the unit was laid out again and proved. hw_rtr and hw_sched
+(small) had been proved before that change, without the stages. Every unit
+of run 2 was checked with them.
+
+The check of the hub's NI ended without an answer in run 1. In run 2, with
+the read index of the SCAN packet buffer bounded, its routed netlist was
+proved equal to its RTL.
+
+The glue of hw_hub outside its units, and that of hw_top (reset and power
+synchronizers), are not laid out alone. The tile's glue is laid out in
+hw_tile.
 
 7. Gate-level test
 ==================

@@ -813,5 +813,6 @@ none of them was kept.
 
 The CI script was not run whole after the changes of section 6.6, on 8 or
 on 2 cores. Its Verilator pass, ``make coverage`` and ``make formal`` were
-not measured after them. ``make pnr`` was not run to its end on the RTL of
-this release (Synthesis and Timing, section 6).
+not measured after them. The figures of ``make pnr`` come from two runs,
+in which every unit passed, and no single run laid out every unit on this
+RTL (Synthesis and Timing, section 6).

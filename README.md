@@ -167,22 +167,36 @@ differ only in another unit, so the margins of hw_sched, hw_pdma and
 hw_alloc are thin (doc/synthesis.rst, section 4, and doc/known_issues.rst).
 
 `make pnr` lays out each unit alone at the WC and BC corners and proves each
-routed netlist equal to its RTL. On the RTL of this release it was run for
-the units below; the others passed only on the RTL before this release's
-router, fuse commit and soft repair changes (doc/synthesis.rst, section 6,
-and doc/known_issues.rst).
+routed netlist equal to its RTL. Every unit of both builds passed, with every
+net routed, no DRC violation of the router, positive slack at both corners
+and its netlist proved equal. The figures come from two runs. Run 2 laid out
+again the units whose RTL changed after run 1 (hw_alloc, hw_pdma and the
+hub's NI), and hw_tile (large), whose layout did not finish in run 1. The
+unit folders of run 1 were not kept, and no single run has laid out every
+unit on this RTL (doc/synthesis.rst, section 6, and doc/known_issues.rst).
+The glue of hw_hub and hw_top is not laid out alone, and the tile's glue is
+laid out in hw_tile.
 
-| Unit (build) | Cells | Area | WC setup | WC hold | BC setup | BC hold | Equal to RTL |
-|---|---|---|---|---|---|---|---|
-| hw_access (small) | 2,121 | 318 um2 | 1,693 ps | 36 ps | 1,891 ps | 31 ps | proved |
-| hw_access (large) | 2,127 | 318 um2 | 1,692 ps | 37 ps | 1,889 ps | 31 ps | proved |
-| hw_pdma (small) | 26,021 | 5,400 um2 | 895 ps | 65 ps | 1,549 ps | 21 ps | proved |
-| hw_sched (small) | 36,966 | 5,230 um2 | 635 ps | 75 ps | 1,023 ps | 34 ps | proved |
-| hw_alloc (small) | 11,633 | 1,733 um2 | 1,155 ps | 77 ps | 1,628 ps | 36 ps | proved |
-| hw_ni | 23,553 | 3,405 um2 | 1,042 ps | 74 ps | 1,221 ps | 34 ps | proved |
-| hw_scanhost | 5,005 | 756 um2 | 1,251 ps | 36 ps | 1,313 ps | 30 ps | proved |
-| hw_rtr | 61,349 | 8,631 um2 | 902 ps | 74 ps | 1,536 ps | 34 ps | proved |
-| hw_mbist | 5,232 | 787 um2 | 1,395 ps | 37 ps | 1,753 ps | 28 ps | proved |
+| Unit (build) | Run | Cells | Area | DRC | WC setup | WC hold | BC setup | BC hold | Equal to RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| hw_access (small) | 1 | 2,121 | 318 um2 | 0 | 1,693.4 ps | 36.3 ps | 1,891.3 ps | 31.0 ps | proved |
+| hw_access (large) | 1 | 2,127 | 318 um2 | 0 | 1,691.8 ps | 36.6 ps | 1,889.1 ps | 31.0 ps | proved |
+| hw_sched (small) | 1 | 37,822 | 5,430 um2 | 0 | 720.3 ps | 74.3 ps | 1,063.3 ps | 33.7 ps | proved |
+| hw_sched (large) | 1 | 67,474 | 9,363 um2 | 0 | 446.9 ps | 74.4 ps | 954.5 ps | 33.7 ps | proved |
+| hw_pdma (small) | 2 | 26,253 | 5,423 um2 | 0 | 930.3 ps | 66.0 ps | 1,580.9 ps | 21.4 ps | proved |
+| hw_pdma (large) | 2 | 52,870 | 9,293 um2 | 0 | 863.1 ps | 74.6 ps | 1,510.7 ps | 18.6 ps | proved |
+| hw_alloc (small) | 2 | 11,586 | 1,732 um2 | 0 | 1,165.1 ps | 71.8 ps | 1,625.3 ps | 36.4 ps | proved |
+| hw_alloc (large) | 2 | 38,348 | 5,682 um2 | 0 | 1,068.3 ps | 73.7 ps | 1,590.3 ps | 33.7 ps | proved |
+| hw_lrc (small) | 1 | 8,276 | 1,238 um2 | 0 | 931.1 ps | 55.9 ps | 1,158.7 ps | 31.0 ps | proved |
+| hw_lrc (large) | 1 | 8,169 | 1,230 um2 | 0 | 884.4 ps | 46.6 ps | 1,140.9 ps | 31.0 ps | proved |
+| hw_ni | 1 | 23,553 | 3,405 um2 | 0 | 1,041.5 ps | 74.3 ps | 1,221.0 ps | 33.7 ps | proved |
+| hw_ni (hub) | 2 | 20,390 | 2,926 um2 | 0 | 1,118.3 ps | 67.0 ps | 1,631.7 ps | 33.9 ps | proved |
+| hw_rtr | 1 | 61,349 | 8,631 um2 | 0 | 901.7 ps | 73.8 ps | 1,535.8 ps | 33.6 ps | proved |
+| hw_scanhost | 1 | 5,005 | 756 um2 | 0 | 1,250.5 ps | 35.8 ps | 1,313.1 ps | 30.1 ps | proved |
+| hw_mbist | 1 | 5,281 | 796 um2 | 0 | 1,446.1 ps | 32.3 ps | 1,779.4 ps | 27.5 ps | proved |
+| hw_bira | 1 | 7,361 | 1,025 um2 | 0 | 1,154.7 ps | 43.2 ps | 1,271.4 ps | 33.3 ps | proved |
+| hw_tile (small) | 1 | 97,331 | 14,108 um2 | 0 | 660.9 ps | 60.6 ps | 1,114.6 ps | 23.5 ps | proved |
+| hw_tile (large) | 2 | 97,663 | 14,155 um2 | 0 | 473.7 ps | 65.2 ps | 1,039.7 ps | 24.4 ps | proved |
 
 `make gate` ran the small build's netlist (358,395 cells) from unknown state
 through the boot, test, repair and reboot flow and passed, with every control
