@@ -436,6 +436,10 @@ verilation and 879 s of compilation at that load), and 18 passed.
 power-up reset and before the test's own steps, the assertion
 ``CdcReqFieldsStable_A`` of ``hw_access_cdc_tck`` failed from the random
 start of seed 120, so the runner fails it. The team's simulator passes it.
+The assertions of ``hw_access_cdc_tck`` are now disabled while ``rst_ni`` is
+low as well (hw_access host access, section 7), and the Verilator pass of
+``make test`` that the Verification Plan records (section 6.6), made after
+that change, passed all 250 of its tests, ``job_off_at_reset`` among them.
 In Verilator the figures of the two other new tests differed from those
 above only by the start state (17,832 and 12,531 cycles, 3 descriptor reads
 between full samples). ``job_all_large`` was not run in Verilator.
@@ -463,8 +467,8 @@ credit. It was run at the seed of the test list in the team's simulator
 (``make test-team ONLY='^job_report_flood$'``) and in Verilator
 (``make test-verilator ONLY='^job_report_flood$' COVERAGE=0``), and every
 other ``job_`` test was run again in the team's simulator
-(``make test-team ONLY='^job_'``). All passed, ``job_off_at_reset`` as the
-listed known issue. The results are listed below.
+(``make test-team ONLY='^job_'``). All passed, ``job_off_at_reset``
+included. The results are listed below.
 
 ===========================  ======  ========  ==========  ==========
 Test                         Build   Cycles    Team sim    Verilator

@@ -290,66 +290,75 @@ Stopped rings are restarted.
 4.1 Test results
 ----------------
 
-The results of the last run are given below, in the team's simulator and in
-Verilator, both from ``scripts/run_tests.py`` with the DMA's test list. A test
-fails on any failed check of the testbench, any failed assertion of the RTL
-or the memory model, and any AXI protocol error.
+A test fails on any failed check of the testbench, any failed assertion of
+the RTL or the memory model, and any AXI protocol error. The results below
+are those that the Pattern DMA document records in section 12. The runs were
+made through ``scripts/run_tests.py`` with the DMA's tests, in the team's
+simulator and in Verilator, once the refill levels of that document's
+section 5.3 were in the unit.
 
 ==============================  ===========  ===========
 Test                            Team         Verilator
 ==============================  ===========  ===========
-``pdma_one_job``                fail         fail
-``pdma_all_clusters``           fail         fail
-``pdma_many_jobs``              fail         fail
-``pdma_malformed``              fail         fail
-``pdma_end_causes``             fail         fail
-``pdma_axi_desc_error``         fail         fail
-``pdma_axi_data_error``         fail         fail
-``pdma_axi_log_error``          fail         fail
-``pdma_axi_status_error``       fail         fail
-``pdma_log_wrap``               fail         fail
-``pdma_reads_in_flight``        fail         fail
-``pdma_staging``                fail         fail
-``pdma_fence``                  fail         fail
-``pdma_fabric_reset``           fail         fail
-``pdma_regs``                   fail         fail
-``pdma_random``                 fail         fail
-``pdma_all_clusters_large``     fail         fail
-``pdma_reads_in_flight_large``  fail         fail
-``pdma_staging_large``          fail         fail
-``pdma_fence_large``            fail         fail
-``pdma_regs_large``             fail         fail
-``pdma_random_large``           fail         fail
+``pdma_one_job``                pass         pass
+``pdma_all_clusters``           pass         pass
+``pdma_many_jobs``              pass         pass
+``pdma_malformed``              pass         pass
+``pdma_end_causes``             pass         pass
+``pdma_axi_desc_error``         pass         pass
+``pdma_axi_data_error``         pass         pass
+``pdma_axi_log_error``          pass         pass
+``pdma_axi_status_error``       pass         pass
+``pdma_log_wrap``               pass         pass
+``pdma_reads_in_flight``        pass         pass
+``pdma_staging``                pass         pass
+``pdma_fence``                  pass         pass
+``pdma_fabric_reset``           pass         pass
+``pdma_regs``                   pass         pass
+``pdma_random``                 pass         pass
+``pdma_all_clusters_large``     pass         pass
+``pdma_reads_in_flight_large``  pass         pass
+``pdma_staging_large``          pass         pass
+``pdma_fence_large``            pass         pass
+``pdma_regs_large``             pass         pass
+``pdma_random_large``           pass         pass
 ==============================  ===========  ===========
 
-Every test fails at its first descriptor read, which is a burst of 2 beats
-where Interface Specification section 14.6 gives 1 beat (``pdma_regs`` reads
-its first descriptor in its last step). With the descriptor read's beat count
-left out of the check, 19 tests passed in the team's simulator and 18 in
-Verilator. The failures that remained are listed below, and all of them stand
-in the Known Issues document.
+The first runs of the testbench failed every test at its first descriptor
+read, which was a burst of 2 beats where Interface Specification section
+14.6 gives 1 beat (design review, R13). The failures that remained with that
+check left out are listed below with the behaviour of the unit that now
+passes them.
 
-==========================  ====================================================================
-Test                        First failure
-==========================  ====================================================================
-``pdma_end_causes``         A job whose ``SCAN_SETUP`` was answered by a ``COMPL`` with status
-                            ERROR ends ERROR with cause SCAN_ERROR. Section 10.2 leaves its
-                            status unchanged, so it ends OK.
-``pdma_log_wrap``,          An end event is offered and not taken in its cycle while 3 log
-``pdma_random_large``       records wait to be written. Section 14.5 takes one event in every
-(Verilator only)            cycle and section 14.4 drops a record that finds its buffer of 8
-                            full.
-``pdma_staging``            One take of 225 after the staging buffer had filled (cluster 0,
-                            packet 5, cycle 376) left no next packet ready. The link never
-                            idled.
-==========================  ====================================================================
+==========================  ==============================================  ==============================================
+Test                        First failure                                   Unit now
+==========================  ==============================================  ==============================================
+``pdma_end_causes``         A job whose ``SCAN_SETUP`` was answered by a    A ``COMPL`` ERROR that arrives as the job's
+                            ``COMPL`` with status ERROR ended ERROR with    first answer is taken as the set-up's and
+                            cause SCAN_ERROR                                leaves the status unchanged (Pattern DMA
+                                                                            document, section 3.2)
+``pdma_log_wrap``,          An end event was offered and not taken in its   One job event is taken in every cycle, and a
+``pdma_random_large``       cycle while 3 log records waited to be written  record that finds its buffer of 8 full is
+(Verilator only)                                                            dropped (section 7)
+``pdma_staging``            One take of 225 after the staging buffer had    A cluster owed a read for a take is served at
+                            filled left no next packet ready                level 2, ahead of the round robin of level 3
+                                                                            (section 5.3)
+==========================  ==============================================  ==============================================
+
+The Verilator pass of ``make test`` that the Verification Plan records
+(section 6.6) passed all 250 of its tests, the ``pdma_`` tests among them.
+The staging slot's join in the cycle after its load and the split multiply
+of the descriptor check (Pattern DMA document, sections 5.3 and 4.2) came
+after that pass, and no run of the ``pdma_`` tests on them is recorded.
 
 4.2 Figures
 -----------
 
-The figures measured by the tests are given below, from the run with the
-descriptor read's beat count left out of the check. Both simulators gave the
-same figures.
+The figures below come from ``pdma_reads_in_flight`` and ``pdma_staging`` of
+``make test``, in both builds, in the runs of section 4.1, which passed in
+both simulators. ``pdma_reads_in_flight`` fails below 16 reads outstanding,
+and ``pdma_staging`` fails on any take that leaves no packet ready and on any
+idle link cycle in its window.
 
 ==================================  ====================================  ==========
 Figure                              Measured                              Target
@@ -357,10 +366,9 @@ Figure                              Measured                              Target
 Most reads outstanding              16 (``reads_in_flight``, small and    16
                                     large)
 Next packet ready after a take,     424 of 424 takes (large, 8            All takes
-once the staging buffer has filled  clusters), 224 of 225 (small, 4)
-Link idle cycles while every        0 of 3,672 (8 clusters), 0 of 1,926   0
-admitted cluster streams            (4 clusters)
-SCAN payload on the link            0.889 flits a cycle                   8 of 9
+once the staging buffer has filled  clusters), 225 of 225 (small, 4)
+Link idle cycles while every        0 (8 clusters and 4 clusters)         0
+admitted cluster streams
 ==================================  ====================================  ==========
 
 4.3 Build

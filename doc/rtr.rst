@@ -491,9 +491,11 @@ properties and the invariants are checked in every ``rtr_`` test.
 10.4 Results
 ------------
 
-The commands below are run from the repository root (``make formal`` runs
-every task of the three files). Their results were measured with these
-commands on the RTL with the lookahead pipeline.
+The commands below are run from the repository root. ``make formal`` runs
+every task of the three files but ``prove_full`` of the single router and
+``prove`` of the NI harness, which ``make formal-full`` runs with a longer
+limit. The results were measured with these commands on the RTL with the
+lookahead pipeline.
 
 .. list-table::
    :header-rows: 1

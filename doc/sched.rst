@@ -1070,13 +1070,13 @@ formal-full``) does not decide within CI's time.
 12. Known limits
 ================
 
-The tests that switch a cluster's power off and on again while it keeps
-working (``repair_power_request``, ``repair_power_shift`` and
-``repair_mbist_abort``) expect the cluster to run commands again after power
-returns. The cluster is FENCED by the fall and stays so until a release is
-written (Interface Specification, section 10.5), so these tests fail until
-they release the fence and clear interrupt bit 1 after power-up. They were
-not run with this version.
+A cluster whose power falls is FENCED and stays so until a release is
+written (Interface Specification, section 10.5), also after power returns.
+The tests that switch a cluster off and on again while it keeps working
+(``repair_power_request``, ``repair_power_shift`` and
+``repair_mbist_abort``) therefore clear interrupt bit 1 and write the
+release, and only then expect the cluster to run commands again. They pass
+in the team's simulator (Test, Repair and Reboot Test Plan, section 7).
 
 The rates of section 6.6 hold only while no launch slips and every class
 fills its turn. A cluster whose quantum holds more packets than its 4 SCAN

@@ -612,7 +612,7 @@ Test                     Team sim  Verilator  Cycles   Result
 ``share_weights``        pass      pass       313,468  Every share within 0.4% of its target, no slip in
                                                        12,175 launches
 ``share_polled``         pass      pass       399,737  As ``share_isolation``, 774 of 775 reads answered,
-                                                       within the test's allowance of one
+                                                       one allowed for the last read (see below)
 ``share_deficit_cap``    pass      pass       40,526   Longest run of packets to cluster 0 after the
                                                        stall 1, 76 of 308 packets to it in 4,000 cycles
 ``pace_fence_open``      pass      pass       54,397   Case reached at the first fence, fence time 48
@@ -627,6 +627,15 @@ Test                     Team sim  Verilator  Cycles   Result
 ``pace_slot_regs``       pass      pass       15,155
 ``pace_lone_cluster``    pass      pass       15,490   No slip in 769 launches
 =======================  ========  =========  =======  ===================================================
+
+The check of ``share_polled`` allows one read without an answer. When the
+measurement ends, the polling loop finishes the pass that it is in and
+stops. That pass can commit one more read and reads the completion queue
+only a few register accesses later, so the answer to the last read
+committed is not waited for.
+The scheduler reserves an answer entry for every read that it accepts and
+charges the ``RD_DATA`` to it (Scheduler, sections 4.3 and 8.2), so every
+other read must be answered.
 
 On the first RTL of the slot grid, at a reset ``S`` of 11, every sharing test
 slipped twice, and ``pace_slot_rewrite`` failed on the read race that section
@@ -655,6 +664,11 @@ random register contents.
 
 The ``fence_`` tests of the group and the rows of the slot length sweep
 were not run on the merged design.
+
+``share_polled`` counts answers against reads and does not match them by
+tag, and its allowance of one is not tied to the last read. One earlier read
+lost would therefore pass if the last read's answer arrived in time for the
+final read of the completion queue, or if another read were answered twice.
 
 A slip in the cycle of an accepted ``SLOT_CTRL`` write, and a refused write
 that leaves the slip count as it was, are not tested, because the tests

@@ -554,12 +554,16 @@ Test                       Build   Cycles    Team sim    Verilator
 ``job_irq_alloc_short``    small   12,023    pass        pass
 =========================  ======  ========  ==========  ==========
 
-Every check of the four tests passed in both simulators. ``job_cluster_regs``
+All seven tests passed in both simulators. The allocator's change to the
+rise of interrupt bit 6, described below, came later. After it,
+``job_irq_alloc_short`` was run again in both simulators and
+``job_irq_alloc`` in the team's simulator, and both passed.
+``job_irq_alloc_large`` was not run again after it. ``job_cluster_regs``
 once failed in Verilator from the random start of seed 155, on the crossing
 assertions of ``hw_access_cdc_tck`` inside the power-up reset, as
 ``job_off_at_reset`` did. It passes since those assertions are held off
-during reset. The hub table has 129 rows in
-the small build and 334 in the large one. Most of the cycles of
+during reset. The hub table has 129 rows in the small build and 334 in the
+large one. Most of the cycles of
 ``job_reg_table`` are its 147 JTAG accesses. It took 48 s in the team's
 simulator and 314 s in Verilator with coverage, at a load average of about
 50 on the shared 8-core machine. With JTAG, the large build's run took

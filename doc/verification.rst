@@ -23,10 +23,10 @@ and ends with one line ``PASS <test>`` or ``FAIL <test>: <reason>``. The
 runner (scripts/run_tests.py) passes a test only when the simulator exits 0,
 the PASS line is there and no FAIL line is. Tests run with assertions on.
 ``make test`` runs every test in the team's simulator and then in Verilator,
-except three target measurements that the team's simulator runs only in
-``make test-full`` (section 2.2). ``make test-full`` runs every test in both
-simulators, and ``make test-verilator-top`` runs the top-level tests in
-Verilator alone.
+with two exceptions (section 2.2). Seven long measurements run in Verilator
+alone, and the 16 rows of the slot length sweep in neither simulator.
+``make test-full`` runs every test in both simulators, and ``make
+test-verilator-top`` runs the top-level tests in Verilator alone.
 A test with ``+RANDOM_INIT`` starts its device under test from random
 register contents before reset.
 
@@ -62,8 +62,8 @@ Testbench             Device under test         Document
 ====================  ========================  ===============================================
 
 The test list, dv/tests.list, names each test with its testbench, file
-lists, parameters, seed and plusargs. ``make test`` runs the whole list in
-both simulators.
+lists, parameters, seed and plusargs. ``make test-full`` runs the whole list
+in both simulators, and ``make test`` all of it but the rows of section 2.2.
 
 2.1 Verilator builds
 --------------------
@@ -176,7 +176,10 @@ team's simulator with ``FULL=--full``. In Verilator, 18 top-level tests
 passed on the two builds above, two or more of each group in each build and
 ``share_isolation`` among them. The other top-level tests were not run in
 Verilator after the merge, and the other tests of ``make test-full`` were
-not run in the team's simulator.
+not run in the team's simulator. Five tests that the same ``ONLY`` selects
+joined the list after that run and were not part of it: ``job_irq_alloc``,
+``job_irq_alloc_large``, ``job_irq_alloc_short``, ``pace_ready_phase`` and
+``top_gate_flow``.
 
 The run time of the CI script is given in section 6.6.
 
@@ -192,20 +195,34 @@ runner runs ``JOBS`` tests at a time, each with the cores divided by
 thread each. tools/README.rst gives the options and the runs that chose
 them.
 
-The three long share measurements are listed below. Each runs 350,000 to
-400,000 cycles and takes minutes of processor time in the team's simulator, so
-``make test`` runs them in Verilator only, where they also give coverage.
-``make test-full`` runs them in both simulators, and the runner prints them
-as ``FULL-ONLY`` in ``make test``. Their length, seeds and checks are the
-same in both targets.
+The runner's ``FULL_ONLY`` set holds the seven long measurements of the
+large build listed below. Each takes minutes of processor time in the team's
+simulator, so ``make test`` runs them in Verilator only, where they also
+give coverage. ``make test-full`` runs them in both simulators, and the
+runner prints them as ``FULL-ONLY`` in ``make test``. Their length, seeds
+and checks are the same in both targets.
 
-=====================  ====================================================
-Test                   Measurement
-=====================  ====================================================
-``share_fair``         Shares of 8 clusters over 200,000 cycles
-``share_isolation``    Shares over 100,000 cycles before and after a fence
-``share_weights``      Shares over 100,000 cycles after the weights change
-=====================  ====================================================
+===============================  ====================================================
+Test                             Measurement
+===============================  ====================================================
+``share_fair``                   Shares of 8 clusters over 200,000 cycles
+``share_isolation``              Shares over 100,000 cycles before and after a fence
+``share_weights``                Shares over 100,000 cycles after the weights change
+``share_polled``                 ``share_isolation`` with a register read of cluster
+                                 0 every 200 cycles
+``share_isolation_mid_turn``     ``share_isolation`` with a host fence after the
+                                 second packet of a turn, windows of 50,000 cycles
+``repair_latency_large``         Answer times of 128 spare requests, every cluster
+                                 requesting, staggered starts
+``repair_answer_burst_large``    Answer times of 64 spare requests sent back to back
+                                 by all 16 caches at once
+===============================  ====================================================
+
+The 16 rows of the slot length sweep (``share_fair``, ``share_isolation``,
+``share_weights`` and ``share_polled`` at slot lengths of 9 to 12, named
+``share_fair_s9`` to ``share_polled_s12``) give the figures from which the
+reset slot length was chosen. The runner holds them back in both simulators,
+so only ``make test-full`` runs them.
 
 3. Corner cases of the requirements
 ===================================
@@ -215,8 +232,8 @@ The requirements name five corner cases. Their coverage is given below.
 =================================================  ====================================================
 Corner case                                        Test or state
 =================================================  ====================================================
-Two lookaheads for one output in one cycle while   Not built yet: lookahead bypass is second-release
-a buffered flit waits                              work.
+Two lookaheads for one output in one cycle while   ``rtr_la_conflict_2x2`` and ``rtr_la_conflict_4x4``
+a buffered flit waits                              (86 such cases in each, router test plan, section 6)
 A cluster powered off while its body flits hold    ``fence_power_vc`` (top level, large build),
 a VC                                               ``tile_ni_fence_midpacket`` and ``tile_ni``
 A retry crossing its own late grant                ``repair_retry_cross`` (top level), ``lrc_retry_cross``,
@@ -645,10 +662,10 @@ File                                 Kind  Points and reason
 ``hw_lrc_regs.sv``, ``hw_mbist.sv``
 ===================================  ====  ==============================================
 
-The default arms of decoders and of the router's VC state are not excluded.
-A decoder's default is reached by an unmapped address or a malformed field,
-which a test can send. The router is being rebuilt with its second-release
-pipeline, and its state machines are left to that work.
+The default arms of decoders are not excluded. A decoder's default is
+reached by an unmapped address or a malformed field, which a test can send.
+The router's VC states are set by if statements with no case statement, so
+they have no default arm.
 
 6.4 Cover points
 ----------------
@@ -763,14 +780,16 @@ follow the processor count (``nproc``, which honours taskset).
 Stage                      Work
 =========================  ======================================================
 ``make lint``              Verilator and slang lint of both builds
-``make test-team``         Every test but the three of section 2.2, in the
-                           team's simulator, one compile a build
-``make test-verilator``    Every test in Verilator, 17 builds with coverage
+``make test-team``         Every test but the 7 measurements and the 16 sweep
+                           rows of section 2.2, in the team's simulator, one
+                           compile a build
+``make test-verilator``    Every test but the 16 sweep rows, in Verilator, 17
+                           builds with coverage
 ``make coverage``          Figures and cover points from the Verilator pass
 ``make elab``              Synthesis lint of both builds
 ``make openocd``           The JTAG client against the TAP testbench
 ``make mutants``           Every row of dv/mutants.tsv against its test
-``make formal``            Every proof task but the two of ``make formal-full``
+``make formal``            Every proof task but the three of ``make formal-full``
 =========================  ======================================================
 
 The stages were measured on the RTL of 2026-12-21, before the top-level
@@ -805,8 +824,8 @@ In the team's simulator the 11 tests of the large builds of ``tb_repair``
 and ``tb_top``, as they were before the merge, took 2,304 s of the processor
 time, and all top-level tests together 4,245 s. A start of the large
 ``tb_repair`` build took about 2 s from its cache against 5 s with the
-compile, so nearly all of that time is simulation. The three tests of ``make
-test-full`` took 392 s.
+compile, so nearly all of that time is simulation. The three share
+measurements that ``make test-full`` then held took 392 s.
 
 A lighter compile of the coverage builds was tried on the 4x4 build of
 ``tb_mesh``. With ``OPT_FAST=-O0`` its compile took 254 s of processor time
