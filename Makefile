@@ -42,7 +42,8 @@ lint:
 # Every test runs in both simulators, each build compiled once for all of its
 # tests. Verilator builds each testbench once per parameter set, the largest
 # first, and a large top-level build takes about 11 minutes of processor
-# time. The team's simulator leaves the long share measurements (FULL_ONLY of the runner) to
+# time. The team's simulator leaves the long share measurements and the
+# large build's twins of small-build tests (FULL_ONLY of the runner) to
 # test-full, which runs every test in both. test-verilator-top runs the
 # top-level tests in Verilator alone. The Verilator builds carry line, branch
 # and user coverage unless COVERAGE=0, and make coverage reports the data

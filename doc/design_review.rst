@@ -16,9 +16,10 @@ named test drives only part of the failing case, its row says which part is
 not driven.
 
 Every test named below runs in CI (``make test``) in both simulators, with
-these exceptions. ``share_fair``, ``share_isolation``, ``share_polled`` and
-``share_isolation_mid_turn`` run in CI in Verilator only, and in the team's
-simulator only in ``make test-full``. The slot length sweep rows (names
+these exceptions. ``share_fair``, ``share_isolation``, ``share_polled``,
+``share_isolation_mid_turn`` and the large-build tests of the runner's
+``FULL_ONLY`` set (Verification Plan, section 2.2) run in CI in Verilator
+only, and in the team's simulator only in ``make test-full``. The slot length sweep rows (names
 ending in ``_s9`` to ``_s12``) run only in ``make test-full``. CI runs the
 proofs of ``make formal``, but not ``make formal-full``, ``make model`` or
 ``make synth-rtr``.

@@ -350,9 +350,17 @@ team's simulator                       ``share_weights``, ``share_polled``,
                                        ``repair_answer_burst_large`` in Verilator only, because their
                                        length costs the team's simulator too much of CI's time.
                                        ``make test-full`` runs them in both simulators. Since the
-                                       top-level testbenches were merged, only ``share_fair`` of them
-                                       has run in the team's simulator (Verification Plan, section
-                                       2.1).
+                                       top-level testbenches were merged, only ``share_fair`` and
+                                       ``share_isolation_mid_turn`` of them have run in the team's
+                                       simulator (Verification Plan, section 2.1).
+Large-build twins held back from the   ``make test`` runs eleven tests of the large build whose
+team's simulator                       small-build twins run in both simulators in Verilator only, so
+                                       that CI stays within its time limit on 2 cores. They are listed
+                                       in the Verification Plan, section 2.2. ``make test-full`` runs
+                                       them in both simulators. The team's simulator thus checks the
+                                       large build in CI only through ``top_regs_large``,
+                                       ``path_large_smoke``, ``repair_boot_large``, ``job_all_large``
+                                       and the share group.
 Slot length sweep in make test-full    The 16 rows ``share_fair_s9`` to ``share_polled_s12`` run the
 only                                   sharing tests at S = 9 to 12 to choose the reset slot length.
                                        They print the other clusters' rate change, the slips and the

@@ -986,8 +986,9 @@ The runs on the merged design at the reset ``S`` of 13 are listed below.
 The tests ran at the seeds of the test list, in the team's simulator with
 ``make test-team FULL=--full`` and in Verilator with ``make test-verilator
 COVERAGE=0``, with ``ONLY`` naming the tests. ``make test`` holds
-``share_fair``, ``share_isolation``, ``share_weights`` and ``share_polled``
-back from the team's simulator, and ``make test-full`` runs them there.
+``share_fair``, ``share_isolation``, ``share_weights``, ``share_polled`` and
+``share_isolation_mid_turn`` back from the team's simulator, and ``make
+test-full`` runs them there.
 The figures are those of Weighted Sharing and Fencing Test Plan, section
 5.4.
 

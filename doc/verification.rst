@@ -23,8 +23,9 @@ and ends with one line ``PASS <test>`` or ``FAIL <test>: <reason>``. The
 runner (scripts/run_tests.py) passes a test only when the simulator exits 0,
 the PASS line is there and no FAIL line is. Tests run with assertions on.
 ``make test`` runs every test in the team's simulator and then in Verilator,
-with two exceptions (section 2.2). Seven long measurements run in Verilator
-alone, and the 16 rows of the slot length sweep in neither simulator.
+with two exceptions (section 2.2). Seven long measurements and eleven
+large-build twins of small-build tests run in Verilator alone, and the 16
+rows of the slot length sweep in neither simulator.
 ``make test-full`` runs every test in both simulators, and ``make
 test-verilator-top`` runs the top-level tests in Verilator alone.
 A test with ``+RANDOM_INIT`` starts its device under test from random
@@ -201,6 +202,18 @@ simulator, so ``make test`` runs them in Verilator only, where they also
 give coverage. ``make test-full`` runs them in both simulators, and the
 runner prints them as ``FULL-ONLY`` in ``make test``. Their length, seeds
 and checks are the same in both targets.
+
+The same set holds eleven tests of the large build whose small-build twins
+run in both simulators in ``make test``: ``top_random_large``,
+``top_random_init_large``, ``repair_soft_rerun_large``,
+``repair_soft_refuse_large``, ``repair_soft_full_large``,
+``repair_boot_mbist_large``, ``repair_service_large``,
+``repair_fuse_regs_large``, ``repair_report_burst_large``,
+``job_reg_table_large`` and ``job_irq_alloc_large``. They are held back so
+that CI stays within its time limit on 2 cores (section 6.6). In ``make
+test`` the team's simulator runs the large build through ``top_regs_large``,
+``path_large_smoke``, ``repair_boot_large``, ``job_all_large`` and the
+tests of the share group, and Verilator runs every large test.
 
 ===============================  ====================================================
 Test                             Measurement

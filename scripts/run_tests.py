@@ -313,14 +313,22 @@ def judge(test, code, log):
 
 
 # Target measurements whose length the team's simulator cannot afford in
-# make test. Verilator runs them there, with coverage, and make test-full runs
-# them in both simulators. The slot length sweep (names ending in _sN) only
-# chooses the reset slot length and runs in make test-full alone.
+# make test, and the large build's twins of small-build tests, which keep
+# CI within its time on 2 cores. Verilator runs them there, with coverage,
+# and make test-full runs them in both simulators. The slot length sweep
+# (names ending in _sN) only chooses the reset slot length and runs in make
+# test-full alone.
 SWEEP = re.compile(r"^share_\w+_s\d+$")
 FULL_ONLY = {
     "team": {"share_fair", "share_isolation", "share_weights", "share_polled",
              "share_isolation_mid_turn",
-             "repair_latency_large", "repair_answer_burst_large"},
+             "repair_latency_large", "repair_answer_burst_large",
+             "top_random_large", "top_random_init_large",
+             "repair_soft_rerun_large", "repair_soft_refuse_large",
+             "repair_soft_full_large", "repair_boot_mbist_large",
+             "repair_service_large", "repair_fuse_regs_large",
+             "repair_report_burst_large", "job_reg_table_large",
+             "job_irq_alloc_large"},
     "verilator": set(),
 }
 

@@ -248,7 +248,7 @@ The test command is `make test`. The other targets are listed below.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds, and the register header |
-| `make test` | Every test of dv/tests.list in the team's simulator and then in Verilator, but the long share and answer-time measurements and the slot length sweep, which the team's simulator runs only in `make test-full` (doc/verification.rst, section 2.2) |
+| `make test` | Every test of dv/tests.list in the team's simulator and then in Verilator, but the long share and answer-time measurements, eleven large-build twins of small-build tests and the slot length sweep, which the team's simulator runs only in `make test-full` (doc/verification.rst, section 2.2) |
 | `make test-full` | Every test of dv/tests.list in both simulators, the slot length sweep included |
 | `make test-verilator-top` | The top-level tests in Verilator alone |
 | `make coverage` | Line and branch coverage of rtl/ per unit and the hit count of every cover point, from the data of the Verilator pass (doc/verification.rst, section 6) |
