@@ -330,6 +330,13 @@ Bounded NI link proof under load       At a load average of about 30 on 8 cores,
                                        formal`` ended it at 1,200 s, which fails the target. Two runs
                                        on the same solver model ended so. Its time on an idle machine
                                        is not recorded.
+Log buffer under slow writes with      Design review finding R3 (one cluster's failing patterns behind
+other clusters streaming               slow log writes) is tested by ``pdma_log_wrap``, which runs one
+                                       cluster at a 20-cycle write latency and checks the records
+                                       dropped and counted at a full log ring. No test holds the log
+                                       writes until the buffer of 8 records is full while other
+                                       clusters stream their patterns, so that other clusters are not
+                                       stalled then is not checked by a test.
 =====================================  ================================================================
 
 5. Held-back runs and waivers
