@@ -65,59 +65,142 @@ task automatic test_scan_multi();
     check(u_harness.scan_captures[targets[0]] == counts[0], "refused scan packets moved the chains");
   end
 
-  scan_credit_limit(2 % Clusters);
+  scan_credit_limit(HOST_APB, 2 % Clusters, 8, 4, 6, 16_000);
   check_quiet(HOST_APB, "after the credit limit");
   release_lock(HOST_APB);
 endtask
 
 // Stalled chains: the setup and four SCAN_DATA packets are injected and the
 // fifth waits for a SCAN credit. The timeout is raised for the stall.
-task automatic scan_credit_limit(input int unsigned cluster);
+task automatic scan_credit_limit(input host_e host, input int unsigned cluster,
+                                 input int unsigned patterns, input int unsigned slices,
+                                 input int unsigned polls, input int unsigned stall_timeout);
   hw_ref_scan    run;
   hw_path_packet packets[$];
   logic [31:0]   value;
   cl_status_t    status;
   bit            is_pending;
-  localparam int unsigned StallTimeout = 16_000;
+  int unsigned   expected_packets;
 
-  host_write(HOST_APB, REG_PROGRESS_TIMEOUT, StallTimeout, "PROGRESS_TIMEOUT");
-  host_read(HOST_APB, REG_PROGRESS_TIMEOUT, value, "PROGRESS_TIMEOUT");
-  check(value == StallTimeout, $sformatf("PROGRESS_TIMEOUT reads %0d after writing %0d", value,
-                                         StallTimeout));
+  host_write(host, REG_PROGRESS_TIMEOUT, stall_timeout, "PROGRESS_TIMEOUT");
+  host_read(host, REG_PROGRESS_TIMEOUT, value, "PROGRESS_TIMEOUT");
+  check(value == stall_timeout, $sformatf("PROGRESS_TIMEOUT reads %0d after writing %0d", value,
+                                          stall_timeout));
 
-  scan_run(cluster, 4, 8, 100, run);
+  // Chains of 4 cells: a setup and (patterns + 1) * 4 slices
+  scan_run(cluster, 4, patterns, 100, run);
   cluster_op(cluster, CL_OP_SCAN_HOLD, 1);
   cluster_settle();
-  packets = path.scan_run_packets(cluster, run, 4, 4);
-  check(packets.size() == 10, $sformatf("%0d packets in the stalled run", packets.size()));
+  packets = path.scan_run_packets(cluster, run, slices, slices);
+  expected_packets = 1 + ((patterns + 1) * 4 + slices - 1) / slices;
+  check(packets.size() == expected_packets,
+        $sformatf("%0d packets in the stalled run, expected %0d", packets.size(),
+                  expected_packets));
 
-  for (int i = 0; i < 5; i++) inject(HOST_APB, packets[i]);
-  wait_not_pending(HOST_APB);
-  stage_and_commit(HOST_APB, packets[5]);
+  for (int i = 0; i < 5; i++) inject(host, packets[i]);
+  wait_not_pending(host);
+  stage_and_commit(host, packets[5]);
 
   repeat (300) @(posedge clk);
-  for (int poll = 0; poll < 6; poll++) begin
-    read_inj_status(HOST_APB, is_pending);
+  for (int poll = 0; poll < int'(polls); poll++) begin
+    read_inj_status(host, is_pending);
     check(is_pending, $sformatf("fifth SCAN_DATA injected with four unprocessed ahead (poll %0d)",
                                 poll));
-    host_read(HOST_APB, REG_CL_STATUS + 12'(4 * cluster), value, "CL_STATUS");
+    host_read(host, REG_CL_STATUS + 12'(4 * cluster), value, "CL_STATUS");
     status = value;
     check(status.scan_credits == 0 && status.fenced == 1'b0,
           $sformatf("stalled cluster %0d: CL_STATUS %08h, expected no SCAN credit and no fence",
                     cluster, value));
-    status_sweep(HOST_APB);
+    status_sweep(host);
     repeat (200) @(posedge clk);
   end
 
   // Chains ready again: the rest of the run goes through
   cluster_op(cluster, CL_OP_SCAN_HOLD, 0);
   cluster_settle();
-  for (int i = 6; i < packets.size(); i++) inject(HOST_APB, packets[i]);
-  finish_all(HOST_APB);
+  for (int i = 6; i < packets.size(); i++) inject(host, packets[i]);
+  finish_all(host);
   check(run.all_results_seen(), $sformatf("stalled cluster %0d: %0d of %0d results", cluster,
                                           run.next_result, run.patterns));
 
-  host_write(HOST_APB, REG_PROGRESS_TIMEOUT, ProgressTimeout, "PROGRESS_TIMEOUT");
+  host_write(host, REG_PROGRESS_TIMEOUT, ProgressTimeout, "PROGRESS_TIMEOUT");
+endtask
+
+// ============================================================================
+// Scan run from JTAG, with no DMA job
+// ============================================================================
+
+// Shorter chains than scan_multi, and only the scan log entries in use and
+// the first empty one are read back, to keep the JTAG traffic down.
+task automatic test_scan_jtag();
+  int unsigned   targets[3];
+  int unsigned   lengths[3];
+  int unsigned   counts[3];
+  int unsigned   ready[3];
+  hw_ref_scan    runs[3];
+  path_packet_queue_t lists[Clusters];
+  path_packet_queue_t reads;
+  hw_path_packet merged[$];
+  hw_path_packet packets[$];
+  logic [31:0]   value;
+
+  targets = '{0, 1 % Clusters, Clusters - 1};
+  lengths = '{5, 9, 6};
+  counts  = '{3, 4, 2};
+  ready   = '{100, 70, 85};
+  claim(HOST_JTAG);
+  host_read(HOST_JTAG, REG_LOCK, value, "LOCK");
+  check(value[1:0] == 2'd1, $sformatf("LOCK reads %08h with JTAG the owner", value));
+
+  for (int k = 0; k < 3; k++) scan_run(targets[k], lengths[k], counts[k], ready[k], runs[k]);
+
+  // Response faults in the second cluster only
+  scan_fault(targets[1], runs[1], 1, 3, 4);
+  scan_fault(targets[1], runs[1], 3, 12, 7);
+  scan_fault(targets[1], runs[1], 3, 13, 7);
+  cluster_settle();
+  for (int k = 0; k < 3; k++) scan_packets(targets[k], runs[k], 8, lists[targets[k]]);
+  interleave(lists, merged);
+  note($sformatf("%0d scan packets to clusters %0d, %0d and %0d from JTAG", merged.size(),
+                 targets[0], targets[1], targets[2]));
+  run_packets(HOST_JTAG, merged);
+
+  for (int k = 0; k < 3; k++) begin
+    check(runs[k].all_results_seen(), $sformatf("cluster %0d: %0d of %0d results", targets[k],
+                                                runs[k].next_result, runs[k].patterns));
+    check(u_harness.scan_captures[targets[k]] == counts[k],
+          $sformatf("cluster %0d: %0d captures, expected %0d", targets[k],
+                    u_harness.scan_captures[targets[k]], counts[k]));
+  end
+  check(runs[1].fail_patterns == 2 && runs[0].fail_patterns == 0 && runs[2].fail_patterns == 0,
+        "scoreboard fail counts differ from the planted faults");
+  check_quiet(HOST_JTAG, "after the JTAG scan runs");
+
+  // Scan host registers and the log entries in use, plus the first empty one
+  for (int k = 0; k < 3; k++) begin
+    reads.delete();
+    scan_register_reads(targets[k], runs[k], reads);
+    for (int i = 0; i < 3 + 2 * (int'(runs[k].fail_patterns) + 1) && i < reads.size(); i++) begin
+      packets.push_back(reads[i]);
+    end
+  end
+  run_packets(HOST_JTAG, packets);
+
+  // SCAN_DATA outside a run is refused
+  packets.delete();
+  packets.push_back(scan_refused(targets[0], MSG_SCAN_DATA, 2, '0));
+  packets.push_back(read_reg(targets[0], cluster_reg(UNIT_SCAN, CREG_SCAN_STATUS), 32'h0,
+                             32'h0000_0003));
+  run_packets(HOST_JTAG, packets);
+  check(u_harness.scan_captures[targets[0]] == counts[0], "refused scan packet moved the chains");
+
+  // The scan timer runs from the first SCAN_DATA left unprocessed, and a
+  // JTAG access takes about 1,000 cycles. One-slice packets, two polls and
+  // the largest timeout keep the stall inside it.
+  scan_credit_limit(HOST_JTAG, 2 % Clusters, 3, 1, 2, 65_535);
+  check_quiet(HOST_JTAG, "after the JTAG credit limit");
+  check(accesses[HOST_APB] == 0, $sformatf("%0d APB accesses in a JTAG run", accesses[HOST_APB]));
+  release_lock(HOST_JTAG);
 endtask
 
 // ============================================================================

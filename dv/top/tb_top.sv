@@ -592,6 +592,7 @@ module tb_top
           if (selected("mbist_apb")) test_mbist(HOST_APB);
           if (selected("long_mbist")) test_long_mbist();
           if (selected("scan_multi")) test_scan_multi();
+          if (selected("scan_jtag")) test_scan_jtag();
           if (selected("all_clusters")) test_all_clusters();
           if (selected("lock_break_staging")) test_lock_break_staging();
           if (selected("commit_refusals")) test_commit_refusals();
