@@ -167,6 +167,26 @@ Test                     Stimulus and checks
                          are injected, the fifth must stay pending and the
                          cluster must show no SCAN credit, and the run then
                          completes once the chains are ready.
+``scan_jtag``            JTAG claims the lock, and every register access and
+                         packet of the test goes through its ``FABRIC``
+                         register, with no APB access. Scan runs on three
+                         clusters at once (chains of 5, 9 and 6 cells, 3, 4
+                         and 2 patterns, chains ready 100, 70 and 85 percent
+                         of the cycles) are sent and checked as in
+                         ``scan_multi``, with three captured bits flipped in
+                         the second cluster. ``SCAN_STATUS``,
+                         ``SCAN_PATTERNS``, ``SCAN_FAILS`` and the
+                         ``SCAN_LOG`` entries in use plus the first empty one
+                         are read, and ``SCAN_DATA`` outside a run must be
+                         answered ERROR. The credit stall of ``scan_multi``
+                         is repeated on cluster 2 in one-slice packets with
+                         3 patterns and ``PROGRESS_TIMEOUT`` at 65,535,
+                         because the scan timer runs from the first
+                         unprocessed ``SCAN_DATA`` and the JTAG accesses of
+                         the longer stall would outlast the timeout. The
+                         test runs about 630,000 cycles (``make
+                         test-team``), so its row in dv/tests.list sets
+                         ``+WATCHDOG=1000000``.
 ``all_clusters``         Every cluster at once: scratch write and read,
                          ``NI_ID``, two malformed packets, two refused
                          addresses and ``NI_UNKNOWN``, a March C- run of
@@ -223,8 +243,12 @@ simulator are kept with the other tool commands in tools/.
 ==========
 
 The tests were last run by ``make test``, at the seeds of dv/tests.list, on
-the design with the allocator, the BIRA and the LRC wired in. Every test
-passed in both simulators, as listed below.
+the design with the allocator, the BIRA and the LRC wired in. ``scan_jtag``
+was added later and run by ``make test-team`` and ``make test-verilator``.
+It shares the credit-stall task with ``scan_multi``, which now takes the
+host and the run's sizes as arguments, so ``scan_multi`` was run again in
+the team's simulator. Its Verilator result is from before that change. The
+results are listed below.
 
 =======================  =====  ==========  ==========
 Test                     Build  Team sim    Verilator
@@ -233,6 +257,7 @@ Test                     Build  Team sim    Verilator
 ``mbist_apb``            small  pass        pass
 ``long_mbist``           small  pass        pass
 ``scan_multi``           small  pass        pass
+``scan_jtag``            small  pass        pass
 ``all_clusters``         small  pass        pass
 ``lock_break_staging``   small  pass        pass
 ``commit_refusals``      small  pass        pass
@@ -241,6 +266,12 @@ Test                     Build  Team sim    Verilator
 ``random_init``          small  pass        pass
 ``large_smoke``          large  pass        pass
 =======================  =====  ==========  ==========
+
+``scan_jtag`` ran 632,169 cycles with 597 JTAG accesses and no APB access
+in both simulators. That took 84 s of wall time and 193 s of processor
+time in the team's simulator (``make test-team``), and 510 s and 497 s in
+Verilator (``make test-verilator``), far longer than the other path tests,
+because every access crosses the TAP at the JTAG clock.
 
 The fuse macro never answers in this group, so the allocator's boot read
 does not end, no LRC finishes its boot and no spare request is made. The
