@@ -19,8 +19,10 @@ Every test named below runs in CI (``make test``) in both simulators, with
 these exceptions. ``share_fair``, ``share_isolation``, ``share_polled``,
 ``share_isolation_mid_turn`` and the large-build tests of the runner's
 ``FULL_ONLY`` set (Verification Plan, section 2.2) run in CI in Verilator
-only, and in the team's simulator only in ``make test-full``. The slot length sweep rows (names
-ending in ``_s9`` to ``_s12``) run only in ``make test-full``. CI runs the
+only, and in the team's simulator only in ``make test-full``.
+``path_scan_jtag`` runs in CI in the team's simulator only, and in Verilator
+only in ``make test-full``. The slot length sweep rows (names ending in
+``_s9`` to ``_s12``) run only in ``make test-full``. CI runs the
 proofs of ``make formal``, but not ``make formal-full``, ``make model`` or
 ``make synth-rtr``.
 
@@ -52,8 +54,8 @@ The findings of the first review are listed below.
                                                                                                                        model (``make model``).
 4    Host-injected packets needed an admitted job, so a  major     Host packets are a class of their own with a        ``path_mbist_jtag``, ``path_mbist_apb``, and a
      JTAG MBIST command with no DMA job was never sent.            weight, no power cost and the target's credits.     host scan run with no DMA job
-                                                                                                                       (``path_scan_multi``, from APB). No test sends
-                                                                                                                       a scan run from JTAG.
+                                                                                                                       (``path_scan_multi`` from APB,
+                                                                                                                       ``path_scan_jtag`` from JTAG)
 5    A command queued behind a long MBIST run held the   major     Per-unit one-deep command buffers, one command      ``path_long_mbist`` (command held and both
      NI's CTRL queue and tripped the progress timer.               outstanding per unit, heartbeats, per-unit timers.  answered), ``fence_mbist_long`` (not fenced at
                                                                                                                        the minimum timeout), ``tile_mbist_heartbeat``.

@@ -368,6 +368,10 @@ team's simulator                       small-build twins run in both simulators 
                                        large build in CI only through ``top_regs_large``,
                                        ``path_large_smoke``, ``repair_boot_large``, ``job_all_large``
                                        and the share group.
+JTAG scan run held back from           ``path_scan_jtag`` takes about 500 s of processor time in
+Verilator                              Verilator, so ``make test`` runs it in the team's simulator
+                                       alone and ``make test-full`` in both, so its run is not part of
+                                       the coverage figures of ``make coverage``.
 Slot length sweep in make test-full    The 16 rows ``share_fair_s9`` to ``share_polled_s12`` run the
 only                                   sharing tests at S = 9 to 12 to choose the reset slot length.
                                        They print the other clusters' rate change, the slips and the

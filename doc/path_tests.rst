@@ -271,7 +271,10 @@ Test                     Build  Team sim    Verilator
 in both simulators. That took 84 s of wall time and 193 s of processor
 time in the team's simulator (``make test-team``), and 510 s and 497 s in
 Verilator (``make test-verilator``), far longer than the other path tests,
-because every access crosses the TAP at the JTAG clock.
+because every access crosses the TAP at the JTAG clock. To keep CI within
+its time on 2 cores, ``make test`` runs it in the team's simulator alone,
+and ``make test-full`` runs it in Verilator as well (Verification Plan,
+section 2.2).
 
 The fuse macro never answers in this group, so the allocator's boot read
 does not end, no LRC finishes its boot and no spare request is made. The

@@ -210,7 +210,10 @@ run in both simulators in ``make test``: ``top_random_large``,
 ``repair_boot_mbist_large``, ``repair_service_large``,
 ``repair_fuse_regs_large``, ``repair_report_burst_large``,
 ``job_reg_table_large`` and ``job_irq_alloc_large``. They are held back so
-that CI stays within its time limit on 2 cores (section 6.6). In ``make
+that CI stays within its time limit on 2 cores (section 6.6). For the same
+reason ``path_scan_jtag``, which runs over 600,000 cycles of JTAG accesses,
+runs in ``make test`` in the team's simulator alone, and in Verilator only
+in ``make test-full``. In ``make
 test`` the team's simulator runs the large build through ``top_regs_large``,
 ``path_large_smoke``, ``repair_boot_large``, ``job_all_large`` and the
 tests of the share group, and Verilator runs every large test.

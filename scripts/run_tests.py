@@ -315,7 +315,9 @@ def judge(test, code, log):
 # Target measurements whose length the team's simulator cannot afford in
 # make test, and the large build's twins of small-build tests, which keep
 # CI within its time on 2 cores. Verilator runs them there, with coverage,
-# and make test-full runs them in both simulators. The slot length sweep
+# and make test-full runs them in both simulators. path_scan_jtag, over
+# 600,000 cycles of JTAG accesses, runs in make test in the team's
+# simulator alone. The slot length sweep
 # (names ending in _sN) only chooses the reset slot length and runs in make
 # test-full alone.
 SWEEP = re.compile(r"^share_\w+_s\d+$")
@@ -329,7 +331,7 @@ FULL_ONLY = {
              "repair_service_large", "repair_fuse_regs_large",
              "repair_report_burst_large", "job_reg_table_large",
              "job_irq_alloc_large"},
-    "verilator": set(),
+    "verilator": {"path_scan_jtag"},
 }
 
 
