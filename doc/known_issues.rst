@@ -21,16 +21,13 @@ link and of the 8-VC router            single router with 8 VCs (``rtr_single.sb
                                        router pair are proved, and the NI link is checked to 8 cycles
                                        only (task ``bmc``), since the ninth step alone ran for over 10
                                        minutes.
-Layout from two runs of make pnr       ``make pnr`` lays out every unit of both builds alone, and every
-                                       unit passed in one of two runs (Synthesis and Timing, section
-                                       6). Run 2 laid out hw_alloc and hw_pdma of both builds, the
-                                       hub's NI and hw_tile (large). The other units keep their figures
-                                       from run 1, since their RTL has not changed after it. The unit
-                                       folders of run 1 were not kept, so ``scripts/check_layout.py``
-                                       read their reports in that run only, and they cannot be checked
-                                       again without a new run. No single run of ``make pnr`` has laid
-                                       out every unit on this RTL. The glue of hw_hub and hw_top is not
-                                       laid out.
+Glue of hw_hub and hw_top not laid     ``make pnr`` lays out every unit of both builds alone, and hw_tile
+out alone                              whole, and all 18 passed in one run (Synthesis and Timing,
+                                       section 6). The glue of hw_hub outside its units and that of
+                                       hw_top (reset and power synchronizers) is not laid out alone, so
+                                       its wires and the paths between the hub's units, such as the
+                                       DMA's take from the scheduler, are timed only before placement
+                                       (``make synth``).
 Features planned after the third       Broadcast of one scan pattern to many clusters, a scan
 release                                decompressor and response compactor in each scan host, logic
                                        BIST with PRPG and MISR in each cluster, IEEE 1500 wrappers

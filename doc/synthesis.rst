@@ -255,60 +255,55 @@ on a missing report or field, a line it cannot parse, an unrouted net, a DRC
 violation of the router, negative setup or hold slack at either corner, or a
 netlist not proved equal.
 
-The results below come from two runs of ``make pnr``, and the Run column
-gives the run of each unit. Run 1 laid out every unit but hw_tile (large),
-whose layout did not finish. The RTL of hw_alloc (the allocator error
-interrupt), hw_pdma (the staging slots' join and the split descriptor check)
-and the hub's NI (the SCAN packet buffer's read index) changed after run 1,
-so run 2 laid out these units again, with hw_tile (large). The RTL of the
-units that keep their run 1 figures has not changed since. The unit folders
-of run 1 were not kept, so ``scripts/check_layout.py`` read their reports in
-that run only. In run 2 it was run on the folder of each unit. Cells count
-the standard cells of the logic (fill, tap and tie cells excluded). Slack is
-in picoseconds.
+The small build synthesizes to 358,395 cells whole (section 7), past the
+requirements' limit of 40,000 cells for a whole layout, so both builds are
+laid out unit by unit. The results below are those of one run of ``make pnr
+PNR_JOBS=4 NUM_CORES=2`` on the RTL of this release, from an empty build
+folder, which laid out the 18 units in 40 minutes of wall time on the shared
+8-core machine. ``scripts/check_layout.py`` passed every unit, and its
+figures are listed below. Cells count the standard cells of the logic (fill,
+tap and tie cells excluded). Slack is in picoseconds.
 
-==================  ===  ========  =========  ===  =======  =======  =======  =======  ========  ======
-Unit (build)        Run  Cells     Area um2   DRC  WC       WC       BC       BC       Equal to  Result
-                                                   setup    hold     setup    hold     RTL
-==================  ===  ========  =========  ===  =======  =======  =======  =======  ========  ======
-hw_access (small)   1       2,121      318.3  0    1,693.4  36.3     1,891.3  31.0     proved    pass
-hw_access (large)   1       2,127      318.2  0    1,691.8  36.6     1,889.1  31.0     proved    pass
-hw_sched (small)    1      37,822    5,430.0  0    720.3    74.3     1,063.3  33.7     proved    pass
-hw_sched (large)    1      67,474    9,362.8  0    446.9    74.4     954.5    33.7     proved    pass
-hw_pdma (small)     2      26,253    5,423.1  0    930.3    66.0     1,580.9  21.4     proved    pass
-hw_pdma (large)     2      52,870    9,292.8  0    863.1    74.6     1,510.7  18.6     proved    pass
-hw_alloc (small)    2      11,586    1,732.2  0    1,165.1  71.8     1,625.3  36.4     proved    pass
-hw_alloc (large)    2      38,348    5,682.1  0    1,068.3  73.7     1,590.3  33.7     proved    pass
-hw_lrc (small)      1       8,276    1,237.9  0    931.1    55.9     1,158.7  31.0     proved    pass
-hw_lrc (large)      1       8,169    1,229.9  0    884.4    46.6     1,140.9  31.0     proved    pass
-hw_ni               1      23,553    3,404.6  0    1,041.5  74.3     1,221.0  33.7     proved    pass
-hw_ni (hub)         2      20,390    2,926.0  0    1,118.3  67.0     1,631.7  33.9     proved    pass
-hw_rtr              1      61,349    8,630.7  0    901.7    73.8     1,535.8  33.6     proved    pass
-hw_scanhost         1       5,005      756.2  0    1,250.5  35.8     1,313.1  30.1     proved    pass
-hw_mbist            1       5,281      795.8  0    1,446.1  32.3     1,779.4  27.5     proved    pass
-hw_bira             1       7,361    1,025.2  0    1,154.7  43.2     1,271.4  33.3     proved    pass
-hw_tile (small)     1      97,331   14,107.5  0    660.9    60.6     1,114.6  23.5     proved    pass
-hw_tile (large)     2      97,663   14,154.7  0    473.7    65.2     1,039.7  24.4     proved    pass
-==================  ===  ========  =========  ===  =======  =======  =======  =======  ========  ======
+==================  ========  =========  ===  =======  =======  =======  =======  ========
+Unit (build)        Cells     Area um2   DRC  WC       WC       BC       BC       Equal to
+                                              setup    hold     setup    hold     RTL
+==================  ========  =========  ===  =======  =======  =======  =======  ========
+hw_access (small)      2,121      318.3  0    1,693.4  36.3     1,891.3  31.0     proved
+hw_access (large)      2,127      318.2  0    1,691.8  36.6     1,889.1  31.0     proved
+hw_sched (small)      37,822    5,430.0  0    720.3    74.3     1,063.3  33.7     proved
+hw_sched (large)      67,474    9,362.8  0    446.9    74.4     954.5    33.7     proved
+hw_pdma (small)       26,253    5,423.1  0    930.3    66.0     1,580.9  21.4     proved
+hw_pdma (large)       52,870    9,292.8  0    863.1    74.6     1,510.7  18.6     proved
+hw_alloc (small)      11,586    1,732.2  0    1,165.1  71.8     1,625.3  36.4     proved
+hw_alloc (large)      38,348    5,682.1  0    1,068.3  73.7     1,590.3  33.7     proved
+hw_lrc (small)         8,276    1,237.9  0    931.1    55.9     1,158.7  31.0     proved
+hw_lrc (large)         8,169    1,229.9  0    884.4    46.6     1,140.9  31.0     proved
+hw_ni                 23,553    3,404.6  0    1,041.5  74.3     1,221.0  33.7     proved
+hw_ni (hub)           20,390    2,926.0  0    1,118.3  67.0     1,631.7  33.9     proved
+hw_rtr                61,349    8,630.7  0    901.7    73.8     1,535.8  33.6     proved
+hw_scanhost            5,005      756.2  0    1,250.5  35.8     1,313.1  30.1     proved
+hw_mbist               5,281      795.8  0    1,446.1  32.3     1,779.4  27.5     proved
+hw_bira                7,361    1,025.2  0    1,154.7  43.2     1,271.4  33.3     proved
+hw_tile (small)       97,331   14,107.5  0    660.9    60.6     1,114.6  23.5     proved
+hw_tile (large)       97,663   14,154.7  0    473.7    65.2     1,039.7  24.4     proved
+==================  ========  =========  ===  =======  =======  =======  =======  ========
 
 Every net of every unit was routed, with no DRC violation of the router, and
 every slack is positive at both corners. Every routed netlist was proved
 equal to its RTL. The least setup slack is that of the large build's
 scheduler at WC (446.9 ps), and the least hold slack that of the large
-build's DMA at BC (18.6 ps). No single run of ``make pnr`` has laid out
-every unit on the RTL of this release (known issues).
+build's DMA at BC (18.6 ps).
 
-In run 1 the equivalence check of the large build's scheduler first ended
-undecided when its budget of 1,200 s ran out, on the register of the
-admitted job cost (``u_job.sum_q``), which adds the costs of 16 clusters in
-one cycle. The stages of synthesis were then given to the check as
-guidance, and the unit was laid out again and proved. hw_rtr and hw_sched
-(small) had been proved before that change, without the stages. Every unit
-of run 2 was checked with them.
-
-The check of the hub's NI ended without an answer in run 1. In run 2, with
-the read index of the SCAN packet buffer bounded, its routed netlist was
-proved equal to its RTL.
+An earlier run, on the RTL before the allocator error flag, the DMA's slot
+join and the SCAN packet buffer's read bound, gave the same figures for
+every unit whose RTL those changes left alone. In that run the equivalence
+check of the large build's scheduler first ended undecided when its budget
+of 1,200 s ran out, on the register of the admitted job cost
+(``u_job.sum_q``), which adds the costs of 16 clusters in one cycle, so the
+inner stages of synthesis are now given to the check as guidance. The check
+of the hub's NI ended there without an answer, because its reference held
+an unknown value at a read of the SCAN packet buffer past its last entry.
+With the read index bounded, it is proved.
 
 The glue of hw_hub outside its units, and that of hw_top (reset and power
 synchronizers), are not laid out alone. The tile's glue is laid out in

@@ -906,6 +906,4 @@ estimated again after the merge.
 The CI script was not run whole after the changes of section 6.6 or after
 the merge of the top-level testbenches (section 2.1), on 8 or on 2 cores.
 Its Verilator pass, ``make coverage`` and ``make formal`` were not measured
-after them. The figures of ``make pnr`` come from two runs, in which every
-unit passed, and no single run laid out every unit on this RTL (Synthesis
-and Timing, section 6).
+after them.

@@ -38,8 +38,8 @@ cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
 
 This is the first release of Haworth-PSN. It holds the features that the
 requirements give to their first, second and third releases, as far as the
-RTL holds them. The layout of the large build through `make pnr` is not
-finished and is not claimed (section 2.2). The features that the
+RTL holds them, and both builds pass `make pnr` unit by unit (section 3).
+The features that the
 requirements place after the third release (scan broadcast, scan
 decompression and compaction, logic BIST, IEEE 1500 wrappers and ECC logs)
 are not part of it.
@@ -123,10 +123,10 @@ The features of the third release are listed below.
 
 ### 2.2 Known issues
 
-doc/known_issues.rst lists every known issue with its reason. It lists two
-items as not built. The layout of this release's RTL through `make pnr` is
-not finished, so the layout of neither build is signed off, although the
-requirements ask every release to pass `make pnr`. The k-induction of the
+doc/known_issues.rst lists every known issue with its reason. Among the
+items it lists as not done, the glue of hw_hub and hw_top is not laid out
+alone, so the paths between the hub's units are timed only before
+placement. The k-induction of the
 router with all 8 VCs and of the router's link to a cluster NI did not
 decide within 3,000 s. Credit conservation and no interleaving are
 therefore proved for one router with 2 VCs and for a router-to-router link,
@@ -204,37 +204,36 @@ and test plans give the other measured figures, such as the router's stream
 rates, the SCAN payload and the slot length sweep. doc/synthesis.rst gives
 the cells and slack of each unit.
 
-`make pnr` lays out each unit alone at the WC and BC corners and proves each
-routed netlist equal to its RTL. Every unit of both builds passed, with every
-net routed, no DRC violation of the router, positive slack at both corners
-and its netlist proved equal. The figures come from two runs. Run 2 laid out
-again the units whose RTL changed after run 1 (hw_alloc, hw_pdma and the
-hub's NI), and hw_tile (large), whose layout did not finish in run 1. The
-unit folders of run 1 were not kept, and no single run has laid out every
-unit on this RTL (doc/synthesis.rst, section 6, and doc/known_issues.rst).
-The glue of hw_hub and hw_top is not laid out alone, and the tile's glue is
-laid out in hw_tile.
+`make pnr` lays out the design unit by unit at the WC and BC corners, from
+one configuration and one set of constraints (syn/layout), and proves each
+routed netlist equal to its RTL. The small build is 358,395 cells whole,
+past the 40,000 cells of a whole layout, so both builds are laid out unit by
+unit, with hw_rtr and hw_tile (one cluster's units and glue) whole. One run
+on this RTL passed all 18 units, with every net routed, no DRC violation of
+the router, positive slack at both corners and every netlist proved equal
+(doc/synthesis.rst, section 6). The glue of hw_hub and hw_top is not laid
+out alone (doc/known_issues.rst).
 
-| Unit (build) | Run | Cells | Area | DRC | WC setup | WC hold | BC setup | BC hold | Equal to RTL |
-|---|---|---|---|---|---|---|---|---|---|
-| hw_access (small) | 1 | 2,121 | 318 um2 | 0 | 1,693.4 ps | 36.3 ps | 1,891.3 ps | 31.0 ps | proved |
-| hw_access (large) | 1 | 2,127 | 318 um2 | 0 | 1,691.8 ps | 36.6 ps | 1,889.1 ps | 31.0 ps | proved |
-| hw_sched (small) | 1 | 37,822 | 5,430 um2 | 0 | 720.3 ps | 74.3 ps | 1,063.3 ps | 33.7 ps | proved |
-| hw_sched (large) | 1 | 67,474 | 9,363 um2 | 0 | 446.9 ps | 74.4 ps | 954.5 ps | 33.7 ps | proved |
-| hw_pdma (small) | 2 | 26,253 | 5,423 um2 | 0 | 930.3 ps | 66.0 ps | 1,580.9 ps | 21.4 ps | proved |
-| hw_pdma (large) | 2 | 52,870 | 9,293 um2 | 0 | 863.1 ps | 74.6 ps | 1,510.7 ps | 18.6 ps | proved |
-| hw_alloc (small) | 2 | 11,586 | 1,732 um2 | 0 | 1,165.1 ps | 71.8 ps | 1,625.3 ps | 36.4 ps | proved |
-| hw_alloc (large) | 2 | 38,348 | 5,682 um2 | 0 | 1,068.3 ps | 73.7 ps | 1,590.3 ps | 33.7 ps | proved |
-| hw_lrc (small) | 1 | 8,276 | 1,238 um2 | 0 | 931.1 ps | 55.9 ps | 1,158.7 ps | 31.0 ps | proved |
-| hw_lrc (large) | 1 | 8,169 | 1,230 um2 | 0 | 884.4 ps | 46.6 ps | 1,140.9 ps | 31.0 ps | proved |
-| hw_ni | 1 | 23,553 | 3,405 um2 | 0 | 1,041.5 ps | 74.3 ps | 1,221.0 ps | 33.7 ps | proved |
-| hw_ni (hub) | 2 | 20,390 | 2,926 um2 | 0 | 1,118.3 ps | 67.0 ps | 1,631.7 ps | 33.9 ps | proved |
-| hw_rtr | 1 | 61,349 | 8,631 um2 | 0 | 901.7 ps | 73.8 ps | 1,535.8 ps | 33.6 ps | proved |
-| hw_scanhost | 1 | 5,005 | 756 um2 | 0 | 1,250.5 ps | 35.8 ps | 1,313.1 ps | 30.1 ps | proved |
-| hw_mbist | 1 | 5,281 | 796 um2 | 0 | 1,446.1 ps | 32.3 ps | 1,779.4 ps | 27.5 ps | proved |
-| hw_bira | 1 | 7,361 | 1,025 um2 | 0 | 1,154.7 ps | 43.2 ps | 1,271.4 ps | 33.3 ps | proved |
-| hw_tile (small) | 1 | 97,331 | 14,108 um2 | 0 | 660.9 ps | 60.6 ps | 1,114.6 ps | 23.5 ps | proved |
-| hw_tile (large) | 2 | 97,663 | 14,155 um2 | 0 | 473.7 ps | 65.2 ps | 1,039.7 ps | 24.4 ps | proved |
+| Unit (build) | Cells | Area | DRC | WC setup | WC hold | BC setup | BC hold | Equal to RTL |
+|---|---|---|---|---|---|---|---|---|
+| hw_access (small) | 2,121 | 318 um2 | 0 | 1,693.4 ps | 36.3 ps | 1,891.3 ps | 31.0 ps | proved |
+| hw_access (large) | 2,127 | 318 um2 | 0 | 1,691.8 ps | 36.6 ps | 1,889.1 ps | 31.0 ps | proved |
+| hw_sched (small) | 37,822 | 5,430 um2 | 0 | 720.3 ps | 74.3 ps | 1,063.3 ps | 33.7 ps | proved |
+| hw_sched (large) | 67,474 | 9,363 um2 | 0 | 446.9 ps | 74.4 ps | 954.5 ps | 33.7 ps | proved |
+| hw_pdma (small) | 26,253 | 5,423 um2 | 0 | 930.3 ps | 66.0 ps | 1,580.9 ps | 21.4 ps | proved |
+| hw_pdma (large) | 52,870 | 9,293 um2 | 0 | 863.1 ps | 74.6 ps | 1,510.7 ps | 18.6 ps | proved |
+| hw_alloc (small) | 11,586 | 1,732 um2 | 0 | 1,165.1 ps | 71.8 ps | 1,625.3 ps | 36.4 ps | proved |
+| hw_alloc (large) | 38,348 | 5,682 um2 | 0 | 1,068.3 ps | 73.7 ps | 1,590.3 ps | 33.7 ps | proved |
+| hw_lrc (small) | 8,276 | 1,238 um2 | 0 | 931.1 ps | 55.9 ps | 1,158.7 ps | 31.0 ps | proved |
+| hw_lrc (large) | 8,169 | 1,230 um2 | 0 | 884.4 ps | 46.6 ps | 1,140.9 ps | 31.0 ps | proved |
+| hw_ni | 23,553 | 3,405 um2 | 0 | 1,041.5 ps | 74.3 ps | 1,221.0 ps | 33.7 ps | proved |
+| hw_ni (hub) | 20,390 | 2,926 um2 | 0 | 1,118.3 ps | 67.0 ps | 1,631.7 ps | 33.9 ps | proved |
+| hw_rtr | 61,349 | 8,631 um2 | 0 | 901.7 ps | 73.8 ps | 1,535.8 ps | 33.6 ps | proved |
+| hw_scanhost | 5,005 | 756 um2 | 0 | 1,250.5 ps | 35.8 ps | 1,313.1 ps | 30.1 ps | proved |
+| hw_mbist | 5,281 | 796 um2 | 0 | 1,446.1 ps | 32.3 ps | 1,779.4 ps | 27.5 ps | proved |
+| hw_bira | 7,361 | 1,025 um2 | 0 | 1,154.7 ps | 43.2 ps | 1,271.4 ps | 33.3 ps | proved |
+| hw_tile (small) | 97,331 | 14,108 um2 | 0 | 660.9 ps | 60.6 ps | 1,114.6 ps | 23.5 ps | proved |
+| hw_tile (large) | 97,663 | 14,155 um2 | 0 | 473.7 ps | 65.2 ps | 1,039.7 ps | 24.4 ps | proved |
 
 `make gate` ran the small build's netlist (358,395 cells) from unknown state
 through the boot, test, repair and reboot flow and passed, with every control
