@@ -404,25 +404,62 @@ endtask
 
 // With +POLL=<cycles> a host reads NI_ID of a running cluster at that period
 // through the completion queue, so CTRL packets share the link with the
-// SCAN stream.
-localparam logic [TagWidth-1:0] ReadTag = 8'hC0;
+// SCAN stream. Every read is matched to its answer by tag.
+localparam logic [TagWidth-1:0]     ReadTag        = 8'hC0;
+localparam int unsigned             ReadTags       = 64;
+localparam logic [RegAddrWidth-1:0] HostWeightAddr = 12'h10C;
 
-int unsigned poll_period;
-bit          poll_run;
-bit          poll_busy;
-int unsigned poll_sent;
-int unsigned poll_answered;
+int unsigned     poll_period;
+bit              poll_run;
+bit              poll_busy;
+int unsigned     poll_sent;
+int unsigned     poll_answered;
+longint unsigned poll_bound;
+longint unsigned poll_longest;
+longint unsigned poll_commit_at[int];
 
-task automatic poll_reads(input int unsigned cluster);
-  reg_cmd_fields_t fields;
-  logic [63:0]     head;
+// Completion entries, each one the single answer of an outstanding read
+task automatic poll_answers(input int unsigned cluster, input longint unsigned allowed);
   logic [31:0]     value;
   logic [31:0]     info;
   logic [31:0]     data;
-  inj_commit_t     commit;
-  cq_info_t        decoded;
   logic [31:0]     id;
-  longint unsigned next;
+  cq_info_t        decoded;
+  int              tag;
+  longint unsigned latency;
+  id = ni_id_value(cluster);
+  host_read(HOST_APB, REG_CQ_STATUS, value, "CQ_STATUS");
+  for (int i = 0; i < int'(value[5:0]); i++) begin
+    host_read(HOST_APB, REG_CQ_INFO, info, "CQ_INFO");
+    host_read(HOST_APB, REG_CQ_FIELDS, data, "CQ_FIELDS");
+    host_write(HOST_APB, REG_CQ_POP, 32'h0, "CQ_POP");
+    decoded = info;
+    tag     = int'(decoded.tag);
+    if (!poll_commit_at.exists(tag)) begin
+      fail($sformatf("completion entry info %08h fields %08h answers no outstanding read of cluster %0d",
+                     info, data, cluster));
+      continue;
+    end
+    latency = cycle - poll_commit_at[tag];
+    poll_commit_at.delete(tag);
+    poll_answered++;
+    if (latency > poll_longest) poll_longest = latency;
+    check(decoded.mtype == MSG_RD_DATA && decoded.cluster == ClusterWidth'(cluster) &&
+          data[11:0] == id[11:0],
+          $sformatf("register read of cluster %0d answered info %08h fields %08h", cluster,
+                    info, data));
+    check(latency <= allowed, $sformatf("read tag %02h of cluster %0d answered %0d cycles after its commit, bound %0d",
+                                        tag, cluster, latency, allowed));
+  end
+endtask
+
+task automatic poll_reads(input int unsigned cluster);
+  reg_cmd_fields_t     fields;
+  logic [63:0]         head;
+  logic [31:0]         value;
+  inj_commit_t         commit;
+  logic [TagWidth-1:0] tag;
+  longint unsigned     next;
   poll_busy = 1'b1;
   next      = cycle;
   while (poll_run) begin
@@ -430,57 +467,138 @@ task automatic poll_reads(input int unsigned cluster);
     next += poll_period;
     host_read(HOST_APB, REG_INJ_STATUS, value, "INJ_STATUS");
     if (!value[0]) begin
+      tag         = ReadTag + TagWidth'(poll_sent % ReadTags);
       fields      = '0;
       fields.addr = cluster_reg(UNIT_REGS, CREG_NI_ID);
-      head        = path.head_word(cluster, MSG_REG_RD, 1, ReadTag + TagWidth'(poll_sent % 32),
-                                   fields);
+      head        = path.head_word(cluster, MSG_REG_RD, 1, tag, fields);
       commit        = '0;
       commit.length = 4'd1;
       commit.vnet   = VNET_CTRL;
+      if (poll_commit_at.exists(int'(tag))) begin
+        fail($sformatf("read tag %02h of cluster %0d, committed at cycle %0d, unanswered %0d reads later",
+                       tag, cluster, poll_commit_at[int'(tag)], ReadTags));
+      end
       host_write(HOST_APB, REG_INJ_DATA, head[31:0], "INJ_DATA[0]");
       host_write(HOST_APB, REG_INJ_DATA + 4, head[63:32], "INJ_DATA[1]");
       host_write(HOST_APB, REG_INJ_COMMIT, 32'(commit), "INJ_COMMIT");
+      poll_commit_at[int'(tag)] = cycle;
       poll_sent++;
     end
 
-    // Every answer is the register's value
-    host_read(HOST_APB, REG_CQ_STATUS, value, "CQ_STATUS");
-    for (int i = 0; i < int'(value[5:0]); i++) begin
-      host_read(HOST_APB, REG_CQ_INFO, info, "CQ_INFO");
-      host_read(HOST_APB, REG_CQ_FIELDS, data, "CQ_FIELDS");
-      host_write(HOST_APB, REG_CQ_POP, 32'h0, "CQ_POP");
-      decoded = info;
-      id      = ni_id_value(cluster);
-      check(decoded.mtype == MSG_RD_DATA && decoded.cluster == ClusterWidth'(cluster) &&
-            data[11:0] == id[11:0],
-            $sformatf("register read of cluster %0d answered info %08h fields %08h", cluster,
-                      info, data));
-      poll_answered++;
-    end
+    // The queue is visited once a period, so an answer can be seen a period late
+    poll_answers(cluster, poll_bound + poll_period);
   end
   poll_busy = 1'b0;
 endtask
 
 task automatic poll_start(input int unsigned cluster);
+  logic [31:0] timeout;
+  logic [31:0] host_weight;
+  int unsigned weights;
   poll_sent     = 0;
   poll_answered = 0;
+  poll_longest  = 0;
   poll_busy     = 1'b0;
+  poll_commit_at.delete();
   poll_run      = $value$plusargs("POLL=%d", poll_period) && poll_period != 0;
   if (!poll_run) return;
-  $display("MEASURE host reads of cluster %0d every %0d cycles beside the SCAN stream", cluster,
-           poll_period);
+
+  // Answer bound. A chosen read is answered within PROGRESS_TIMEOUT or its
+  // cluster is fenced, and a second read waits for the first one's answer
+  // and then for the host class's turn, at most a round of slots.
+  host_read(HOST_APB, REG_PROGRESS_TIMEOUT, timeout, "PROGRESS_TIMEOUT");
+  host_read(HOST_APB, HostWeightAddr, host_weight, "HOST_WEIGHT");
+  weights = int'(host_weight[3:0]);
+  for (int k = 0; k < ShareCount; k++) weights += ShareWeights[k];
+  poll_bound = 2 * longint'(timeout[15:0]) + longint'(weights) * SlotMax;
+
+  $display("MEASURE host reads of cluster %0d every %0d cycles beside the SCAN stream, answer bound %0d cycles",
+           cluster, poll_period, poll_bound);
   fork
     poll_reads(cluster);
   join_none
 endtask
 
-task automatic poll_stop();
+// Reads still in flight when polling stops get the bound to be answered
+task automatic poll_stop(input int unsigned cluster);
+  longint unsigned stop_at;
+  int unsigned     in_flight;
   if (!poll_run) return;
   poll_run = 1'b0;
   wait (!poll_busy);
-  $display("MEASURE host reads: %0d sent, %0d answered", poll_sent, poll_answered);
-  check(poll_sent > 0 && poll_answered + 1 >= poll_sent,
+  stop_at   = cycle;
+  in_flight = poll_commit_at.num();
+  while (poll_commit_at.num() != 0 && cycle - stop_at <= poll_bound) begin
+    poll_answers(cluster, poll_bound + poll_period);
+    repeat (8) @(posedge clk);
+  end
+  $display("MEASURE host reads: %0d sent, %0d answered exactly once, %0d in flight at the stop, %0d unanswered %0d cycles after it, longest answer %0d cycles (bound %0d)",
+           poll_sent, poll_answered, in_flight, poll_commit_at.num(), cycle - stop_at,
+           poll_longest, poll_bound);
+  check(poll_sent > 0, "no host read sent");
+  foreach (poll_commit_at[tag]) begin
+    fail($sformatf("read tag %02h of cluster %0d committed at cycle %0d has no answer at cycle %0d",
+                   tag, cluster, poll_commit_at[tag], cycle));
+  end
+  check(poll_answered == poll_sent && poll_commit_at.num() == 0,
         $sformatf("host reads: %0d sent, %0d answered", poll_sent, poll_answered));
+endtask
+
+// ============================================================================
+// Packets of a cluster open at its fence
+// ============================================================================
+
+int unsigned     open_handed;
+longint unsigned open_in_mesh;
+int unsigned     open_arriving;
+longint unsigned open_at;
+bit              open_seen;
+bit              open_done;
+
+// SCAN packets of the cluster handed to the controller NI or launched, whose
+// tail has not yet reached the cluster's port
+function automatic void count_open(int unsigned cluster);
+  open_handed = 0;
+  foreach (u_link.handed_head[i]) begin
+    if (u_link.cluster_of_head(head_t'(u_link.handed_head[i].payload)) == int'(cluster)) begin
+      open_handed++;
+    end
+  end
+  open_in_mesh  = u_link.scan_sent[cluster] - u_link.scan_arrived[cluster];
+  open_arriving = 0;
+  for (int v = 0; v < int'(NumVcs); v++) begin
+    if (u_link.arrival_key[cluster][v] >= 0) open_arriving++;
+  end
+endfunction
+
+// Taken at the falling edge after the fence level is first seen high
+task automatic watch_open(input int unsigned cluster, input int unsigned rises);
+  longint unsigned start;
+  start = cycle;
+  do @(negedge clk);
+  while (fence_rises[cluster] == rises && cycle - start < 40_000);
+  open_seen = (fence_rises[cluster] != rises);
+  open_at   = cycle;
+  count_open(cluster);
+  open_done = 1'b1;
+endtask
+
+task automatic open_watch_start(input int unsigned cluster);
+  open_seen = 1'b0;
+  open_done = 1'b0;
+  fork
+    watch_open(cluster, fence_rises[cluster]);
+  join_none
+endtask
+
+task automatic check_open_at_fence(input int unsigned cluster);
+  wait (open_done);
+  $display("MEASURE open at the fence: cluster %0d at cycle %0d, %0d SCAN packets in the controller NI, %0d in the mesh, %0d arriving at its port",
+           cluster, open_at, open_handed, open_in_mesh, open_arriving);
+  check(open_seen, $sformatf("fence of cluster %0d not seen within 40,000 cycles", cluster));
+  check(open_handed + open_in_mesh + open_arriving > 0,
+        $sformatf("no SCAN packet of cluster %0d open in the NI or mesh when its fence rose at cycle %0d",
+                  cluster, open_at));
 endtask
 
 // ============================================================================
@@ -536,6 +654,7 @@ task automatic test_share_isolation();
   // The stop: chains held not ready from the next edge, or the host's fence
   rises = irq_rises;
   if (mid_turn) begin
+    open_watch_start(stopped);
     fence_mid_turn(stopped, mid_packets, stop_at);
     note($sformatf("cluster %0d fenced by the host from cycle %0d", stopped, stop_at));
   end else begin
@@ -552,6 +671,7 @@ task automatic test_share_isolation();
            stopped, fence_time, FenceLimit, fence_rise[stopped] - stop_at);
   check(fence_time <= FenceLimit, $sformatf("cluster %0d fenced %0d cycles after it stopped",
                                             stopped, fence_time));
+  if (mid_turn) check_open_at_fence(stopped);
 
   // Rates of the others over an equal window from the fence on
   sample_link(after);
@@ -597,7 +717,7 @@ task automatic test_share_isolation();
     compare_slots("after the fence", ShareWeights, after_begin, u_link.launch_cycle.size() - 1,
                   stopped_slot, -1);
   end
-  poll_stop();
+  poll_stop(ShareClusters[0]);
   check(last.flits[stopped] - after.flits[stopped] == 0,
         $sformatf("%0d flits sent to fenced cluster %0d", last.flits[stopped] -
                   after.flits[stopped], stopped));
