@@ -234,7 +234,26 @@ of the chains' hold.
 With ``+POLL=<cycles>`` ``share_isolation`` also reads ``NI_ID`` of cluster 0
 from the APB host at that period through the completion queue, from the
 warm-up to the end of the measurement, so CTRL packets share the link with
-the SCAN stream. Every answer must be ``RD_DATA`` with the register's value.
+the SCAN stream. Each read carries its own tag (64 tags from ``0xC0``), and
+each completion entry must match one outstanding read by its tag and be
+``RD_DATA`` with the register's value. An entry that matches no outstanding
+read fails, and so does a second answer to a read, because the scheduler
+reserves an answer entry for every read that it accepts and charges the
+``RD_DATA`` to it (Scheduler, sections 4.3 and 8.2). When the measurement
+ends, polling stops and the reads still in flight are waited for. A read
+without an answer within the answer bound of that stop fails, and an
+answer seen during the measurement may come at most the bound plus one
+polling period after its commit, because the queue is read once a period.
+
+The scheduler's specification gives no bound from a commit to its answer, so
+the answer bound is derived from its rules. A read that has been chosen is
+answered within ``PROGRESS_TIMEOUT`` or its cluster becomes DRAINING
+(section 9.2). A read committed behind it waits for that answer (section
+4.4) and then for the host class's turn, at most a round of slots. The bound
+is therefore twice ``PROGRESS_TIMEOUT`` plus the sum of the weights and the
+host weight times the longest slot of 15 cycles, which is 2,363 cycles at
+the reset values.
+
 The tests are listed below.
 
 ============================  ======================================================
@@ -281,7 +300,12 @@ Test                          Stimulus and checks
                               its next arrival, and no run may come earlier. The
                               cluster's last take must come before its fence rise
                               at the tile. The fence must show the host cause
-                              alone.
+                              alone. When the fence rises at the tile, at least
+                              one SCAN packet of cluster 15 must be open: handed
+                              to the controller NI and not yet on the link, on
+                              the link or in the mesh with its head not yet at
+                              the cluster's port, or with its head at the port
+                              and its tail not yet there.
 ``share_weights``             The same clusters with weights 1, 2, 3, 4, 1, 2, 3, 4
                               for 50,000 cycles (shares checked), then 4, 3, 2, 1,
                               4, 3, 2, 1 written while the jobs run. After 2,000
@@ -377,7 +401,8 @@ Test                          Stimulus and checks
 ``share_polled``              ``share_isolation`` with a read every 200 cycles. The
                               rate change and the slips are checked as without
                               the reads, because CTRL flits take only cycles that
-                              no SCAN flit can use.
+                              no SCAN flit can use. Every read must be answered
+                              exactly once, matched by tag.
 ``pace_fence_open``           Clusters 15, 0, 5 and 10 at weights 2, 1, 1, 1. The
                               delay from the start of a ``CL_CTRL`` write to the
                               fence is first measured on cluster 15 while it is
@@ -611,8 +636,10 @@ Test                     Team sim  Verilator  Cycles   Result
                                                        in 14,406 launches
 ``share_weights``        pass      pass       313,468  Every share within 0.4% of its target, no slip in
                                                        12,175 launches
-``share_polled``         pass      pass       399,737  As ``share_isolation``, 774 of 775 reads answered,
-                                                       one allowed for the last read (see below)
+``share_polled``         pass      not done   399,695  As ``share_isolation``, 775 reads each answered
+                                                       once by tag, the one in flight at the stop 158
+                                                       cycles after it, longest answer 424 cycles
+                                                       against a bound of 2,363
 ``share_deficit_cap``    pass      pass       40,526   Longest run of packets to cluster 0 after the
                                                        stall 1, 76 of 308 packets to it in 4,000 cycles
 ``pace_fence_open``      pass      pass       54,397   Case reached at the first fence, fence time 48
@@ -627,15 +654,6 @@ Test                     Team sim  Verilator  Cycles   Result
 ``pace_slot_regs``       pass      pass       15,155
 ``pace_lone_cluster``    pass      pass       15,490   No slip in 769 launches
 =======================  ========  =========  =======  ===================================================
-
-The check of ``share_polled`` allows one read without an answer. When the
-measurement ends, the polling loop finishes the pass that it is in and
-stops. That pass can commit one more read and reads the completion queue
-only a few register accesses later, so the answer to the last read
-committed is not waited for.
-The scheduler reserves an answer entry for every read that it accepts and
-charges the ``RD_DATA`` to it (Scheduler, sections 4.3 and 8.2), so every
-other read must be answered.
 
 On the first RTL of the slot grid, at a reset ``S`` of 11, every sharing test
 slipped twice, and ``pace_slot_rewrite`` failed on the read race that section
@@ -664,11 +682,6 @@ random register contents.
 
 The ``fence_`` tests of the group and the rows of the slot length sweep
 were not run on the merged design.
-
-``share_polled`` counts answers against reads and does not match them by
-tag, and its allowance of one is not tied to the last read. One earlier read
-lost would therefore pass if the last read's answer arrived in time for the
-final read of the completion queue, or if another read were answered twice.
 
 A slip in the cycle of an accepted ``SLOT_CTRL`` write, and a refused write
 that leaves the slip count as it was, are not tested, because the tests
@@ -705,7 +718,9 @@ Test                          Team sim  Verilator  Cycles   Result
                                                             write started. 7,688 slots through the fence
                                                             as the model's, the idle run placed at the
                                                             next arrival. Others' rates moved by 0.52% at
-                                                            most, no slip
+                                                            most, no slip. At the fence rise one SCAN
+                                                            packet of cluster 15 was open, in the
+                                                            controller NI
 ``pace_ready_phase``          pass      pass       15,890   No slip in 769 launches, every launch on a slot
                                                             start of the grid from reset, a take with the
                                                             lane idle at each of the 13 phases
@@ -729,3 +744,10 @@ the 4 packets, and 7,687 slots through the fence matched the model.
 ``pace_lone_cluster``, ``pace_slot_rewrite`` and ``fence_hung_polled`` were
 run again in both simulators on the changed monitor and probe, and passed.
 
+After the reads of ``+POLL`` were matched by tag and the open packet check
+of ``+MID_TURN`` was added, ``share_polled``, ``share_isolation_mid_turn`` and
+``pace_fence_open`` were run again in the team's simulator and passed with
+the figures above. In Verilator ``share_isolation_mid_turn`` and
+``pace_fence_open`` passed with the same figures, and the run of
+``share_polled`` had not ended when these results were recorded. The other
+tests of the group were not run again.
