@@ -636,7 +636,7 @@ Test                     Team sim  Verilator  Cycles   Result
                                                        in 14,406 launches
 ``share_weights``        pass      pass       313,468  Every share within 0.4% of its target, no slip in
                                                        12,175 launches
-``share_polled``         pass      not done   399,695  As ``share_isolation``, 775 reads each answered
+``share_polled``         pass      time-out   399,695  As ``share_isolation``, 775 reads each answered
                                                        once by tag, the one in flight at the stop 158
                                                        cycles after it, longest answer 424 cycles
                                                        against a bound of 2,363
@@ -748,6 +748,7 @@ After the reads of ``+POLL`` were matched by tag and the open packet check
 of ``+MID_TURN`` was added, ``share_polled``, ``share_isolation_mid_turn`` and
 ``pace_fence_open`` were run again in the team's simulator and passed with
 the figures above. In Verilator ``share_isolation_mid_turn`` and
-``pace_fence_open`` passed with the same figures, and the run of
-``share_polled`` had not ended when these results were recorded. The other
+``pace_fence_open`` passed with the same figures, and ``share_polled``
+failed on the runner's time-out of 900 s, busy on one core throughout
+(878 s of processor time), before it printed a result. The other
 tests of the group were not run again.
