@@ -312,16 +312,16 @@ Slow large repair tests under load     ``repair_soft_full_large`` runs 98,336 cy
                                        1,495 s of wall time (388 s of processor time) in the team's
                                        simulator, past the runner's limit of 900 s a test, and the two
                                        burst tests of the large build took 811 s and 975 s (Test,
-                                       Repair and Reboot Test Plan, section 7.2). ``make test-team``
-                                       runs ``repair_soft_full_large`` and
-                                       ``repair_report_burst_large``, and ``repair_answer_burst_large``
-                                       runs in the team's simulator only in ``make test-full``.
+                                       Repair and Reboot Test Plan, section 7.2). The three run in the
+                                       team's simulator only in ``make test-full`` (section 5).
 Long Verilator runs near the runner's  With coverage, ``share_isolation`` took 715 s of processor time
 limit                                  in the Verilator pass of the CI script on 8 cores
                                        (``make test-verilator``), and the other 400,000-cycle sharing
-                                       runs are as long, against the runner's limit of 900 s a test. A
-                                       machine much slower than that one, or one loaded by other work,
-                                       can end them at the limit, which fails the test.
+                                       runs are as long. On a loaded machine ``share_polled`` reached
+                                       the runner's former limit of 900 s a test without coverage, so
+                                       the limit is now 1,800 s, and each test's cycle watchdog stays
+                                       the check for a hang. A machine over twice as slow can still end
+                                       them at the limit, which fails the test.
 Bounded NI link proof under load       At a load average of about 30 on 8 cores, task ``bmc`` of
                                        ``rtr_ni.sby`` was still in step 7 of its 8 steps when ``make
                                        formal`` ended it at 1,200 s, which fails the target. Two runs

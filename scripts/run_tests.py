@@ -416,7 +416,10 @@ def main():
                         help="threads of each run of the team's simulator (cores / jobs)")
     parser.add_argument("--full", action="store_true", help="also the tests of FULL_ONLY")
     parser.add_argument("--coverage", action="store_true")
-    parser.add_argument("--timeout", type=int, default=900)
+    # Every test has a cycle watchdog of its own. The wall-clock limit only
+    # stops a simulator that no longer advances, and the 400,000-cycle share
+    # runs in Verilator reach 900 s on a loaded machine
+    parser.add_argument("--timeout", type=int, default=1800)
     # Builds of the top-level testbenches with coverage took over 900 s on a
     # loaded machine, so a build has a time-out of its own
     parser.add_argument("--build-timeout", type=int, default=3600)
