@@ -479,15 +479,16 @@ function automatic bit chain_reloaded(int unsigned cluster);
          last_update_cycle[cluster] > power_rise_cycle[cluster];
 endfunction
 
-// CL_STATUS of a cluster with nothing in flight. An x for loaded leaves bit
-// 12 uncompared. The SCAN bit of the units is not a command unit.
+// CL_STATUS of a cluster with nothing in flight. Bit 12 is compared only
+// with compare_loaded set, since an x for "any" is a random value in
+// Verilator. The SCAN bit of the units is not a command unit.
 function automatic string cl_status_problem(int unsigned cluster, logic [31:0] value, bit power,
-                                            bit fenced, logic loaded);
+                                            bit fenced, bit compare_loaded, bit loaded);
   bit [3:0] units;
   units = value[11:8];
   if (value[0] !== power) return $sformatf("power good %b, expected %b", value[0], power);
   if (value[1] !== fenced) return $sformatf("fenced %b, expected %b", value[1], fenced);
-  if (loaded !== 1'bx && value[12] !== loaded) begin
+  if (compare_loaded && value[12] !== loaded) begin
     return $sformatf("chain loaded %b, expected %b", value[12], loaded);
   end
   if (path.cluster_idle(cluster) &&
@@ -777,7 +778,7 @@ task automatic do_wait_fenced(input host_e host, input int unsigned cluster, inp
                   cluster, value, fence_word(FENCE_FENCED, 1'b0, CausePower)));
   host_read(host, cl_status_reg(cluster), value, "CL_STATUS");
   problem = cl_status_problem(cluster, value, power_on[cluster], 1'b1,
-                              power_on[cluster] ? 1'bx : 1'b0);
+                              !power_on[cluster], 1'b0);
   check(problem == "", $sformatf("%s: cluster %0d CL_STATUS %08h: %s", where, cluster, value,
                                  problem));
   host_read(host, REG_FENCE_STATUS, value, "FENCE_STATUS");
@@ -830,7 +831,7 @@ task automatic do_release_held(input host_e host, input int unsigned cluster,
   check(value == fence_word(FENCE_FENCED, 1'b1, CausePower),
         $sformatf("%s: cluster %0d CL_CTRL %08h while the chain loads, expected %08h (FENCED, release pending)",
                   where, cluster, value, fence_word(FENCE_FENCED, 1'b1, CausePower)));
-  problem = cl_status_problem(cluster, status, 1'b1, 1'b1, 1'b0);
+  problem = cl_status_problem(cluster, status, 1'b1, 1'b1, 1'b1, 1'b0);
   check(problem == "", $sformatf("%s: cluster %0d CL_STATUS %08h while the chain loads: %s",
                                  where, cluster, status, problem));
 endtask
@@ -877,7 +878,7 @@ task automatic do_wait_active(input host_e host, input int unsigned cluster, inp
   check(value == '0, $sformatf("%s: cluster %0d CL_CTRL %08h after the release, expected 0",
                                where, cluster, value));
   host_read(host, cl_status_reg(cluster), value, "CL_STATUS");
-  problem = cl_status_problem(cluster, value, 1'b1, 1'b0, 1'b1);
+  problem = cl_status_problem(cluster, value, 1'b1, 1'b0, 1'b1, 1'b1);
   check(problem == "", $sformatf("%s: cluster %0d CL_STATUS %08h after the release: %s", where,
                                  cluster, value, problem));
   host_read(host, REG_FENCE_STATUS, value, "FENCE_STATUS");
@@ -897,7 +898,7 @@ task automatic do_check_unfenced(input host_e host, input int unsigned cluster,
                                where, cluster, value));
   host_read(host, cl_status_reg(cluster), value, "CL_STATUS");
   problem = cl_status_problem(cluster, value, power_on[cluster], 1'b0,
-                              power_on[cluster] ? 1'bx : 1'b0);
+                              !power_on[cluster], 1'b0);
   check(problem == "", $sformatf("%s: cluster %0d CL_STATUS %08h: %s", where, cluster, value,
                                  problem));
   host_read(host, REG_FENCE_STATUS, value, "FENCE_STATUS");
