@@ -254,7 +254,7 @@ The test command is `make test`. The other targets are listed below.
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Runs the mutants of dv/mutants.tsv against their tests, and proves the survivors of dv/mutants_equiv.tsv equal to the RTL |
 | `make formal` | SymbiYosys proofs of the router, its links, the controller NI's SCAN buffers, the scheduler, the DMA and the allocator, every task in parallel (`JOBS` at a time), each ended after `FORMAL_TIMEOUT` (1,200 s) |
-| `make formal-full` | The two long router inductions (8 VCs, NI link), with a limit of 14,400 s |
+| `make formal-full` | The three inductions left out of `make formal` (the router with 8 VCs, the NI link and the scheduler's answer queues), with a limit of 14,400 s |
 | `make model` | Murphi models of the mailbox, checked with rumur |
 | `make openocd` | OpenOCD reads IDCODE and walks the instruction register over remote_bitbang |
 | `make synth` | Synthesis and timing of the large build, whole, with cells and slack per unit |
