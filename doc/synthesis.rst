@@ -255,7 +255,7 @@ on a missing report or field, a line it cannot parse, an unrouted net, a DRC
 violation of the router, negative setup or hold slack at either corner, or a
 netlist not proved equal.
 
-The small build synthesizes to 358,395 cells whole (section 7), past the
+The small build synthesizes to 358,446 cells whole (section 7), past the
 requirements' limit of 40,000 cells for a whole layout, so both builds are
 laid out unit by unit. The results below are those of one run of ``make pnr
 PNR_JOBS=4 NUM_CORES=2`` on the RTL of this release, from an empty build
@@ -375,16 +375,22 @@ End                 None                                         No bus, chain, 
                                                                  the models
 ==================  ===========================================  =============================================
 
-The run of ``make gate`` on the RTL of this release gave the figures below.
-The machine was shared, at a load average of 30 to 45 on 8 cores.
+The runs of ``make gate`` gave the figures below. The first ran on the RTL
+before the allocator error flag, the DMA's slot join and the SCAN packet
+buffer's read bound, on the shared machine at a load average of 30 to 45 on
+8 cores. The second ran on the RTL of this release, on 6 of the 8 cores
+beside other work. Every figure of the simulation was the same in both
+runs, and those that differ are given for each.
 
 ==================================  ===============================================================
 Figure                              Value
 ==================================  ===============================================================
-Cells of the netlist                358,395, of which 88,142 registers
-Worst setup slack, ``clk_i``        74.7 ps
-Wall time of ``make gate``          313 s (216 s of processor time): synthesis 262 s, simulation
-                                    51 s with its compile, on two threads
+Cells of the netlist                358,395 (88,142 registers) in the first run, 358,446 (88,180
+                                    flip-flops in the cell report) on this RTL
+Worst setup slack, ``clk_i``        74.7 ps in the first run, 384.7 ps on this RTL, before placement
+Wall time of ``make gate``          First run 313 s (216 s of processor time): synthesis 262 s,
+                                    simulation 51 s with its compile, on two threads. On this RTL
+                                    the synthesis step reported 158 s
 Simulated cycles                    23,065, about 450 a second of wall time with the compile
 Result                              PASS, 860 checks, every control output known in all 23,062
                                     sampled cycles

@@ -206,7 +206,7 @@ the cells and slack of each unit.
 
 `make pnr` lays out the design unit by unit at the WC and BC corners, from
 one configuration and one set of constraints (syn/layout), and proves each
-routed netlist equal to its RTL. The small build is 358,395 cells whole,
+routed netlist equal to its RTL. The small build is 358,446 cells whole,
 past the 40,000 cells of a whole layout, so both builds are laid out unit by
 unit, with hw_rtr and hw_tile (one cluster's units and glue) whole. One run
 on this RTL passed all 18 units, with every net routed, no DRC violation of
@@ -235,10 +235,10 @@ out alone (doc/known_issues.rst).
 | hw_tile (small) | 97,331 | 14,108 um2 | 0 | 660.9 ps | 60.6 ps | 1,114.6 ps | 23.5 ps | proved |
 | hw_tile (large) | 97,663 | 14,155 um2 | 0 | 473.7 ps | 65.2 ps | 1,039.7 ps | 24.4 ps | proved |
 
-`make gate` ran the small build's netlist (358,395 cells) from unknown state
+`make gate` ran the small build's netlist (358,446 cells) from unknown state
 through the boot, test, repair and reboot flow and passed, with every control
-output known from inside reset to the end, in 23,065 cycles and 51 s of
-simulation (doc/synthesis.rst, section 7).
+output known from inside reset to the end, in 23,065 cycles, on the RTL of
+this release (doc/synthesis.rst, section 7).
 
 ## 4. Running
 
