@@ -241,7 +241,8 @@ Timing before placement only           ``make synth`` times data pins with ideal
                                        change of ``test_mode_i`` reaches reset pins by two paths, which
                                        is harmless while test mode is held static.
 Thin synthesis margin in hw_pdma       ``make synth`` gave hw_pdma 114 ps of setup slack before
-                                       placement, short of a clear margin. The path from a ring's state
+                                       placement in one run and 385 ps on the RTL of this release,
+                                       short of a clear margin in the first. The path from a ring's state
                                        to the staging slots' lists is gone, and the worst path now
                                        starts in hw_sched and enters through the take, which arrives
                                        1,737 ps into the cycle, beyond the 700 ps that the unit's own
@@ -255,8 +256,9 @@ Thin synthesis margin in hw_pdma       ``make synth`` gave hw_pdma 114 ps of set
 Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
                                        sources differ only in another unit: hw_sched gave 58 ps and
                                        -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of
-                                       hw_pdma. hw_sched (58 ps), hw_pdma (114 ps) and hw_alloc
-                                       (180 ps) therefore have no margin that a change elsewhere keeps.
+                                       hw_pdma. On the RTL of this release they gave hw_sched 79.7 ps,
+                                       hw_pdma 385 ps and hw_alloc 584 ps. hw_sched and hw_pdma
+                                       therefore have no margin that a change elsewhere keeps.
                                        hw_rtr (115 ps) gave the same slack in every run.
 A soft request stuck at its retry      Soft queued entries are requested one at a time behind the
 limit holds the later soft requests    outstanding request. They stay applied, but no record is asked

@@ -133,21 +133,20 @@ path between the clocks falls under one of these exceptions.
 ==========
 
 ``make synth`` gave the following figures for the whole design, on the RTL
-of this release with the staging slots' join of hw_pdma (Pattern DMA
-document, section 5.3).
+of this release, on 6 cores of the shared machine beside other work.
 
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               1,598,465
+Cells                               1,598,065
 Registers                           382,560
-Cell area                           237,473 um2
-Worst setup slack, ``clk_i``        58 ps, hw_sched, a host's pending descriptor
+Cell area                           237,451 um2
+Worst setup slack, ``clk_i``        79.7 ps, hw_sched, a host's pending descriptor
                                     (``u_host.pending_desc_q``) to the deficit counters of the
                                     weighted round robin (``u_drr.deficit_q``)
-Worst setup slack, ``tck_i``        2,571 ps, answer data into the TAP's read data (maximum delay)
+Worst setup slack, ``tck_i``        2,573 ps, answer data into the TAP's status (maximum delay)
 Slack, layout estimate              296 ps (wires, clock tree and port buffers estimated)
-Run time                            644 s on a machine shared with other runs
+Run time                            212 s of wall time, 1.9 GB of memory at the peak
 ==================================  ==============================================================
 
 The cells and worst setup slack of each unit are listed below. Cells are
@@ -158,20 +157,20 @@ dash marks a unit without endpoints in that clock.
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,679      1,299        2,571
-hw_sched        1          56,367     58           \-
-hw_pdma         1          46,646     114          \-
-hw_alloc        1          36,593     180          \-
-hw_ni           18         274,256    921          \-
+hw_access       1          1,638      1,316        2,573
+hw_sched        1          56,374     80           \-
+hw_pdma         1          46,439     385          \-
+hw_alloc        1          36,419     584          \-
+hw_ni           18         274,270    1,026        \-
 hw_rtr          16         772,560    115          \-
-hw_scanhost     16         73,648     719          \-
+hw_scanhost     16         73,648     690          \-
 hw_mbist        16         82,384     1,032        \-
 hw_bira         16         117,408    589          \-
 hw_lrc          16         124,672    759          \-
-hw_hub          1          2          \-           \-
+hw_hub          1          3          \-           \-
 hw_tile         16         12,112     \-           \-
 hw_top          1          138        1,158        7,900
-Total                      1,598,465
+Total                      1,598,065
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
@@ -180,7 +179,10 @@ it is ``tdo_o``.
 
 The slack of a unit moves between runs whose sources differ only in another
 unit, because a change anywhere in the sources reorders the synthesis of the
-whole design. The run above and a run with a variant of hw_pdma that also
+whole design. The run before this release's allocator error flag and the
+SCAN packet buffer's read bound gave hw_sched 58 ps, hw_pdma 114 ps and
+hw_alloc 180 ps, against 80 ps, 385 ps and 584 ps above. That run and a run
+with a variant of hw_pdma that also
 chose its list counts by the take at the end differed only in hw_pdma.
 hw_sched gave 58 and -6 ps in them, and hw_alloc 180 and 495 ps. The
 variant was not kept, since its run failed. The run before the staging
@@ -207,7 +209,11 @@ the cycle after its allocation, from registers, and the descriptor check's
 multiply is split over its two stages (Pattern DMA document, sections 4.2
 and 5.3). The links now have 1,794 ps, and the unit's worst paths start in
 hw_sched and enter through the take. Within hw_pdma, the longest path from
-a ring to the AR register has 286 ps. The tightest paths are listed below.
+a ring to the AR register has 286 ps. The tightest paths of that run, before
+this release's allocator error flag and SCAN packet buffer read bound, are
+listed below. In the run on this release's RTL the worst path of hw_sched is
+the same one, at 79.7 ps, and the per-unit slacks are those of the table
+above.
 
 ==============  ====================================================================
 Unit            Path

@@ -138,10 +138,10 @@ requirements aim at half an hour. No test is listed as failing. In the last
 recorded run of `make formal`, at a load average of about 30, the bounded
 NI link task was ended at the 1,200 s limit, which fails that target. The
 scheduler's answer queues and the DMA's staging slots are checked to 10 and
-11 cycles only. The synthesis slack of hw_sched (58 ps), hw_pdma (114 ps)
-and hw_alloc (180 ps) is smaller than the spread of up to 443 ps seen
-between runs whose sources differ only in another unit
-(doc/synthesis.rst, section 4).
+11 cycles only. The slack before placement of hw_sched (79.7 ps in `make
+synth` on this RTL, 58 ps and -6 ps in earlier runs) is smaller than the
+spread of up to 443 ps seen between runs whose sources differ only in
+another unit (Synthesis and Timing, section 4).
 
 No listed issue is a known data corruption or a known hang at the reset
 settings. The entries below come closest.
@@ -191,7 +191,7 @@ the requirements.
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget, fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
 | Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 99.4% of lines (983 of 989), 98.6% of branches (1,589 of 1,612), all 36 cover points hit, over 250 tests | `make coverage` |
 | One-line RTL mutants | 30 drawn, each killed or proved equal, at most 2 waived | every row of dv/mutants.tsv killed, none waived | `make mutants` |
-| Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | no negative setup slack | 58 ps worst (hw_sched), 2,571 ps on TCK, 1,598,465 cells | `make synth` |
+| Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | no negative setup slack | 79.7 ps worst (hw_sched), 2,573 ps on TCK, 1,598,065 cells. Slack moved by up to 443 ps between runs, and hw_sched gave -6 ps with a variant of hw_pdma that was not kept | `make synth` |
 | hw_rtr alone at 360 MHz, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells | `make synth-rtr` |
 | CI script, all stages | half an hour (an aim) | over an hour on 8 cores (Verilator pass 3,475 s), about 150 minutes on 2 cores by estimate | CI script (.ci/run) |
 
