@@ -37,7 +37,7 @@ esac
 
 mkdir -p "$outdir"
 outdir=$(realpath "$outdir")
-rm -f "$outdir/corners.rpt" "$outdir/route.json" "$outdir/eqcheck.txt"
+rm -f "$outdir/corners.rpt" "$outdir/route.json" "$outdir/equivalence.rpt"
 start=$(date +%s)
 
 # ============================================================================
@@ -144,10 +144,14 @@ control_rule: off
 budget_wall_s: 1200
 hints: ['in/stages']
 JOB
+# The checker reads a neutral line: proved only on exit 0 with the verdict
 (cd "$eqdir" && eqcheck --config job.yaml > eqcheck.log 2>&1) && verdict=0 || verdict=$?
-grep 'Verdict' "$eqdir/eqcheck.log" | tail -n 1 > "$outdir/eqcheck.txt" || true
-if [ "$verdict" -ne 0 ]; then
-  cat "$outdir/eqcheck.txt"
+verdict_line=$(grep 'Verdict' "$eqdir/eqcheck.log" | tail -n 1 || true)
+if [ "$verdict" -eq 0 ] && [[ "$verdict_line" == *"Verdict: EQUIVALENT"* ]]; then
+  echo "equivalence proved" > "$outdir/equivalence.rpt"
+else
+  echo "equivalence not proved: ${verdict_line:-no verdict}, exit $verdict" > "$outdir/equivalence.rpt"
+  cat "$outdir/equivalence.rpt"
   echo "FAIL equivalence of $unit ($build): exit $verdict" >&2
   exit 1
 fi
