@@ -2,7 +2,7 @@
 # ============================================================================
 # check_layout.py  Pass or fail the layout reports of each unit
 # ============================================================================
-"""Reads corners.rpt, route.json and eqcheck.txt of every unit folder given
+"""Reads corners.rpt, route.json and equivalence.rpt of every unit folder given
 and prints one line a unit. A unit fails on a missing report, a missing field, a line that
 does not parse, an unrouted net, a router DRC violation or negative setup or
 hold slack at either corner, or a routed netlist not proved equal to the
@@ -61,13 +61,13 @@ def read_unit(folder):
             errors.append(f"{path} lacks {key}")
         else:
             figures["drc"] = int(route[key])
-    path = os.path.join(folder, "eqcheck.txt")
+    path = os.path.join(folder, "equivalence.rpt")
     if not os.path.exists(path):
         errors.append(f"missing {path}")
     else:
         with open(path) as handle:
             verdict = handle.read().strip()
-        if "Verdict: EQUIVALENT" not in verdict:
+        if verdict != "equivalence proved":
             errors.append(f"netlist not proved equal to the RTL: {verdict or 'no verdict'}")
         else:
             figures["equal"] = True
