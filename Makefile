@@ -90,7 +90,7 @@ FORMAL_TASKS = $(foreach file,$(FORMAL_FILES),\
 FORMAL_TIMEOUT      ?= 1200
 FORMAL_FULL_TIMEOUT ?= 14400
 
-# Inductions that do not decide within CI's bound (doc/known_issues.rst):
+# Inductions that do not decide within CI's bound, listed in the known issues:
 # the router with all 8 VCs, the NI link and the scheduler's answer queues.
 # make formal-full runs them with the longer bound, and make formal names
 # them.

@@ -317,9 +317,8 @@ def judge(test, code, log):
 # CI within its time on 2 cores. Verilator runs them there, with coverage,
 # and make test-full runs them in both simulators. path_scan_jtag, over
 # 600,000 cycles of JTAG accesses, runs in make test in the team's
-# simulator alone. The slot length sweep
-# (names ending in _sN) only chooses the reset slot length and runs in make
-# test-full alone.
+# simulator alone. The slot length sweep (names ending in _sN) only chose the
+# reset slot length and runs in make test-full alone.
 SWEEP = re.compile(r"^share_\w+_s\d+$")
 FULL_ONLY = {
     "team": {"share_fair", "share_isolation", "share_weights", "share_polled",

@@ -318,7 +318,7 @@ module tb_alloc
       if (irq_event[IRQ_ALLOC_ERROR]) irq_error_seen++;
       if (irq_event[IRQ_FUSE_DONE]) irq_done_seen++;
 
-      // An access is taken when its strobe falls; one cut by a reset is the macro's to report
+      // An access is taken when its strobe falls, and the macro model reports one cut by a reset
       strobe_prev <= fuse_req.strobe;
       if (fuse_req.strobe) begin
         strobe_req    <= fuse_req;
@@ -563,8 +563,8 @@ module tb_alloc
   // Fuse controls
   // ==========================================================================
 
-  // Program on grant at the macro's minimum times after every boot, as the
-  // first release did, unless a test clears it
+  // Program on grant at the macro's minimum times after every boot, unless a
+  // test clears it
   bit on_grant_after_boot = 1'b1;
 
   task automatic fuse_ctrl(bit on_grant, int unsigned limit = 0);

@@ -179,8 +179,7 @@ task automatic test_commit_relocate();
   if (owned_copies(2 % Clusters, repair) != 1) fail("the repair must boot from exactly one record");
 endtask
 
-// Grants never committed are blank at the next boot; then a reset at a random
-// point of a commit, and the boot that follows
+// Uncommitted grants at the next boot, then a reset in mid-commit
 task automatic test_commit_reset();
   phase = "uncommitted grants";
   commit_mode_boot(2);
@@ -220,7 +219,7 @@ task automatic test_commit_reset();
 endtask
 
 // ============================================================================
-// Judgement by the boot classification (review finding T2)
+// Judgement by the boot classification
 // ============================================================================
 
 task automatic test_marker_stuck();
@@ -463,7 +462,7 @@ task automatic test_short_pulse();
 endtask
 
 // ============================================================================
-// Retry right behind its original (review finding T4)
+// Retry right behind its original
 // ============================================================================
 
 task automatic test_retry_behind();

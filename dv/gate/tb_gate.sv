@@ -780,8 +780,8 @@ module tb_gate;
                                  where, value));
   endtask
 
-  // rst_ni low for some cycles; the fuse macro and the cluster SRAMs and
-  // wrappers keep their contents
+  // Fabric reset alone. The fuse macro and the cluster SRAMs and wrappers
+  // keep their contents.
   task automatic fabric_reset();
     @(posedge clk);
     #0.4;

@@ -10,7 +10,7 @@ module hw_fuse_model
     parameter bit          CutPulseBlows = 1'b0
 ) (
     input  logic      clk_i,
-    // Host reset, used only to excuse an access cut by it; the macro itself has no reset
+    // Host reset, used only to excuse an access that it cuts. The macro has no reset.
     input  logic      host_rst_ni,
     input  fuse_req_t fuse_req_i,
     output fuse_rsp_t fuse_rsp_o
@@ -141,7 +141,7 @@ module hw_fuse_model
     loss_armed = 1'b0;
   endtask
 
-  // Value a read with good timing returns; a weak bit reads unblown
+  // Value of a read with good timing. A weak bit reads unblown.
   function automatic logic [31:0] contents(int unsigned record);
     return blown[record] | stuck1[record];
   endfunction
@@ -193,7 +193,7 @@ module hw_fuse_model
     $error("fuse model: %s", what);
   endfunction
 
-  // A pulse of good timing blows its bit; a short or marred one leaves it weak
+  // A pulse of good timing blows its bit, and a short or marred one leaves it weak
   function automatic bit blow(int unsigned record, int unsigned index, bit good);
     pulses++;
     if (loss_armed && pulses >= loss_pulse) return 1'b0;
@@ -244,7 +244,7 @@ module hw_fuse_model
     garbage_q <= $urandom;
 
     if (!host_rst_ni) begin
-      // A reset ends an access at once; a pulse it cuts may stay weak
+      // A reset ends an access at once and may leave the bit of a cut pulse weak
       if (in_access_q && prev_q.strobe && prev_q.write) begin
         cut_op = '0;
         cut_op.write = 1'b1;
@@ -269,7 +269,7 @@ module hw_fuse_model
       read_good_q    <= 1'b0;
       strobe_count_q <= 0;
     end else if (fuse_req_i.strobe) begin
-      // Strobe cycle; a rise checks the setup cycle and the low time before it
+      // Strobe cycle. A rise checks the setup cycle and the low time before it.
       rise   = !prev_q.strobe;
       marred = rise ? 1'b0 : marred_q;
       count  = rise ? 1 : strobe_count_q + 1;

@@ -138,7 +138,7 @@ class hw_ref_slot;
     return endless[class_index] || waiting[class_index].size() != 0;
   endfunction
 
-  // A cluster that is DRAINING or FENCED; the host class is never idle
+  // A cluster that is DRAINING or FENCED. The host class is never idle.
   function bit idle(int unsigned class_index);
     return class_index != host_class && !active[class_index];
   endfunction
@@ -197,7 +197,7 @@ class hw_ref_slot;
         return 1'b1;
       end
 
-      // Serve
+      // Serve a packet
       if (eligible(here)) begin
         packet = next_packet(here);
         if (deficit[here] >= packet.flits) begin

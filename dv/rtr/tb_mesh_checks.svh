@@ -3,7 +3,7 @@
 // ============================================================================
 
   // ==========================================================================
-  // Pipeline timing of the router document
+  // Router pipeline timing
   // ==========================================================================
 
   // Cycles from a flit on an input link to the same flit on an output link
@@ -28,7 +28,7 @@
 
   timed_packet_t timed_queue[$];
 
-  // The packet is queued at the source in cycle `at`, so all packets of one cycle leave together
+  // Queued at its source in the given cycle, so all packets of one cycle leave together
   function automatic void queue_at(longint at, int unsigned source, packet_t packet);
     timed_packet_t entry;
     entry.at     = at;

@@ -2,8 +2,7 @@
 // tb_mesh_measure.svh  Zero-load latency and stream rate measurements
 // ============================================================================
 
-  // Targets: the requirements' zero-load latency per hop, and the stream rates of the router
-  // document's credit loops
+  // Zero-load latency per hop and stream rate targets
   localparam real BypassHopTarget = 2.0;
   localparam real BufferedHopTarget = 4.0;
   localparam real StreamRateTarget = 1.0;

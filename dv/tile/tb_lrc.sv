@@ -848,9 +848,7 @@ module tb_lrc #(
     msg_ready <= rst_ni && ($urandom_range(99) < msg_rate);
   end
 
-  // Controller side of the report credit: the report is read from the
-  // completion queue some cycles after it arrives, unless a test holds the
-  // reads back
+  // Controller side of the report credit
   int unsigned     credit_delay_max = 20;
   bit              credit_hold = 1'b0;
   bit              report_in_queue = 1'b0;

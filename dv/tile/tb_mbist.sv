@@ -871,7 +871,7 @@ module tb_mbist;
     repair_ready <= 1'b1;
     repeat (20) @(posedge clk_i);
 
-    // The specification bounds the wait at 64 heartbeats, 32,768 cycles
+    // Wait bound of 64 heartbeats (32,768 cycles)
     phase = "gate wait bound";
     repair_ready <= 1'b0;
     start_run(5, 4, 2, 1, MARCH_C_MINUS, command);

@@ -341,7 +341,7 @@ module tb_ni #(
   endfunction
 
   // ==========================================================================
-  // Router side, outbound: flits from the NI under the credits we return
+  // Router side, outbound: flits from the NI under the credits returned here
   // ==========================================================================
 
   int          out_credits                 [  NumVcs];
@@ -436,7 +436,7 @@ module tb_ni #(
   end
 
   // ==========================================================================
-  // Hub-mode SCAN buffers, modelled from the Network Interface rules
+  // Hub-mode SCAN buffer model
   // ==========================================================================
 
   // The model keeps the NI's credit counts of the two SCAN VCs, the open

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_job_fence.svh  Fences that meet an ending job or a power fall
+// tb_job_fence.svh  Fences meeting an ending job or a power fall
 // ============================================================================
 
 // Polls CL_CTRL until the cluster's job reaches a state (0 none to 3 ending)
@@ -22,9 +22,9 @@ endtask
 // ============================================================================
 
 // Every packet of the job is sent while the chains are held not ready, so
-// no credit returns and the job stays ending. The host fence then ends it
-// FENCED in the cycle that the cluster becomes FENCED, and its cost is
-// released.
+// no credit returns and the job stays ending. The host fence then ends the
+// job with status FENCED in the cycle that the cluster becomes FENCED, and
+// its cost is released.
 task automatic test_fence_ending();
   hw_ref_job   job;
   int unsigned target;

@@ -107,9 +107,7 @@ task automatic flood_inject(input int unsigned run);
   reg_write(REG_INJ_COMMIT, commit, "INJ_COMMIT");
 endtask
 
-// Oldest completion entry read, checked and popped. Reports are checked in
-// the order of the cache model, and the answers of each run in the order of
-// the path model.
+// Oldest completion entry read, checked and popped
 task automatic flood_pop(input int unsigned cluster);
   logic [31:0] info;
   logic [31:0] fields;

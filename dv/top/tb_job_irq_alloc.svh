@@ -120,8 +120,8 @@ endtask
 // ============================================================================
 
 // One stuck-at-0 cell in an SRAM of the cluster, found by March C-. The
-// analysis asks for one spare, which the allocator grants; the record taken
-// is returned once the allocator shows it waiting.
+// allocator grants the one spare asked for, and the record taken is returned
+// once the allocator shows it waiting.
 task automatic fault_repair(input int unsigned cluster, input int unsigned sram,
                           input logic [TagWidth-1:0] tag, output int record);
   hw_ref_march             march;

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_job_monitor.svh  AXI use, job ends and scan activity at the pins
+// tb_job_monitor.svh  AXI use, job ends and scan activity at pins
 // ============================================================================
 
 typedef struct {

@@ -17,10 +17,10 @@ typedef enum int unsigned {
   TABLE_UNMAPPED
 } table_access_e;
 
-// One register. reset_mask holds the bits whose reset value the
-// specification gives, defined the bits of its fields, so every other bit
-// must read zero. value_a and value_b are two legal values that the owner
-// writes, compared on read-back under defined.
+// One register. reset_mask holds the bits with a fixed reset value and
+// defined the bits of its fields, and every other bit must read zero. value_a
+// and value_b are two legal values that the owner writes, compared on
+// read-back under defined.
 typedef struct {
   logic [11:0]   addr;
   string         name;
@@ -55,9 +55,8 @@ function automatic void add_row(ref table_row_t rows[$], input logic [11:0] addr
   rows.push_back(row);
 endfunction
 
-// The hub registers of the Interface Specification (sections 9.2, 10.6,
-// 13.3, 13.4 and 14.7), after the boot read of a blank fuse store. Arrays are
-// run whole from APB, and their first entries from JTAG too.
+// Hub registers after the boot read of a blank fuse store. Arrays are run
+// whole from APB, and their first entries from JTAG too.
 function automatic void hub_table(ref table_row_t rows[$]);
   logic [31:0] build;
   bit          edge_entry;
@@ -391,8 +390,7 @@ task automatic cluster_command(input host_e owner, input int unsigned cluster,
   check(found, $sformatf("cluster %0d register %03h: no answer", cluster, addr));
 endtask
 
-// The cluster registers of the Interface Specification, section 8.2, after
-// the boot of an empty cache with the cluster idle
+// Cluster registers after the boot of an empty cache, with the cluster idle
 function automatic void cluster_table(ref table_row_t rows[$], input int unsigned cluster);
   logic [31:0] id;
   id = {20'h0, 4'(cluster / MeshX), 4'(cluster % MeshX), 4'(cluster)};

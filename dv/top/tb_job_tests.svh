@@ -151,7 +151,7 @@ task automatic test_regs();
   logic [11:0] control;
   logic [31:0] value;
 
-  // The specification gives no reset value of the log ring registers
+  // The log ring registers have no defined reset value, so LOG_SIZE is only printed
   reg_read(REG_LOG_SIZE, value, "LOG_SIZE");
   note($sformatf("LOG_SIZE reads %08h after reset", value));
 

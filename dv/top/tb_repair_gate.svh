@@ -182,7 +182,7 @@ task automatic test_grant_in_run();
   wait_run_start(cluster, starts + 1);
   repeat (RunMargin) @(posedge clk);
 
-  // RESTART while the rerun runs; the answers are let through once it is taken
+  // RESTART while the rerun runs, and the answers let through once it is taken
   restart_sent = cycle;
   inject(HOST_APB, lrc_cmd_packet(cluster, LRC_OP_RESTART, STATUS_OK));
   start = cycle;
@@ -393,8 +393,8 @@ task automatic test_wait_bound();
         $sformatf("cluster %0d: LRC_STATUS %08h with the boot held, the case needs it unfinished",
                   cluster, value));
 
-  // The held cluster's run ends BUSY with no operation; the other cluster's
-  // run and repair go on meanwhile
+  // The held cluster's run ends BUSY with no operation, while the other
+  // cluster's run and repair go on
   tag  = new_tag(cluster);
   held = path.command($sformatf("MBIST_RUN c%0d waiting for its cache", cluster), cluster,
                       MSG_MBIST_RUN, tag, UNIT_MBIST,

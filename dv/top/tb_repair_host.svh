@@ -481,8 +481,8 @@ endfunction
 
 // CL_STATUS of a cluster with nothing in flight. Bit 12 is compared only
 // with compare_loaded set, because one simulator turns an x passed for
-// "any" into a random value. The SCAN bit of the units is not a command
-// unit.
+// "any" into a random value. The units field is compared without its SCAN
+// bit, which is not a command unit.
 function automatic string cl_status_problem(int unsigned cluster, logic [31:0] value, bit power,
                                             bit fenced, bit compare_loaded, bit loaded);
   bit [3:0] units;

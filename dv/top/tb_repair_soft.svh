@@ -64,7 +64,7 @@ task automatic preload_records(input int unsigned cluster, input int unsigned co
 endtask
 
 // ============================================================================
-// Soft repair and an immediate rerun (review finding T3)
+// Soft repair and an immediate rerun
 // ============================================================================
 
 task automatic test_soft_rerun();
@@ -180,7 +180,7 @@ task automatic test_soft_full();
 endtask
 
 // ============================================================================
-// MBIST run sent during the boot waits for the boot's chain load (T3)
+// MBIST run sent during the boot waits for the boot's chain load
 // ============================================================================
 
 task automatic test_boot_mbist();

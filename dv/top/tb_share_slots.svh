@@ -88,7 +88,7 @@ function automatic int unsigned first_share_cluster();
   return lowest;
 endfunction
 
-// Launch log entries from to last - 1 against the model, which starts with
+// Launch log entries [from, last) against the model, which starts with
 // the first turn of the lowest measured cluster in that range. Entry last
 // marks the end of the link's payload count. With fence_entry at 0 or above,
 // the stopped cluster is fenced after the choice of that entry's packet.

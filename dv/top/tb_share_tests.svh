@@ -16,7 +16,7 @@ localparam int unsigned TurnedWeights[ShareCount] = '{4, 3, 2, 1, 4, 3, 2, 1};
 // The second job carries the capture fault
 localparam int unsigned FaultySlot = 1;
 
-// Figures of the requirements
+// Share, rate and fence targets
 localparam longint unsigned FairWindow    = 200_000;
 localparam real             ShareLimit    = 0.03;
 localparam real             RateLimit     = 0.02;
@@ -57,8 +57,8 @@ share_job_t share_jobs[ShareCount];
 // ============================================================================
 
 // Slot length in force. A length given with +SLOT=<cycles> is written before
-// the jobs start, and the test then measures its figures without judging
-// the ones that the specification states only for the reset value.
+// the jobs start, and the test then prints its figures without judging those
+// whose limits hold only at the reset length.
 int unsigned slot_length;
 int unsigned slot_request;
 bit          slot_swept;

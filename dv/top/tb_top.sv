@@ -276,8 +276,8 @@ module tb_top
     endtask
 
     // Register access from one host, checked against the model in order. Each
-    // host's checked accesses run in one process, for the reason given in
-    // tb_top_hosts.svh.
+    // host's checked accesses run in one process, so that Verilator expands
+    // the access tasks once and not at every call.
     typedef struct {
       logic        write;
       logic [11:0] addr;

@@ -670,8 +670,7 @@ module hw_sched_fv
   // --------------------------------------------------------------------------
 
   // Cycles in which a unit has had work outstanding with no sign of progress,
-  // counted as the Interface Specification defines progress, and cycles since
-  // the progress timeout was last changed
+  // and cycles since the progress timeout was last changed
   localparam int unsigned QuietWidth = TimeoutWidth + 1;
   localparam int unsigned FenceDelay = 0;
 

@@ -188,8 +188,7 @@ module hw_alloc_regs
     fuse_timing.zero_lo
   };
 
-  // A fuse commit is refused before boot and while one runs, and the timing
-  // is frozen while one runs
+  // Fuse commit and timing refusals
   assign fuse_commit_write = owner_write && sel_fuse_commit && fuse_commit.start;
   assign fuse_commit_refused = fuse_commit_write && (!boot_done_i || fuse_commit_active_i);
   assign fuse_commit_o = fuse_commit_write && !fuse_commit_refused;

@@ -57,7 +57,8 @@ package hw_sched_pkg;
   localparam int unsigned ScanQueueDepth = 2;
   localparam int unsigned SkidDepth = 2;
 
-  // Slot grid. The reset length is the one that the sharing tests chose.
+  // Slot grid. The reset length is the shortest at which no launch slipped
+  // in the sharing measurements.
   localparam int unsigned SlotWidth = 4;
   localparam int unsigned SlotMin = MaxPacketFlits;
   localparam int unsigned SlotReset = 13;

@@ -1,5 +1,5 @@
 // ============================================================================
-// hw_sched_stream.sv  SCAN slot lane and CTRL lane to the controller NI
+// hw_sched_stream.sv  SCAN and CTRL lanes to the controller NI
 // ============================================================================
 
 module hw_sched_stream

@@ -196,7 +196,7 @@ package hw_reg_pkg;
     logic        commit;
   } alloc_ctrl_t;
 
-  // ALLOC_CTRL commit is the settings commit; fuses have their own command
+  // Fuse programming registers
   localparam int unsigned FuseRetryWidth = 3;
   localparam int unsigned FuseStrobeWidth = 6;
   localparam int unsigned FusePulseWidth = 6;
