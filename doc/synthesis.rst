@@ -264,10 +264,12 @@ netlist not proved equal.
 The small build synthesizes to 358,446 cells whole (section 7), past the
 requirements' limit of 40,000 cells for a whole layout, so both builds are
 laid out unit by unit. The results below are those of one run of ``make pnr
-PNR_JOBS=4 NUM_CORES=2`` on the RTL of this release, from an empty build
-folder, which laid out the 18 units in 40 minutes of wall time on the shared
-8-core machine. ``scripts/check_layout.py`` passed every unit, and its
-figures are listed below. Cells count the standard cells of the logic (fill,
+PNR_JOBS=3 NUM_CORES=2`` on the RTL of this release, from an empty build
+folder, which laid out the 18 units in 35 minutes of wall time on 6 cores of
+the shared machine. ``scripts/check_layout.py`` passed every unit, and its
+figures are listed below. An earlier run of the same RTL, before the
+equivalence result was written as a report of its own, gave the same
+figures for every unit. Cells count the standard cells of the logic (fill,
 tap and tie cells excluded). Slack is in picoseconds.
 
 ==================  ========  =========  ===  =======  =======  =======  =======  ========
