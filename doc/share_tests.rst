@@ -681,7 +681,10 @@ host makes no access outside ``pace_slot_regs``, and no test starts from
 random register contents.
 
 The ``fence_`` tests of the group and the rows of the slot length sweep
-were not run on the merged design.
+passed in Verilator on the merged design (``make test-verilator ...
+COVERAGE=0 FULL=--full``, Verification Plan, section 2.1), and the
+``fence_`` tests in the team's simulator. The sweep rows were not run in
+the team's simulator on the merged design.
 
 A slip in the cycle of an accepted ``SLOT_CTRL`` write, and a refused write
 that leaves the slip count as it was, are not tested, because the tests

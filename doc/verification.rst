@@ -173,14 +173,22 @@ After the merge, ``make test-team
 ONLY='^(top_|path_|repair_|job_|share_|fence_|pace_)' JOBS=3`` passed the
 95 top-level tests that it runs outside ``make test-full`` in 6,202 s of
 processor time (2,341 s of wall time), and ``share_fair`` passed in the
-team's simulator with ``FULL=--full``. In Verilator, 18 top-level tests
-passed on the two builds above, two or more of each group in each build and
-``share_isolation`` among them. The other top-level tests were not run in
-Verilator after the merge, and the other tests of ``make test-full`` were
-not run in the team's simulator. Five tests that the same ``ONLY`` selects
-joined the list after that run and were not part of it: ``job_irq_alloc``,
-``job_irq_alloc_large``, ``job_irq_alloc_short``, ``pace_ready_phase`` and
-``top_gate_flow``.
+team's simulator with ``FULL=--full``. Five tests that the same ``ONLY``
+selects joined the list after that run and were not part of it:
+``job_irq_alloc``, ``job_irq_alloc_large``, ``job_irq_alloc_short``,
+``pace_ready_phase`` and ``top_gate_flow``.
+
+Later, ``make test-verilator
+ONLY='^(top_|path_|repair_|job_|share_|fence_|pace_)' JOBS=3 COVERAGE=0
+FULL=--full`` ran all 123 tests that this selects, the sweep rows included,
+at a load average of 3 to 17. 122 passed. ``repair_wait_bound`` failed
+because its check of the chain-loaded bit took an x to mean "any", which
+Verilator turns into a value of its own. With the check given an explicit
+flag, it passed in both simulators, as did the four other tests that call
+that check. The pass took 2,154 s of processor time for its three builds
+(tb_top large 1,229 s, tb_top small 703 s, tb_gate 222 s) and 17,512 s for
+its 123 runs, 7,234 s of wall time. The longest runs were ``share_polled``
+(799 s), ``share_isolation_s12`` (771 s) and ``repair_boot_large`` (703 s).
 
 The run time of the CI script is given in section 6.6.
 
