@@ -45,41 +45,28 @@ requirement's figure.
 =====================================  ================================================================
 Target                                 Best figure and reason
 =====================================  ================================================================
-CI script within half an hour, and     On 8 cores, a clean clone of the RTL of 2026-12-21 with the slot
-within CI's limit of 120 minutes on 2  grid merged took 44 s for ``make lint``, 642 s for
-cores                                  ``make test-team`` and 3,475 s for ``make test-verilator``,
-                                       whose compiles kept only 3 to 4 cores busy, so the script takes
-                                       over an hour there (Verification Plan, section 6.6). The runner
-                                       now compiles several builds at once and lets runs use idle
-                                       cores, which was not measured on a whole pass. The CI script was
-                                       also run on 2 cores (taskset -c 0,1, a clean clone, an empty
-                                       HOME) on the same day's RTL before the slot grid was merged.
-                                       ``make lint`` took 56 s and ``make test-team`` 2,352 s of wall
-                                       time (4,641 s of processor time). The Verilator pass then built
-                                       its large testbenches one at a time, 508 s to 690 s of wall time
-                                       each (620 s to 828 s of processor time), and the run was stopped
-                                       after its first two builds, so no whole 2-core time was
-                                       measured. From the processor time of the stages, about 7,000 s
-                                       for the 23 Verilator builds of that tree and about 4,600 s for
-                                       the Verilator runs alone, the script needs about 150 minutes on
-                                       2 cores, over CI's limit of 120 minutes. Two rounds of changes
-                                       did not bring it within the limit. The first compiled each build
-                                       once in the team's simulator, sized jobs and threads by the
-                                       cores, took mutants from linked copies and bounded the proofs
-                                       (339 minutes of processor time before, about 290 after). The
-                                       second moved the long measurements of the team's simulator to
-                                       ``make test-full`` and tried four Verilator settings that keep
-                                       the tile coordinates from being folded in (-fno-gate,
-                                       -fno-subst-const, public and forceable coordinates). None of
-                                       them shrank a large build's 100 MB to 114 MB of C++, because
-                                       Verilator emits the code of each of the 16 tile instances
-                                       separately. The five top-level testbenches were then merged into
-                                       one, which makes 2 Verilator builds of hw_top instead of 9 (17
-                                       builds in all) and saves about 3,000 s of processor time,
-                                       estimated from single builds of ``make test-verilator`` without
-                                       coverage (Verification Plan, section 2.1). The whole script was
-                                       not run again after the merge. A tile verilated once as a block
-                                       of its own is not built.
+CI script within half an hour, and     On 8 cores with no other work, a clean clone of the RTL of this
+within CI's limit of 120 minutes on 2  release took 66 minutes (3,969 s of wall time, 21,563 s of
+cores                                  processor time), with every stage passed (Verification Plan,
+                                       section 6.6), over the aim of half an hour. A run on 2 cores
+                                       passed ``make lint`` and ``make test-team`` (2,104 s of wall
+                                       time) and was stopped in its Verilator pass, so no whole 2-core
+                                       time was measured. From the processor time of the 8-core stages
+                                       the script needs about 150 to 180 minutes on 2 cores, over CI's
+                                       limit of 120 minutes even with the 17% less processor time that
+                                       the team's simulator pass took on 2 cores. Most of it is the
+                                       Verilator pass, whose large top-level tests run slower there
+                                       than in the team's simulator. Three rounds of changes cut the
+                                       time. The first compiled each build once in the team's
+                                       simulator, sized jobs and threads by the cores, took mutants
+                                       from linked copies and bounded the proofs. The second held the
+                                       long measurements and the large-build twins back from the team's
+                                       simulator to ``make test-full``. The third merged the five
+                                       top-level testbenches into one, which makes 2 Verilator builds of
+                                       hw_top instead of 9. Four Verilator settings that keep the tile
+                                       coordinates from being folded in did not shrink the large
+                                       build's C++. A tile verilated once as a block of its own is not
+                                       built.
 =====================================  ================================================================
 
 3. Failing tests

@@ -804,11 +804,10 @@ follow the processor count (``nproc``, which honours taskset).
 Stage                      Work
 =========================  ======================================================
 ``make lint``              Verilator and slang lint of both builds
-``make test-team``         Every test but the 7 measurements and the 16 sweep
-                           rows of section 2.2, in the team's simulator, one
-                           compile a build
-``make test-verilator``    Every test but the 16 sweep rows, in Verilator, 17
-                           builds with coverage
+``make test-team``         Every test but the rows of section 2.2 that it holds
+                           back, in the team's simulator, one compile a build
+``make test-verilator``    Every test but ``path_scan_jtag`` and the 16 sweep
+                           rows, in Verilator, 17 builds with coverage
 ``make coverage``          Figures and cover points from the Verilator pass
 ``make elab``              Synthesis lint of both builds
 ``make openocd``           The JTAG client against the TAP testbench
@@ -816,102 +815,66 @@ Stage                      Work
 ``make formal``            Every proof task but the three of ``make formal-full``
 =========================  ======================================================
 
-The stages were measured on the RTL of 2026-12-21, before the top-level
-testbenches were merged, each run once from an empty build folder on the
-shared 8-core machine, at a load average of 40 to 60. The load stretched
-every wall time, so processor time is the figure to compare. The results are
-listed below.
+The script was run on a clean clone of the RTL of this release with an
+empty HOME, on the 8 cores of the machine with no other work running. Its
+stages are listed below.
 
-=========================  ===============================  ==============  ============
-Stage                      Run                              Processor time  Wall time
-=========================  ===============================  ==============  ============
-``make lint``              alone                            55 s            86 s
-``make test-team``         ``JOBS=3 THREADS=1``, with       4,614 s         39 min 46 s
-                           ``FULL=--full``, all 226 tests
-same, CI's 223 tests       sum of their runs                4,211 s         not measured
-``make test-verilator``    ``JOBS=3``, the large builds     690 to 738 s    16 to 18 min
-                           of ``tb_share``, ``tb_top`` and  each            each
-                           ``tb_job``
-``make elab``              alone                            3 s             4 s
-``make openocd``           alone                            270 s           6 min 53 s
-``make mutants``           ``JOBS=2``, 33 rows, all killed  424 s           6 min 30 s
-=========================  ===============================  ==============  ============
+=========================  ============  ==============
+Stage                      Wall time     Processor time
+=========================  ============  ==============
+``make lint``              53 s          53 s
+``make test-team``         644 s         4,908 s
+``make test-verilator``    2,789 s       14,672 s
+``make coverage``          9 s           8 s
+``make elab``              2 s           2 s
+``make openocd``           61 s          232 s
+``make mutants``           62 s          437 s
+``make formal``            348 s         1,251 s
+Total                      3,969 s       21,563 s
+=========================  ============  ==============
 
-The Verilator pass did not end within the time set aside for it, so only
-its first builds are listed. Its runs, ``make coverage`` and ``make formal``
-were not measured after this change. Of a large top-level build, verilation
-took 92 to 128 s of processor time and the compile the rest. One run of
-``top_regs_large`` from the large ``tb_top`` build took 96 s of processor
-time in Verilator and 115 s, with the compile, in the team's simulator.
+Every stage passed. The team's simulator passed 239 of 239 tests, and
+Verilator 256 of 256, in 17 builds of 4,371 s and runs of 10,272 s of
+processor time. ``make coverage`` gave 99.6% of line points (993 of 997)
+and 98.8% of branch points (1,598 of 1,618) over 256 tests, with all 36
+cover points hit, and ``make mutants`` killed all 38 rows. The slowest runs
+of the Verilator pass were ``share_isolation`` (844 s of processor time),
+``share_polled`` (820 s), ``repair_boot_large`` (806 s), ``share_fair``
+(721 s) and ``share_weights`` (677 s), and its two tb_top builds took
+1,277 s and 757 s. The peak memory in use on the machine was 18.9 GB. The
+longest runs started late in the pass, which ended with ``share_polled``
+and ``share_isolation_mid_turn`` running alone.
 
-In the team's simulator the 11 tests of the large builds of ``tb_repair``
-and ``tb_top``, as they were before the merge, took 2,304 s of the processor
-time, and all top-level tests together 4,245 s. A start of the large
-``tb_repair`` build took about 2 s from its cache against 5 s with the
-compile, so nearly all of that time is simulation. The three share
-measurements that ``make test-full`` then held took 392 s.
+An earlier run of the script on 2 cores (``taskset -c 0,1``, a clean clone
+of the same tree but for comments and documents, an empty HOME, other work
+on the other 6 cores) took 51 s for ``make lint`` and 2,104 s of wall time
+(4,066 s of processor time) for ``make test-team``, which passed 239 of 239
+tests. It was stopped 34 minutes into its Verilator pass, after 4 of its 17
+builds (tb_top large 1,150 s, tb_top small 744 s, tb_mesh 4x4 501 s and
+tb_gate 188 s of processor time, with coverage), so it gives no whole
+2-core time. The processor time of the 8-core run, 21,563 s, gives about
+180 minutes on 2 cores. The team's simulator pass took 17% less processor
+time on 2 cores than on 8, so the 2-core time may be nearer 150 minutes,
+which is still over CI's limit of 120 minutes (Known Issues, section 2).
 
-A lighter compile of the coverage builds was tried on the 4x4 build of
-``tb_mesh``. With ``OPT_FAST=-O0`` its compile took 254 s of processor time
-against 448 s at ``-O1``, but ``rtr_random_4x4`` then ran in 62 s against
-19 s. A large top-level build then ran 5 to 10 tests of about 100 s each,
-and the merged large build runs 39 in ``make test``, so the lighter compile
-would cost more than it saves, and ``-O1`` is kept.
-
-Before this change the CI script took 57 min 36 s on 8 cores and 339
-minutes of processor time.
-
-The whole script was then run twice on clean clones with an empty HOME, on
-the RTL of 2026-12-21 before the merge of the top-level testbenches. The
-first run, on 2 cores (taskset -c 0,1, the other processes of the machine
-held on its other cores), was of the tree before the slot grid was merged.
-It was stopped after its team's simulator pass and the first two builds of
-its Verilator pass, so it gives no whole 2-core time. The second run, on 8
-cores, was of the final RTL, with the earlier compile share of the runner
-(four cores a compile, the heaviest build first, runs held until every build
-had started its compile). Its stages are listed below, as far as it had run
-when these figures were written.
-
-=======================  =====================  =======================  =====================
-Stage                    2 cores, wall          8 cores, wall            Processor time
-=======================  =====================  =======================  =====================
-``make lint``            56 s                   44 s                     45 s to 56 s
-``make test-team``       2,352 s                642 s                    4,415 s to 4,641 s
-Large Verilator build    508 s to 690 s each    about 8 to 11 min        498 s to 828 s each
-``make elab``            not run                3 s, beside the pass     3 s
-``make openocd``         not run                71 s, beside the pass    not measured
-``make mutants``         not run                90 s, beside the pass    not measured
-=======================  =====================  =======================  =====================
-
-On 8 cores the Verilator pass took 3,475 s of wall time and 13,679 s of
-processor time, with 250 of 250 tests passed, and ``make coverage`` then
-gave 99.4% of line points (983 of 989) and 98.6% of branch points (1,589
-of 1,612), with all 36 cover points hit. The pass kept only 3 to 4 cores busy, because each
-compile held four cores while its last large file ran alone and no run
-started before every build had started its compile. The runner now
-compiles on a quarter of the cores and lets runs take idle cores, which
-kept 4 builds busy on 4 cores in a trial of four unit builds, but the whole
-pass was not run again with it.
-
-From the processor times measured before the merge, about 7,000 s for the 23
-Verilator builds of that tree, 4,400 s to 4,600 s for each simulator's runs
-and about 1,000 s for the proofs, the script needed about 290 minutes of
-processor time, so about 150 minutes on 2 cores, over the budget of 100
-minutes and CI's limit of 120 (Known Issues, section 2). Most of it was the
-Verilator builds, whose large form held 100 MB to 114 MB of C++ because
-Verilator emits the code of each of the 16 tiles for its own instance.
-Verilating the large ``tb_top`` of that tree with ``-fno-gate``, with
-``-fno-subst-const``, or with the tile coordinates made public or forceable
-gave 100 MB to 114 MB each, against 106 MB without, so none of them was
-kept. After the merge the test list makes 17 Verilator builds. The two
-builds of the merged testbench save about 3,000 s of processor time, and its
-large build holds 135 MB of C++ (section 2.1). The script's time was not
-estimated again after the merge.
+Most of the time is the Verilator pass. The large tb_top build holds
+135 MB of C++, because Verilator emits the code of each of the 16 tile
+instances separately, and its tests run slower in Verilator than in the
+team's simulator (``repair_boot_large`` 703 s against 400 s,
+``fence_mbist_long`` 296 s against 174 s). Before the five top-level
+testbenches were merged, the script took 57 min 36 s on 8 cores and 339
+minutes of processor time, and later about 290 minutes of processor time by
+the stages' figures. The merge made 2 Verilator builds of hw_top instead of
+9. Verilating the large build with ``-fno-gate``, with ``-fno-subst-const``,
+or with the tile coordinates made public or forceable gave 100 MB to 114 MB
+of C++ each on the tree before the merge, against 106 MB without, so none
+of them was kept. A lighter compile of the coverage builds was tried on the
+4x4 build of ``tb_mesh``. With ``OPT_FAST=-O0`` its compile took 254 s of
+processor time against 448 s at ``-O1``, but ``rtr_random_4x4`` then ran in
+62 s against 19 s, so ``-O1`` is kept.
 
 7. Not run yet
 ==============
 
-The CI script was not run whole after the changes of section 6.6 or after
-the merge of the top-level testbenches (section 2.1), on 8 or on 2 cores.
-Its Verilator pass, ``make coverage`` and ``make formal`` were not measured
-after them.
+The CI script was not run whole on 2 cores on the RTL of this release
+(section 6.6).

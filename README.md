@@ -37,9 +37,10 @@ cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
 ## 2. Release
 
 This is the first release of Haworth-PSN. It holds the features that the
-requirements give to their first, second and third releases, as far as the
-RTL holds them, and both builds pass `make pnr` unit by unit (section 3).
-The features that the
+requirements give to their first, second and third releases. Every unit of
+both builds, and the tile whole, passed `make pnr` in one run, and the small
+build's netlist passed `make gate` (section 3). Two checks that the
+requirements ask for are not complete (section 2.2). The features that the
 requirements place after the third release (scan broadcast, scan
 decompression and compaction, logic BIST, IEEE 1500 wrappers and ECC logs)
 are not part of it.
@@ -74,9 +75,9 @@ below.
   power-up. A chain load never runs under an MBIST run, and each cache report
   holds a reserved completion-queue entry and a credit, so no report is
   dropped.
-- Spare allocator with reserved quotas, capped shared pools and a ceiling of
-  28 records per cluster, boot read with SEC-DED correction and boot
-  distribution.
+- Spare allocator with a reserved quota and a cap on the shared pool for
+  each cluster, a ceiling of 28 records per cluster, boot read with SEC-DED
+  correction and boot distribution.
 
 The features of the second release are listed below. The router pipeline
 and the repair search replace the plain five-stage pipeline and the
@@ -86,9 +87,9 @@ must-repair-only analysis of the first release.
   lookahead routing, credit flow control, VC selection from free-VC queues,
   speculative switch allocation and lookahead bypass, and packets of one flow
   kept in order across the two VCs.
-- Redundancy analysis of each SRAM with 2 spare rows and 2 spare columns:
-  must-repair while MBIST runs, then an exhaustive search pipelined over an
-  8-entry fail list.
+- Redundancy analysis of each SRAM with 2 spare rows and 2 spare columns.
+  Must-repair runs while MBIST runs, and an exhaustive search pipelined over
+  an 8-entry fail list follows.
 - Spare requests with sequence numbers, resent after a programmable timeout
   up to a limit, and answered idempotently, a repeat getting the stored
   answer.
@@ -112,9 +113,9 @@ The features of the third release are listed below.
 - Fuse programming behind the answer, on each grant or by a host's fuse
   commit, with programmable macro timing, pulse retry, read-back and
   relocation.
-- In-flight soft repair: with a cache's soft-repair enable set, a result is
-  applied at once as soft entries and requested as usual, and an MBIST run
-  starts, and ends, only with the repair chain loaded. A run that waits
+- In-flight soft repair. With a cache's soft-repair enable set, a result is
+  applied at once as soft entries and requested as usual. An MBIST run
+  starts, and ends, only with the repair chain loaded, and a run that waits
   32,768 cycles for the cache ends with status BUSY.
 - Hub, cluster, DMA and allocator registers, a register header for software
   (sw/include), and eight interrupt sources with status and enable
@@ -123,33 +124,33 @@ The features of the third release are listed below.
 
 ### 2.2 Known issues
 
-doc/known_issues.rst lists every known issue with its reason. Among the
-items it lists as not done, the glue of hw_hub and hw_top is not laid out
-alone, so the paths between the hub's units are timed only before
-placement. The k-induction of the
-router with all 8 VCs and of the router's link to a cluster NI did not
-decide within 3,000 s. Credit conservation and no interleaving are
-therefore proved for one router with 2 VCs and for a router-to-router link,
-and the NI link is checked to 8 cycles only.
+The Known Issues document (doc/known_issues.rst) lists every known issue
+with its reason. Two checks are not complete. The k-induction of the router
+with all 8 VCs and of the router's link to a cluster NI did not decide
+within 3,000 s in runs of the proof files outside make (hw_rtr Router,
+section 10.4), so credit conservation and no interleaving are proved for
+one router with 2 VCs and for a router-to-router link, and the NI link is
+checked to 8 cycles. The glue of hw_hub and hw_top is not laid out alone, so
+the paths between the hub's units are timed only before placement.
 
-The one missed target is the run time of the CI script, which is over an
-hour on 8 cores and about 150 minutes on 2 cores by estimate, where the
-requirements aim at half an hour. No test is listed as failing. In the last
-recorded run of `make formal`, at a load average of about 30, the bounded
-NI link task was ended at the 1,200 s limit, which fails that target. The
-scheduler's answer queues and the DMA's staging slots are checked to 10 and
-11 cycles only. The slack before placement of hw_sched (79.7 ps in `make
-synth` on this RTL, 58 ps and -6 ps in earlier runs) is smaller than the
-spread of up to 443 ps seen between runs whose sources differ only in
-another unit (Synthesis and Timing, section 4).
+The one missed target is the run time of the CI script, 66 minutes on 8
+cores and about 150 to 180 minutes on 2 cores by estimate, where the requirements
+aim at half an hour and CI allows 120 minutes. No test is listed as failing. The scheduler's answer queues and
+the DMA's staging slots are checked to 10 and 11 cycles only. The slack
+before placement of hw_sched (79.7 ps in `make synth` on this RTL, 58 ps
+and -6 ps in earlier runs) is smaller than the spread of up to 443 ps seen
+between runs whose sources differ only in another unit (Synthesis and
+Timing, section 4).
 
-No listed issue is a known data corruption or a known hang at the reset
-settings. The entries below come closest.
+No row of the Known Issues document describes a data corruption or a hang
+at the reset settings. The rows that come closest to a data loss or a hang
+are listed below.
 
 - At a slot length of 9, a CTRL flit of the controller can wait without
   bound while every slot carries a 9-flit SCAN packet, and the cluster's
   progress timer counts meanwhile. This is a possible hang at that setting.
-  At the reset value of 13 the wait is at most 85 cycles.
+  At the reset value of 13 the wait is bounded at 85 cycles, a derived bound
+  that is not measured (hw_sched test scheduler, section 6.5).
 - An outbound NI packet longer than its queue would stall injection. Only an
   assertion catches it, and the hosts cannot cause it, because the scheduler
   refuses CTRL packets over 2 flits.
@@ -159,6 +160,8 @@ settings. The entries below come closest.
   Other clusters are not held.
 - Log records are dropped when the DMA's log writes are slow. Each drop is
   counted and takes a sequence number, so the loss can be seen.
+- A weight above 4 is not served in proportion, because a cluster holds at
+  most 4 SCAN packets in flight. Only weights 1 to 4 are measured.
 - `alloc_burst` once ended without a result line under heavy load. It passed
   alone and in the next full run, and the cause was not found.
 
@@ -168,51 +171,56 @@ have been seen.
 
 ## 3. Measured results
 
-Each figure below is given with the make target that measured it, and its
-document names the RTL that it was measured on. The targets are those of
-the requirements.
+Each figure below is given with the make target that measured it. The
+document that records it names the RTL it was measured on. The targets are
+those of the requirements, except those of the weight change and of hw_rtr
+alone, which the design adds.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Zero-load head latency, corner to corner (4x4), bypassed | 2 cycles a hop | 14 cycles, 2.00 a hop, in both directions | `make test` (rtr_measure_4x4) |
-| Same, buffered | at most 4 cycles a hop | 28 cycles, 4 at each of the 7 routers | `make test` (rtr_measure_4x4) |
-| Shares of 8 clusters at weights 1 to 4 over 200,000 cycles (large build) | each within 3% | largest error 0.1% | `make test` (share_fair, in Verilator), `make test-full` |
+| Zero-load head latency, corner to corner (4x4), bypassed | 2 cycles per hop | 14 cycles, 2.00 a hop, in both directions | `make test` (rtr_measure_4x4) |
+| Same, buffered | at most 4 when buffered | 28 cycles, 4 at each of the 7 routers | `make test` (rtr_measure_4x4) |
+| Shares of 8 clusters at weights 1 to 4 (large build) | each gets its weighted share of the injection link within 3% over 200,000 cycles | largest error 0.1% | `make test` (share_fair, in Verilator), `make test-full` |
 | Shares after the weights change while traffic runs | each within 3% | largest error 0.4% | `make test` (share_weights, in Verilator), `make test-full` |
 | A cluster that stops accepting, time to fenced | within 2,048 cycles | 1,120 cycles | `make test` (share_isolation, in Verilator), `make test-full` |
 | Other clusters' rates after the fence, also with a host reading a register every 200 cycles | move by less than 2% | 0.26% at most, no slip | `make test` (share_isolation, share_polled, in Verilator), `make test-full` |
-| Spare requests of all 16 clusters back to back, answer time | every request within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in Verilator), `make test-full` |
-| Random repairable fault maps repaired | at least 99.5% of 20,000 | 20,000 of 20,000 (100.00 %) in each simulator | `make test` (bira_measure) |
-| DMA reads outstanding | 16 | 16 | `make test` (job_all, job_all_large) |
-| Boot, test, repair and reboot at the top level | passes | repair_boot_small and repair_boot_large pass in the team's simulator, top_gate_flow in both simulators | `make test` |
+| Spare requests of all 16 clusters back to back (request handshakes released together by the testbench), answer time | every request is answered within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in Verilator), `make test-full` |
+| Random repairable fault maps | at least 99.5% of 20,000 repaired, with misses printed | 20,000 of 20,000 (100.00 %) in each simulator, no miss | `make test` (bira_measure) |
+| DMA reads in flight | 16 reads of 64 bytes | 16 | `make test` (job_all, job_all_large) |
+| Boot, test, repair and reboot at the top level | a top-level test of the flow | repair_boot_small and repair_boot_large pass, top_gate_flow in both simulators | `make test` |
 | OpenOCD over remote_bitbang | IDCODE read, instruction register walked | IDCODE 0x14850001, data registers of 32 bits (IDCODE), 44 (FABRIC) and 1 for each of the other 14 instructions | `make openocd` |
-| Mailbox retry protocol, 4 clusters | rumur finds no error | no error, 1,160,382 states (allocator pipeline model, 3 clusters: no error, 394,179 states) | `make model` |
-| Credit conservation and no interleaving within a VC | proved | proved by k-induction for one router with 2 VCs and for a router-to-router link. Undecided for 8 VCs and the NI link (stopped at 3,000 s), NI link checked to 8 cycles | `make formal`, `make formal-full` |
-| Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota, an answer only for a request sent and every repeat identical, proved by k-induction | `make formal` |
-| Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget, fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
-| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 99.4% of lines (983 of 989), 98.6% of branches (1,589 of 1,612), all 36 cover points hit, over 250 tests | `make coverage` |
-| One-line RTL mutants | 30 drawn, each killed or proved equal, at most 2 waived | every row of dv/mutants.tsv killed, none waived | `make mutants` |
-| Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | no negative setup slack | 79.7 ps worst (hw_sched), 2,573 ps on TCK, 1,598,065 cells. Slack moved by up to 443 ps between runs, and hw_sched gave -6 ps with a variant of hw_pdma that was not kept | `make synth` |
+| Mailbox retry protocol, 4 clusters | rumur finds no error | no error, 1,160,382 states, with clusters 2 and 3 making one request each without retry (Mailbox Protocol, section 10.3). The allocator pipeline model with 3 clusters found no error in 394,179 states | `make model` |
+| Credit conservation and no interleaving within a VC | proved | proved by k-induction for one router with 2 VCs and for a router-to-router link. Undecided for 8 VCs and the NI link (stopped at 3,000 s outside make), NI link checked to 8 cycles | `make formal`, `make formal-full` |
+| Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota unless a record was relocated since reset, an answer only for a request sent and every repeat identical, with caches that send at most three copies of a request, proved by k-induction | `make formal` |
+| Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
+| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 99.6% of lines (993 of 997), 98.8% of branches (1,598 of 1,618), all 36 cover points hit, over 256 tests | `make coverage` |
+| One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 38 rows of dv/mutants.tsv killed, none waived | `make mutants` |
+| Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | 79.7 ps worst (hw_sched), 2,573 ps on TCK, 1,598,065 cells. Slack moved by up to 443 ps between runs, and hw_sched gave -6 ps with a variant of hw_pdma that was not kept | `make synth` |
 | hw_rtr alone at 360 MHz, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells | `make synth-rtr` |
-| CI script, all stages | half an hour (an aim) | over an hour on 8 cores (Verilator pass 3,475 s), about 150 minutes on 2 cores by estimate | CI script (.ci/run) |
+| Layout of both builds, unit by unit, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 units pass. Least setup slack 446.9 ps (hw_sched, large, WC), least hold slack 18.6 ps (hw_pdma, large, BC) | `make pnr` |
+| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles | `make gate` |
+| CI script, all stages | half an hour (an aim) | 66 minutes on 8 cores with every stage passed, about 150 to 180 minutes on 2 cores by estimate | CI script (.ci/run) |
 
-`make test` was last run whole on 8 cores before the five top-level
-testbenches were merged into one, and its Verilator pass then passed 250 of
-250 tests. After the merge the team's simulator passed the 95 top-level
-tests of `make test` and Verilator 18 of them, and the other tests were not
-run again (doc/verification.rst, sections 2.1 and 6.6). The unit documents
-and test plans give the other measured figures, such as the router's stream
-rates, the SCAN payload and the slot length sweep. doc/synthesis.rst gives
-the cells and slack of each unit.
+The CI script ran whole on 8 cores on this RTL and passed every stage. The
+team's simulator passed 239 of 239 tests and Verilator 256 of 256. The rows
+that only `make test-full` runs (the team's simulator's held-back rows,
+path_scan_jtag in Verilator and the slot length sweep) were not run whole
+on this RTL. Those that ran after the merge of the top-level testbenches
+are listed in the Verification Plan, sections 2.1 and 6.6. The unit
+documents and test plans give the other measured figures, such as the
+router's stream rates, the SCAN payload and the slot length sweep, and
+Synthesis and Timing gives the cells and slack of each unit.
 
 `make pnr` lays out the design unit by unit at the WC and BC corners, from
 one configuration and one set of constraints (syn/layout), and proves each
 routed netlist equal to its RTL. The small build is 358,446 cells whole,
-past the 40,000 cells of a whole layout, so both builds are laid out unit by
+past the requirements' limit of 40,000 cells for a whole layout, so both builds are laid out unit by
 unit, with hw_rtr and hw_tile (one cluster's units and glue) whole. One run
 on this RTL passed all 18 units, with every net routed, no DRC violation of
 the router, positive slack at both corners and every netlist proved equal
-(doc/synthesis.rst, section 6). The glue of hw_hub and hw_top is not laid
-out alone (doc/known_issues.rst).
+(Synthesis and Timing, section 6). The glue of hw_hub and hw_top is not
+laid out alone (Known Issues, section 1). The figures of that run are listed
+below.
 
 | Unit (build) | Cells | Area | DRC | WC setup | WC hold | BC setup | BC hold | Equal to RTL |
 |---|---|---|---|---|---|---|---|---|
@@ -238,7 +246,7 @@ out alone (doc/known_issues.rst).
 `make gate` ran the small build's netlist (358,446 cells) from unknown state
 through the boot, test, repair and reboot flow and passed, with every control
 output known from inside reset to the end, in 23,065 cycles, on the RTL of
-this release (doc/synthesis.rst, section 7).
+this release (Synthesis and Timing, section 7).
 
 ## 4. Running
 
@@ -247,20 +255,20 @@ The test command is `make test`. The other targets are listed below.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds, and the register header |
-| `make test` | Every test of dv/tests.list in the team's simulator and then in Verilator, but the long share and answer-time measurements, eleven large-build twins of small-build tests and the slot length sweep, which the team's simulator runs only in `make test-full` (doc/verification.rst, section 2.2) |
+| `make test` | Every test of dv/tests.list in the team's simulator and then in Verilator. The seven long share and answer-time measurements and eleven large-build twins of small-build tests run in Verilator alone, path_scan_jtag runs in the team's simulator alone, and the 16 rows of the slot length sweep run in neither (Verification Plan, section 2.2) |
 | `make test-full` | Every test of dv/tests.list in both simulators, the slot length sweep included |
 | `make test-verilator-top` | The top-level tests in Verilator alone |
-| `make coverage` | Line and branch coverage of rtl/ per unit and the hit count of every cover point, from the data of the Verilator pass (doc/verification.rst, section 6) |
+| `make coverage` | Line and branch coverage of rtl/ per unit and the hit count of every cover point, from the data of the Verilator pass (Verification Plan, section 6) |
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Runs the mutants of dv/mutants.tsv against their tests, and proves the survivors of dv/mutants_equiv.tsv equal to the RTL |
-| `make formal` | SymbiYosys proofs of the router, its links, the controller NI's SCAN buffers, the scheduler, the DMA and the allocator, every task in parallel (`JOBS` at a time), each ended after `FORMAL_TIMEOUT` (1,200 s) |
+| `make formal` | SymbiYosys proofs of the router, its links, the controller NI's SCAN buffers, the scheduler, the DMA and the allocator, every task but the three of `make formal-full`, in parallel (`JOBS` at a time), each ended after `FORMAL_TIMEOUT` (1,200 s) |
 | `make formal-full` | The three inductions left out of `make formal` (the router with 8 VCs, the NI link and the scheduler's answer queues), with a limit of 14,400 s |
 | `make model` | Murphi models of the mailbox, checked with rumur |
 | `make openocd` | OpenOCD reads IDCODE and walks the instruction register over remote_bitbang |
 | `make synth` | Synthesis and timing of the large build, whole, with cells and slack per unit |
 | `make synth-rtr` | Synthesis and timing of hw_rtr alone |
 | `make synth-tile` | Synthesis and timing of hw_lrc and hw_mbist, each alone |
-| `make pnr` | Every unit of both builds laid out alone at both corners, each routed netlist proved equal to its RTL, and the reports checked (doc/synthesis.rst, section 6) |
+| `make pnr` | Every unit of both builds laid out alone at both corners, each routed netlist proved equal to its RTL, and the reports checked (Synthesis and Timing, section 6) |
 | `make gate` | The small build synthesized whole and its netlist run from unknown state through the boot, test, repair and reboot flow |
 
 `make test ONLY=regex` runs a subset. The tools each step uses, with their
