@@ -8,9 +8,9 @@ module hw_credit_cnt #(
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
-    // Flit sent downstream this cycle
+    // Flit sent downstream
     input  logic                  take_i,
-    // Credit arriving from downstream this cycle
+    // Credit returned from downstream
     input  logic                  give_i,
     output logic                  available_o,
     output logic                  full_o,
@@ -29,7 +29,7 @@ module hw_credit_cnt #(
     end
   end
 
-  // An arriving credit may be spent in the same cycle
+  // Same-cycle credit bypass
   assign available_o = (count_q != '0) || give_i;
   assign full_o      = (count_q == CountWidth'(Credits));
   assign count_o     = count_q;

@@ -32,8 +32,8 @@ module hw_fifo #(
   assign in_ready_o  = (count_q != CountWidth'(Depth));
   assign out_valid_o = (count_q != '0);
 
-  // The guard only matters for depths that are not a power of two, where the
-  // pointer has codes that never occur
+  // The guard matters only for depths that are not a power of two, where some
+  // pointer codes never occur.
   if (Depth == (1 << PtrWidth)) begin : gen_read_pow2
     assign out_data_o = mem_q[rd_ptr_q];
   end else begin : gen_read_guarded
@@ -45,7 +45,7 @@ module hw_fifo #(
   assign push    = in_valid_i && in_ready_o;
   assign pop     = out_valid_o && out_ready_i;
 
-  // Pointers
+  // Pointer increment
   function automatic logic [PtrWidth-1:0] next_ptr(logic [PtrWidth-1:0] ptr);
     return (ptr == PtrWidth'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
@@ -73,7 +73,7 @@ module hw_fifo #(
     end
   end
 
-  // Storage is data only and needs no reset
+  // Data storage, not reset
   always_ff @(posedge clk_i) begin
     if (push) begin
       mem_q[wr_ptr_q] <= in_data_i;

@@ -38,7 +38,7 @@ module hw_ram_1p #(
 
     assign rdata_o = rdata_q;
   end else if (Depth == MacroDepth && (Width % MacroWidth) == 0) begin : gen_macros
-    // Arrays over the flop limit go to the kit's 128x64 macro, side by side
+    // 128x64 macros side by side
     for (genvar slice = 0; slice < Width / MacroWidth; slice++) begin : gen_slice
       fakeram7_128x64 u_macro (
           .clk    (clk_i),
@@ -50,7 +50,7 @@ module hw_ram_1p #(
       );
     end
   end else if (Depth == WideMacroDepth && Width == WideMacroWidth) begin : gen_wide_macro
-    // A 64 x 256 array fills one macro of the kit
+    // One 64x256 macro
     fakeram7_64x256 u_macro (
         .clk    (clk_i),
         .ce_in  (req_i),

@@ -13,11 +13,11 @@ module hw_reg_answer
     input  logic                     write_i,
     input  host_e                    host_i,
     input  host_e                    lock_owner_i,
-    // The address names a register of the window
+    // Address is mapped
     input  logic                     mapped_i,
-    // The window refuses the written value
+    // Written value refused
     input  logic                     refused_i,
-    // Value of the addressed register
+    // Addressed register value
     input  logic     [DataWidth-1:0] rdata_i,
     output logic                     owner_write_o,
     output reg_rsp_t                 reg_rsp_o
@@ -29,8 +29,8 @@ module hw_reg_answer
   reg_rsp_t rsp_d;
   reg_rsp_t rsp_q;
 
-  // Writes need the lock; an unmapped address or a refused value answers
-  // with an error and changes nothing
+  // Writes need the lock. An unmapped address or a refused value is answered
+  // with an error and changes nothing.
   assign owner         = (host_i == lock_owner_i);
   assign owner_write_o = valid_i && write_i && mapped_i && owner;
 
@@ -42,7 +42,7 @@ module hw_reg_answer
     end
   end
 
-  // Answer one cycle after the request
+  // Registered answer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_q <= '0;

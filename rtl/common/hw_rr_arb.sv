@@ -9,7 +9,7 @@ module hw_rr_arb #(
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic [       Num-1:0] req_i,
-    // Rotate the priority past the winner
+    // Rotate past winner
     input  logic                  advance_i,
     output logic [       Num-1:0] grant_o,
     output logic [IndexWidth-1:0] index_o,
@@ -18,7 +18,7 @@ module hw_rr_arb #(
 
   `include "hw_assert.svh"
 
-  // Priority mask: requesters above the last winner go first
+  // Priority mask
   logic [Num-1:0] mask_q, mask_d;
   logic [Num-1:0] masked_req;
   logic [Num-1:0] masked_grant, plain_grant;
@@ -43,7 +43,7 @@ module hw_rr_arb #(
     end
   end
 
-  // Every bit above the winner
+  // Mask above the winner
   always_comb begin
     mask_d = mask_q;
     if (advance_i && valid_o) begin

@@ -23,7 +23,7 @@ module hw_rst_sync #(
     end
   end
 
-  // Scan test takes the reset straight from the pin
+  // Scan test takes the reset straight from the pin, bypassing the synchronizer.
   assign rst_no = test_mode_i ? rst_ni : chain_q[Stages-1];
 
   `HW_ASSERT(RstSyncRelease_A, !$past(rst_no) && rst_no |-> $past(chain_q[Stages-2]))

@@ -27,13 +27,13 @@ module hw_secded_dec
   assign check  = code_i[ParityBit-1:RecordDataWidth];
   assign parity = ^code_i;
 
-  // Syndrome
+  // Syndrome bits
   for (genvar i = 0; i < HammingChecks; i++) begin : gen_syndrome
     localparam logic [RecordDataWidth-1:0] Coverage = secded_coverage(i);
     assign syndrome[i] = ^(data & Coverage) ^ check[i];
   end
 
-  // Single error: the bit whose position equals the syndrome
+  // Single-error correction
   for (genvar j = 0; j < RecordDataWidth; j++) begin : gen_flip_data
     localparam logic [HammingChecks-1:0] Position = secded_position(j);
     assign flip[j] = parity && (syndrome == Position);

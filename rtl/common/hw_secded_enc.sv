@@ -20,7 +20,7 @@ module hw_secded_enc
     assign check[i] = ^(data_i & Coverage);
   end
 
-  // Bit 31 makes the parity of the whole record even
+  // Overall parity bit
   assign code_o = {^{check, data_i}, check, data_i};
 
   `HW_ASSERT(SecdedEvenParity_A, !(^code_o))
