@@ -8,7 +8,7 @@ package hw_pkg;
   // Build sizes
   // ==========================================================================
 
-  // Field widths are sized for the large build, so both builds share every struct
+  // Widths fit the large build, so both builds share every struct.
   localparam int unsigned MaxMeshDim = 4;
   localparam int unsigned MaxClusters = 16;
   localparam int unsigned MaxSrams = 64;
@@ -50,7 +50,6 @@ package hw_pkg;
     VNET_RSP  = 2'd3
   } vnet_e;
 
-  // Bit 0 marks a head, bit 1 marks a tail
   typedef enum logic [1:0] {
     FLIT_BODY     = 2'b00,
     FLIT_HEAD     = 2'b01,
@@ -92,7 +91,7 @@ package hw_pkg;
     logic [PayloadWidth-1:0] payload;
   } flit_t;
 
-  // Link wires, one set a direction
+  // Link wires per direction
   typedef struct packed {
     logic  valid;
     flit_t flit;
@@ -103,7 +102,7 @@ package hw_pkg;
     logic [VcIndexWidth-1:0] vc;
   } link_credit_t;
 
-  // XY route of a head at router (x, y): X first, then Y, then the endpoint
+  // XY route, then endpoint
   function automatic port_e xy_route(endpoint_t dst, logic [CoordWidth-1:0] x,
                                      logic [CoordWidth-1:0] y);
     if (dst.x > x) return PORT_EAST;
@@ -117,7 +116,7 @@ package hw_pkg;
     endcase
   endfunction
 
-  // Sent one cycle ahead of its flit
+  // Lookahead, one cycle early
   typedef struct packed {
     logic       valid;
     flit_type_e ftype;
@@ -140,7 +139,7 @@ package hw_pkg;
     // SCAN, controller to cluster
     MSG_SCAN_SETUP   = 5'h08,
     MSG_SCAN_DATA    = 5'h09,
-    // REQ and RSP, mailbox
+    // REQ and RSP mailbox
     MSG_SPARE_REQ    = 5'h10,
     MSG_SPARE_GRANT  = 5'h11,
     MSG_SPARE_REFUSE = 5'h12,
@@ -166,7 +165,7 @@ package hw_pkg;
     logic [FieldsWidth-1:0] fields;
   } head_t;
 
-  // Cluster units that take commands
+  // Command-taking cluster units
   typedef enum logic [1:0] {
     UNIT_REGS  = 2'd0,
     UNIT_SCAN  = 2'd1,
@@ -185,14 +184,14 @@ package hw_pkg;
     STATUS_BUSY    = 3'd5
   } status_e;
 
-  // Command handed by the NI to a unit's command buffer
+  // NI to unit command
   typedef struct packed {
     msg_type_e              mtype;
     logic [TagWidth-1:0]    tag;
     logic [FieldsWidth-1:0] fields;
   } cmd_t;
 
-  // Message from a unit to the controller, one or two flits
+  // Unit message to controller
   typedef struct packed {
     msg_type_e               mtype;
     logic [TagWidth-1:0]     tag;
@@ -201,7 +200,7 @@ package hw_pkg;
     logic [PayloadWidth-1:0] data;
   } msg_t;
 
-  // Packet flit on a client stream of the NI
+  // NI client stream flit
   typedef struct packed {
     logic                    head;
     logic                    tail;
@@ -214,13 +213,13 @@ package hw_pkg;
 
   localparam int unsigned RegAddrWidth = 12;
 
-  // MSG_REG_WR and MSG_REG_RD
+  // Register read and write
   typedef struct packed {
     logic [FieldsWidth-RegAddrWidth-1:0] zero;
     logic [RegAddrWidth-1:0]             addr;
   } reg_cmd_fields_t;
 
-  // MSG_MBIST_RUN
+  // MBIST run fields
   typedef enum logic [1:0] {
     MARCH_C_MINUS    = 2'd0,
     MARCH_CHECKER    = 2'd1,
@@ -242,7 +241,7 @@ package hw_pkg;
     logic [SramWidth-1:0]      sram;
   } mbist_run_fields_t;
 
-  // MSG_MBIST_FAIL head fields, failing bits in the tail
+  // MBIST fail head fields
   typedef struct packed {
     logic [FieldsWidth-SramWidth-RowWidth-ColWidth-1:0] zero;
     logic [SramWidth-1:0]                               sram;
@@ -250,7 +249,7 @@ package hw_pkg;
     logic [ColWidth-1:0]                                col;
   } mbist_fail_fields_t;
 
-  // Failing word as captured by the MBIST
+  // Captured failing word
   typedef struct packed {
     logic [SramWidth-1:0]     sram;
     logic [RowWidth-1:0]      row;
@@ -258,7 +257,7 @@ package hw_pkg;
     logic [SramDataWidth-1:0] bits;
   } fail_word_t;
 
-  // MSG_SCAN_SETUP
+  // Scan setup fields
   localparam int unsigned NumChains = 16;
   localparam int unsigned MaxChainLength = 2048;
   localparam int unsigned ChainLengthWidth = 11;
@@ -270,7 +269,7 @@ package hw_pkg;
     logic [ChainLengthWidth-1:0]                          length_m1;
   } scan_setup_fields_t;
 
-  // One shift cycle of MSG_SCAN_DATA, one a body or tail flit
+  // One scan shift cycle
   typedef struct packed {
     logic [NumChains-1:0] spare;
     logic [NumChains-1:0] mask;
@@ -280,7 +279,7 @@ package hw_pkg;
 
   localparam int unsigned SlicesPerPacket = MaxPacketFlits - 1;
 
-  // MSG_SCAN_RESULT
+  // Scan result fields
   localparam int unsigned FailCountWidth = 12;
 
   typedef struct packed {
@@ -290,7 +289,7 @@ package hw_pkg;
     logic [PatternWidth-1:0]   pattern;
   } scan_result_fields_t;
 
-  // MSG_COMPL
+  // Completion fields
   typedef struct packed {
     logic [FieldsWidth-2-3-16-1:0] zero;
     unit_e                         unit;
@@ -298,7 +297,7 @@ package hw_pkg;
     logic [15:0]                   info;
   } compl_fields_t;
 
-  // MSG_CREDIT
+  // Credit return fields
   localparam int unsigned CreditCountWidth = 4;
 
   typedef struct packed {
@@ -307,7 +306,7 @@ package hw_pkg;
     logic [CreditCountWidth-1:0]               ctrl;
   } credit_fields_t;
 
-  // MSG_LRC_CMD
+  // LRC command fields
   typedef enum logic [3:0] {
     LRC_OP_NONE    = 4'd0,
     LRC_OP_RESTART = 4'd1,
@@ -320,7 +319,7 @@ package hw_pkg;
     lrc_op_e                  op;
   } lrc_cmd_fields_t;
 
-  // MSG_LRC_REPORT, sent by the LRC without a command
+  // Unsolicited LRC report
   typedef enum logic [2:0] {
     LRC_EV_RETRY_LIMIT  = 3'd0,
     LRC_EV_REFUSED      = 3'd1,
@@ -339,15 +338,15 @@ package hw_pkg;
     lrc_event_e           event_code;
   } lrc_report_fields_t;
 
-  // End-to-end credits of a cluster's inbound queues, in packets
+  // Inbound queue credits, packets
   localparam int unsigned CtrlQueuePackets = 4;
   localparam int unsigned ScanQueuePackets = 4;
   localparam int unsigned MaxCtrlFlits = 2;
 
-  // MBIST reports at most this many failing words a run
+  // MBIST fail report limit
   localparam int unsigned MbistFailReports = 8;
 
-  // Progress timer and heartbeat defaults
+  // Timer and heartbeat defaults
   localparam int unsigned HeartbeatPeriod = 512;
   localparam int unsigned ProgressTimeout = 1024;
 
@@ -405,7 +404,7 @@ package hw_pkg;
     logic update;
   } repair_req_t;
 
-  // Wrapper repair word, loaded through the repair chain
+  // Wrapper repair word
   localparam int unsigned RepairWordWidth = 40;
 
   typedef struct packed {
@@ -435,7 +434,7 @@ package hw_pkg;
     REPAIR_COL = 1'b1
   } repair_kind_e;
 
-  // Row address, or physical column {bit, col} in [7:0] with [9:8] zero
+  // A row address, or a physical column {bit, col} in [7:0] with [9:8] zero.
   typedef struct packed {
     logic [SramWidth-1:0] sram;
     repair_kind_e         kind;
@@ -450,14 +449,14 @@ package hw_pkg;
     REFUSE_NO_RECORD = 3'd3
   } refuse_reason_e;
 
-  // SPARE_REQ fields
+  // Spare request fields
   typedef struct packed {
     logic [9:0]              zero;
     logic [ClusterWidth-1:0] cluster;
     repair_t                 repair;
   } spare_req_fields_t;
 
-  // SPARE_GRANT and BOOT_RECORD fields
+  // Grant and boot record fields
   typedef struct packed {
     logic [2:0]              zero;
     logic [RecordWidth-1:0]  record;
@@ -465,7 +464,7 @@ package hw_pkg;
     repair_t                 repair;
   } spare_grant_fields_t;
 
-  // SPARE_REFUSE fields
+  // Spare refusal fields
   typedef struct packed {
     logic [6:0]              zero;
     refuse_reason_e          reason;
@@ -473,7 +472,7 @@ package hw_pkg;
     repair_t                 repair;
   } spare_refuse_fields_t;
 
-  // BOOT_END fields
+  // Boot end fields
   typedef struct packed {
     logic [2:0]              zero;
     logic [RecordWidth-1:0]  count;
@@ -481,16 +480,16 @@ package hw_pkg;
     logic [RepairWidth-1:0]  zero_repair;
   } boot_end_fields_t;
 
-  // Fuse record: 26 data bits under a SEC-DED check field
+  // SEC-DED fuse record
   localparam int unsigned RecordDataWidth = 26;
   localparam int unsigned RecordCheckWidth = 6;
 
-  // Check code of a record, shared by the SEC-DED encoder and decoder
+  // Shared check code
   localparam int unsigned HammingChecks = RecordCheckWidth - 1;
   localparam int unsigned HammingIndexWidth = $clog2(HammingChecks);
 
-  // Position of data bit j in the 31-bit Hamming word: the numbers from 3
-  // up that are not powers of two
+  // Data bit j sits at the j-th number from 3 up that is not a power of two, in
+  // the 31-bit Hamming word.
   function automatic logic [HammingChecks-1:0] secded_position(int unsigned j);
     int unsigned seen;
     seen = 0;
@@ -505,7 +504,7 @@ package hw_pkg;
     return '0;
   endfunction
 
-  // Data bits covered by check bit i
+  // Check bit coverage
   function automatic logic [RecordDataWidth-1:0] secded_coverage(logic [HammingIndexWidth-1:0] i);
     logic [RecordDataWidth-1:0] mask;
     mask = '0;
@@ -523,7 +522,7 @@ package hw_pkg;
     repair_t                     repair;
   } fuse_record_t;
 
-  // Redundancy analysis result of one SRAM, spares indexed by spare number
+  // Repair result per SRAM
   typedef struct packed {
     logic [SramWidth-1:0]                       sram;
     logic                                       unrepairable;
@@ -539,8 +538,7 @@ package hw_pkg;
 
   localparam int unsigned FuseRecordWidth = 32;
 
-  // Limits of the macro's times in fabric cycles; the block's timing
-  // registers reset to the maxima
+  // Macro time limits in fabric cycles. The timing registers reset to the maxima.
   localparam int unsigned FuseReadStrobeMin = 4;
   localparam int unsigned FuseReadStrobeMax = 63;
   localparam int unsigned FusePulseMin = 24;
@@ -548,8 +546,8 @@ package hw_pkg;
   localparam int unsigned FuseRecoveryMin = 6;
   localparam int unsigned FuseRecoveryMax = 15;
 
-  // Fields are set in the cycle before the strobe rises and held through
-  // the cycle after it falls
+  // Fields are set in the cycle before the strobe rises and held through the
+  // cycle after it falls.
   typedef struct packed {
     logic                   strobe;
     logic                   write;
@@ -661,7 +659,7 @@ package hw_pkg;
     logic [JobCostWidth-1:0] cost;
   } pdma_desc_ctrl_t;
 
-  // Descriptor words 0 to 3, word 0 lowest
+  // Descriptor words 0 to 3
   typedef struct packed {
     pdma_desc_ctrl_t    ctrl;
     scan_setup_fields_t setup;
@@ -669,7 +667,7 @@ package hw_pkg;
     logic [31:0]        addr;
   } pdma_desc_t;
 
-  // Descriptor word 4, written at the end
+  // Descriptor word 4, written back
   typedef struct packed {
     logic [15:0] failing;
     job_cause_e  cause;
@@ -678,7 +676,7 @@ package hw_pkg;
     status_e     status;
   } pdma_desc_status_t;
 
-  // Miscompare log record, word 0 lowest
+  // Miscompare log record
   typedef struct packed {
     logic [31:0]               seq_number;
     logic [31:0]               addr;
@@ -690,7 +688,7 @@ package hw_pkg;
     logic [ClusterWidth-1:0]   cluster;
   } pdma_log_t;
 
-  // Next packet of a cluster's job, offered by the DMA
+  // Next packet from DMA
   typedef struct packed {
     logic                   last;
     logic [3:0]             answers;
@@ -702,7 +700,7 @@ package hw_pkg;
     JOB_EVENT_END    = 1'b1
   } job_event_kind_e;
 
-  // Job event queue entry, scheduler to DMA
+  // Scheduler to DMA event
   typedef struct packed {
     job_event_kind_e         kind;
     logic [ClusterWidth-1:0] cluster;

@@ -10,7 +10,7 @@ package hw_reg_pkg;
   // Hub register space, byte addresses
   // ==========================================================================
 
-  // hw_access
+  // hw_access registers
   localparam logic [RegAddrWidth-1:0] REG_ID = 12'h000;
   localparam logic [RegAddrWidth-1:0] REG_BUILD = 12'h004;
   localparam logic [RegAddrWidth-1:0] REG_LOCK = 12'h008;
@@ -18,7 +18,7 @@ package hw_reg_pkg;
   localparam logic [RegAddrWidth-1:0] REG_IRQ_STATUS = 12'h010;
   localparam logic [RegAddrWidth-1:0] REG_IRQ_ENABLE = 12'h014;
 
-  // hw_sched
+  // hw_sched registers
   localparam logic [RegAddrWidth-1:0] REG_SCHED_STATUS = 12'h100;
   localparam logic [RegAddrWidth-1:0] REG_PROGRESS_TIMEOUT = 12'h104;
   localparam logic [RegAddrWidth-1:0] REG_POWER_BUDGET = 12'h108;
@@ -40,11 +40,11 @@ package hw_reg_pkg;
   localparam logic [RegAddrWidth-1:0] REG_CL_WEIGHT = 12'h480;
   localparam logic [RegAddrWidth-1:0] REG_CL_CTRL = 12'h4C0;
 
-  // Windows of the other hub units
+  // Other hub unit windows
   localparam logic [RegAddrWidth-1:0] REG_PDMA_BASE = 12'h600;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_BASE = 12'h800;
 
-  // hw_pdma, window 0x600 to 0x7FF
+  // hw_pdma window
   localparam logic [RegAddrWidth-1:0] REG_PDMA_STATUS = 12'h600;
   localparam logic [RegAddrWidth-1:0] REG_PDMA_CTRL = 12'h604;
   localparam logic [RegAddrWidth-1:0] REG_PDMA_COUNTS = 12'h608;
@@ -60,7 +60,7 @@ package hw_reg_pkg;
   localparam logic [RegAddrWidth-1:0] REG_RING_CTRL = 12'h70C;
   localparam int unsigned RingRegStride = 16;
 
-  // Unit windows, decoded from address bits [11:8]. Window 5 is unmapped and
+  // Unit windows are decoded from address bits [11:8]. Window 5 is unmapped and
   // is refused by hw_access before this decode is used.
   typedef enum logic [1:0] {
     HUB_UNIT_ACCESS = 2'd0,
@@ -78,7 +78,7 @@ package hw_reg_pkg;
     endcase
   endfunction
 
-  // hw_alloc, window 0x800 to 0xBFF
+  // hw_alloc window
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_STATUS = 12'h800;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_CTRL = 12'h804;
   localparam logic [RegAddrWidth-1:0] REG_ALLOC_COUNTS = 12'h808;
@@ -272,7 +272,7 @@ package hw_reg_pkg;
     logic        boot_done;
   } lrc_status_t;
 
-  // Every state above reserved is applied to the chain
+  // Every state above ENTRY_RESERVED is applied to the repair chain.
   typedef enum logic [2:0] {
     ENTRY_FREE           = 3'd0,
     ENTRY_RESERVED       = 3'd1,
