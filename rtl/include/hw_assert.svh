@@ -7,22 +7,22 @@
 
 `ifndef HW_NO_ASSERT
 
-// Concurrent assertion, clocked on clk_i and disabled in reset
+// Clocked, disabled in reset
 `define HW_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
     else $error("assertion %s failed in %m", `"name`");
 
-// Same, with explicit clock and reset
+// Explicit clock and reset
 `define HW_ASSERT_CLK(name, prop, clk, rst_n) \
   name : assert property (@(posedge clk) disable iff (!rst_n) (prop)) \
     else $error("assertion %s failed in %m", `"name`");
 
-// Signal holds no X or Z outside reset
+// Known outside reset
 `define HW_ASSERT_KNOWN(name, sig) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown(sig))) \
     else $error("assertion %s failed in %m", `"name`");
 
-// Valid stays up and payload stable until ready
+// Valid-ready handshake stability
 `define HW_ASSERT_HANDSHAKE(name, valid, ready, payload) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) \
       ((valid) && !(ready) |=> (valid) && $stable(payload))) \
