@@ -25,7 +25,7 @@ module hw_rtr #(
   localparam int unsigned Vcs = Vnets * VcsPerVnet;
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
 
-  // Output state seen by the inputs
+  // Output state to inputs
   logic [NumPorts-1:0][Vnets-1:0] queue_ready;
   logic [NumPorts-1:0][Vnets-1:0] queue_return;
   logic [NumPorts-1:0][Vcs-1:0] out_busy;
@@ -33,7 +33,7 @@ module hw_rtr #(
   logic [NumPorts-1:0][Vcs-1:0][CreditWidth-1:0] credit_count;
   logic [NumPorts-1:0][Vcs-1:0] credit_some;
 
-  // Switch requests, by input
+  // Switch requests by input
   logic [NumPorts-1:0] req;
   port_e [NumPorts-1:0] req_port;
   logic [NumPorts-1:0] req_head;
@@ -44,7 +44,7 @@ module hw_rtr #(
   logic [NumPorts-1:0] grant_vc;
   flit_t [NumPorts-1:0] switch_flit;
 
-  // Switch allocation, by output then input
+  // Requests by output, input
   logic [NumPorts-1:0][NumPorts-1:0] out_req;
   logic [NumPorts-1:0][NumPorts-1:0] out_grant;
   logic [NumPorts-1:0] out_grant_vc;
@@ -102,7 +102,7 @@ module hw_rtr #(
     end
   end
 
-  // Each input is granted by at most one output, the one it asked
+  // Grant back to inputs
   always_comb begin
     grant    = '0;
     grant_vc = '0;
@@ -150,7 +150,7 @@ module hw_rtr #(
   // Assertions
   // ==========================================================================
 
-  // Input VCs holding each downstream VC
+  // Holders of downstream VCs
   logic [NumPorts-1:0][Vcs-1:0][NumPorts*Vcs-1:0] holders;
 
   always_comb begin

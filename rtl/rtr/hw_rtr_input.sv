@@ -15,13 +15,13 @@ module hw_rtr_input #(
     input hw_pkg::link_la_t in_la_i,
     input hw_pkg::link_flit_t in_flit_i,
     output hw_pkg::link_credit_t in_credit_o,
-    // Downstream VC state of every output
+    // Downstream VC state
     input logic [hw_pkg::NumPorts-1:0][Vnets-1:0] queue_ready_i,
     input logic [hw_pkg::NumPorts-1:0][Vnets-1:0] queue_return_i,
     input logic [hw_pkg::NumPorts-1:0][Vcs-1:0] credit_give_i,
     input logic [hw_pkg::NumPorts-1:0][Vcs-1:0][CreditWidth-1:0] credit_count_i,
     input logic [hw_pkg::NumPorts-1:0][Vcs-1:0] credit_some_i,
-    // Switch request, buffered or lookahead
+    // Switch request
     output logic req_o,
     output hw_pkg::port_e req_port_o,
     output logic req_head_o,
@@ -31,7 +31,7 @@ module hw_rtr_input #(
     input logic grant_i,
     input logic grant_vc_i,
     output hw_pkg::flit_t switch_flit_o,
-    // VC ownership, for assertions
+    // VC ownership for assertions
     output logic [Vcs-1:0] owner_active_o,
     output hw_pkg::port_e [Vcs-1:0] owner_port_o,
     output logic [Vcs-1:0] owner_vc_o
@@ -115,7 +115,7 @@ module hw_rtr_input #(
   port_e sa_port_q;
 
   for (genvar v = 0; v < Vcs; v++) begin : gen_buffer
-    // Bypassed flits leave from the link register and are never written
+    // Bypassed flits skip the buffer
     assign buffer_write[v] = in_valid_q && !bypass_q && (in_index == VcIndexWidth'(v));
     assign buffer_read[v]  = grant_i && sa_valid_q && (sa_vc_q == VcWidth'(v));
     assign front_tail[v]   = front[v].ctrl.ftype[1];
@@ -145,10 +145,10 @@ module hw_rtr_input #(
   port_e [Vcs-1:0] route_q, route_d;
   logic [Vcs-1:0] out_vc_q, out_vc_d;
 
-  // Age of the two heads of each virtual network: the VC whose head came first
+  // Head age per network
   logic [Vnets-1:0] age_q, age_d;
 
-  // The lookahead moves a head into the VC, and either grant moves it on
+  // VC state update
   always_comb begin
     state_d  = state_q;
     route_d  = route_q;
@@ -196,7 +196,7 @@ module hw_rtr_input #(
   // Switch allocation, input stage
   // ==========================================================================
 
-  // Output state padded to every port code, so that reads stay in range
+  // Output state padded to ports
   logic [PortSlots-1:0][Vnets-1:0] ready_slots;
   logic [PortSlots-1:0][Vnets-1:0] return_slots;
   logic [PortSlots-1:0][Vcs-1:0] give_slots;
@@ -209,10 +209,10 @@ module hw_rtr_input #(
   assign count_slots  = (PortSlots * Vcs * CreditWidth)'(credit_count_i);
   assign some_slots   = (PortSlots * Vcs)'(credit_some_i);
 
-  // The VC that requests the switch in the next cycle is chosen here from
-  // registered state. A request still pending in this cycle is assumed to
-  // win, so its flit and credit are not offered twice, and the flit behind a
-  // pending head is offered on the fresh VC that the head will take.
+  // The VC that requests the switch next cycle is chosen here from registered
+  // state. A request still pending this cycle is assumed to win, so its flit
+  // and credit are not offered twice, and the flit behind a pending head is
+  // offered on the fresh VC that the head will take.
   logic [Vcs-1:0] pending;
   logic [Vcs-1:0] order_blocked;
   logic [Vcs-1:0] head_ready;
@@ -236,7 +236,7 @@ module hw_rtr_input #(
         + (CreditWidth + 1)'(give_slots[route_q[v]][Vnet*VcsPerVnet+out_vc_q[v]]);
     assign active = state_q[v] == VC_ACTIVE;
 
-    // An older head of this virtual network bound for the same output goes first
+    // Older head goes first
     assign order_blocked[v] = (state_q[Other] == VC_HEAD)
         && (route_q[Other] == route_q[v])
         && (age_q[Vnet] == 1'(Other % VcsPerVnet));
@@ -266,9 +266,9 @@ module hw_rtr_input #(
       .valid_o  (offer_valid)
   );
 
-  // A buffered request that met the output arbiter and lost is kept for the
-  // next cycle, and the choice made here is dropped. A waiting flit then
-  // requests in every cycle, which bounds its wait by the output rotation.
+  // A buffered request that lost at the output arbiter is held for the next
+  // cycle and the choice made here is dropped. A waiting flit then requests
+  // every cycle, which bounds its wait by the output rotation.
   logic sa_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -301,8 +301,8 @@ module hw_rtr_input #(
   assign sa_head = state_q[sa_vc_q] == VC_HEAD;
   assign sa_ok = !sa_head || ready_slots[sa_port_q][sa_vnet];
 
-  // Lookahead bypass: the VC is empty with no lost flit in the link register,
-  // the input has no buffered request, and a head has no older head ahead
+  // Bypass needs an empty VC with no lost flit in the link register, no
+  // buffered request at this input, and no older head ahead of a head.
   assign la_other_waits = (state_q[la_vc^VcWidth'(1)] == VC_HEAD)
       && (route_q[la_vc^VcWidth'(1)] == la_q.port);
   assign la_free = (count[la_vc] == '0) && !buffer_write[la_vc];
@@ -317,7 +317,7 @@ module hw_rtr_input #(
   assign req_tail_o = sa_valid_q ? front_tail[sa_vc_q] : la_tail;
   assign req_vc_o = sa_valid_q ? {sa_vnet, out_vc_q[sa_vc_q]} : {la_vnet, out_vc_q[la_vc]};
 
-  // Destination of a head for the next-hop route, from the wires when bypassed
+  // Next-hop destination
   localparam int unsigned DstWidth = $bits(endpoint_t);
 
   assign req_dst_o = sa_valid_q ? endpoint_t'(front[sa_vc_q].payload[PayloadWidth-1-:DstWidth])
@@ -341,7 +341,7 @@ module hw_rtr_input #(
 
   assign switch_flit_o = bypass_q ? in_flit_q : switch_flit_q;
 
-  // Credit for the freed slot leaves with the switch grant, on either path
+  // Credit with the switch grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= '0;
@@ -363,7 +363,7 @@ module hw_rtr_input #(
   // Assertions
   // ==========================================================================
 
-  // Packet open in each VC, from head to tail as taken from the link register
+  // Open packet per VC
   logic [Vcs-1:0] open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -374,8 +374,8 @@ module hw_rtr_input #(
     end
   end
 
-  // Credits owed upstream: one for each flit that reached the link register,
-  // returned once each, at the bypass grant or at the buffered flit's grant
+  // Flits owed a credit upstream. Each is returned once, at the bypass grant or
+  // at the buffered flit's grant.
   localparam int unsigned OwedWidth = $clog2(Depth + 2);
 
   logic [Vcs-1:0][OwedWidth-1:0] owed_q;
@@ -401,7 +401,7 @@ module hw_rtr_input #(
         && (owed_q[v] <= OwedWidth'(Depth));
   end
 
-  // Lookahead announces the flit of the next cycle
+  // Lookahead precedes its flit
   logic la_seen_q;
   logic [VcIndexWidth-1:0] la_index_q;
   flit_type_e la_type_q;
@@ -418,7 +418,7 @@ module hw_rtr_input #(
     end
   end
 
-  // Route of a head at this router, against its lookahead
+  // Route against lookahead
   port_e check_port;
 
   hw_rtr_route u_check_route (

@@ -13,7 +13,7 @@ module hw_rtr_output #(
     input logic rst_ni,
     input logic [hw_pkg::CoordWidth-1:0] x_i,
     input logic [hw_pkg::CoordWidth-1:0] y_i,
-    // Switch requests of the inputs bound here
+    // Switch requests bound here
     input logic [hw_pkg::NumPorts-1:0] req_i,
     input logic [hw_pkg::NumPorts-1:0] head_i,
     input logic [hw_pkg::NumPorts-1:0] tail_i,
@@ -51,7 +51,7 @@ module hw_rtr_output #(
     OUT_DRAIN = 2'd2
   } out_state_e;
 
-  // Inputs padded to every index, so that reads stay in range
+  // Inputs padded to index range
   logic [PortSlots-1:0] head_slots;
   logic [PortSlots-1:0] tail_slots;
   logic [PortSlots-1:0][VcIndexWidth-1:0] vc_slots;
@@ -94,7 +94,7 @@ module hw_rtr_output #(
   // VC selection
   // ==========================================================================
 
-  // Free-VC queue of each virtual network, oldest first
+  // Free-VC queues, oldest first
   logic [Vnets-1:0][VcsPerVnet-1:0] queue_q, queue_d;
   logic [Vnets-1:0][QueueCountWidth-1:0] queue_count_q, queue_count_d;
   logic [Vcs-1:0] push;
@@ -103,7 +103,7 @@ module hw_rtr_output #(
   logic [VcWidth-1:0] take_vc;
   logic [Vcs-1:0] take;
 
-  // Queue heads padded to every network code, so that reads stay in range
+  // Queue heads, padded to networks
   localparam int unsigned VnetSlots = 2 ** VnetWidth;
 
   logic [VnetSlots-1:0][VcsPerVnet-1:0] queue_slots;
@@ -131,7 +131,7 @@ module hw_rtr_output #(
         end
         queue_count_d[n] = queue_count_d[n] - 1'b1;
       end
-      // Lower VC first when both return together
+      // Lower VC first on ties
       for (int unsigned k = 0; k < VcsPerVnet; k++) begin
         if (push[n*VcsPerVnet+k]) begin
           for (int unsigned p = 0; p < VcsPerVnet; p++) begin
@@ -188,7 +188,7 @@ module hw_rtr_output #(
     );
   end
 
-  // Counter not empty in the next cycle, kept in a flop for the bypass rule
+  // Registered nonempty for bypass
   logic [Vcs-1:0] credit_some_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,7 +204,7 @@ module hw_rtr_output #(
 
   assign credit_some_o = credit_some_q;
 
-  // Held from the head's grant to the tail's, then draining until every credit is back
+  // Owned from head to tail grant, then drained until every credit is back.
   always_comb begin
     vc_state_d = vc_state_q;
     for (int unsigned w = 0; w < Vcs; w++) begin
@@ -250,7 +250,7 @@ module hw_rtr_output #(
     endcase
   end
 
-  // The local port, and the west and south ports at the mesh edge, reach endpoints
+  // Endpoint ports at the edge
   assign to_endpoint = (Port == PORT_LOCAL)
       || (Port == PORT_WEST && x_i == '0)
       || (Port == PORT_SOUTH && y_i == '0);
@@ -304,7 +304,7 @@ module hw_rtr_output #(
     end
   end
 
-  // The lookahead register still describes the flit in the crossbar
+  // Lookahead matches crossbar flit
   always_comb begin
     xbar_flit = flit_slots[xbar_sel_q];
     xbar_head = head_t'(xbar_flit.payload);
@@ -335,7 +335,7 @@ module hw_rtr_output #(
 
   logic [Vnets-1:0] queue_ok;
 
-  // Packet open on each downstream VC, from the flits granted to it
+  // Open packet per downstream VC
   logic [  Vcs-1:0] sent_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,7 +353,7 @@ module hw_rtr_output #(
       assign free_here[k] = vc_state_q[n*VcsPerVnet+k] == OUT_FREE;
     end
 
-    // Queue holds exactly the free VCs, each once
+    // Queue holds free VCs once
     assign queue_ok[n] = (queue_count_q[n] == QueueCountWidth'($countones(
         free_here
     ))) && (queue_count_q[n] < QueueCountWidth'(2) || queue_q[n][0] != queue_q[n][1]) &&

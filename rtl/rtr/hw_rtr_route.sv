@@ -18,7 +18,7 @@ module hw_rtr_route (
 
   assign port_o = xy_route(dst_i, x_i, y_i);
 
-  // Controller and allocator endpoints exist at router (0,0) only
+  // Hub endpoints at (0,0) only
   logic hub_endpoint;
 
   assign hub_endpoint = (dst_i.port == EP_CTRL) || (dst_i.port == EP_ALLOC);
