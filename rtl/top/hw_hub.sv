@@ -15,14 +15,14 @@ module hw_hub
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        test_mode_i,
-    // JTAG
+    // JTAG port
     input  logic                        tck_i,
     input  logic                        trst_ni,
     input  logic                        tms_i,
     input  logic                        tdi_i,
     output logic                        tdo_o,
     output logic                        tdo_oe_o,
-    // APB4
+    // APB4 slave
     input  logic                        psel_i,
     input  logic                        penable_i,
     input  logic                        pwrite_i,
@@ -40,21 +40,21 @@ module hw_hub
     // Fuse macro
     output fuse_req_t                   fuse_req_o,
     input  fuse_rsp_t                   fuse_rsp_i,
-    // Controller endpoint, west port of router (0,0)
+    // Controller endpoint, west port
     input  link_la_t                    ctrl_in_la_i,
     input  link_flit_t                  ctrl_in_flit_i,
     output link_credit_t                ctrl_in_credit_o,
     output link_la_t                    ctrl_out_la_o,
     output link_flit_t                  ctrl_out_flit_o,
     input  link_credit_t                ctrl_out_credit_i,
-    // Allocator endpoint, south port of router (0,0)
+    // Allocator endpoint, south port
     input  link_la_t                    alloc_in_la_i,
     input  link_flit_t                  alloc_in_flit_i,
     output link_credit_t                alloc_in_credit_o,
     output link_la_t                    alloc_out_la_o,
     output link_flit_t                  alloc_out_flit_o,
     input  link_credit_t                alloc_out_credit_i,
-    // Clusters
+    // Cluster status and fences
     input  logic         [Clusters-1:0] pwr_ok_i,
     input  logic         [Clusters-1:0] chain_loaded_i,
     output logic         [Clusters-1:0] fence_o,
@@ -75,7 +75,7 @@ module hw_hub
   logic     [NumIrqs-1:0] alloc_irq_event;
   logic     [NumIrqs-1:0] pdma_irq_event;
 
-  // Each unit drives its own interrupt bits
+  // Interrupt events
   assign irq_event = sched_irq_event | alloc_irq_event | pdma_irq_event;
 
   hw_access #(
@@ -165,7 +165,7 @@ module hw_hub
   // Scheduler
   // ==========================================================================
 
-  // Jobs, packets and job events between the scheduler and the DMA
+  // Scheduler to DMA
   logic       [    Clusters-1:0]                   job_valid_vec;
   logic       [    Clusters-1:0][JobCostWidth-1:0] job_cost;
   logic       [    Clusters-1:0]                   job_admit;
@@ -271,7 +271,7 @@ module hw_hub
       .abort_o       (alloc_abort)
   );
 
-  // Only REQ reaches the allocator, and any other virtual network is sunk
+  // Only REQ reaches the allocator. Flits of any other virtual network are sunk.
   always_comb begin
     alloc_rx_ready           = '1;
     alloc_rx_ready[VNET_REQ] = alloc_req_ready;
@@ -341,7 +341,7 @@ module hw_hub
 
   assign unit_rsp[HUB_UNIT_ACCESS] = '0;
 
-  // Cluster-mode ports of the hub endpoints
+  // Unused cluster-mode ports
   logic unused_hub;
   assign unused_hub = ^{unit_req[HUB_UNIT_ACCESS], ctrl_abort,
                         alloc_rx_valid, alloc_rx_flit, alloc_tx_ready, alloc_abort,

@@ -238,8 +238,8 @@ module hw_tile
   // Local repair cache
   // ==========================================================================
 
-  // The LRC has no fence input, because REQ and RSP pass the NI while the
-  // cluster is fenced
+  // The LRC has no fence input because REQ and RSP still pass the NI while the
+  // cluster is fenced.
   repair_req_t repair_req;
 
   hw_lrc #(
@@ -281,7 +281,7 @@ module hw_tile
       .report_credit_i(report_credit_i)
   );
 
-  // NI-internal and unused streams
+  // Unused NI streams
   assign cmd_ready[UNIT_REGS] = 1'b0;
   assign cmd_ready[UNIT_SCAN] = 1'b0;
   assign msg_valid[UNIT_REGS] = 1'b0;
@@ -296,7 +296,7 @@ module hw_tile
   assign tx_flit[VNET_SCAN]   = '0;
   assign tx_flit[VNET_RSP]    = '0;
 
-  // Outputs of the NI that no unit reads
+  // Unread NI outputs
   logic unused_tile;
   assign unused_tile = ^{cmd_valid[UNIT_REGS], cmd_valid[UNIT_SCAN], rx_valid[VNET_CTRL],
                          rx_valid[VNET_REQ], rx_flit[VNET_CTRL], rx_flit[VNET_REQ],
@@ -315,9 +315,9 @@ module hw_tile
              !pwr_ok_i |-> scan_req_o == '0 && sram_req_o == '0 && repair_req_o == '0)
   `HW_ASSERT(TileChainLoadedPower_A, chain_loaded_o |-> pwr_ok_i)
 
-  // A run starts only on a loaded chain, unless it is aborted from the start
+  // Runs start on loaded chains
   `HW_ASSERT(TileStartGated_A, bira_start |-> $past(repair_ready || abort || !pwr_ok_i))
-  // The LRC holds every chain load while a run drives the test bus
+  // No chain load during runs
   `HW_ASSERT(TileNoShiftInRun_A, !(sram_req.test_en && (repair_req.shift || repair_req.update)))
   `HW_ASSERT(TileNoLoadInRun_A, mbist_run |-> !(repair_req.shift || repair_req.update))
   `HW_ASSERT(TileRunCoversBus_A, sram_req.test_en || sram_req.req |-> mbist_run)

@@ -14,14 +14,14 @@ module hw_top
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          test_mode_i,
-    // JTAG
+    // JTAG port
     input  logic                                          tck_i,
     input  logic                                          trst_ni,
     input  logic                                          tms_i,
     input  logic                                          tdi_i,
     output logic                                          tdo_o,
     output logic                                          tdo_oe_o,
-    // APB4
+    // APB4 slave
     input  logic                                          psel_i,
     input  logic                                          penable_i,
     input  logic                                          pwrite_i,
@@ -39,7 +39,7 @@ module hw_top
     // Fuse macro
     output fuse_req_t                                     fuse_req_o,
     input  fuse_rsp_t                                     fuse_rsp_i,
-    // Clusters
+    // Cluster pins
     input  logic        [Clusters-1:0]                    pwr_ok_i,
     output scan_req_t   [Clusters-1:0]                    scan_req_o,
     input  scan_rsp_t   [Clusters-1:0]                    scan_rsp_i,
@@ -154,7 +154,7 @@ module hw_top
   for (genvar y = 0; y < MeshY; y++) begin : gen_row
     for (genvar x = 0; x < MeshX; x++) begin : gen_col
       localparam int unsigned Index = y * MeshX + x;
-      // Neighbour indices, clamped to this tile at the mesh edge
+      // Neighbours, clamped at edge
       localparam int unsigned North = (y + 1 < MeshY) ? Index + MeshX : Index;
       localparam int unsigned South = (y > 0) ? Index - MeshX : Index;
       localparam int unsigned East = (x + 1 < MeshX) ? Index + 1 : Index;
@@ -164,7 +164,7 @@ module hw_top
       link_flit_t   [NumPorts-1:0] in_flit;
       link_credit_t [NumPorts-1:0] out_credit;
 
-      // Neighbour links, idle at the mesh edge
+      // Idle links at edge
       always_comb begin
         in_la      = '0;
         in_flit    = '0;
@@ -191,7 +191,7 @@ module hw_top
           out_credit[PORT_WEST] = tile_in_credit[West][PORT_EAST];
         end
 
-        // Hub endpoints at the corner
+        // Hub endpoints at corner
         if (x == 0 && y == 0) begin
           in_la[PORT_WEST]       = ctrl_to_mesh_la;
           in_flit[PORT_WEST]     = ctrl_to_mesh;
