@@ -48,7 +48,7 @@ module hw_ni #(
   // Reset gate
   // ==========================================================================
 
-  // Ports that accept transfers are held off until the first edge after reset
+  // Ports that accept transfers are held off until the first edge after reset.
   logic active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -63,7 +63,7 @@ module hw_ni #(
   // Inbound and outbound paths
   // ==========================================================================
 
-  // An endpoint buffers every flit, so the router's lookahead is not used
+  // An endpoint buffers every flit and does not use the router's lookahead.
   logic unused_lookahead;
 
   assign unused_lookahead = ^link_la_i;

@@ -21,7 +21,7 @@ module hw_ni_dispatch (
     output hw_ni_pkg::regs_cmd_t                        regs_cmd_o,
     // Malformed command taken
     output logic                                        unknown_o,
-    // CTRL end-to-end credits due this cycle
+    // CTRL credits due
     output logic                 [                 1:0] credits_o
 );
 
@@ -45,7 +45,7 @@ module hw_ni_dispatch (
 
   assign head     = head_t'(have_head_q ? head_q : in_flit_i.payload);
 
-  // A body or tail without a head can only follow a framing fault upstream
+  // A body or tail without a head can only follow a framing fault upstream.
   assign stray    = in_valid_i && !have_head_q && !in_flit_i.head;
   assign complete = in_valid_i && in_flit_i.tail && (have_head_q || in_flit_i.head);
   assign absorb   = in_valid_i && !in_flit_i.tail && (have_head_q || in_flit_i.head);
@@ -78,7 +78,7 @@ module hw_ni_dispatch (
   // ==========================================================================
 
   // A packet that sees the fence between head and tail is sunk, even when the
-  // fence ends before its tail arrives
+  // fence ends before its tail arrives.
   logic    fence_seen_q;
   status_e fence_seen_status_q;
   logic    fenced;
@@ -123,7 +123,7 @@ module hw_ni_dispatch (
     endcase
   end
 
-  // Flit count must match the type, two for REG_WR and one for the others
+  // Flit count per type
   assign malformed  = !known || (two_flits ? (!have_head_q || long_q) : have_head_q);
   assign to_regs    = fenced || malformed || (unit == UNIT_REGS);
   assign unused_head = ^{head.dst, head.src, head.len, head.la_port};

@@ -80,8 +80,8 @@ module hw_ni_inbound #(
   // Head order per virtual network
   // ==========================================================================
 
-  // A VC holds at most one packet, because the router gives it to the next
-  // packet only after every credit is back, so two entries cover both VCs.
+  // A VC holds at most one packet because the router reuses it only after every
+  // credit is back. Two entries therefore cover both VCs.
   logic [NumVnets-1:0] order_push;
   logic [NumVnets-1:0] order_pop;
   logic [NumVnets-1:0] order_in_ready;
@@ -131,7 +131,7 @@ module hw_ni_inbound #(
     assign drain_req[v]  = cand_valid[v] && queue_in_ready[v];
     assign order_pop[v]  = drain_grant[v] && cand_flit[v].tail;
 
-    // Delivered framing per virtual network
+    // Delivered framing per network
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         deliver_mid_q[v] <= 1'b0;
@@ -164,7 +164,7 @@ module hw_ni_inbound #(
     end
   end
 
-  // Credit leaves from a flop the cycle after the flit leaves its buffer
+  // Registered credit return
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_credit_o <= '0;
@@ -203,7 +203,7 @@ module hw_ni_inbound #(
           .count_o    (unused_count)
       );
     end else begin : gen_sink
-      // Unused in this mode, so drained flits are dropped
+      // Unused mode, drained flits dropped
       logic unused_ready;
 
       assign queue_in_ready[v] = 1'b1;

@@ -9,7 +9,7 @@ module hw_ni_msg #(
     input  logic                                        rst_ni,
     input  logic               [hw_pkg::CoordWidth-1:0] x_i,
     input  logic               [hw_pkg::CoordWidth-1:0] y_i,
-    // Answers of the register unit
+    // Register unit answers
     input  logic                                        answer_valid_i,
     output logic                                        answer_ready_o,
     input  hw_ni_pkg::answer_t                          answer_i,
@@ -17,7 +17,7 @@ module hw_ni_msg #(
     input  logic               [  hw_pkg::NumUnits-1:0] msg_valid_i,
     output logic               [  hw_pkg::NumUnits-1:0] msg_ready_o,
     input  hw_pkg::msg_t       [  hw_pkg::NumUnits-1:0] msg_i,
-    // End-to-end credits due this cycle
+    // CTRL credits due
     input  logic               [                   1:0] ctrl_credits_i,
     input  logic               [                   1:0] scan_credits_i,
     // Outbound CTRL queue
@@ -31,7 +31,8 @@ module hw_ni_msg #(
 
   `include "hw_assert.svh"
 
-  // Source UNIT_REGS carries the register unit's answers, the last one credits
+  // Source UNIT_REGS carries register answers, and the last source
+  // carries credit messages.
   localparam int unsigned NumSources = NumUnits + 1;
   localparam int unsigned SourceRegs = int'(UNIT_REGS);
   localparam int unsigned SourceCredit = NumUnits;
@@ -51,7 +52,7 @@ module hw_ni_msg #(
 
   assign credit_pending = (ctrl_credits_q != '0) || (scan_credits_q != '0);
 
-  // Credits due in the cycle the message is loaded go into the next one
+  // Late credits roll over
   assign ctrl_credits_sum = (CreditCountWidth + 1)'(credit_taken ? '0 : ctrl_credits_q) +
       (CreditCountWidth + 1)'(ctrl_credits_i);
   assign scan_credits_sum = (CreditCountWidth + 1)'(credit_taken ? '0 : scan_credits_q) +
@@ -114,7 +115,7 @@ module hw_ni_msg #(
       .valid_o  (source_valid)
   );
 
-  // One-hot select, because the five sources leave index codes unused
+  // The select is one-hot because the five sources leave index codes unused.
   always_comb begin
     source_pick = '0;
     for (int unsigned i = 0; i < NumSources; i++) begin

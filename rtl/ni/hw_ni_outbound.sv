@@ -33,7 +33,7 @@ module hw_ni_outbound #(
   pkt_flit_t [NumVnets-1:0] queue_flit;
   logic      [NumVnets-1:0] queue_has_packet;
 
-  // SCAN packet buffers in hub mode
+  // Hub-mode SCAN buffers
   logic                     scan_req;
   logic                     scan_grant;
   pkt_flit_t                scan_flit;
@@ -77,7 +77,7 @@ module hw_ni_outbound #(
           .count_o    (count)
       );
 
-      // Whole packets held, counted by their tails
+      // Whole packets, counted by tails
       always_comb begin
         packets_d = packets_q;
         if (push && in_flit_i[v].tail) begin
@@ -146,7 +146,7 @@ module hw_ni_outbound #(
         .count_o    (credit_count[vc])
     );
 
-    // The last credit may arrive in the cycle it is needed
+    // Last credit usable on arrival
     assign vc_free[vc] = !vc_busy_q[vc] &&
         (credit_full[vc] ||
          (credit_give[vc] && (credit_count[vc] == CreditWidth'(VcDepth - 1))));
@@ -210,7 +210,7 @@ module hw_ni_outbound #(
     end else begin : gen_queue_req
       assign use_vc[v] = sending_q[v] ? packet_vc_q[v] : new_vc[v];
 
-      // A new packet needs all of it queued and a free VC of its network
+      // Whole packet and free VC
       assign inject_req[v] = sending_q[v] ?
           (queue_valid[v] && credit_available[{VnetWidth'(v), packet_vc_q[v]}]) :
           (queue_has_packet[v] && (vc_free[Vc0] || vc_free[Vc1]));
@@ -223,8 +223,8 @@ module hw_ni_outbound #(
     end
   end
 
-  // A SCAN flit that can go takes the link before any other network, so
-  // CTRL traffic never delays the slot grid of the controller
+  // A SCAN flit that can go takes the link ahead of every other network, so
+  // CTRL traffic never shifts the controller's slot grid.
   assign arb_req = (HubMode && inject_req[VNET_SCAN]) ? NumVnets'(1) << VNET_SCAN : inject_req;
   assign scan_grant = HubMode && inject_grant[VNET_SCAN];
 
@@ -282,7 +282,7 @@ module hw_ni_outbound #(
   // Lookahead and link output
   // ==========================================================================
 
-  // Route at this NI's router, kept for the rest of the packet
+  // Route held for the packet
   localparam int unsigned DstWidth = $bits(endpoint_t);
 
   port_e [NumVcs-1:0] packet_port_q;
@@ -309,7 +309,7 @@ module hw_ni_outbound #(
     end
   end
 
-  // The lookahead leaves in the cycle after the grant, and its flit one later
+  // Lookahead one cycle before flit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       la_q   <= '0;

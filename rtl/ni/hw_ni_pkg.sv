@@ -10,7 +10,7 @@ package hw_ni_pkg;
   // Queue depths in flits
   // ==========================================================================
 
-  // A depth of zero means the virtual network is not used in that mode
+  // A depth of zero means the virtual network is not used in that mode.
   function automatic int unsigned rx_queue_depth(bit hub_mode, vnet_e vnet);
     if (hub_mode) begin
       return 2;
@@ -43,7 +43,7 @@ package hw_ni_pkg;
   typedef enum logic [1:0] {
     REGS_OP_READ   = 2'd0,
     REGS_OP_WRITE  = 2'd1,
-    // Answer with a completion and no register access
+    // Completion without register access
     REGS_OP_REJECT = 2'd2
   } regs_op_e;
 
@@ -56,7 +56,7 @@ package hw_ni_pkg;
     status_e                 status;
   } regs_cmd_t;
 
-  // Single-flit answer built inside the NI
+  // Single-flit NI answer
   typedef struct packed {
     msg_type_e              mtype;
     logic [TagWidth-1:0]    tag;

@@ -48,7 +48,7 @@ module hw_ni_regs (
   logic                             answer_in_ready;
   logic      [AnswerCountWidth+1:0] in_flight;
 
-  // Room is reserved for every access in the pipeline, so it never stalls
+  // Room is reserved for every access in the pipeline, so it never stalls.
   assign in_flight = (AnswerCountWidth + 2)'(answer_count) +
       (AnswerCountWidth + 2)'(access_valid_q) + (AnswerCountWidth + 2)'(reply_valid_q);
   assign cmd_ready_o = in_flight < (AnswerCountWidth + 2)'(AnswerDepth);
@@ -131,7 +131,7 @@ module hw_ni_regs (
           (access_q.addr[UnitAddrLsb-1:0] == CREG_NI_SCRATCH)) begin
         scratch_q <= access_q.wdata;
       end
-      // Counted one cycle late to keep the count off the dispatch path
+      // The count is taken one cycle late to keep it off the dispatch path.
       unknown_seen_q <= unknown_i;
       if (unknown_seen_q && (unknown_q != '1)) begin
         unknown_q <= unknown_q + 1'b1;
@@ -153,7 +153,7 @@ module hw_ni_regs (
   assign reply_unit   = reply_q.addr[RegAddrWidth-1:UnitAddrLsb];
   assign unused_reply = ^{reply_q.wdata, reply_q.addr[UnitAddrLsb-1:0]};
 
-  // Units other than the NI answer on their own bus in this cycle
+  // Other units answer here
   always_comb begin
     reply_rsp = '{error: 1'b1, rdata: '0};
     if (reply_unit == UnitAddrWidth'(UNIT_REGS)) begin

@@ -11,10 +11,10 @@ module hw_ni_scan_buf
     input  logic                         in_valid_i,
     output logic                         in_ready_o,
     input  pkt_flit_t                    in_flit_i,
-    // The two SCAN VCs of the router input
+    // Router SCAN VCs
     input  logic      [VcsPerVnet-1:0]   vc_free_i,
     input  logic      [VcsPerVnet-1:0]   credit_available_i,
-    // Link request, grant and the flit granted
+    // Link request and grant
     output logic                         req_o,
     input  logic                         grant_i,
     output pkt_flit_t                    flit_o,
@@ -58,8 +58,8 @@ module hw_ni_scan_buf
   // Writes
   // ==========================================================================
 
-  // Packets are written into the buffers in turn. A head waits until the
-  // buffer in turn is empty, and the rest of the packet is never stalled.
+  // Packets are written into the buffers in turn. A head waits until its buffer
+  // is empty, and the rest of the packet is never stalled.
   assign in_ready_o = (state_q[write_sel_q] == BUF_EMPTY) || (state_q[write_sel_q] == BUF_FILL);
   assign push       = in_valid_i && in_ready_o;
 
@@ -73,9 +73,9 @@ module hw_ni_scan_buf
   // Link side
   // ==========================================================================
 
-  // Buffers open in the order written, so heads leave in hand-over order.
-  // The older open packet has the first claim on a grant, then the younger
-  // one, then the packet that opens.
+  // Buffers open in the order written, so heads leave in hand-over order. The
+  // older open packet has the first claim on a grant, then the younger one,
+  // then the packet that opens.
   for (genvar b = 0; b < Buffers; b++) begin : gen_side
     assign open[b]     = (state_q[b] == BUF_OPEN);
     assign can_send[b] = open[b] && credit_available_i[vc_q[b]];
@@ -103,8 +103,8 @@ module hw_ni_scan_buf
   assign vc_o = opening ? open_vc : vc_q[pick];
 
   // The read index never passes the last entry (ScanBufReadInside_A), but its
-  // bits can name 9 to 15. Those values read the last entry, so that the
-  // simulator and every netlist give the same flit.
+  // bits can name 9 to 15. Those values read the last entry so that simulation
+  // and every netlist give the same flit.
   assign pick_flit = (read_q[pick] < IndexWidth'(MaxPacketFlits)) ? mem_q[pick][read_q[pick]]
                                                                    : mem_q[pick][MaxPacketFlits-1];
 
@@ -154,7 +154,7 @@ module hw_ni_scan_buf
   // Assertions
   // ==========================================================================
 
-  // Hand-over order: every head written and every head granted is numbered
+  // Hand-over order numbering
   logic [Buffers-1:0] opened_q;
   logic [1:0] written_q;
   logic [1:0] granted_q;
@@ -196,7 +196,7 @@ module hw_ni_scan_buf
              grant_i && can_send[older] |-> pick == older)
   `HW_ASSERT(ScanBufOpenStays_A, (opened_q & ~open) != '0 |-> $past(grant_i && pick_flit.tail))
 
-  // Read index: zero until the head is sent, then inside the packet written
+  // Read index bounds
   logic [Buffers-1:0][FillWidth-1:0] length_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -12,7 +12,7 @@ module hw_ni_sink (
     output logic              out_valid_o,
     input  logic              out_ready_i,
     output hw_pkg::pkt_flit_t out_flit_o,
-    // Tail of a sunk packet left the queue
+    // Sunk packet tail left
     output logic              sunk_o
 );
 
@@ -24,8 +24,8 @@ module hw_ni_sink (
   logic sinking;
   logic take;
 
-  // The choice is made at the head and kept to the tail. A head already
-  // offered to the client stays offered, so the handshake is never withdrawn.
+  // The choice is made at the head and kept to the tail. A head already offered
+  // to the client stays offered, so the handshake is never withdrawn.
   assign sinking     = mid_q ? sink_q : (fenced_i && !offered_q);
   assign out_valid_o = in_valid_i && !sinking;
   assign out_flit_o  = in_flit_i;
