@@ -79,7 +79,7 @@ module hw_bira
         end
       end
 
-      // The cycle of done counts as the first hold cycle
+      // The cycle of done counts as the first hold cycle.
       BIRA_SEARCH: begin
         if (bad) begin
           state_d   = BIRA_IDLE;
@@ -106,8 +106,8 @@ module hw_bira
         end
       end
 
-      // Power and fence hold the offer back in their own cycle, so a
-      // result is never handed over in a cycle of low power
+      // Power and fence hold the offer back in their own cycle, so a result is
+      // never handed over while power is low.
       BIRA_OFFER: begin
         if (taken) begin
           state_d = BIRA_IDLE;
@@ -120,7 +120,7 @@ module hw_bira
       default: state_d = BIRA_IDLE;
     endcase
 
-    // A new run ends any analysis not yet taken
+    // New run discards analysis
     if (start_i) begin
       if ((state_q != BIRA_IDLE) && !taken) begin
         discard_d = 1'b1;
@@ -158,7 +158,7 @@ module hw_bira
         sram_q <= sram_i;
       end
 
-      // The LRC looks up the spares of sram_o, so they are taken a cycle late
+      // Spares sampled a cycle late because the LRC looks them up from sram_o.
       if (sample_q) begin
         used_q <= spare_used_i;
       end

@@ -80,8 +80,8 @@ module hw_bira_list
     fresh = row_covered ? '0 : (fail_i.bits & ~listed_bits & ~covered_bits);
   end
 
-  // The word ahead is still being applied, so its row and column are
-  // compared here and its effect is folded in by the update stage.
+  // The word ahead is still being applied, so its row and column are compared
+  // here and its effect is folded in by the update stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_valid_q <= 1'b0;
@@ -112,7 +112,7 @@ module hw_bira_list
   // Update stage
   // ==========================================================================
 
-  // Effect of the word applied at the last edge
+  // Last applied word
   logic last_row_q, last_row_d;
   logic [SramDataWidth-1:0] last_fresh_q, last_fresh_d;
   logic [SramDataWidth-1:0] last_col_q, last_col_d;
@@ -136,7 +136,7 @@ module hw_bira_list
     end
   end
 
-  // Slots written at the last edge were compared before they held the cell
+  // Slots just written
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       row_hit[e] = valid_q[e] && (just_q[e] ? same_row_q : row_match_q[e]);
@@ -144,7 +144,7 @@ module hw_bira_list
     end
   end
 
-  // Listed fails on the word's row
+  // Listed fails on row
   always_comb begin
     row_one = |row_hit;
     row_two = 1'b0;
@@ -155,7 +155,7 @@ module hw_bira_list
     end
   end
 
-  // Listed fails on each of the word's physical columns, one and two or more
+  // Listed fails per column
   logic [SramDataWidth-1:0] pair_one[Entries/2];
   logic [SramDataWidth-1:0] pair_two[Entries/2];
   logic [SramDataWidth-1:0] quad_one[Entries/4];
@@ -216,7 +216,7 @@ module hw_bira_list
 
   assign fresh_count = count_flags(fresh_now);
 
-  // The row's fresh and listed fails need more columns than are left
+  // Row needs too many columns
   always_comb begin
     if (cols_none) begin
       row_must = fresh_count[0];
@@ -227,7 +227,7 @@ module hw_bira_list
     end
   end
 
-  // A cell whose column holds as many listed fails as rows are left
+  // Column reaches rows left
   always_comb begin
     if (rows_none) begin
       col_need = fresh_now;
@@ -245,8 +245,8 @@ module hw_bira_list
   assign insert_first  = lowest_bit(insert_bits);
   assign insert_second = second_bit(insert_bits);
 
-  // Slots free before this word; a slot freed by its column spares is
-  // left for the next word, which never turns a repairable map away.
+  // Slots freed by this word's column spares are left for the next word. This
+  // never turns a repairable map away.
   always_comb begin
     logic seen;
     logic seen_two;
@@ -309,7 +309,7 @@ module hw_bira_list
         last_fresh_d = fresh_now;
         last_col_d   = col_need;
 
-        // Column spares, lowest free index for the lowest bit
+        // Column spares, lowest first
         if (col_need != '0) begin
           if (!col_taken[0]) begin
             spares_d.col_en[0] = 1'b1;
@@ -325,7 +325,7 @@ module hw_bira_list
         end
         valid_d = valid_q & ~col_drop;
 
-        // New fails, lowest bit into the lowest free slot
+        // New fails into free slots
         for (int e = 0; e < Entries; e++) begin
           if (slot_first[e] && insert_count[0]) begin
             valid_d[e]      = 1'b1;

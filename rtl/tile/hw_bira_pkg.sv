@@ -12,23 +12,23 @@ package hw_bira_pkg;
   localparam int unsigned SpareCountWidth = $clog2(SparesPerKind + 1);
   localparam int unsigned SpareIndexWidth = $clog2(SparesPerKind);
 
-  // One row-or-column choice per spare, so a sequence is one bit per spare
+  // One choice bit per spare
   localparam int unsigned Choices = SpareBits;
   localparam int unsigned ChoiceCountWidth = $clog2(Choices + 1);
   localparam int unsigned Lanes = 1 << Choices;
   localparam int unsigned LaneWidth = Choices;
 
-  // Cycles between the end of the search and the earliest offer
+  // Search end to offer
   localparam int unsigned HoldCycles = 3;
   localparam int unsigned HoldWidth = $clog2(HoldCycles);
 
-  // Failing cell, physical column {bit, col}
+  // Failing cell
   typedef struct packed {
     logic [RowWidth-1:0]     row;
     logic [PhysColWidth-1:0] phys;
   } bira_cell_t;
 
-  // Spares taken by the must-repair phase, by spare index
+  // Must-repair spares by index
   typedef struct packed {
     logic [SparesPerKind-1:0]                   row_en;
     logic [SparesPerKind-1:0][RowWidth-1:0]     row;
@@ -49,7 +49,7 @@ package hw_bira_pkg;
   // Bit-vector helpers
   // ==========================================================================
 
-  // Lowest set bit, one-hot
+  // Lowest set bit
   function automatic logic [SramDataWidth-1:0] lowest_bit(logic [SramDataWidth-1:0] value);
     logic [SramDataWidth-1:0] below;
     below = value << 1;
@@ -59,7 +59,7 @@ package hw_bira_pkg;
     return value & ~below;
   endfunction
 
-  // Second lowest set bit, one-hot
+  // Second lowest set bit
   function automatic logic [SramDataWidth-1:0] second_bit(logic [SramDataWidth-1:0] value);
     logic [SramDataWidth-1:0] one;
     logic [SramDataWidth-1:0] two;
@@ -72,7 +72,7 @@ package hw_bira_pkg;
     return value & (one << 1) & ~(two << 1);
   endfunction
 
-  // At least one, two and three set bits, as {three, two, one}
+  // One, two, three set
   function automatic logic [2:0] count_flags(logic [SramDataWidth-1:0] value);
     logic [SramDataWidth-1:0] one;
     logic [SramDataWidth-1:0] two;

@@ -25,7 +25,7 @@ module hw_bira_search
   localparam int unsigned Entries = BiraFailEntries;
   localparam int unsigned StepWidth = SlotWidth + 1;
 
-  // Spares left for the search, as masks by index and as counts
+  // Spares left for search
   logic [  SparesPerKind-1:0] rows_free;
   logic [  SparesPerKind-1:0] cols_free;
   logic [SpareCountWidth-1:0] rows_left;
@@ -81,7 +81,7 @@ module hw_bira_search
   // Sequence lanes
   // ==========================================================================
 
-  // Lane s takes a column for its k-th uncovered fail when bit k of s is set
+  // Lane s takes a column for its k-th uncovered fail when bit k of s is set.
   logic [SpareCountWidth-1:0] lane_rows_q[Lanes];
   logic [SpareCountWidth-1:0] lane_rows_d[Lanes];
   logic [SpareCountWidth-1:0] lane_cols_q[Lanes];
@@ -122,7 +122,7 @@ module hw_bira_search
         take_col = sequence_bits[taken[ChoiceCountWidth-2:0]];
       end
 
-      // A lane out of spares of the kind it names fails
+      // Lane out of spares
       if (cell_valid_q && !hit && !lane_fail_q[s]) begin
         if (!take_col) begin
           if (lane_rows_q[s] < rows_left) begin
@@ -193,8 +193,8 @@ module hw_bira_search
     end
   end
 
-  // Search spares take the free indices left by the must-repair phase, in
-  // the order the lane took them
+  // Search spares take the free indices left by the must-repair phase, in the
+  // order the lane took them.
   always_comb begin
     result_d              = '0;
     result_d.sram         = sram_i;
@@ -231,7 +231,7 @@ module hw_bira_search
       end
     end
 
-    // Unrepairable carries no spare, so the LRC never requests one
+    // Unrepairable carries no spare, so the LRC never requests one.
     if (result_d.unrepairable) begin
       result_d.row_en = '0;
       result_d.row    = '0;

@@ -14,7 +14,7 @@ module hw_lrc
     input  logic         [  CoordWidth-1:0] x_i,
     input  logic         [  CoordWidth-1:0] y_i,
     input  logic         [ClusterWidth-1:0] cluster_i,
-    // Commands and messages through the NI
+    // Commands and messages
     input  logic                            cmd_valid_i,
     output logic                            cmd_ready_o,
     input  cmd_t                            cmd_i,
@@ -44,10 +44,10 @@ module hw_lrc
     output repair_req_t                     repair_req_o,
     input  logic                            repair_data_i,
     output logic                            chain_loaded_o,
-    // MBIST gate and chain hold
+    // MBIST gate, chain hold
     output logic                            repair_ready_o,
     input  logic                            mbist_run_i,
-    // Report credit from the controller
+    // Report credit
     input  logic                            report_credit_i
 );
 
@@ -144,8 +144,8 @@ module hw_lrc
       .status_o       (mailbox_status)
   );
 
-  // A result waits in the BIRA until the boot is finished, so that the
-  // spares it chose were checked against every fuse record
+  // A result waits in the BIRA until boot is finished, so its spares were
+  // checked against every fuse record.
   assign lrc_busy_o = !mailbox_status.boot_done || mailbox_status.held || mailbox_status.entering;
 
   // ==========================================================================
@@ -183,8 +183,8 @@ module hw_lrc
   // MBIST gate
   // ==========================================================================
 
-  // A request stuck at its retry limit would hold its result, and with it the
-  // MBIST, for ever, so it opens the gate once the chain is loaded
+  // A request stuck at its retry limit would hold its result, and the MBIST
+  // with it, indefinitely. The gate therefore opens once the chain is loaded.
   assign repair_ready_o = mailbox_status.boot_done && chain_loaded_o &&
                           !mailbox_status.entering &&
                           (mailbox_status.stalled || (!mailbox_status.held && !bira_busy_i));
@@ -242,7 +242,7 @@ module hw_lrc
   `HW_ASSERT(
       LrcSoftRequestQueued_A,
       update && update_state == ENTRY_SOFT_REQUESTED |-> entries[update_index].state == ENTRY_SOFT_QUEUED)
-  // A soft load is pending from the edge that wrote the last entry
+  // Soft load pending after fill
   `HW_ASSERT(LrcReadyAfterSoft_A, fill && fill_entry.state == ENTRY_SOFT_QUEUED |=> !repair_ready_o)
   `HW_ASSERT_KNOWN(LrcBusyKnown_A, lrc_busy_o)
   `HW_ASSERT_KNOWN(LrcLoadedKnown_A, chain_loaded_o)

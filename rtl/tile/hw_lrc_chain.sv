@@ -13,7 +13,7 @@ module hw_lrc_chain
     input  logic                              rst_ni,
     input  lrc_entry_t  [     LrcEntries-1:0] entries_i,
     input  logic                              pwr_ok_i,
-    // An MBIST run drives the test bus, so no load may start
+    // Held during MBIST runs
     input  logic                              hold_i,
     // Load requests
     input  logic                              load_req_i,
@@ -23,7 +23,7 @@ module hw_lrc_chain
     // Cluster repair chain
     output repair_req_t                       repair_req_o,
     input  logic                              repair_data_i,
-    // Status
+    // Load status
     output logic                              loaded_o,
     output logic                              busy_o,
     output logic        [ChainCountWidth-1:0] loads_o,
@@ -62,7 +62,7 @@ module hw_lrc_chain
   repair_word_t chain_word_q;
   repair_word_t next_word_q;
 
-  // Power that is good in the first cycle after reset counts as a rise
+  // Power that is good in the first cycle after reset counts as a rise.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pwr_ok_q <= 1'b0;
@@ -105,10 +105,10 @@ module hw_lrc_chain
     end
   end
 
-  // A request during a load, and an aborted load, leave a load pending. A
-  // rise always finds the loader idle and starts a load at once, unless a
-  // run holds the chain. An entry written in a start cycle may miss the first
-  // word, so the other requests of that cycle stay pending.
+  // A request during a load, and an aborted load, leave a load pending. A rise
+  // always finds the loader idle and starts at once unless a run holds the
+  // chain. An entry written in a start cycle may miss the first word, so the
+  // other requests of that cycle stay pending.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= CHAIN_IDLE;
@@ -117,8 +117,8 @@ module hw_lrc_chain
     end else begin
       state_q   <= state_d;
       pending_q <= (pending_q && !start) || (rise && !start) || load_req_i || reload_i || abort;
-      // The wrappers lose their repair registers with power, so a rise must
-      // not show the old load as loaded before its own load is pending
+      // The wrappers lose their repair registers with power, so after a rise
+      // the old load must not show as loaded before the new load is pending.
       if (complete) begin
         loaded_q <= 1'b1;
       end else if (!pwr_ok_i) begin
@@ -131,10 +131,9 @@ module hw_lrc_chain
   // Word build
   // ==========================================================================
 
-  // Three stages per word: entry match against the SRAM index, lowest
-  // matching entry per spare, and the address select. Only applied entries
-  // match, and those never change their repair or stop being applied, so the
-  // later stages may read the live table.
+  // Three stages per word: entry match on the SRAM index, lowest match per
+  // spare, then the address select. Only applied entries match, and their
+  // repairs never change, so the later stages may read the live table.
   logic [LrcEntries-1:0] match_q;
   logic [NumSlots-1:0][LrcEntries-1:0] first_q;
   logic [NumSlots-1:0][LrcEntries-1:0] slot_hit;
@@ -158,8 +157,8 @@ module hw_lrc_chain
     end
   end
 
-  // Two entries for one spare cannot come from a correct allocator. The
-  // lower entry wins, so the word is still defined.
+  // Two entries for one spare cannot come from a correct allocator. The lower
+  // entry wins so that the word stays defined.
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < NumSlots; k++) begin
       first_q[k] <= slot_hit[k] & (~slot_hit[k] + 1'b1);
@@ -198,7 +197,7 @@ module hw_lrc_chain
   // Shift
   // ==========================================================================
 
-  // The last SRAM's word goes first, most significant bit first
+  // Last SRAM first, MSB first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_q        <= '0;
@@ -247,7 +246,7 @@ module hw_lrc_chain
     end
   end
 
-  // Outputs drop in the cycle power falls, ahead of the abort
+  // Outputs drop in the cycle power falls, ahead of the abort.
   assign repair_req_o.shift  = shift_q && pwr_ok_i;
   assign repair_req_o.data   = chain_word_q[RepairWordWidth-1] && shift_q && pwr_ok_i;
   assign repair_req_o.update = update_q && pwr_ok_i;
@@ -264,7 +263,7 @@ module hw_lrc_chain
   logic reload_ok_q;
   logic reload_aborted_q;
 
-  // The ones that come back are the chain's previous contents
+  // Previous chain contents return
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loads_q     <= '0;
@@ -285,7 +284,7 @@ module hw_lrc_chain
     end
   end
 
-  // RELOAD is answered by the first load that starts after it
+  // Answer RELOAD at next start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reload_wait_q    <= 1'b0;

@@ -12,11 +12,11 @@ module hw_lrc_mailbox
     input  logic                [       CoordWidth-1:0] x_i,
     input  logic                [       CoordWidth-1:0] y_i,
     input  logic                [     ClusterWidth-1:0] cluster_i,
-    // RSP stream from the NI
+    // RSP stream from NI
     input  logic                                        rsp_valid_i,
     output logic                                        rsp_ready_o,
     input  pkt_flit_t                                   rsp_flit_i,
-    // REQ stream to the NI
+    // REQ stream to NI
     output logic                                        req_valid_o,
     input  logic                                        req_ready_i,
     output pkt_flit_t                                   req_flit_o,
@@ -59,7 +59,7 @@ module hw_lrc_mailbox
 
   logic awake_q;
 
-  // Ready stays low until the first edge after reset
+  // Ready after first edge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awake_q <= 1'b0;
@@ -88,7 +88,7 @@ module hw_lrc_mailbox
   assign record_fields = spare_grant_fields_t'(rsp_head.fields);
 
   // An outstanding request keeps a report entry for its answer, so the RSP
-  // stream never waits for the report queue
+  // stream never waits for the report queue.
   assign rsp_ready_o = awake_q;
   assign rsp_take = rsp_valid_i && rsp_ready_o;
   assign rsp_single = rsp_flit_i.head && rsp_flit_i.tail;
@@ -104,7 +104,7 @@ module hw_lrc_mailbox
   localparam int unsigned ClaimWidth = ReportCountWidth + 1;
   localparam logic [ClaimWidth-1:0] ClaimLimit = ClaimWidth'(ReportDepth);
 
-  // Claims on the report queue are its reports and the outstanding request
+  // Report queue claims
   logic [ClaimWidth-1:0] report_claims;
   logic                  room_one;
   logic                  room_two;
@@ -134,8 +134,8 @@ module hw_lrc_mailbox
   assign boot_end      = rsp_take && rsp_single && (rsp_head.mtype == MSG_BOOT_END) &&
                          !boot_done_q && !end_seen_q;
 
-  // The marker may overtake its records, so boot ends on the count, and a
-  // marker that finds more records than it carries ends boot at once
+  // The marker may overtake its records, so boot ends on the record count. A
+  // marker that finds more records than it carries ends boot at once.
   always_comb begin
     boot_finish = 1'b0;
     boot_short  = 1'b0;
@@ -152,8 +152,7 @@ module hw_lrc_mailbox
     end
   end
 
-  // Unknown types, split packets, boot messages after boot, a second marker
-  // and a record with no free entry
+  // Boot message errors
   always_comb begin
     rsp_error = 1'b0;
     if (rsp_take && rsp_flit_i.head) begin
@@ -225,7 +224,7 @@ module hw_lrc_mailbox
                           !accept && !expire;
   assign result_take = result_valid_i && result_ready_o;
 
-  // A soft result is entered whole or not at all
+  // Soft result all or nothing
   assign chosen = {result_i.col_en, result_i.row_en};
 
   always_comb begin
@@ -238,7 +237,7 @@ module hw_lrc_mailbox
   assign soft_take     = result_take && soft_enable_i && !result_i.unrepairable && (chosen != '0);
   assign soft_no_entry = soft_take && (used_i > EntryCountWidth'(LrcEntries) - chosen_count);
 
-  // Lowest pending or entering slot: row 0, row 1, column 0, column 1
+  // Lowest pending slot first
   always_comb begin
     slot = '0;
     for (int k = NumSlots - 1; k >= 0; k--) begin
@@ -260,17 +259,16 @@ module hw_lrc_mailbox
     end
   end
 
-  // One spare at a time, each only after the previous answer and after the
-  // previous packet left the REQ register
+  // One spare at a time
   assign step = !outstanding_q && (pending_q != '0) && !req_valid_q && room_one;
   assign step_request = step && free_valid_i;
   assign step_no_entry = step && !free_valid_i;
 
-  // Soft entries go in one a cycle, and the last one asks for the chain load
+  // Soft entries, one a cycle
   assign enter = (enter_q != '0);
   assign enter_last = enter && ((enter_q & (enter_q - NumSlots'(1))) == '0);
 
-  // Soft queued entries are requested lowest first, after any pending spare
+  // Soft requests, lowest first
   assign soft_step = !outstanding_q && (pending_q == '0) && !req_valid_q && queued_valid_i &&
                      room_one;
 
@@ -329,9 +327,9 @@ module hw_lrc_mailbox
   assign restart_ok_o = outstanding_q && !accept;
   assign restart = restart_i && restart_ok_o;
 
-  // An answer accepted in the cycle of expiry wins, and a restart replaces
-  // the expiry of its cycle. A restart while the packet still waits in the
-  // register sends nothing more, unless the NI takes it in that cycle.
+  // An answer accepted in the cycle of expiry wins, and a restart replaces the
+  // expiry of its cycle. A restart while the packet still waits in the register
+  // sends nothing more unless the NI takes it in that cycle.
   assign resend        = (restart && (!req_valid_q || handed)) ||
                          (expire && !accept && !restart && (retries_q < limit_q));
   assign limit_reached = expire && !accept && !restart && (retries_q >= limit_q) && room_one;
@@ -365,7 +363,7 @@ module hw_lrc_mailbox
       end
 
       // The timer starts when the NI takes the packet, with the settings of
-      // that moment
+      // that moment.
       if (handed && outstanding_q && !accept) begin
         timer_run_q <= 1'b1;
         timer_q     <= RetryTimeoutWidth'(1);
@@ -460,7 +458,7 @@ module hw_lrc_mailbox
     end
   end
 
-  // A refused soft entry stays applied without a record
+  // Refused soft entry stays applied
   always_comb begin
     update_o       = accept || soft_step;
     update_index_o = soft_step ? queued_index_i : reserved_q;
@@ -475,7 +473,7 @@ module hw_lrc_mailbox
     end
   end
 
-  // A grant for a soft entry changes no chain word
+  // Soft grants change no chain word
   assign load_req_o = boot_finish || (accept_grant && !out_soft_q) || enter_last;
 
   // ==========================================================================
@@ -490,9 +488,9 @@ module hw_lrc_mailbox
   assign soft_refused = accept && !accept_grant && out_soft_q;
   assign unrepairable = result_take && result_i.unrepairable;
 
-  // The sources never meet in one cycle: boot ends before the first result,
-  // answers and expiries need a request outstanding, spare steps none, and a
-  // result waits out the cycles of answers and expiries
+  // The sources never meet in one cycle. Boot ends before the first result,
+  // answers and expiries need an outstanding request, spare steps need none,
+  // and a result waits out the cycles of answers and expiries.
   always_comb begin
     report_valid_o = 1'b1;
     report_o       = '0;
@@ -537,7 +535,7 @@ module hw_lrc_mailbox
   logic      [CountWidth-1:0] dropped_q;
   logic      [CountWidth-1:0] resends_q;
 
-  // A clear and an event in one cycle leave the event's bit set
+  // Event wins over clear
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_limit_hit_q <= 1'b0;
@@ -636,7 +634,7 @@ module hw_lrc_mailbox
 
   `HW_ASSERT_HANDSHAKE(LrcReqHandshake_A, req_valid_o, req_ready_i, req_flit_o)
   // The BIRA may withdraw a result that a fence, a power fall or a new run
-  // discards, so only the data of a result still offered must hold
+  // discards, so only the data of a result still offered must hold.
   `HW_ASSERT(LrcResultStable_A, result_valid_i && !result_ready_o |=> !result_valid_i || $stable
                                 (result_i))
   `HW_ASSERT(LrcOneOutstanding_A, step_request || soft_step |-> !outstanding_q)

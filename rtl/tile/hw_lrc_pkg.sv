@@ -14,18 +14,18 @@ package hw_lrc_pkg;
   localparam int unsigned EntryIndexWidth = $clog2(LrcEntries);
   localparam int unsigned EntryCountWidth = EntryIndexWidth + 1;
 
-  // Layout of LRC_ENTRY: [20:18] state, [17:0] repair
+  // LRC_ENTRY layout
   typedef struct packed {
     lrc_entry_state_e state;
     repair_t          repair;
   } lrc_entry_t;
 
-  // Granted, fuse and soft entries drive the chain, free and reserved do not
+  // Applied entry states
   function automatic logic entry_applied(lrc_entry_state_e state);
     return (state != ENTRY_FREE) && (state != ENTRY_RESERVED);
   endfunction
 
-  // Spare slot of an SRAM, {kind, spare}: row 0, row 1, column 0, column 1
+  // Spare slots per SRAM
   localparam int unsigned NumSlots = 2 * SparesPerKind;
   localparam int unsigned SlotWidth = $clog2(NumSlots);
 
@@ -39,12 +39,10 @@ package hw_lrc_pkg;
   localparam logic [RetryLimitWidth-1:0] RetryLimitReset = 4'd3;
   localparam int unsigned CountWidth = 8;
 
-  // One entry stays claimed for the report that the outstanding request's
-  // answer can cause, and a result needs two more, one for a soft request of
-  // the same cycle
+  // One report entry stays claimed for the answer of the outstanding request,
+  // and a result needs two more for a soft request of the same cycle.
   localparam int unsigned ReportDepth = 3;
-  // One bit wider than the count needs, so the queue's overflow check is not
-  // constant
+  // One bit wider than needed so that the queue's overflow check is not constant.
   localparam int unsigned ReportCountWidth = $clog2(ReportDepth + 1) + 1;
 
   typedef enum logic [1:0] {
@@ -54,7 +52,7 @@ package hw_lrc_pkg;
     VERDICT_UNREPAIRABLE = 2'd3
   } lrc_verdict_e;
 
-  // Layout of LRC_LAST
+  // LRC_LAST layout
   typedef struct packed {
     logic [SparesPerKind-1:0] col_chosen;
     logic [SparesPerKind-1:0] row_chosen;
@@ -62,7 +60,7 @@ package hw_lrc_pkg;
     logic [SramWidth-1:0]     sram;
   } lrc_last_t;
 
-  // Mailbox state seen by the registers
+  // Mailbox status
   typedef struct packed {
     logic                  boot_done;
     logic                  outstanding;
@@ -88,7 +86,7 @@ package hw_lrc_pkg;
   localparam int unsigned ChainBitWidth = $clog2(RepairWordWidth);
   localparam int unsigned ChainCountWidth = 16;
 
-  // Cycles from the start of a load to the first shift, one a compare stage
+  // Load start to first shift
   localparam int unsigned ChainFillCycles = 3;
 
   typedef enum logic [1:0] {

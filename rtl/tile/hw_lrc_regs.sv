@@ -19,7 +19,7 @@ module hw_lrc_regs
     // Register bus
     input  reg_req_t                                    reg_req_i,
     output reg_rsp_t                                    reg_rsp_o,
-    // Reports
+    // Report stream
     input  logic                                        report_valid_i,
     input  lrc_report_fields_t                          report_i,
     output logic                [ ReportCountWidth-1:0] report_count_o,
@@ -31,7 +31,7 @@ module hw_lrc_regs
     output logic                                        reload_o,
     input  logic                                        reload_ok_i,
     input  logic                                        reload_aborted_i,
-    // Settings
+    // Setting outputs
     output logic                                        soft_enable_o,
     output logic                [RetryTimeoutWidth-1:0] retry_timeout_o,
     output logic                [  RetryLimitWidth-1:0] retry_limit_o,
@@ -63,7 +63,7 @@ module hw_lrc_regs
   status_e cmd_status_q, cmd_status_d;
   logic compl_load;
 
-  // Ready stays low until the first edge after reset
+  // Ready after first edge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awake_q <= 1'b0;
@@ -188,8 +188,8 @@ module hw_lrc_regs
 
   assign report_count_o = report_count;
 
-  // The controller keeps one report entry for this cluster, which comes back
-  // as a credit when a host removes the report
+  // The controller keeps one report entry for this cluster. It returns as a
+  // credit when a host removes the report.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= 1'b1;
@@ -200,8 +200,7 @@ module hw_lrc_regs
     end
   end
 
-  // A report with the credit goes ahead of a waiting COMPL, and a COMPL goes
-  // ahead of a report without it
+  // Report and COMPL order
   assign report_pop = msg_free && report_out_valid && credit_q;
   assign compl_load = msg_free && !report_pop && (cmd_state_q == LRC_CMD_ANSWER);
 
@@ -306,7 +305,7 @@ module hw_lrc_regs
   assign reg_offset  = reg_req_i.addr[7:0];
   assign entry_index = reg_offset[EntryIndexWidth+1:2];
 
-  // Unmapped offsets and writes to read-only registers answer with error
+  // Unmapped or read-only errors
   always_comb begin
     reg_rsp_d     = '0;
     timeout_write = 1'b0;

@@ -12,20 +12,20 @@ module hw_lrc_table
     // Lowest free entry
     output logic                                   free_valid_o,
     output logic             [EntryIndexWidth-1:0] free_index_o,
-    // Writes
+    // Entry writes
     input  logic                                   fill_i,
     input  lrc_entry_t                             fill_entry_i,
     input  logic                                   update_i,
     input  logic             [EntryIndexWidth-1:0] update_index_i,
     input  lrc_entry_state_e                       update_state_i,
-    // Lowest soft queued entry, one cycle behind the table
+    // Lowest soft queued entry
     output logic                                   queued_valid_o,
     output logic             [EntryIndexWidth-1:0] queued_index_o,
     output repair_t                                queued_repair_o,
-    // Contents
+    // Table contents
     output lrc_entry_t       [     LrcEntries-1:0] entries_o,
     output logic             [EntryCountWidth-1:0] used_o,
-    // Spares taken, for the redundancy analyser
+    // Spare lookup for BIRA
     input  logic             [      SramWidth-1:0] lookup_sram_i,
     output logic             [       NumSlots-1:0] lookup_used_o
 );
@@ -62,7 +62,7 @@ module hw_lrc_table
       if (fill_i && free_valid_o) begin
         entries_q[free_index_o] <= fill_entry_i;
       end
-      // A freed entry reads back as zero
+      // Freed entries read zero
       if (update_i && (update_state_i == ENTRY_FREE)) begin
         entries_q[update_index_i] <= '0;
       end else if (update_i) begin
@@ -93,9 +93,9 @@ module hw_lrc_table
   // Lowest soft queued entry
   // ==========================================================================
 
-  // Registered to keep the encoder off the request path. The lag is safe: an
-  // entry leaves soft queued only by being requested, and the next request
-  // waits for the answer to that one.
+  // Registered to keep the encoder off the request path. The lag is safe
+  // because an entry leaves soft queued only by being requested, and the next
+  // request waits for that answer.
   logic                       queued_valid_q;
   logic                       queued_valid_d;
   logic [EntryIndexWidth-1:0] queued_index_q;
@@ -122,7 +122,7 @@ module hw_lrc_table
     end
   end
 
-  // The repair of a soft entry never changes, so it is read live
+  // Soft repairs read live
   assign queued_valid_o  = queued_valid_q;
   assign queued_index_o  = queued_index_q;
   assign queued_repair_o = entries_q[queued_index_q].repair;
@@ -132,7 +132,7 @@ module hw_lrc_table
   // ==========================================================================
 
   // Reserved and soft entries count as taken, so an analysis never picks a
-  // spare that a request in flight may still be granted
+  // spare that a request in flight may still be granted.
   always_comb begin
     lookup_used_o = '0;
     for (int i = 0; i < LrcEntries; i++) begin
@@ -173,7 +173,7 @@ module hw_lrc_table
       queued_valid_o |-> entries_q[queued_index_o].state inside {ENTRY_SOFT_QUEUED, ENTRY_SOFT_REQUESTED})
   `HW_ASSERT(LrcTableFillState_A, fill_i |-> fill_entry_i.state != ENTRY_FREE)
 
-  // The chain reads applied entries live, so they never change or go away
+  // Applied entries stay fixed
   logic [LrcEntries-1:0] applied;
 
   for (genvar i = 0; i < LrcEntries; i++) begin : gen_applied

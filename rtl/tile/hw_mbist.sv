@@ -42,7 +42,7 @@ module hw_mbist
   logic cmd_take;
   logic awake_q;
 
-  // Ready stays low until the first edge after reset
+  // Ready after first edge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awake_q <= 1'b0;
@@ -101,7 +101,7 @@ module hw_mbist
 
   assign run_fields = mbist_run_fields_t'(cmd_q.fields);
 
-  // Both geometry fields zero, too many rows, an unknown algorithm or an empty program
+  // Run set-up errors
   always_comb begin
     run_error = (cmd_q.mtype != MSG_MBIST_RUN);
     if ((run_fields.row_bits == '0) && (run_fields.col_bits == '0)) begin
@@ -124,7 +124,7 @@ module hw_mbist
   assign stop    = abort_i || !pwr_ok_i;
   assign drained = !running && !mbist_busy;
 
-  // A run command waits until the repair chain holds every repair
+  // Wait for loaded chain
   assign waiting = (state_q == MBIST_IDLE) && cmd_full_q && !run_error && !repair_ready_i &&
                    !stop;
 
@@ -176,7 +176,7 @@ module hw_mbist
         end
       end
 
-      // Power good is synchronized, so a fall can trail the last reads
+      // Power good is synchronized, so a fall can trail the last reads.
       MBIST_HOLD: begin
         hold_d = hold_q + 1'b1;
         if (hold_q == $clog2(HoldCycles)'(HoldCycles - 1)) begin
@@ -195,7 +195,8 @@ module hw_mbist
       end
 
       // The analysis and the chain load that its repair causes end before the
-      // COMPL. Power or an abort end the wait, since no load runs without power.
+      // COMPL. Power loss or an abort ends the wait, because no load runs
+      // without power.
       MBIST_SETTLE: begin
         if (repair_ready_i || stop) begin
           state_d = MBIST_REPORT;
@@ -250,7 +251,7 @@ module hw_mbist
   mbist_probe_t probe;
   logic         compare_busy;
 
-  // A run that starts under an abort or with power low never drives the bus
+  // No bus drive when stopped
   assign seq_start = start && !stop;
 
   hw_mbist_seq u_seq (
@@ -317,7 +318,7 @@ module hw_mbist
     end
   end
 
-  // The log doubles as the report queue, so a report is never dropped
+  // The log doubles as the report queue, so a report is never dropped.
   always_ff @(posedge clk_i) begin
     if (fail_valid && (log_count_q != (LogSlotWidth + 1)'(MbistFailReports))) begin
       log_q[log_count_q[LogSlotWidth-1:0]] <= fail_word;
@@ -337,14 +338,14 @@ module hw_mbist
   logic                      counted;
   logic [ WaitBeatWidth-1:0] wait_beats_q;
 
-  // A run that waited keeps the count of its wait, so no gap opens at start
+  // Wait count carries into run
   assign active = (state_q == MBIST_RUN) || (state_q == MBIST_HOLD) || (state_q == MBIST_SETTLE);
   assign counted = active || waiting || (start && waited_q);
   assign beat_restart = (start || waiting) && !waited_q;
   assign beat_due = counted && !beat_restart && (beat_count_q == '1);
 
-  // The command gives up in the cycle of the last heartbeat of its wait,
-  // which is beat_due of a wait without the start term
+  // The command gives up in the cycle of the last heartbeat of its wait, which
+  // is beat_due of a wait without the start term.
   assign wait_expire = waiting && waited_q && (beat_count_q == '1) && (wait_beats_q == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -528,7 +529,8 @@ module hw_mbist
   assign bira_end_o        = bira_end_q;
   assign bira_usable_o     = bira_usable_q;
 
-  // From flops, so the LRC's load start sees no path from this unit's inputs
+  // Driven from flops so that the LRC's load start sees no path from
+  // this unit's inputs.
   assign run_o             = test_en_q || sram_req_o.test_en;
 
   // ==========================================================================
@@ -567,7 +569,7 @@ module hw_mbist
   `HW_ASSERT_KNOWN(MbistCmdReadyKnown_A, cmd_ready_o)
 
 `ifndef HW_NO_ASSERT
-  // Cycles and heartbeats of the current run, counted apart from the design
+  // Independent run counters
   logic [31:0] run_cycles_q;
   logic [31:0] run_beats_q;
 

@@ -10,7 +10,7 @@ module hw_mbist_cmp
     input  logic                             rst_ni,
     input  logic         [              1:0] latency_m1_i,
     input  logic         [    SramWidth-1:0] sram_i,
-    // Read issued on the test bus this cycle
+    // Read issued this cycle
     input  mbist_probe_t                     probe_i,
     input  logic         [SramDataWidth-1:0] rdata_i,
     output logic                             fail_valid_o,
@@ -44,10 +44,10 @@ module hw_mbist_cmp
     end
   end
 
-  // Read data of the read issued L cycles ago is on rdata_i now
+  // Read data due now
   assign due = delay_q[latency_m1_i];
 
-  // Stages past the programmed latency hold only spent probes
+  // Spent stages past latency
   always_comb begin
     delay_busy = probe_i.read;
     for (int i = 0; i < MaxLatency; i++) begin

@@ -18,13 +18,13 @@ package hw_mbist_pkg;
   localparam int unsigned HeartbeatWidth = $clog2(HeartbeatPeriod);
   localparam int unsigned HoldCycles = 4;
 
-  // A command that waits this many heartbeats for the repair cache ends BUSY
+  // A command that waits this many heartbeats for the repair cache ends with BUSY.
   localparam int unsigned WaitBeats = 64;
   localparam int unsigned WaitBeatWidth = $clog2(WaitBeats);
 
   localparam logic [SramDataWidth-1:0] OddBits = 32'hAAAA_AAAA;
 
-  // 16 elements of 4 reads at 8,192 words stay below 2^20
+  // 16 elements of 4 reads at 8,192 words stay below 2^20.
   localparam int unsigned FailTotalWidth = 20;
 
   typedef logic [ProgramElements-1:0][ElementWidth-1:0] march_program_t;
@@ -43,7 +43,7 @@ package hw_mbist_pkg;
     BG_COLUMN  = 2'd3
   } march_bg_e;
 
-  // Operation k sits at ops[k]
+  // Operation k at ops[k]
   typedef struct packed {
     logic                    valid;
     logic                    down;
@@ -53,7 +53,7 @@ package hw_mbist_pkg;
     logic [1:0]              zero;
   } march_element_t;
 
-  // Read in flight towards the compare
+  // Read in flight
   typedef struct packed {
     logic                     read;
     logic [RowWidth-1:0]      row;
@@ -108,7 +108,7 @@ package hw_mbist_pkg;
     endcase
   endfunction
 
-  // Data 0 of a word for a background, inverted for data 1
+  // Data background per word
   function automatic logic [SramDataWidth-1:0] background(march_bg_e bg, logic row0, logic col0);
     unique case (bg)
       BG_CHECKER: return OddBits ^ {SramDataWidth{row0 ^ col0}};

@@ -8,7 +8,7 @@ module hw_mbist_seq
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    // Run set-up, taken with start
+    // Run set-up
     input  logic                           start_i,
     input  march_algo_e                    algo_i,
     input  logic           [SramWidth-1:0] sram_i,
@@ -17,7 +17,7 @@ module hw_mbist_seq
     input  march_program_t                 program_i,
     input  logic                           stop_i,
     input  logic                           test_en_i,
-    // Test bus, one operation a cycle
+    // Test bus operations
     output sram_req_t                      sram_req_o,
     output mbist_probe_t                   probe_o,
     output logic                           running_o
@@ -105,7 +105,7 @@ module hw_mbist_seq
       if (last_op) begin
         op_index_d = '0;
         if (!last_address) begin
-          // Next address in row * cols + col order
+          // Next address, row-major
           if (element_q.down) begin
             col_d = col_q - 1'b1;
             if (col_q == '0) begin
@@ -122,7 +122,7 @@ module hw_mbist_seq
         end else if (last_element) begin
           running_d = 1'b0;
         end else begin
-          // Next element starts in the following cycle
+          // Next element
           element_d      = next_element_q;
           next_element_d = following_element;
           index_d        = index_q + 1'b1;

@@ -39,7 +39,7 @@ module hw_scanhost
   logic                                   awake_q;
   logic                                   input_ready;
 
-  // Ready stays low until the first edge after reset
+  // Ready after first edge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awake_q <= 1'b0;
@@ -135,7 +135,7 @@ module hw_scanhost
       .log_entry_o  (log_entry)
   );
 
-  // Every op in flight may still push one event
+  // Event room for ops
   assign room = (EventCountWidth + 1)'(event_count) + (EventCountWidth + 1)'(in_flight)
               + (EventCountWidth + 1)'(op_pending) < (EventCountWidth + 1)'(EventDepth);
 
@@ -178,7 +178,7 @@ module hw_scanhost
   logic beat_pending_q, beat_pending_d;
   logic beat_load;
 
-  // Only shifts count, so a cluster that holds ready low sends no heartbeat
+  // Only shifts count, so a cluster that holds ready low sends no heartbeat.
   assign beat_due = shifted && (beat_count_q == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -191,7 +191,7 @@ module hw_scanhost
     end
   end
 
-  // One heartbeat waits at most, and it takes the message register when free
+  // One pending heartbeat
   assign beat_pending_d = (beat_pending_q && !beat_load) || beat_due;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,7 +262,7 @@ module hw_scanhost
         msg_d = event_msg(event_head.kind, event_head.status, event_head.tag, event_head.result);
         msg_end_d = event_head.packet_end;
       end else if (event_valid && !msg_valid_q) begin
-        // Release alone, once every earlier message was taken
+        // Release alone
         event_pop = 1'b1;
         release_d = event_head.packet_end;
       end
@@ -334,7 +334,7 @@ module hw_scanhost
 
   assign reg_rsp_o = reg_rsp_q;
 
-  // No register of the scan host is writable
+  // No writable registers
   logic unused_request;
   assign unused_request = ^{reg_req_i.host, reg_req_i.wdata};
 
@@ -361,7 +361,7 @@ module hw_scanhost
   `HW_ASSERT_KNOWN(ScanReadyKnown_A, scan_ready_o)
 
 `ifndef HW_NO_ASSERT
-  // Shifts and heartbeats of the current run, counted apart from the design
+  // Independent run counters
   logic [31:0] run_shifts_q;
   logic [31:0] run_beats_q;
 

@@ -9,7 +9,7 @@ module hw_scanhost_cmp
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           run_start_i,
-    // Shift taken, with the response seen at the same edge
+    // Shift and response
     input  logic                           op_valid_i,
     input  scan_op_t                       op_i,
     input  logic        [   NumChains-1:0] expected_i,
@@ -232,10 +232,10 @@ module hw_scanhost_cmp
     end
   end
 
-  // Entries past the count read as zero
+  // Entries past count read zero
   assign log_entry_o = ((LogSlotWidth + 1)'(log_index_i) < log_count_q) ? log_q[log_index_i] : '0;
 
-  // Result or answer of the packet
+  // Packet result or answer
   always_comb begin
     event_o            = '0;
     event_o.tag        = op3_q.tag;

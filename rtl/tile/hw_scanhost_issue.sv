@@ -9,11 +9,11 @@ module hw_scanhost_issue
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        abort_i,
-    // Flits from the input queue
+    // Flits from input queue
     input  logic                        flit_valid_i,
     output logic                        flit_ready_o,
     input  pkt_flit_t                   flit_i,
-    // Room for one more event, and nothing left in flight
+    // Event room, pipeline empty
     input  logic                        room_i,
     input  logic                        drained_i,
     // Scan port
@@ -25,13 +25,13 @@ module hw_scanhost_issue
     output logic        [NumChains-1:0] expected_o,
     output logic        [NumChains-1:0] mask_o,
     output logic                        op_pending_o,
-    // Set-up answers, pushed straight into the event queue
+    // Set-up answers to events
     output logic                        setup_valid_o,
     output scan_event_t                 setup_event_o,
     output logic                        run_start_o,
     output logic                        run_active_o,
     output logic                        waiting_o,
-    // Shift taken by the cluster
+    // Shift taken
     output logic                        shifted_o
 );
 
@@ -78,7 +78,7 @@ module hw_scanhost_issue
   assign op_pending_o = (issue_q.kind == ISSUE_SHIFT) || (issue_q.kind == ISSUE_MARKER);
   assign shifted_o    = port_fire && (issue_q.kind == ISSUE_SHIFT);
 
-  // Idle port unless a shift or capture is offered
+  // Idle port by default
   always_comb begin
     scan_req_o         = '0;
     scan_req_o.shift   = (issue_q.kind == ISSUE_SHIFT) && !abort_i;
@@ -141,7 +141,7 @@ module hw_scanhost_issue
     end
 
     if (abort_i) begin
-      // Shifts and captures are withdrawn, but a packet end still travels
+      // Shifts and captures are withdrawn, but a packet end still travels.
       if (port_op) begin
         issue_d = issue_q.op.packet_end ? marker(1'b0, issue_q.op.tag) : '0;
       end
@@ -152,7 +152,7 @@ module hw_scanhost_issue
       end
     end
 
-    // Capture after each window but the last
+    // Capture between windows
     if (capture_pending_q && !abort_i) begin
       if (issue_free) begin
         issue_d.kind      = ISSUE_CAPTURE;
@@ -165,7 +165,7 @@ module hw_scanhost_issue
     end else if (flit_valid_i && at_head_q) begin
       // Head flit
       if (head.mtype == MSG_SCAN_SETUP) begin
-        // A set-up waits until the previous run has drained
+        // Set-up waits for drain
         if ((issue_q.kind == ISSUE_NONE) && drained_i && room_i) begin
           flit_ready_o             = 1'b1;
           setup_valid_o            = 1'b1;
@@ -195,7 +195,7 @@ module hw_scanhost_issue
           packet_tag_d      = head.tag;
         end
       end else begin
-        // Data, or an unknown type that is dropped with an error
+        // Data or dropped unknown
         if (!flit_i.tail || (issue_free && room_i)) begin
           flit_ready_o   = 1'b1;
           at_head_d      = flit_i.tail;
@@ -232,7 +232,7 @@ module hw_scanhost_issue
           end
         end
       end else begin
-        // Outside a run or past its end
+        // Outside a run
         if (!flit_i.tail || (issue_free && room_i)) begin
           flit_ready_o = 1'b1;
           at_head_d    = flit_i.tail;
@@ -279,7 +279,7 @@ module hw_scanhost_issue
     end
   end
 
-  // Fields the unpacker ignores
+  // Ignored fields
   logic unused_fields;
   assign unused_fields = ^{flit_i.head, slice.spare, head.dst, head.src, head.len, head.la_port,
                            setup.zero};

@@ -6,7 +6,7 @@ package hw_scanhost_pkg;
 
   import hw_pkg::*;
 
-  // Event queue depth and log size
+  // Queue depth and log size
   localparam int unsigned EventDepth = 8;
   localparam int unsigned LogEntries = 8;
   localparam int unsigned LogSlotWidth = $clog2(LogEntries);
@@ -15,7 +15,7 @@ package hw_scanhost_pkg;
   localparam int unsigned ChainIndexWidth = $clog2(NumChains);
   localparam int unsigned HeartbeatWidth = $clog2(HeartbeatPeriod);
 
-  // Slot of the issue register
+  // Issue register slot
   typedef enum logic [1:0] {
     ISSUE_NONE    = 2'd0,
     ISSUE_SHIFT   = 2'd1,
@@ -23,7 +23,7 @@ package hw_scanhost_pkg;
     ISSUE_MARKER  = 2'd3
   } scan_issue_e;
 
-  // One shift or packet marker on its way to the compare pipeline
+  // Op to compare pipeline
   typedef struct packed {
     logic                        compare;
     logic                        window_end;
@@ -47,7 +47,7 @@ package hw_scanhost_pkg;
     EVENT_COMPL  = 2'd2
   } scan_event_e;
 
-  // Message to send, then the packet release if packet_end is set
+  // Message, then packet release
   typedef struct packed {
     scan_event_e         kind;
     status_e             status;
