@@ -44,7 +44,7 @@ module hw_access
   fabric_cmd_t tap_cmd;
   fabric_capture_t tap_capture;
 
-  // Crossing
+  // Crossing handshake
   logic cdc_req;
   host_req_t cdc_req_data;
   logic cdc_ack;
@@ -62,7 +62,7 @@ module hw_access
   logic jtag_rsp_valid;
   host_rsp_t jtag_rsp;
 
-  // APB protection carries no meaning here
+  // Unused APB protection
   logic unused_pprot;
   assign unused_pprot = ^pprot_i;
 
@@ -162,8 +162,8 @@ module hw_access
   // Assertions
   // ==========================================================================
 
-  // Checked from the second cycle of reset, because a two-state start may
-  // miss the falling edge of rst_ni and reset the flops only at the first edge
+  // Checked from the second cycle of reset, because a two-state start may miss
+  // the falling edge of rst_ni and reset the flops only at the first edge.
   `HW_ASSERT_CLK(AccessNoReadyInReset_A, !rst_ni [* 2] |-> !pready_o, clk_i, 1'b1)
   `HW_ASSERT_KNOWN(AccessOwnerKnown_A, lock_owner_o)
   `HW_ASSERT_KNOWN(AccessIrqKnown_A, irq_o)

@@ -42,7 +42,7 @@ module hw_access_apb
   // ==========================================================================
 
   // Normally the setup phase. A transfer whose access phase outlived a fabric
-  // reset is also taken, so the master is not left waiting for ever.
+  // reset is also taken so that the master is not left waiting.
   assign start        = psel_i && !busy_q && !ready_q;
   assign strobe_error = pwrite_i && (pstrb_i != 4'hF);
 

@@ -49,8 +49,8 @@ module hw_access_cdc_clk
   // Handshake
   // ==========================================================================
 
-  // A request seen high before it was first seen low after reset is stale:
-  // it was raised before the fabric reset, so it is answered ABORTED.
+  // A request seen high before it was first seen low after reset was raised
+  // before the fabric reset. It is stale and is answered ABORTED.
   always_comb begin
     state_d    = state_q;
     armed_d    = armed_q || !req_sync;

@@ -27,7 +27,7 @@ module hw_access_cdc_tck
   logic accept;
   logic answer;
 
-  // The TAP launches only with start set
+  // Start implied by launch
   logic unused_start;
   assign unused_start = cmd_i.start;
 
@@ -61,7 +61,7 @@ module hw_access_cdc_tck
   // Request register
   // ==========================================================================
 
-  // A new request waits for the previous four-phase cycle to finish
+  // Wait for four-phase end
   assign busy   = req_q || ack_sync;
   assign accept = launch_i && !busy;
   assign answer = req_q && ack_sync;
@@ -79,7 +79,7 @@ module hw_access_cdc_tck
     end
   end
 
-  // Cleared by the handshake or a fabric reset, never by trst_ni
+  // Cleared by the handshake or a fabric reset, never by trst_ni.
   always_ff @(posedge tck_i or negedge fabric_rst_n) begin
     if (!fabric_rst_n) begin
       req_q      <= 1'b0;
@@ -98,9 +98,9 @@ module hw_access_cdc_tck
   // ==========================================================================
 
   // launched_q marks the TAP's own access in flight. After trst_ni it is low,
-  // so the answer to an access launched before the reset is discarded. A
-  // launch while held in fabric reset sets launched_q with req_q still low,
-  // which reads back ABORTED like an access cleared by that reset.
+  // so the answer to an access launched before the reset is discarded. A launch
+  // while held in fabric reset sets launched_q with req_q still low, which
+  // reads back ABORTED like an access cleared by that reset.
   always_comb begin
     launched_d = launched_q;
     status_d   = status_q;
@@ -149,8 +149,8 @@ module hw_access_cdc_tck
 
   // Checked only while rst_ni is high as well. A two-state start with rst_ni
   // low from time zero has no falling edge, so the synchronizer keeps its
-  // random start until the first TCK edge and fabric_rst_n can read high
-  // inside reset.
+  // random start until the first TCK edge and fabric_rst_n can read high inside
+  // reset.
   logic check_rst_n;
   assign check_rst_n = fabric_rst_n && rst_ni;
 

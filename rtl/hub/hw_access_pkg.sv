@@ -37,7 +37,7 @@ package hw_access_pkg;
     IR_BYPASS = 4'b1111
   } tap_instr_e;
 
-  // Capture-IR value, two low bits 01 as IEEE 1149.1 asks
+  // Capture-IR value, low bits 01
   localparam logic [IrWidth-1:0] IrCaptureValue = 4'b0001;
 
   localparam int unsigned IdcodeWidth = 32;
@@ -87,7 +87,7 @@ package hw_access_pkg;
     logic [RegDataWidth-1:0] wdata;
   } host_req_t;
 
-  // Status is OK, DENIED or ERROR
+  // OK, DENIED or ERROR
   typedef struct packed {
     fabric_status_e          status;
     logic [RegDataWidth-1:0] rdata;

@@ -49,7 +49,7 @@ module hw_access_regs
   logic local_done;
   host_rsp_t local_rsp;
 
-  // Lock
+  // Lock state
   lock_wr_t lock_wr;
   logic lock_write;
   logic lock_granted;
@@ -67,7 +67,7 @@ module hw_access_regs
   logic [NumIrqs-1:0] irq_clear;
   logic irq_q;
 
-  // Unit request and answer stages
+  // Unit request and answer
   logic request_valid_q;
   hub_unit_e request_unit_q;
   reg_req_t request_q, request_d;
@@ -78,7 +78,7 @@ module hw_access_regs
   reg_rsp_t unit_answer;
   host_rsp_t unit_rsp;
 
-  // Answers
+  // Host answers
   logic apb_local_done;
   logic jtag_local_done;
   logic apb_unit_done;
@@ -88,7 +88,7 @@ module hw_access_regs
   // Arbitration
   // ==========================================================================
 
-  // APB goes first when both hosts ask in one cycle
+  // APB first on a tie
   assign apb_ready_o  = apb_valid_i;
   assign jtag_ready_o = jtag_valid_i && !apb_valid_i;
 
@@ -123,7 +123,7 @@ module hw_access_regs
 
   assign lock_wr = lock_wr_t'(exec_req.wdata);
 
-  // Bits between op and key are ignored on write
+  // Ignored lock bits
   logic unused_lock_bits;
   assign unused_lock_bits = ^lock_wr.zero;
   assign lock_write = exec_valid && exec_req.write && (exec_req.addr == REG_LOCK);
@@ -195,7 +195,7 @@ module hw_access_regs
   // Interrupts
   // ==========================================================================
 
-  // Bit 0 mirrors the completion queue level and ignores writes
+  // Bit 0 mirrors the completion queue level and ignores writes.
   always_comb begin
     irq_set                       = irq_event_i;
     irq_set[IRQ_LOCK_BROKEN]      = irq_event_i[IRQ_LOCK_BROKEN] || lock_broken;
@@ -245,7 +245,7 @@ module hw_access_regs
     request_d.wdata = exec_req.write ? exec_req.wdata : '0;
   end
 
-  // Each unit answers in the cycle after it sees the request
+  // Units answer next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_valid_q <= 1'b0;
@@ -291,7 +291,7 @@ module hw_access_regs
   // Answers to the hosts
   // ==========================================================================
 
-  // A host has one access outstanding, so its local and unit answers never meet
+  // A host has one access outstanding, so its local and unit answers never meet.
   assign apb_local_done   = local_done && (exec_host == HOST_APB);
   assign jtag_local_done  = local_done && (exec_host == HOST_JTAG);
   assign apb_unit_done    = answer_valid_q && (answer_host_q == HOST_APB);

@@ -79,7 +79,7 @@ module hw_access_tap
   // Data registers
   // ==========================================================================
 
-  // IDCODE shares the low bits of the FABRIC register
+  // IDCODE shares the low bits of the FABRIC register.
   always_comb begin
     dr_d     = dr_q;
     bypass_d = bypass_q;

@@ -12,7 +12,7 @@ module hw_alloc
     parameter  int unsigned Srams         = 16,
     parameter  int unsigned FuseRecords   = 32,
     parameter  int unsigned Clusters      = MeshX * MeshY,
-    // Reset timing of the macro, shortened only by the formal harness
+    // Reset timing of the macro. Only the formal harness shortens it.
     parameter  int unsigned StrobeReset   = FuseReadStrobeMax,
     parameter  int unsigned PulseReset    = FusePulseMax,
     parameter  int unsigned RecoveryReset = FuseRecoveryMax,
@@ -21,15 +21,15 @@ module hw_alloc
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    // Register window 0x800 to 0xFFF
+    // Register window
     input  reg_req_t                reg_req_i,
     output reg_rsp_t                reg_rsp_o,
     input  host_e                   lock_owner_i,
-    // REQ packets from the allocator NI
+    // REQ packets from NI
     input  logic                    req_valid_i,
     output logic                    req_ready_o,
     input  pkt_flit_t               req_flit_i,
-    // RSP packets to the allocator NI
+    // RSP packets to NI
     output logic                    rsp_valid_o,
     input  logic                    rsp_ready_i,
     output pkt_flit_t               rsp_flit_o,
@@ -41,7 +41,7 @@ module hw_alloc
 
   `include "hw_assert.svh"
 
-  // Records
+  // Record shadow
   fuse_record_t [FuseRecords-1:0] shadow;
   record_state_e [FuseRecords-1:0] record_state;
   logic [FuseRecords-1:0] free;
@@ -105,7 +105,7 @@ module hw_alloc
   logic [PayloadWidth-1:0] rsp_out;
   logic [$clog2(RspDepth+1)-1:0] rsp_count;
 
-  // Events
+  // Event pulses
   logic reject;
   logic reserve_low;
   logic no_record;
@@ -116,7 +116,7 @@ module hw_alloc
   logic verify_fail;
   logic retried;
 
-  // Fuse programming mode, timing and commit
+  // Programming mode and commit
   logic program_on_grant;
   logic [FuseRetryWidth-1:0] retry_limit;
   alloc_fuse_timing_t fuse_timing;
@@ -303,7 +303,7 @@ module hw_alloc
   // Outbound RSP queue
   // ==========================================================================
 
-  // Boot messages until the last marker is queued, answers after
+  // Boot messages, then answers
   assign rsp_in_valid = boot_done ? answer_valid : dist_valid;
   assign rsp_in       = boot_done ? answer : dist_message;
 
@@ -383,7 +383,7 @@ module hw_alloc
 
 `ifndef HW_NO_ASSERT
   // Repairs left unprogrammed keep their owner's count without a record, and
-  // only a relocation can take a record that backs a quota
+  // only a relocation can take a record that backs a quota.
   logic [Clusters-1:0][OwnedWidth-1:0] unbacked_q;
   logic relocated_q;
   logic relocating_q;
@@ -396,7 +396,7 @@ module hw_alloc
       relocating_q       <= 1'b0;
       relocating_owner_q <= '0;
     end else begin
-      // A relocated record holds its data from the cycle after its take
+      // Relocated data one cycle later
       relocating_q       <= take_valid && take_relocate;
       relocating_owner_q <= relocate_record.owner;
       if (no_spare) begin
@@ -409,9 +409,9 @@ module hw_alloc
     end
   end
 
-  // Records of a cluster. A granted record has no data between its take and
-  // its commit stage, so its marker is still clear and it is not counted.
-  // Operands are passed in, so that the assertion samples them.
+  // A granted record has no data between its take and its commit stage, so its
+  // marker is still clear and it is not counted. Operands are passed in so that
+  // the assertion samples them.
   function automatic logic [OwnedWidth:0] records_of(record_state_e [FuseRecords-1:0] states,
                                                      fuse_record_t [FuseRecords-1:0] records,
                                                      logic [ClusterWidth-1:0] cluster);

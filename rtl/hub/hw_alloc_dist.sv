@@ -17,7 +17,7 @@ module hw_alloc_dist
     input  logic         [ FuseRecords-1:0]                 owned_i,
     input  fuse_record_t [ FuseRecords-1:0]                 shadow_i,
     input  logic         [    Clusters-1:0][OwnedWidth-1:0] owned_count_i,
-    // Messages to the outbound RSP queue
+    // To the outbound RSP queue
     output logic                                            out_valid_o,
     input  logic                                            out_ready_i,
     output logic         [PayloadWidth-1:0]                 out_o,
@@ -61,7 +61,7 @@ module hw_alloc_dist
       .index_o (first_index)
   );
 
-  // One-hot select of the lowest unsent record
+  // Lowest unsent record
   always_comb begin
     record = '0;
     for (int unsigned r = 0; r < FuseRecords; r++) begin
@@ -95,8 +95,7 @@ module hw_alloc_dist
   // Sequence
   // ==========================================================================
 
-  // Owned records in record order, then one marker per cluster in cluster
-  // order
+  // Owned records, then markers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= DIST_WAIT;

@@ -18,7 +18,7 @@ module hw_alloc_find #(
 
   localparam int unsigned Levels = IndexWidth;
 
-  // Log-depth prefix OR: below[i] is set when any bit under i is set
+  // Log-depth prefix OR
   logic [Levels:0][Width-1:0] scan;
   logic [Width-1:0] below;
 
@@ -42,7 +42,7 @@ module hw_alloc_find #(
   assign onehot_o = vector_i & ~below;
   assign found_o  = |vector_i;
 
-  // Index bit b collects the positions that have bit b set
+  // Index bit encode
   for (genvar b = 0; b < IndexWidth; b++) begin : gen_index
     logic [Width-1:0] positions;
     for (genvar i = 0; i < Width; i++) begin : gen_position

@@ -16,11 +16,11 @@ module hw_alloc_fuse
 ) (
     input  logic                                                    clk_i,
     input  logic                                                    rst_ni,
-    // Fuse macro and its timing
+    // Fuse macro and timing
     output fuse_req_t                                               fuse_req_o,
     input  fuse_rsp_t                                               fuse_rsp_i,
     input  alloc_fuse_timing_t                                      timing_i,
-    // Programming mode and fuse commit
+    // Programming mode and commit
     input  logic                                                    program_on_grant_i,
     input  logic               [FuseRetryWidth-1:0]                 retry_limit_i,
     input  logic                                                    commit_start_i,
@@ -38,19 +38,19 @@ module hw_alloc_fuse
     input  logic               [      Clusters-1:0][OwnedWidth-1:0] owned_i,
     output logic                                                    boot_read_done_o,
     input  logic                                                    boot_done_i,
-    // Programming of waiting records
+    // Waiting record programming
     input  logic               [   FuseRecords-1:0]                 waiting_i,
     input  fuse_record_t       [   FuseRecords-1:0]                 shadow_i,
     output logic                                                    finish_valid_o,
     output logic               [    IndexWidth-1:0]                 finish_index_o,
     output logic                                                    finish_ok_o,
     output fuse_record_t                                            finish_record_o,
-    // Relocation of a failed record
+    // Failed record relocation
     output logic                                                    relocate_req_o,
     output fuse_record_t                                            relocate_record_o,
     input  logic                                                    relocate_ack_i,
     input  logic                                                    relocate_found_i,
-    // Events
+    // Event pulses
     output logic                                                    programmed_o,
     output logic                                                    verify_fail_o,
     output logic                                                    retried_o,
@@ -93,8 +93,7 @@ module hw_alloc_fuse
   // Access to the macro
   // ==========================================================================
 
-  // The port times setup, strobe or pulse, hold and recovery. A record read
-  // is decoded in the cycle after it is done and used in the one after.
+  // A record read is decoded in the cycle after it is done and used in the one after.
   hw_alloc_fuse_port #(
       .RecoveryReset(RecoveryReset)
   ) u_port (
@@ -151,7 +150,7 @@ module hw_alloc_fuse
       .uncorrectable_o(uncorrectable)
   );
 
-  // Rows 1 to 4: the marker count is judged on the raw bits
+  // The marker count is judged on the raw bits, before correction.
   assign class_free = (raw == '0);
   assign marker_majority = (raw.valid[0] && raw.valid[1]) || (raw.valid[0] && raw.valid[2])
       || (raw.valid[1] && raw.valid[2]);
@@ -172,7 +171,7 @@ module hw_alloc_fuse
     end
   end
 
-  // Row 5, against the records counted so far
+  // Owner full check
   assign owner_full = owned_i[ClusterIndex'(fixed_q.owner)] >= OwnedWidth'(RecordCeiling);
 
   always_comb begin
@@ -186,7 +185,7 @@ module hw_alloc_fuse
     end
   end
 
-  // A corrected record is used like any other
+  // Corrected records used normally
   logic unused_corrected;
   assign unused_corrected = corrected;
 
@@ -245,9 +244,9 @@ module hw_alloc_fuse
 
   assign program_enable = program_on_grant_i || commit_active_q;
 
-  // Data phase: a bit blown that should be clear ends it, an unblown one is
-  // pulsed again while rounds are left. Marker phase: unblown markers are
-  // pulsed again. Every other end is judged as the boot read would.
+  // In the data phase a blown bit that should be clear ends the record, and an
+  // unblown bit is pulsed again while rounds are left. In the marker phase unblown
+  // markers are pulsed again. Every other end is judged as the boot read would.
   assign data_over = ((rdata_q & ~target_q & ~MarkerMask) != '0);
   assign data_under = target_q & ~rdata_q & ~MarkerMask;
   assign data_match = !data_over && (data_under == '0);
@@ -267,8 +266,8 @@ module hw_alloc_fuse
     start_write = 1'b0;
     start_bit   = '0;
     unique case (state_q)
-      // Boot read, one record at a time in record order. A record is
-      // classified in the cycle that starts the read of the next.
+      // Boot read, one record at a time in record order. A record is classified
+      // in the cycle that starts the read of the next.
       FUSE_BOOT_START: begin
         if (port_ready) begin
           start   = 1'b1;
@@ -291,7 +290,7 @@ module hw_alloc_fuse
         end
       end
 
-      // Programming, lowest waiting record first
+      // Lowest waiting record first
       FUSE_IDLE: begin
         if (waiting_found && program_enable) begin
           index_d = waiting_index;
@@ -366,8 +365,8 @@ module hw_alloc_fuse
   // Fuse commit
   // ==========================================================================
 
-  // A commit ends once nothing waits, with no grant being written and no
-  // record in progress. A relocation keeps the waiting count above zero.
+  // A commit ends once nothing waits, with no grant being written and no record
+  // in progress. A relocation keeps the waiting count above zero.
   logic commit_end;
 
   assign commit_end = commit_active_q && (state_q == FUSE_IDLE) && (waiting_count_i == '0)
@@ -396,8 +395,8 @@ module hw_alloc_fuse
   assign verified = judge && final_match;
   assign failed = judge && !final_match;
 
-  // A failed record is marked lost together with the take of its
-  // replacement, so the waiting count never touches zero in between
+  // A failed record is marked lost together with the take of its replacement,
+  // so the waiting count never reaches zero in between.
   assign finish_valid_o = verified || ((state_q == FUSE_RELOCATE) && relocate_ack_i);
   assign finish_index_o = index_q;
   assign finish_ok_o = verified;

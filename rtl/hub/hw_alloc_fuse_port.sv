@@ -10,7 +10,7 @@ module hw_alloc_fuse_port
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
-    // Access
+    // Access request
     input  logic                                     start_i,
     input  logic                                     write_i,
     input  logic               [    RecordWidth-1:0] record_i,
@@ -18,7 +18,7 @@ module hw_alloc_fuse_port
     output logic                                     ready_o,
     output logic                                     done_o,
     output logic               [FuseRecordWidth-1:0] rdata_o,
-    // Times, copied at the start of an access
+    // Times, sampled at start
     input  alloc_fuse_timing_t                       timing_i,
     // Fuse macro
     output fuse_req_t                                fuse_req_o,
@@ -27,8 +27,8 @@ module hw_alloc_fuse_port
 
   `include "hw_assert.svh"
 
-  // Strobe-low cycles that every access gives anyway: hold, the start cycle
-  // of the next access and its setup
+  // Strobe-low cycles that every access gives anyway: hold, the start cycle of
+  // the next access and its setup.
   localparam int unsigned GapCycles = 3;
   localparam int unsigned CountWidth = FusePulseWidth;
 
@@ -54,7 +54,7 @@ module hw_alloc_fuse_port
   logic unused_timing;
   assign unused_timing = ^{timing_i.zero_hi, timing_i.zero_mid, timing_i.zero_lo};
 
-  // Recovery beyond the gap that every access has
+  // Recovery beyond the gap
   assign recover_extra = (timing_i.recovery > FuseRecoveryWidth'(GapCycles))
       ? timing_i.recovery - FuseRecoveryWidth'(GapCycles) : '0;
 
@@ -99,7 +99,7 @@ module hw_alloc_fuse_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      // A reset may cut a pulse, so the first access waits out a recovery
+      // A reset may cut a pulse, so the first access waits out a recovery.
       state_q          <= PORT_RECOVER;
       count_q          <= CountWidth'(RecoveryReset);
       request_q        <= '0;

@@ -16,16 +16,16 @@ module hw_alloc_pipe
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    // Inbound REQ packets, taken only while open
+    // REQ packets while open
     input  logic                                            open_i,
     input  logic                                            req_valid_i,
     output logic                                            req_ready_o,
     input  pkt_flit_t                                       req_flit_i,
-    // Answers to the outbound RSP queue
+    // Answers to RSP queue
     output logic                                            answer_valid_o,
     input  logic                                            answer_ready_i,
     output logic         [PayloadWidth-1:0]                 answer_o,
-    // Records owned, counted by the boot read
+    // Boot-read owned records
     input  logic                                            boot_own_i,
     input  logic         [ClusterWidth-1:0]                 boot_owner_i,
     output logic         [    Clusters-1:0][OwnedWidth-1:0] owned_o,
@@ -34,19 +34,19 @@ module hw_alloc_pipe
     input  logic         [    Clusters-1:0][OwnedWidth-1:0] cap_i,
     input  logic                                            unused_load_i,
     input  logic         [    SumWidth-1:0]                 unused_value_i,
-    // Free records and the take of one
+    // Free records and take
     input  logic         [ FuseRecords-1:0]                 free_i,
     input  logic         [  CountWidth-1:0]                 free_count_i,
     output logic                                            take_valid_o,
     output logic         [ FuseRecords-1:0]                 take_onehot_o,
     output logic                                            take_relocate_o,
     output logic                                            take_request_o,
-    // Relocation of a failed record
+    // Failed record relocation
     input  logic                                            relocate_req_i,
     input  logic                                            relocate_block_i,
     output logic                                            relocate_ack_o,
     output logic                                            relocate_found_o,
-    // Granted record to the shadow
+    // Granted record to shadow
     output logic                                            grant_write_o,
     output logic         [  IndexWidth-1:0]                 grant_index_o,
     output fuse_record_t                                    grant_record_o,
@@ -60,13 +60,13 @@ module hw_alloc_pipe
 
   `include "hw_assert.svh"
 
-  // Per-cluster table, read in S1 and written in S3
+  // Per-cluster table, S1 and S3
   logic    [Clusters-1:0][  TagWidth-1:0] last_tag_q;
   logic    [Clusters-1:0]                 answered_q;
   answer_t [Clusters-1:0]                 stored_q;
   logic    [Clusters-1:0][OwnedWidth-1:0] owned_q;
 
-  // Pool counter, read and written in S2
+  // Pool counter in S2
   logic    [SumWidth-1:0]                 unused_total_q;
 
   logic s1_valid_q, s2_valid_q, s3_valid_q;
@@ -99,14 +99,14 @@ module hw_alloc_pipe
   assign source = cluster_of(head.src.x, head.src.y, MeshX);
   assign cluster = ClusterIndex'(source);
 
-  // The cluster is taken from the source endpoint, and the field must agree
+  // The cluster is taken from the source endpoint, and the field must agree.
   assign well_formed = s1_flit_q.head && s1_flit_q.tail && (head.mtype == MSG_SPARE_REQ)
       && (head.len == LengthWidth'(1)) && (head.src.port == EP_CLUSTER)
       && ((CoordWidth + 1)'(head.src.x) < (CoordWidth + 1)'(MeshX))
       && ((CoordWidth + 1)'(head.src.y) < (CoordWidth + 1)'(MeshY))
       && (fields.cluster == source);
 
-  // S3 writes the table, so a request waits while its cluster is further on
+  // S3 writes the table, so a request waits while its cluster is further on.
   assign hazard = (s2_valid_q && (s2_q.cluster == source))
       || (s3_valid_q && (s3_q.cluster == source));
 
@@ -120,7 +120,7 @@ module hw_alloc_pipe
 
   assign req_ready_o = open_i && s1_free;
 
-  // Rows 1 to 3 of the grant rule
+  // Reserve, ceiling and cap
   always_comb begin
     s1_stage = '0;
     s1_stage.cluster = source;
@@ -150,7 +150,7 @@ module hw_alloc_pipe
     end
   end
 
-  // Destination, lookahead and reserved bits are not checked
+  // Unchecked head fields
   logic unused_head;
   assign unused_head      = ^{head.dst, head.la_port, fields.zero};
 
@@ -182,7 +182,7 @@ module hw_alloc_pipe
       .index_o (first_index)
   );
 
-  // Row 4 and the find-first
+  // Pool check and find-first
   assign pool_open = (SumWidth + 1)'(free_count_i) > (SumWidth + 1)'(unused_total_q);
   assign wants_record = s2_q.reserve || (!s2_q.ceiling && !s2_q.cap_hit && pool_open);
   assign grant = wants_record && found;
@@ -211,15 +211,15 @@ module hw_alloc_pipe
   assign s2_leaves = s2_valid_q && (!s3_valid_q || s3_leaves);
   assign take_grant = s2_leaves && s2_q.is_new && grant;
 
-  // A relocation uses the find-first in a cycle without a new request in S2
+  // A relocation uses the find-first only in a cycle without a new request in S2.
   assign relocate_ack_o = relocate_req_i && !relocate_block_i && !(s2_valid_q && s2_q.is_new);
   assign relocate_found_o = found;
 
   assign take_valid_o = take_grant || (relocate_ack_o && found);
 
-  // The same take without the find-first, for the record counts: a record is
+  // The same take without the find-first feeds the record counts. A record is
   // free exactly when the free count is not zero, and the find-first is the
-  // long path into the counters
+  // long path into the counters.
   assign take_request_o = (s2_leaves && s2_q.is_new && wants_record) || relocate_ack_o;
   assign take_onehot_o = first_free;
   assign take_relocate_o = !take_grant;
@@ -278,7 +278,7 @@ module hw_alloc_pipe
     end
   end
 
-  // Table
+  // Per-cluster table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_tag_q <= {Clusters{ResetTag}};
@@ -302,7 +302,7 @@ module hw_alloc_pipe
 
   assign owned_o = owned_q;
 
-  // Granted record, with its check field
+  // Granted record with check
   fuse_record_t grant_data;
 
   always_comb begin
@@ -319,8 +319,8 @@ module hw_alloc_pipe
       .code_o(granted)
   );
 
-  // Rows 1 to 3 are spent in S2, and the owner and cluster of the build are
-  // narrower than their fields
+  // Ceiling and cap are spent in S2, and the owner and cluster of the build are
+  // narrower than their fields.
   logic unused_s3;
   assign unused_s3 = ^{s3_q.ceiling, s3_q.cap_hit, grant_data.check, boot_owner_i};
 
@@ -328,7 +328,7 @@ module hw_alloc_pipe
   assign grant_index_o = IndexWidth'(s3_q.answer.value);
   assign grant_record_o = granted;
 
-  // Answer, the repair copied from the request it answers
+  // Answer echoes request repair
   always_comb begin
     grant_fields = '0;
     grant_fields.record = s3_q.answer.value;
@@ -354,7 +354,7 @@ module hw_alloc_pipe
   // Assertions
   // ==========================================================================
 
-  // Operands are passed in, so that the assertion samples them
+  // Operands are passed in so that the assertion samples them.
   function automatic logic [SumWidth-1:0] unused_sum(logic [Clusters-1:0][OwnedWidth-1:0] owned,
                                                      logic [Clusters-1:0][OwnedWidth-1:0] quota);
     logic [SumWidth-1:0] sum;
@@ -375,7 +375,7 @@ module hw_alloc_pipe
   `HW_ASSERT(PipeOneRequestPerCluster_A, s2_valid_q && s3_valid_q |-> s2_q.cluster != s3_q.cluster)
   `HW_ASSERT(PipeGrantTakesFree_A, take_grant |-> free_i[first_index])
   // Inside its quota a cluster is refused only when no record is free, which
-  // takes a record lost after boot
+  // needs a record lost after boot.
   `HW_ASSERT(
       PipeNeverRefusedInQuota_A,
       s2_leaves && s2_q.is_new && !grant |-> !found || owned_q[ClusterIndex'(s2_q.cluster)] >= quota_i[ClusterIndex'(s2_q.cluster)])

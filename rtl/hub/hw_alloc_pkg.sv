@@ -18,21 +18,20 @@ package hw_alloc_pkg;
   localparam logic [TagWidth-1:0] ResetTag = 8'hFF;
   localparam logic [2:0] ValidMarker = 3'b111;
 
-  // Bits [24:22] of a record, blown last
+  // Marker bits, blown last
   localparam logic [FuseRecordWidth-1:0] MarkerMask = 32'h01C0_0000;
 
   // ==========================================================================
   // Stage contents
   // ==========================================================================
 
-  // Answer of a request as stored per cluster: grant and record index, or
-  // refusal and reason
+  // Stored answer per cluster
   typedef struct packed {
     logic                        grant;
     logic [AnswerValueWidth-1:0] value;
   } answer_t;
 
-  // Request in the allocate and commit stages
+  // Allocate and commit stages
   typedef struct packed {
     logic [ClusterWidth-1:0] cluster;
     logic [CoordWidth-1:0]   x;
@@ -50,8 +49,7 @@ package hw_alloc_pkg;
   // Helpers
   // ==========================================================================
 
-  // Endpoint of a cluster, x = c mod MeshX and y = c div MeshX, found by
-  // comparison against the constant grid
+  // Found by comparison against the constant grid, with no divide.
   function automatic endpoint_t cluster_endpoint(logic [ClusterWidth-1:0] cluster,
                                                  int unsigned mesh_x);
     endpoint_t endpoint;
@@ -67,7 +65,7 @@ package hw_alloc_pkg;
     return endpoint;
   endfunction
 
-  // Head of a one-flit RSP message from the allocator
+  // One-flit RSP head
   function automatic head_t rsp_head(endpoint_t dst, msg_type_e mtype, logic [TagWidth-1:0] tag,
                                      logic [FieldsWidth-1:0] fields);
     head_t head;

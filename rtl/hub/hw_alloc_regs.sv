@@ -31,7 +31,7 @@ module hw_alloc_regs
     output logic                                                    fuse_commit_o,
     input  logic                                                    fuse_commit_active_i,
     input  logic                                                    fuse_commit_end_i,
-    // State
+    // Allocator state
     input  logic                                                    boot_done_i,
     input  logic                                                    commit_pending_i,
     input  logic               [      Clusters-1:0][OwnedWidth-1:0] quota_i,
@@ -42,7 +42,7 @@ module hw_alloc_regs
     input  logic               [    CountWidth-1:0]                 free_count_i,
     input  logic               [    CountWidth-1:0]                 lost_count_i,
     input  logic               [    CountWidth-1:0]                 waiting_count_i,
-    // Events
+    // Event pulses
     input  logic                                                    reject_i,
     input  logic                                                    reserve_low_i,
     input  logic                                                    no_record_i,
@@ -188,7 +188,7 @@ module hw_alloc_regs
     fuse_timing.zero_lo
   };
 
-  // Fuse commit and timing refusals
+  // Commit and timing refusals
   assign fuse_commit_write = owner_write && sel_fuse_commit && fuse_commit.start;
   assign fuse_commit_refused = fuse_commit_write && (!boot_done_i || fuse_commit_active_i);
   assign fuse_commit_o = fuse_commit_write && !fuse_commit_refused;
@@ -243,7 +243,7 @@ module hw_alloc_regs
   // Status and counts
   // ==========================================================================
 
-  // An event in the cycle of a clear sets its bit again
+  // Event wins over clear
   assign reserve_set = reserve_low_i || no_record_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,7 +279,7 @@ module hw_alloc_regs
         retried_count_q <= retried_count_q + 1'b1;
       end
 
-      // Counts of the running fuse commit
+      // Running commit counts
       if (fuse_commit_o) begin
         fuse_result_q <= '0;
       end else if (fuse_commit_active_i) begin
@@ -293,12 +293,12 @@ module hw_alloc_regs
           fuse_result_q.relocated <= fuse_result_q.relocated + 1'b1;
         end
       end
-      // Interrupt bit 6 when an error bit goes from clear to set. A clear
+      // Interrupt bit 6 rises when an error bit goes from clear to set. A clear
       // that its own cause sets again counts as a new rise.
       alloc_error_q <= (reserve_set && !(reserve_broken_q && !clear)) ||
                        (no_spare_i && !(fuse_no_spare_q && !clear));
-      // Bit 7 once at the end of a fuse commit, and outside one when the
-      // last waiting record ends
+      // Bit 7 is set once at the end of a fuse commit, and outside a commit
+      // when the last waiting record ends.
       fuse_done_q   <= fuse_commit_end_i || (fuse_done_i && !fuse_commit_active_i);
     end
   end
@@ -340,7 +340,7 @@ module hw_alloc_regs
     active_word.owned = owned_i[cluster_index];
   end
 
-  // Record 16k+i at bits [2i+1:2i] of word k
+  // Record 16k+i is read at bits [2i+1:2i] of word k.
   always_comb begin
     state_word = '0;
     for (int unsigned i = 0; i < RecordsPerWord; i++) begin
@@ -378,8 +378,8 @@ module hw_alloc_regs
     end
   end
 
-  // hw_access refuses writes from a host without the lock, and the check is
-  // repeated here so that no write can bypass it
+  // hw_access already refuses writes from a host without the lock. The check is
+  // repeated here so that no write can bypass it.
   hw_reg_answer #(
       .DataWidth(RegDataWidth)
   ) u_answer (

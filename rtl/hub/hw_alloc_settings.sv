@@ -60,8 +60,8 @@ module hw_alloc_settings
   // Sums over clusters
   // ==========================================================================
 
-  // Sum of max(quota, owned) and of the unused quota, as balanced adder
-  // trees. They are registered in the sum cycle and compared in the next.
+  // Sums of max(quota, owned) and of the unused quota use balanced adder trees.
+  // They are registered in the sum cycle and compared in the next.
   logic [Leaves-1:0][SumWidth-1:0] claim_term;
   logic [Leaves-1:0][SumWidth-1:0] unused_term;
   logic [Clusters-1:0] quota_legal;
@@ -109,7 +109,7 @@ module hw_alloc_settings
   // ==========================================================================
 
   // A setting written during the sum cycle would be applied unchecked, so the
-  // sum is taken again
+  // sum is taken again.
   always_comb begin
     state_d = state_q;
     unique case (state_q)
@@ -165,7 +165,7 @@ module hw_alloc_settings
   assign relocate_block_o = (state_q == COMMIT_SUM) || (state_q == COMMIT_CHECK);
   assign pending_o = (state_q != COMMIT_IDLE);
 
-  // A commit before the boot has ended is rejected at once
+  // Early commit rejected
   assign reject_o = ((state_q == COMMIT_IDLE) && commit_i && !boot_done_i)
       || ((state_q == COMMIT_CHECK) && !accept);
 

@@ -12,29 +12,29 @@ module hw_alloc_store
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    // Boot read, one record a cycle at most
+    // Boot read writes
     input  logic                            boot_write_i,
     input  logic          [ IndexWidth-1:0] boot_index_i,
     input  fuse_record_t                    boot_record_i,
     input  record_state_e                   boot_state_i,
-    // Free record taken by the grant stage, for a grant or a relocation
+    // Grant or relocation take
     input  logic                            take_valid_i,
     input  logic          [FuseRecords-1:0] take_onehot_i,
     input  logic                            take_relocate_i,
-    // The same take before the find-first, and a relocation asked for
+    // Take request, pre find-first
     input  logic                            take_request_i,
     input  logic                            relocate_request_i,
     input  fuse_record_t                    relocate_record_i,
-    // Granted record written by the commit stage
+    // Commit stage grant write
     input  logic                            grant_write_i,
     input  logic          [ IndexWidth-1:0] grant_index_i,
     input  fuse_record_t                    grant_record_i,
-    // Programming of a waiting record ended
+    // Programming finished
     input  logic                            finish_valid_i,
     input  logic          [ IndexWidth-1:0] finish_index_i,
     input  logic                            finish_ok_i,
     input  fuse_record_t                    finish_record_i,
-    // Contents
+    // Shadow contents
     output fuse_record_t  [FuseRecords-1:0] shadow_o,
     output record_state_e [FuseRecords-1:0] state_o,
     output logic          [FuseRecords-1:0] free_o,
@@ -60,7 +60,7 @@ module hw_alloc_store
   fuse_record_t reloc_record_q;
 
   // A relocation takes its record like a grant and writes the shadow in the
-  // next cycle, which keeps the find-first off the shadow's write enables
+  // next cycle, which keeps the find-first off the shadow's write enables.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reloc_valid_q  <= 1'b0;
@@ -80,10 +80,10 @@ module hw_alloc_store
   // ==========================================================================
 
   // After reset every record is blank, and so free, until the boot read
-  // replaces it. The five writers never meet on one record: the boot read
-  // runs alone, a take needs a free record, the commit stage and the
-  // relocation write only the record that their take took, and programming
-  // ends only on a waiting record
+  // replaces it. The five writers never meet on one record: the boot read runs
+  // alone, a take needs a free record, the commit stage and the relocation
+  // write only the record that their take took, and programming ends only on a
+  // waiting record.
   for (genvar r = 0; r < FuseRecords; r++) begin : gen_record
     logic boot_here;
     logic take_here;
@@ -97,8 +97,8 @@ module hw_alloc_store
     assign finish_here = finish_valid_i && (finish_index_i == IndexWidth'(r));
     assign reloc_here  = reloc_valid_q && reloc_onehot_q[r];
 
-    // The shadow leaves out the take, whose find-first is the long path into
-    // a record, as a take never writes data
+    // The shadow leaves out the take, whose find-first is the long path into a
+    // record, because a take never writes data.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         shadow_q[r] <= '0;
@@ -143,8 +143,8 @@ module hw_alloc_store
   // Counts
   // ==========================================================================
 
-  // Counts follow the requests gated by the free count, which equals the
-  // take and keeps the find-first off the counters
+  // Counts follow the requests gated by the free count, which equals the take
+  // and keeps the find-first off the counters.
   logic any_free;
   logic take_counted;
 
@@ -189,7 +189,7 @@ module hw_alloc_store
   assign lost_count_o    = lost_count_q;
   assign waiting_count_o = waiting_count_q;
 
-  // The last waiting record has been programmed or has failed
+  // Last waiting record done
   assign fuse_done_o     = finish_valid_i && (waiting_count_d == '0);
 
   // ==========================================================================

@@ -13,19 +13,19 @@ module hw_pdma
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    // Register window 0x600 to 0x7FF
+    // Register window
     input  reg_req_t                                        reg_req_i,
     output reg_rsp_t                                        reg_rsp_o,
     input  host_e                                           lock_owner_i,
     // AXI4 master
     output axi_req_t                                        axi_req_o,
     input  axi_rsp_t                                        axi_rsp_i,
-    // Jobs
+    // Job offers
     output logic       [    Clusters-1:0]                   job_valid_o,
     output logic       [    Clusters-1:0][JobCostWidth-1:0] job_cost_o,
     input  logic       [    Clusters-1:0]                   job_admit_i,
     output logic       [    Clusters-1:0]                   job_stop_o,
-    // Packets
+    // Packet stream
     output logic       [    Clusters-1:0]                   pkt_valid_o,
     output pdma_pkt_t  [    Clusters-1:0]                   pkt_info_o,
     input  logic                                            take_valid_i,
@@ -59,7 +59,7 @@ module hw_pdma
   logic [Clusters-1:0] ring_busy;
   ring_ctrl_rd_t [Clusters-1:0] ring_ctrl;
 
-  // Reads
+  // Read requests
   logic [Clusters-1:0] fetch_req;
   logic [Clusters-1:0] fetch_grant;
   logic [Clusters-1:0] read_req;
@@ -425,7 +425,7 @@ module hw_pdma
   // Assertions
   // ==========================================================================
 
-  // Taken packets whose tail has not yet been taken
+  // Packets awaiting tail
   logic [1:0] taken_q;
   logic tail_taken;
 

@@ -10,11 +10,11 @@ module hw_pdma_log
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
-    // Job events from the scheduler
+    // Job events from scheduler
     input  logic                                               event_valid_i,
     output logic                                               event_ready_o,
     input  job_event_t                                         event_i,
-    // Decoded events, one cluster at a time
+    // Decoded events per cluster
     output logic       [     Clusters-1:0]                     answer_o,
     output logic       [     Clusters-1:0]                     result_o,
     output logic       [     Clusters-1:0]                     fail_o,
@@ -36,7 +36,7 @@ module hw_pdma_log
     output logic       [LogIndexWidth-1:0]                     log_tail_o,
     output logic                                               log_full_o,
     output logic       [LogIndexWidth-1:0]                     log_dropped_o,
-    // Records to the write channel, and their answers
+    // Records to write channel
     output logic                                               log_valid_o,
     input  logic                                               log_ready_i,
     output log_write_t                                         log_o,
@@ -81,8 +81,8 @@ module hw_pdma_log
   // Event register
   // ==========================================================================
 
-  // Events are registered first and decoded in the next cycle. Nothing
-  // holds the register, so one event is taken every cycle.
+  // Events are registered and decoded in the next cycle. Nothing holds the
+  // register, so one event is taken every cycle.
   assign event_ready_o = run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -124,7 +124,7 @@ module hw_pdma_log
     end_o[index]         = is_end;
   end
 
-  // An end event withdraws the job's offer from the cycle after it is taken
+  // End withdraws job offer
   always_comb begin
     end_held_o = '0;
     end_held_o[index] = is_end;
@@ -137,9 +137,9 @@ module hw_pdma_log
   // Log ring
   // ==========================================================================
 
-  // A record that would make the tail equal to the head is dropped, and so
-  // is one that finds the queue full, because intake never waits for the
-  // write channel. Either takes its sequence number.
+  // A record that would make the tail equal to the head is dropped, and so is
+  // one that finds the queue full, because intake never waits for the write
+  // channel. Either takes its sequence number.
   assign tail_next    = ({1'b0, tail_q} + 1'b1 == {1'b0, log_size_i}) ? '0 : tail_q + 1'b1;
   assign room         = (log_size_i >= LogIndexWidth'(2)) && (tail_next != log_head_i);
   assign push         = failing && room && queue_ready;

@@ -13,7 +13,7 @@ package hw_pdma_pkg;
 
   localparam int unsigned RegDataWidth = 32;
 
-  // Staging buffer of 32 slots of 64 bytes in 64 words of 256 bits
+  // 32 slots of 64 bytes
   localparam int unsigned SlotWidth = $clog2(StagingSlots);
   localparam int unsigned SlotCountWidth = $clog2(StagingSlots + 1);
   localparam int unsigned StageWordWidth = 256;
@@ -32,8 +32,7 @@ package hw_pdma_pkg;
   localparam int unsigned ReadCountWidth = $clog2(MaxReadsOutstanding + 1);
   localparam int unsigned WriteCountWidth = $clog2(MaxWritesOutstanding + 1);
 
-  // Address fields of 64-byte data blocks, 32-byte descriptors and 16-byte
-  // log records
+  // Block address fields
   localparam int unsigned BlockLsb = $clog2(SlotBytes);
   localparam int unsigned BlockWidth = AxiAddrWidth - BlockLsb;
   localparam int unsigned DescLsb = $clog2(DescBytes);
@@ -42,7 +41,7 @@ package hw_pdma_pkg;
   localparam int unsigned LogBaseWidth = AxiAddrWidth - LogLsb;
   localparam int unsigned SliceLsb = $clog2(PayloadWidth / 8);
 
-  // A well-formed job has at most 65,536 x 2,048 slices, 2^24 packets
+  // A well-formed job has at most 65,536 x 2,048 slices, which is 2^24 packets.
   localparam int unsigned PacketCountWidth = 25;
   localparam int unsigned ResultCountWidth = 32;
   localparam int unsigned FailingWidth = 16;
@@ -52,13 +51,11 @@ package hw_pdma_pkg;
   localparam int unsigned ByteCountWidth = 8;
   localparam int unsigned JobCountWidth = 16;
 
-  // Packets landed or being fetched per admitted cluster: served first
-  // below the target, then in turn up to the cap
+  // Refill target and cap
   localparam int unsigned RefillTarget = 4;
   localparam int unsigned RefillCap = 16;
 
-  // Log records queued ahead of the write channel, and per cluster those
-  // queued or written but not yet answered
+  // Log queue depths
   localparam int unsigned LogQueueDepth = 8;
   localparam int unsigned LogPendingWidth = $clog2(LogQueueDepth + MaxWritesOutstanding + 1);
 
@@ -74,7 +71,7 @@ package hw_pdma_pkg;
   localparam logic [BeatBytes-1:0] StatusStrobe = 16'h00FF;
   localparam logic [BeatBytes-1:0] LogStrobe = 16'hFFFF;
 
-  // Descriptor words 4 and 5 start 16 bytes into the descriptor
+  // Descriptor words 4 and 5 start 16 bytes into the descriptor.
   localparam logic [DescLsb-1:0] StatusOffset = 5'h10;
 
   localparam logic [1:0] AxiRespSlvErr = 2'b10;
@@ -95,14 +92,14 @@ package hw_pdma_pkg;
     SLOT_TAKEN   = 2'd3
   } slot_state_e;
 
-  // Read in flight, in AR order
+  // Read in flight
   typedef struct packed {
     logic                    desc;
     logic [ClusterWidth-1:0] cluster;
     logic [SlotWidth-1:0]    slot;
   } read_track_t;
 
-  // Write in flight, in AW order
+  // Write in flight
   typedef struct packed {
     logic                    status;
     logic [ClusterWidth-1:0] cluster;
@@ -114,7 +111,7 @@ package hw_pdma_pkg;
     DESC_AXI_ERROR = 2'd2
   } desc_verdict_e;
 
-  // Checked descriptor as the ring keeps it
+  // Checked descriptor
   typedef struct packed {
     logic [BlockWidth-1:0]       block;
     logic [PacketCountWidth-1:0] packets;
@@ -123,26 +120,26 @@ package hw_pdma_pkg;
     pdma_desc_ctrl_t             ctrl;
   } job_desc_t;
 
-  // Taken packet on its way to the flit output
+  // Taken packet to output
   typedef struct packed {
     head_t                      head;
     logic [SliceCountWidth-1:0] slices;
   } stream_pkt_t;
 
-  // Staging words of a taken packet still to be read
+  // Words left to read
   typedef struct packed {
     logic [SlotWidth-1:0] slot;
     logic                 two_words;
   } stream_read_t;
 
-  // Staging word on its way into the RAM
+  // Word into the RAM
   typedef struct packed {
     logic [StageAddrWidth-1:0] addr;
     logic                      last;
     logic [StageWordWidth-1:0] data;
   } stage_write_t;
 
-  // Log record on its way to the write channel
+  // Log record to write
   typedef struct packed {
     logic [ClusterWidth-1:0] cluster;
     logic [AxiAddrWidth-1:0] addr;
@@ -199,7 +196,7 @@ package hw_pdma_pkg;
   // Helpers
   // ==========================================================================
 
-  // Results that one SCAN_DATA packet can cause, 1 + floor(7 / L) capped at 8
+  // One SCAN_DATA packet causes 1 + floor(7 / L) results, at most 8.
   function automatic logic [3:0] data_answers(logic [ChainLengthWidth-1:0] length_m1);
     unique case (length_m1)
       11'd0:                      return 4'd8;

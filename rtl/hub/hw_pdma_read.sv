@@ -17,14 +17,14 @@ module hw_pdma_read
     input  axi_r_t                                                r_i,
     input  logic                                                  r_valid_i,
     output logic                                                  r_ready_o,
-    // Requests of the rings
+    // Ring requests
     input  logic          [      Clusters-1:0]                    fetch_req_i,
     input  logic          [      Clusters-1:0][DescBaseWidth-1:0] desc_addr_i,
     output logic          [      Clusters-1:0]                    fetch_grant_o,
     input  logic          [      Clusters-1:0]                    read_req_i,
     input  logic          [      Clusters-1:0][   BlockWidth-1:0] read_block_i,
     output logic          [      Clusters-1:0]                    read_grant_o,
-    // Staging slots
+    // Staging slot state
     input  logic          [      Clusters-1:0]                    below_target_i,
     input  logic          [      Clusters-1:0]                    owed_i,
     input  logic          [      Clusters-1:0]                    below_cap_i,
@@ -33,19 +33,19 @@ module hw_pdma_read
     output logic                                                  alloc_o,
     output logic          [  ClusterWidth-1:0]                    alloc_cluster_o,
     input  logic          [  StagingSlots-1:0]                    discarded_i,
-    // Checked descriptor, for the ring of desc_cluster_o
+    // Checked descriptor
     output logic                                                  desc_valid_o,
     output logic          [  ClusterWidth-1:0]                    desc_cluster_o,
     output desc_verdict_e                                         desc_verdict_o,
     output job_desc_t                                             desc_o,
-    // Pattern data beats to the staging buffer, which takes one every cycle
+    // Data beats to staging
     output logic                                                  beat_valid_o,
     output logic          [  AxiDataWidth-1:0]                    beat_data_o,
     output logic          [     SlotWidth-1:0]                    beat_slot_o,
     output logic          [BeatIndexWidth-1:0]                    beat_index_o,
-    // Error on a data read of a job that still runs
+    // Data read errors
     output logic          [      Clusters-1:0]                    data_error_o,
-    // Counts
+    // Read counts
     output logic          [ReadCountWidth-1:0]                    outstanding_o,
     output logic                                                  error_resp_o
 );
@@ -123,11 +123,11 @@ module hw_pdma_read
   // Request choice
   // ==========================================================================
 
-  // Descriptor fetches and the data reads of clusters below their refill
-  // target go first, then the reads that replace taken packets. Free slots
-  // left over go to the clusters below the cap. Each level takes its turns
-  // by round robin. A cluster never asks for both a fetch and a data read,
-  // since data is read only for an admitted job.
+  // Descriptor fetches and the data reads of clusters below their refill target
+  // go first, then the reads that replace taken packets, then free slots for
+  // clusters below the cap. Each level takes its turns by round robin. A
+  // cluster never asks for a fetch and a data read together, because data is
+  // read only for an admitted job.
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
       urgent[c] = fetch_req_i[c] || (read_req_i[c] && below_target_i[c] && free_any_i);
@@ -136,11 +136,11 @@ module hw_pdma_read
     end
   end
 
-  // An AR is loaded only while the register is empty. A data read holds the
-  // R channel for four cycles, so one AR every other cycle is ample.
+  // An AR is loaded only while the register is empty. A data read holds the R
+  // channel for four cycles, so one AR every other cycle is enough.
   assign load = run_q && !ar_valid_q && track_in_ready && arb_valid;
 
-  // The levels are arbitrated side by side and the grant picked after
+  // Levels arbitrated in parallel
   hw_rr_arb #(
       .Num(Clusters)
   ) u_urgent_arb (
@@ -237,8 +237,8 @@ module hw_pdma_read
   assign track_in.cluster = grant_cluster;
   assign track_in.slot    = alloc_slot_i;
 
-  // Entries are taken when the AR is loaded, so the register and the reads
-  // in flight never pass 16 together
+  // Entries are taken when the AR is loaded, so the register and the reads in
+  // flight never pass 16 together.
   hw_fifo #(
       .Width($bits(read_track_t)),
       .Depth(MaxReadsOutstanding)
@@ -255,7 +255,7 @@ module hw_pdma_read
       .count_o    (track_count)
   );
 
-  // Counted from the AR handshake to the last R beat
+  // AR to last R beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
@@ -271,8 +271,8 @@ module hw_pdma_read
   // R beats
   // ==========================================================================
 
-  // Every beat has its place reserved, a slot or the descriptor buffer, so
-  // R is never held off
+  // Every beat has its place reserved, a slot or the descriptor buffer, so R is
+  // never held off.
   assign r_ready_o     = run_q;
   assign beat          = r_valid_i && r_ready_o;
   assign beat_last     = track.desc || (beat_q == BeatIndexWidth'(DataBeats - 1));
@@ -292,7 +292,7 @@ module hw_pdma_read
   assign beat_index_o = beat_q;
   assign error_resp_o = beat && beat_error;
 
-  // A read of a slot whose job has ended is dropped without a word
+  // Drop reads of ended jobs
   always_comb begin
     data_error_o = '0;
     if (beat && !track.desc && beat_error && !discarded_i[track.slot]) begin
@@ -310,8 +310,7 @@ module hw_pdma_read
   assign held_desc = pdma_desc_t'(desc_word_q);
   assign end_addr  = {1'b0, held_desc.addr} + {1'b0, held_desc.length};
 
-  // The one beat of a descriptor read holds words 0 to 3. The buffer takes
-  // one every cycle, and the check stages below never stall.
+  // Single-beat descriptor read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_valid_q   <= 1'b0;
@@ -328,7 +327,7 @@ module hw_pdma_read
     end
   end
 
-  // Counts, end address and zero fields
+  // Counts, end address, zeros
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_valid_q   <= 1'b0;
@@ -360,9 +359,9 @@ module hw_pdma_read
     end
   end
 
-  // Slices (N + 1) * L and packets rounded up. The product is summed from
-  // the two halves of N * (L - 1) and from N + L, all formed in the stage
-  // before, so that the multiply is split over two stages.
+  // Slices (N + 1) * L and packets rounded up. The product is summed from the
+  // two halves of N * (L - 1) and from N + L, all formed in the stage before,
+  // so that the multiply is split over two stages.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       verdict_valid_q   <= 1'b0;

@@ -23,7 +23,7 @@ module hw_pdma_regs
     input  logic          [ LogIndexWidth-1:0]                     log_tail_i,
     input  logic                                                   log_full_i,
     input  logic          [ LogIndexWidth-1:0]                     log_dropped_i,
-    // Rings
+    // Ring controls
     output logic          [      Clusters-1:0]                     base_write_o,
     output logic          [      Clusters-1:0]                     size_write_o,
     output logic          [      Clusters-1:0]                     tail_write_o,
@@ -138,8 +138,8 @@ module hw_pdma_regs
   logic unused_wdata;
   assign unused_wdata = ^{ring_ctrl.zero, ring_ctrl.restart, pdma_ctrl.zero};
 
-  // Base and size stay fixed while a job of the ring is in progress, even
-  // after a disable, because its status write and head advance use them
+  // Base and size stay fixed while a job of the ring is in progress, even after
+  // a disable, because its status write and head advance use them.
   assign ring_locked  = enabled_i[cluster] || busy_i[cluster];
 
   always_comb begin

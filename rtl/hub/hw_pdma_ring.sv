@@ -11,7 +11,7 @@ module hw_pdma_ring
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
-    // Register writes, already checked against the refusal rules
+    // Checked register writes
     input  logic                               base_write_i,
     input  logic                               size_write_i,
     input  logic                               tail_write_i,
@@ -36,7 +36,7 @@ module hw_pdma_ring
     output logic          [    BlockWidth-1:0] read_block_o,
     input  logic                               read_grant_i,
     input  logic                               data_error_i,
-    // Scheduler
+    // Scheduler side
     output logic                               job_valid_o,
     output logic          [  JobCostWidth-1:0] job_cost_o,
     input  logic                               job_admit_i,
@@ -106,7 +106,7 @@ module hw_pdma_ring
   job_cause_e last_cause_q;
   ring_ctrl_wr_t ctrl_write;
 
-  // Job
+  // Current job
   job_desc_t job_q;
   logic [PacketCountWidth-1:0] reads_left_q;
   logic [PacketCountWidth-1:0] takes_left_q;
@@ -130,7 +130,7 @@ module hw_pdma_ring
   job_cause_e final_cause;
   logic discard_q;
 
-  // Outputs of the job end
+  // Job end outputs
   logic finish_q;
   logic finish_error_q;
   logic finish_irq_q;
@@ -192,8 +192,8 @@ module hw_pdma_ring
         status_failed_q <= 1'b0;
       end
 
-      // The end of a job wins over a restart written in the same cycle, so
-      // the ring never runs past a job that asked it to stop
+      // The end of a job wins over a restart written in the same cycle, so the
+      // ring never runs past a job that asked it to stop.
       if (state_q == RING_WAIT_B && status_done_i) begin
         head_q <= head_next;
         if (status_write_failed) begin
@@ -211,9 +211,9 @@ module hw_pdma_ring
     end
   end
 
-  // Address of the descriptor at the head, one cycle behind base and head.
-  // No fetch is made in the cycle after the head moves, and base and size
-  // change only while the ring is disabled and idle, so the lag is never seen.
+  // The head address lags base and head by one cycle. No fetch is made in the
+  // cycle after the head moves, and base and size change only while the ring is
+  // disabled and idle, so the lag is never seen.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_addr_q <= '0;
@@ -292,7 +292,7 @@ module hw_pdma_ring
     endcase
   end
 
-  // Descriptor fields and packet counts
+  // Fields and packet counts
   assign last_take   = (takes_left_q == PacketCountWidth'(1));
   assign next_slices = last_take ? job_q.last_slices : SliceCountWidth'(SlicesPerPacket);
 
@@ -361,7 +361,7 @@ module hw_pdma_ring
     end
   end
 
-  // Head of the next packet, sent as the scan host expects it
+  // Scan host packet head
   always_comb begin
     next_pkt_o              = '0;
     next_pkt_o.head.dst     = Endpoint;
@@ -384,8 +384,8 @@ module hw_pdma_ring
   // ==========================================================================
 
   // A data error counts while the job runs, a log error also while it ends.
-  // Either stops the job's reads and offers, and the scheduler hears of it
-  // only while a packet of the job is still to be offered.
+  // Either stops the job's reads and offers, and the scheduler hears of it only
+  // while a packet of the job is still to be offered.
   assign data_fault = data_error_i && (state_q == RING_RUN);
   assign log_fault = log_error_i && ((state_q == RING_RUN) || (state_q == RING_ENDING));
   assign access_error = data_fault || log_fault;
@@ -447,7 +447,7 @@ module hw_pdma_ring
         failing_q <= failing_q + 1'b1;
       end
 
-      // The first error of the job gives its cause
+      // First error gives cause
       if (error_now && !error_q) begin
         error_q       <= 1'b1;
         error_cause_q <= error_cause;
@@ -466,7 +466,7 @@ module hw_pdma_ring
 
   assign discard_o = discard_q;
 
-  // End status, fixed once every log write of the job is answered
+  // End status
   always_comb begin
     final_status = STATUS_OK;
     final_cause  = JOB_CAUSE_NONE;

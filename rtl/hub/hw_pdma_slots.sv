@@ -10,23 +10,22 @@ module hw_pdma_slots
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    // A data read takes the lowest free slot for its cluster
+    // Allocate lowest free slot
     input  logic                      alloc_i,
     input  logic [  ClusterWidth-1:0] alloc_cluster_i,
     output logic                      free_any_o,
     output logic [     SlotWidth-1:0] alloc_slot_o,
-    // Last staging word of a slot written
+    // Slot written
     input  logic                      complete_i,
     input  logic [     SlotWidth-1:0] complete_slot_i,
-    // Data packet taken, oldest ready slot of the cluster
+    // Take oldest ready slot
     input  logic                      take_i,
     input  logic [  ClusterWidth-1:0] take_cluster_i,
     output logic [     SlotWidth-1:0] take_slot_o,
-    // Last staging word of a taken slot read
+    // Taken slot read
     input  logic                      release_i,
     input  logic [     SlotWidth-1:0] release_slot_i,
-    // Job ended or failed, ready slots freed at once and reading ones on
-    // arrival
+    // Discard per cluster
     input  logic [      Clusters-1:0] discard_i,
     output logic [      Clusters-1:0] below_target_o,
     output logic [      Clusters-1:0] owed_o,
@@ -81,9 +80,8 @@ module hw_pdma_slots
 
   assign free_first = free & (~free + 1'b1);
 
-  // Registered from the next state, so that the request choice of the read
-  // side starts from a flop. The allocation only selects between the two
-  // results at the end, because it comes late from that choice.
+  // Registered from the next state so that the read side's request choice starts
+  // from a flop. The late allocation only selects between the two results.
   always_comb begin
     for (int unsigned s = 0; s < StagingSlots; s++) begin
       free_kept[s] = (state_kept[s] == SLOT_FREE);
@@ -115,8 +113,8 @@ module hw_pdma_slots
   // Slot states
   // ==========================================================================
 
-  // Several clusters can discard in one cycle, one at its end event and
-  // another at an error
+  // Several clusters can discard in one cycle, one at its end event and another
+  // at an error.
   always_comb begin
     for (int unsigned s = 0; s < StagingSlots; s++) begin
       owner_discarding[s] = discard_i[ClusterIndexWidth'(owner_q[s])];
@@ -127,9 +125,8 @@ module hw_pdma_slots
   assign complete_kept  = complete_i && !discarded_q[complete_slot_i] &&
                           !owner_discarding[complete_slot_i];
 
-  // The four events of a cycle never meet on one slot, because an allocation
-  // takes a free slot, a completion a reading one, a take a ready one and a
-  // release a taken one
+  // The four events of a cycle never meet on one slot: an allocation takes a free
+  // slot, a completion a reading one, a take a ready one and a release a taken one.
   always_comb begin
     state_kept  = state_q;
     discarded_d = discarded_q;
@@ -173,8 +170,8 @@ module hw_pdma_slots
     end else begin
       state_q     <= state_d;
       discarded_q <= discarded_d;
-      // The owner of a free slot is never read, so every free slot takes
-      // the cluster of the choice and an allocation needs no write enable
+      // The owner of a free slot is never read, so every free slot takes the
+      // chosen cluster and an allocation needs no write enable.
       for (int unsigned s = 0; s < StagingSlots; s++) begin
         if (free[s]) begin
           owner_q[s] <= alloc_cluster_i;
@@ -192,10 +189,10 @@ module hw_pdma_slots
   // Packet lists
   // ==========================================================================
 
-  // A slot joins its list in the cycle after its allocation, so that the
-  // read choice does not reach the list pointers. Allocations are at least
-  // two cycles apart, as the AR register holds one read, so the lists are
-  // current again at the next one.
+  // A slot joins its list in the cycle after its allocation so that the read
+  // choice does not reach the list pointers. Allocations are at least two
+  // cycles apart because the AR register holds one read, so the lists are
+  // current again at the next allocation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       join_q         <= 1'b0;
@@ -210,8 +207,7 @@ module hw_pdma_slots
     end
   end
 
-  // Slots join their cluster's list in read order, and the reads return in
-  // that order, so the ready slots are always the oldest ones of the list
+  // Lists in read order
   assign alloc_index = ClusterIndexWidth'(alloc_cluster_i);
   assign join_index  = ClusterIndexWidth'(join_cluster_q);
   assign take_index  = ClusterIndexWidth'(take_cluster_i);
@@ -254,8 +250,7 @@ module hw_pdma_slots
                               SlotCountWidth'(take_here);
         end
 
-        // A slot joining an empty list, or a list whose last slot is taken
-        // in the same cycle, becomes the head
+        // New head of empty list
         if (take_here) begin
           if (list_count_q[c] == SlotCountWidth'(1)) begin
             list_head_q[c] <= join_slot_q;
@@ -272,9 +267,8 @@ module hw_pdma_slots
     end
   end
 
-  // Refill levels. A cluster below its target goes first, then one that
-  // owes a read for a take, then any cluster below the cap. A take is
-  // therefore replaced by the next free slot whatever the cluster holds.
+  // Refill levels. A cluster below its target goes first, then one that owes a
+  // read for a take, then any cluster below the cap.
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
       below_target_o[c] = (list_count_q[c] < SlotCountWidth'(RefillTarget));
@@ -313,8 +307,7 @@ module hw_pdma_slots
   logic [SlotCountWidth-1:0] orphan_count;
   logic [SlotCountWidth-1:0] listed_total;
 
-  // Every slot is free, on exactly one list, joining one, taken, or a
-  // discarded read
+  // Exactly one slot state
   always_comb begin
     taken_count  = '0;
     orphan_count = '0;

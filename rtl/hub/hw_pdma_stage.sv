@@ -10,24 +10,24 @@ module hw_pdma_stage
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    // Pattern data beats, one every cycle at most
+    // Pattern data beats
     input  logic                             beat_valid_i,
     input  logic        [  AxiDataWidth-1:0] beat_data_i,
     input  logic        [     SlotWidth-1:0] beat_slot_i,
     input  logic        [BeatIndexWidth-1:0] beat_index_i,
-    // Last word of a slot written
+    // Slot written
     output logic                             complete_o,
     output logic        [     SlotWidth-1:0] complete_slot_o,
-    // Takes
+    // Packet takes
     input  logic                             take_valid_i,
     input  logic        [  ClusterWidth-1:0] take_cluster_i,
     input  logic        [      Clusters-1:0] setup_next_i,
     input  stream_pkt_t [      Clusters-1:0] next_pkt_i,
     input  logic        [     SlotWidth-1:0] take_slot_i,
-    // Last word of a taken slot read
+    // Taken slot read
     output logic                             release_o,
     output logic        [     SlotWidth-1:0] release_slot_o,
-    // Flit stream to the scheduler
+    // Flits to scheduler
     output logic                             flit_valid_o,
     input  logic                             flit_ready_i,
     output pkt_flit_t                        flit_o
@@ -40,8 +40,8 @@ module hw_pdma_stage
   localparam int unsigned WordFifoDepth = 2;
   localparam int unsigned WordCountWidth = $clog2(WordFifoDepth + 1);
   localparam int unsigned WriteQueueDepth = 3;
-  // One bit wider than the depth needs, so the FIFO's count check is not a
-  // constant at a depth of three
+  // One bit wider than needed so that the FIFO's count check is not constant at
+  // a depth of three.
   localparam int unsigned WriteQueueCountWidth = 3;
 
   // Write path
@@ -91,7 +91,7 @@ module hw_pdma_stage
   logic word_push;
   logic word_pop;
 
-  // Flit register and packet position
+  // Flit register and position
   logic flit_valid_q;
   pkt_flit_t flit_q;
   logic load;
@@ -105,8 +105,8 @@ module hw_pdma_stage
   // ==========================================================================
 
   // Beats 0 and 2 wait in the low half, and beats 1 and 3 complete a word.
-  // Reads of taken packets have the port first. Three entries hold every
-  // word that can wait behind them, so R is never held off.
+  // Reads of taken packets have the port first. Three entries hold every word
+  // that can wait behind them, so R is never held off.
   assign write_push = beat_valid_i && beat_index_i[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,7 +117,7 @@ module hw_pdma_stage
     end
   end
 
-  // Data only, qualified by low_half_valid_q
+  // Data only, not reset
   always_ff @(posedge clk_i) begin
     if (beat_valid_i && !beat_index_i[0]) begin
       low_half_q <= beat_data_i;
@@ -152,7 +152,7 @@ module hw_pdma_stage
   // RAM port
   // ==========================================================================
 
-  // Reads of taken packets go first, writes use the cycles between them
+  // Reads first, then writes
   assign write_now       = write_valid && !read_now;
   assign ram_req         = read_now || write_now;
   assign ram_write       = !read_now;
@@ -216,9 +216,8 @@ module hw_pdma_stage
   // Read issue and word FIFO
   // ==========================================================================
 
-  // A read is issued while the FIFO, with the word on its way, has room.
-  // The RAM gives the word in the next cycle, where it can go straight to
-  // the flit register.
+  // A read is issued while the FIFO, counting the word on its way, has room. The RAM
+  // gives the word in the next cycle, where it can go straight to the flit register.
   assign words_held = word_count_q + WordCountWidth'(read_returned_q);
   assign read_now = read_entry_valid && (words_held < WordCountWidth'(WordFifoDepth));
   assign read_pop = read_now && (read_word_q == read_entry.two_words);
@@ -270,8 +269,7 @@ module hw_pdma_stage
 
   assign load = !flit_valid_q || flit_ready_i;
 
-  // Body flits take the next slice in lane order. A word leaves the FIFO
-  // with its fourth slice or with the packet's tail.
+  // Body flits by lane
   assign last_lane = (lane_q == LaneWidth'(SlicesPerWord - 1));
   assign last_body = (body_left_q == SliceCountWidth'(1));
   assign word_pop = load && (body_left_q != '0) && word_avail && (last_lane || last_body);
@@ -325,7 +323,7 @@ module hw_pdma_stage
   `HW_ASSERT(StageBeatsInOrder_A, beat_valid_i |-> (beat_index_i[0] == low_half_valid_q))
   `HW_ASSERT(StageNoBubble_A, load && (body_left_q != '0) |-> word_avail)
 
-  // A head opens a packet and only a tail closes it
+  // Packet framing
   logic in_packet_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

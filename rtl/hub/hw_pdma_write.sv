@@ -27,7 +27,7 @@ module hw_pdma_write
     output logic                                              log_done_o,
     output logic       [ClusterWidth-1:0]                     log_done_cluster_o,
     output logic                                              log_done_error_o,
-    // Status writes of the rings
+    // Ring status writes
     input  logic       [    Clusters-1:0]                     status_req_i,
     input  logic       [    Clusters-1:0][2*RegDataWidth-1:0] status_word_i,
     input  logic       [    Clusters-1:0][ DescBaseWidth-1:0] desc_addr_i,
@@ -67,7 +67,7 @@ module hw_pdma_write
   // Source choice
   // ==========================================================================
 
-  // Log records and status writes take turns when both wait
+  // Log and status alternate
   assign idle     = !aw_valid_q && !w_valid_q;
   assign load     = run_q && idle && room && (log_valid_i || status_valid);
   assign load_log = log_valid_i && (prefer_log_q || !status_valid);
@@ -138,7 +138,7 @@ module hw_pdma_write
   assign track_in.cluster = load_log ? log_i.cluster : ClusterWidth'(status_index);
 
   // Entries are taken when a write is loaded, so at most 4 writes are ever
-  // between the AW handshake and their response
+  // between the AW handshake and their response.
   hw_fifo #(
       .Width($bits(write_track_t)),
       .Depth(MaxWritesOutstanding)

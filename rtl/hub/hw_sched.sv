@@ -16,19 +16,19 @@ module hw_sched
     input  reg_req_t                                        reg_req_i,
     output reg_rsp_t                                        reg_rsp_o,
     input  host_e                                           lock_owner_i,
-    // Controller NI, client side
+    // Controller NI client side
     output logic       [    NumVnets-1:0]                   tx_valid_o,
     input  logic       [    NumVnets-1:0]                   tx_ready_i,
     output pkt_flit_t  [    NumVnets-1:0]                   tx_flit_o,
     input  logic       [    NumVnets-1:0]                   rx_valid_i,
     output logic       [    NumVnets-1:0]                   rx_ready_o,
     input  pkt_flit_t  [    NumVnets-1:0]                   rx_flit_i,
-    // Clusters
+    // Cluster status
     input  logic       [    Clusters-1:0]                   pwr_ok_i,
     input  logic       [    Clusters-1:0]                   chain_loaded_i,
     output logic       [    Clusters-1:0]                   fence_o,
     output logic       [    Clusters-1:0]                   report_credit_o,
-    // Jobs from the pattern DMA
+    // Jobs from DMA
     input  logic       [    Clusters-1:0]                   job_valid_i,
     input  logic       [    Clusters-1:0][JobCostWidth-1:0] job_cost_i,
     output logic       [    Clusters-1:0]                   job_admit_o,
@@ -54,7 +54,7 @@ module hw_sched
   localparam int unsigned ClassIndexWidth = $clog2(Classes);
   localparam int unsigned HostClassIndex = Clusters;
 
-  // Registers
+  // Register interface
   logic [NumHosts-1:0] data_write;
   logic [WordIndexWidth-1:0] data_index;
   logic [RegDataWidth-1:0] data;
@@ -90,7 +90,7 @@ module hw_sched
   logic grant;
   logic [Clusters-1:0] cluster_grant;
 
-  // Jobs
+  // Job state
   job_state_e [Clusters-1:0] job_state;
   logic [Clusters-1:0] job_admitted;
   logic [Clusters-1:0] job_eligible;
@@ -223,7 +223,7 @@ module hw_sched
     assign host_chosen[h] = grant && (grant_host == HostIndexWidth'(h));
   end
 
-  // A host packet is eligible when its target cluster allows it
+  // Host packet eligibility
   always_comb begin
     host_eligible = '0;
     for (int unsigned c = 0; c < Clusters; c++) begin
@@ -231,7 +231,7 @@ module hw_sched
     end
   end
 
-  // Hosts take turns within the host class
+  // Hosts alternate
   assign grant_host   = host_eligible[host_first_q] ? host_first_q : host_first_q + 1'b1;
   assign grant_desc   = host_desc[grant_host];
   assign host_backlog = (host_desc[0].valid || host_desc[1].valid);
@@ -443,7 +443,7 @@ module hw_sched
       .msg_o     (msg)
   );
 
-  // Only the addressed cluster drives its outputs
+  // Addressed cluster drives outputs
   always_comb begin
     msg_matched     = 1'b0;
     msg_job_matched = 1'b0;

@@ -7,19 +7,19 @@ module hw_sched_age #(
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
-    // Members now, and those that join in this cycle
+    // Members and joiners
     input  logic [Num-1:0] member_i,
     input  logic [Num-1:0] enter_i,
-    // Oldest of a subset of the members
+    // Candidate subset
     input  logic [Num-1:0] candidate_i,
     output logic [Num-1:0] oldest_o
 );
 
   `include "hw_assert.svh"
 
-  // older_q[i][j] is set when i joined before j. Those that join together
-  // are ordered by index, lowest first. Rows and columns of non-members are
-  // left as they are and never read.
+  // older_q[i][j] is set when i joined before j. Members that join together are
+  // ordered by index, lowest first. Rows and columns of non-members are left as
+  // they are and never read.
   logic [Num-1:0][Num-1:0] older_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -49,7 +49,7 @@ module hw_sched_age #(
     end
   end
 
-  // Of two members one is older, and none is older than itself
+  // Strict order
   for (genvar i = 0; i < Num; i++) begin : gen_assert_row
     `HW_ASSERT(AgeNotOlderThanSelf_A, member_i[i] |-> !older_q[i][i])
     for (genvar j = i + 1; j < Num; j++) begin : gen_assert_column

@@ -36,7 +36,7 @@ module hw_sched_cluster
     output logic                               matched_jq_o,
     output logic         [   ReleaseWidth-1:0] release_cq_o,
     output logic         [   ReleaseWidth-1:0] release_jq_o,
-    // Fence
+    // Fence state
     output fence_state_e                       fence_state_o,
     output logic                               fenced_now_o,
     output logic                               fence_o,
@@ -48,7 +48,7 @@ module hw_sched_cluster
 
   localparam int unsigned SumWidth = CreditWidth + 2;
 
-  // Candidates
+  // Packet candidates
   logic job_busy;
   logic [NeedWidth-1:0] job_need_now;
   logic host_scan_open;
@@ -71,14 +71,14 @@ module hw_sched_cluster
   logic scan_spend;
   logic host_scan_spend;
 
-  // Commands outstanding per unit
+  // Outstanding commands per unit
   logic [NumUnits-1:0] outstanding_q, outstanding_d;
   logic [NeedWidth-1:0] unit_left_q[NumUnits];
   logic [NeedWidth-1:0] unit_left_d[NumUnits];
   logic unit_matched;
   logic [ReleaseWidth-1:0] unit_release;
 
-  // Uncredited SCAN packets, oldest at scan_head_q
+  // Uncredited SCAN packets
   logic [NeedWidth-1:0] scan_left_q[ScanWindow];
   logic [NeedWidth-1:0] scan_left_d[ScanWindow];
   logic [ScanWindow-1:0] scan_job_q, scan_job_d;
@@ -94,7 +94,7 @@ module hw_sched_cluster
   logic [ReleaseWidth-1:0] scan_release_host;
   logic [ReleaseWidth-1:0] scan_release_job;
 
-  // Fence
+  // Fence inputs
   logic [NumUnits-1:0] running;
   logic [NumUnits-1:0] restart;
   logic drained;
@@ -107,8 +107,7 @@ module hw_sched_cluster
   // Host candidates
   // ==========================================================================
 
-  // A host SCAN packet waits while the cluster has an admitted job, and no
-  // host packet goes to a draining cluster
+  // Host packet holds
   assign job_busy = (job_state_i == JOB_ADMITTED) || (job_state_i == JOB_ENDING);
 
   always_comb begin
@@ -135,8 +134,8 @@ module hw_sched_cluster
 
   // A job packet also waits for the credits of host SCAN packets sent before
   // the job. Answers are charged to the oldest uncredited packet with entries
-  // left, so a job answer that overtook a host packet's credit would
-  // otherwise be charged to the host packet.
+  // left, so a job answer that overtook a host packet's credit would otherwise
+  // be charged to the host packet.
   assign host_scan_open = ((scan_live & ~scan_job_q) != '0);
   assign job_need_now = job_need(pkt_info_i.len, pkt_info_i.answers);
   assign job_eligible_o = (fence_state == FENCE_ACTIVE) && (job_state_i == JOB_ADMITTED) &&
@@ -168,7 +167,7 @@ module hw_sched_cluster
   assign scan_credit_sum = SumWidth'(scan_credits_q) +
       (credit_msg ? SumWidth'(credit_fields.scan) : '0) - SumWidth'(scan_spend);
 
-  // Credits beyond the NI queue depth cannot be returned, and are capped
+  // Credits capped at queue depth
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_credits_q <= CreditWidth'(CtrlQueuePackets);
@@ -185,8 +184,7 @@ module hw_sched_cluster
   // Commands outstanding per unit
   // ==========================================================================
 
-  // An answer takes one entry of its unit's reservation, and the final
-  // answer also gives back what is left
+  // Answer reservation update
   always_comb begin
     outstanding_d = outstanding_q;
     unit_left_d   = unit_left_q;
@@ -227,7 +225,7 @@ module hw_sched_cluster
   // Uncredited SCAN packets
   // ==========================================================================
 
-  // A CREDIT never returns more SCAN credits than packets are uncredited
+  // CREDIT limited to uncredited packets
   assign scan_pops = (!credit_msg) ? '0 :
       (ScanCountWidth'(credit_fields.scan) > scan_count_q) ? scan_count_q :
       ScanCountWidth'(credit_fields.scan);
@@ -240,9 +238,9 @@ module hw_sched_cluster
     end
   end
 
-  // An answer is charged to the oldest uncredited packet with entries left.
   // Results of a younger packet can arrive before the older packet's credit,
-  // because the NI may hold credits back and send several at once.
+  // because the NI may hold credits back and send several at once. Answers are
+  // therefore charged to the oldest uncredited packet with entries left.
   always_comb begin
     logic found;
     logic [ScanPtrWidth-1:0] index;
@@ -259,8 +257,7 @@ module hw_sched_cluster
 
   assign scan_matched = (scan_charge != '0);
 
-  // Remainders of the credited packets go back to the queue each was
-  // reserved in
+  // Return remainders to queue
   always_comb begin
     scan_release_host = '0;
     scan_release_job  = '0;
@@ -323,8 +320,8 @@ module hw_sched_cluster
   // ==========================================================================
 
   // The scan timer runs while a SCAN packet is uncredited, the others while
-  // their unit has a command outstanding. The LRC has no timer, because a
-  // repair chain load can outlast the timeout and the LRC is never fenced.
+  // their unit has a command outstanding. The LRC has no timer because a repair
+  // chain load can outlast the timeout and the LRC is never fenced.
   always_comb begin
     running            = outstanding_q;
     running[UNIT_SCAN] = (scan_count_q != '0);
@@ -337,7 +334,7 @@ module hw_sched_cluster
                          (credit_msg && (credit_fields.scan != '0));
   end
 
-  // An LRC command is answered by the LRC itself and does not hold the drain
+  // An LRC command is answered by the LRC itself and does not hold the drain.
   assign drained = (ctrl_credits_q == CreditWidth'(CtrlQueuePackets)) &&
                    (scan_credits_q == CreditWidth'(ScanQueuePackets)) &&
                    ((outstanding_q & ~(NumUnits'(1) << UNIT_LRC)) == '0);

@@ -11,10 +11,10 @@ module hw_sched_cq
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    // Inbound message and its reservation
+    // Inbound message
     input  rx_msg_t                          msg_i,
     input  logic                             matched_i,
-    // Answer charged to a job packet, which goes to the job event queue
+    // Job answers to job queue
     input  logic                             job_answer_i,
     input  logic          [ReleaseWidth-1:0] release_i,
     // Packet chosen this cycle
@@ -24,7 +24,7 @@ module hw_sched_cq
     output logic          [CqCountWidth-1:0] count_o,
     output logic          [CqCountWidth-1:0] free_o,
     output sched_status_t                    status_o,
-    // Report credit back to each cluster's LRC
+    // Report credits to LRCs
     output logic          [    Clusters-1:0] report_credit_o
 );
 
@@ -68,8 +68,8 @@ module hw_sched_cq
   // Queue
   // ==========================================================================
 
-  // A report whose cluster's entry is in use breaks the protocol and is
-  // treated like any other message without a reservation
+  // A report whose cluster's entry is in use breaks the protocol and is treated
+  // like any other message without a reservation.
   assign answer = msg_i.valid && (msg_i.kind != KIND_CREDIT) && (msg_i.kind != KIND_HEARTBEAT) &&
                   !job_answer_i;
   always_comb begin
@@ -87,9 +87,9 @@ module hw_sched_cq
 
   assign report = answer && (msg_i.kind == KIND_REPORT) && msg_i.from_cluster && !source_busy;
 
-  // An answer without a reservation is queued only while more entries are
-  // free than one packet can reserve, so that a packet chosen in the same
-  // cycle still finds its room
+  // An answer without a reservation is queued only while more entries are free
+  // than one packet can reserve, so that a packet chosen in the same cycle
+  // still finds its room.
   assign push = answer && push_ready &&
                 (matched_i || report || (free_q > CqCountWidth'(MaxAnswers)));
   assign pop = pop_i && head_valid;
@@ -121,8 +121,8 @@ module hw_sched_cq
   // Report entries and credits
   // ==========================================================================
 
-  // The credit goes back when a host removes the report, so the LRC has at
-  // most one report in the queue
+  // The credit goes back when a host removes the report, so the LRC has at most
+  // one report in the queue.
   assign report_push = push && report;
   assign report_pop  = pop && head_slot.report;
   assign answers     = count - reports_q;
@@ -153,9 +153,9 @@ module hw_sched_cq
   // Reservations
   // ==========================================================================
 
-  // A matched answer moves one entry from reserved to queued in the same
-  // cycle. Remainders given back by final answers and credits are applied
-  // one cycle late, which only makes the free count smaller for that cycle.
+  // A matched answer moves one entry from reserved to queued in the same cycle.
+  // Remainders given back by final answers and credits are applied one cycle
+  // late, which only makes the free count smaller for that cycle.
   assign reserved_sum = SumWidth'(reserved_q) + SumWidth'(reserve_i) -
                         SumWidth'(matched_i && answer) - SumWidth'(release_q);
   assign count_sum = SumWidth'(answers) + SumWidth'(push && !report) -
@@ -176,7 +176,7 @@ module hw_sched_cq
 
   assign free_o = free_q;
 
-  // Top bit of the sum is only set on an overbooking, which is asserted
+  // Top bit set on overbooking
   logic unused_free;
   assign unused_free = free_sum[SumWidth-1] ^ ^{msg_i.from_cluster, msg_i.unit, msg_i.final_answer};
 

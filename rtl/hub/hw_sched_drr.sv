@@ -11,13 +11,13 @@ module hw_sched_drr
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
-    // Class state, read from flops
+    // Class state from flops
     input  logic [    Classes-1:0]                  eligible_i,
     input  logic [    Classes-1:0]                  backlog_i,
     input  logic [    Classes-1:0]                  idle_i,
     input  logic [    Classes-1:0][LengthWidth-1:0] length_i,
     input  logic [    Classes-1:0][WeightWidth-1:0] weight_i,
-    // Room for the class's next packet, and for an idle run
+    // Packet and idle room
     input  logic [    Classes-1:0]                  room_i,
     input  logic                                    scan_free_i,
     output logic                                    serve_o,
@@ -29,7 +29,7 @@ module hw_sched_drr
 
   `include "hw_assert.svh"
 
-  // Round-robin position, one-hot, and whether its quantum has been added
+  // Position and quantum flag
   logic [Classes-1:0] current_q, current_d;
   logic visit_q, visit_d;
   logic arrived_idle_q, arrived_idle_d;
@@ -38,7 +38,7 @@ module hw_sched_drr
   logic [DeficitWidth-1:0] topped[Classes];
   logic [Classes-1:0][QuantumWidth-1:0] quantum;
 
-  // Class at the current position
+  // Current class
   logic [Classes-1:0] fits;
   logic [Classes-1:0] serve_ok;
   logic here_serve_ok;
@@ -64,8 +64,7 @@ module hw_sched_drr
   logic [Classes-1:0] passed;
   logic found;
 
-  // Bit i is set when any bit at or below i is set. Each bit is its own OR
-  // tree, which keeps the search shallow for 17 classes.
+  // Each bit is its own OR tree, which keeps the search shallow for 17 classes.
   function automatic logic [Classes-1:0] prefix_or(logic [Classes-1:0] vector);
     logic [Classes-1:0] result;
     for (int unsigned i = 0; i < Classes; i++) begin
@@ -74,8 +73,7 @@ module hw_sched_drr
     return result;
   endfunction
 
-  // Deficit plus quantum. What a class keeps from earlier visits is capped
-  // at 8 flits, one less than the longest packet.
+  // Carried deficit is capped at 8 flits, one less than the longest packet.
   function automatic logic [DeficitWidth-1:0] add_quantum(logic [DeficitWidth-1:0] deficit,
                                                           logic [QuantumWidth-1:0] add);
     logic [DeficitWidth-1:0] kept;
@@ -112,9 +110,9 @@ module hw_sched_drr
   assign here_idle     = ((current_q & idle_i) != '0);
 
   // A class is served while it is eligible and its deficit covers its next
-  // packet. A class that was fenced when the position arrived places an
-  // idle run for its share. One that becomes fenced during its visit is
-  // left, and places its run at the next arrival.
+  // packet. A class that was fenced when the position arrived places an idle
+  // run for its share. One that becomes fenced during its visit is left and
+  // places its run at the next arrival.
   assign here_place    = arrived_idle_q && here_idle;
   assign serve_o       = visit_q && here_serve_ok && here_room;
   assign idle_o        = visit_q && here_place && scan_free_i;
@@ -137,10 +135,9 @@ module hw_sched_drr
   // Next stop
   // ==========================================================================
 
-  // The next class after the current one, in index order and wrapping, that
-  // is eligible or fenced. The current class itself comes last. Classes that
-  // are passed on the way get their quantum, or lose their deficit when they
-  // have nothing to send.
+  // The next stop is the next eligible or fenced class in index order,
+  // wrapping, with the current class last. Classes passed on the way get their
+  // quantum, or lose their deficit when they have nothing to send.
   assign stop         = eligible_i | idle_i;
   assign above        = prefix_or(current_q << 1);
   assign stop_above   = stop & above;
@@ -159,7 +156,7 @@ module hw_sched_drr
     arrived_idle_d = arrived_idle_q;
     deficit_d      = deficit_q;
 
-    // Leaving the current class, or idle time chosen for it
+    // Leave or idle
     if (leave) begin
       visit_d = 1'b0;
       for (int unsigned k = 0; k < Classes; k++) begin
@@ -177,7 +174,7 @@ module hw_sched_drr
       end
     end
 
-    // Arrival at the next stop
+    // Arrive at next stop
     if (move && found) begin
       current_d      = target;
       visit_d        = 1'b1;

@@ -12,16 +12,16 @@ module hw_sched_fence
     input  logic                                chain_loaded_i,
     input  logic          [   TimeoutWidth-1:0] progress_timeout_i,
     input  logic          [JobTimeoutWidth-1:0] job_timeout_i,
-    // Accepted CL_CTRL writes
+    // Host fence writes
     input  logic                                host_fence_i,
     input  logic                                host_release_i,
-    // Progress of each unit
+    // Unit progress
     input  logic          [       NumUnits-1:0] running_i,
     input  logic          [       NumUnits-1:0] restart_i,
     input  logic                                job_running_i,
-    // Ready or admitted job, which a low power good fences
+    // Job present
     input  logic                                job_present_i,
-    // Credits home and no command outstanding
+    // Drain status
     input  logic                                drained_i,
     output fence_state_e                        state_o,
     output logic                                fenced_now_o,
@@ -50,8 +50,8 @@ module hw_sched_fence
   // Progress timers
   // ==========================================================================
 
-  // A timer counts while its unit has work that is not answered and starts
-  // again from zero on every sign of progress of that unit alone
+  // A timer counts while its unit has unanswered work, and restarts on any
+  // progress of that unit alone.
   for (genvar u = 0; u < NumUnits; u++) begin : gen_timer
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -96,7 +96,7 @@ module hw_sched_fence
     cause_now.power = (pwr_ok_q || job_present_i) && !pwr_ok_i;
     cause_now.progress = (expire_now != '0);
     cause_now.job_timer = job_running_i && (job_timeout_i != '0) && (job_timer_q >= job_timeout_i);
-    // A host fence of a cluster that is not active changes nothing
+    // Host fence of inactive ignored
     cause_now.host = host_fence_i && (state_q == FENCE_ACTIVE);
   end
 

@@ -14,7 +14,7 @@ module hw_sched_host
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
     input  host_e                                              lock_owner_i,
-    // Register writes of this host
+    // Host register writes
     input  logic                                               data_write_i,
     input  logic        [WordIndexWidth-1:0]                   data_index_i,
     input  logic        [  RegDataWidth-1:0]                   data_i,
@@ -35,7 +35,7 @@ module hw_sched_host
 
   localparam int unsigned ExtCoordWidth = CoordWidth + 1;
 
-  // Staging
+  // Staging registers
   logic [RegDataWidth-1:0] staged_data_q[InjectWords];
   logic [InjectWords-1:0] staged_valid_q, staged_valid_d;
   logic [InjectWords-1:0][RegDataWidth-1:0] staged;
@@ -128,7 +128,7 @@ module hw_sched_host
       (owner_bad || pending_q || length_bad || vnet_bad || ctrl_too_long || dst_bad);
   assign commit_accept = commit_i && !commit_refused_o;
 
-  // Unit and completion entries the packet can cause
+  // Entries the packet can cause
   always_comb begin
     commit_unit = UNIT_REGS;
     commit_need = NeedWidth'(1);
@@ -189,7 +189,7 @@ module hw_sched_host
     end
   end
 
-  // Flit i payload is staged word 2i+1 over word 2i
+  // Staged word pairs per flit
   always_ff @(posedge clk_i) begin
     if (commit_accept) begin
       for (int unsigned i = 0; i < MaxPacketFlits; i++) begin

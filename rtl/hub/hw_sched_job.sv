@@ -11,12 +11,12 @@ module hw_sched_job
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic        [JobCostWidth-1:0]                   budget_i,
-    // Jobs offered by the DMA
+    // Jobs offered by DMA
     input  logic        [    Clusters-1:0]                   job_valid_i,
     input  logic        [    Clusters-1:0][JobCostWidth-1:0] job_cost_i,
     output logic        [    Clusters-1:0]                   job_admit_o,
     input  logic        [    Clusters-1:0]                   job_stop_i,
-    // Packets taken, and the last flag of the taken packet
+    // Packet takes
     input  logic        [    Clusters-1:0]                   take_i,
     input  logic                                             take_last_i,
     // Cluster state
@@ -24,7 +24,7 @@ module hw_sched_job
     input  logic        [    Clusters-1:0]                   fenced_now_i,
     input  logic        [    Clusters-1:0]                   job_open_i,
     output job_state_e  [    Clusters-1:0]                   state_o,
-    // End events to the job event queue
+    // End events to queue
     output logic                                             end_valid_o,
     input  logic                                             end_ready_i,
     output job_event_t                                       end_event_o,
@@ -50,7 +50,7 @@ module hw_sched_job
   status_e [Clusters-1:0] end_status;
   job_cause_e [Clusters-1:0] end_cause;
 
-  // Admission
+  // Admission choice
   logic [Clusters-1:0] candidate;
   logic [Clusters-1:0] next_candidate;
   logic [Clusters-1:0] oldest;
@@ -76,8 +76,8 @@ module hw_sched_job
   // Arrival and ends
   // ==========================================================================
 
-  // A new job of a cluster is seen only once the end event of its last job
-  // has been taken by the DMA
+  // A new job of a cluster is seen only once the DMA has taken the end event of
+  // its last job.
   assign arrive = job_valid_i & ~end_wait_q;
 
   always_comb begin
@@ -116,7 +116,7 @@ module hw_sched_job
           end
         end
         JOB_ADMITTED, JOB_ENDING: begin
-          // The DMA decides between OK and FAIL from the results
+          // DMA decides OK or FAIL
           if (fenced_now_i[c]) begin
             end_now[c]     = 1'b1;
             release_now[c] = 1'b1;
@@ -135,7 +135,7 @@ module hw_sched_job
   // Admission
   // ==========================================================================
 
-  // Ready jobs that end this cycle block nothing
+  // Ending jobs block nothing
   assign candidate = ready & active_i & ~over_budget;
 
   // The oldest candidate is found a cycle ahead of its budget check, leaving
@@ -221,7 +221,7 @@ module hw_sched_job
     end
   end
 
-  // The cost is kept from the cycle the job becomes ready
+  // Cost kept from ready
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cost_q <= '0;
@@ -260,10 +260,9 @@ module hw_sched_job
   // End events
   // ==========================================================================
 
-  // Ends are queued one a cycle in the order in which the jobs ended, and
-  // those of one cycle by cluster index. A cluster has at most one end
-  // waiting, because its next job is not seen before the DMA has taken the
-  // end event.
+  // Ends are queued one a cycle in the order the jobs ended, and ends of one
+  // cycle by cluster index. A cluster has at most one end waiting because its
+  // next job is not seen before the DMA has taken the end event.
   hw_sched_age #(
       .Num(Clusters)
   ) u_end_age (
@@ -333,8 +332,8 @@ module hw_sched_job
   logic [JobCostSumWidth-1:0] limit;
   assign limit = JobCostSumWidth'(budget_i);
 
-  // Reference sum for the assertions below, left out of the netlist. What
-  // it reads comes in as arguments, so that it is sampled.
+  // Reference sum for the assertions below, left out of the netlist. Its inputs
+  // are passed as arguments so that they are sampled.
   function automatic logic [JobCostSumWidth-1:0] cost_of(
       logic [Clusters-1:0] set, logic [Clusters-1:0][JobCostWidth-1:0] cost);
     logic [JobCostSumWidth-1:0] total;

@@ -11,11 +11,11 @@ module hw_sched_jq
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    // Answer charged to a job packet
+    // Answer for a job packet
     input  rx_msg_t                       msg_i,
     input  logic                          matched_i,
     input  logic       [ReleaseWidth-1:0] release_i,
-    // Job packet taken this cycle
+    // Job packet taken
     input  logic       [   NeedWidth-1:0] reserve_i,
     // End event
     input  logic                          end_valid_i,
@@ -35,7 +35,7 @@ module hw_sched_jq
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned SumWidth = JqCountWidth + 1;
 
-  // Queue
+  // Queue storage
   jq_entry_t mem_q[Depth];
   logic [PtrWidth-1:0] rd_ptr_q;
   logic [PtrWidth-1:0] wr_ptr_q;
@@ -50,7 +50,7 @@ module hw_sched_jq
   jq_end_fields_t end_fields;
   jq_end_fields_t head_end_fields;
 
-  // Reservations
+  // Reservation counts
   logic [JqCountWidth-1:0] answers_q;
   logic [ReleaseWidth-1:0] release_q;
   logic [JqCountWidth-1:0] reserved_q;
@@ -69,13 +69,13 @@ module hw_sched_jq
   endfunction
 
   // Every matched answer has an entry reserved, and each cluster has one end
-  // entry of its own, so neither push ever waits
+  // entry of its own, so neither push ever waits.
   assign answer_push = msg_i.valid && matched_i;
   assign end_ready_o = 1'b1;
   assign end_push    = end_valid_i;
   assign pop         = event_valid_o && event_ready_i;
 
-  // An answer of the same cycle goes ahead of the end event
+  // Answer before end event
   assign end_ptr     = answer_push ? next_ptr(wr_ptr_q) : wr_ptr_q;
 
   always_comb begin
@@ -123,8 +123,8 @@ module hw_sched_jq
   end
 
   assign event_valid_o = (count_q != '0);
-  // The guard only matters when the depth is not a power of two, where the
-  // pointer has codes that never occur
+  // The guard matters only for depths that are not a power of two, where some
+  // pointer codes never occur.
   if (Depth == (1 << PtrWidth)) begin : gen_read_pow2
     assign head = mem_q[rd_ptr_q];
   end else begin : gen_read_guarded
@@ -159,9 +159,8 @@ module hw_sched_jq
   // Reservations
   // ==========================================================================
 
-  // As in the completion queue, a matched answer moves one entry from
-  // reserved to queued at once, and remainders given back by credits are
-  // applied a cycle late
+  // A matched answer moves one entry from reserved to queued at once.
+  // Remainders given back by credits are applied a cycle late.
   assign pop_answer = pop && (head.kind == JOB_EVENT_ANSWER);
   assign reserved_sum = SumWidth'(reserved_q) + SumWidth'(reserve_i) -
                         SumWidth'(answer_push) - SumWidth'(release_q);

@@ -8,13 +8,13 @@ module hw_sched_pace
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
-    // Slot length register and its accepted write
+    // Slot length and write
     input  logic [SlotWidth-1:0] length_i,
     input  logic                 clear_i,
-    // SCAN head offered in a first cycle, and handed to the NI
+    // SCAN head offer
     input  logic                 offer_i,
     input  logic                 handed_i,
-    // First cycle of a slot, repeated while its launch waits
+    // First cycle of slot
     output logic                 first_o,
     output slot_status_t         status_o
 );
@@ -35,8 +35,8 @@ module hw_sched_pace
   // Slot count
   // ==========================================================================
 
-  // A head that the NI does not take holds the count at the first cycle, so
-  // the slot starts when the head is handed and the grid moves with it
+  // A head that the NI does not take holds the count at the first cycle, so the
+  // slot starts when the head is handed over and the grid moves with it.
   assign first_o = (count_q == '0);
   assign hold    = first_o && offer_i && !handed_i;
   assign slip    = first_o && handed_i && waiting_q;
@@ -63,7 +63,7 @@ module hw_sched_pace
   // Slip count
   // ==========================================================================
 
-  // A slip in the cycle of a clear is counted after it
+  // Slip counted after clear
   assign slips_kept = clear_i ? '0 : slips_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,7 +91,7 @@ module hw_sched_pace
   `HW_ASSERT(PaceOfferInFirst_A, offer_i |-> first_o)
   `HW_ASSERT(PaceHandedOffered_A, handed_i |-> offer_i)
   `HW_ASSERT(PaceWaitKeepsOffer_A, waiting_q |-> offer_i)
-  // The count is still held in the cycle in which reset is released
+  // Count held at reset release
   `HW_ASSERT(PaceStartStep_A, first_o && !hold |=> count_q == SlotWidth'(1) || !$past(rst_ni))
   `HW_ASSERT(PaceCountStep_A,
              !first_o && (count_q != length_q - 1'b1) |=> count_q == $past(count_q) + 1'b1)

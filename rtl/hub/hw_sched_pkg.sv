@@ -11,7 +11,7 @@ package hw_sched_pkg;
   // Sizes
   // ==========================================================================
 
-  // Hosts that stage packets, indexed JTAG 0 and APB 1
+  // Hosts, JTAG 0, APB 1
   localparam int unsigned NumHosts = 2;
   localparam int unsigned HostIndexWidth = 1;
 
@@ -23,24 +23,24 @@ package hw_sched_pkg;
   localparam int unsigned TimeoutWidth = 16;
   localparam int unsigned RegDataWidth = 32;
 
-  // Completion queue entries that one packet can reserve
+  // Completion queue reservations
   localparam int unsigned MbistAnswers = MbistFailReports + 1;
   localparam int unsigned ScanDataAnswers = SlicesPerPacket;
   localparam int unsigned MaxAnswers = MbistAnswers;
   localparam int unsigned NeedWidth = $clog2(MaxAnswers + 1);
 
-  // Uncredited SCAN packets per cluster, one entry per SCAN credit
+  // One entry per SCAN credit
   localparam int unsigned ScanWindow = ScanQueuePackets;
   localparam int unsigned ScanPtrWidth = $clog2(ScanWindow);
   localparam int unsigned ScanCountWidth = $clog2(ScanWindow + 1);
 
-  // Reservation released at once by one message, up to a full SCAN window
+  // Release width
   localparam int unsigned ReleaseWidth = $clog2(ScanWindow * ScanDataAnswers + 1);
 
-  // Job event queue: answer entries and their count
+  // Job event queue
   localparam int unsigned JqCountWidth = $clog2(JobAnswerEntries + 1);
 
-  // Weighted sharing: clusters first, the host class last
+  // Weighted sharing
   localparam int unsigned QuantumWidth = 8;
   localparam int unsigned DeficitWidth = 8;
   localparam int unsigned DeficitCarry = MaxPacketFlits - 1;
@@ -53,18 +53,18 @@ package hw_sched_pkg;
   localparam int unsigned JobTimeoutWidth = 32;
   localparam int unsigned JobCountWidth = $clog2(MaxClusters + 1);
 
-  // SCAN queue: the entry that takes the next slot and one behind it
+  // SCAN slot queue
   localparam int unsigned ScanQueueDepth = 2;
   localparam int unsigned SkidDepth = 2;
 
-  // Slot grid. The reset length is the shortest at which no launch slipped
-  // in the sharing measurements.
+  // Slot grid. The reset length is the shortest at which no launch slipped in
+  // the sharing measurements.
   localparam int unsigned SlotWidth = 4;
   localparam int unsigned SlotMin = MaxPacketFlits;
   localparam int unsigned SlotReset = 13;
   localparam int unsigned SlipWidth = 16;
 
-  // Flits of a packet or slots of an idle run
+  // Packet or idle run length
   localparam int unsigned RunWidth = (LengthWidth > WeightWidth) ? LengthWidth : WeightWidth;
 
   // ==========================================================================
@@ -92,7 +92,7 @@ package hw_sched_pkg;
   // Stream choices
   // ==========================================================================
 
-  // An idle choice holds the SCAN lane for its length in slots
+  // Idle holds SCAN lane
   typedef enum logic [1:0] {
     SOURCE_HOST = 2'd0,
     SOURCE_DMA  = 2'd1,
@@ -134,8 +134,8 @@ package hw_sched_pkg;
     logic                   pwr_ok;
   } cl_status_t;
 
-  // Job event as queued. An end event keeps its status and cause in the
-  // field bits, so that the queue is no wider than an answer.
+  // An end event keeps its status and cause in the field bits so that the queue
+  // is no wider than an answer.
   typedef struct packed {
     job_event_kind_e         kind;
     logic [ClusterWidth-1:0] cluster;
@@ -160,7 +160,7 @@ package hw_sched_pkg;
     logic [JobCostSumWidth-1:0] sum;
   } job_status_t;
 
-  // Fence causes since the last release, CL_CTRL bits 7 to 4
+  // Fence causes, CL_CTRL[7:4]
   typedef struct packed {
     logic host;
     logic job_timer;
@@ -196,7 +196,7 @@ package hw_sched_pkg;
     logic [RegDataWidth-1:0] data;
   } cq_entry_t;
 
-  // What a message does to the scheduler state
+  // Message effect
   typedef enum logic [2:0] {
     KIND_CREDIT    = 3'd0,
     KIND_HEARTBEAT = 3'd1,
@@ -208,7 +208,7 @@ package hw_sched_pkg;
 
   typedef struct packed {
     logic      valid;
-    // Source is a cluster of the build
+    // Source is a known cluster
     logic      from_cluster;
     msg_kind_e kind;
     unit_e     unit;
@@ -228,13 +228,13 @@ package hw_sched_pkg;
     return (index == HostIndexWidth'(1)) ? HOST_APB : HOST_JTAG;
   endfunction
 
-  // Quantum of a class, 9 flits for each unit of weight
+  // 9 flits per weight unit
   function automatic logic [QuantumWidth-1:0] quantum_of(logic [WeightWidth-1:0] weight);
     return (QuantumWidth'(weight) << 3) + QuantumWidth'(weight);
   endfunction
 
-  // Job event entries reserved by a job packet: a SCAN_SETUP causes at most
-  // one answer, a SCAN_DATA packet the count that the DMA gives
+  // Job event entries reserved by a job packet: one for a SCAN_SETUP, and for a
+  // SCAN_DATA packet the count that the DMA gives.
   function automatic logic [NeedWidth-1:0] job_need(logic [LengthWidth-1:0] length,
                                                     logic [NeedWidth-1:0] answers);
     return (length == LengthWidth'(1)) ? NeedWidth'(1) : answers;

@@ -28,7 +28,7 @@ module hw_sched_regs
     input cq_entry_t cq_head_i,
     input logic [CqCountWidth-1:0] cq_count_i,
     input sched_status_t sched_status_i,
-    // Clusters
+    // Cluster status
     input cl_status_t [Clusters-1:0] cl_status_i,
     input cl_ctrl_t [Clusters-1:0] cl_ctrl_i,
     output logic [Clusters-1:0] host_fence_o,
@@ -40,7 +40,7 @@ module hw_sched_regs
     output logic [SlotWidth-1:0] slot_length_o,
     output logic slot_write_o,
     input slot_status_t slot_status_i,
-    // Jobs
+    // Job settings
     output logic [JobCostWidth-1:0] budget_o,
     output logic [JobTimeoutWidth-1:0] job_timeout_o,
     input job_status_t job_status_i,
@@ -181,8 +181,7 @@ module hw_sched_regs
   logic unused_write;
   assign unused_write = ^ctrl_write.zero;
 
-  // Values that a register refuses: the write answers with an error and
-  // changes nothing
+  // Refused write values
   always_comb begin
     value_refused = 1'b0;
     if (sel_timeout) begin
@@ -209,7 +208,7 @@ module hw_sched_regs
       data_write_o[host] = 1'b1;
     end
     // A commit goes to its host even without the lock, which refuses it and
-    // records the error
+    // records the error.
     if (req.valid && req.write && host_known && sel_commit) begin
       commit_o[host] = 1'b1;
     end
@@ -276,8 +275,8 @@ module hw_sched_regs
   // Reads and answer
   // ==========================================================================
 
-  // Index ranges are not powers of two, so the reads are built as muxes
-  // over the legal entries only
+  // Index ranges are not powers of two, so the reads are built as muxes over
+  // the legal entries only.
   always_comb begin
     staged_word = '0;
     for (int unsigned i = 0; i < InjectWords; i++) begin
@@ -321,8 +320,8 @@ module hw_sched_regs
     end
   end
 
-  // hw_access already refuses writes from a host without the lock, and the
-  // check is repeated here so that no write can bypass it
+  // hw_access already refuses writes from a host without the lock. The check is
+  // repeated here so that no write can bypass it.
   hw_reg_answer #(
       .DataWidth(RegDataWidth)
   ) u_answer (

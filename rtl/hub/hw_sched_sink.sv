@@ -36,8 +36,8 @@ module hw_sched_sink
   // Link-rate acceptance
   // ==========================================================================
 
-  // Ready rises in the first cycle after reset and never falls, because
-  // every answer has room reserved in the completion queue
+  // Ready rises in the first cycle after reset and never falls, because every
+  // answer has room reserved in the completion queue.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
@@ -58,7 +58,7 @@ module hw_sched_sink
   // Reassembly
   // ==========================================================================
 
-  // Body flits of a message longer than two flits carry nothing that is kept
+  // Long message bodies dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_message_q <= 1'b0;
@@ -74,7 +74,7 @@ module hw_sched_sink
   assign head = flit.head ? head_t'(flit.payload) : head_q;
   assign data = flit.head ? '0 : flit.payload[RegDataWidth-1:0];
 
-  // The other virtual networks never carry traffic to the controller
+  // No traffic on other networks
   logic unused_fields;
   assign unused_fields = ^{rx_flit_i[NumVnets-1:1], head.dst, head.len, head.la_port,
                            compl_fields.zero, compl_fields.status, compl_fields.info};

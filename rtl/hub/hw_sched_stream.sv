@@ -8,13 +8,13 @@ module hw_sched_stream
 (
     input  logic                                                                 clk_i,
     input  logic                                                                 rst_ni,
-    // Chosen packet or idle slot run
+    // Chosen packet or run
     input  logic                                                                 push_i,
     input  choice_t                                                              choice_i,
     output logic                                                                 scan_free_o,
     output logic                                                                 ctrl_free_o,
     input  logic      [      NumHosts-1:0][MaxPacketFlits-1:0][PayloadWidth-1:0] payload_i,
-    // Flits of packets taken from the DMA
+    // DMA packet flits
     input  logic                                                                 dma_valid_i,
     output logic                                                                 dma_ready_o,
     input  pkt_flit_t                                                            dma_flit_i,
@@ -26,7 +26,7 @@ module hw_sched_stream
     input  logic                                                                 first_i,
     output logic                                                                 offer_o,
     output logic                                                                 handed_o,
-    // Tail of a host packet accepted
+    // Host packet tail sent
     output logic      [      NumHosts-1:0]                                       sent_o
 );
 
@@ -36,7 +36,7 @@ module hw_sched_stream
   localparam int unsigned SkidCountWidth = $clog2(SkidDepth + 1);
   localparam int unsigned OpenWidth = $clog2(ScanQueueDepth + 1);
 
-  // Choices
+  // Choice decode
   logic scan_push;
   logic ctrl_push;
   logic scan_valid;
@@ -93,8 +93,7 @@ module hw_sched_stream
   // Choices
   // ==========================================================================
 
-  // SCAN packets and idle runs share the slot queue, host CTRL packets take
-  // the lane beside it
+  // Slot queue and CTRL lane
   assign ctrl_push = push_i && (choice_i.source == SOURCE_HOST) && (choice_i.vnet == VNET_CTRL);
   assign scan_push = push_i && !ctrl_push;
 
@@ -122,7 +121,7 @@ module hw_sched_stream
   // DMA flits
   // ==========================================================================
 
-  // Flits are buffered ahead of need, so the DMA sees a ready that depends
+  // Flits are buffered ahead of need so that the DMA sees a ready that depends
   // on no link input. Nothing is taken before the first cycle after reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,7 +150,7 @@ module hw_sched_stream
       .count_o    (skid_count)
   );
 
-  // Packets taken and not yet fully received from the DMA
+  // DMA packets in progress
   assign dma_take = push_i && (choice_i.source == SOURCE_DMA);
   assign dma_tail = dma_valid_i && dma_ready_o && dma_flit_i.tail;
 
@@ -168,7 +167,7 @@ module hw_sched_stream
   // ==========================================================================
 
   // The head is loaded as soon as it is there and offered only in the first
-  // cycle of a slot, which it takes only if it was loaded before that cycle
+  // cycle of a slot. It takes the slot only if it was loaded before that cycle.
   assign scan_accept = tx_valid_o[VNET_SCAN] && tx_ready_i[VNET_SCAN];
   assign scan_head_ready = scan_out_valid_q && scan_out_flit_q.head;
   assign offer_o = first_i && scan_head_ready;
@@ -187,8 +186,8 @@ module hw_sched_stream
   assign scan_load = scan_packet && scan_flit_ready && (!scan_out_valid_q || scan_accept);
   assign skid_pop = scan_load && (scan_entry.source == SOURCE_DMA);
 
-  // A run counts its slots. It takes a first cycle that finds no head
-  // waiting, and leaves the queue in the first cycle of its last slot.
+  // A run counts its slots. It takes a first cycle that finds no head waiting
+  // and leaves the queue in the first cycle of its last slot.
   assign idle_slot = first_i && !scan_head_ready && scan_run;
   assign scan_done = (scan_load || idle_slot) && (scan_index_q == scan_last);
 
