@@ -449,3 +449,233 @@ ports, which the flat netlist does not keep. The gate-level test covers less
 than it does: one cluster, one defect, one record, the settings written over
 APB alone, and no scan, DMA or power switching. The netlist is simulated
 without timing, so the test checks function and reset, not timing.
+
+8. Timing budgets between units
+===============================
+
+Every unit is laid out alone with 700 ps of input delay and 700 ps of output
+delay on each fabric port (section 6). Together these cover only half the
+cycle, so a path that leaves one unit late and enters another is timed in
+neither layout, and the glue of hw_hub and hw_top is timed only before
+placement. The budgets below divide the cycle between the two ends of every
+signal that crosses a unit boundary. The layouts still use the 700 ps
+constraints, and these budgets are the basis for the next constraints of the
+units. Signals between the units of one tile are timed in the layout of
+hw_tile and are not listed.
+
+8.1 Budget rule
+---------------
+
+At each boundary the source's budget, from the clock edge to its output port,
+and the sink's budget, from its input port to the setup of the capturing
+flop, add up to the cycle of 2,780 ps less the wire allowance of the
+boundary. The output delay of the source is then the cycle less the source's
+budget, and the input delay of the sink is the cycle less the sink's budget.
+A registered output needs only clock-to-q, taken as 150 ps, and a registered
+input needs only setup, taken as 50 ps. The ASAP7 RVT flop (DFFHQNx1) gives
+110 ps to 130 ps of clock-to-q and 20 ps to 35 ps of setup at the slow corner
+for the slews and loads of a port, and the rounding up covers the skew
+between the clock trees of two units. An end marked gated has at most about
+four levels of gates between its flop and the port (a count compare, an
+enable or a four-entry read mux), and it is given 300 ps. The other end of a
+signal then takes the rest of the cycle. Where both ends are registered or
+gated, the source keeps its own figure and the sink takes the rest. Where
+neither end is, the source keeps the delay that synthesis or a reading of its
+logic gives it.
+
+The wire allowances are listed below. They assume that every unit is placed
+at the 50% utilization of its layout, so that a tile (14,155 um2 of cells in
+the large build) is a square of about 168 um and the hub (30,508 um2 in its
+units) one of about 250 um. A long wire on M6 or M7, repeated with BUFx12f
+cells, is taken to cost 0.5 ps per um at the slow corner. This rate is
+estimated from the PDK's extraction values for those layers (about 12 ohm and
+0.15 fF to 0.18 fF per um) and the buffer's delay table, and it was not
+measured on a layout.
+
+================  ====================================================  =========
+Boundary          Length                                                Wire (ps)
+================  ====================================================  =========
+Hub               Between two units of the hub, up to the width and     250
+                  height of the hub (about 500 um)
+Mesh link         Router to router, and hub endpoint to router (0,0),   100
+                  one tile pitch (about 170 um)
+Far tile, large   Hub to the centre of tile (3,3), about 1,300 um       700
+Far tile, small   Hub to the centre of tile (1,1), about 600 um         350
+Hub pin           A pin of hw_top to a unit of the hub                  250
+Tile pin          A pin of hw_top to its tile                           100
+================  ====================================================  =========
+
+The outside of a pin keeps the 700 ps of section 2, so a unit at a pin takes
+the cycle less 700 ps and the wire. The gates of the hub's glue (the OR of
+the interrupt events) fall within the hub's allowance.
+
+A budget at an end with logic is met where it is at least the bound of that
+unit, which is 2,080 ps less the unit's least setup slack at WC in section 6.
+The layout timed every port path of the unit against 2,080 ps and left at
+least that slack, so no port path of the unit needs more than its bound. For
+a path from an input of a unit to one of its outputs the layout allowed
+1,380 ps, and the bound is 1,380 ps less the slack. The bounds are listed
+below.
+
+==============  ===========  ===========
+Unit            Bound small  Bound large
+                (ps)         (ps)
+==============  ===========  ===========
+hw_access       387          388
+hw_sched        1,360        1,633
+hw_pdma         1,150        1,217
+hw_alloc        915          1,012
+hw_ni (hub)     962          962
+hw_tile         1,419        1,606
+==============  ===========  ===========
+
+8.2 Budgets
+-----------
+
+The budgets of every boundary signal of the large build are listed below in
+picoseconds. Out and In tell whether the signal leaves a flop at the source
+and enters a flop at the sink, as read from the RTL of the driving and
+receiving units. A multi-bit signal is marked by its worst bits, so the
+flits into a router are marked no because the head's destination feeds the
+route of the bypass. Units are named without their prefix, R(0,0) is the
+router of tile (0,0), and the hub's two NIs are named by their endpoints.
+The hub units that read ``lock_owner`` are hw_sched, hw_pdma and hw_alloc.
+Met is yes where every end with logic is within its bound, yes (R) where the
+source rests on a reading of its logic instead, and untimed where no
+constraint times the signal today.
+
+============================  ==========  ============  =======  =====  ======  ====  ======  =====  =======
+Signal                        From        To            Bits     Out    In      Wire  Source  Sink   Met
+============================  ==========  ============  =======  =====  ======  ====  ======  =====  =======
+``unit_req[HUB_UNIT_SCHED]``  access      sched         48       gated  no      250   300     2,230  yes
+``unit_req[HUB_UNIT_PDMA]``   access      pdma          48       gated  no      250   300     2,230  yes
+``unit_req[HUB_UNIT_ALLOC]``  access      alloc         48       gated  no      250   300     2,230  yes
+``unit_rsp[HUB_UNIT_SCHED]``  sched       access        33       yes    no      250   150     2,380  yes
+``unit_rsp[HUB_UNIT_PDMA]``   pdma        access        33       yes    no      250   150     2,380  yes
+``unit_rsp[HUB_UNIT_ALLOC]``  alloc       access        33       yes    no      250   150     2,380  yes
+``lock_owner``                access      hub units     2        yes    no      250   150     2,380  yes
+``sched_irq_event``           sched       access        8        gated  no      250   300     2,230  yes
+``pdma_irq_event``            pdma        access        8        yes    no      250   150     2,380  yes
+``alloc_irq_event``           alloc       access        8        yes    no      250   150     2,380  yes
+``ctrl_tx_valid``             sched       ctrl NI       4        gated  gated   250   300     2,230  yes
+``ctrl_tx_flit``              sched       ctrl NI       4 x 66   yes    gated   250   150     2,380  yes
+``ctrl_tx_ready``             ctrl NI     sched         4        gated  no      250   300     2,230  yes
+``ctrl_rx_valid``             ctrl NI     sched         4        gated  no      250   300     2,230  yes
+``ctrl_rx_flit``              ctrl NI     sched         4 x 66   gated  no      250   300     2,230  yes
+``ctrl_rx_ready``             sched       ctrl NI       4        yes    gated   250   150     2,380  yes
+``alloc_rx_valid[VNET_REQ]``  alloc NI    alloc         1        gated  gated   250   300     2,230  yes
+``alloc_rx_flit[VNET_REQ]``   alloc NI    alloc         66       gated  yes     250   300     2,230  yes
+``alloc_req_ready``           alloc       alloc NI      1        no     gated   250   2,230   300    yes
+``alloc_rsp_valid``           alloc       alloc NI      1        gated  gated   250   300     2,230  yes
+``alloc_rsp_flit``            alloc       alloc NI      66       gated  gated   250   300     2,230  yes
+``alloc_tx_ready[VNET_RSP]``  alloc NI    alloc         1        gated  gated   250   300     2,230  yes
+``job_valid_vec``             pdma        sched         16       gated  no      250   300     2,230  yes
+``job_cost``                  pdma        sched         16 x 12  yes    no      250   150     2,380  yes
+``job_admit``                 sched       pdma          16       yes    gated   250   150     2,380  yes
+``job_stop``                  pdma        sched         16       yes    gated   250   150     2,380  yes
+``pkt_valid``                 pdma        sched         16       no     no      250   350     2,180  yes (R)
+``pkt_info``                  pdma        sched         16 x 9   no     no      250   400     2,130  yes (R)
+``take_valid``                sched       pdma          1        no     no      250   1,737   793    no
+``take_cluster``              sched       pdma          4        no     no      250   1,737   793    no
+``dma_flit_valid``            pdma        sched         1        yes    gated   250   150     2,380  yes
+``dma_flit``                  pdma        sched         66       yes    gated   250   150     2,380  yes
+``dma_flit_ready``            sched       pdma          1        gated  no      250   300     2,230  yes
+``event_valid``               sched       pdma          1        gated  gated   250   300     2,230  yes
+``job_event``                 sched       pdma          61       no     yes     250   2,480   50     yes
+``event_ready``               pdma        sched         1        yes    no      250   150     2,380  yes
+``ctrl_to_mesh_la``           ctrl NI     R(0,0)        9        yes    yes     100   150     2,530  yes
+``ctrl_to_mesh``              ctrl NI     R(0,0)        73       yes    no      100   150     2,530  yes
+``mesh_to_ctrl_credit``       ctrl NI     R(0,0)        4        yes    no      100   150     2,530  yes
+``mesh_to_ctrl_la``           R(0,0)      ctrl NI       9        yes    unused  100   150     2,530  yes
+``mesh_to_ctrl``              R(0,0)      ctrl NI       73       yes    gated   100   150     2,530  yes
+``ctrl_from_mesh_credit``     R(0,0)      ctrl NI       4        yes    no      100   150     2,530  yes
+``alloc_to_mesh_la``          alloc NI    R(0,0)        9        yes    yes     100   150     2,530  yes
+``alloc_to_mesh``             alloc NI    R(0,0)        73       yes    no      100   150     2,530  yes
+``mesh_to_alloc_credit``      alloc NI    R(0,0)        4        yes    no      100   150     2,530  yes
+``mesh_to_alloc_la``          R(0,0)      alloc NI      9        yes    unused  100   150     2,530  yes
+``mesh_to_alloc``             R(0,0)      alloc NI      73       yes    gated   100   150     2,530  yes
+``alloc_from_mesh_credit``    R(0,0)      alloc NI      4        yes    no      100   150     2,530  yes
+``tile_out_la``               tile        tile          48 x 9   yes    yes     100   150     2,530  yes
+``tile_out_flit``             tile        tile          48 x 73  yes    no      100   150     2,530  yes
+``tile_in_credit``            tile        tile          48 x 4   yes    no      100   150     2,530  yes
+``fence``                     sched       every tile    16       gated  no      700   300     1,780  yes
+``report_credit``             sched       every tile    16       yes    yes     700   150     1,930  yes
+``chain_loaded``              every tile  sched         16       gated  no      700   300     1,780  yes
+``pwr_ok``                    top         sched, tiles  16       yes    no      700   150     1,930  yes
+``rst_n``                     top         every unit    1        yes    reset   700   150     1,930  untimed
+APB inputs                    pin         access        54       pin    gated   250   700     1,830  yes
+``prdata_o``, ``pready_o``    access      pin           33       yes    pin     250   1,830   700    yes
+``pslverr_o``                 access      pin           1        gated  pin     250   1,830   700    yes
+``irq_o``                     access      pin           1        yes    pin     250   1,830   700    yes
+``axi_req_o``                 pdma        pin           272      yes    pin     250   1,830   700    yes
+``axi_rsp_i``                 pin         pdma          146      pin    no      250   700     1,830  yes
+``fuse_req_o``                alloc       pin           14       yes    pin     250   1,830   700    yes
+``fuse_rsp_i``                pin         alloc         32       pin    yes     250   700     1,830  yes
+``scan_req_o``                tile        pin           16 x 18  gated  pin     100   1,980   700    yes
+``scan_rsp_i``                pin         tile          16 x 17  pin    no      100   700     1,980  yes
+``sram_req_o``                tile        pin           16 x 54  gated  pin     100   1,980   700    yes
+``sram_rdata_i``              pin         tile          16 x 32  pin    yes     100   700     1,980  yes
+``repair_req_o``              tile        pin           16 x 3   gated  pin     100   1,980   700    yes
+``repair_data_i``             pin         tile          16       pin    gated   100   700     1,980  yes
+============================  ==========  ============  =======  =====  ======  ====  ======  =====  =======
+
+Four signals are registered at both ends: the lookaheads from the hub's two
+endpoints and between tiles, and the report credit. No signal within the
+hub is registered at both ends. The small build has the same signals, with 4
+clusters and 8 links between tiles. Its hub-to-tile signals have 350 ps of
+wire, so their ends share 2,430 ps, and every row is within its bound. Its
+take is bounded by the two layouts to 1,360 ps and 1,150 ps, which fits the
+2,530 ps of the hub with 20 ps to spare.
+
+The JTAG pins keep the delays of section 2 on ``tck_i``, and the TAP has
+half a TCK period of 10,000 ps less those delays. The clocks, ``rst_ni``,
+``trst_ni``, ``test_mode_i`` and ``pwr_ok_i`` are cut at the pins (section 3),
+and the tile coordinates are constants. None of them is in the table.
+
+Two paths pass through a tile in one cycle. The fence and the power status
+reach the cluster pins (``scan_req_o``, ``sram_req_o``, ``repair_req_o``)
+through the tile's abort and power gates. After the fence's 300 ps, the
+700 ps to the farthest tile, and the pin's 100 ps and 700 ps outside, 980 ps
+are left inside the tile, and the tile's layout bounds such a path to
+906 ps. The power status also reaches ``chain_loaded`` through the LRC. The
+budget of ``chain_loaded`` therefore assumes that each cluster's stage of the
+power synchronizer in hw_top is placed beside its tile, because otherwise the
+path would cross the long wire twice.
+
+8.3 Signals that miss
+---------------------
+
+The signals below cannot meet their share with the logic they have today.
+
+1. The take (``take_valid`` and ``take_cluster``, hw_sched to hw_pdma) in
+   the large build. The take leaves hw_sched 1,737 ps into the cycle, and the
+   DMA needs 929 ps after it, up to the ring's count of packets left, which
+   has 114 ps of slack with no wire (section 5). The 2,666 ps that the two
+   ends need exceed the 2,530 ps left by the hub's wire by 136 ps. The take
+   is also the middle of a path that crosses two boundaries, because the
+   DMA's offer (``pkt_valid``, ``pkt_info``) chooses the take in hw_sched and
+   the take returns to the ring's counts in the same cycle. The take should
+   be registered at the source in hw_sched, which makes it a registered
+   output of 150 ps and leaves the DMA 2,380 ps. The DMA then sees each take
+   one cycle later, which changes the protocol in three ways. The DMA's offer
+   still shows the taken packet in the cycle after the take, so the
+   scheduler must treat that offer as already taken. The DMA must carry out
+   a take whose offer it withdrew in the cycle between, because the
+   scheduler has already queued the packet's flits, so the assertions that a
+   take finds a valid offer (``PdmaTakeWhenValid_A``, ``RingTakeWhenValid_A``)
+   must check the offer of the cycle before. Every DMA packet reaches the
+   scheduler's skid buffer one cycle later than today, counted from its
+   choice, so the weighted-share and job tests must show that heads still
+   reach the first cycle of their slots. A register at the sink in hw_pdma
+   would need the same protocol changes and keep the long path of hw_sched
+   on the hub's wires, so the source is the better place. The RTL is shared,
+   so the small build changes too.
+2. The release of the fabric reset (``rst_n``, from the reset synchronizer
+   in hw_top to every unit). This is not a shortfall of logic. The unit
+   constraints cut ``rst_ni`` as a false path, and the synthesis constraints
+   cut every reset pin before placement, so the release to the farthest tile
+   is timed nowhere. Its budget leaves 1,930 ps for the reset tree and the
+   recovery check in the large build. The next constraints should time
+   recovery from ``rst_ni`` at each unit with the input delay of that budget
+   (850 ps in the large build and 500 ps in the small build) in place of the
+   false path.
