@@ -216,13 +216,15 @@ DMA proofs are of single units         The read limit and the log order are prov
                                        hw_pdma_log alone. The slot properties are checked on the read
                                        side, slot lists and stage together, bounded. The memory's
                                        ordering and beat rule are assumed at the read unit's AXI port.
-Four mutants fall on assertions        Rows 23 and 24 change a function that only an assertion of
+Five mutants fall on assertions        Rows 23 and 24 change a function that only an assertion of
                                        hw_bira calls, row 27 changes the consequent of an assertion of
-                                       hw_alloc, and row 34 changes a credit count that only an
-                                       assertion of hw_rtr_input reads. They are killed by those
-                                       assertions and test no design logic. Row 37 was drawn for the
-                                       router in its place. The rows stay, as the table is only ever
-                                       added to.
+                                       hw_alloc, row 34 changes a credit count that only an assertion
+                                       of hw_rtr_input reads, and row 41 changes the reset value of a
+                                       flag that only the assertions of hw_sched_stream read. They are
+                                       killed by those assertions and test no design logic. Row 37 was
+                                       drawn for the router in place of row 34, and row 44 for the
+                                       scheduler in place of row 41. The rows stay, as the table is
+                                       only ever added to.
 Timing before placement only           ``make synth`` times data pins with ideal clocks and estimated
                                        wires, and does not time hold. The synthesis tool warns that a
                                        change of ``test_mode_i`` reaches reset pins by two paths, which

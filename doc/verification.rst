@@ -291,7 +291,7 @@ hw_ni         4      6      6 killed
 hw_scanhost   3      3      3 killed
 hw_mbist      3      3      3 killed
 hw_rtr        5      9      6 killed, 3 removed (rows 16 to 18, lines gone)
-hw_sched      3      6      5 killed, 1 removed (row 19, line gone)
+hw_sched      3      7      6 killed, 1 removed (row 19, line gone)
 hw_bira       3      3      3 killed
 hw_lrc        2      4      4 killed
 hw_alloc      3      5      4 killed, 1 removed (row 29, did not build)
@@ -305,6 +305,21 @@ entries of the completion queue and one for the chain hold of the cache.
 The slot grid removed the line of scheduler row 19, so that row left the
 table. ``make mutants MUTANTS_ONLY='^(ni|sched|lrc)$'`` killed all 15 rows of
 those units, the new ones included, with the tests that the table names.
+
+Row 44 was drawn for the scheduler's design logic with seed 120, in place of
+row 41. It inverts the select of ``CQ_FIELDS`` in hw_sched_regs, so every
+other address of the scheduler's window selects that register too and a read
+of ``CQ_FIELDS`` itself is unmapped. ``job_fence_ending`` (1,680 cycles) is
+the shortest test that reaches the window. It kills the row through
+``RegsOneSelect_A`` and five failed checks, because ``CL_STATUS`` and
+``CL_CTRL`` then read the ``CQ_FIELDS`` word, and the checks fail also with
+the assertions left out (``HW_NO_ASSERT``). The row was first assigned to
+``top_staging``, which killed it only through ``RegsOneSelect_A``. Its own
+checks passed, because every register that it reads comes ahead of
+``CQ_FIELDS`` in the read multiplexer. ``MUTANTS_ONLY`` is matched against
+the unit name, so a row is run with the other rows of its unit. ``make
+mutants MUTANTS_ONLY='^sched$' JOBS=2`` killed all 6 rows of hw_sched in
+113 s, with the tests that the table names.
 
 The lookahead pipeline replaced the lines of router rows 16 to 18, so they
 left the table, row 17 (proved equal before) among them, and rows 32 to 34
@@ -323,8 +338,10 @@ Row 29 of hw_alloc fell on the second line of an assertion and did not
 build, so it left the table and row 30 was drawn in its place. Rows 23 and 24
 of hw_bira change a function that only an assertion calls, and row 27 of
 hw_alloc the consequent of an assertion. Row 34 of hw_rtr changes a credit
-count that only an assertion reads. They are killed by those assertions and
-test no design logic. The draw skips every line of an assertion, but not a
+count that only an assertion reads, and row 41 of hw_sched changes the reset
+value of ``ctrl_open_q`` in hw_sched_stream, a flag that only the streamer's
+assertions read. They are killed by those assertions and test no design
+logic. The draw skips every line of an assertion, but not a
 signal that only assertions read.
 
 5. Formal proofs and model checking

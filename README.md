@@ -194,7 +194,7 @@ alone, which the design adds.
 | Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota unless a record was relocated since reset, an answer only for a request sent and every repeat identical, with caches that send at most three copies of a request, proved by k-induction | `make formal` |
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
 | Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 99.6% of lines (993 of 997), 98.8% of branches (1,598 of 1,618), all 36 cover points hit, over 256 tests | `make coverage` |
-| One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 38 rows of dv/mutants.tsv killed, none waived | `make mutants` |
+| One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 38 rows of dv/mutants.tsv killed in the last full run, and row 44, drawn since, killed with the scheduler's other rows, none waived | `make mutants` |
 | Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | 79.7 ps worst (hw_sched), 2,573 ps on TCK, 1,598,065 cells. Slack moved by up to 443 ps between runs, and hw_sched gave -6 ps with a variant of hw_pdma that was not kept | `make synth` |
 | hw_rtr alone at 360 MHz, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells | `make synth-rtr` |
 | Layout of both builds, unit by unit, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 units pass. Least setup slack 446.9 ps (hw_sched, large, WC), least hold slack 18.6 ps (hw_pdma, large, BC) | `make pnr` |
