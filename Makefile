@@ -39,27 +39,28 @@ lint:
 # Tests
 # ============================================================================
 
-# Every test runs in both simulators, each build compiled once for all of its
-# tests. Verilator builds each testbench once per parameter set, the largest
-# first, and a large top-level build takes about 11 minutes of processor
-# time. The team's simulator leaves the long share measurements and the
-# large build's twins of small-build tests (FULL_ONLY of the runner) to
-# test-full, which runs every test in both. test-verilator-top runs the
-# top-level tests in Verilator alone. The Verilator builds carry line, branch
-# and user coverage unless COVERAGE=0, and make coverage reports the data
-# that they leave.
+# make test runs each test once, in the simulator that its row of
+# dv/tests.list names, with one pool of cores for the builds and runs of
+# both, the longest chains first. test-team and test-verilator run every test
+# in one simulator, and test-full runs every test in both, the rows marked
+# full included. Verilator builds each testbench once per parameter set and
+# the team's simulator compiles each build once. The Verilator builds carry
+# line, branch and user coverage unless COVERAGE=0, and make coverage reports
+# the data of the Verilator runs of make test.
 VERILATOR_TOP ?= ^(top_|path_|repair_|job_|share_|fence_|pace_)
 
 COVERAGE_FLAG := $(if $(filter 1,$(COVERAGE)),--coverage)
+THREADS_FLAG  := $(if $(THREADS),--threads $(THREADS))
 
-test: test-team test-verilator
+test:
+	python3 scripts/run_tests.py --sim listed --jobs $(JOBS) --only '$(ONLY)' $(COVERAGE_FLAG) \
+	  $(THREADS_FLAG)
 
 test-full:
 	$(MAKE) --no-print-directory test-team test-verilator FULL=--full
 
 test-team:
-	python3 scripts/run_tests.py --sim team --jobs $(JOBS) --only '$(ONLY)' $(FULL) \
-	  $(if $(THREADS),--threads $(THREADS))
+	python3 scripts/run_tests.py --sim team --jobs $(JOBS) --only '$(ONLY)' $(FULL) $(THREADS_FLAG)
 
 test-verilator:
 	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(ONLY)' $(COVERAGE_FLAG) $(FULL)
@@ -68,7 +69,7 @@ test-verilator-top:
 	python3 scripts/run_tests.py --sim verilator --jobs $(JOBS) --only '$(VERILATOR_TOP)' $(COVERAGE_FLAG)
 
 # Line and branch coverage of rtl/ and the cover points of dv/cover, from
-# the data that the Verilator pass left. Fails below target, on a cover
+# the data that the Verilator runs of make test left. Fails below target, on a cover
 # point never hit and on missing or stale data.
 coverage:
 	python3 scripts/coverage.py

@@ -153,16 +153,19 @@ def main():
                         help="report over the tests that left current data, and list the rest")
     parser.add_argument("--data", nargs="+", default=[],
                         help="report over these data files alone, unchecked against the manifest")
+    parser.add_argument("--all", action="store_true",
+                        help="count every row but those of make test-full alone, after a whole "
+                             "Verilator pass (make test-verilator)")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "coverage"))
     args = parser.parse_args()
 
-    # Data of every test, from the current tree
-    tests = [t["name"] for t in run_tests.read_list(args.list) if re.search(args.only, t["name"])]
-    # Rows that Verilator runs only in make test-full leave no data in make test
-    full = [name for name in tests if run_tests.full_only(name, "verilator")]
-    tests = [name for name in tests if name not in full]
-    if full:
-        print(f"coverage: {len(full)} rows of make test-full alone are not counted: {' '.join(full)}")
+    # Data of the tests that make test runs in Verilator, from the current tree
+    rows = [t for t in run_tests.read_list(args.list) if re.search(args.only, t["name"])]
+    tests = [t["name"] for t in rows if t["sim"] == "verilator" or (args.all and t["sim"] != "full")]
+    others = len(rows) - len(tests)
+    if others:
+        print(f"coverage: {others} rows that make test runs in the team's simulator, or that only "
+              f"make test-full runs, are not counted")
     manifest = {}
     path = os.path.join(run_tests.COVER_DATA, "manifest.tsv")
     if os.path.exists(path):
@@ -191,7 +194,7 @@ def main():
             print(f"coverage: no data from {len(missing)} tests: {' '.join(missing)}")
         if stale:
             print(f"coverage: data of {len(stale)} tests is from an older tree: {' '.join(stale)}")
-        print("coverage: run make test-verilator (coverage is on by default) first")
+        print("coverage: run make test (coverage is on by default) first")
         return 1
 
     # Merge

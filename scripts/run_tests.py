@@ -2,19 +2,23 @@
 # ============================================================================
 # run_tests.py  Build and run the self-checking tests
 # ============================================================================
-"""Runs the tests of dv/tests.list in one simulator and prints a summary.
+"""Runs the tests of dv/tests.list and prints a summary.
+
+With --sim listed (make test) each test runs once, in the simulator that its
+row names. With --sim team or --sim verilator every test runs in that
+simulator. Rows marked full run only with --full (make test-full). Builds and
+runs of both simulators share one pool of cores, and the longest chains of
+work start first, by the processor time that each row gives.
 
 The build folder is build/sim, or HW_SIM_BUILD when set. With --coverage the
-Verilator builds carry line, branch and user coverage and each test writes its
-data under the build folder's coverage/, which scripts/coverage.py merges.
-Tests of FULL_ONLY run in their simulator only with --full (make test-full).
-A test passes when the simulator exits 0, prints a line "PASS <test>" and no
-line "FAIL <test>". Tests named
-in doc/known_issues.rst are run and reported, but do not fail the run.
+Verilator builds carry line, branch and user coverage and each Verilator run
+writes its data under the build folder's coverage/, which scripts/coverage.py
+merges. A test passes when the simulator exits 0, prints a line
+"PASS <test>" and no line "FAIL <test>". Tests named in doc/known_issues.rst
+are run and reported, but do not fail the run.
 """
 
 import argparse
-import concurrent.futures
 import hashlib
 import os
 import re
@@ -34,6 +38,12 @@ os.environ["HW_ROOT"] = ROOT
 os.environ.setdefault("CCACHE_DIR", os.path.join(BUILD, "ccache"))
 
 
+SIMULATORS = ("team", "verilator")
+# The simulator column: the simulator that runs the test in make test, or
+# "full" for a row that only make test-full runs
+SIM_COLUMN = SIMULATORS + ("full",)
+
+
 def read_list(path):
     tests = []
     with open(path) as handle:
@@ -42,12 +52,14 @@ def read_list(path):
             if not line:
                 continue
             fields = line.split()
-            if len(fields) < 6:
+            if len(fields) < 8 or fields[1] not in SIM_COLUMN or not fields[2].isdigit():
                 sys.exit(f"run_tests: bad line in {path}: {line}")
-            name, top, dut, files, params, seed = fields[:6]
-            plusargs = fields[6:]
+            name, sim, cost, top, dut, files, params, seed = fields[:8]
+            plusargs = fields[8:]
             tests.append({
                 "name": name,
+                "sim": sim,
+                "cost": int(cost),
                 "top": top,
                 "dut": dut,
                 "files": files.split(","),
@@ -76,12 +88,18 @@ def file_args(files):
 BUILD_CORES = 4
 
 
-def build_weight(test):
-    """Rough cost of a build, so that the largest start first."""
-    weight = 16 if "MeshX=4" in test["params"] else 4
+def build_cost(test):
+    """Processor seconds of a Verilator build with coverage, verilation and
+    compile, rounded from the builds of a CI run on 8 cores. Only the order
+    of the work depends on it."""
+    large = "MeshX=4" in test["params"]
+    if test["top"] == "tb_top":
+        return 1300 if large else 760
     if "rtl/hw_top.f" in test["files"]:
-        weight *= 4
-    return weight
+        return 200
+    if test["top"] == "tb_mesh" and large:
+        return 500
+    return 130
 
 
 def build_memory(test):
@@ -104,66 +122,54 @@ def available_memory():
     return None
 
 
-class Cores:
-    """Processor cores shared by builds and runs. Verilation takes one core,
-    in the order of the builds' numbers (the heaviest first), and compiling
-    takes a quarter of the cores. A waiting compile goes ahead of runs, and
-    runs fill the cores that builds leave idle."""
+class Pool:
+    """Processor cores shared by every build and run of a pass. Among the
+    waiting steps that fit, the one of highest rank starts first. A step's
+    rank is the processor time of the longest chain that it starts: a
+    build's rank holds the build and its longest run. A compile takes up to
+    its share of the free cores, at least one. A Verilator build also holds
+    an estimate of its peak memory from its verilation to the end of its
+    compile, and one that would pass the budget waits unless no build holds
+    memory."""
 
     def __init__(self, count, memory=None):
         self.count = count
         self.free = count
-        # Builds hold their memory from verilation to the compile's end, and
-        # a build that would pass the budget waits unless no other is held
         self.memory = memory
         self.memory_held = 0.0
-        # A compile's last large file leaves its other jobs idle, so each
-        # compile takes a quarter of the cores and several compile at once
         self.build_share = max(1, min(BUILD_CORES, count // 4))
-        self.next_build = 0
-        self.compiling = 0
+        self.waiting = []
+        self.order = 0
         self.cond = threading.Condition()
 
-    def memory_short(self, need):
-        if self.memory is None or self.memory_held == 0.0:
-            return False
-        return self.memory_held + need > self.memory
+    def fits(self, entry):
+        need = entry[2]
+        if not need or self.memory is None or self.memory_held == 0.0:
+            return True
+        return self.memory_held + need <= self.memory
 
-    def take_verilation(self, number, need=0.0):
+    def take(self, rank, want=1, memory=0.0):
         with self.cond:
-            while self.free < 1 or number != self.next_build or self.memory_short(need):
+            entry = (rank, self.order, memory)
+            self.order += 1
+            self.waiting.append(entry)
+            while True:
+                if self.free >= 1 and self.fits(entry):
+                    ready = [e for e in self.waiting if self.fits(e)]
+                    if max(ready, key=lambda e: (e[0], -e[1])) is entry:
+                        break
                 self.cond.wait()
-            self.next_build += 1
-            self.free -= 1
-            self.memory_held += need
+            self.waiting.remove(entry)
+            taken = min(want, self.free)
+            self.free -= taken
+            self.memory_held += memory
             self.cond.notify_all()
-        return 1
+        return taken
 
-    def give_memory(self, need):
+    def give(self, cores, memory=0.0):
         with self.cond:
-            self.memory_held -= need
-            self.cond.notify_all()
-
-    def take_compile(self):
-        with self.cond:
-            self.compiling += 1
-            while self.free < self.build_share:
-                self.cond.wait()
-            self.compiling -= 1
-            self.free -= self.build_share
-            self.cond.notify_all()
-        return self.build_share
-
-    def take_run(self):
-        with self.cond:
-            while self.free < 1 or self.compiling:
-                self.cond.wait()
-            self.free -= 1
-        return 1
-
-    def give(self, count):
-        with self.cond:
-            self.free += count
+            self.free += cores
+            self.memory_held -= memory
             self.cond.notify_all()
 
 
@@ -312,32 +318,6 @@ def judge(test, code, log):
     return "FAIL"
 
 
-# Target measurements whose length the team's simulator cannot afford in
-# make test, and the large build's twins of small-build tests, which keep
-# CI within its time on 2 cores. Verilator runs them there, with coverage,
-# and make test-full runs them in both simulators. path_scan_jtag, over
-# 600,000 cycles of JTAG accesses, runs in make test in the team's
-# simulator alone. The slot length sweep (names ending in _sN) only chose the
-# reset slot length and runs in make test-full alone.
-SWEEP = re.compile(r"^share_\w+_s\d+$")
-FULL_ONLY = {
-    "team": {"share_fair", "share_isolation", "share_weights", "share_polled",
-             "share_isolation_mid_turn",
-             "repair_latency_large", "repair_answer_burst_large",
-             "top_random_large", "top_random_init_large",
-             "repair_soft_rerun_large", "repair_soft_refuse_large",
-             "repair_soft_full_large", "repair_boot_mbist_large",
-             "repair_service_large", "repair_fuse_regs_large",
-             "repair_report_burst_large", "job_reg_table_large",
-             "job_irq_alloc_large"},
-    "verilator": {"path_scan_jtag"},
-}
-
-
-def full_only(name, sim):
-    return name in FULL_ONLY[sim] or SWEEP.match(name) is not None
-
-
 def processors():
     """Cores that this process may use, so that taskset is honoured."""
     try:
@@ -355,66 +335,72 @@ def team_build(test, cache_root):
     return os.path.join(cache_root, f"{test['top']}_{digest}")
 
 
-class Queue:
-    """Runs of the team's simulator, JOBS at a time. The first test of each
-    build compiles it into the build's cache, and the build's other tests
-    wait for it, so each build is compiled once."""
-
-    def __init__(self, tests):
-        self.pending = list(tests)
-        self.built = set()
-        self.cond = threading.Condition()
-
-    def take(self):
-        with self.cond:
-            while True:
-                if not self.pending:
-                    return None
-                for test in self.pending:
-                    if test["first"] or test["cache"] in self.built:
-                        self.pending.remove(test)
-                        return test
-                self.cond.wait()
-
-    def done(self, test):
-        with self.cond:
-            self.built.add(test["cache"])
-            self.cond.notify_all()
+def select(tests, sim, full):
+    """The runs of a pass as (test, simulator) pairs, and the tests held
+    back. make test runs each test once, in the simulator of its row. A pass
+    of one simulator runs every test in it. Rows marked full run only with
+    --full."""
+    runs, held = [], []
+    for test in tests:
+        if test["sim"] == "full" and not full:
+            held.append(test)
+        elif sim == "listed":
+            runs.append((test, test["sim"] if test["sim"] != "full" else "team"))
+        else:
+            runs.append((test, sim))
+    return runs, held
 
 
-def report(results, builds, wall, sim):
-    """Ten slowest tests and builds, and the processor time of the pass."""
-    print("slowest tests (wall, processor time):")
-    for test, verdict, seconds, cpu in sorted(results, key=lambda r: -r[3])[:10]:
-        print(f"  {test['name']:40s} {seconds:7.1f} s {cpu:8.1f} s")
-    if sim == "verilator":
-        print("slowest builds (verilation, compile, processor time):")
+def report(results, builds, wall):
+    """Ten slowest runs and builds, and the processor time of each simulator."""
+    print("slowest tests (simulator, wall, processor time):")
+    for test, sim, verdict, seconds, cpu in sorted(results, key=lambda r: -r[4])[:10]:
+        print(f"  {test['name']:40s} {sim:9s} {seconds:7.1f} s {cpu:8.1f} s")
+    if builds:
+        print("slowest Verilator builds (verilation, compile, processor time):")
         for name, verilate_s, compile_s, cpu in sorted(builds, key=lambda b: -b[3])[:10]:
             print(f"  {name:40s} {verilate_s:7.1f} s {compile_s:7.1f} s {cpu:8.1f} s")
-    else:
-        print("slowest builds (first run of each build, with its compile: wall, processor time):")
-        for name, seconds, _, cpu in sorted(builds, key=lambda b: -b[3])[:10]:
-            print(f"  {name:40s} {seconds:7.1f} s {cpu:8.1f} s")
-    build_cpu = sum(b[3] for b in builds)
-    run_cpu = sum(r[3] for r in results)
-    if sim == "verilator":
-        print(f"time: {len(builds)} builds {build_cpu:.0f} s, {len(results)} runs {run_cpu:.0f} s "
-              f"of processor time, {wall:.0f} s wall")
-    else:
-        print(f"time: {len(results)} runs of {len(builds)} builds {run_cpu:.0f} s "
-              f"of processor time, {wall:.0f} s wall")
+    for sim in SIMULATORS:
+        runs = [r for r in results if r[1] == sim]
+        if not runs:
+            continue
+        run_cpu = sum(r[4] for r in runs)
+        if sim == "verilator":
+            build_cpu = sum(b[3] for b in builds)
+            print(f"time, Verilator: {len(builds)} builds {build_cpu:.0f} s, {len(runs)} runs "
+                  f"{run_cpu:.0f} s of processor time")
+        else:
+            print(f"time, team's simulator: {len(runs)} runs {run_cpu:.0f} s of processor time, "
+                  f"compiles included")
+    print(f"time: {wall:.0f} s wall")
+
+
+def table(tests):
+    """The simulator of every row in make test, as a reStructuredText table."""
+    names = {"team": "team's simulator", "verilator": "Verilator", "full": "make test-full only"}
+    width = max(len(t["name"]) for t in tests) + 4
+    rule = "=" * width + "  " + "=" * 20 + "  " + "=" * 10
+    print(rule)
+    print(f"{'Test':{width}s}  {'make test':20s}  {'Time (s)':10s}")
+    print(rule)
+    for test in tests:
+        print(f"{'``' + test['name'] + '``':{width}s}  {names[test['sim']]:20s}  {test['cost']:<10d}")
+    print(rule)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sim", choices=["team", "verilator"], default="team")
+    parser.add_argument("--sim", choices=["listed", "team", "verilator"], default="listed",
+                        help="listed: each test in the simulator of its row (make test)")
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--only", default="", help="regular expression of test names")
     parser.add_argument("--jobs", type=int, default=processors())
     parser.add_argument("--threads", type=int, default=0,
                         help="threads of each run of the team's simulator (cores / jobs)")
-    parser.add_argument("--full", action="store_true", help="also the tests of FULL_ONLY")
+    parser.add_argument("--full", action="store_true", help="also the rows marked full")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--table", action="store_true",
+                        help="print the simulator and time of every row as a table and stop")
     # Every test has a cycle watchdog of its own. The wall-clock limit only
     # stops a simulator that no longer advances, and the 400,000-cycle share
     # runs in Verilator reach 900 s on a loaded machine
@@ -426,193 +412,177 @@ def main():
     started = time.time()
 
     tests = [t for t in read_list(args.list) if re.search(args.only, t["name"])]
-    held = [t for t in tests if full_only(t["name"], args.sim) and not args.full]
-    tests = [t for t in tests if t not in held]
+    if args.table:
+        table(tests)
+        return 0
+    runs, held = select(tests, args.sim, args.full)
     for test in held:
         print(f"{'FULL-ONLY':12s} {test['name']:40s} run by make test-full", flush=True)
-    if not tests:
+    if not runs:
         sys.exit("run_tests: no test selected" + (" (see make test-full)" if held else ""))
     known = known_issues()
-    logs = os.path.join(BUILD, args.sim, "logs")
-    os.makedirs(logs, exist_ok=True)
     jobs = max(1, args.jobs)
     threads = args.threads or max(1, processors() // jobs)
-
-    # Verilator builds once per testbench and parameter set. Builds start
-    # largest first and go ahead of the runs.
     memory = available_memory()
-    cores = Cores(jobs, None if memory is None else 0.9 * memory)
-    coverage = args.coverage and args.sim == "verilator"
-    if coverage:
+    pool = Pool(jobs, None if memory is None else 0.9 * memory)
+    coverage = args.coverage
+    digest = None
+    if coverage and any(sim == "verilator" for _, sim in runs):
         os.makedirs(COVER_DATA, exist_ok=True)
         digest = source_digest()
-    built = {}
-    broken = set()
-    builds = []
-    if args.sim == "verilator":
-        commands = {}
-        weights = {}
-        needs = {}
-        for test in tests:
-            obj, binary, cmd = verilator_build(test, coverage, cores.build_share)
-            test["binary"] = binary
-            test["obj"] = obj
-            commands[obj] = cmd
-            weights[obj] = max(weights.get(obj, 0), build_weight(test))
-            needs[obj] = max(needs.get(obj, 0.0), build_memory(test))
-            built[obj] = threading.Event()
-        order = sorted(commands, key=lambda obj: -weights[obj])
 
-        def build(number, obj):
-            os.makedirs(obj, exist_ok=True)
-            log = os.path.join(obj, "build.log")
-            verilate, compile_cmd = commands[obj]
-            code = -1
-            held = False
+    # Verilator builds once per testbench and parameter set. A build's rank
+    # is its own cost and its longest run.
+    verilator_runs = [test for test, sim in runs if sim == "verilator"]
+    commands, ranks, needs, built, broken, builds = {}, {}, {}, {}, set(), []
+    for test in verilator_runs:
+        obj, binary, cmd = verilator_build(test, coverage, pool.build_share)
+        test["binary"] = binary
+        test["obj"] = obj
+        commands[obj] = cmd
+        ranks[obj] = max(ranks.get(obj, 0), build_cost(test) + test["cost"])
+        needs[obj] = max(needs.get(obj, 0.0), build_memory(test))
+        built[obj] = threading.Event()
+
+    def build(obj):
+        os.makedirs(obj, exist_ok=True)
+        log = os.path.join(obj, "build.log")
+        verilate, compile_cmd = commands[obj]
+        code = -1
+        held_memory = 0.0
+        try:
+            pool.take(ranks[obj], 1, needs[obj])
+            held_memory = needs[obj]
             try:
-                taken = cores.take_verilation(number, needs[obj])
-                held = True
-                try:
-                    code, verilate_seconds, verilate_cpu = run(verilate, log, args.build_timeout)
-                finally:
-                    cores.give(taken)
-                if code == 0:
-                    taken = cores.take_compile()
-                    try:
-                        code, compile_seconds, compile_cpu = run(compile_cmd, log,
-                                                                 args.build_timeout, "ab")
-                    finally:
-                        cores.give(taken)
-                if code == 0:
-                    cpu = verilate_cpu + compile_cpu
-                    builds.append((os.path.basename(obj), verilate_seconds, compile_seconds, cpu))
-                    print(f"BUILT        {os.path.basename(obj):40s} {verilate_seconds:7.1f} s "
-                          f"verilation, {compile_seconds:.1f} s compile, {cpu:.1f} s processor",
-                          flush=True)
+                code, verilate_seconds, verilate_cpu = run(verilate, log, args.build_timeout)
             finally:
-                if held:
-                    cores.give_memory(needs[obj])
-                if code != 0:
-                    broken.add(obj)
-                    print(f"BUILD FAILED {obj} (see {log})", flush=True)
-                built[obj].set()
+                pool.give(1)
+            if code == 0:
+                taken = pool.take(ranks[obj], pool.build_share)
+                jobs_at = compile_cmd.index("-j") + 1
+                compile_now = compile_cmd[:jobs_at] + [str(taken)] + compile_cmd[jobs_at + 1:]
+                try:
+                    code, compile_seconds, compile_cpu = run(compile_now, log, args.build_timeout,
+                                                             "ab")
+                finally:
+                    pool.give(taken)
+            if code == 0:
+                cpu = verilate_cpu + compile_cpu
+                builds.append((os.path.basename(obj), verilate_seconds, compile_seconds, cpu))
+                print(f"BUILT        {os.path.basename(obj):40s} {verilate_seconds:7.1f} s "
+                      f"verilation, {compile_seconds:.1f} s compile, {cpu:.1f} s processor",
+                      flush=True)
+        finally:
+            pool.give(0, held_memory)
+            if code != 0:
+                broken.add(obj)
+                print(f"BUILD FAILED {obj} (see {log})", flush=True)
+            built[obj].set()
 
-        for number, obj in enumerate(order):
-            threading.Thread(target=build, args=(number, obj), daemon=True).start()
-    else:
-        template = os.environ.get("SIM_TEAM_CMD")
-        init_template = os.environ.get("SIM_TEAM_INIT", "")
-        if not template:
-            sys.exit("run_tests: SIM_TEAM_CMD is not set (run through make)")
-        cache_root = os.path.join(BUILD, "team", "cache")
-        seen = set()
-        for test in sorted(tests, key=lambda t: -build_weight(t)):
-            test["cache"] = team_build(test, cache_root)
-            test["first"] = test["cache"] not in seen
-            seen.add(test["cache"])
-        # First runs go ahead, the largest builds first
-        queue = Queue(sorted(tests, key=lambda t: (not t["first"], -build_weight(t))))
+    # The team's simulator compiles a build into its cache in the first run
+    # of the build, the shortest of its tests, and the build's other runs
+    # wait for it. The first run's rank holds its build's longest run.
+    template = os.environ.get("SIM_TEAM_CMD")
+    init_template = os.environ.get("SIM_TEAM_INIT", "")
+    team_runs = [test for test, sim in runs if sim == "team"]
+    if team_runs and not template:
+        sys.exit("run_tests: SIM_TEAM_CMD is not set (run through make)")
+    cache_root = os.path.join(BUILD, "team", "cache")
+    firsts, cached = {}, {}
+    for test in sorted(team_runs, key=lambda t: t["cost"]):
+        test["cache"] = team_build(test, cache_root)
+        if test["cache"] not in firsts:
+            firsts[test["cache"]] = test
+            cached[test["cache"]] = threading.Event()
+    longest = {}
+    for test in team_runs:
+        longest[test["cache"]] = max(longest.get(test["cache"], 0), test["cost"])
 
-    def run_one(test):
-        log = os.path.join(logs, test["name"] + ".log")
+    def command(test, sim):
         plusargs = list(test["plusargs"])
-        if args.sim == "verilator":
-            if test["obj"] in broken:
-                with open(log, "w") as out:
-                    out.write("build failed\n")
-                return test, "FAIL", 0.0, 0.0
+        if sim == "verilator":
             if coverage:
                 data = os.path.join(COVER_DATA, test["name"] + ".dat")
                 if os.path.exists(data):
                     os.remove(data)
                 plusargs.append(f"+verilator+coverage+file+{data}")
-            init = []
-            if "+RANDOM_INIT" in plusargs:
-                init = ["+verilator+rand+reset+2"]
+            init = ["+verilator+rand+reset+2"] if "+RANDOM_INIT" in plusargs else []
             # Keep running past the first $error, so the test prints its verdict
-            cmd = [test["binary"], f"+verilator+seed+{test['seed']}",
-                   "+verilator+error+limit+1000"] + init + plusargs
-        else:
-            init = ""
-            if "+RANDOM_INIT" in plusargs:
-                init = init_template.format(seed=test["seed"], dut=test["dut"])
-            os.makedirs(test["cache"], exist_ok=True)
-            fields = {
-                "files": " ".join(shlex.quote(a) for a in file_args(test["files"])),
-                "top": test["top"],
-                "seed": test["seed"],
-                "params": " ".join("-G" + p for p in test["params"]),
-                "init": init,
-                "plusargs": " ".join(plusargs),
-                "threads": threads,
-                "cache": shlex.quote(test["cache"]),
-            }
-            cmd = shlex.split(template.format(**fields))
-        code, seconds, cpu = run(cmd, log, args.timeout)
-        return test, judge(test, code, log), seconds, cpu
+            return [test["binary"], f"+verilator+seed+{test['seed']}",
+                    "+verilator+error+limit+1000"] + init + plusargs
+        init = ""
+        if "+RANDOM_INIT" in plusargs:
+            init = init_template.format(seed=test["seed"], dut=test["dut"])
+        os.makedirs(test["cache"], exist_ok=True)
+        fields = {
+            "files": " ".join(shlex.quote(a) for a in file_args(test["files"])),
+            "top": test["top"],
+            "seed": test["seed"],
+            "params": " ".join("-G" + p for p in test["params"]),
+            "init": init,
+            "plusargs": " ".join(plusargs),
+            "threads": threads,
+            "cache": shlex.quote(test["cache"]),
+        }
+        return shlex.split(template.format(**fields))
 
     results = []
     lock = threading.Lock()
 
-    def finish(test, verdict, seconds, cpu):
-        label = verdict
-        if test["name"] in known:
-            label = "KNOWN-" + verdict
+    def finish(test, sim, verdict, seconds, cpu):
+        label = ("KNOWN-" if test["name"] in known else "") + verdict
         with lock:
-            print(f"{label:12s} {test['name']:40s} {seconds:7.1f} s {cpu:8.1f} s cpu", flush=True)
-            results.append((test, verdict, seconds, cpu))
-            if coverage:
+            print(f"{label:12s} {test['name']:40s} {sim:9s} {seconds:7.1f} s {cpu:8.1f} s cpu",
+                  flush=True)
+            results.append((test, sim, verdict, seconds, cpu))
+            if coverage and sim == "verilator":
                 record_coverage([(test, verdict)], digest)
 
-    if args.sim == "verilator":
-        def one(test):
+    def one(test, sim):
+        log_dir = os.path.join(BUILD, sim, "logs")
+        log = os.path.join(log_dir, test["name"] + ".log")
+        outcome = (test, sim, "FAIL", 0.0, 0.0)
+        rank = test["cost"]
+        if sim == "verilator":
             built[test["obj"]].wait()
-            taken = cores.take_run()
-            try:
-                outcome = run_one(test)
-            except Exception as error:
-                print(f"run_tests: {test['name']}: {error}", flush=True)
-                outcome = (test, "FAIL", 0.0, 0.0)
-            finally:
-                cores.give(taken)
-            finish(*outcome)
-
-        with concurrent.futures.ThreadPoolExecutor(len(tests)) as pool:
-            for future in [pool.submit(one, t) for t in tests]:
-                future.result()
-    else:
-        def worker():
-            while True:
-                test = queue.take()
-                if test is None:
-                    return
-                # A runner error fails the test rather than dropping it from the count
-                try:
-                    outcome = run_one(test)
-                except Exception as error:
-                    print(f"run_tests: {test['name']}: {error}", flush=True)
-                    outcome = (test, "FAIL", 0.0, 0.0)
-                finally:
-                    queue.done(test)
+            if test["obj"] in broken:
+                with open(log, "w") as out:
+                    out.write("build failed\n")
                 finish(*outcome)
-                if test["first"]:
-                    with lock:
-                        builds.append((os.path.basename(test["cache"]), outcome[2], 0.0,
-                                       outcome[3]))
+                return
+        elif firsts[test["cache"]] is test:
+            rank = test["cost"] + longest[test["cache"]]
+        else:
+            cached[test["cache"]].wait()
+        taken = pool.take(rank)
+        try:
+            code, seconds, cpu = run(command(test, sim), log, args.timeout)
+            outcome = (test, sim, judge(test, code, log), seconds, cpu)
+        except Exception as error:
+            # A runner error fails the test rather than dropping it from the count
+            print(f"run_tests: {test['name']}: {error}", flush=True)
+        finally:
+            pool.give(taken)
+            if sim == "team" and firsts[test["cache"]] is test:
+                cached[test["cache"]].set()
+        finish(*outcome)
 
-        workers = [threading.Thread(target=worker) for _ in range(jobs)]
-        for thread in workers:
-            thread.start()
-        for thread in workers:
-            thread.join()
+    for sim in SIMULATORS:
+        os.makedirs(os.path.join(BUILD, sim, "logs"), exist_ok=True)
+    threads_all = [threading.Thread(target=build, args=(obj,), daemon=True) for obj in commands]
+    threads_all += [threading.Thread(target=one, args=run_pair, daemon=True) for run_pair in runs]
+    for thread in threads_all:
+        thread.start()
+    for thread in threads_all:
+        thread.join()
 
-    report(results, builds, time.time() - started, args.sim)
-    gating = [(t, v) for t, v, _, _ in results if t["name"] not in known]
-    listed = [(t, v) for t, v, _, _ in results if t["name"] in known]
-    passed = sum(1 for _, v in gating if v == "PASS")
-    failed = sum(1 for _, v in gating if v != "PASS")
+    report(results, builds, time.time() - started)
+    gating = [r for r in results if r[0]["name"] not in known]
+    listed = [r for r in results if r[0]["name"] in known]
+    passed = sum(1 for r in gating if r[2] == "PASS")
+    failed = sum(1 for r in gating if r[2] != "PASS")
     if listed:
-        listed_failed = sum(1 for _, v in listed if v != "PASS")
+        listed_failed = sum(1 for r in listed if r[2] != "PASS")
         print(f"known issues: {len(listed)} listed tests run, {listed_failed} of them failed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
