@@ -209,6 +209,9 @@ def run(args):
         compile_error = re.search(r":\d+: error: |%Error: (?!.*[Aa]ssert)", text)
         if "BUILD FAILED" in log or (compile_error and not caught):
             verdict = "NOBUILD"
+        elif not text:
+            # The runner stopped before the test ran, so nothing was tried
+            verdict = "NORUN"
         elif "run_tests: time-out" in text:
             verdict = "SURVIVED"
         elif (proc.returncode != 0 or re.search(r"^KNOWN-FAIL ", log, re.M)) and caught:
@@ -223,7 +226,7 @@ def run(args):
         with open(EQUIV_TABLE) as handle:
             equal_list = {int(r["id"]): r for r in csv.DictReader(handle, delimiter="\t")}
 
-    counts = {"KILLED": 0, "SURVIVED": 0, "GONE": 0, "NOBUILD": 0, "EQUAL": 0}
+    counts = {"KILLED": 0, "SURVIVED": 0, "GONE": 0, "NOBUILD": 0, "EQUAL": 0, "NORUN": 0}
     started = time.time()
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(one, rows))
@@ -239,8 +242,9 @@ def run(args):
               f"{row['operator']} -> {row['test']} ({row.get('time', '-')})", flush=True)
     killed, survived, gone = counts["KILLED"], counts["SURVIVED"], counts["GONE"]
     print(f"mutants: {killed} killed, {counts['EQUAL']} proved equal, {survived} survived, "
-          f"{gone} gone, {counts['NOBUILD']} did not build, in {time.time() - started:.0f} s")
-    return 1 if survived else 0
+          f"{gone} gone, {counts['NOBUILD']} did not build, {counts['NORUN']} not run, "
+          f"in {time.time() - started:.0f} s")
+    return 1 if survived or counts["NORUN"] else 0
 
 
 def files_of(listing):
