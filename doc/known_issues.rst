@@ -325,6 +325,16 @@ other clusters streaming               slow log writes) is tested by ``pdma_log_
                                        writes until the buffer of 8 records is full while other
                                        clusters stream their patterns, so that other clusters are not
                                        stalled then is not checked by a test.
+Reset release timed in no layout       The unit constraints cut the reset input as a false path, and
+                                       the synthesis constraints cut every reset pin, so the release
+                                       of the fabric reset from its synchronizer in hw_top to the
+                                       farthest tile is checked by no timing run (Synthesis and
+                                       Timing, section 8).
+Mutant draws record no seed            ``scripts/mutants.py draw`` takes a seed, but the table keeps
+                                       no seed of earlier draws, so a draw cannot be repeated from the
+                                       table alone. The draw skips the reset condition line of a flop
+                                       but not the assignments of its reset branch, so a reset value
+                                       can be drawn (row 41 is one).
 =====================================  ================================================================
 
 5. Held-back runs and waivers
@@ -339,27 +349,18 @@ left dv/mutants.tsv because their lines were gone or the row did not build
 =====================================  ================================================================
 Item                                   Reason
 =====================================  ================================================================
-Long measurements held back from the   ``make test`` runs ``share_fair``, ``share_isolation``,
-team's simulator                       ``share_weights``, ``share_polled``,
-                                       ``share_isolation_mid_turn``, ``repair_latency_large`` and
-                                       ``repair_answer_burst_large`` in Verilator only, because their
-                                       length costs the team's simulator too much of CI's time.
-                                       ``make test-full`` runs them in both simulators. Since the
-                                       top-level testbenches were merged, only ``share_fair`` and
-                                       ``share_isolation_mid_turn`` of them have run in the team's
-                                       simulator (Verification Plan, section 2.1).
-Large-build twins held back from the   ``make test`` runs eleven tests of the large build whose
-team's simulator                       small-build twins run in both simulators in Verilator only, so
-                                       that CI stays within its time limit on 2 cores. They are listed
-                                       in the Verification Plan, section 2.2. ``make test-full`` runs
-                                       them in both simulators. The team's simulator thus checks the
-                                       large build in CI only through ``top_regs_large``,
-                                       ``path_large_smoke``, ``repair_boot_large``, ``job_all_large``
-                                       and the share group.
-JTAG scan run held back from           ``path_scan_jtag`` takes about 500 s of processor time in
-Verilator                              Verilator, so ``make test`` runs it in the team's simulator
-                                       alone and ``make test-full`` in both, so its run is not part of
-                                       the coverage figures of ``make coverage``.
+Each test in one simulator in make      ``make test`` runs each test once, in the simulator of its row
+test                                   (Verification Plan, section 2.3). The large build of ``tb_top``,
+                                       ``tb_gate``, ``path_scan_jtag``, five other small-build
+                                       top-level tests and the unit testbenches other than
+                                       ``tb_bira``, ``tb_ni`` and the small builds of ``tb_alloc``
+                                       and ``tb_lrc`` run in the team's simulator alone, and the rest
+                                       in Verilator alone. A fault that one simulator shows and the
+                                       other does not is therefore found in CI only for the tests of
+                                       that simulator. In particular the large Verilator build of
+                                       ``tb_top`` is built and run only by ``make test-full`` and
+                                       ``make test-verilator``. The coverage figures count only the
+                                       Verilator runs of ``make test``.
 Slot length sweep in make test-full    The 16 rows ``share_fair_s9`` to ``share_polled_s12`` run the
 only                                   sharing tests at S = 9 to 12 to choose the reset slot length.
                                        They print the other clusters' rate change, the slips and the

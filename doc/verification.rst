@@ -22,12 +22,11 @@ Every test is self-checking, runs on a fixed seed, carries a cycle watchdog
 and ends with one line ``PASS <test>`` or ``FAIL <test>: <reason>``. The
 runner (scripts/run_tests.py) passes a test only when the simulator exits 0,
 the PASS line is there and no FAIL line is. Tests run with assertions on.
-``make test`` runs every test in the team's simulator and then in Verilator,
-with two exceptions (section 2.2). Seven long measurements and eleven
-large-build twins of small-build tests run in Verilator alone, and the 16
-rows of the slot length sweep in neither simulator.
-``make test-full`` runs every test in both simulators, and ``make
-test-verilator-top`` runs the top-level tests in Verilator alone.
+``make test`` runs each test once, in the simulator that its row of the test
+list names (section 2.2). ``make test-team`` and ``make test-verilator`` run
+every test in one simulator, and ``make test-full`` runs every test in both,
+the 16 rows of the slot length sweep included. ``make test-verilator-top``
+runs the top-level tests in Verilator alone.
 A test with ``+RANDOM_INIT`` starts its device under test from random
 register contents before reset.
 
@@ -62,9 +61,9 @@ Testbench             Device under test         Document
                       test, repair and reboot
 ====================  ========================  ===============================================
 
-The test list, dv/tests.list, names each test with its testbench, file
-lists, parameters, seed and plusargs. ``make test-full`` runs the whole list
-in both simulators, and ``make test`` all of it but the rows of section 2.2.
+The test list, dv/tests.list, names each test with the simulator that runs
+it in ``make test``, its processor time in that simulator, its testbench,
+file lists, parameters, seed and plusargs.
 
 2.1 Verilator builds
 --------------------
@@ -83,12 +82,10 @@ C++.
 
 The runner keeps loops of more than 8 passes as loops and turns Verilator's
 data-flow optimizer off. This halves the generated code of the large builds
-and leaves run times unchanged. The runner shares ``JOBS`` cores (the
-processor count by default) among builds and runs. It verilates a build on
-one core and compiles it on a quarter of ``JOBS`` (at least one, at most
-four), so that several builds compile at once, and starts the largest builds
-first. A compile waiting for cores goes ahead of test runs, and runs take
-the cores that the builds leave idle. A build also holds an estimate of
+and leaves run times unchanged. Each build is verilated on one core and
+compiled on up to a quarter of the pool's cores (at least one, at most
+four), so that several builds compile at once. The scheduling of builds and
+runs is described in section 2.3. A build also holds an estimate of
 its peak memory from its verilation to the end of its compile (10 GB for a
 large hw_top build, 6 GB for a small one, 1.5 GB for the others), and waits
 while the builds in progress hold more than 90% of the memory free at the
@@ -196,35 +193,68 @@ The run time of the CI script is given in section 6.6.
 -----------------------
 
 The team's simulator compiles each build (testbench, parameter set and
-random or reset start) once. The first test of a build compiles it into the
-build's cache folder, and its other tests start from that cache when the
-first has ended. Each test keeps its own seed, plusargs and start state. The
-runner runs ``JOBS`` tests at a time, each with the cores divided by
-``JOBS`` as its threads, so that a 2-core machine runs 2 tests of one
-thread each. tools/README.rst gives the options and the runs that chose
-them.
+random or reset start) once. The shortest test of a build compiles it into
+the build's cache folder, and its other tests start from that cache when the
+first has ended. Each test keeps its own seed, plusargs and start state.
+Each run has the cores divided by ``JOBS`` as its threads, so that a 2-core
+machine runs 2 tests of one thread each. tools/README.rst gives the options
+and the runs that chose them.
 
-The runner's ``FULL_ONLY`` set holds the seven long measurements of the
-large build listed below. Each takes minutes of processor time in the team's
-simulator, so ``make test`` runs them in Verilator only, where they also
-give coverage. ``make test-full`` runs them in both simulators, and the
-runner prints them as ``FULL-ONLY`` in ``make test``. Their length, seeds
-and checks are the same in both targets.
+2.3 Simulator of each test
+--------------------------
 
-The same set holds eleven tests of the large build whose small-build twins
-run in both simulators in ``make test``: ``top_random_large``,
-``top_random_init_large``, ``repair_soft_rerun_large``,
-``repair_soft_refuse_large``, ``repair_soft_full_large``,
-``repair_boot_mbist_large``, ``repair_service_large``,
-``repair_fuse_regs_large``, ``repair_report_burst_large``,
-``job_reg_table_large`` and ``job_irq_alloc_large``. They are held back so
-that CI stays within its time limit on 2 cores (section 6.6). For the same
-reason ``path_scan_jtag``, which runs over 600,000 cycles of JTAG accesses,
-runs in ``make test`` in the team's simulator alone, and in Verilator only
-in ``make test-full``. In ``make
-test`` the team's simulator runs the large build through ``top_regs_large``,
-``path_large_smoke``, ``repair_boot_large``, ``job_all_large`` and the
-tests of the share group, and Verilator runs every large test.
+In ``make test`` each test runs once, in the simulator of its row, and the
+line and branch coverage and the cover points come from its Verilator runs
+(section 6). The choice follows from the run times below, measured by
+``make test-team JOBS=8 FULL=--full`` over the whole list and by ``make
+test-verilator`` with coverage over every test but those of the large
+tb_top build and tb_gate, one run each on the shared 8-core machine at a
+load average of 15 to 30. The processor times are listed below.
+
+=============================================  ==================  ===================
+Tests                                          Team's simulator    Verilator, coverage
+=============================================  ==================  ===================
+tb_top, large build (39 tests)                 4,492 s             not run
+tb_top, small build (68 tests)                 771 s               1,556 s
+Unit testbenches (149 tests)                   210 s               98 s
+Verilator builds, unit testbenches (14)        none                1,756 s
+Verilator build, tb_top small                  none                587 s
+=============================================  ==================  ===================
+
+A unit test takes well under a second in the team's simulator, and a unit
+testbench's Verilator build takes 42 s to 375 s of processor time, so only
+the unit testbenches that coverage needs run in Verilator. The per-test data
+of the Verilator run above were merged for sets of builds with
+``scripts/coverage.py --data``, which gave the figures listed below. The
+small tb_top build alone leaves seven cover points unhit, which tb_alloc,
+tb_bira and tb_ni reach.
+
+=================================================  =======  ========  ====================
+Verilator set                                      Lines    Branches  Cover points not hit
+=================================================  =======  ========  ====================
+Every unit testbench and the small tb_top build    99.1%    98.5%     none
+The small tb_top build alone                       98.0%    97.5%     7
+The set of ``make test``                           98.7%    98.3%     none
+=================================================  =======  ========  ====================
+
+The set of ``make test`` is listed below.
+
+* The small build of ``tb_top`` (62 tests), with ``tb_bira``, ``tb_ni`` in
+  cluster mode and the small builds of ``tb_alloc`` and ``tb_lrc``.
+* Five small-build top-level tests that took two to three times as long in
+  Verilator and hit no point that the others miss run in the team's
+  simulator: ``path_mbist_jtag``, ``repair_boot_small``, ``top_random``,
+  ``repair_fuse_regs`` and ``path_reset_tap``. So does ``path_scan_jtag``,
+  which runs over 600,000 cycles of JTAG accesses (370 s in Verilator
+  against 84 s).
+* The large build of ``tb_top``, ``tb_gate`` and the other unit tests run
+  in the team's simulator. The long measurements of the large build run
+  there about 1.7 times faster than in Verilator with coverage, and the
+  large Verilator build (about 1,300 s of processor time with coverage)
+  adds no point to coverage.
+
+The long measurements, all in the team's simulator in ``make test``, are
+listed below.
 
 ===============================  ====================================================
 Test                             Measurement
@@ -245,8 +275,22 @@ Test                             Measurement
 The 16 rows of the slot length sweep (``share_fair``, ``share_isolation``,
 ``share_weights`` and ``share_polled`` at slot lengths of 9 to 12, named
 ``share_fair_s9`` to ``share_polled_s12``) give the figures from which the
-reset slot length was chosen. The runner holds them back in both simulators,
-so only ``make test-full`` runs them.
+reset slot length was chosen. Their rows are marked ``full``, so only
+``make test-full`` runs them. The simulator and time of every row are
+listed in section 8.
+
+2.4 Scheduling
+--------------
+
+One pool of ``JOBS`` cores serves the Verilator builds and the runs of both
+simulators. Each step waits for a free core, and among the waiting steps
+that fit the one of highest rank starts first. A run's rank is the time of
+its row. A Verilator build's rank is an estimate of its own processor time
+(1,300 s for the large tb_top build, 760 s for the small one, 500 s for the
+4x4 tb_mesh build, 200 s for tb_gate and 130 s for the others) plus its
+longest run, and the first run of a build of the team's simulator adds the
+longest run of its build to its own time. The longest chains of work
+therefore start first, and the pass does not end with one long run alone.
 
 3. Corner cases of the requirements
 ===================================

@@ -36,7 +36,7 @@ cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
 
 ## 2. Release
 
-This is the first release of Haworth-PSN. It holds the features that the
+This is release 1.0 of Haworth-PSN. It holds the features that the
 requirements give to their first, second and third releases. Every unit of
 both builds, and the tile whole, passed `make pnr` in one run, and the small
 build's netlist passed `make gate` (section 3). Two checks that the
@@ -79,9 +79,9 @@ below.
   each cluster, a ceiling of 28 records per cluster, boot read with SEC-DED
   correction and boot distribution.
 
-The features of the second release are listed below. The router pipeline
+The features of the requirements' second release are listed below. The router pipeline
 and the repair search replace the plain five-stage pipeline and the
-must-repair-only analysis of the first release.
+must-repair-only analysis of their first release.
 
 - Five-port router with 4 virtual networks of 2 VCs, 4-flit buffers, XY
   lookahead routing, credit flow control, VC selection from free-VC queues,
@@ -104,7 +104,7 @@ must-repair-only analysis of the first release.
   per unit, a job timer, heartbeats from the scan host and MBIST, and a
   release that waits for power and the repair chain.
 
-The features of the third release are listed below.
+The features of the requirements' third release are listed below.
 
 - Pattern DMA with a 128-bit AXI4 master, one descriptor ring per cluster,
   up to 16 reads of 64 bytes outstanding into a 32-slot staging buffer of
@@ -180,11 +180,11 @@ alone, which the design adds.
 |---|---|---|---|
 | Zero-load head latency, corner to corner (4x4), bypassed | 2 cycles per hop | 14 cycles, 2.00 a hop, in both directions | `make test` (rtr_measure_4x4) |
 | Same, buffered | at most 4 when buffered | 28 cycles, 4 at each of the 7 routers | `make test` (rtr_measure_4x4) |
-| Shares of 8 clusters at weights 1 to 4 (large build) | each gets its weighted share of the injection link within 3% over 200,000 cycles | largest error 0.1% | `make test` (share_fair, in Verilator), `make test-full` |
-| Shares after the weights change while traffic runs | each within 3% | largest error 0.4% | `make test` (share_weights, in Verilator), `make test-full` |
-| A cluster that stops accepting, time to fenced | within 2,048 cycles | 1,120 cycles | `make test` (share_isolation, in Verilator), `make test-full` |
-| Other clusters' rates after the fence, also with a host reading a register every 200 cycles | move by less than 2% | 0.26% at most, no slip | `make test` (share_isolation, share_polled, in Verilator), `make test-full` |
-| Spare requests of all 16 clusters back to back (request handshakes released together by the testbench), answer time | every request is answered within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in Verilator), `make test-full` |
+| Shares of 8 clusters at weights 1 to 4 (large build) | each gets its weighted share of the injection link within 3% over 200,000 cycles | largest error 0.1% | `make test` (share_fair, in the team's simulator), `make test-full` |
+| Shares after the weights change while traffic runs | each within 3% | largest error 0.4% | `make test` (share_weights, in the team's simulator), `make test-full` |
+| A cluster that stops accepting, time to fenced | within 2,048 cycles | 1,120 cycles | `make test` (share_isolation, in the team's simulator), `make test-full` |
+| Other clusters' rates after the fence, also with a host reading a register every 200 cycles | move by less than 2% | 0.26% at most, no slip | `make test` (share_isolation, share_polled, in the team's simulator), `make test-full` |
+| Spare requests of all 16 clusters back to back (request handshakes released together by the testbench), answer time | every request is answered within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in the team's simulator), `make test-full` |
 | Random repairable fault maps | at least 99.5% of 20,000 repaired, with misses printed | 20,000 of 20,000 (100.00 %) in each simulator, no miss | `make test` (bira_measure) |
 | DMA reads in flight | 16 reads of 64 bytes | 16 | `make test` (job_all, job_all_large) |
 | Boot, test, repair and reboot at the top level | a top-level test of the flow | repair_boot_small and repair_boot_large pass, top_gate_flow in both simulators | `make test` |
@@ -255,10 +255,11 @@ The test command is `make test`. The other targets are listed below.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds, and the register header |
-| `make test` | Every test of dv/tests.list in the team's simulator and then in Verilator. The seven long share and answer-time measurements and eleven large-build twins of small-build tests run in Verilator alone, path_scan_jtag runs in the team's simulator alone, and the 16 rows of the slot length sweep run in neither (Verification Plan, section 2.2) |
+| `make test` | Every test of dv/tests.list once, in the simulator that its row names, with coverage from its Verilator runs. The 16 rows of the slot length sweep are left to `make test-full` (Verification Plan, section 2.3) |
+| `make test-team`, `make test-verilator` | Every test of dv/tests.list in one simulator, the slot length sweep left out unless `FULL=--full` |
 | `make test-full` | Every test of dv/tests.list in both simulators, the slot length sweep included |
 | `make test-verilator-top` | The top-level tests in Verilator alone |
-| `make coverage` | Line and branch coverage of rtl/ per unit and the hit count of every cover point, from the data of the Verilator pass (Verification Plan, section 6) |
+| `make coverage` | Line and branch coverage of rtl/ per unit and the hit count of every cover point, from the data of the Verilator runs of `make test` (Verification Plan, section 6) |
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Runs the mutants of dv/mutants.tsv against their tests, and proves the survivors of dv/mutants_equiv.tsv equal to the RTL |
 | `make formal` | SymbiYosys proofs of the router, its links, the controller NI's SCAN buffers, the scheduler, the DMA and the allocator, every task but the three of `make formal-full`, in parallel (`JOBS` at a time), each ended after `FORMAL_TIMEOUT` (1,200 s) |
