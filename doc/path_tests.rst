@@ -26,7 +26,7 @@ below.
 ==========================  ====================================================
 File                        Contents
 ==========================  ====================================================
-``tb_top.sv``               Block ``g_path``: reset monitor and test selection,
+``tb_top.sv``               Block ``g_path``: test selection,
                             inside block ``g_mesh``, which holds the path
                             host, the models and the MBIST run monitor of the
                             ``path``, ``repair`` and ``share`` groups
@@ -105,9 +105,12 @@ Quiet                After the last answer: 4 CTRL and 4 SCAN credits and no
 
 The cluster models hold a cell model on every SRAM of every cluster. A
 monitor counts MBIST runs on each cluster's SRAM test bus by the rising and
-falling edges of ``test_en``. Another checks at every clock edge inside the
+falling edges of ``test_en``. The idle checker of ``tb_top`` (Host Access
+Path Top-Level Tests, section 1) checks at every clock edge inside the
 fabric reset that every scan, SRAM and repair output, every AXI valid and the
-fuse request are zero and that ``PREADY`` is low. The cluster models report
+fuse request are zero and that ``PREADY`` is low. It also checks a cluster's
+scan, SRAM and repair outputs while its power good is low, although no test
+of the group switches a cluster off. The cluster models report
 SRAM requests without ``test_en``, to SRAMs that do not exist or outside the
 programmed geometry, and scan shift and capture together. The JTAG host
 checks ``tdo_oe_o`` in every Shift state and the APB host times out after

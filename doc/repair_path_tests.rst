@@ -36,8 +36,8 @@ File                            Contents
 ==============================  ====================================================
 ``tb_top.sv``                   Block ``g_repair``: cache holds, chain and pin
                                 monitors and test selection. The cache stream
-                                probes and the answer-time monitor's instance
-                                sit outside the block.
+                                probes, the answer-time monitor's instance and
+                                the idle checker sit outside the block.
 ``tb_repair_host.svh``          Repair models, waits, settings, state checks
 ``tb_repair_tests.svh``         Boot, repair and reboot test and answer-time test
 ``tb_repair_cases.svh``         Directed cases
@@ -164,10 +164,10 @@ The cluster model reports a chain update after any number of shifts other
 than the chain length, a shift and update in one cycle, and an access to an
 SRAM that does not exist. A pin monitor counts the cycles in which a
 cluster's repair chain shifts or updates while ``test_en`` is high on its
-SRAM bus, and the tests of a load during a run require none. Pin monitors check that every output is idle in
-reset, and that a cluster's scan, SRAM and repair outputs are idle from the
-fourth clock edge after its power good falls, which leaves room for the
-two-flop synchronizer.
+SRAM bus, and the tests of a load during a run require none. The idle
+checker of ``tb_top`` checks that every output is idle in reset, and that a
+cluster's scan, SRAM and repair outputs are idle from the fourth clock edge
+after its power good falls, which leaves room for the two-flop synchronizer.
 
 Every failed check calls ``$error`` and is counted. A test ends with one line
 ``PASS <test>`` or ``FAIL <test>: <count> errors, first: <failure>``.

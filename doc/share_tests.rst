@@ -42,8 +42,9 @@ The files of the group are listed below.
 File                          Contents
 ============================  =====================================================
 ``tb_top.sv``                 Block ``g_share``: pin monitors and test selection.
-                              The link monitor's instance sits outside the
-                              block and counts only during a ``share`` test.
+                              The link monitor's instance and the idle checker
+                              sit outside the block, and the link monitor
+                              counts only during a ``share`` test.
 ``tb_share_monitor.sv``       Injection link monitor
 ``tb_share_jobs.svh``         Pattern block, rings, descriptors, job ends, scheduler
                               register helpers and the job step process

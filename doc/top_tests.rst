@@ -14,7 +14,13 @@ keeps its helpers, monitors and whole-run checks in a block of its own in
 ``tb_top.sv``, and its monitors check only while one of its tests runs.
 The instances of the answer-time monitor (``repair``) and the link monitor
 (``share``) sit outside the group blocks, because Verilator fails on a task
-that reads an instance inside a generate block. The groups are listed below.
+that reads an instance inside a generate block. The idle checker sits
+outside them too, as one process for the ``path``, ``repair`` and ``share``
+groups. It fails a test when a scan, SRAM or repair output, an AXI valid,
+the fuse strobe or ``PREADY`` is active from the second clock edge inside a
+fabric reset, or when a cluster's scan, SRAM or repair output is active from
+the fourth clock edge after its power good falls. The groups are listed
+below.
 
 ==========  =================================  ==========  ======  ======================================
 Group       Test names                         Fuse macro  Builds  Test plan

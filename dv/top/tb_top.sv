@@ -258,6 +258,56 @@ module tb_top
   );
 
   // ==========================================================================
+  // Outputs idle in reset and at low power
+  // ==========================================================================
+
+  // Every output stays idle while the fabric is in reset, and a cluster's
+  // outputs while its power good is low. Power good reaches the tile through
+  // a two-flop synchronizer, so the outputs get three edges to fall idle.
+  // The host access group checks the outputs in its smoke test, and the job
+  // group keeps a reset monitor of its own that also checks the AXI response
+  // readies.
+  logic        idle_rst_n_q;
+  int unsigned reset_violations;
+  int unsigned power_violations;
+  int unsigned power_low_edges[Clusters];
+
+  initial begin
+    idle_rst_n_q     = 1'b1;
+    reset_violations = 0;
+    power_violations = 0;
+    foreach (power_low_edges[c]) power_low_edges[c] = 0;
+  end
+
+  always @(posedge clk) begin : idle_checker
+    if (group inside {GROUP_PATH, GROUP_REPAIR, GROUP_SHARE}) begin
+      if (!rst_n && !idle_rst_n_q) begin
+        if (scan_req !== '0 || sram_req !== '0 || repair_req !== '0 || pready !== 1'b0 ||
+            axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 ||
+            axi_req.w_valid !== 1'b0 || fuse_req.strobe !== 1'b0) begin
+          reset_violations++;
+          if (reset_violations == 1) begin
+            fail($sformatf("outputs active in reset: scan %0h sram %0h repair %0h pready %b fuse %b",
+                           scan_req, sram_req, repair_req, pready, fuse_req.strobe));
+          end
+        end
+      end
+      for (int c = 0; c < Clusters; c++) begin
+        power_low_edges[c] = pwr_ok[c] ? 0 : power_low_edges[c] + 1;
+        if (power_low_edges[c] > 3 && (scan_req[c] !== '0 || sram_req[c] !== '0 ||
+                                       repair_req[c] !== '0)) begin
+          power_violations++;
+          if (power_violations == 1) begin
+            fail($sformatf("cluster %0d outputs active %0d edges after power good fell: scan %0h sram %0h repair %0h",
+                           c, power_low_edges[c], scan_req[c], sram_req[c], repair_req[c]));
+          end
+        end
+      end
+    end
+    idle_rst_n_q <= rst_n;
+  end
+
+  // ==========================================================================
   // Host access group
   // ==========================================================================
 
@@ -551,30 +601,6 @@ module tb_top
 
     if (1) begin : g_path
 
-      // Outputs idle while the fabric is in reset
-      logic        rst_n_q;
-      int unsigned reset_violations;
-
-      initial begin
-        rst_n_q          = 1'b1;
-        reset_violations = 0;
-      end
-
-      always @(posedge clk) begin
-        if (group == GROUP_PATH && !rst_n && !rst_n_q) begin
-          if (scan_req !== '0 || sram_req !== '0 || repair_req !== '0 || pready !== 1'b0 ||
-              axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 ||
-              axi_req.w_valid !== 1'b0 || fuse_req.strobe !== 1'b0) begin
-            reset_violations++;
-            if (reset_violations == 1) begin
-              fail($sformatf("outputs active in reset: scan %0h sram %0h repair %0h pready %b",
-                             scan_req, sram_req, repair_req, pready));
-            end
-          end
-        end
-        rst_n_q <= rst_n;
-      end
-
       `include "tb_path_mbist.svh"
       `include "tb_path_scan.svh"
       `include "tb_path_reset.svh"
@@ -696,49 +722,6 @@ module tb_top
             end
           end
         end
-      end
-
-      // Outputs idle while the fabric is in reset, and cluster outputs idle
-      // while its power good is low. Power good reaches the tile through a
-      // two-flop synchronizer, so the outputs get three edges to fall idle.
-      logic        rst_n_q;
-      int unsigned reset_violations;
-      int unsigned power_violations;
-      int unsigned power_low_edges[Clusters];
-
-      initial begin
-        rst_n_q          = 1'b1;
-        reset_violations = 0;
-        power_violations = 0;
-        foreach (power_low_edges[c]) power_low_edges[c] = 0;
-      end
-
-      always @(posedge clk) begin
-        if (group == GROUP_REPAIR) begin
-          if (!rst_n && !rst_n_q) begin
-            if (scan_req !== '0 || sram_req !== '0 || repair_req !== '0 || pready !== 1'b0 ||
-                axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 ||
-                axi_req.w_valid !== 1'b0 || fuse_req.strobe !== 1'b0) begin
-              reset_violations++;
-              if (reset_violations == 1) begin
-                fail($sformatf("outputs active in reset: sram %0h repair %0h pready %b fuse %b",
-                               sram_req, repair_req, pready, fuse_req.strobe));
-              end
-            end
-          end
-          for (int c = 0; c < Clusters; c++) begin
-            power_low_edges[c] = pwr_ok[c] ? 0 : power_low_edges[c] + 1;
-            if (power_low_edges[c] > 3 && (scan_req[c] !== '0 || sram_req[c] !== '0 ||
-                                           repair_req[c] !== '0)) begin
-              power_violations++;
-              if (power_violations == 1) begin
-                fail($sformatf("cluster %0d outputs active %0d edges after power good fell: sram %0h repair %0h",
-                               c, power_low_edges[c], sram_req[c], repair_req[c]));
-              end
-            end
-          end
-        end
-        rst_n_q <= rst_n;
       end
 
       `include "tb_repair_host.svh"
@@ -921,49 +904,6 @@ module tb_top
             end
           end
         end
-      end
-
-      // Outputs idle while the fabric is in reset, and cluster outputs idle
-      // while its power good is low. Power good reaches the tile through a
-      // two-flop synchronizer, so the outputs get three edges to fall idle.
-      logic        rst_n_q;
-      int unsigned reset_violations;
-      int unsigned power_violations;
-      int unsigned power_low_edges[Clusters];
-
-      initial begin
-        rst_n_q          = 1'b1;
-        reset_violations = 0;
-        power_violations = 0;
-        foreach (power_low_edges[c]) power_low_edges[c] = 0;
-      end
-
-      always @(posedge clk) begin
-        if (group == GROUP_SHARE) begin
-          if (!rst_n && !rst_n_q) begin
-            if (scan_req !== '0 || sram_req !== '0 || repair_req !== '0 || pready !== 1'b0 ||
-                axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 ||
-                axi_req.w_valid !== 1'b0 || fuse_req.strobe !== 1'b0) begin
-              reset_violations++;
-              if (reset_violations == 1) begin
-                fail($sformatf("outputs active in reset: scan %0h sram %0h repair %0h pready %b",
-                               scan_req, sram_req, repair_req, pready));
-              end
-            end
-          end
-          for (int c = 0; c < Clusters; c++) begin
-            power_low_edges[c] = pwr_ok[c] ? 0 : power_low_edges[c] + 1;
-            if (power_low_edges[c] > 3 && (scan_req[c] !== '0 || sram_req[c] !== '0 ||
-                                           repair_req[c] !== '0)) begin
-              power_violations++;
-              if (power_violations == 1) begin
-                fail($sformatf("cluster %0d outputs active %0d edges after power good fell",
-                               c, power_low_edges[c]));
-              end
-            end
-          end
-        end
-        rst_n_q <= rst_n;
       end
 
       `include "tb_share_jobs.svh"
