@@ -381,10 +381,10 @@ def table(tests):
     width = max(len(t["name"]) for t in tests) + 4
     rule = "=" * width + "  " + "=" * 20 + "  " + "=" * 10
     print(rule)
-    print(f"{'Test':{width}s}  {'make test':20s}  {'Time (s)':10s}")
+    print(f"{'Test':{width}s}  {'make test':20s}  Time (s)")
     print(rule)
     for test in tests:
-        print(f"{'``' + test['name'] + '``':{width}s}  {names[test['sim']]:20s}  {test['cost']:<10d}")
+        print(f"{'``' + test['name'] + '``':{width}s}  {names[test['sim']]:20s}  {test['cost']}")
     print(rule)
 
 
