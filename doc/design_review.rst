@@ -15,14 +15,10 @@ is not built yet says so, and its rule stands in the specification. Where a
 named test drives only part of the failing case, its row says which part is
 not driven.
 
-Every test named below runs in CI (``make test``) in both simulators, with
-these exceptions. ``share_fair``, ``share_isolation``, ``share_polled``,
-``share_isolation_mid_turn`` and the large-build tests of the runner's
-``FULL_ONLY`` set (Verification Plan, section 2.2) run in CI in Verilator
-only, and in the team's simulator only in ``make test-full``.
-``path_scan_jtag`` runs in CI in the team's simulator only, and in Verilator
-only in ``make test-full``. The slot length sweep rows (names ending in
-``_s9`` to ``_s12``) run only in ``make test-full``. CI runs the
+Every test named below runs in CI (``make test``) once, in the simulator
+that its row of dv/tests.list names (Verification Plan, sections 2.3 and
+8), and in both simulators in ``make test-full``. The slot length sweep rows
+(names ending in ``_s9`` to ``_s12``) run only in ``make test-full``. CI runs the
 proofs of ``make formal``, but not ``make formal-full``, ``make model`` or
 ``make synth-rtr``.
 

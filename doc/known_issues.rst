@@ -39,35 +39,10 @@ release                                decompressor and response compactor in ea
 2. Missed targets
 =================
 
-The targets below are not met. Each is printed by its test or run beside the
-requirement's figure.
-
-=====================================  ================================================================
-Target                                 Best figure and reason
-=====================================  ================================================================
-CI script within half an hour, and     On 8 cores with no other work, a clean clone of the RTL of this
-within CI's limit of 120 minutes on 2  release took 66 minutes (3,969 s of wall time, 21,563 s of
-cores                                  processor time), with every stage passed (Verification Plan,
-                                       section 6.6), over the aim of half an hour. A run on 2 cores
-                                       passed ``make lint`` and ``make test-team`` (2,104 s of wall
-                                       time) and was stopped in its Verilator pass, so no whole 2-core
-                                       time was measured. From the processor time of the 8-core stages
-                                       the script needs about 150 to 180 minutes on 2 cores, over CI's
-                                       limit of 120 minutes even with the 17% less processor time that
-                                       the team's simulator pass took on 2 cores. Most of it is the
-                                       Verilator pass, whose large top-level tests run slower there
-                                       than in the team's simulator. Three rounds of changes cut the
-                                       time. The first compiled each build once in the team's
-                                       simulator, sized jobs and threads by the cores, took mutants
-                                       from linked copies and bounded the proofs. The second held the
-                                       long measurements and the large-build twins back from the team's
-                                       simulator to ``make test-full``. The third merged the five
-                                       top-level testbenches into one, which makes 2 Verilator builds of
-                                       hw_top instead of 9. Four Verilator settings that keep the tile
-                                       coordinates from being folded in did not shrink the large
-                                       build's C++. A tile verilated once as a block of its own is not
-                                       built.
-=====================================  ================================================================
+No target is missed. The CI script passed
+every stage in 58.6 minutes on 2 cores with nothing else running and in
+24.5 minutes on 8 cores with other work on the machine (Verification Plan,
+section 6.6).
 
 3. Failing tests
 ================
@@ -241,7 +216,10 @@ Thin synthesis margin in hw_pdma       ``make synth`` gave hw_pdma 114 ps of set
                                        the ports. Because the take arrives later than the unit
                                        constraints assume, the layout of hw_pdma and hw_sched alone
                                        (``make pnr``) does not time this path, and only ``make synth``
-                                       does, before placement.
+                                       does, before placement. By the budgets of Synthesis and Timing,
+                                       section 8, the take is 136 ps short in the large build, and
+                                       the fix given there (a register in hw_sched, one cycle more
+                                       of latency) is not built.
 Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
                                        sources differ only in another unit: hw_sched gave 58 ps and
                                        -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of

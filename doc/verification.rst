@@ -242,16 +242,16 @@ The set of ``make test`` is listed below.
 * The small build of ``tb_top`` (62 tests), with ``tb_bira``, ``tb_ni`` in
   cluster mode and the small builds of ``tb_alloc`` and ``tb_lrc``.
 * Five small-build top-level tests that took two to three times as long in
-  Verilator and hit no point that the others miss run in the team's
-  simulator: ``path_mbist_jtag``, ``repair_boot_small``, ``top_random``,
+  Verilator, and whose data left the figures above unchanged to 0.1% and
+  every cover point hit when taken out, run in the team's simulator: ``path_mbist_jtag``, ``repair_boot_small``, ``top_random``,
   ``repair_fuse_regs`` and ``path_reset_tap``. So does ``path_scan_jtag``,
   which runs over 600,000 cycles of JTAG accesses (370 s in Verilator
   against 84 s).
 * The large build of ``tb_top``, ``tb_gate`` and the other unit tests run
   in the team's simulator. The long measurements of the large build run
-  there about 1.7 times faster than in Verilator with coverage, and the
-  large Verilator build (about 1,300 s of processor time with coverage)
-  adds no point to coverage.
+  there two to three times faster than in Verilator with coverage (section
+  6.6), and the set above meets the coverage targets without the large
+  Verilator build (about 1,300 s of processor time with coverage).
 
 The long measurements, all in the team's simulator in ``make test``, are
 listed below.
@@ -669,8 +669,8 @@ job files of these checks are not kept.
 6.1 Collection
 --------------
 
-Line, branch and cover-point coverage is gathered from the Verilator pass of
-``make test``. Its builds carry ``--coverage-line`` and ``--coverage-user``
+Line, branch and cover-point coverage is gathered from the Verilator runs of
+``make test``, the tests whose row names Verilator (section 2.3). Their builds carry ``--coverage-line`` and ``--coverage-user``
 (``COVERAGE=0`` turns them off), and each test writes its own data file, so
 the suite is not run a second time for coverage. The configuration file
 dv/cover/cover.vlt turns coverage off in the testbenches, models and proof
@@ -680,8 +680,9 @@ runner records each test's data file with a digest of rtl/ and dv/ in a
 manifest as the test ends.
 
 ``make coverage`` (scripts/coverage.py) reads the manifest and refuses to
-report when a test of dv/tests.list left no data or left data from another
-tree. verilator_coverage merges the data of every test. The script keeps
+report when a Verilator row of dv/tests.list left no data or left data from
+another tree. With ``--all`` it counts every row instead, after ``make
+test-verilator``. verilator_coverage merges the data of every test. The script keeps
 the points of rtl/ files, adds up each point over its instances, parameter
 sets and builds, takes out the exclusions of section 6.3, writes one data
 file a unit, and reads every figure from verilator_coverage's summary of
@@ -817,125 +818,410 @@ hw_lrc         ``LrcPowerUp_C``                     Power returns to the cluster
 6.5 Results
 -----------
 
-``make coverage`` ran once over the whole suite, from the Verilator pass of
-``make test`` on a clean clone (226 tests). The figures after the exclusions
-of section 6.3 are listed below.
+``make coverage`` ran in the CI script on 2 cores (section 6.6), over the 141
+Verilator runs of ``make test`` on a clean clone. The figures after the
+exclusions of section 6.3 are listed below.
 
 =============  ==================  ==================
 Unit           Line points         Branch points
 =============  ==================  ==================
-hw_access      96.6% (85/88)       94.0% (94/100)
-hw_sched       99.0% (201/203)     96.2% (254/264)
-hw_pdma        99.1% (115/116)     99.2% (262/264)
-hw_alloc       100.0% (98/98)      98.9% (180/182)
-hw_ni          100.0% (62/62)      97.3% (107/110)
+hw_access      100.0% (88/88)      100.0% (100/100)
+hw_sched       98.2% (215/219)     95.8% (272/284)
+hw_pdma        99.2% (121/122)     99.2% (264/266)
+hw_alloc       100.0% (98/98)      99.5% (181/182)
+hw_ni          98.6% (71/72)       98.1% (151/154)
 hw_rtr         100.0% (53/53)      100.0% (86/86)
-hw_scanhost    100.0% (44/44)      98.2% (110/112)
-hw_mbist       93.8% (61/65)       98.2% (112/114)
+hw_scanhost    95.5% (42/44)       98.2% (110/112)
+hw_mbist       94.0% (63/67)       97.4% (113/116)
 hw_bira        100.0% (84/84)      100.0% (90/90)
-hw_lrc         100.0% (128/128)    99.4% (173/174)
+hw_lrc         100.0% (131/131)    98.9% (174/176)
 Common pieces  100.0% (15/15)      94.4% (34/36)
 Top glue       100.0% (4/4)        100.0% (16/16)
-Total          99.0% (950/960)     98.1% (1518/1548)
+Total          98.8% (985/997)     98.3% (1591/1618)
 =============  ==================  ==================
 
-The total and every unit are above the target of 90% in both kinds. 32 of
-the 36 cover points were hit. ``SchedFenceJobEnding_C``,
-``SchedPowerFallDraining_C``, ``SchedPowerFallFenced_C`` and
-``TileShiftInRun_C`` were not, so ``make coverage`` failed. Since that
-run the repair chain is held while an MBIST run drives the test bus, so the
-event of ``TileShiftInRun_C`` can no longer occur. It was replaced by the
-assertion ``TileNoShiftInRun_A`` of hw_tile, which leaves 35 cover points.
-The directed tests ``job_fence_ending`` and ``job_fence_power`` were then
-added for the three points of hw_sched. Run alone in Verilator with
-coverage, they hit each of the three once (Pattern DMA Test Job Test Plan,
-section 7).
+The total and every unit are above the target of 90% in both kinds, and all
+36 cover points were hit, so ``make coverage`` passed. The CI run before
+``make test`` ran each test once, with 256 tests in Verilator, gave 99.6%
+(993/997) and 98.8% (1598/1618). The points that the
+present set misses are reached in the runs of the team's simulator, which
+count no coverage, or in unit testbenches that ``make test`` runs there
+(section 2.3). After ``make test-verilator``, ``python3
+scripts/coverage.py --all`` counts every row.
 
 6.6 Run time
 ------------
 
 The CI script runs the stages below in order. It prints the wall and
 processor time (user and system) of each stage and its own total at its
-end, and a failed stage fails the script after every stage has run. Each
-pass of the runner ends with its ten slowest tests and builds, with their
-processor time, and the total of its builds and runs. Jobs and threads
-follow the processor count (``nproc``, which honours taskset).
+end, and a failed stage fails the script after every stage has run. The
+runner ends ``make test`` with its ten slowest runs and builds, with their
+processor time, and the total of each simulator. Jobs and threads follow
+the processor count (``nproc``, which honours taskset).
 
 =========================  ======================================================
 Stage                      Work
 =========================  ======================================================
 ``make lint``              Verilator and slang lint of both builds
-``make test-team``         Every test but the rows of section 2.2 that it holds
-                           back, in the team's simulator, one compile a build
-``make test-verilator``    Every test but ``path_scan_jtag`` and the 16 sweep
-                           rows, in Verilator, 17 builds with coverage
-``make coverage``          Figures and cover points from the Verilator pass
+``make test``              Every test but the 16 sweep rows, once, in the
+                           simulator of its row: 116 runs of the team's
+                           simulator, 5 Verilator builds with coverage and 141
+                           Verilator runs, in one pool of cores
+``make coverage``          Figures and cover points from the Verilator runs
 ``make elab``              Synthesis lint of both builds
 ``make openocd``           The JTAG client against the TAP testbench
 ``make mutants``           Every row of dv/mutants.tsv against its test
 ``make formal``            Every proof task but the three of ``make formal-full``
 =========================  ======================================================
 
-The script was run on a clean clone of the RTL of this release with an
-empty HOME, on the 8 cores of the machine with no other work running. Its
-stages are listed below.
+The script was run on a clean clone with an empty HOME, restricted to 2
+cores (``taskset -c 0,1``) with no other work running on the machine. It
+passed every stage in 3,514 s (58.6 minutes), within CI's limit of 120
+minutes on 2 cores. Its stages are
+listed below. The total also holds the package installation at its start.
 
 =========================  ============  ==============
 Stage                      Wall time     Processor time
 =========================  ============  ==============
-``make lint``              53 s          53 s
-``make test-team``         644 s         4,908 s
-``make test-verilator``    2,789 s       14,672 s
-``make coverage``          9 s           8 s
+``make lint``              41 s          41 s
+``make test``              2,776 s       5,540 s
+``make coverage``          5 s           4 s
 ``make elab``              2 s           2 s
-``make openocd``           61 s          232 s
-``make mutants``           62 s          437 s
-``make formal``            348 s         1,251 s
-Total                      3,969 s       21,563 s
+``make openocd``           88 s          150 s
+``make mutants``           172 s         332 s
+``make formal``            432 s         856 s
+Total                      3,514 s       6,925 s
 =========================  ============  ==============
 
-Every stage passed. The team's simulator passed 239 of 239 tests, and
-Verilator 256 of 256, in 17 builds of 4,371 s and runs of 10,272 s of
-processor time. ``make coverage`` gave 99.6% of line points (993 of 997)
-and 98.8% of branch points (1,598 of 1,618) over 256 tests, with all 36
-cover points hit, and ``make mutants`` killed all 38 rows. The slowest runs
-of the Verilator pass were ``share_isolation`` (844 s of processor time),
-``share_polled`` (820 s), ``repair_boot_large`` (806 s), ``share_fair``
-(721 s) and ``share_weights`` (677 s), and its two tb_top builds took
-1,277 s and 757 s. The peak memory in use on the machine was 18.9 GB. The
-longest runs started late in the pass, which ended with ``share_polled``
-and ``share_isolation_mid_turn`` running alone.
+``make test`` passed 257 of 257 tests. Its runs of the team's simulator took
+4,005 s of processor time, compiles included, and Verilator's 5 builds
+789 s and its 141 runs 731 s. The longest runs were ``share_isolation``
+(425 s), ``share_polled`` (371 s), ``share_fair`` (235 s),
+``repair_boot_large`` (235 s) and ``share_weights`` (210 s), and the small
+tb_top build took 511 s. The two cores were busy for 5,540 s of the 5,552 s
+that the stage had. ``make mutants`` killed all 39 rows, and every task of
+``make formal`` passed.
 
-An earlier run of the script on 2 cores (``taskset -c 0,1``, a clean clone
-of the same tree but for comments and documents, an empty HOME, other work
-on the other 6 cores) took 51 s for ``make lint`` and 2,104 s of wall time
-(4,066 s of processor time) for ``make test-team``, which passed 239 of 239
-tests. It was stopped 34 minutes into its Verilator pass, after 4 of its 17
-builds (tb_top large 1,150 s, tb_top small 744 s, tb_mesh 4x4 501 s and
-tb_gate 188 s of processor time, with coverage), so it gives no whole
-2-core time. The processor time of the 8-core run, 21,563 s, gives about
-180 minutes on 2 cores. The team's simulator pass took 17% less processor
-time on 2 cores than on 8, so the 2-core time may be nearer 150 minutes,
-which is still over CI's limit of 120 minutes (Known Issues, section 2).
+An earlier run of the script on all 8 cores, on a clean clone of the tree
+before the idle checker of the top-level testbench was merged (section 2),
+took 1,470 s (24.5 minutes) with every stage passed, within the aim of half
+an hour. Other work shared the machine during that run, at a load average of
+about 15, so its figures are an upper bound. Its stages are listed below.
 
-Most of the time is the Verilator pass. The large tb_top build holds
-135 MB of C++, because Verilator emits the code of each of the 16 tile
-instances separately, and its tests run slower in Verilator than in the
-team's simulator (``repair_boot_large`` 703 s against 400 s,
-``fence_mbist_long`` 296 s against 174 s). Before the five top-level
-testbenches were merged, the script took 57 min 36 s on 8 cores and 339
-minutes of processor time, and later about 290 minutes of processor time by
-the stages' figures. The merge made 2 Verilator builds of hw_top instead of
-9. Verilating the large build with ``-fno-gate``, with ``-fno-subst-const``,
-or with the tile coordinates made public or forceable gave 100 MB to 114 MB
-of C++ each on the tree before the merge, against 106 MB without, so none
-of them was kept. A lighter compile of the coverage builds was tried on the
-4x4 build of ``tb_mesh``. With ``OPT_FAST=-O0`` its compile took 254 s of
-processor time against 448 s at ``-O1``, but ``rtr_random_4x4`` then ran in
-62 s against 19 s, so ``-O1`` is kept.
+=========================  ============  ==============
+Stage                      Wall time     Processor time
+=========================  ============  ==============
+``make lint``              46 s          46 s
+``make test``              1,016 s       6,457 s
+``make coverage``          4 s           4 s
+``make elab``              2 s           1 s
+``make openocd``           52 s          179 s
+``make mutants``           88 s          430 s
+``make formal``            263 s         851 s
+Total                      1,470 s       7,968 s
+=========================  ============  ==============
+
+Before this arrangement every test ran in both simulators except those that
+section 2.3 lists, and the script took 3,969 s on 8 cores with no other
+work (21,563 s of processor time, 14,672 s of it in a Verilator pass of 17
+builds and 256 runs). Its 2-core time was not measured whole. The
+test stages took 19,580 s of processor time in that run, against 6,457 s
+for ``make test`` in the 8-core run above and 5,540 s on 2 cores. The large build of tb_top, which Verilator now builds
+only in ``make test-full`` and ``make test-verilator``, took 1,277 s of
+processor time with coverage in that run, and its long measurements ran
+slower in Verilator with coverage than they run in the team's simulator
+(``share_isolation`` 844 s against 291 s to 425 s, ``repair_boot_large``
+806 s against 235 s to 281 s).
 
 7. Not run yet
 ==============
 
-The CI script was not run whole on 2 cores on the RTL of this release
-(section 6.6).
+``make test-full`` was not run whole on the tree of section 6.6. Its rows
+were last run in both simulators as sections 2.1 and 2.3 describe.
+
+8. Test list
+============
+
+The simulator that runs each test in ``make test`` and its processor time
+there, in seconds, are listed below. The time is that of the runs of section
+2.3, rounded, and the runner starts the longest work first by it. Rows marked
+``make test-full only`` are the slot length sweep. The table is printed from
+dv/tests.list by ``python3 scripts/run_tests.py --table``.
+
+===============================  ====================  ==========
+Test                             make test             Time (s)
+===============================  ====================  ==========
+``top_idcode``                   Verilator             2
+``top_ir_walk``                  Verilator             11
+``top_regs``                     Verilator             18
+``top_lock``                     Verilator             16
+``top_race``                     Verilator             12
+``top_staging``                  Verilator             11
+``top_irq``                      Verilator             3
+``top_random``                   team's simulator      21
+``top_fabric_reset``             Verilator             16
+``top_tap_reset``                Verilator             18
+``top_first_cycle``              Verilator             3
+``top_random_init``              Verilator             4
+``top_regs_large``               team's simulator      58
+``top_random_large``             team's simulator      109
+``top_random_init_large``        team's simulator      17
+``top_gate_flow``                team's simulator      18
+``tile_scanhost``                team's simulator      1
+``tile_scanhost_init``           team's simulator      1
+``tile_mbist``                   team's simulator      1
+``tile_mbist_init``              team's simulator      1
+``tile_ni``                      Verilator             1
+``tile_ni_init``                 Verilator             1
+``tile_ni_hub``                  team's simulator      1
+``tile_scan_heartbeat``          team's simulator      1
+``tile_mbist_heartbeat``         team's simulator      1
+``tile_mbist_gate``              team's simulator      1
+``tile_mbist_wait_edge``         team's simulator      1
+``tile_ni_fence``                Verilator             1
+``tile_ni_fence_midpacket``      Verilator             1
+``rtr_random_2x2``               team's simulator      10
+``rtr_reset_2x2``                team's simulator      2
+``rtr_overtake_2x2``             team's simulator      1
+``rtr_isolation_2x2``            team's simulator      2
+``rtr_random_init_2x2``          team's simulator      2
+``rtr_random_4x4``               team's simulator      23
+``rtr_reset_4x4``                team's simulator      18
+``rtr_overtake_4x4``             team's simulator      1
+``rtr_isolation_4x4``            team's simulator      8
+``rtr_random_init_4x4``          team's simulator      10
+``rtr_measure_4x4``              team's simulator      2
+``rtr_la_conflict_2x2``          team's simulator      2
+``rtr_la_conflict_4x4``          team's simulator      4
+``rtr_head_streams_2x2``         team's simulator      2
+``rtr_head_streams_4x4``         team's simulator      2
+``rtr_credit_reuse_2x2``         team's simulator      3
+``rtr_credit_reuse_4x4``         team's simulator      10
+``rtr_fan_in_2x2``               team's simulator      2
+``rtr_fan_in_4x4``               team's simulator      4
+``rtr_formal_harness``           team's simulator      6
+``path_mbist_jtag``              team's simulator      51
+``path_mbist_apb``               Verilator             5
+``path_long_mbist``              Verilator             15
+``path_scan_multi``              Verilator             8
+``path_scan_jtag``               team's simulator      84
+``path_all_clusters``            Verilator             8
+``path_lock_break_staging``      Verilator             24
+``path_commit_refusals``         Verilator             7
+``path_reset_fabric``            Verilator             7
+``path_reset_tap``               team's simulator      20
+``path_random_init``             Verilator             2
+``path_large_smoke``             team's simulator      17
+``alloc_regs``                   Verilator             1
+``alloc_first_cycle``            Verilator             1
+``alloc_boot_classes``           Verilator             1
+``alloc_boot_ecc``               Verilator             1
+``alloc_boot_ceiling``           Verilator             1
+``alloc_boot_wait``              Verilator             1
+``alloc_retry_twice``            Verilator             1
+``alloc_dup_close``              Verilator             1
+``alloc_retry_cross``            Verilator             1
+``alloc_pool_reserve``           Verilator             1
+``alloc_pool_exhausted``         Verilator             1
+``alloc_last_pool_race``         Verilator             1
+``alloc_rsp_backpressure``       Verilator             1
+``alloc_ceiling_cap``            Verilator             1
+``alloc_settings_reject``        Verilator             1
+``alloc_malformed``              Verilator             1
+``alloc_stale``                  Verilator             1
+``alloc_reset_request``          Verilator             1
+``alloc_reset_programming``      Verilator             1
+``alloc_half_programmed``        Verilator             1
+``alloc_verify_relocate``        Verilator             1
+``alloc_verify_no_spare``        Verilator             1
+``alloc_weak_supply``            Verilator             1
+``alloc_burst``                  Verilator             1
+``alloc_random``                 Verilator             1
+``alloc_random_init``            Verilator             1
+``alloc_regs_large``             team's simulator      2
+``alloc_boot_classes_large``     team's simulator      2
+``alloc_boot_ecc_large``         team's simulator      2
+``alloc_boot_ceiling_large``     team's simulator      1
+``alloc_pool_reserve_large``     team's simulator      3
+``alloc_pool_exhausted_large``   team's simulator      2
+``alloc_last_pool_race_large``   team's simulator      1
+``alloc_settings_reject_large``  team's simulator      1
+``alloc_half_programmed_large``  team's simulator      8
+``alloc_verify_no_spare_large``  team's simulator      2
+``alloc_weak_supply_large``      team's simulator      3
+``alloc_burst_large``            team's simulator      3
+``alloc_random_large``           team's simulator      4
+``alloc_commit_grant``           Verilator             1
+``alloc_commit_relocate``        Verilator             1
+``alloc_commit_reset``           Verilator             1
+``alloc_marker_stuck``           Verilator             1
+``alloc_retry_weak``             Verilator             1
+``alloc_retry_zero``             Verilator             1
+``alloc_short_pulse``            Verilator             1
+``alloc_retry_behind``           Verilator             1
+``alloc_commit_refused``         Verilator             1
+``alloc_timing_refused``         Verilator             1
+``alloc_commit_grant_large``     team's simulator      2
+``alloc_marker_stuck_large``     team's simulator      1
+``alloc_short_pulse_large``      team's simulator      2
+``bira_directed``                Verilator             1
+``bira_orders``                  Verilator             1
+``bira_power``                   Verilator             1
+``bira_fence``                   Verilator             1
+``bira_abort``                   Verilator             1
+``bira_busy``                    Verilator             1
+``bira_back_to_back``            Verilator             1
+``bira_reset``                   Verilator             1
+``bira_random``                  Verilator             1
+``bira_random_init``             Verilator             1
+``bira_measure``                 Verilator             18
+``lrc_boot``                     Verilator             1
+``lrc_boot_overtake``            Verilator             1
+``lrc_requests``                 Verilator             1
+``lrc_late_answer``              Verilator             1
+``lrc_retry_limit``              Verilator             1
+``lrc_retry_cross``              Verilator             1
+``lrc_refuse``                   Verilator             1
+``lrc_unrepairable``             Verilator             1
+``lrc_no_entry``                 Verilator             1
+``lrc_power_idle``               Verilator             1
+``lrc_power_shift``              Verilator             1
+``lrc_power_request``            Verilator             1
+``lrc_commands``                 Verilator             1
+``lrc_regs``                     Verilator             1
+``lrc_protocol``                 Verilator             1
+``lrc_first_cycle``              Verilator             1
+``lrc_reset_request``            Verilator             1
+``lrc_random``                   Verilator             1
+``lrc_random_init``              Verilator             1
+``lrc_requests_large``           team's simulator      1
+``lrc_random_large``             team's simulator      2
+``lrc_soft``                     Verilator             1
+``lrc_soft_refuse``              Verilator             1
+``lrc_soft_no_entry``            Verilator             1
+``lrc_soft_power``               Verilator             1
+``lrc_soft_random``              Verilator             1
+``lrc_soft_random_large``        team's simulator      1
+``lrc_run_hold``                 Verilator             1
+``lrc_report_credit``            Verilator             1
+``lrc_run_edge``                 Verilator             1
+``lrc_report_limit``             Verilator             1
+``repair_boot_small``            team's simulator      43
+``repair_boot_large``            team's simulator      281
+``repair_latency_large``         team's simulator      134
+``repair_power_boot``            Verilator             25
+``repair_power_request``         Verilator             12
+``repair_unrepairable``          Verilator             12
+``repair_refuse``                Verilator             13
+``repair_power_shift``           Verilator             18
+``repair_mbist_abort``           Verilator             14
+``repair_retry_cross``           Verilator             6
+``repair_first_shift``           Verilator             15
+``repair_soft_rerun``            Verilator             13
+``repair_soft_refuse``           Verilator             21
+``repair_soft_full``             Verilator             19
+``repair_boot_mbist``            Verilator             13
+``repair_service``               Verilator             28
+``repair_fuse_regs``             team's simulator      24
+``repair_soft_rerun_large``      team's simulator      97
+``repair_soft_refuse_large``     team's simulator      148
+``repair_soft_full_large``       team's simulator      125
+``repair_boot_mbist_large``      team's simulator      102
+``repair_service_large``         team's simulator      154
+``repair_fuse_regs_large``       team's simulator      181
+``repair_reload_in_run``         Verilator             14
+``repair_grant_in_run``          Verilator             16
+``repair_wait_bound``            Verilator             34
+``repair_report_burst_large``    team's simulator      85
+``repair_answer_burst_large``    team's simulator      92
+``pdma_one_job``                 team's simulator      1
+``pdma_all_clusters``            team's simulator      1
+``pdma_many_jobs``               team's simulator      1
+``pdma_malformed``               team's simulator      1
+``pdma_end_causes``              team's simulator      1
+``pdma_axi_desc_error``          team's simulator      1
+``pdma_axi_data_error``          team's simulator      1
+``pdma_axi_log_error``           team's simulator      1
+``pdma_axi_status_error``        team's simulator      1
+``pdma_log_wrap``                team's simulator      1
+``pdma_reads_in_flight``         team's simulator      1
+``pdma_staging``                 team's simulator      1
+``pdma_fence``                   team's simulator      1
+``pdma_fabric_reset``            team's simulator      1
+``pdma_regs``                    team's simulator      1
+``pdma_random``                  team's simulator      1
+``pdma_all_clusters_large``      team's simulator      1
+``pdma_reads_in_flight_large``   team's simulator      2
+``pdma_staging_large``           team's simulator      1
+``pdma_fence_large``             team's simulator      1
+``pdma_regs_large``              team's simulator      1
+``pdma_random_large``            team's simulator      1
+``job_regs``                     Verilator             5
+``job_one``                      Verilator             7
+``job_all``                      Verilator             3
+``job_ring_isolation``           Verilator             4
+``job_budget``                   Verilator             2
+``job_budget_lower``             Verilator             3
+``job_malformed``                Verilator             6
+``job_axi_err_desc``             Verilator             2
+``job_axi_err_data``             Verilator             2
+``job_axi_err_log``              Verilator             2
+``job_axi_err_status``           Verilator             2
+``job_log_overflow``             Verilator             2
+``job_fenced``                   Verilator             3
+``job_reset``                    Verilator             2
+``job_all_large``                team's simulator      25
+``job_random_1``                 Verilator             4
+``job_random_2``                 Verilator             8
+``job_slots_full``               Verilator             13
+``job_late_log``                 Verilator             7
+``job_off_at_reset``             Verilator             3
+``job_fence_ending``             Verilator             2
+``job_fence_power``              Verilator             3
+``job_reg_table``                Verilator             104
+``job_reg_table_large``          team's simulator      23
+``job_cluster_regs``             Verilator             47
+``job_irq_sources``              Verilator             3
+``job_report_flood``             Verilator             21
+``job_irq_alloc``                Verilator             7
+``job_irq_alloc_large``          team's simulator      26
+``job_irq_alloc_short``          Verilator             7
+``share_fair``                   team's simulator      243
+``share_isolation``              team's simulator      291
+``share_weights``                team's simulator      246
+``fence_power_vc``               team's simulator      163
+``fence_hung_polled``            team's simulator      14
+``fence_slow_axi``               team's simulator      120
+``fence_mbist_long``             team's simulator      122
+``fence_release``                team's simulator      60
+``fence_lrc``                    team's simulator      40
+``fence_job_timer``              team's simulator      72
+``fence_slow_axi_1100``          team's simulator      85
+``fence_lrc_load``               team's simulator      55
+``share_deficit_cap``            team's simulator      90
+``pace_fence_open``              team's simulator      105
+``pace_power_open``              team's simulator      113
+``pace_same_cluster``            team's simulator      84
+``pace_slot_rewrite``            team's simulator      101
+``pace_slot_regs``               team's simulator      39
+``pace_lone_cluster``            team's simulator      55
+``share_polled``                 team's simulator      392
+``pace_ready_phase``             team's simulator      57
+``share_isolation_mid_turn``     team's simulator      272
+``share_fair_s9``                make test-full only   243
+``share_isolation_s9``           make test-full only   291
+``share_weights_s9``             make test-full only   246
+``share_fair_s10``               make test-full only   243
+``share_isolation_s10``          make test-full only   291
+``share_weights_s10``            make test-full only   246
+``share_fair_s11``               make test-full only   243
+``share_isolation_s11``          make test-full only   291
+``share_weights_s11``            make test-full only   246
+``share_fair_s12``               make test-full only   243
+``share_isolation_s12``          make test-full only   291
+``share_weights_s12``            make test-full only   246
+``share_polled_s9``              make test-full only   392
+``share_polled_s10``             make test-full only   392
+``share_polled_s11``             make test-full only   392
+``share_polled_s12``             make test-full only   392
+===============================  ====================  ==========

@@ -133,9 +133,12 @@ one router with 2 VCs and for a router-to-router link, and the NI link is
 checked to 8 cycles. The glue of hw_hub and hw_top is not laid out alone, so
 the paths between the hub's units are timed only before placement.
 
-The one missed target is the run time of the CI script, 66 minutes on 8
-cores and about 150 to 180 minutes on 2 cores by estimate, where the requirements
-aim at half an hour and CI allows 120 minutes. No test is listed as failing. The scheduler's answer queues and
+No target is missed and no test is listed as failing. The CI script ran
+in 58.6 minutes on 2 cores and in 24.5 minutes on 8, where the requirements
+aim at half an hour and CI allows 120 minutes. The timing budgets between
+units (Synthesis and Timing, section 8) are written but the layouts do not
+use them yet, and the DMA's take from the scheduler misses its budget in
+the large build. The scheduler's answer queues and
 the DMA's staging slots are checked to 10 and 11 cycles only. The slack
 before placement of hw_sched (79.7 ps in `make synth` on this RTL, 58 ps
 and -6 ps in earlier runs) is smaller than the spread of up to 443 ps seen
@@ -193,23 +196,23 @@ alone, which the design adds.
 | Credit conservation and no interleaving within a VC | proved | proved by k-induction for one router with 2 VCs and for a router-to-router link. Undecided for 8 VCs and the NI link (stopped at 3,000 s outside make), NI link checked to 8 cycles | `make formal`, `make formal-full` |
 | Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota unless a record was relocated since reset, an answer only for a request sent and every repeat identical, with caches that send at most three copies of a request, proved by k-induction | `make formal` |
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
-| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 99.6% of lines (993 of 997), 98.8% of branches (1,598 of 1,618), all 36 cover points hit, over 256 tests | `make coverage` |
+| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (985 of 997), 98.3% of branches (1,591 of 1,618), all 36 cover points hit, over the 141 Verilator runs of `make test` | `make coverage` |
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 38 rows of dv/mutants.tsv killed in the last full run, and row 44, drawn since, killed with the scheduler's other rows, none waived | `make mutants` |
 | Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | 79.7 ps worst (hw_sched), 2,573 ps on TCK, 1,598,065 cells. Slack moved by up to 443 ps between runs, and hw_sched gave -6 ps with a variant of hw_pdma that was not kept | `make synth` |
 | hw_rtr alone at 360 MHz, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells | `make synth-rtr` |
 | Layout of both builds, unit by unit, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 units pass. Least setup slack 446.9 ps (hw_sched, large, WC), least hold slack 18.6 ps (hw_pdma, large, BC) | `make pnr` |
 | Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles | `make gate` |
-| CI script, all stages | half an hour (an aim) | 66 minutes on 8 cores with every stage passed, about 150 to 180 minutes on 2 cores by estimate | CI script (.ci/run) |
+| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 58.6 minutes (3,514 s) on 2 cores with nothing else running, every stage passed | CI script (.ci/run) under `taskset -c 0,1` |
+| CI script, all stages, 8 cores | half an hour (an aim) | 24.5 minutes (1,470 s), every stage passed, with other work on the machine | CI script (.ci/run) |
 
-The CI script ran whole on 8 cores on this RTL and passed every stage. The
-team's simulator passed 239 of 239 tests and Verilator 256 of 256. The rows
-that only `make test-full` runs (the team's simulator's held-back rows,
-path_scan_jtag in Verilator and the slot length sweep) were not run whole
-on this RTL. Those that ran after the merge of the top-level testbenches
-are listed in the Verification Plan, sections 2.1 and 6.6. The unit
-documents and test plans give the other measured figures, such as the
-router's stream rates, the SCAN payload and the slot length sweep, and
-Synthesis and Timing gives the cells and slack of each unit.
+`make test` runs each test once, in the simulator that its row of
+dv/tests.list names, and `make coverage` counts its Verilator runs. The CI
+script passed every stage on 2 cores in 58.6 minutes, with 257 of 257 tests
+passed (Verification Plan, section 6.6). `make test-full` runs every test in
+both simulators and was not run whole on this RTL. The unit documents and
+test plans give the other measured figures, such as the router's stream
+rates, the SCAN payload and the slot length sweep, and Synthesis and Timing
+gives the cells and slack of each unit.
 
 `make pnr` lays out the design unit by unit at the WC and BC corners, from
 one configuration and one set of constraints (syn/layout), and proves each
