@@ -57,4 +57,58 @@ package hw_harness_pkg;
   logic sched_take_valid;
   logic [3:0] sched_take_cluster;
 
+`ifdef HW_TILE_BLOCK
+
+  // ==========================================================================
+  // Probe store of the tile block
+  // ==========================================================================
+
+  // With HW_TILE_BLOCK the tile is a model of its own, with its own copy of
+  // this package, so the probes inside the tile pass their samples through a
+  // C store (hw_probe_store.c). The harness reads them 1 ps after the falling
+  // edge, once every tile has run that edge.
+  localparam int unsigned ProbeSlots = 128;
+  localparam int unsigned ProbeBits = 512;
+
+  typedef logic [ProbeBits-1:0] probe_value_t;
+
+  typedef enum int unsigned {
+    PROBE_RTR_IN_FLIT,
+    PROBE_RTR_IN_CREDIT,
+    PROBE_RTR_OUT_FLIT,
+    PROBE_RTR_OUT_CREDIT,
+    PROBE_TILE,
+    PROBE_LRC,
+    PROBE_HOLD
+  } probe_kind_e;
+
+  import "DPI-C" function void hw_probe_put(
+    input int           slot,
+    input probe_value_t value
+  );
+  import "DPI-C" function void hw_probe_get(
+    input  int           slot,
+    output probe_value_t value
+  );
+
+  // One slot a router or cluster for each kind
+  function automatic int probe_slot(probe_kind_e kind, int unsigned index);
+    return int'(kind) * MaxClusters + int'(index);
+  endfunction
+
+  // Mailbox streams of a cache and its command handshake
+  typedef struct packed {
+    logic      req_valid;
+    logic      req_ready;
+    pkt_flit_t req_flit;
+    logic      rsp_valid;
+    logic      rsp_ready;
+    pkt_flit_t rsp_flit;
+    logic      cmd_taken;
+  } lrc_sample_t;
+
+  lrc_sample_t lrc_sample[MaxClusters];
+
+`endif
+
 endpackage
