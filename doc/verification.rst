@@ -189,6 +189,65 @@ its 123 runs, 7,234 s of wall time. The longest runs were ``share_polled``
 
 The run time of the CI script is given in section 6.6.
 
+2.1.1 Hierarchical tile build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The large Verilator build of ``tb_top`` verilates hw_tile once, as a
+hierarchical block (dv/top/tile_block.vlt), and all 16 tile instances of the
+build run that one model. A flat build emits the code of each tile instance
+apart. The small build of ``tb_top``, which ``make test`` runs in
+Verilator, and ``tb_gate`` stay flat, so that the CI run of section 6.6
+holds for them. The block's verilation runs inside the build's
+verilation, on its one core, and the block's compile inside the compile's
+make, whose jobs it shares, so the runner's accounting of cores is
+unchanged.
+
+Verilator 5.052 needs three changes to the runner's commands for this:
+
+* A block with a parameter (Srams) is replaced by its model only when
+  ``--hierarchical-params-file`` names a file. Without it the tiles were
+  silently built flat. The runner names tile_block.vlt there as well.
+* The C++ files of a hierarchical build are not grouped into larger units as
+  those of a flat build are, and each of the small build's 640 files was
+  compiled apart. The runner asks for one group a compile core
+  (``--output-groups``).
+* Each block frees its coverage counters in its final block, and the main
+  that ``--main`` writes saves the coverage data after the final blocks, so
+  the tile's points read billions of hits. The runner builds
+  dv/top/hw_block_main.cpp instead, which saves the data first.
+
+Verilator refuses a reference into a block, and a block holds its own copy
+of every package. In a small check a package variable written by a module
+bound inside a block was not seen by the testbench. The runner therefore
+defines ``HW_TILE_BLOCK`` in the large build, and with it the probes bound into
+hw_rtr and hw_tile hand their falling-edge samples to a C store by DPI
+(dv/top/hw_probe_store.c). The harness reads them 1 ps after that edge into
+the package arrays that the testbench reads. The tile probe also samples the
+cache's mailbox streams and command handshake, which ``tb_top`` read by
+hierarchical reference, and applies the REQ and RSP holds that ``tb_top``
+forced. The testbench hands a hold over at a rising edge and the probe
+applies it at the next falling edge, so a hold takes effect one or two cycles
+later than the force did, and a release still reaches every cache at the same
+edge. The team's simulator keeps the references and forces. No RTL file
+changed.
+
+The points of the tile units keep their rtl/ file names, and the cover points
+of dv/cover and of hw_bira inside the tile are counted. scripts/coverage.py
+maps the block's numbered name (hw_tile_5) back to hw_tile, and the wrapper
+that Verilator writes for the block counts no coverage. Assertions fire
+inside the block. A testbench of two hw_tile instances built as a block, with
+the runner's options, stopped on ``InFlitAfterLookahead_A`` of a router input
+in the block when it drove a flit with no lookahead before it. That testbench
+was a single check and is not part of the repository.
+
+After the block was taken into the tree, ``make test-verilator JOBS=2
+FULL=--full ONLY='^(fence_lrc|repair_answer_burst_large|top_regs_large)$'``
+built the large build with coverage in 660 s of processor time, against
+1,277 s for the flat build in the CI run of section 6.6 before this
+arrangement, and passed the three tests. Other work shared the machine
+during that run. The other tests of the large build were not run in
+Verilator with the block on this tree (section 7).
+
 2.2 Team simulator runs
 -----------------------
 
@@ -875,10 +934,13 @@ Stage                      Work
 =========================  ======================================================
 
 The script was run on a clean clone with an empty HOME, restricted to 2
-cores (``taskset -c 0,1``) with no other work running on the machine. It
-passed every stage in 3,514 s (58.6 minutes), within CI's limit of 120
-minutes on 2 cores. Its stages are
-listed below. The total also holds the package installation at its start.
+cores (``taskset -c 0,1``) with no other work running on the machine, on
+the tree before the hierarchical tile block of section 2.1.1, which changes
+only the large Verilator build, which ``make test`` does not run, and
+testbench code that only that build compiles, and maps a block's name in
+the coverage script, which gave the same figures on the data of this run.
+It passed every stage in 3,514 s (58.6 minutes), within CI's limit of 120
+minutes on 2 cores. Its stages are listed below. The total also holds the package installation at its start.
 
 =========================  ============  ==============
 Stage                      Wall time     Processor time
@@ -902,30 +964,31 @@ tb_top build took 511 s. The two cores were busy for 5,540 s of the 5,552 s
 that the stage had. ``make mutants`` killed all 39 rows, and every task of
 ``make formal`` passed.
 
-An earlier run of the script on all 8 cores, on a clean clone of the tree
-before the idle checker of the top-level testbench was merged (section 2),
-took 1,470 s (24.5 minutes) with every stage passed, within the aim of half
-an hour. Other work shared the machine during that run, at a load average of
-about 15, so its figures are an upper bound. Its stages are listed below.
+The script was also run on all 8 cores, on a clean clone of the tree with
+the hierarchical tile block (section 2.1.1), which the 2-core run did not
+hold. It took 1,403 s (23.4 minutes) with every stage passed, within the aim
+of half an hour. Other work shared the machine during that run, at a load
+average of about 10 to 18, so its figures are an upper bound. Its stages are
+listed below.
 
 =========================  ============  ==============
 Stage                      Wall time     Processor time
 =========================  ============  ==============
-``make lint``              46 s          46 s
-``make test``              1,016 s       6,457 s
+``make lint``              36 s          36 s
+``make test``              922 s         5,184 s
 ``make coverage``          4 s           4 s
 ``make elab``              2 s           1 s
-``make openocd``           52 s          179 s
-``make mutants``           88 s          430 s
-``make formal``            263 s         851 s
-Total                      1,470 s       7,968 s
+``make openocd``           57 s          155 s
+``make mutants``           55 s          346 s
+``make formal``            328 s         973 s
+Total                      1,403 s       6,699 s
 =========================  ============  ==============
 
 Before this arrangement every test ran in both simulators except those that
 section 2.3 lists, and the script took 3,969 s on 8 cores with no other
 work (21,563 s of processor time, 14,672 s of it in a Verilator pass of 17
 builds and 256 runs). Its 2-core time was not measured whole. The
-test stages took 19,580 s of processor time in that run, against 6,457 s
+test stages took 19,580 s of processor time in that run, against 5,184 s
 for ``make test`` in the 8-core run above and 5,540 s on 2 cores. The large build of tb_top, which Verilator now builds
 only in ``make test-full`` and ``make test-verilator``, took 1,277 s of
 processor time with coverage in that run, and its long measurements ran
@@ -937,7 +1000,9 @@ slower in Verilator with coverage than they run in the team's simulator
 ==============
 
 ``make test-full`` was not run whole on the tree of section 6.6. Its rows
-were last run in both simulators as sections 2.1 and 2.3 describe.
+were last run in both simulators as sections 2.1 and 2.3 describe. Of the
+large build's tests, only the three of section 2.1.1 have run in Verilator
+with the hierarchical tile block.
 
 8. Test list
 ============

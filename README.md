@@ -134,7 +134,7 @@ checked to 8 cycles. The glue of hw_hub and hw_top is not laid out alone, so
 the paths between the hub's units are timed only before placement.
 
 No target is missed and no test is listed as failing. The CI script ran
-in 58.6 minutes on 2 cores and in 24.5 minutes on 8, where the requirements
+in 58.6 minutes on 2 cores and in 23.4 minutes on 8, where the requirements
 aim at half an hour and CI allows 120 minutes. The timing budgets between
 units (Synthesis and Timing, section 8) are written but the layouts do not
 use them yet, and the DMA's take from the scheduler misses its budget in
@@ -203,7 +203,7 @@ alone, which the design adds.
 | Layout of both builds, unit by unit, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 units pass. Least setup slack 446.9 ps (hw_sched, large, WC), least hold slack 18.6 ps (hw_pdma, large, BC) | `make pnr` |
 | Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles | `make gate` |
 | CI script, all stages, 2 cores | within CI's limit of 120 minutes | 58.6 minutes (3,514 s) on 2 cores with nothing else running, every stage passed | CI script (.ci/run) under `taskset -c 0,1` |
-| CI script, all stages, 8 cores | half an hour (an aim) | 24.5 minutes (1,470 s), every stage passed, with other work on the machine | CI script (.ci/run) |
+| CI script, all stages, 8 cores | half an hour (an aim) | 23.4 minutes (1,403 s), every stage passed, with other work on the machine | CI script (.ci/run) |
 
 `make test` runs each test once, in the simulator that its row of
 dv/tests.list names, and `make coverage` counts its Verilator runs. The CI
