@@ -226,13 +226,9 @@ def main():
         if unit is None:
             sys.exit(f"coverage: {path} belongs to no unit")
         # Verilator names each parameter set of a module apart (name__C1 and
-        # so on), and a hierarchical block by a number (hw_tile_5). A point is
-        # the same source point in every set, block and instance.
+        # so on). A point is the same source point in every set and instance.
         kind_page, _, module = fields.get("page", "").partition("/")
         module = re.sub(r"__.*$", "", module)
-        stem = os.path.splitext(os.path.basename(path))[0]
-        if re.fullmatch(re.escape(stem) + r"_\d+", module):
-            module = stem
         fields["page"] = f"{kind_page}/{module}"
         fields["h"] = module
         text = sources.line(path, int(fields.get("l", "0")))

@@ -192,10 +192,6 @@ def verilator_build(test, coverage, cores):
                 "--output-split-cfuncs", "300", "-j", "1", "--top-module", test["top"],
                 "-Mdir", obj]
     verilate += ["-G" + p for p in test["params"]]
-    if TILE_LIST in test["files"] and "MeshX=4" in test["params"]:
-        verilate.remove("--main")
-        verilate += TILE_BLOCK + ["--output-groups", str(cores), "-CFLAGS",
-                                  "-DHW_MODEL=V" + test["top"]]
     if coverage:
         verilate += ["--coverage-line", "--coverage-user", COVER_CONFIG]
     verilate += file_args(test["files"])
@@ -208,23 +204,6 @@ def verilator_build(test, coverage, cores):
     if shutil.which("ccache"):
         compile_cmd.append("OBJCACHE=ccache")
     return obj, binary, (verilate, compile_cmd)
-
-
-# Large hw_top builds verilate hw_tile once, as a hierarchical block that
-# all 16 tile instances of the build run. The small builds, which make test
-# runs, stay flat. The block's own verilation runs inside the
-# verilation, on its one core, and its compile inside the compile's make.
-# Verilator 5.052 swaps a parameterized block for its model only when a
-# parameter file is named, so the block's configuration is named as that file
-# too. It does not group the C++ files of a hierarchical build as it does
-# others, so the build asks for one group a compile core. The probes inside
-# the block reach the testbench through a C store, and a main of its own
-# writes the coverage data before the blocks free it.
-TILE_LIST = "rtl/hw_top.f"
-TILE_CONFIG = os.path.join(ROOT, "dv", "top", "tile_block.vlt")
-TILE_BLOCK = ["--hierarchical", "--hierarchical-params-file", TILE_CONFIG, TILE_CONFIG,
-              "+define+HW_TILE_BLOCK", os.path.join(ROOT, "dv", "top", "hw_probe_store.c"),
-              os.path.join(ROOT, "dv", "top", "hw_block_main.cpp")]
 
 
 # Coverage builds: testbench and models are not counted, and the cover

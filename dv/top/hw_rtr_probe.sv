@@ -14,27 +14,14 @@ module hw_rtr_probe
     input link_credit_t [  NumPorts-1:0] out_credit_i
 );
 
-`ifdef HW_TILE_BLOCK
-  import hw_harness_pkg::*;
-`endif
-
   always @(negedge clk_i) begin
     if (!$isunknown({x_i, y_i}) && x_i < MaxMeshDim && y_i < MaxMeshDim) begin
-`ifdef HW_TILE_BLOCK
-      int unsigned router;
-      router = y_i * MaxMeshDim + x_i;
-      hw_probe_put(probe_slot(PROBE_RTR_IN_FLIT, router), probe_value_t'(in_flit_i));
-      hw_probe_put(probe_slot(PROBE_RTR_IN_CREDIT, router), probe_value_t'(in_credit_i));
-      hw_probe_put(probe_slot(PROBE_RTR_OUT_FLIT, router), probe_value_t'(out_flit_i));
-      hw_probe_put(probe_slot(PROBE_RTR_OUT_CREDIT, router), probe_value_t'(out_credit_i));
-`else
       for (int p = 0; p < NumPorts; p++) begin
         hw_harness_pkg::rtr_in_flit[y_i][x_i][p]    = in_flit_i[p];
         hw_harness_pkg::rtr_in_credit[y_i][x_i][p]  = in_credit_i[p];
         hw_harness_pkg::rtr_out_flit[y_i][x_i][p]   = out_flit_i[p];
         hw_harness_pkg::rtr_out_credit[y_i][x_i][p] = out_credit_i[p];
       end
-`endif
     end
   end
 

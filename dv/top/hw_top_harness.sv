@@ -303,53 +303,6 @@ module hw_top_harness
   // Links and tile sideband from the probes
   // ==========================================================================
 
-`ifdef HW_TILE_BLOCK
-  // Samples of the tile blocks, read 1 ps after the falling edge that took
-  // them, because the harness cannot order itself after the blocks at that
-  // edge. Every reader takes them at the next rising edge.
-  always @(negedge clk_i) begin
-    probe_value_t                value;
-    link_flit_t   [NumPorts-1:0] flits;
-    link_credit_t [NumPorts-1:0] credits;
-    int unsigned                 router;
-    #1ps;
-    for (int y = 0; y < int'(MeshY); y++) begin
-      for (int x = 0; x < int'(MeshX); x++) begin
-        router = y * MaxMeshDim + x;
-        hw_probe_get(probe_slot(PROBE_RTR_IN_FLIT, router), value);
-        flits = value[$bits(flits)-1:0];
-        for (int p = 0; p < NumPorts; p++) rtr_in_flit[y][x][p] = flits[p];
-        hw_probe_get(probe_slot(PROBE_RTR_IN_CREDIT, router), value);
-        credits = value[$bits(credits)-1:0];
-        for (int p = 0; p < NumPorts; p++) rtr_in_credit[y][x][p] = credits[p];
-        hw_probe_get(probe_slot(PROBE_RTR_OUT_FLIT, router), value);
-        flits = value[$bits(flits)-1:0];
-        for (int p = 0; p < NumPorts; p++) rtr_out_flit[y][x][p] = flits[p];
-        hw_probe_get(probe_slot(PROBE_RTR_OUT_CREDIT, router), value);
-        credits = value[$bits(credits)-1:0];
-        for (int p = 0; p < NumPorts; p++) rtr_out_credit[y][x][p] = credits[p];
-      end
-    end
-    for (int c = 0; c < int'(Clusters); c++) begin
-      hw_probe_get(probe_slot(PROBE_TILE, c), value);
-      tile_fence[c]  = value[0];
-      tile_loaded[c] = value[1];
-      hw_probe_get(probe_slot(PROBE_LRC, c), value);
-      lrc_sample[c] = value[$bits(lrc_sample_t)-1:0];
-    end
-  end
-
-  // Store size check
-  localparam int unsigned RouterSampleBits = NumPorts * $bits(link_flit_t);
-  localparam int unsigned LrcSampleBits = $bits(lrc_sample_t);
-  localparam int unsigned SlotsUsed = MaxClusters * (int'(PROBE_HOLD) + 1);
-
-  if (RouterSampleBits > ProbeBits || LrcSampleBits > ProbeBits ||
-      SlotsUsed > ProbeSlots) begin : g_probe_size
-    $error("probe samples do not fit the probe store");
-  end
-`endif
-
   // The controller enters router (0,0) from the west and the allocator from
   // the south
   assign ctrl_flit_o      = rtr_in_flit[0][0][PORT_WEST];

@@ -206,22 +206,12 @@ module tb_top
   pkt_flit_t [Clusters-1:0] lrc_rsp_flit;
 
   for (genvar c = 0; c < Clusters; c++) begin : g_probe
-`ifdef HW_TILE_BLOCK
-    // The tile probe's falling-edge samples
-    assign lrc_req_valid[c] = lrc_sample[c].req_valid;
-    assign lrc_req_ready[c] = lrc_sample[c].req_ready;
-    assign lrc_req_flit[c]  = lrc_sample[c].req_flit;
-    assign lrc_rsp_valid[c] = lrc_sample[c].rsp_valid;
-    assign lrc_rsp_ready[c] = lrc_sample[c].rsp_ready;
-    assign lrc_rsp_flit[c]  = lrc_sample[c].rsp_flit;
-`else
     assign lrc_req_valid[c] = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_valid_o;
     assign lrc_req_ready[c] = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_ready_i;
     assign lrc_req_flit[c]  = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_flit_o;
     assign lrc_rsp_valid[c] = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_valid_i;
     assign lrc_rsp_ready[c] = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_ready_o;
     assign lrc_rsp_flit[c]  = u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.rsp_flit_i;
-`endif
   end
 
   tb_repair_latency #(
@@ -658,20 +648,6 @@ module tb_top
       longint unsigned     lrc_cmd_cycle[Clusters];
 
       for (genvar c = 0; c < Clusters; c++) begin : g_hold
-`ifdef HW_TILE_BLOCK
-        // The tile probe applies the holds at the next falling edge. Holds
-        // are handed over at rising edges alone, so a release at a falling
-        // edge reaches every tile at the same edge.
-        always @(posedge clk) begin
-          hw_probe_put(probe_slot(PROBE_HOLD, c), probe_value_t'({hold_rsp[c], hold_req[c]}));
-        end
-
-        // Last command taken by the cache
-        initial lrc_cmd_cycle[c] = 0;
-        always @(posedge clk) begin
-          if (lrc_sample[c].cmd_taken) lrc_cmd_cycle[c] = cycle;
-        end
-`else
         always @(hold_req[c]) begin
           if (hold_req[c]) begin
             force u_harness.u_dut.gen_row[c/MeshX].gen_col[c%MeshX].u_tile.u_lrc.req_valid_o = 1'b0;
@@ -700,7 +676,6 @@ module tb_top
             lrc_cmd_cycle[c] = cycle;
           end
         end
-`endif
       end
 
       // Repair chain activity: shifts of the current load, the cycle of the
