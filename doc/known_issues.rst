@@ -87,9 +87,10 @@ Verilator builds of the top-level      The large build of ``tb_top`` took 975 s 
 testbench are long                     ``make test-verilator`` without coverage (``JOBS=2``), 232 s of
                                        it verilation, and needed 135 MB of C++ and 9.3 GB of memory.
                                        The small build took 577 s, 60 MB and 5.7 GB (Verification Plan,
-                                       section 2.1). These figures are of flat builds, which emit the
-                                       code of each tile for its own instance. The large build now
-                                       verilates the tile once as a hierarchical block (Verification
+                                       section 2.1). Verilator emits the code of each of the 16 tiles
+                                       for its own instance. A tile verilated once as a hierarchical
+                                       block cut the large build by about 142 s of processor time but
+                                       made the runs about 10% slower, so it is not kept (Verification
                                        Plan, section 2.1.1). The builds keep to these figures only
                                        while the testbench calls its host models and its multi-access
                                        steps through the processes described there, because Verilator
@@ -304,12 +305,6 @@ other clusters streaming               slow log writes) is tested by ``pdma_log_
                                        writes until the buffer of 8 records is full while other
                                        clusters stream their patterns, so that other clusters are not
                                        stalled then is not checked by a test.
-Holds in the hierarchical tile build   In the large Verilator build the tile probe applies the
-act later                              testbench's holds of the caches' REQ and RSP handshakes at the
-                                       falling edge after the testbench asks, one or two cycles later
-                                       than the forces of the flat builds and of the team's simulator
-                                       (Verification Plan, section 2.1.1). Only the burst tests of the
-                                       large build hold these handshakes.
 Reset release timed in no layout       The unit constraints cut the reset input as a false path, and
                                        the synthesis constraints cut every reset pin, so the release
                                        of the fabric reset from its synchronizer in hw_top to the

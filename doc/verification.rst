@@ -192,61 +192,55 @@ The run time of the CI script is given in section 6.6.
 2.1.1 Hierarchical tile build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The large Verilator build of ``tb_top`` verilates hw_tile once, as a
-hierarchical block (dv/top/tile_block.vlt), and all 16 tile instances of the
-build run that one model. A flat build emits the code of each tile instance
-apart. The small build of ``tb_top``, which ``make test`` runs in
-Verilator, and ``tb_gate`` stay flat, so that the CI run of section 6.6
-holds for them. The block's verilation runs inside the build's
-verilation, on its one core, and the block's compile inside the compile's
-make, whose jobs it shares, so the runner's accounting of cores is
-unchanged.
+Verilating hw_tile once, as a hierarchical block that every tile instance of
+a build runs, was built and measured, and it is not kept. Each build of
+hw_top is flat, because the block cut the build time by less than it added
+to the run time.
 
-Verilator 5.052 needs three changes to the runner's commands for this:
+The block was made to work with Verilator 5.052 in both tb_top builds and
+tb_gate, with coverage on. That took the changes listed below.
 
 * A block with a parameter (Srams) is replaced by its model only when
-  ``--hierarchical-params-file`` names a file. Without it the tiles were
-  silently built flat. The runner names tile_block.vlt there as well.
-* The C++ files of a hierarchical build are not grouped into larger units as
-  those of a flat build are, and each of the small build's 640 files was
-  compiled apart. The runner asks for one group a compile core
-  (``--output-groups``).
+  ``--hierarchical-params-file`` names a file, an option that Verilator's
+  help marks as internal. Without it the tiles were silently built flat.
+* The C++ files of a hierarchical build are not grouped into larger units
+  as those of a flat build are. The small build compiled in 985 s instead of
+  384 s until ``--output-groups`` asked for one group a compile core.
 * Each block frees its coverage counters in its final block, and the main
-  that ``--main`` writes saves the coverage data after the final blocks, so
-  the tile's points read billions of hits. The runner builds
-  dv/top/hw_block_main.cpp instead, which saves the data first.
+  that ``--main`` writes saves the data after the final blocks, so the
+  tile's points read billions of hits. A main of the testbench's own had to
+  save the data first.
+* Verilator refuses a reference into a block, and a block holds its own copy
+  of every package, so a write to a package variable by a probe bound inside
+  the tile was not seen by the testbench. The probes had to hand their
+  samples to a DPI-C store, and the tile probe had to take over the reads and
+  forces of the repair cache's handshakes that ``tb_top`` makes by
+  hierarchical reference. A hold then took effect up to two cycles later
+  than the force does.
+* The coverage script had to map the block's numbered module name (such as
+  hw_tile_5) back to hw_tile.
 
-Verilator refuses a reference into a block, and a block holds its own copy
-of every package. In a small check a package variable written by a module
-bound inside a block was not seen by the testbench. The runner therefore
-defines ``HW_TILE_BLOCK`` in the large build, and with it the probes bound into
-hw_rtr and hw_tile hand their falling-edge samples to a C store by DPI
-(dv/top/hw_probe_store.c). The harness reads them 1 ps after that edge into
-the package arrays that the testbench reads. The tile probe also samples the
-cache's mailbox streams and command handshake, which ``tb_top`` read by
-hierarchical reference, and applies the REQ and RSP holds that ``tb_top``
-forced. The testbench hands a hold over at a rising edge and the probe
-applies it at the next falling edge, so a hold takes effect one or two cycles
-later than the force did, and a release still reaches every cache at the same
-edge. The team's simulator keeps the references and forces. No RTL file
-changed.
+The builds were measured one at a time with coverage, ccache off, at a load
+average of 1 to 19 (about 15% of spread). The figures are listed below.
 
-The points of the tile units keep their rtl/ file names, and the cover points
-of dv/cover and of hw_bira inside the tile are counted. scripts/coverage.py
-maps the block's numbered name (hw_tile_5) back to hw_tile, and the wrapper
-that Verilator writes for the block counts no coverage. Assertions fire
-inside the block. A testbench of two hw_tile instances built as a block, with
-the runner's options, stopped on ``InFlitAfterLookahead_A`` of a router input
-in the block when it drove a flit with no lookahead before it. That testbench
-was a single check and is not part of the repository.
+=============  ==========  =======  =====  ==================  ============
+Build          Verilation  Compile  Total  C++ from Verilator  Peak memory
+=============  ==========  =======  =====  ==================  ============
+Small, flat    89 s        358 s    447 s  68.8 MB             6.9 GB
+Small, block   83 s        355 s    438 s  54.6 MB             6.8 GB
+Large, flat    190 s       548 s    738 s  149.1 MB            11.0 GB
+Large, block   143 s       453 s    596 s  80.1 MB             10.6 GB
+=============  ==========  =======  =====  ==================  ============
 
-After the block was taken into the tree, ``make test-verilator JOBS=2
-FULL=--full ONLY='^(fence_lrc|repair_answer_burst_large|top_regs_large)$'``
-built the large build with coverage in 660 s of processor time, against
-1,277 s for the flat build in the CI run of section 6.6 before this
-arrangement, and passed the three tests. Other work shared the machine
-during that run. The other tests of the large build were not run in
-Verilator with the block on this tree (section 7).
+The testbench, the harness and the hub stay in the top model, which still
+needed 10.8 GB to verilate in the large build, so the tiles were not the
+bulk of the code. Fifteen top-level tests of both sizes passed in both kinds
+of build and took 1,149 s of processor time flat against 1,288 s with the
+block (``repair_boot_large`` 443 s against 482 s, ``path_mbist_jtag`` 171 s
+against 195 s). Their coverage had the same points, 933 line points hit in
+both and 1,488 against 1,489 branch points. The cause of the slower runs was
+not found. At the run times of section 6.6 the extra run time is several
+times what the builds save, so the block was taken out again.
 
 2.2 Team simulator runs
 -----------------------
@@ -934,13 +928,11 @@ Stage                      Work
 =========================  ======================================================
 
 The script was run on a clean clone with an empty HOME, restricted to 2
-cores (``taskset -c 0,1``) with no other work running on the machine, on
-the tree before the hierarchical tile block of section 2.1.1, which changes
-only the large Verilator build, which ``make test`` does not run, and
-testbench code that only that build compiles, and maps a block's name in
-the coverage script, which gave the same figures on the data of this run.
-It passed every stage in 3,514 s (58.6 minutes), within CI's limit of 120
-minutes on 2 cores. Its stages are listed below. The total also holds the package installation at its start.
+cores (``taskset -c 0,1``) with no other work running on the machine. Its
+code was that of the present tree but for the way ``scripts/run_tests.py
+--table`` prints its table. It passed every stage in 3,514 s (58.6
+minutes), within CI's limit of 120 minutes on 2 cores. Its stages are
+listed below. The total also holds the package installation at its start.
 
 =========================  ============  ==============
 Stage                      Wall time     Processor time
@@ -964,9 +956,9 @@ tb_top build took 511 s. The two cores were busy for 5,540 s of the 5,552 s
 that the stage had. ``make mutants`` killed all 39 rows, and every task of
 ``make formal`` passed.
 
-The script was also run on all 8 cores, on a clean clone of the tree with
-the hierarchical tile block (section 2.1.1), which the 2-core run did not
-hold. It took 1,403 s (23.4 minutes) with every stage passed, within the aim
+The script was also run on all 8 cores, on a clean clone of a tree that
+also held the hierarchical tile block of section 2.1.1 for the large
+Verilator build, which ``make test`` does not build. It took 1,403 s (23.4 minutes) with every stage passed, within the aim
 of half an hour. Other work shared the machine during that run, at a load
 average of about 10 to 18, so its figures are an upper bound. Its stages are
 listed below.
@@ -1000,9 +992,7 @@ slower in Verilator with coverage than they run in the team's simulator
 ==============
 
 ``make test-full`` was not run whole on the tree of section 6.6. Its rows
-were last run in both simulators as sections 2.1 and 2.3 describe. Of the
-large build's tests, only the three of section 2.1.1 have run in Verilator
-with the hierarchical tile block.
+were last run in both simulators as sections 2.1 and 2.3 describe.
 
 8. Test list
 ============
