@@ -1873,10 +1873,11 @@ data read, or on a log write, ends the job of that descriptor, data or record
 with status ERROR and the access's cause. An error on a descriptor read ends
 that descriptor's job without a data read, after any job of the ring before
 it has ended. From the cycle after a data or log error response the DMA
-issues no further read for the job, frees its staged slots and offers no further packet of
-it. ``job_stop`` is pulsed only while a packet of the job remains to be
-offered, it is never high in a cycle in which ``pkt_valid`` of the cluster
-is high, and a packet taken before it is streamed whole. The job then ends as
+issues no further read for the job and offers no further packet of it. A
+take that arrives in that cycle is of the packet offered in the cycle of the
+error, and it is served before the job's remaining staged slots are freed in
+the next cycle. ``job_stop`` follows the rules of section 14.8, and a packet
+taken before it is streamed whole. The job then ends as
 in section 10.2. An error on the status write is shown in ``RING_CTRL`` as
 status ERROR with cause AXI_STATUS and bit 24. It counts as an ERROR end,
 raises bit 5 instead of bit 4 and stops the ring. After any job that ends
@@ -1976,8 +1977,9 @@ Signal                    From    Type                      Description
                                                             will be offered (error)
 ``pkt_valid[c]``          DMA     logic [C-1:0]             The next packet of the admitted job is ready
 ``pkt_info[c]``           DMA     ``pdma_pkt_t`` [C-1:0]    Its length, results it can cause, and last flag
-``take_valid``            sched   logic                     Take the next packet of cluster ``take_cluster``
-``take_cluster``          sched   logic [3:0]
+``take_valid``            sched   logic                     Take the packet of cluster ``take_cluster``
+                                                            offered in the cycle before, from a flop
+``take_cluster``          sched   logic [3:0]               From a flop
 ``flit_valid``            DMA     logic                     Flit of a taken packet
 ``flit_ready``            sched   logic                     The scheduler takes it
 ``flit``                  DMA     ``pkt_flit_t``            Packets whole and in the order taken
@@ -1986,14 +1988,37 @@ Signal                    From    Type                      Description
 ``event``                 sched   ``job_event_t``
 ========================  ======  ========================  ==================================================
 
-A take is made only while ``pkt_valid`` of the cluster is high, and
-``pkt_valid`` and ``pkt_info`` describe the packet after it from the next
-cycle on. At most two taken packets are not yet fully streamed. The DMA
-shows the head of a taken packet no later than the second cycle after the
-take and no later than the cycle after the previous packet's tail was
-taken, and then one flit each cycle, so that the link carries back-to-back
-packets.
-A job's ``job_stop`` comes at most once, and no take of that job follows it.
+The scheduler chooses a packet in a cycle in which ``pkt_valid`` of the
+cluster is high, and registers its take, so ``take_valid`` and
+``take_cluster`` are high in the next cycle. A take therefore names the
+packet that the DMA offered in the cycle before the take. In the cycle of
+the take ``pkt_valid`` and ``pkt_info`` still show that packet, because the
+DMA has not yet seen the take, and they describe the packet after it from
+the cycle after the take on. The scheduler treats the offer in the cycle
+after a choice as taken and never chooses one cluster in two consecutive
+cycles, so two takes of one cluster are at least two cycles apart. At most
+two taken packets are not yet fully streamed.
+
+The DMA carries out every take that it receives. This includes a take whose
+offer was withdrawn in the cycle of the take after a data or log error
+(section 14.5), because the scheduler has already queued the packet's flits
+and spent its credit and reservation. The packet is streamed whole.
+
+``job_stop`` is pulsed at most once for a job, only while ``pkt_valid`` of
+the cluster is low, and only while a packet of the job remains to be
+offered after every take that the DMA has received. No take of the job
+arrives in the cycle of ``job_stop`` or later. The DMA raises it in the
+second cycle after the error, so that a take of the packet offered in the
+cycle of the error has arrived and is counted before the decision.
+
+The DMA shows the head of a taken packet no later than the second cycle
+after the take and no later than the cycle after the previous packet's tail
+was taken, and then one flit each cycle, so that the link carries
+back-to-back packets. Counted from the choice, the head comes no later than
+the third cycle after it. The scheduler loads a flit into its SCAN lane straight from the DMA
+when its flit buffer is empty, so the head of a packet chosen 4 or more
+cycles before a slot starts still takes that slot (Scheduler, section 7.2).
+
 ``pkt_valid`` of a job's ``SCAN_SETUP`` is offered from the cycle after
 admission, because it needs no data. ``job_valid[c]`` is low in the cycle
 after the DMA takes the cluster's end event, and the scheduler considers a

@@ -76,7 +76,8 @@ Port                Dir   Type                             Description
 ``job_stop_o``      out   logic [C-1:0]                    No further packet of the job, from a flop
 ``pkt_valid_o``     out   logic [C-1:0]                    Next packet of the admitted job ready
 ``pkt_info_o``      out   ``pdma_pkt_t`` [C-1:0]           Its length, answers and last flag
-``take_valid_i``    in    logic                            Take the next packet of ``take_cluster_i``
+``take_valid_i``    in    logic                            Take the packet of ``take_cluster_i`` offered in
+                                                           the cycle before
 ``take_cluster_i``  in    logic [3:0]                      Cluster of the take
 ``flit_valid_o``    out   logic                            Flit of a taken packet, from a flop
 ``flit_ready_i``    in    logic                            The scheduler takes the flit
@@ -167,17 +168,23 @@ in the cycle in which such a job ends is overtaken by the stop.
 
 A data read error counts while the job is in RUN, and a log write error in
 RUN or ENDING. The first one stops the job's reads and its packet offer at
-once and frees its ready slots in the next cycle. Its slots still reading
+once and frees its ready slots in the second cycle after it. Its slots still reading
 are freed when their data arrives, and the data is dropped. A read loaded
 into the AR register in the cycle of the error response is still issued, so
 the last new read of the job can be raised in the cycle after the error.
 
-If the job still has a packet to offer and its end event has not been taken,
-``job_stop_o`` pulses once, in the cycle after the error, when
-``pkt_valid_o`` of the cluster is already low. A take in the cycle of the
-error is still served, and its packet is streamed whole. An error after the
-last take raises no ``job_stop_o``, since the scheduler has already sent the
-job's last packet. The job's ERROR status is written when its end event
+The scheduler's take reaches the unit a cycle after its choice, so a take
+can arrive in the cycle after the error, for the packet offered in the
+cycle of the error. That take is served and its packet is streamed whole.
+The ready slots are therefore freed only in the second cycle after the
+error, after the take has moved the list's head slot to the stream. In the
+cycle after the error the ring also decides on the stop. If the job still
+has a packet to offer once that take is counted, and its end event has not
+been taken, ``job_stop_o`` pulses once, in the second cycle after the
+error, when ``pkt_valid_o`` of the cluster has been low for a cycle. An
+error after the last take, or one whose next take is the last, raises no
+``job_stop_o``, since the scheduler has already chosen the job's last
+packet. The job's ERROR status is written when its end event
 arrives. An error response on a read that returns after the job's end event
 is counted in ``PDMA_COUNTS`` only.
 
@@ -324,6 +331,10 @@ arrives, without joining a list.
 6. Packet output
 ================
 
+A take is of the packet that the ring offered in the cycle before. The
+scheduler never takes from one cluster in two consecutive cycles, so the
+ring's packet and the list's head slot in the cycle of the take are those
+of the offer, even where the offer has just been withdrawn after an error.
 A take pushes the packet's head and slice count into a packet queue and, for
 a ``SCAN_DATA``, its slot into a read queue. Both hold two entries. The
 packet's head comes from the ring engine. ``SCAN_SETUP`` carries the
@@ -419,15 +430,17 @@ with the project's assertion macros and run in every simulation.
 =====================  =====================================================================
 Module                 Properties
 =====================  =====================================================================
-``hw_pdma``            Takes only of a valid packet of a cluster of the build, at most two
+``hw_pdma``            Takes only of a packet offered in the cycle before by a cluster of
+                       the build, takes of one cluster at least two cycles apart, at most two
                        taken packets not fully streamed, admissions only of offered jobs,
                        AXI and scheduler outputs known
 ``hw_pdma_regs``       One register selected, writes by the owner, requests in the window,
                        one job end a cycle, log head inside the ring, answer known
 ``hw_pdma_ring``       Admission only when ready, job offer held with its cost until the
                        admission or the end, offer withdrawn at the end, end only of a
-                       ready or running job, takes only of an offered packet and never after
-                       a stop, one stop a job, stop never with an offered packet, no packet
+                       ready or running job, takes only of a packet offered in the cycle
+                       before and only while running, no take in or after the cycle of a
+                       stop, one stop a job, stop never with an offered packet, no packet
                        offer or read request after a data or log error, answers only of a
                        running job, reads and takes within the job, head and tail inside the
                        ring, size in range, base and size written only when idle, descriptor

@@ -19,9 +19,10 @@ Every cycle each class of the round robin (one per cluster and one for the
 hosts) shows from flops whether its next packet can be sent. The round robin
 makes at most one decision a cycle. It either chooses a packet of the class
 it is visiting, places a run of idle slots for a fenced cluster, or moves to
-the next class that has something to do. A choice takes the credit, the
-reservation and, for a job packet, the DMA's packet in the same cycle, so
-the next cycle's eligibility already sees them. Chosen SCAN packets and idle
+the next class that has something to do. A choice takes the credit and the
+reservation in the same cycle, so the next cycle's eligibility already sees
+them. The take of a job packet leaves for the DMA from a flop in the next
+cycle, and the cluster's class waits for that cycle (section 7.1). Chosen SCAN packets and idle
 slot runs wait in a two-entry queue in front of the streamer, which launches
 one SCAN packet at the start of each slot of ``SLOT_CTRL`` cycles. Chosen
 CTRL packets take no slot and pass on a lane of their own.
@@ -89,8 +90,9 @@ Port                 Dir   Type                               Description
 ``job_stop_i``       in    logic [C-1:0]                      No further packet of the job
 ``pkt_valid_i``      in    logic [C-1:0]                      Next packet of the admitted job ready
 ``pkt_info_i``       in    ``pdma_pkt_t`` [C-1:0]             Its length, answers and last flag
-``take_valid_o``     out   logic                              Take the next packet of ``take_cluster_o``
-``take_cluster_o``   out   logic [3:0]                        Cluster of the take
+``take_valid_o``     out   logic                              Take the packet offered in the cycle before, from
+                                                                 a flop
+``take_cluster_o``   out   logic [3:0]                        Cluster of the take, from a flop
 ``dma_valid_i``      in    logic                              Flit of a taken packet
 ``dma_ready_o``      out   logic                              Flit taken, from the buffer's fill level
 ``dma_flit_i``       in    ``pkt_flit_t``                     Flit, packets whole in take order
@@ -351,7 +353,9 @@ following.
 * Idle: the class at the position was idle when the position arrived at
   it, is still idle, and the SCAN queue has a free entry. An idle slot run
   is placed (section 6.4).
-* Wait: the class could be served or placed but has no room.
+* Wait: the class could be served or placed but has no room. A cluster
+  whose packet was chosen in the cycle before also waits, whatever its
+  offer shows, because the DMA has not yet seen the take (section 7.1).
 * Move: the position has no quantum added, or its class can no longer be
   served. A class that becomes idle while it is at the position can no
   longer be served, so it is left by a move and places its run at the next
@@ -418,7 +422,7 @@ grid moves later by the cycles waited. Idle and empty slots never slip. A
 packet taken into an empty queue shortly before a slot starts, or whose
 head or previous tail comes late from the DMA, leaves that slot empty and
 takes a later one, and this is not a slip. A DMA that keeps to the timing
-of Interface Specification, section 14.8 has the head of a packet taken 4
+of Interface Specification, section 14.8 has the head of a packet chosen 4
 or more cycles before a slot starts in the register in time. Each slipped launch adds one to ``SLOT_STATUS[15:0]`` in the
 cycle in which its head is handed, whatever the number of cycles waited.
 The count saturates at 65,535 and is cleared by reset and by an accepted
@@ -547,10 +551,16 @@ and runs enter the SCAN queue, a ``hw_fifo`` of 2 entries: the entry that
 holds the slot in progress or the next one, and one behind it. A host CTRL
 packet enters the CTRL lane, which holds one packet. The round robin
 chooses a SCAN packet or a run only while the SCAN queue has a free entry,
-and a CTRL packet only while the CTRL lane is empty, both from flops. A job
-packet is taken from the DMA in the cycle of its choice (``take_valid_o``
-with the cluster), so at most two taken packets are not yet fully streamed.
-The choice of a job packet spends the cluster's SCAN credit, pushes an entry
+and a CTRL packet only while the CTRL lane is empty, both from flops. The
+take of a job packet (``take_valid_o`` with the cluster) is registered and
+reaches the DMA in the cycle after the choice, so at most two taken packets
+are not yet fully streamed. In that cycle the DMA's offer still shows the
+chosen packet. The cluster's class is then shown to the round robin as
+eligible, with a length of 0 and no room, so the round robin waits at it
+without serving it, leaving it or changing its deficit. The next decision
+sees the DMA's offer of the packet after it. A cluster that becomes
+DRAINING in that cycle is left as usual. The choice of a job packet spends
+the cluster's SCAN credit, pushes an entry
 marked as a job packet into the cluster's window of uncredited SCAN
 packets, and reserves ``pkt_info.answers`` entries of the job event queue,
 or 1 entry for a one-flit ``SCAN_SETUP``. A packet leaves its queue when
@@ -574,11 +584,13 @@ has one pending packet, so the two lanes never read the same host. A job
 packet's flits come from a ``hw_fifo`` of 2 flits that takes the DMA's
 flits whenever it is not full, so ``dma_ready_o`` depends on no link input
 and the DMA can present the next packet's head while the current one is
-still streamed. With a DMA that keeps to the timing of Interface
-Specification, section 14.8, a job packet's head is in the register by the
-fourth cycle after its take once the previous packet's tail has been
-loaded, so a packet taken 4 or more cycles before a slot starts takes that
-slot. The head and tail bits sent
+still streamed. While the buffer is empty, the lane loads a flit straight
+from ``dma_flit_i`` and the buffer does not keep it. This makes up the cycle
+that the registered take costs. With a DMA that keeps to the timing of
+Interface Specification, section 14.8, a job packet's head is in the
+register by the fourth cycle after its choice once the previous packet's
+tail has been loaded, so a packet chosen 4 or more cycles before a slot
+starts takes that slot. The head and tail bits sent
 are those of the flit count of the choice, and an assertion checks them
 against the DMA's.
 
@@ -782,7 +794,9 @@ Module                         Properties
 =============================  ====================================================================
 ``hw_sched``                   Host choice eligible and fits, one cluster matches an answer, one
                                take per choice, takes only of offered packets of ACTIVE clusters
-                               with an admitted job, idle slots only for non-ACTIVE clusters,
+                               with an admitted job, no choice of the cluster taken in the cycle
+                               before, the take equal to the choice of the cycle before, idle
+                               slots only for non-ACTIVE clusters,
                                ``fence_o`` matches the state, queue level on interrupt bit 0
 ``hw_sched_regs``              One register selected, writes by the owner, one commit at a time,
                                legal timeout, weight and slot length, one control a write,
