@@ -155,6 +155,7 @@ module tb_pdma #(
   // Takes of a data packet, once the staging buffer has filled, that left the
   // next packet ready and that left none, and takes that left none before
   int unsigned            ready_hits;
+  int unsigned            withdrawn_takes;
   int unsigned            ready_misses;
   int unsigned            fill_misses;
   // Cycle from which the staging buffer has filled, for the count of misses
@@ -197,6 +198,7 @@ module tb_pdma #(
   // Controls for the tests
   bit              take_enable;
   bit              take_mask          [MaxClusters];
+  int              error_take_cluster;
   int unsigned     budget;
   bit              budget_written;
   int unsigned     flit_ready_percent;
@@ -227,6 +229,11 @@ module tb_pdma #(
   int unsigned     answers_reserved;
   int unsigned     answers_pending;
   int unsigned     take_rr;
+  bit              chosen;
+  int unsigned     chosen_cluster;
+  int unsigned     chosen_answers;
+  bit              offer_valid_q      [MaxClusters];
+  pdma_pkt_t       offer_info_q       [MaxClusters];
   int unsigned     random_state;
   longint unsigned edges = 0;
 
@@ -254,6 +261,13 @@ module tb_pdma #(
     answers_reserved = 0;
     answers_pending  = 0;
     take_rr          = 0;
+    chosen           = 1'b0;
+    chosen_cluster   = 0;
+    chosen_answers   = 0;
+    for (int c = 0; c < MaxClusters; c++) begin
+      offer_valid_q[c] = 1'b0;
+      offer_info_q[c]  = '0;
+    end
   endfunction
 
   // Own generator, so a seed draws the same back-pressure in every simulator
@@ -358,18 +372,22 @@ module tb_pdma #(
     end
   endfunction
 
-  // Inputs of the unit change at the falling edge, from what it shows in the cycle
+  // Inputs of the unit change at the falling edge, from what it shows in the
+  // cycle. A packet chosen in one cycle is taken in the next, and its cluster
+  // is not chosen again in that cycle.
   always @(negedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_admit = '0;
       take_valid = 1'b0;
       take_cluster = '0;
+      chosen = 1'b0;
       flit_ready = 1'b0;
       event_valid = 1'b0;
       job_event = '0;
     end else begin : drive
       int unsigned cluster;
       bit          found;
+      bit          error_beat;
 
       // Oldest ready job, when it fits the budget
       job_admit = '0;
@@ -380,23 +398,32 @@ module tb_pdma #(
         end
       end
 
-      // One take, round robin, at most two packets streaming
-      take_valid = 1'b0;
+      // Take of the choice before
+      take_valid   = chosen;
+      take_cluster = ClusterWidth'(chosen_cluster);
+
+      // One choice, round robin, at most two packets streaming. A cluster held
+      // for an error is chosen after its first two packets only in the cycle
+      // of an error response.
       found      = 1'b0;
-      if (take_enable && taken_q.size() < 2) begin
+      error_beat = axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.resp[1];
+      if (take_enable && taken_q.size() + int'(take_valid) < 2) begin
         for (int i = 0; i < Clusters && !found; i++) begin
           cluster = (take_rr + i) % Clusters;
           if (sched_state[cluster] == JOB_ADMITTED && !stopped[cluster] && !fenced[cluster] &&
               take_mask[cluster] && pkt_valid[cluster] && !job_stop[cluster] &&
+              !(take_valid && chosen_cluster == cluster) &&
+              (error_take_cluster != int'(cluster) || sched_next[cluster] < 2 || error_beat) &&
               sched_next[cluster] < sched_job[cluster].packets() &&
-              answer_room() >= pkt_info[cluster].answers) begin
-            found        = 1'b1;
-            take_valid   = 1'b1;
-            take_cluster = ClusterWidth'(cluster);
-            take_rr      = (cluster + 1) % Clusters;
+              answer_room() >= pkt_info[cluster].answers + (take_valid ? chosen_answers : 0)) begin
+            found          = 1'b1;
+            chosen_cluster = cluster;
+            chosen_answers = pkt_info[cluster].answers;
+            take_rr        = (cluster + 1) % Clusters;
           end
         end
       end
+      chosen = found;
 
       flit_ready  = chance(flit_ready_percent);
 
@@ -959,14 +986,16 @@ module tb_pdma #(
     end
 
     if (take_valid && take_cluster == c) begin
+      if (stopped[c]) fail($sformatf("%s taken in or after the cycle of its stop", job.describe()));
+      if (offer_valid_q[c] && !pkt_valid[c]) withdrawn_takes++;
       want = job.packet_info(sched_next[c]);
-      if (!pkt_valid[c] || pkt_info[c] != want) begin
+      if (!offer_valid_q[c] || offer_info_q[c] != want) begin
         fail($sformatf(
-             "%s packet %0d taken with valid %0b info %p, want %p",
+             "%s packet %0d taken with valid %0b info %p offered, want %p",
              job.describe(),
              sched_next[c],
-             pkt_valid[c],
-             pkt_info[c],
+             offer_valid_q[c],
+             offer_info_q[c],
              want
              ));
       end
@@ -996,6 +1025,7 @@ module tb_pdma #(
     end
     for (int unsigned c = 0; c < Clusters; c++) begin
       if (sched_state[c] != JOB_ENDING || end_queued[c] || inflight[c] != 0) continue;
+      if (chosen && chosen_cluster == c) continue;
       if (fenced[c]) begin
         answers_pending -= pending[c].size();
         pending[c].delete();
@@ -1038,6 +1068,10 @@ module tb_pdma #(
       watch_events();
       watch_flits();
       for (int unsigned c = 0; c < Clusters; c++) watch_cluster(c);
+      for (int unsigned c = 0; c < Clusters; c++) begin
+        offer_valid_q[c] = pkt_valid[c];
+        offer_info_q[c]  = pkt_info[c];
+      end
       check_budget();
       finish_jobs();
       if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid || axi_rsp.r_valid ||
@@ -1544,6 +1578,7 @@ module tb_pdma #(
   `TB_PDMA_TEST(end_causes)
   `TB_PDMA_TEST(axi_desc_error)
   `TB_PDMA_TEST(axi_data_error)
+  `TB_PDMA_TEST(take_at_error)
   `TB_PDMA_TEST(axi_log_error)
   `TB_PDMA_TEST(axi_status_error)
   `TB_PDMA_TEST(log_wrap)
@@ -1563,6 +1598,7 @@ module tb_pdma #(
         "end_causes",
         "axi_desc_error",
         "axi_data_error",
+        "take_at_error",
         "axi_log_error",
         "axi_status_error",
         "log_wrap",
@@ -1616,6 +1652,8 @@ module tb_pdma #(
     events_taken       = 0;
     log_checked        = 0;
     ready_hits         = 0;
+    withdrawn_takes    = 0;
+    error_take_cluster = -1;
     ready_misses       = 0;
     fill_misses        = 0;
     staging_filled     = '1;
@@ -1641,6 +1679,7 @@ module tb_pdma #(
              model.jobs_ended, packets_streamed, flits_streamed, events_taken, log_checked);
     $display("pdma figures: most reads outstanding %0d, ready after take %0d of %0d",
              u_mem.reads_outstanding_max, ready_hits, ready_hits + ready_misses);
+    $display("pdma figures: %0d takes after a withdrawn offer", withdrawn_takes);
     if (failures == 0) $display("PASS %s", full_name);
     $finish;
   end

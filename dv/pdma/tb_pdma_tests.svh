@@ -344,6 +344,36 @@ task automatic test_axi_data_error();
   expect_whole(next);
 endtask
 
+task automatic test_take_at_error();
+  hw_ref_pdma_job job;
+  hw_ref_pdma_job next;
+  int unsigned    cluster;
+  phase              = "take in the cycle of a pattern read error";
+  cluster            = 1;
+  error_take_cluster = int'(cluster);
+  setup_all(8);
+  job  = new_job(cluster, 8, 30, 60);
+  next = new_job(cluster, 3, 5, 60);
+  u_mem.add_error(job.block_addr(5) + 16, job.block_addr(5) + 16, 2'd3, 1'b0);
+  store_job(job);
+  store_job(next);
+  publish(cluster);
+  wait_ended(cluster, 1, phase);
+  settle(phase);
+  expect_end(job, STATUS_ERROR, JOB_CAUSE_AXI_DATA);
+  if (withdrawn_takes != 1)
+    fail($sformatf("%0d takes after a withdrawn offer, want 1", withdrawn_takes));
+  if (!stopped[cluster]) fail("no job_stop after the take in the cycle of the error");
+
+  phase              = "restart after the take in the cycle of an error";
+  error_take_cluster = -1;
+  u_mem.clear_errors();
+  restart_ring(cluster);
+  wait_ended(cluster, 2, phase);
+  settle(phase);
+  expect_whole(next);
+endtask
+
 task automatic test_axi_log_error();
   hw_ref_pdma_job job;
   hw_ref_pdma_job next;

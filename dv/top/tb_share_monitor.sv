@@ -532,6 +532,7 @@ module tb_share_monitor
     longint unsigned phase;
     longint unsigned delay;
     longint unsigned latest;
+    longint unsigned chosen;
     if (sched_reset_ni === 1'b1 && !sched_reset_q) begin
       grid_origin  = cycle_i;
       launch_total = 0;
@@ -540,27 +541,28 @@ module tb_share_monitor
     end
     sched_reset_q = (sched_reset_ni === 1'b1);
 
-    // Takes of DMA packets
+    // Takes of DMA packets, dated at their choice in the cycle before
     if (sched_reset_ni === 1'b1 && take_valid_i === 1'b1) begin
       cluster = int'(take_cluster_i);
+      chosen  = cycle_i - 1;
       if (phase_on && slot_length != 0) begin
-        phase = phase_of(cycle_i);
+        phase = phase_of(chosen);
         take_phases[phase]++;
         if (take_total == launch_total && tail_total == launch_total && !idle_take_waiting) begin
           idle_take_phases[phase]++;
           idle_take_waiting = 1'b1;
-          idle_take_at      = cycle_i;
+          idle_take_at      = chosen;
         end
       end
       take_total++;
-      last_take[cluster] = cycle_i;
+      last_take[cluster] = chosen;
       if (cluster == take_run_cluster) begin
         take_run_length++;
       end else begin
         take_run_cluster = cluster;
         take_run_length  = 1;
       end
-      take_run_at = cycle_i;
+      take_run_at = chosen;
     end
 
     // Heads and tails handed to the controller NI

@@ -425,21 +425,28 @@ module hw_pdma
   // Assertions
   // ==========================================================================
 
-  // Packets awaiting tail
+  // Packets awaiting tail, and the offers and take of the cycle before
   logic [1:0] taken_q;
   logic tail_taken;
+  logic [Clusters-1:0] offered_q;
+  logic [Clusters-1:0] took_q;
 
   assign tail_taken = flit_valid_o && flit_ready_i && flit_o.tail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q <= '0;
+      taken_q   <= '0;
+      offered_q <= '0;
+      took_q    <= '0;
     end else begin
-      taken_q <= taken_q + 2'(take_valid_i) - 2'(tail_taken);
+      taken_q   <= taken_q + 2'(take_valid_i) - 2'(tail_taken);
+      offered_q <= pkt_valid_o;
+      took_q    <= take;
     end
   end
 
-  `HW_ASSERT(PdmaTakeWhenValid_A, take_valid_i |-> pkt_valid_o[take_index])
+  `HW_ASSERT(PdmaTakeWhenValid_A, take_valid_i |-> offered_q[take_index])
+  `HW_ASSERT(PdmaTakesApart_A, (take & took_q) == '0)
   `HW_ASSERT(PdmaTakeCluster_A, take_valid_i |-> 32'(take_cluster_i) < Clusters)
   `HW_ASSERT(PdmaTwoTaken_A, taken_q <= 2'd2)
   `HW_ASSERT(PdmaAdmitOffered_A, (job_admit_i & ~job_valid_o) == '0)

@@ -135,6 +135,8 @@ module hw_pdma_ring
   logic finish_error_q;
   logic finish_irq_q;
   logic job_stop_q;
+  logic fault_q;
+  logic offered_q;
   logic stop_now;
   logic more_packets;
   logic data_fault;
@@ -390,10 +392,13 @@ module hw_pdma_ring
   assign log_fault = log_error_i && ((state_q == RING_RUN) || (state_q == RING_ENDING));
   assign access_error = data_fault || log_fault;
   assign access_cause = data_fault ? JOB_CAUSE_AXI_DATA : JOB_CAUSE_AXI_LOG;
+
+  // The stop and the freeing of slots wait a cycle after the first error,
+  // because a take of the packet offered in the error's cycle arrives in the
+  // next one and must still find its slot and be counted.
   assign more_packets = setup_pending_q || (takes_left_q > PacketCountWidth'(1)) ||
                         (last_take && !take_i);
-  assign stop_now = access_error && (state_q == RING_RUN) && !stop_sent_q && !end_held_i &&
-                    more_packets;
+  assign stop_now = fault_q && (state_q == RING_RUN) && !stop_sent_q && !end_held_i && more_packets;
 
   // The job's first answer can be the COMPL of its SCAN_SETUP, which ended a
   // run left in the scan host. That ERROR is not charged to the job.
@@ -422,11 +427,15 @@ module hw_pdma_ring
       fenced_q      <= 1'b0;
       stop_sent_q   <= 1'b0;
       job_stop_q    <= 1'b0;
+      fault_q       <= 1'b0;
+      offered_q     <= 1'b0;
       discard_q     <= 1'b0;
     end else begin
       job_stop_q <= stop_now;
+      fault_q <= access_error && (state_q == RING_RUN) && !dma_error_q;
+      offered_q <= pkt_valid_o;
       discard_q  <= (end_i && ((state_q == RING_READY) || (state_q == RING_RUN))) ||
-                    (access_error && (state_q == RING_RUN) && !dma_error_q);
+                    (fault_q && (state_q == RING_RUN));
       if (fetch_grant_i) begin
         results_q     <= '0;
         failing_q     <= '0;
@@ -540,7 +549,9 @@ module hw_pdma_ring
   `HW_ASSERT(RingJobCostStable_A, job_valid_o && !job_admit_i |=> $stable(job_cost_o))
   `HW_ASSERT(RingJobValidDropsAtEnd_A, end_held_i |-> !job_valid_o)
   `HW_ASSERT(RingEndOfJob_A, end_i |-> (state_q == RING_READY) || (state_q == RING_RUN))
-  `HW_ASSERT(RingTakeWhenValid_A, take_i |-> pkt_valid_o)
+  `HW_ASSERT(RingTakeWhenValid_A, take_i |-> offered_q)
+  `HW_ASSERT(RingTakeWhileRunning_A, take_i |-> state_q == RING_RUN)
+  `HW_ASSERT(RingNoTakeAtDiscard_A, take_i |-> !discard_q)
   `HW_ASSERT(RingNoTakeAfterStop_A, stop_sent_q |-> !take_i)
   `HW_ASSERT(RingOneStop_A, stop_now |-> !stop_sent_q)
   `HW_ASSERT(RingAnswersOfAdmittedJob_A, answer_i |-> (state_q == RING_RUN))

@@ -126,6 +126,9 @@ module hw_sched
   logic [WeightWidth-1:0] idle_weight;
   logic host_serve;
   logic job_take;
+  logic take_valid_q;
+  logic [ClusterWidth-1:0] take_cluster_q;
+  logic [Clusters-1:0] take_hold;
 
   // Streamer and slot timer
   logic scan_free;
@@ -330,14 +333,17 @@ module hw_sched
   // Weighted sharing
   // ==========================================================================
 
+  // The DMA's offer in the cycle after a choice still shows the chosen packet.
+  // That cluster is shown as eligible with nothing to pay and no room, so the
+  // round robin waits at it for the cycle and keeps its deficit.
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
-      class_eligible[c] = job_eligible[c];
+      class_eligible[c] = job_eligible[c] || take_hold[c];
       class_backlog[c]  = job_admitted[c];
       class_idle[c]     = !active[c];
-      class_length[c]   = pkt_info_i[c].len;
+      class_length[c]   = take_hold[c] ? '0 : pkt_info_i[c].len;
       class_weight[c]   = cl_weight[c];
-      class_room[c]     = scan_free;
+      class_room[c]     = scan_free && !take_hold[c];
     end
     class_eligible[HostClassIndex] = (host_eligible != '0);
     class_backlog[HostClassIndex]  = host_backlog;
@@ -366,12 +372,29 @@ module hw_sched
       .idle_weight_o(idle_weight)
   );
 
-  assign host_serve     = serve && serve_class[HostClassIndex];
-  assign job_take       = serve && !serve_class[HostClassIndex];
-  assign grant          = host_serve;
+  assign host_serve = serve && serve_class[HostClassIndex];
+  assign job_take   = serve && !serve_class[HostClassIndex];
+  assign grant      = host_serve;
 
-  assign take_valid_o   = job_take;
-  assign take_cluster_o = ClusterWidth'(serve_index);
+  // Registered take
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_valid_q   <= 1'b0;
+      take_cluster_q <= '0;
+    end else begin
+      take_valid_q <= job_take;
+      if (job_take) begin
+        take_cluster_q <= ClusterWidth'(serve_index);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_take_hold
+    assign take_hold[c] = take_valid_q && (take_cluster_q == ClusterWidth'(c));
+  end
+
+  assign take_valid_o   = take_valid_q;
+  assign take_cluster_o = take_cluster_q;
 
   // ==========================================================================
   // Injection
@@ -524,7 +547,8 @@ module hw_sched
   `HW_ASSERT(SchedGrantFits_A, grant |-> room_ok[grant_host])
   `HW_ASSERT(SchedOneClusterAnswers_A, $onehot0(cluster_matched | cluster_job_matched))
   `HW_ASSERT(SchedCqLevel_A, irq_event_o[IRQ_CQ_NONEMPTY] == (cq_count != '0))
-  `HW_ASSERT(SchedOneTakePerChoice_A, take_valid_o |-> serve && $onehot(job_grant))
+  `HW_ASSERT(SchedOneTakePerChoice_A, job_take |-> $onehot(job_grant))
+  `HW_ASSERT(SchedNoTakeWhileHeld_A, (job_grant & take_hold) == '0)
   `HW_ASSERT(SchedTakeOffered_A, (job_grant & ~pkt_valid_i) == '0)
   `HW_ASSERT(SchedTakeActive_A, (job_grant & ~(active & job_admitted)) == '0)
   `HW_ASSERT(SchedTakeCluster_A, take_valid_o |-> 32'(take_cluster_o) < Clusters)

@@ -53,6 +53,9 @@ module hw_sched_stream
   logic skid_valid;
   logic skid_pop;
   pkt_flit_t skid_flit;
+  logic dma_direct;
+  logic dma_avail;
+  pkt_flit_t dma_flit;
   logic [SkidCountWidth-1:0] skid_count;
   logic [OpenWidth-1:0] dma_open_q;
   logic dma_take;
@@ -131,7 +134,7 @@ module hw_sched_stream
     end
   end
 
-  assign skid_push   = dma_valid_i && out_of_reset_q;
+  assign skid_push   = dma_valid_i && out_of_reset_q && !dma_direct;
   assign dma_ready_o = skid_ready && out_of_reset_q;
 
   hw_fifo #(
@@ -173,18 +176,25 @@ module hw_sched_stream
   assign offer_o = first_i && scan_head_ready;
   assign handed_o = offer_o && tx_ready_i[VNET_SCAN];
 
+  // An empty buffer passes the DMA's flit straight to the lane. This wins
+  // back the cycle that the registered take costs a packet chosen shortly
+  // before its slot.
+  assign dma_avail = skid_valid || (dma_valid_i && out_of_reset_q);
+  assign dma_flit = skid_valid ? skid_flit : dma_flit_i;
+
   always_comb begin
     scan_flit_ready = 1'b0;
     unique case (scan_entry.source)
       SOURCE_HOST: scan_flit_ready = 1'b1;
-      SOURCE_DMA:  scan_flit_ready = skid_valid;
+      SOURCE_DMA:  scan_flit_ready = dma_avail;
       default:     scan_flit_ready = 1'b0;
     endcase
   end
 
-  assign scan_last = scan_entry.length - 1'b1;
-  assign scan_load = scan_packet && scan_flit_ready && (!scan_out_valid_q || scan_accept);
-  assign skid_pop = scan_load && (scan_entry.source == SOURCE_DMA);
+  assign scan_last  = scan_entry.length - 1'b1;
+  assign scan_load  = scan_packet && scan_flit_ready && (!scan_out_valid_q || scan_accept);
+  assign skid_pop   = scan_load && (scan_entry.source == SOURCE_DMA) && skid_valid;
+  assign dma_direct = scan_load && (scan_entry.source == SOURCE_DMA) && !skid_valid;
 
   // A run counts its slots. It takes a first cycle that finds no head waiting
   // and leaves the queue in the first cycle of its last slot.
@@ -223,7 +233,7 @@ module hw_sched_stream
       scan_out_flit_q.head    <= (scan_index_q == '0);
       scan_out_flit_q.tail    <= (scan_index_q == scan_last);
       scan_out_flit_q.payload <=
-          (scan_entry.source == SOURCE_DMA) ? skid_flit.payload : scan_payload;
+          (scan_entry.source == SOURCE_DMA) ? dma_flit.payload : scan_payload;
     end else if (scan_accept) begin
       scan_out_valid_q <= 1'b0;
     end
@@ -340,8 +350,9 @@ module hw_sched_stream
   `HW_ASSERT(StreamTwoTakes_A, dma_open_q <= OpenWidth'(ScanQueueDepth))
   `HW_ASSERT(StreamDmaFlitTaken_A, dma_valid_i |-> dma_open_q != '0)
   `HW_ASSERT(StreamDmaTailMatches_A,
-             skid_pop |-> (skid_flit.tail == (scan_index_q == scan_last)) &&
-                          (skid_flit.head == (scan_index_q == '0)))
+             skid_pop || dma_direct |-> (dma_flit.tail == (scan_index_q == scan_last)) &&
+                                        (dma_flit.head == (scan_index_q == '0)))
+  `HW_ASSERT(StreamDirectOnlyEmpty_A, dma_direct |-> !skid_valid && dma_valid_i && dma_ready_o)
   `HW_ASSERT(StreamHeadInFirst_A, tx_valid_o[VNET_SCAN] && tx_flit_o[VNET_SCAN].head |-> first_i)
   `HW_ASSERT(StreamIdleNoLaunch_A, idle_slot |-> !handed_o)
   `HW_ASSERT(StreamScanHeadOpens_A, scan_out_valid_q && !scan_open_q |-> scan_out_flit_q.head)
