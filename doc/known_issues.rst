@@ -207,21 +207,12 @@ Timing before placement only           ``make synth`` times data pins with ideal
                                        change of ``test_mode_i`` reaches reset pins by two paths, which
                                        is harmless while test mode is held static.
 Thin synthesis margin in hw_pdma       ``make synth`` gave hw_pdma 114 ps of setup slack before
-                                       placement in one run and 385 ps on the RTL of this release,
-                                       short of a clear margin in the first. The path from a ring's state
-                                       to the staging slots' lists is gone, and the worst path now
-                                       starts in hw_sched and enters through the take, which arrives
-                                       1,737 ps into the cycle, beyond the 700 ps that the unit's own
-                                       constraints give a port. Synthesized alone by the synthesis step
-                                       of ``make pnr``, the large build's hw_pdma has 427 ps. The take
-                                       is not registered, since that would change the take's timing at
-                                       the ports. Because the take arrives later than the unit
-                                       constraints assume, the layout of hw_pdma and hw_sched alone
-                                       (``make pnr``) does not time this path, and only ``make synth``
-                                       does, before placement. By the budgets of Synthesis and Timing,
-                                       section 8, the take is 136 ps short in the large build, and
-                                       the fix given there (a register in hw_sched, one cycle more
-                                       of latency) is not built.
+                                       placement in one run and 385 ps on the RTL of an earlier
+                                       release. Its worst path then started in hw_sched and entered
+                                       through the take, 1,737 ps into the cycle. The take is now
+                                       registered in hw_sched (Synthesis and Timing, section 8.3), but
+                                       ``make synth`` has not been run on that RTL, so the new margin
+                                       is not measured.
 Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
                                        sources differ only in another unit: hw_sched gave 58 ps and
                                        -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of

@@ -539,6 +539,15 @@ fails on the SCAN payload rate, 0.539 flits a cycle against 8/9. In each of
 the 78,789 idle link cycles the unit's flit output was valid and held by the
 scheduler, so the shortfall lies beyond the unit.
 
+With the registered take of Interface Specification, section 14.8, the 23
+``pdma_`` rows of ``make test``, ``pdma_take_at_error`` among them, passed in
+the team's simulator and in Verilator. In ``pdma_take_at_error`` exactly one
+take arrived after its offer had been withdrawn for the error, its packet
+was streamed whole and ``job_stop_o`` followed it. The same test failed on
+copies of the unit that freed the slots or raised the stop in the cycle
+after the error. The task ``slots`` of section 13 passed to its depth of 11
+cycles on this RTL, and synthesis was not run on it.
+
 13. Formal proofs
 =================
 

@@ -103,10 +103,12 @@ shows in that cycle, and observes every handshake at the rising edge.
   within the test's budget. A ready job above the budget is ended at once with
   ERROR and cause OVER_BUDGET, and a ready job of a fenced cluster with
   FENCED.
-* Packets are taken round robin over the admitted clusters whose
+* Packets are chosen round robin over the admitted clusters whose
   ``pkt_valid`` is high, with at most two taken packets not fully streamed,
   and only while the 32 answer entries of the job event queue hold room for
-  the packet's ``answers``. A test can hold back one cluster's takes.
+  the packet's ``answers``. A choice is taken in the next cycle, and the
+  cluster of that take is not chosen in the same cycle. A test can hold
+  back one cluster's takes.
   ``flit_ready`` is high with a chance that the test sets.
 * When a packet has been streamed whole, the cluster's answers to it come
   back after 2 to 12 cycles (0 to 40 in the random test): one ``SCAN_RESULT``
@@ -150,10 +152,11 @@ Offers                     ``job_valid`` only for the next well-formed descripto
                            with its cost, held until admission or end, and low in the cycle
                            after the unit takes the job's end event
 Packets                    ``pkt_valid`` only for an admitted job, ``SCAN_SETUP`` offered in
-                           the cycle after admission, ``pkt_info`` of every packet taken equal
-                           to the model's, none after ``job_stop`` or past the last packet.
-                           ``job_stop`` at most once, never with ``pkt_valid``, and only while
-                           a packet of the job is left to take.
+                           the cycle after admission, ``pkt_info`` offered in the cycle before
+                           each take equal to the model's, none after ``job_stop`` or past the
+                           last packet. ``job_stop`` at most once, never with ``pkt_valid``,
+                           only while a packet of the job is left to take, and no take in its
+                           cycle or later.
 Job events                 Every event taken in the cycle in which it is offered
 Flits                      Every flit equal to the model's, packets in the order taken, the
                            head by the second cycle after the take or after the previous tail,
@@ -249,6 +252,9 @@ Test                   Drives                                           Checks, 
                        while every other ring runs                      their jobs, ring 0 goes on after the restart
 ``axi_data_error``     DECERR on the sixth pattern block of a job       ERROR AXI_DATA, no new read for the job, no more
                                                                         than the results of the blocks before it
+``take_at_error``      DECERR on the sixth pattern block of a job,      ERROR AXI_DATA, exactly one take after a
+                       whose third packet is chosen in the cycle of     withdrawn offer, its packet streamed whole, then
+                       the error response and no other                  ``job_stop``; the next job whole after a restart
 ``axi_log_error``      SLVERR on the write of a job's one failing       ERROR AXI_LOG, restart with a fresh log ring
                        record
 ``axi_status_error``   SLVERR on a job's status write                   ``RING_CTRL`` bit 24 and the stop, descriptor
@@ -307,6 +313,7 @@ Test                            Team         Verilator
 ``pdma_end_causes``             pass         pass
 ``pdma_axi_desc_error``         pass         pass
 ``pdma_axi_data_error``         pass         pass
+``pdma_take_at_error``          pass         pass
 ``pdma_axi_log_error``          pass         pass
 ``pdma_axi_status_error``       pass         pass
 ``pdma_log_wrap``               pass         pass

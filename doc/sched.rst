@@ -795,8 +795,7 @@ Module                         Properties
 ``hw_sched``                   Host choice eligible and fits, one cluster matches an answer, one
                                take per choice, takes only of offered packets of ACTIVE clusters
                                with an admitted job, no choice of the cluster taken in the cycle
-                               before, the take equal to the choice of the cycle before, idle
-                               slots only for non-ACTIVE clusters,
+                               before, idle slots only for non-ACTIVE clusters,
                                ``fence_o`` matches the state, queue level on interrupt bit 0
 ``hw_sched_regs``              One register selected, writes by the owner, one commit at a time,
                                legal timeout, weight and slot length, one control a write,
@@ -832,8 +831,9 @@ Module                         Properties
                                CTRL lane only CTRL
                                packets of at most 2 flits, no SCAN head offered in an idle or empty
                                slot, at most two takes open, DMA flits only
-                               of taken packets with matching head and tail, whole packets on each
-                               lane
+                               of taken packets with matching head and tail, a DMA flit passed
+                               straight to the lane only from an empty buffer, whole packets on
+                               each lane
 ``hw_sched_sink``              Handshake on CTRL, no traffic on other VNETs, heads and tails in
                                order, ready held high
 ``hw_sched_cq``                Reservation at most 32, answers queued plus reserved at most 32, free
@@ -1081,6 +1081,33 @@ reservation, a report sent with its credit queued in its cluster's report
 entry and the credit conserved) are checked from reset to a bound that
 fills neither queue (``make formal``). Their induction (``make
 formal-full``) does not decide within CI's time.
+
+11.7 Registered take
+--------------------
+
+The take of section 7.1 was registered after the runs above. On that RTL
+the tests below passed, and so did the proofs ``serve``, ``answers_bmc``
+and ``slot``, each run alone as ``make proof-sched@TASK``. Synthesis was
+not run on it.
+
+=====================================  ==========  ==============================================
+Tests                                  Simulator   Result
+=====================================  ==========  ==============================================
+17 ``job_`` rows of the small build    Verilator   All passed
+``job_all_large``,                     Team        All passed
+``pace_lone_cluster``,
+``pace_same_cluster``,
+``pace_ready_phase``,
+``share_deficit_cap``
+``share_fair``                         Team        Shares within 0.1%, 123,077 payload flits
+                                                   against 123,077, 15,363 slots as the model's,
+                                                   no slip in 15,860 launches
+=====================================  ==========  ==============================================
+
+The figures of ``share_fair`` are those of the run before the change. In
+``pace_ready_phase`` a packet chosen with the lane idle was launched 4 to 13
+cycles after its choice when it was chosen 4 or more cycles before a slot
+started, and 14 to 16 cycles after it otherwise, as before the change.
 
 12. Known limits
 ================

@@ -126,11 +126,12 @@ The grid starts in the first cycle in which the scheduler's reset is
 released (Scheduler, section 6.3). While a test asks for it, the monitor
 logs every launch with its cycle, cluster, length and type, and with the
 SCAN payload that the link had carried at that cycle. It also counts the
-takes of DMA packets (``take_valid_o`` with ``take_cluster_o``), and can
-record the phase of each take and each launch on the grid from reset. A
-take finds the lane idle when every packet taken before it has been handed
-over whole. Such a packet must be launched no later than the first slot
-that starts 4 or more cycles after its take (Scheduler, section 7.2).
+takes of DMA packets (``take_valid_o`` with ``take_cluster_o``), dates each
+at its choice in the cycle before, and can record the phase of each choice
+and each launch on the grid from reset. A take finds the lane idle when
+every packet taken before it has been handed over whole. Such a packet must
+be launched no later than the first slot that starts 4 or more cycles after
+its choice (Scheduler, section 7.2).
 
 A SCAN VC of the link is held by a packet from its head until its tail has
 been sent and all its credits are home. The monitor counts the heads sent

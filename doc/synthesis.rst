@@ -575,8 +575,8 @@ Signal                        From        To            Bits     Out    In      
 ``job_stop``                  pdma        sched         16       yes    gated   250   150     2,380  yes
 ``pkt_valid``                 pdma        sched         16       no     no      250   350     2,180  yes (R)
 ``pkt_info``                  pdma        sched         16 x 9   no     no      250   400     2,130  yes (R)
-``take_valid``                sched       pdma          1        no     no      250   1,737   793    no
-``take_cluster``              sched       pdma          4        no     no      250   1,737   793    no
+``take_valid``                sched       pdma          1        yes    no      250   150     2,380  yes
+``take_cluster``              sched       pdma          4        yes    no      250   150     2,380  yes
 ``dma_flit_valid``            pdma        sched         1        yes    gated   250   150     2,380  yes
 ``dma_flit``                  pdma        sched         66       yes    gated   250   150     2,380  yes
 ``dma_flit_ready``            sched       pdma          1        gated  no      250   300     2,230  yes
@@ -623,9 +623,7 @@ Four signals are registered at both ends: the lookaheads from the hub's two
 endpoints and between tiles, and the report credit. No signal within the
 hub is registered at both ends. The small build has the same signals, with 4
 clusters and 8 links between tiles. Its hub-to-tile signals have 350 ps of
-wire, so their ends share 2,430 ps, and every row is within its bound. Its
-take is bounded by the two layouts to 1,360 ps and 1,150 ps, which fits the
-2,530 ps of the hub with 20 ps to spare.
+wire, so their ends share 2,430 ps, and every row is within its bound.
 
 The JTAG pins keep the delays of section 2 on ``tck_i``, and the TAP has
 half a TCK period of 10,000 ps less those delays. The clocks, ``rst_ni``,
@@ -645,31 +643,23 @@ path would cross the long wire twice.
 8.3 Signals that miss
 ---------------------
 
-The signals below cannot meet their share with the logic they have today.
+The signals below could not meet their share with the logic that they had
+when the budgets were drawn. The first has since been registered, and the
+second remains.
 
 1. The take (``take_valid`` and ``take_cluster``, hw_sched to hw_pdma) in
-   the large build. The take leaves hw_sched 1,737 ps into the cycle, and the
-   DMA needs 929 ps after it, up to the ring's count of packets left, which
-   has 114 ps of slack with no wire (section 5). The 2,666 ps that the two
-   ends need exceed the 2,530 ps left by the hub's wire by 136 ps. The take
-   is also the middle of a path that crosses two boundaries, because the
-   DMA's offer (``pkt_valid``, ``pkt_info``) chooses the take in hw_sched and
-   the take returns to the ring's counts in the same cycle. The take should
-   be registered at the source in hw_sched, which makes it a registered
-   output of 150 ps and leaves the DMA 2,380 ps. The DMA then sees each take
-   one cycle later, which changes the protocol in three ways. The DMA's offer
-   still shows the taken packet in the cycle after the take, so the
-   scheduler must treat that offer as already taken. The DMA must carry out
-   a take whose offer it withdrew in the cycle between, because the
-   scheduler has already queued the packet's flits, so the assertions that a
-   take finds a valid offer (``PdmaTakeWhenValid_A``, ``RingTakeWhenValid_A``)
-   must check the offer of the cycle before. Every DMA packet reaches the
-   scheduler's skid buffer one cycle later than today, counted from its
-   choice, so the weighted-share and job tests must show that heads still
-   reach the first cycle of their slots. A register at the sink in hw_pdma
-   would need the same protocol changes and keep the long path of hw_sched
-   on the hub's wires, so the source is the better place. The RTL is shared,
-   so the small build changes too.
+   the large build. The take left hw_sched 1,737 ps into the cycle, and the
+   DMA needed 929 ps after it, up to the ring's count of packets left, which
+   had 114 ps of slack with no wire (section 5). The 2,666 ps that the two
+   ends needed exceeded the 2,530 ps left by the hub's wire by 136 ps. The
+   take is now registered at the source in hw_sched, which makes it a
+   registered output of 150 ps and leaves the DMA 2,380 ps, and its row in
+   section 8.2 reads that RTL. The DMA sees each take one cycle after the
+   choice, and the rules that follow from it are given in Interface
+   Specification, section 14.8. A register at the sink in hw_pdma would have
+   needed the same rules and kept the long path of hw_sched on the hub's
+   wires. The small build has the same register. Synthesis has not been run
+   on this RTL, so no slack is given for the new path.
 2. The release of the fabric reset (``rst_n``, from the reset synchronizer
    in hw_top to every unit). This is not a shortfall of logic. The unit
    constraints cut ``rst_ni`` as a false path, and the synthesis constraints
