@@ -333,7 +333,7 @@ task automatic test_axi_data_error();
   settle(phase);
   expect_end(job, STATUS_ERROR, JOB_CAUSE_AXI_DATA);
   if (!model.rings[cluster].stopped) fail("ring runs on after a pattern read error");
-  if (job.results > 4 * pdma_packet_answers(8))
+  if (job.results > 4 * pdma_answer_bound(8))
     fail($sformatf("%0d results after block 5 failed", job.results));
 
   phase = "restart after a pattern read error";

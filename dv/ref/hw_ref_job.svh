@@ -37,6 +37,42 @@ typedef struct packed {
 } job_log_words_t;
 
 // ============================================================================
+// Answers reserved per packet
+// ============================================================================
+
+// Most results that one SCAN_DATA packet of 8 slices can cause at chain
+// length L
+function automatic int unsigned job_answer_bound(int unsigned length);
+  int unsigned answers;
+  answers = 1 + (JobSlotSlices - 1) / length;
+  return (answers > SlicesPerPacket) ? SlicesPerPacket : answers;
+endfunction
+
+// Answers that packet k of a job gives the scheduler, 0 the SCAN_SETUP.
+// A chain of 8 cells or more gets the count of windows 1 to N that end in
+// the packet's slices, found here by walking the windows. Shorter chains
+// keep the bound.
+function automatic int unsigned job_packet_answers(int unsigned length, int unsigned patterns,
+                                                   int unsigned packet);
+  int unsigned first;
+  int unsigned after;
+  int unsigned found;
+  longint unsigned window_end;
+  if (packet == 0) return 1;
+  if (length < JobSlotSlices) return job_answer_bound(length);
+  first = (packet - 1) * JobSlotSlices;
+  after = first + JobSlotSlices;
+  if (after > (patterns + 1) * length) after = (patterns + 1) * length;
+  found = 0;
+  for (int unsigned window = first / length; window <= patterns; window++) begin
+    window_end = longint'(window + 1) * length - 1;
+    if (window_end >= after) break;
+    if (window >= 1 && window_end >= first) found++;
+  end
+  return found;
+endfunction
+
+// ============================================================================
 // One job
 // ============================================================================
 
@@ -189,6 +225,32 @@ class hw_ref_job;
     words[6] = $urandom;
     words[7] = $urandom;
     if (want_status == STATUS_OK && run.fail_patterns != 0) want_status = STATUS_FAIL;
+  endfunction
+
+  // Packet k as the DMA offers it: length, answers and last flag
+  function pdma_pkt_t packet_info(int unsigned packet);
+    pdma_pkt_t info;
+    int unsigned slices_left;
+    slices_left  = (packet == 0) ? 0 : slices() - (packet - 1) * JobSlotSlices;
+    info.len     = LengthWidth'(((slices_left > JobSlotSlices) ? JobSlotSlices : slices_left) + 1);
+    info.answers = 4'(job_packet_answers(length, patterns, packet));
+    info.last    = (packet == data_packets());
+    return info;
+  endfunction
+
+  // Entries reserved for the data packets by the exact count and by the
+  // bound alone
+  function int unsigned answers_exact();
+    int unsigned total;
+    total = 0;
+    for (int unsigned packet = 1; packet <= data_packets(); packet++) begin
+      total += job_packet_answers(length, patterns, packet);
+    end
+    return total;
+  endfunction
+
+  function int unsigned answers_bound();
+    return data_packets() * job_answer_bound(length);
   endfunction
 
   // Results that packets before data slot k can cause

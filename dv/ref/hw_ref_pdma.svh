@@ -5,7 +5,6 @@
 localparam int unsigned PdmaDescWords = DescBytes / 4;
 localparam int unsigned PdmaStatusOffset = 16;
 localparam int unsigned PdmaSlotSlices = SlotBytes / 8;
-localparam int unsigned PdmaMaxAnswers = SlicesPerPacket;
 localparam int unsigned PdmaMinRingSize = 2;
 localparam int unsigned PdmaFailingMax = 65535;
 localparam int unsigned PdmaCountMax = 255;
@@ -120,11 +119,9 @@ function automatic int unsigned pdma_data_packets(pdma_desc_t desc);
   return (pdma_slices(desc) + PdmaSlotSlices - 1) / PdmaSlotSlices;
 endfunction
 
-// Results one SCAN_DATA packet can cause (section 14.3)
-function automatic int unsigned pdma_packet_answers(int unsigned chain_length);
-  int unsigned answers;
-  answers = 1 + (PdmaSlotSlices - 1) / chain_length;
-  return (answers > PdmaMaxAnswers) ? PdmaMaxAnswers : answers;
+// Most results one SCAN_DATA packet can cause at a chain length
+function automatic int unsigned pdma_answer_bound(int unsigned chain_length);
+  return job_answer_bound(chain_length);
 endfunction
 
 function automatic endpoint_t pdma_cluster_endpoint(int unsigned cluster, int unsigned mesh_x);
@@ -334,7 +331,7 @@ class hw_ref_pdma_job;
   function pdma_pkt_t packet_info(int unsigned packet);
     pdma_pkt_t info;
     info.len     = LengthWidth'(packet_slices(packet) + 1);
-    info.answers = 4'((packet == 0) ? 1 : pdma_packet_answers(chain_length()));
+    info.answers = 4'(job_packet_answers(chain_length(), patterns(), packet));
     info.last    = (packet == data_packets());
     return info;
   endfunction
