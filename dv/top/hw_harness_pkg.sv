@@ -57,4 +57,10 @@ package hw_harness_pkg;
   logic sched_take_valid;
   logic [3:0] sched_take_cluster;
 
+  // DMA offer of the cluster taken, as the DMA's ports show it
+  logic pdma_take_valid;
+  logic [3:0] pdma_take_cluster;
+  logic pdma_take_offered;
+  pdma_pkt_t pdma_take_info;
+
 endpackage

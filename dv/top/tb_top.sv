@@ -495,6 +495,7 @@ module tb_top
     `include "tb_job_regs.svh"
     `include "tb_job_flood.svh"
     `include "tb_job_irq_alloc.svh"
+    `include "tb_job_answers.svh"
 
     task automatic run();
       job_init();
@@ -529,6 +530,8 @@ module tb_top
         if (selected("irq_sources")) test_irq_sources();
         if (selected("report_flood")) test_report_flood();
         if (selected("irq_alloc") || selected("irq_alloc_short")) test_irq_alloc(test_name != "irq_alloc");
+        if (selected("answers_3") || selected("answers_8") || selected("answers_9") ||
+            selected("answers_2048")) test_answers(test_name.substr(8, test_name.len() - 1).atoi());
       join
     endtask
 
