@@ -456,3 +456,45 @@ with 9-flit packets. The two turns named in P10, the one that holds a job's
 not compared, because the set-up's turn ends before the job's first data
 packets are read and the jobs of these tests have no short data packet
 (Weighted Sharing and Fencing Test Plan, section 2.3).
+
+9. Review of scan compression
+=============================
+
+The plan's scan compression (a decompressor and a compactor in each scan
+host, with a bypass mode that keeps today's format) was reviewed before its
+specification was written, by a reviewer who had the requirements, the plan
+and the specification of the scan host, the end-to-end flow control and the
+DMA's job packets. The three findings below were fixed in the plan. The
+second and third also hold for group jobs of the scan broadcast and for
+clusters held back by their credits, so the scan broadcast takes the same
+fixes. The rows keep the numbers C1 to C3 of that review, which are not
+those of section 7. Compression and the scan broadcast are not built yet.
+The exact count of C1 is specified for the bypass mode.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+C1   L = 8, I = 0 and N = 16 in compressed mode. The     critical  The DMA gives the exact count, 0 or 1, when W is    In bypass mode ``job_answers_8``,
+     DMA's bound 1 + floor(7/L) reserves 1 entry a                 at least the packet's C slices, from a running      ``job_answers_9``, ``job_answers_2048`` and
+     packet, but three packets each end 4 windows, so              position within the window, and window 0 gives      ``job_answers_3``, each beside another
+     12 answers find no reservation. They are counted              none. Shorter windows give the bound                cluster's jobs, with failing patterns and a
+     and, with few free entries, dropped, and the job              1 + floor((C - 1)/W) from a table. Compressed mode  job ended early by a data read error. The
+     ends ERROR RESULTS depending on the other                     needs W of at least 4. For bypass mode              count of every packet taken is checked against
+     clusters' load.                                               (C = 8, W = L) the rule is in sections 10.3 and     the reference model, and no message may find
+                                                                   14.3 of the Interface Specification.                its reservation missing
+                                                                                                                       (``SCHED_STATUS[15:8]``). Compressed runs at
+                                                                                                                       W = 4 and 8 wait for the decompressor.
+C2   A group of 16 at bypass L = 4 (or compressed        critical  A group descriptor is malformed when its member     Not written yet. A group at the bound and one
+     W = 8) needs 32 (or 64) answer entries a launch               count times the most answers one of its packets     above it (malformed), and the group rate
+     out of 32. After its set-up no data packet is ever            can cause exceeds 16. Exact counts keep long-chain  target of the plan's scan broadcast section,
+     eligible, no progress timer runs, the job never               groups from being limited to two launches in        come with the scan broadcast.
+     ends, and its members' rings and admitted cost                flight. The check belongs to the scan broadcast,
+     stay held.                                                    which is not built yet.
+C3   Small build, S = 13. A compressed cluster at        major     A class with a packet ready but no credit or        ``share_slow`` (name not final, test not
+     weight 4 fills about 2 of its 4 slots a round,                answer room at its turn keeps its turn, and its     written yet): a credit-bound cluster at weight
+     because its credits return at one packet per 33               unfilled slots are idle, so every turn of weight w  4 fenced among other clusters, with the
+     cycles. The round shrinks, and its fence restores             takes w slots (Scheduler, section 6).               others' rates moving less than 2%. The
+     the full idle run, so the other clusters' rates                                                                   last-member fence of a group comes with the
+     fall by 29%. A credit-bound group and its                                                                         scan broadcast.
+     last-member fence do the same.
+===  ==================================================  ========  ==================================================  ==============================================
