@@ -47,6 +47,9 @@ File                        Contents
 ``tb_job_flood.svh``        Cache report flood beside every cluster's jobs
 ``tb_job_irq_alloc.svh``    Allocator error interrupt from fuse faults (Host Access Path
                             Top-Level Tests, section 7.4)
+``tb_job_answers.svh``      Answer counts of job packets at chain lengths of 3, 8, 9 and
+                            2,048, with the monitor of takes and ``SCAN_RESULT`` messages
+``hw_pdma_probe.sv``        Probe bound to hw_pdma's offer and take ports
 ``hw_ref_job.svh``          Job and log reference, in ``hw_ref_pkg``
 ==========================  ===========================================================
 
@@ -65,6 +68,15 @@ in the reference, a single expected bit inverted with its mask set, or every
 expected bit of a pattern inverted. The scan reference then gives each
 pattern's ``SCAN_RESULT`` (fail bit and failing-bit count), from which the
 job reference derives the descriptor's end words and the log records.
+
+The job reference also gives every packet as the DMA must offer it
+(Interface Specification, section 14.3): its length, its last flag and the
+count of answers that the scheduler reserves for it. The ``SCAN_SETUP``
+gives 1. A ``SCAN_DATA`` packet of a chain of 8 cells or more gives the
+number of windows 1 to ``N`` whose last slice it carries, which the
+reference finds by walking the windows, and one of a shorter chain gives
+the bound ``1 + floor(7 / L)``. The pattern DMA's unit testbench takes its
+expected offers from the same function.
 
 The descriptor is written as section 14.2 of the Interface Specification
 lays it out. Word 4 starts with its done bit clear, and words 5 to 7 hold
@@ -140,6 +152,16 @@ Memory model                        ID 0, INCR, 16-byte beats, cache 0b0011, pro
                                     4 KB, no valid or ready in reset
 Outputs in reset                    Every AXI valid and ready, scan output, ``PREADY`` and the
                                     fuse request low
+Packets taken (``answers_`` tests)  Length, answer count and last flag of every packet taken,
+                                    sampled at hw_pdma's ``pkt_info_o`` and ``take_valid_i``, in
+                                    take order against the job reference. A take whose offer
+                                    was withdrawn in its cycle names the offer of the cycle
+                                    before.
+``SCAN_RESULT`` (``answers_``       Every ``SCAN_RESULT`` on the controller's inbound link, in
+tests)                              order for each cluster, with the job's ring index as tag
+                                    and the reference's pattern, fail bit and failing-bit count
+``SCHED_STATUS`` (``answers_``      Bits [15:8] and [23:16] zero at the end: no message found
+tests)                              its reservation missing and none was dropped
 ==================================  ==========================================================
 
 Every failed check calls ``$error`` and is counted. A test ends with one line
@@ -310,6 +332,22 @@ Test                    Stimulus and checks
                         each cluster's jobs, from the enable to the last status write, may
                         take at most 110 percent of their time alone. The jobs must end
                         after the hold and before the last pop.
+``answers_<L>``         Cluster 3 runs jobs on chains of ``L`` cells while cluster 1 runs
+                        its own jobs on chains of another length (table below). Both rings
+                        are enabled together, and both clusters must shift at the same
+                        time. About a third of cluster 3's patterns get a capture fault in
+                        the chain model and its last pattern an inverted expected bit, and
+                        cluster 1's jobs get inverted expected bits. Except at 2,048,
+                        cluster 3 then runs a job whose data read of slot 12 is answered
+                        DECERR. It must end ERROR AXI_DATA with exactly the results of the
+                        window ends in its packets taken. After a restart a whole job
+                        follows, whose counts must start again from its first packet, while
+                        cluster 1 runs another job. Every packet taken, ``SCAN_RESULT``,
+                        end and log record must match the reference, and ``SCHED_STATUS``
+                        must count no message. For each job the test prints the entries
+                        that the exact counts reserve against the bound
+                        ``1 + floor(7 / L)`` and the sum of the counts that the DMA gave
+                        (design review, C1).
 ``random``              Four rounds on every cluster, each with a new read latency (1 to 4,
                         10 to 40 or 60 to 160 cycles), a ready chance of 30 to 100 percent
                         and a budget of 600 to 4,095. Each ring gets 1 to 3 jobs of 1 to
@@ -320,7 +358,21 @@ Test                    Stimulus and checks
 ======================  ===================================================================
 
 The test list runs ``all`` in both builds (``job_all`` and ``job_all_large``)
-and ``random`` at two seeds.
+and ``random`` at two seeds. It runs ``answers_<L>`` as ``job_answers_3``,
+``job_answers_8``, ``job_answers_9`` and ``job_answers_2048``, with the jobs
+listed below. Chains are ready 85 to 100 percent of the cycles, and always
+at 2,048.
+
+====================  ================  ================  ===================
+Test                  Cluster 3, ``N``  Cluster 1, ``L``  Cluster 1, ``N``
+====================  ================  ================  ===================
+``job_answers_3``     20, 13, 58, 20    9                 40, 40
+``job_answers_8``     5, 12, 32, 5      1                 300, 300
+``job_answers_9``     6, 9, 30, 6       2                 150, 150
+``job_answers_2048``  3                 2                 1,200, 1,200, 1,200
+====================  ================  ================  ===================
+
+The third job of cluster 3 is the one ended by the data read error.
 
 5. Readings of the specification
 ================================
