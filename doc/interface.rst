@@ -455,7 +455,8 @@ another type, and an ``LRC_REPORT`` that arrives while its cluster's report
 entry is in use. Such a message is queued in an answer entry only while more
 than 9 answer entries are free, and is otherwise dropped and counted in
 ``SCHED_STATUS[23:16]``. Both counts saturate at 255 and stay zero while
-every cluster follows this section. No ``LRC_REPORT`` that a cluster sends
+every cluster follows this section and no job's scan run is aborted
+(section 10.3). No ``LRC_REPORT`` that a cluster sends
 with its credit is counted or dropped.
 
 8. Cluster tile
@@ -1255,12 +1256,23 @@ one end event for each cluster.
 
 Answer entries are reserved as for the completion queue (section 7). A
 ``SCAN_SETUP`` of a job reserves 1 entry and a ``SCAN_DATA`` packet of a job
-reserves the number of results that it can cause, which the DMA gives with
-the packet (section 14.3). A job packet is sent only while the job event
-queue has that many answer entries neither queued nor reserved. Each entry of
-a cluster's window of uncredited SCAN packets records whether it is a job's
-or a host's packet, and an answer is queued in the queue of the packet that
-it is charged to.
+reserves the count that the DMA gives with the packet (section 14.3). That
+count is 0 or 1 when ``L`` is at least 8 and the bound ``1 + floor(7 / L)``
+otherwise. A job packet is sent only while the job event queue has that many
+answer entries neither queued nor reserved. Each entry of a cluster's window
+of uncredited SCAN packets records whether it is a job's or a host's packet.
+
+An answer of unit SCAN is charged to the oldest uncredited SCAN packet of its
+cluster that still has an entry reserved, which need not be the packet that
+caused it, and it is queued in the queue of that packet. A reservation left
+over at the packet's credit is released. An answer that finds no uncredited
+packet of its cluster with an entry reserved has no reservation. It is
+counted in ``SCHED_STATUS[15:8]`` and goes to the completion queue, where it
+is queued only while more than 9 answer entries are free and is otherwise
+dropped and counted in ``SCHED_STATUS[23:16]`` (section 7). It never enters
+the job event queue, so the DMA neither counts it as a result nor records an
+error for it. For a job this can happen only to the ``COMPL`` of a packet
+that reaches the scan host after an abort has ended its run (section 14.3).
 
 10.4 Weighted sharing
 ---------------------
@@ -1820,12 +1832,56 @@ for a cluster as soon as one of its packets is taken. Descriptor data has
 its own buffer, and ``r_ready`` is high for every beat whose destination is
 reserved.
 
-The ``SCAN_SETUP`` is offered with length 1 and 1 answer. The number of
-results that a ``SCAN_DATA`` packet of a job can cause is
-``1 + floor(7 / L)``, at most 8. The DMA gives it with each packet, and the
-scheduler reserves that many job event entries (section 10.3). A packet's
-reservation lasts until its credit, so jobs with ``L`` below 8 are limited
-by the 32 answer entries, not by the link.
+The ``SCAN_SETUP`` is offered with length 1 and 1 answer. Each
+``SCAN_DATA`` packet is offered with a count of the results that it can
+cause (``pkt_info.answers``), and the scheduler reserves that many job event entries until the packet's
+credit (section 10.3). The job's ``SCAN_DATA`` packets are numbered from 0,
+and packet ``p`` carries slices ``8p`` to ``8p + s - 1``, where ``s`` is 8
+or, for the last packet, the slices left. Window ``k`` of the run ends at
+slice ``(k + 1) * L - 1``, and the end of every window ``k >= 1`` causes the
+result of pattern ``k - 1`` (section 8.3).
+
+When ``L`` is at least 8, a packet holds at most one window end and the
+count is exact. It is 1 when the packet carries the last slice of a window
+``k >= 1`` and 0 otherwise. The packets that lie wholly in window 0, and the
+packet that carries the last slice of window 0, therefore give 0. The last
+packet carries the last slice of window ``N`` and gives 1, whether it is
+short or not. The counts of a job add up to ``N``. They depend only on the
+packet's number within its job, so they start again from packet 0 with every
+job, however the ring's previous job ended. The following example has
+``L = 9`` and ``N = 3``, which makes 36 slices in 5 packets.
+
+======  ========  ============  ======
+Packet  Slices    Window ends   Count
+======  ========  ============  ======
+0       0 to 7    none          0
+1       8 to 15   8 (window 0)  0
+2       16 to 23  17            1
+3       24 to 31  26            1
+4       32 to 35  35            1
+======  ========  ============  ======
+
+When ``L`` is below 8, every ``SCAN_DATA`` packet of the job, the last one
+included, gives the bound ``1 + floor(7 / L)`` listed below.
+
+====================  ===  ===  ===  =======
+``L``                 1    2    3    4 to 7
+====================  ===  ===  ===  =======
+Count of each packet  8    4    3    2
+====================  ===  ===  ===  =======
+
+A packet's reservation lasts until its credit, so jobs with ``L`` below 8 are
+limited by the 32 answer entries, not by the link. A packet with a count of
+0 is sent without waiting for room in the job event queue.
+
+A packet that is given 0 can still cause one answer. When an abort of the
+scan host (section 8.5) ends the run while packets of the job are still on
+their way, a later packet that reaches the scan host after the abort has
+ended is outside a run and is answered with a ``COMPL`` of status ERROR
+(section 8.3). This happens only to a cluster whose power fell during the
+job, and the cluster is fenced for it. Such an answer is charged as section
+10.3 describes, and when it finds no reservation it never reaches the DMA,
+so the job's result count does not change.
 
 14.4 Miscompare log
 -------------------

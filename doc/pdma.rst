@@ -181,6 +181,62 @@ job's last packet. The job's ERROR status is written when its end event
 arrives. An error response on a read that returns after the job's end event
 is counted in ``PDMA_COUNTS`` only.
 
+3.4 Answer count
+----------------
+
+Each ``SCAN_DATA`` packet is offered with the count of results of the
+Interface Specification (section 14.3) in ``pkt_info_o.answers``. With ``L``
+below 8 the count is the bound ``1 + floor(7 / L)``, read from a constant
+table in ``hw_pdma_pkg`` by ``L - 1``. With ``L`` of 8 or more it is exact
+and comes from the job's running position, held in the registers listed
+below.
+
+==================  =====  ===========================  ===========================================
+Register            Bits   Loaded with the descriptor   At the take of a ``SCAN_DATA`` packet
+==================  =====  ===========================  ===========================================
+``window_left_q``   12     ``L``                        ``+ (L - 8)`` when at most 8, else ``- 8``
+``first_window_q``  1      1                            Cleared when ``window_left_q`` is at most 8
+``window_step_q``   11     ``L - 8``                    Unchanged
+``long_window_q``   1      ``L >= 8``                   Unchanged
+==================  =====  ===========================  ===========================================
+
+``window_left_q`` is the number of slices from the first slice of the next
+packet to the end of its window, 1 to ``L``. The next packet ends a window
+when ``window_left_q`` is at most 8, and its count is 1 when, in addition,
+``first_window_q`` is clear. A short last packet needs no special case,
+because the run ends with window ``N``, so its ``window_left_q`` equals its
+slice count (an assertion checks this). The update is one adder per choice
+and a compare of ``window_left_q`` with a constant, all from registers. The
+take only enables the load, which keeps the late take off the adders.
+
+The position belongs to the job. It is loaded in FETCH with the checked
+descriptor, at the edge that loads the job's packet counts, and it moves
+only at the takes of the job's ``SCAN_DATA`` packets. The ``SCAN_SETUP``
+leaves it unchanged. Every event that ends a job early leaves a stale
+position behind, and in each case the next job's fetch reloads it before
+that job can offer a packet, as the following table shows.
+
+===================================  ==========================================================
+Event                                Effect on the position
+===================================  ==========================================================
+Data or log error (``job_stop_o``)   No take of the job follows, so the position stops. The
+                                     job's end event moves the engine to ENDING, where no
+                                     packet is offered.
+End event in READY or RUN (fence,    The engine leaves RUN, so the position is not read again
+over budget, power fall)             for this job.
+``RING_CTRL`` disable or restart     A job in progress runs to its end with its position. A
+                                     restart acts only on a stopped ring, which is idle.
+``RING_SIZE`` or ``RING_BASE``       Accepted only while the ring is idle and disabled, when
+write                                the position is not in use.
+Fabric reset (``rst_ni``)            The engine returns to IDLE and the registers reset
+                                     (``window_left_q`` and ``window_step_q`` to 0,
+                                     ``first_window_q`` to 1, ``long_window_q`` to 0).
+===================================  ==========================================================
+
+Packets are offered only in RUN, which is entered only through FETCH and
+READY with the job's own descriptor, so no packet is offered with the
+position of an earlier job.
+
 4. Reads
 ========
 
@@ -328,8 +384,8 @@ A take pushes the packet's head and slice count into a packet queue and, for
 a ``SCAN_DATA``, its slot into a read queue. Both hold two entries. The
 packet's head comes from the ring engine. ``SCAN_SETUP`` carries the
 descriptor's ``setup`` word, length 1 and answers 1, and every ``SCAN_DATA``
-carries zero fields, length ``slices + 1`` and answers ``1 + floor(7 / L)``
-capped at 8. Every head carries ``dst`` the cluster's endpoint, ``src``
+carries zero fields, length ``slices + 1`` and the answer count of section
+3.4. Every head carries ``dst`` the cluster's endpoint, ``src``
 (0,0,``EP_CTRL``), the ring index as tag and ``la_port`` zero.
 
 The flit register loads the next packet's head when it is empty or its tail
