@@ -338,6 +338,53 @@ module hw_pdma_ring
   assign job_block_o = job_q.block;
 
   // ==========================================================================
+  // Answer position
+  // ==========================================================================
+
+  localparam int unsigned WindowLeftWidth = ChainLengthWidth + 1;
+  localparam int unsigned LongWindowM1 = SlicesPerPacket - 1;
+
+  // Slices from the next packet to the end of its window
+  logic [WindowLeftWidth-1:0] window_left_q;
+  logic [ChainLengthWidth-1:0] window_step_q;
+  logic first_window_q;
+  logic long_window_q;
+  logic window_ends;
+  logic [3:0] window_answers;
+  logic [3:0] answers_bound;
+  logic load_position;
+  logic data_take;
+
+  assign load_position = (state_q == RING_FETCH) && desc_valid_i && (desc_verdict_i == DESC_OK);
+  assign data_take = take_i && !setup_pending_q;
+  assign window_ends = (window_left_q <= WindowLeftWidth'(SlicesPerPacket));
+  assign window_answers = (window_ends && !first_window_q) ? 4'd1 : 4'd0;
+  assign answers_bound = data_answers(job_q.setup.length_m1);
+
+  // The take only enables the load. Both next values come from registers, so
+  // the late take does not reach the adders.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_left_q  <= '0;
+      window_step_q  <= '0;
+      first_window_q <= 1'b1;
+      long_window_q  <= 1'b0;
+    end else if (load_position) begin
+      window_left_q  <= WindowLeftWidth'(desc_i.setup.length_m1) + 1'b1;
+      window_step_q  <= desc_i.setup.length_m1 - ChainLengthWidth'(LongWindowM1);
+      first_window_q <= 1'b1;
+      long_window_q  <= (desc_i.setup.length_m1 >= ChainLengthWidth'(LongWindowM1));
+    end else if (data_take && long_window_q) begin
+      if (window_ends) begin
+        window_left_q  <= window_left_q + WindowLeftWidth'(window_step_q);
+        first_window_q <= 1'b0;
+      end else begin
+        window_left_q <= window_left_q - WindowLeftWidth'(SlicesPerPacket);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Scheduler side
   // ==========================================================================
 
@@ -356,7 +403,7 @@ module hw_pdma_ring
       pkt_info_o.answers = 4'd1;
     end else begin
       pkt_info_o.len     = LengthWidth'(next_slices) + 1'b1;
-      pkt_info_o.answers = data_answers(job_q.setup.length_m1);
+      pkt_info_o.answers = long_window_q ? window_answers : answers_bound;
       pkt_info_o.last    = last_take;
     end
   end
@@ -551,6 +598,14 @@ module hw_pdma_ring
   `HW_ASSERT(RingHeadInRange_A, {1'b0, head_q} < size_q && {1'b0, tail_q} < size_q)
   `HW_ASSERT(RingSizeInRange_A,
              size_q >= RingSizeWidth'(MinRingSize) && size_q <= RingSizeWidth'(MaxRingSize))
+  `HW_ASSERT(RingWindowInRange_A,
+             long_window_q && running_o |-> window_left_q - 1'b1 <= {1'b0, job_q.setup.length_m1})
+  `HW_ASSERT(
+      RingLastPacketEndsRun_A,
+      data_take && last_take && long_window_q |-> window_left_q == WindowLeftWidth'(next_slices))
+  `HW_ASSERT(RingLastPacketAnswers_A, data_take && last_take && long_window_q |-> !first_window_q)
+  `HW_ASSERT(RingAnswersWithinBound_A,
+             pkt_valid_o && !setup_pending_q |-> pkt_info_o.answers <= answers_bound)
   `HW_ASSERT(RingWritesWhenIdle_A,
              base_write_i || size_write_i |-> !enabled_q && (state_q == RING_IDLE))
 
