@@ -469,7 +469,8 @@ second and third also hold for group jobs of the scan broadcast and for
 clusters held back by their credits, so the scan broadcast takes the same
 fixes. The rows keep the numbers C1 to C3 of that review, which are not
 those of section 7. Compression and the scan broadcast are not built yet.
-The exact count of C1 is specified for the bypass mode.
+The exact count of C1 is specified and built for the bypass mode, and its
+tests pass in both simulators.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run

@@ -550,3 +550,48 @@ Cluster 1 is the flooding cluster. Each run adds six ``MBIST_FAIL``, one
 stream, so the sink is far from saturated. The figures show that reports
 are kept apart from answers, not a limit of the sink's rate. No planted
 fault was run against the test.
+
+The answer count tests were added with the exact counts of the Interface
+Specification, section 14.3. They were run at the seeds of the test list in
+the team's simulator (``make test-team ONLY='^job_answers_'``) and in
+Verilator with coverage (``make test ONLY='^job_answers_' JOBS=2``), and
+all four passed in both. Every other ``job_`` test and every ``pdma_`` test
+passed again in the team's simulator (``make test-team ONLY='^(job|pdma)_'``).
+The results are listed below with the cycles of the Verilator run.
+
+===========================  ======  ========  ==========  ==========
+Test                         Build   Cycles    Team sim    Verilator
+===========================  ======  ========  ==========  ==========
+``job_answers_3``            small   2,847     pass        pass
+``job_answers_8``            small   3,253     pass        pass
+``job_answers_9``            small   2,621     pass        pass
+``job_answers_2048``         small   26,132    pass        pass
+===========================  ======  ========  ==========  ==========
+
+No message found its reservation missing in any of them
+(``SCHED_STATUS`` read 0), and the offer of every packet taken equalled the
+reference's. The entries reserved for the data packets of the whole jobs of
+cluster 3, by the exact count against the bound, are listed below. They are
+the same in both simulators, while the failing patterns differ with each
+simulator's random numbers.
+
+=====  ======================  ============  ===========  ==========
+``L``  Jobs (``N``)            Data packets  Exact count  Bound
+=====  ======================  ============  ===========  ==========
+3      20, 13, 20              8, 6, 8       24, 18, 24   24, 18, 24
+8      5, 12, 5                6, 13, 6      5, 12, 5     6, 13, 6
+9      6, 9, 6                 8, 12, 8      6, 9, 6      8, 12, 8
+2,048  3                       1,024         3            1,024
+=====  ======================  ============  ===========  ==========
+
+Cluster 1's jobs at ``L`` = 9 reserved 40 entries for 47 packets, against 47
+by the bound, and at ``L`` of 1 and 2 the two counts are equal. In the jobs
+ended by the data read error, the results received equalled the window ends
+in the packets taken (6 results after 7 data packets at ``L`` = 8, 3 after
+5 at ``L`` = 9 in Verilator). Before the DMA's exact count was built, the
+same tests failed against the design that gave the bound, at every packet
+that the reference gives 0, and passed every other check.
+
+A run of cluster 3 at 2,048 cells and three patterns takes 1,024 data
+packets and about 26,000 cycles beside cluster 1, and 11 s of processor time
+in Verilator.

@@ -994,6 +994,12 @@ slower in Verilator with coverage than they run in the team's simulator
 ``make test-full`` was not run whole on the tree of section 6.6. Its rows
 were last run in both simulators as sections 2.1 and 2.3 describe.
 
+The four ``job_answers_`` tests of the exact answer counts joined the list
+after the runs of sections 2.3 and 6.6, so their data are not in the
+coverage figures of section 6. They were run at the seeds of the list in
+both simulators (Pattern DMA Test Job Test Plan, section 7), with every
+other ``job_`` and ``pdma_`` test in the team's simulator.
+
 8. Test list
 ============
 
@@ -1241,6 +1247,10 @@ Test                             make test             Time (s)
 ``job_irq_alloc``                Verilator             7
 ``job_irq_alloc_large``          team's simulator      26
 ``job_irq_alloc_short``          Verilator             7
+``job_answers_3``                Verilator             1
+``job_answers_8``                Verilator             2
+``job_answers_9``                Verilator             1
+``job_answers_2048``             Verilator             11
 ``share_fair``                   team's simulator      243
 ``share_isolation``              team's simulator      291
 ``share_weights``                team's simulator      246
