@@ -54,9 +54,9 @@ endfunction
 // keep the bound.
 function automatic int unsigned job_packet_answers(int unsigned length, int unsigned patterns,
                                                    int unsigned packet);
-  int unsigned first;
-  int unsigned after;
-  int unsigned found;
+  int unsigned     first;
+  int unsigned     after;
+  int unsigned     found;
   longint unsigned window_end;
   if (packet == 0) return 1;
   if (length < JobSlotSlices) return job_answer_bound(length);
@@ -229,7 +229,7 @@ class hw_ref_job;
 
   // Packet k as the DMA offers it: length, answers and last flag
   function pdma_pkt_t packet_info(int unsigned packet);
-    pdma_pkt_t info;
+    pdma_pkt_t   info;
     int unsigned slices_left;
     slices_left  = (packet == 0) ? 0 : slices() - (packet - 1) * JobSlotSlices;
     info.len     = LengthWidth'(((slices_left > JobSlotSlices) ? JobSlotSlices : slices_left) + 1);

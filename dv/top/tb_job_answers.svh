@@ -20,8 +20,8 @@ seen_result_t seen_results[MaxClusters][$];
 bit           answers_watch = 1'b0;
 
 always @(posedge clk) if (group == GROUP_JOB && answers_watch) begin : answer_monitor
-  head_t       head;
-  int unsigned cluster;
+  head_t        head;
+  int unsigned  cluster;
   seen_result_t result;
 
   // Takes, with the offer the DMA showed for the cluster
@@ -166,9 +166,9 @@ task automatic plant_answer_faults(input hw_ref_job job);
 endtask
 
 task automatic test_answers(input int unsigned length);
+  localparam int unsigned BrokenSlot = 12;
   hw_ref_job   target_jobs[$];
   hw_ref_job   other_jobs[$];
-  localparam int unsigned BrokenSlot = 12;
   hw_ref_job   job;
   hw_ref_job   broken;
   int unsigned target;
