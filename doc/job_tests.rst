@@ -594,4 +594,5 @@ that the reference gives 0, and passed every other check.
 
 A run of cluster 3 at 2,048 cells and three patterns takes 1,024 data
 packets and about 26,000 cycles beside cluster 1, and 11 s of processor time
-in Verilator.
+in Verilator. At five more seeds (11 to 15) each of the four tests passed
+in the team's simulator.
