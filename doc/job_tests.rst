@@ -571,7 +571,8 @@ Test                         Build   Cycles    Team sim    Verilator
 No message found its reservation missing in any of them
 (``SCHED_STATUS`` read 0), and the offer of every packet taken equalled the
 reference's. The entries reserved for the data packets of the whole jobs of
-cluster 3, by the exact count against the bound, are listed below. They are
+cluster 3, by the exact count against the bound, are listed below. The
+tests also print them as entries a packet. They are
 the same in both simulators, while the failing patterns differ with each
 simulator's random numbers.
 
@@ -593,6 +594,6 @@ same tests failed against the design that gave the bound, at every packet
 that the reference gives 0, and passed every other check.
 
 A run of cluster 3 at 2,048 cells and three patterns takes 1,024 data
-packets and about 26,000 cycles beside cluster 1, and 11 s of processor time
-in Verilator. At five more seeds (11 to 15) each of the four tests passed
+packets and about 26,000 cycles beside cluster 1, and 11 s to 13 s of
+processor time in Verilator. At five more seeds (11 to 15) each of the four tests passed
 in the team's simulator.

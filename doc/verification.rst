@@ -1250,7 +1250,7 @@ Test                             make test             Time (s)
 ``job_answers_3``                Verilator             1
 ``job_answers_8``                Verilator             2
 ``job_answers_9``                Verilator             1
-``job_answers_2048``             Verilator             11
+``job_answers_2048``             Verilator             13
 ``share_fair``                   team's simulator      243
 ``share_isolation``              team's simulator      291
 ``share_weights``                team's simulator      246

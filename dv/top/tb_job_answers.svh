@@ -132,10 +132,12 @@ task automatic check_job_packets(input int unsigned cluster, input hw_ref_job jo
                jobs[j].name, jobs[j].length, jobs[j].patterns, taken - 1,
                jobs[j].data_packets(), given, jobs[j].results);
     end else begin
-      $display("MEASURE answers %s: L = %0d, N = %0d, %0d data packets, entries reserved %0d exact against %0d by the bound 1 + floor(7/L), %0d given by the DMA, %0d failing of %0d results",
+      $display("MEASURE answers %s: L = %0d, N = %0d, %0d data packets, entries reserved %0d exact against %0d by the bound 1 + floor(7/L) (%0.3f and %0d a packet), %0d given by the DMA, %0d failing of %0d results",
                jobs[j].name, jobs[j].length, jobs[j].patterns, jobs[j].data_packets(),
-               jobs[j].answers_exact(), jobs[j].answers_bound(), given,
-               jobs[j].run.fail_patterns, jobs[j].patterns);
+               jobs[j].answers_exact(), jobs[j].answers_bound(),
+               real'(jobs[j].answers_exact()) / real'(jobs[j].data_packets()),
+               job_answer_bound(jobs[j].length), given, jobs[j].run.fail_patterns,
+               jobs[j].patterns);
     end
   end
   check(taken_info[cluster].size() == 0,
