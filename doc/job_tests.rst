@@ -47,6 +47,9 @@ File                        Contents
 ``tb_job_flood.svh``        Cache report flood beside every cluster's jobs
 ``tb_job_irq_alloc.svh``    Allocator error interrupt from fuse faults (Host Access Path
                             Top-Level Tests, section 7.4)
+``tb_job_answers.svh``      Answer counts of job packets at chain lengths of 3, 8, 9 and
+                            2,048, with the monitor of takes and ``SCAN_RESULT`` messages
+``hw_pdma_probe.sv``        Probe bound to hw_pdma's offer and take ports
 ``hw_ref_job.svh``          Job and log reference, in ``hw_ref_pkg``
 ==========================  ===========================================================
 
@@ -65,6 +68,15 @@ in the reference, a single expected bit inverted with its mask set, or every
 expected bit of a pattern inverted. The scan reference then gives each
 pattern's ``SCAN_RESULT`` (fail bit and failing-bit count), from which the
 job reference derives the descriptor's end words and the log records.
+
+The job reference also gives every packet as the DMA must offer it
+(Interface Specification, section 14.3): its length, its last flag and the
+count of answers that the scheduler reserves for it. The ``SCAN_SETUP``
+gives 1. A ``SCAN_DATA`` packet of a chain of 8 cells or more gives the
+number of windows 1 to ``N`` whose last slice it carries, which the
+reference finds by walking the windows, and one of a shorter chain gives
+the bound ``1 + floor(7 / L)``. The pattern DMA's unit testbench takes its
+expected offers from the same function.
 
 The descriptor is written as section 14.2 of the Interface Specification
 lays it out. Word 4 starts with its done bit clear, and words 5 to 7 hold
@@ -140,6 +152,16 @@ Memory model                        ID 0, INCR, 16-byte beats, cache 0b0011, pro
                                     4 KB, no valid or ready in reset
 Outputs in reset                    Every AXI valid and ready, scan output, ``PREADY`` and the
                                     fuse request low
+Packets taken (``answers_`` tests)  Length, answer count and last flag of every packet taken,
+                                    sampled at hw_pdma's ``pkt_info_o`` and ``take_valid_i``, in
+                                    take order against the job reference. A take whose offer
+                                    was withdrawn in its cycle names the offer of the cycle
+                                    before.
+``SCAN_RESULT`` (``answers_``       Every ``SCAN_RESULT`` on the controller's inbound link, in
+tests)                              order for each cluster, with the job's ring index as tag
+                                    and the reference's pattern, fail bit and failing-bit count
+``SCHED_STATUS`` (``answers_``      Bits [15:8] and [23:16] zero at the end: no message found
+tests)                              its reservation missing and none was dropped
 ==================================  ==========================================================
 
 Every failed check calls ``$error`` and is counted. A test ends with one line
@@ -310,6 +332,22 @@ Test                    Stimulus and checks
                         each cluster's jobs, from the enable to the last status write, may
                         take at most 110 percent of their time alone. The jobs must end
                         after the hold and before the last pop.
+``answers_<L>``         Cluster 3 runs jobs on chains of ``L`` cells while cluster 1 runs
+                        its own jobs on chains of another length (table below). Both rings
+                        are enabled together, and both clusters must shift at the same
+                        time. About a third of cluster 3's patterns get a capture fault in
+                        the chain model and its last pattern an inverted expected bit, and
+                        cluster 1's jobs get inverted expected bits. Except at 2,048,
+                        cluster 3 then runs a job whose data read of slot 12 is answered
+                        DECERR. It must end ERROR AXI_DATA with exactly the results of the
+                        window ends in its packets taken. After a restart a whole job
+                        follows, whose counts must start again from its first packet, while
+                        cluster 1 runs another job. Every packet taken, ``SCAN_RESULT``,
+                        end and log record must match the reference, and ``SCHED_STATUS``
+                        must count no message. For each job the test prints the entries
+                        that the exact counts reserve against the bound
+                        ``1 + floor(7 / L)`` and the sum of the counts that the DMA gave
+                        (design review, C1).
 ``random``              Four rounds on every cluster, each with a new read latency (1 to 4,
                         10 to 40 or 60 to 160 cycles), a ready chance of 30 to 100 percent
                         and a budget of 600 to 4,095. Each ring gets 1 to 3 jobs of 1 to
@@ -320,7 +358,21 @@ Test                    Stimulus and checks
 ======================  ===================================================================
 
 The test list runs ``all`` in both builds (``job_all`` and ``job_all_large``)
-and ``random`` at two seeds.
+and ``random`` at two seeds. It runs ``answers_<L>`` as ``job_answers_3``,
+``job_answers_8``, ``job_answers_9`` and ``job_answers_2048``, with the jobs
+listed below. Chains are ready 85 to 100 percent of the cycles, and always
+at 2,048.
+
+====================  ================  ================  ===================
+Test                  Cluster 3, ``N``  Cluster 1, ``L``  Cluster 1, ``N``
+====================  ================  ================  ===================
+``job_answers_3``     20, 13, 58, 20    9                 40, 40
+``job_answers_8``     5, 12, 32, 5      1                 300, 300
+``job_answers_9``     6, 9, 30, 6       2                 150, 150
+``job_answers_2048``  3                 2                 1,200, 1,200, 1,200
+====================  ================  ================  ===================
+
+The third job of cluster 3 is the one ended by the data read error.
 
 5. Readings of the specification
 ================================
@@ -498,3 +550,50 @@ Cluster 1 is the flooding cluster. Each run adds six ``MBIST_FAIL``, one
 stream, so the sink is far from saturated. The figures show that reports
 are kept apart from answers, not a limit of the sink's rate. No planted
 fault was run against the test.
+
+The answer count tests were added with the exact counts of the Interface
+Specification, section 14.3. They were run at the seeds of the test list in
+the team's simulator (``make test-team ONLY='^job_answers_'``) and in
+Verilator with coverage (``make test ONLY='^job_answers_' JOBS=2``), and
+all four passed in both. Every other ``job_`` test and every ``pdma_`` test
+passed again in the team's simulator (``make test-team ONLY='^(job|pdma)_'``).
+The results are listed below with the cycles of the Verilator run.
+
+===========================  ======  ========  ==========  ==========
+Test                         Build   Cycles    Team sim    Verilator
+===========================  ======  ========  ==========  ==========
+``job_answers_3``            small   2,847     pass        pass
+``job_answers_8``            small   3,253     pass        pass
+``job_answers_9``            small   2,621     pass        pass
+``job_answers_2048``         small   26,132    pass        pass
+===========================  ======  ========  ==========  ==========
+
+No message found its reservation missing in any of them
+(``SCHED_STATUS`` read 0), and the offer of every packet taken equalled the
+reference's. The entries reserved for the data packets of the whole jobs of
+cluster 3, by the exact count against the bound, are listed below. The
+tests also print them as entries a packet. They are
+the same in both simulators, while the failing patterns differ with each
+simulator's random numbers.
+
+=====  ======================  ============  ===========  ==========
+``L``  Jobs (``N``)            Data packets  Exact count  Bound
+=====  ======================  ============  ===========  ==========
+3      20, 13, 20              8, 6, 8       24, 18, 24   24, 18, 24
+8      5, 12, 5                6, 13, 6      5, 12, 5     6, 13, 6
+9      6, 9, 6                 8, 12, 8      6, 9, 6      8, 12, 8
+2,048  3                       1,024         3            1,024
+=====  ======================  ============  ===========  ==========
+
+Cluster 1's jobs at ``L`` = 9 reserved 40 entries for 47 packets, against 47
+by the bound, and at ``L`` of 1 and 2 the two counts are equal. In the jobs
+ended by the data read error, the results received equalled the window ends
+in the packets taken (6 results after 7 data packets at ``L`` = 8, 3 after
+5 at ``L`` = 9 in Verilator). Before the DMA's exact count was built, the
+same tests failed against the design that gave the bound, at every packet
+that the reference gives 0, and passed every other check.
+
+A run of cluster 3 at 2,048 cells and three patterns takes 1,024 data
+packets and about 26,000 cycles beside cluster 1, and 11 s to 13 s of
+processor time in Verilator. At five more seeds (11 to 15) each of the four tests passed
+in the team's simulator.
