@@ -312,6 +312,40 @@ module tb_pdma #(
     return answer;
   endfunction
 
+  // Answer count of packet 0 (SCAN_SETUP) to the last, by the rule of the
+  // Interface Specification, section 14.3. With L of 8 or more it counts the
+  // window ends k >= 1 among the packet's slices, from slice numbers alone.
+  function automatic int unsigned spec_answers(hw_ref_pdma_job job, int unsigned packet);
+    int unsigned length;
+    int unsigned first;
+    int unsigned last;
+    int unsigned total;
+    int unsigned ends;
+    if (packet == 0) return 1;
+    length = job.chain_length();
+    if (length < 8) begin
+      case (length)
+        1: return 8;
+        2: return 4;
+        3: return 3;
+        default: return 2;
+      endcase
+    end
+    total = (job.patterns() + 1) * length;
+    first = 8 * (packet - 1);
+    last  = (first + 8 > total) ? total - 1 : first + 7;
+    ends  = (last + 1) / length - first / length;
+    if (first <= length - 1 && length - 1 <= last) ends--;
+    return ends;
+  endfunction
+
+  function automatic pdma_pkt_t expected_info(hw_ref_pdma_job job, int unsigned packet);
+    pdma_pkt_t info;
+    info         = job.packet_info(packet);
+    info.answers = 4'(spec_answers(job, packet));
+    return info;
+  endfunction
+
   // The cluster's answers to a packet that has been streamed whole
   function automatic void answer_packet(taken_t done);
     int unsigned    patterns     [$];
@@ -320,8 +354,10 @@ module tb_pdma #(
     int unsigned    delay;
     job_event_t     answers      [$];
     hw_ref_pdma_job job;
-    job = done.job;
-    answers_reserved -= int'(job.packet_info(done.packet).answers);
+    int unsigned    count;
+    job   = done.job;
+    count = expected_info(job, done.packet).answers;
+    answers_reserved -= int'(count);
     error_fields        = '0;
     error_fields.unit   = UNIT_SCAN;
     error_fields.status = STATUS_ERROR;
@@ -339,12 +375,24 @@ module tb_pdma #(
         answers.push_back(answer_event(job, MSG_SCAN_RESULT, job.plan[patterns[i]]));
       end
     end
-    if (answers.size() > job.packet_info(done.packet).answers) begin
+    if (answers.size() > count) begin
       fail($sformatf(
            "%s packet %0d causes %0d answers over its reservation",
            job.describe(),
            done.packet,
            answers.size()
+           ));
+    end
+
+    // Exact counts match what the scan host model sends
+    if (done.packet != 0 && job.chain_length() >= 8 && job.deliver == job.patterns() &&
+        job.compl_error_after != int'(done.packet) && answers.size() != count) begin
+      fail($sformatf(
+           "%s packet %0d causes %0d answers, its exact count is %0d",
+           job.describe(),
+           done.packet,
+           answers.size(),
+           count
            ));
     end
     foreach (answers[i]) begin
@@ -879,7 +927,7 @@ module tb_pdma #(
 
     if (setup_check[c]) begin
       setup_check[c] = 1'b0;
-      want = sched_job[c].packet_info(0);
+      want = expected_info(sched_job[c], 0);
       if (!pkt_valid[c] || pkt_info[c] != want) begin
         fail($sformatf(
              "%s: SCAN_SETUP not offered the cycle after admission (valid %0b info %p)",
@@ -959,7 +1007,7 @@ module tb_pdma #(
     end
 
     if (take_valid && take_cluster == c) begin
-      want = job.packet_info(sched_next[c]);
+      want = expected_info(job, sched_next[c]);
       if (!pkt_valid[c] || pkt_info[c] != want) begin
         fail($sformatf(
              "%s packet %0d taken with valid %0b info %p, want %p",
@@ -1553,6 +1601,7 @@ module tb_pdma #(
   `TB_PDMA_TEST(fabric_reset)
   `TB_PDMA_TEST(regs)
   `TB_PDMA_TEST(random)
+  `TB_PDMA_TEST(answers)
 
   function automatic bit known_test(string name);
     string names[] = '{
@@ -1571,7 +1620,8 @@ module tb_pdma #(
         "fence",
         "fabric_reset",
         "regs",
-        "random"
+        "random",
+        "answers"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;

@@ -738,6 +738,112 @@ task automatic test_regs();
 endtask
 
 // ============================================================================
+// Answer counts
+// ============================================================================
+
+// The counts of a job's SCAN_DATA packets add up to N when they are exact
+function automatic void check_answer_sum(hw_ref_pdma_job job);
+  int unsigned sum;
+  if (job.chain_length() < 8) return;
+  sum = 0;
+  for (int unsigned packet = 1; packet < job.packets(); packet++) sum += spec_answers(job, packet);
+  if (sum != job.patterns())
+    fail($sformatf("%s: exact answer counts add up to %0d", job.describe(), sum));
+endfunction
+
+// Chain length and patterns of the first jobs of test_answers
+localparam int unsigned AnswerJobs = 12;
+localparam int unsigned AnswerLengths[AnswerJobs] = '{1, 7, 8, 9, 16, 2048, 12, 8, 10, 2, 15, 9};
+localparam int unsigned AnswerPatterns[AnswerJobs] = '{3, 2, 5, 3, 4, 1, 4, 1, 7, 5, 3, 1};
+
+// Chain lengths on both sides of the packet's 8 slices, short last packets,
+// and the first job of a ring after a stop, a fence and a fabric reset. The
+// monitor checks every take against spec_answers.
+task automatic test_answers();
+  int unsigned    written    [MaxClusters];
+  int unsigned    short_last;
+  int unsigned    cluster;
+  hw_ref_pdma_job jobs       [          $];
+  hw_ref_pdma_job first;
+  hw_ref_pdma_job second;
+
+  phase = "answer counts by chain length";
+  setup_all(8);
+  short_last = 0;
+  foreach (written[c]) written[c] = 0;
+  for (int unsigned i = 0; i < AnswerJobs; i++) begin
+    cluster = i % Clusters;
+    jobs.push_back(new_job(cluster, AnswerLengths[i], AnswerPatterns[i], 100, 1'b0, 1'b0, 30));
+    written[cluster]++;
+    short_last += (jobs[$].packet_slices(jobs[$].data_packets()) < 8);
+    check_answer_sum(jobs[$]);
+    store_job(jobs[$]);
+  end
+  for (int unsigned c = 0; c < Clusters; c++) publish(c);
+  for (int unsigned c = 0; c < Clusters; c++) wait_ended(c, written[c], phase);
+  settle(phase);
+  foreach (jobs[i]) expect_whole(jobs[i]);
+  if (short_last < 7) fail($sformatf("only %0d jobs end with a short packet", short_last));
+
+  phase   = "answer counts after a stop";
+  cluster = Clusters - 1;
+  first   = new_job(cluster, 9, 30, 60);
+  second  = new_job(cluster, 11, 6, 60);
+  u_mem.add_error(first.block_addr(6) + 16, first.block_addr(6) + 16, 2'd2, 1'b0);
+  store_job(first);
+  store_job(second);
+  publish(cluster);
+  written[cluster] += 2;
+  wait_ended(cluster, written[cluster] - 1, phase);
+  settle(phase);
+  expect_end(first, STATUS_ERROR, JOB_CAUSE_AXI_DATA);
+  u_mem.clear_errors();
+  restart_ring(cluster);
+  wait_ended(cluster, written[cluster], phase);
+  settle(phase);
+  expect_whole(second);
+
+  phase = "answer counts after a fence";
+  first = new_job(0, 10, 40, 100);
+  run_job(first);
+  written[0]++;
+  wait (sched_job[0] == first && sched_next[0] >= 6);
+  take_mask[0] = 1'b0;
+  wait_cycles(100);
+  fence_request[0] = 1'b1;
+  wait_ended(0, written[0], phase);
+  settle(phase);
+  expect_end(first, STATUS_FENCED, JOB_CAUSE_NONE);
+  fence_request[0] = 1'b0;
+  take_mask[0]     = 1'b1;
+  second           = new_job(0, 13, 5, 100);
+  run_job(second);
+  written[0]++;
+  wait_ended(0, written[0], phase);
+  settle(phase);
+  expect_whole(second);
+
+  phase = "answer counts after a fabric reset";
+  jobs.delete();
+  for (int unsigned c = 0; c < Clusters; c++) begin
+    jobs.push_back(new_job(c, pick(8, 40), pick(20, 40), 100));
+    run_job(jobs[c]);
+  end
+  wait (sched_job[0] == jobs[0] && sched_next[0] >= 5);
+  wait_cycles(pick(0, 20));
+  fabric_reset(2);
+  setup_all(8);
+  jobs.delete();
+  for (int unsigned c = 0; c < Clusters; c++) begin
+    jobs.push_back(new_job(c, pick(8, 24), pick(2, 6), 100));
+    run_job(jobs[c]);
+  end
+  for (int unsigned c = 0; c < Clusters; c++) wait_ended(c, 1, phase);
+  settle(phase);
+  foreach (jobs[i]) expect_whole(jobs[i]);
+endtask
+
+// ============================================================================
 // Random test
 // ============================================================================
 
