@@ -196,7 +196,7 @@ package hw_pdma_pkg;
   // Helpers
   // ==========================================================================
 
-  // One SCAN_DATA packet causes 1 + floor(7 / L) results, at most 8.
+  // Most results of one SCAN_DATA packet, 1 + floor(7 / L)
   function automatic logic [3:0] data_answers(logic [ChainLengthWidth-1:0] length_m1);
     unique case (length_m1)
       11'd0:                      return 4'd8;
