@@ -487,7 +487,8 @@ Module                 Properties
                        offer or read request after a data or log error, answers only of a
                        running job, reads and takes within the job, head and tail inside the
                        ring, size in range, base and size written only when idle, descriptor
-                       address current
+                       address current, answer position inside the window, the last packet
+                       ending window ``N`` after window 0, no count above the bound
 ``hw_pdma_read``       AR valid held and stable until ready, at most 16 reads outstanding,
                        tracker equal to the reads outstanding plus the AR register, R only
                        with a read outstanding, last flag on the expected beat, a descriptor
@@ -527,17 +528,27 @@ next table.
 ==================================  ================  ================
 Figure                              Large build       Small build
 ==================================  ================  ================
-Cells                               46,812            22,896
-Registers                           9,929             5,500
-Worst setup slack                   427 ps            523 ps
+Cells                               48,231            23,428
+Registers                           10,329            5,600
+Worst setup slack                   371 ps            432 ps
 ==================================  ================  ================
 
-In the large build the longest path runs from ``take_cluster_i`` through
-the take to the head registers of the slot lists (``list_head_q``). Paths
-from a ring's state through the read request, the refill levels and the
-arbiters end at the AR register (461 ps), the slot states (511 ps) and the
-joining slot's registers (543 ps), and no longer reach the lists. The
-descriptor check's partial products have 574 ps. Before the slot's join
+The answer position of section 3.4 added 25 registers to each ring engine.
+Before it, the same step gave 46,812 and 22,896 cells, 9,929 and 5,500
+registers, and 427 ps and 523 ps. With it, the worst path of both builds
+runs from the read pointer of the write queue in ``hw_pdma_stage`` through a
+slot's completion to the ready counts of ``hw_pdma_slots``, logic that the
+change does not touch, and the position registers keep at least 1,005 ps.
+That path had 779 ps in the large build before. The reason for the
+difference was not found.
+
+Before the answer position, the longest path of the large build ran from
+``take_cluster_i`` through the take to the head registers of the slot lists
+(``list_head_q``), and it now has 438 ps. Paths from a ring's state through
+the read request, the refill levels and the arbiters end at the AR register
+(570 ps, 461 ps before) and the joining slot's registers (847 ps, 543 ps
+before), and no longer reach the lists. The descriptor check's partial
+products have 567 ps (574 ps before). Before the slot's join
 was moved to the cycle after the load and the multiply was split, the same
 step gave 148 ps in the large build, from a ring's state to the list counts
 and the links (``next_q``, 157 ps), and 203 ps for the multiply.
@@ -574,6 +585,14 @@ measuring window of the small build, and of the 424 in the large build,
 found the cluster's next packet ready, and the link carried a flit in every
 cycle. The top-level job tests (``job_`` rows) passed all 27 in the team's
 simulator. They were not run in Verilator after the slot join change.
+
+With the exact answer counts of section 3.4 the unit testbench has 24 tests,
+``pdma_answers`` and its large build being new. All 24 passed in both
+simulators (``make test`` and ``make test-verilator`` with ``ONLY='^pdma_'``),
+and the 27 top-level job tests of the small build passed in Verilator
+(``make test`` with ``ONLY='^job_(?!.*large)'``). The large-build job tests
+were not run again. The DMA's proofs (section 13) do not include the ring
+engine, so none of them reads ``pkt_info_o``, and none was run again.
 
 The weighted sharing test ``share_fair`` (large build, 8 clusters at weights
 1 to 4, 200,000 cycles) was run in the team's simulator. Every cluster got

@@ -12,7 +12,10 @@ scheduler model in the testbench, and its register window to a register host
 that drives ``reg_req_i`` directly. Expected values come from the DMA part of
 the reference model (``hw_ref_pdma`` in ``hw_ref_pkg``), which was written
 from the Interface Specification (sections 10.2, 10.3 and 14) without reading
-the RTL.
+the RTL. The answer count of each packet is computed by the testbench itself
+(``spec_answers``), from the rule of section 14.3. For ``L`` of 8 or more it
+counts the window ends after window 0 among the packet's slice numbers, and
+for shorter chains it takes the specification's table.
 
 Every test runs on a fixed seed, starts the unit from random register
 contents, carries a cycle watchdog and prints one line, ``PASS <test>`` or
@@ -151,9 +154,13 @@ Offers                     ``job_valid`` only for the next well-formed descripto
                            after the unit takes the job's end event
 Packets                    ``pkt_valid`` only for an admitted job, ``SCAN_SETUP`` offered in
                            the cycle after admission, ``pkt_info`` of every packet taken equal
-                           to the model's, none after ``job_stop`` or past the last packet.
+                           to the model's with the answer count of ``spec_answers``, none after
+                           ``job_stop`` or past the last packet.
                            ``job_stop`` at most once, never with ``pkt_valid``, and only while
                            a packet of the job is left to take.
+Answers                    No packet causes more answers than its count. With ``L`` of 8 or
+                           more and every result delivered, each data packet causes exactly
+                           its count.
 Job events                 Every event taken in the cycle in which it is offered
 Flits                      Every flit equal to the model's, packets in the order taken, the
                            head by the second cycle after the take or after the previous tail,
@@ -233,8 +240,8 @@ Test                   Drives                                           Checks, 
 =====================  ===============================================  ================================================
 ``one_job``            One job with failing results on a random         Status FAIL or OK as planned, one bit-4 pulse
                        cluster
-``all_clusters``       One job on every cluster at once, chain          Every job whole; answer counts 8 down to 1
-                       lengths 1 to 9
+``all_clusters``       One job on every cluster at once, chain          Every job whole; answer counts 8 down to 2
+                       lengths 1 to 9                                   below ``L = 8``, exact 0 or 1 at 8 and 9
 ``many_jobs``          Twelve jobs through a ring of four on ring 0,    Ring order and wrap; the disabled ring ends its
                        two on every other ring, then ring 0 disabled    running job and fetches nothing until enabled
                        while a job runs
@@ -271,6 +278,12 @@ Test                   Drives                                           Checks, 
                        lock, every range rule, writes to read-only      2 to 256, base and size refused while enabled,
                        registers, unmapped and unaligned addresses,     enable with disable refused, tail and log head
                        entries of absent clusters                       range, counts cleared
+``answers``            Twelve jobs at ``L`` of 1, 2, 7, 8, 9, 10, 12,   Answer counts of every packet; counts of each
+                       15, 16 and 2,048, seven of them with a short     long-chain job adding up to ``N``; the first job
+                       last packet; then a job stopped by a data        of the ring after the stop, the fence and the
+                       error, a job fenced at its sixth packet and a    reset starting again in window 0; every job
+                       fabric reset in mid-job, each followed on its    whole except the stopped (AXI_DATA) and the
+                       ring by a job of ``L`` of 8 to 24                fenced one
 =====================  ===============================================  ================================================
 
 3.2 Random test
@@ -295,7 +308,8 @@ the RTL or the memory model, and any AXI protocol error. The results below
 are those that the Pattern DMA document records in section 12. The runs were
 made through ``scripts/run_tests.py`` with the DMA's tests, in the team's
 simulator and in Verilator, once the refill levels of that document's
-section 5.3 were in the unit.
+section 5.3 were in the unit, and again for all 24 rows once the exact answer
+counts of its section 3.4 were in the unit and the testbench.
 
 ==============================  ===========  ===========
 Test                            Team         Verilator
@@ -316,12 +330,14 @@ Test                            Team         Verilator
 ``pdma_fabric_reset``           pass         pass
 ``pdma_regs``                   pass         pass
 ``pdma_random``                 pass         pass
+``pdma_answers``                pass         pass
 ``pdma_all_clusters_large``     pass         pass
 ``pdma_reads_in_flight_large``  pass         pass
 ``pdma_staging_large``          pass         pass
 ``pdma_fence_large``            pass         pass
 ``pdma_regs_large``             pass         pass
 ``pdma_random_large``           pass         pass
+``pdma_answers_large``          pass         pass
 ==============================  ===========  ===========
 
 The first runs of the testbench failed every test at its first descriptor
