@@ -35,6 +35,9 @@ case "$unit" in
   *)                  unit_params=() ;;
 esac
 
+# The layout constraints read the unit's budgets by these names
+export HW_LAYOUT_UNIT="$unit" HW_BUILD="$build"
+
 mkdir -p "$outdir"
 outdir=$(realpath "$outdir")
 rm -f "$outdir/corners.rpt" "$outdir/route.json" "$outdir/equivalence.rpt"
