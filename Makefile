@@ -170,9 +170,20 @@ PNR_UNITS_small := hw_access hw_sched hw_pdma hw_alloc hw_ni hw_ni_hub hw_rtr \
                    hw_scanhost hw_mbist hw_bira hw_lrc hw_tile
 PNR_UNITS_large := hw_access hw_sched hw_pdma hw_alloc hw_lrc hw_tile
 PNR_JOBS        ?= 2
-PNR_FOLDERS     := $(foreach build,$(BUILDS),$(addprefix $(BUILD)/pnr/$(build)/,$(PNR_UNITS_$(build))))
+PNR_SKIP        ?=
+PNR_ALL         := $(foreach build,$(BUILDS),$(addprefix $(BUILD)/pnr/$(build)/,$(PNR_UNITS_$(build))))
+
+# PNR_SKIP names units left out of a run, in both builds, and the check
+# lists them as not run. The largest units start first, so that the jobs
+# that end last are short ones.
+PNR_SIZE_ORDER  := hw_tile hw_rtr hw_sched hw_pdma hw_alloc hw_ni hw_ni_hub hw_lrc hw_bira \
+                   hw_mbist hw_scanhost hw_access
+PNR_FOLDERS     := $(foreach unit,$(filter-out $(PNR_SKIP),$(PNR_SIZE_ORDER)),\
+                     $(filter %/$(unit),$(PNR_ALL)))
+PNR_SKIPPED     := $(filter-out $(PNR_FOLDERS),$(PNR_ALL))
 
 pnr:
+	@for folder in $(PNR_SKIPPED); do echo "pnr: $$folder NOT RUN (PNR_SKIP)"; done
 	@for folder in $(PNR_FOLDERS); do echo $$folder; done | \
 	  xargs -P $(PNR_JOBS) -I {} sh -c 'mkdir -p {}; set -- $$(echo {} | tr / " "); \
 	    $(PNR_CMD) $$4 $$3 {} > {}.log 2>&1; tail -n 2 {}.log'

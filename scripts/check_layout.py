@@ -4,9 +4,9 @@
 # ============================================================================
 """Reads corners.rpt, route.json and equivalence.rpt of every unit folder given
 and prints one line a unit. A unit fails on a missing report, a missing field, a line that
-does not parse, an unrouted net, a router DRC violation or negative setup or
-hold slack at either corner, or a routed netlist not proved equal to the
-RTL."""
+does not parse, an unrouted net, a router DRC violation, negative setup,
+hold, recovery or removal slack at either corner, or a routed netlist not
+proved equal to the RTL."""
 
 import json
 import os
@@ -15,12 +15,14 @@ import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+RESET_CHECKS = ("recovery", "removal")
 PATTERNS = [
     (re.compile(r"^signal nets (\d+)$"), "nets"),
     (re.compile(r"^unrouted nets (\d+)$"), "unrouted"),
     (re.compile(r"^core cells (\d+)$"), "cells"),
     (re.compile(r"^area um2 ([0-9.]+)$"), "area"),
     (re.compile(r"^slack (WC|BC) (setup|hold) ps (-?[0-9.]+)$"), "slack"),
+    (re.compile(r"^reset (WC|BC) (recovery|removal) ps (-?[0-9.]+)$"), "slack"),
 ]
 
 
@@ -45,7 +47,8 @@ def read_unit(folder):
                     break
             else:
                 errors.append(f"unparsed line in {path}: {line}")
-    needed = ["nets", "unrouted", "cells", "area"] + [(c, k) for c in CORNERS for k in CHECKS]
+    needed = ["nets", "unrouted", "cells", "area"] + [
+        (c, k) for c in CORNERS for k in CHECKS + RESET_CHECKS]
     for key in needed:
         if key not in figures:
             errors.append(f"{path} lacks {key}")
@@ -80,7 +83,8 @@ def main():
         sys.exit("usage: check_layout.py UNIT_FOLDER...")
     failed = 0
     print(f"{'Unit':<22} {'Cells':>8} {'Area um2':>10} {'DRC':>4} {'Open':>5}"
-          f" {'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8}  Result")
+          f" {'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8}"
+          f" {'Recovery':>9} {'Removal':>8}  Result")
     for folder in folders:
         name = os.path.relpath(folder, os.path.dirname(os.path.dirname(folder)))
         figures, errors = read_unit(folder)
@@ -90,7 +94,7 @@ def main():
             if figures["drc"] > 0:
                 errors.append(f"{figures['drc']} router DRC violations")
             for corner in CORNERS:
-                for check in CHECKS:
+                for check in CHECKS + RESET_CHECKS:
                     if figures[(corner, check)] < 0:
                         errors.append(f"negative {check} slack at {corner}")
         if figures is not None and not any(e.startswith(("missing", "unparsed")) or " lacks " in e
@@ -99,9 +103,12 @@ def main():
                   f" {figures['drc']:>4} {int(figures['unrouted']):>5}"
                   f" {figures[('WC', 'setup')]:>9.1f} {figures[('WC', 'hold')]:>8.1f}"
                   f" {figures[('BC', 'setup')]:>9.1f} {figures[('BC', 'hold')]:>8.1f}"
+                  f" {min(figures[(c, 'recovery')] for c in CORNERS):>9.1f}"
+                  f" {min(figures[(c, 'removal')] for c in CORNERS):>8.1f}"
                   f"  {'FAIL' if errors else 'PASS'}")
         else:
-            print(f"{name:<22} {'':>8} {'':>10} {'':>4} {'':>5} {'':>9} {'':>8} {'':>9} {'':>8}  FAIL")
+            print(f"{name:<22} {'':>8} {'':>10} {'':>4} {'':>5} {'':>9} {'':>8} {'':>9} {'':>8}"
+                  f" {'':>9} {'':>8}  FAIL")
         for error in errors:
             print(f"  {error}")
         failed += bool(errors)

@@ -45,5 +45,16 @@ foreach corner $::env(CORNERS) {
     set slack [expr {[sta::worst_slack_scene $scene $delay] * 1e12}]
     puts $channel [format "slack %s %s ps %.1f" $corner $check $slack]
   }
+
+  # Reset release at the flops' reset pins, included in the slacks above
+  set reset_pins [all_registers -async_pins]
+  foreach {check delay} {recovery max removal min} {
+    set ends [find_timing_paths -from [get_ports rst_ni] -to $reset_pins -path_delay $delay \
+                -scenes $scene -group_path_count 1 -sort_by_slack]
+    if {[llength $ends] > 0} {
+      set slack [expr {[[lindex $ends 0] slack] * 1e12}]
+      puts $channel [format "reset %s %s ps %.1f" $corner $check $slack]
+    }
+  }
 }
 close $channel

@@ -7,11 +7,6 @@
 set clk_period      2780
 set tck_period      20000
 
-set fabric_in_max   700
-set fabric_in_min   50
-set fabric_out_max  700
-set fabric_out_min  50
-
 set jtag_in_max     2000
 set jtag_in_min     200
 set jtag_out_max    2000
@@ -30,45 +25,197 @@ if {$has_tck} {
 }
 
 # ============================================================================
-# Fabric ports
+# Port budgets
 # ============================================================================
 
-# Every other port of a unit meets a neighbour unit's flops inside the block,
-# so each gets a quarter of the period at either end.
-set special {clk_i tck_i rst_ni trst_ni tms_i tdi_i tdo_o tdo_oe_o}
-set jtag_inputs  [get_ports -quiet {tms_i tdi_i}]
-set jtag_outputs [get_ports -quiet {tdo_o tdo_oe_o}]
-
-set fabric_inputs {}
-foreach port [all_inputs] {
-  if {[lsearch -exact $special [get_full_name $port]] < 0} {
-    lappend fabric_inputs $port
+# The unit as the budget table names it, and its build
+foreach name {HW_LAYOUT_UNIT HW_BUILD HW_ROOT} {
+  if {![info exists ::env($name)]} {
+    error "hw_unit.sdc: $name is not set"
   }
 }
-set fabric_outputs {}
-foreach port [all_outputs] {
-  if {[lsearch -exact $special [get_full_name $port]] < 0} {
-    lappend fabric_outputs $port
+set unit  $::env(HW_LAYOUT_UNIT)
+set build $::env(HW_BUILD)
+if {$build ni {small large}} {
+  error "hw_unit.sdc: unknown build $build"
+}
+
+# Table rows, comments dropped
+set rows {}
+set channel [open $::env(HW_ROOT)/syn/layout/budgets.txt]
+while {[gets $channel line] >= 0} {
+  regsub {#.*$} $line {} line
+  set words [regexp -all -inline {\S+} $line]
+  if {[llength $words] > 0} {
+    lappend rows $words
+  }
+}
+close $channel
+
+# Settings, wires and the units laid out once
+set shared {}
+foreach row $rows {
+  switch -- [lindex $row 0] {
+    cycle     { set cycle [lindex $row 1] }
+    min_delay { set min_delay [lindex $row 1] }
+    internal  { lassign [lrange $row 1 2] internal_max internal_min }
+    shared    { set shared [lrange $row 1 end] }
+    wire {
+      lassign [lrange $row 1 3] class small large
+      set wire(small,$class) $small
+      set wire(large,$class) $large
+    }
+  }
+}
+if {$cycle != $clk_period} {
+  error "hw_unit.sdc: budget cycle $cycle is not the clock period $clk_period"
+}
+set wire_build $build
+if {$unit in $shared} {
+  set wire_build large
+}
+
+# Budgets of each boundary for this build. One end may take the rest.
+foreach row $rows {
+  if {[lindex $row 0] ne "boundary"} {
+    continue
+  }
+  lassign [lrange $row 1 4] signal class source sink
+  if {![info exists wire($wire_build,$class)]} {
+    error "hw_unit.sdc: $signal has unknown wire class $class"
+  }
+  set length $wire($wire_build,$class)
+  if {$source eq "rest"} {
+    set source [expr {$cycle - $length - $sink}]
+  } elseif {$sink eq "rest"} {
+    set sink [expr {$cycle - $length - $source}]
+  }
+  if {$source + $length + $sink != $cycle || $source <= 0 || $sink <= 0} {
+    error "hw_unit.sdc: budgets of $signal do not fill the cycle"
+  }
+  set budget($signal,source) $source
+  set budget($signal,sink) $sink
+}
+
+# Port bits of the unit by name, each with its direction
+set special {clk_i tck_i trst_ni tms_i tdi_i tdo_o tdo_oe_o test_mode_i}
+foreach {direction ports} [list in [all_inputs] out [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    regsub {\[[0-9]+\]$} $name {} base
+    if {$base in $special} {
+      continue
+    }
+    set bit_port($name) $port
+    set bit_direction($name) $direction
+    lappend bits_of($base) $name
   }
 }
 
-set_input_delay  -max $fabric_in_max  -clock clk $fabric_inputs
-set_input_delay  -min $fabric_in_min  -clock clk $fabric_inputs
-set_output_delay -max $fabric_out_max -clock clk $fabric_outputs
-set_output_delay -min $fabric_out_min -clock clk $fabric_outputs
+# Delay of each bit from the rows of the unit, the tightest where rows overlap
+set has_default 0
+foreach row $rows {
+  if {[lindex $row 0] ne "port"} {
+    continue
+  }
+  lassign [lrange $row 1 5] row_unit base range end signal
+  if {$row_unit ne $unit && $row_unit ne "*"} {
+    continue
+  }
+  if {$base eq "*"} {
+    set has_default 1
+    continue
+  }
+  if {![info exists bits_of($base)]} {
+    if {$row_unit eq "*"} {
+      continue
+    }
+    error "hw_unit.sdc: $unit has no port $base"
+  }
+  if {$range eq "-"} {
+    set names $bits_of($base)
+  } else {
+    lassign [split $range :] high low
+    set names {}
+    for {set index $low} {$index <= $high} {incr index} {
+      set name "$base\[$index\]"
+      if {![info exists bit_port($name)]} {
+        error "hw_unit.sdc: $unit has no port bit $name"
+      }
+      lappend names $name
+    }
+  }
+  if {$end eq "internal"} {
+    set delay $internal_max
+  } elseif {[info exists budget($signal,$end)]} {
+    set delay [expr {$cycle - $budget($signal,$end)}]
+  } else {
+    error "hw_unit.sdc: no $end budget for $signal"
+  }
+  foreach name $names {
+    set wanted [expr {$end eq "source" ? "out" : ($end eq "sink" ? "in" : $bit_direction($name))}]
+    if {$bit_direction($name) ne $wanted} {
+      error "hw_unit.sdc: $name of $unit is not the $end of $signal"
+    }
+    if {![info exists max_delay($name)] || $delay > $max_delay($name)} {
+      set max_delay($name) $delay
+    }
+  }
+}
+
+# Ports not in the table take the internal delays only where the unit allows it
+foreach name [array names bit_port] {
+  if {![info exists max_delay($name)]} {
+    if {!$has_default} {
+      error "hw_unit.sdc: port $name of $unit has no budget"
+    }
+    set max_delay($name) $internal_max
+  }
+}
+
+# One command per direction and delay
+array set group {}
+foreach name [array names max_delay] {
+  lappend group($bit_direction($name),$max_delay($name)) $bit_port($name)
+}
+foreach key [lsort [array names group]] {
+  lassign [split $key ,] direction delay
+  if {$direction eq "in"} {
+    set_input_delay  -max $delay      -clock clk $group($key)
+    set_input_delay  -min $min_delay  -clock clk $group($key)
+  } else {
+    set_output_delay -max $delay      -clock clk $group($key)
+    set_output_delay -min $min_delay  -clock clk $group($key)
+  }
+  puts "hw_unit.sdc: $unit ($build) [llength $group($key)] $direction bits at $delay ps"
+}
 
 # ============================================================================
-# Resets
+# Reset release and test mode
 # ============================================================================
 
-# Asynchronous resets, each released through a reset synchronizer in hw_top
-set_input_delay -max $fabric_in_max -clock clk [get_ports rst_ni]
-set_input_delay -min $fabric_in_min -clock clk [get_ports rst_ni]
-set_false_path -from [get_ports rst_ni]
+# The reset release keeps the input delay of its budget and is timed as
+# recovery and removal at the flops. Before placement the reset net is not
+# yet buffered, so there only data pins are timed.
+if {[info exists ::env(HW_RESETS_UNBUFFERED)] && $::env(HW_RESETS_UNBUFFERED)} {
+  # Unbuffered reset gives no meaningful recovery time before placement
+  set_false_path -from [get_ports rst_ni]
+}
+
+set test_mode [get_ports -quiet test_mode_i]
+if {[llength $test_mode] > 0} {
+  set_input_delay -max $internal_max -clock clk $test_mode
+  set_input_delay -min $min_delay -clock clk $test_mode
+  # Scan test mode is static in operation and only selects the reset bypass
+  set_false_path -from $test_mode
+}
 
 # ============================================================================
 # JTAG and the TAP crossing
 # ============================================================================
+
+set jtag_inputs  [get_ports -quiet {tms_i tdi_i}]
+set jtag_outputs [get_ports -quiet {tdo_o tdo_oe_o}]
 
 if {$has_tck} {
   # The probe drives TMS and TDI on the falling edge and samples TDO at the next rising edge
