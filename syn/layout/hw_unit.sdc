@@ -173,6 +173,27 @@ foreach name [array names bit_port] {
   }
 }
 
+# Port delays count from the clock at the unit's flops, as the budgets do,
+# so that the unit's own clock tree delay is not charged to its outputs.
+# One flop's clock pin stands for all of them. Before placement the clock
+# is ideal and the pin is not needed.
+set before_placement [expr {[info exists ::env(HW_RESETS_UNBUFFERED)] && $::env(HW_RESETS_UNBUFFERED)}]
+set reference {}
+if {!$before_placement} {
+  set first {}
+  foreach pin [all_registers -clock clk -edge_triggered -clock_pins] {
+    set name [get_full_name $pin]
+    if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]
+        && ($first eq {} || [string compare $name $first] < 0)} {
+      set first $name
+      set reference [list -reference_pin $pin]
+    }
+  }
+  if {$reference eq {}} {
+    error "hw_unit.sdc: $unit has no flop on clk"
+  }
+}
+
 # One command per direction and delay
 array set group {}
 foreach name [array names max_delay] {
@@ -181,11 +202,11 @@ foreach name [array names max_delay] {
 foreach key [lsort [array names group]] {
   lassign [split $key ,] direction delay
   if {$direction eq "in"} {
-    set_input_delay  -max $delay      -clock clk $group($key)
-    set_input_delay  -min $min_delay  -clock clk $group($key)
+    set_input_delay  -max $delay      -clock clk {*}$reference $group($key)
+    set_input_delay  -min $min_delay  -clock clk {*}$reference $group($key)
   } else {
-    set_output_delay -max $delay      -clock clk $group($key)
-    set_output_delay -min $min_delay  -clock clk $group($key)
+    set_output_delay -max $delay      -clock clk {*}$reference $group($key)
+    set_output_delay -min $min_delay  -clock clk {*}$reference $group($key)
   }
   puts "hw_unit.sdc: $unit ($build) [llength $group($key)] $direction bits at $delay ps"
 }
@@ -197,7 +218,7 @@ foreach key [lsort [array names group]] {
 # The reset release keeps the input delay of its budget and is timed as
 # recovery and removal at the flops. Before placement the reset net is not
 # yet buffered, so there only data pins are timed.
-if {[info exists ::env(HW_RESETS_UNBUFFERED)] && $::env(HW_RESETS_UNBUFFERED)} {
+if {$before_placement} {
   # Unbuffered reset gives no meaningful recovery time before placement
   set_false_path -from [get_ports rst_ni]
 }
