@@ -232,10 +232,11 @@ hw_bira         The fail list's column match to its entries (``u_list.entry_q``)
                 slack 589 ps.
 ==============  ====================================================================
 
-The path into hw_pdma crosses two units. The layout constraints of a unit
-give each port 700 ps (section 6), and the take arrives about 1,040 ps
-later than that, so hw_pdma synthesized alone has 427 ps (Pattern DMA
-document, section 12) where the whole design gives it 114 ps.
+The path into hw_pdma crosses two units. The layout constraints of release
+1.0 gave each port 700 ps, and the take arrives about 1,040 ps later than
+that, so hw_pdma synthesized alone had 427 ps (Pattern DMA document,
+section 12) where the whole design gives it 114 ps. The constraints now take
+the take's budget from section 8.
 
 6. Layout
 =========
@@ -251,67 +252,193 @@ MBIST, BIRA and LRC with the tile's glue between them, is laid out whole in
 each build. Each unit is synthesized at the slow corner, placed and routed
 by the stock ASAP7 flow of OpenROAD-flow-scripts, and timed at the WC and BC
 corners with the parasitics extracted after routing. The DMA's staging buffer
-is the kit's 64x256 macro, with a halo of 2 um. Each unit's ports get a
-maximum delay of 700 ps and a minimum of 50 ps on ``clk_i``, a quarter of the
-period at either end, and hw_access keeps the TAP's delays and the crossing's
-exceptions of section 3. The routed netlist of each unit is then proved equal
-to its RTL, and the inner stages of the unit's synthesis guide that search.
+is the kit's 64x256 macro, with a halo of 2 um. The routed netlist of each
+unit is then proved equal to its RTL, and the inner stages of the unit's
+synthesis guide that search.
+
+6.1 Port constraints
+--------------------
+
+Every port of a unit on ``clk_i`` gets the maximum delay of its budget
+(section 8) and a minimum delay of 50 ps. The budgets are kept in one table,
+``syn/layout/budgets.txt``, which holds the wire allowances of both builds,
+the source and sink budgets of every boundary signal, and the ports of each
+laid-out unit that carry the signal. The constraints read the table with Tcl
+by the unit's name and build each time the synthesis or the layout tool reads
+them, so nothing is generated. A source port gets an output delay of the
+cycle less its source budget, and a sink port an input delay of the cycle
+less its sink budget. A port bit on several rows takes the tightest delay.
+This applies to the hub's NI, whose one layout stands for both the
+controller's and the allocator's NI, and to the west and south links of a
+tile, which meet the hub's endpoints at tile (0,0). Units without build
+parameters take the large build's wires, since their one layout serves both
+builds. The constraints stop on a port of a hub unit or of hw_tile that has
+no row, and on a boundary whose budgets and wire do not fill the cycle.
+
+Ports between the units of one tile, the tile coordinates and the ports of
+the hub's NI that hw_hub ties off keep a maximum delay of 700 ps and a
+minimum of 50 ps. The real paths between the tile's units are timed in the
+layout of hw_tile. The port delays of each unit in the large build are
+listed below, in picoseconds, with the signals that set them. Delays of the
+small build differ only on the far wire (section 8.1).
+
+==============  ===============================================  ===============================================
+Unit            Input delays                                     Output delays
+==============  ===============================================  ===============================================
+hw_access       500 register answers, 650 interrupt events,      2,380 register requests, 2,530 lock owner,
+                950 APB and reset                                950 APB and ``irq_o``
+hw_alloc        500 lock owner, 650 register requests and the    2,530 register answer and interrupt events,
+                allocator NI's request flit, valid and answer    2,380 answer flit and valid, 650 request
+                ready, 950 fuse answer and reset                 ready, 950 fuse request
+hw_ni (hub)     350 mesh links, 500 flits and ready from the     2,380 valid, ready and flits to the scheduler
+                scheduler, 650 valid from the scheduler and      and the allocator, 2,530 mesh links, 700 tied
+                the allocator's answer, 2,380 the allocator's    ports
+                request ready, 700 tied ports, 950 reset
+hw_tile         350 mesh links and power status, 800 cluster     2,530 mesh links, 2,280 ``chain_loaded``,
+                pins, 950 report credit and reset, 1,100         800 cluster pins, 700 local port (tied)
+                fence, 700 coordinates and local port
+hw_rtr          350 mesh links, 700 local port and               2,530 mesh links, 700 local port
+                coordinates, 950 reset
+hw_ni           350 power status, 1,100 fence, 700 tile ports,   700 tile ports
+                950 reset
+hw_scanhost     800 ``scan_rsp_i``, 700 tile ports, 950 reset    800 ``scan_req_o``, 700 tile ports
+hw_mbist        350 power status, 800 ``sram_rdata_i``, 700      800 ``sram_req_o``, 700 tile ports
+                tile ports, 950 reset
+hw_bira         350 power status, 1,100 fence, 700 tile ports,   700 tile ports
+                950 reset
+hw_lrc          350 power status, 800 ``repair_data_i``, 950     2,280 ``chain_loaded_o``, 800
+                report credit and reset, 700 tile ports          ``repair_req_o``, 700 tile ports
+==============  ===============================================  ===============================================
+
+Port delays count from the clock at the unit's flops, because the budget
+rule takes the clock trees of two units to be balanced (section 8.1). In
+layout every port delay refers to the clock pin of one flop of the unit (the
+first by name), so that the unit's own clock tree delay is neither charged to
+its outputs nor credited to its inputs. Before placement the clock is ideal
+and no pin is named.
+
+6.2 Reset release
+-----------------
+
+The fabric reset (``rst_ni``) of every unit gets the input delay of its
+budget, 950 ps in the large build and 600 ps in the small one, and is timed
+as recovery and removal at the reset pins of the unit's flops. The slacks of
+both checks are part of the setup and hold slacks of each corner and are
+also reported alone. Before placement the reset net is not yet buffered, so
+synthesis still times data pins only (section 3). The TAP's reset
+(``trst_ni``) stays cut, because it is released by a reset synchronizer in
+the TCK domain. hw_access keeps the TAP's delays and the crossing's
+exceptions of section 3, and its ``test_mode_i`` is cut as at the top,
+because it is static in operation.
+
+6.3 Checks and runs
+-------------------
+
 ``scripts/check_layout.py`` reads the reports of every unit and fails a unit
 on a missing report or field, a line it cannot parse, an unrouted net, a DRC
-violation of the router, negative setup or hold slack at either corner, or a
-netlist not proved equal.
+violation of the router, negative setup, hold, recovery or removal slack at
+either corner, or a netlist not proved equal.
+
+``PNR_JOBS`` units are laid out at a time, each on ``NUM_CORES`` cores, and
+the largest units start first. ``PNR_SKIP`` names units that a run leaves
+out, in both builds. ``make pnr`` lists each of them as not run, and the check
+covers the units that were laid out. For example, ``make pnr PNR_SKIP='hw_sched
+hw_pdma' PNR_JOBS=2 NUM_CORES=3`` lays out the 14 other units, and ``make pnr
+PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_rtr hw_scanhost hw_mbist
+hw_bira hw_lrc hw_tile'`` lays out hw_sched and hw_pdma of both builds.
+
+6.4 Results
+-----------
 
 The small build synthesizes to 358,446 cells whole (section 7), past the
 requirements' limit of 40,000 cells for a whole layout, so both builds are
 laid out unit by unit. The results below are those of one run of ``make pnr
-PNR_JOBS=3 NUM_CORES=2`` on the RTL of this release, from an empty build
-folder, which laid out the 18 units in 35 minutes of wall time on 6 cores of
-the shared machine. ``scripts/check_layout.py`` passed every unit, and its
-figures are listed below. An earlier run of the same RTL, before the
-equivalence result was written as a report of its own, gave the same
-figures for every unit. Cells count the standard cells of the logic (fill,
-tap and tie cells excluded). Slack is in picoseconds.
+PNR_SKIP='hw_sched hw_pdma' PNR_JOBS=2 NUM_CORES=3`` on the port budgets of
+section 8, from an empty build folder, which laid out the 14 units in
+853 s of wall time, with at most 4.7 GB of memory in use at once.
+``scripts/check_layout.py`` passed every unit, and its figures are listed
+below. Cells count the standard cells of the logic (fill, tap and tie cells
+excluded). Slack is in picoseconds, and the recovery and removal slacks are
+the worst of both corners. Time is the wall time of the unit's synthesis,
+layout and equivalence check, with two units running at once.
 
-==================  ========  =========  ===  =======  =======  =======  =======  ========
-Unit (build)        Cells     Area um2   DRC  WC       WC       BC       BC       Equal to
-                                              setup    hold     setup    hold     RTL
-==================  ========  =========  ===  =======  =======  =======  =======  ========
-hw_access (small)      2,121      318.3  0    1,693.4  36.3     1,891.3  31.0     proved
-hw_access (large)      2,127      318.2  0    1,691.8  36.6     1,889.1  31.0     proved
-hw_sched (small)      37,822    5,430.0  0    720.3    74.3     1,063.3  33.7     proved
-hw_sched (large)      67,474    9,362.8  0    446.9    74.4     954.5    33.7     proved
-hw_pdma (small)       26,253    5,423.1  0    930.3    66.0     1,580.9  21.4     proved
-hw_pdma (large)       52,870    9,292.8  0    863.1    74.6     1,510.7  18.6     proved
-hw_alloc (small)      11,586    1,732.2  0    1,165.1  71.8     1,625.3  36.4     proved
-hw_alloc (large)      38,348    5,682.1  0    1,068.3  73.7     1,590.3  33.7     proved
-hw_lrc (small)         8,276    1,237.9  0    931.1    55.9     1,158.7  31.0     proved
-hw_lrc (large)         8,169    1,229.9  0    884.4    46.6     1,140.9  31.0     proved
-hw_ni                 23,553    3,404.6  0    1,041.5  74.3     1,221.0  33.7     proved
-hw_ni (hub)           20,390    2,926.0  0    1,118.3  67.0     1,631.7  33.9     proved
-hw_rtr                61,349    8,630.7  0    901.7    73.8     1,535.8  33.6     proved
-hw_scanhost            5,005      756.2  0    1,250.5  35.8     1,313.1  30.1     proved
-hw_mbist               5,281      795.8  0    1,446.1  32.3     1,779.4  27.5     proved
-hw_bira                7,361    1,025.2  0    1,154.7  43.2     1,271.4  33.3     proved
-hw_tile (small)       97,331   14,107.5  0    660.9    60.6     1,114.6  23.5     proved
-hw_tile (large)       97,663   14,154.7  0    473.7    65.2     1,039.7  24.4     proved
-==================  ========  =========  ===  =======  =======  =======  =======  ========
+==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  ========  ====
+Unit (build)        Cells   Area um2  DRC  WC       WC     BC       BC     Recovery  Removal  Equal to  Time
+                                           setup    hold   setup    hold                      RTL       (s)
+==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  ========  ====
+hw_access (small)    2,076     310.3  0    87.0     41.2   176.4    31.0   1,971.3   41.2     proved    33
+hw_access (large)    2,074     311.3  0    75.9     42.9   169.3    30.7   1,705.5   42.9     proved    34
+hw_alloc (small)    11,265   1,701.0  0    102.0    52.4   178.3    35.8   1,555.0   68.6     proved    91
+hw_alloc (large)    37,351   5,590.1  0    90.3     46.3   181.0    34.3   961.0     87.5     proved    286
+hw_lrc (small)       7,950   1,204.9  0    47.3     51.1   97.2     29.8   1,829.8   50.8     proved    87
+hw_lrc (large)       7,892   1,201.2  0    60.4     38.6   103.9    33.0   1,316.9   38.6     proved    76
+hw_ni               21,068   3,212.6  0    789.7    53.1   886.2    33.5   1,516.8   62.1     proved    173
+hw_ni (hub)         18,802   2,779.7  0    86.9     57.5   174.5    30.9   1,354.9   74.1     proved    103
+hw_rtr              57,059   8,276.1  0    77.9     25.4   170.1    33.6   1,313.7   53.1     proved    214
+hw_scanhost          4,856     744.7  0    1,114.3  38.0   1,194.8  29.4   1,615.2   38.0     proved    37
+hw_mbist             5,120     783.6  0    1,311.0  26.5   1,708.5  28.4   1,621.9   26.5     proved    38
+hw_bira              7,207   1,014.5  0    861.8    32.0   918.9    37.0   1,395.5   49.2     proved    71
+hw_tile (small)     92,394  13,662.5  0    59.9     36.4   105.3    27.9   1,236.1   103.9    proved    231
+hw_tile (large)     92,681  13,671.1  0    55.1     28.3   102.2    25.7   924.5     81.7     proved    234
+==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  ========  ====
 
 Every net of every unit was routed, with no DRC violation of the router, and
 every slack is positive at both corners. Every routed netlist was proved
-equal to its RTL. The least setup slack is that of the large build's
-scheduler at WC (446.9 ps), and the least hold slack that of the large
-build's DMA at BC (18.6 ps).
+equal to its RTL. The least setup slack is that of the small build's LRC at
+WC (47.3 ps), and the least hold slack that of the router at WC (25.4 ps).
+The release of the fabric reset meets recovery with at least 924.5 ps, in
+the large build's tile, and removal with at least 26.5 ps, in the MBIST.
 
-An earlier run, on the RTL before the allocator error flag, the DMA's slot
-join and the SCAN packet buffer's read bound, gave the same figures for
-every unit whose RTL those changes left alone. In that run the equivalence
-check of the large build's scheduler first ended undecided when its budget
-of 1,200 s ran out, on the register of the admitted job cost
-(``u_job.sum_q``), which adds the costs of 16 clusters in one cycle, so the
-inner stages of synthesis are now given to the check as guidance. The check
-of the hub's NI ended there without an answer, because its reference held
-an unknown value at a read of the SCAN packet buffer past its last entry.
-With the read index bounded, it is proved.
+The worst setup path of every unit now runs to or from a port, as listed
+below. A registered output took about 160 ps to 175 ps of its 250 ps at WC
+(the lookahead outputs of the router and the hub's NI, the lock owner of
+hw_access). The tightest path is the power status through the LRC's gate to
+``chain_loaded_o``, which has 150 ps in hw_lrc and hw_tile (section 8.2).
+
+==================  ===============================================================  =========
+Unit (build)        Worst setup path at WC                                           Slack (ps)
+==================  ===============================================================  =========
+hw_access (large)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``          75.9
+hw_alloc (large)    Answer queue's read pointer to ``rsp_flit_o``                    90.3
+hw_alloc (small)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``     102.0
+hw_lrc (small)      ``pwr_ok_i`` to ``chain_loaded_o``                               47.3
+hw_lrc (large)      ``pwr_ok_i`` to ``chain_loaded_o``                               60.4
+hw_ni               ``fence_i`` to ``rx_valid_o``                                    789.7
+hw_ni (hub)         Outbound lookahead register to ``link_la_o``                     86.9
+hw_rtr              Output lookahead register (``out_la_q``) to ``out_la_o``         77.9
+hw_tile (small)     ``pwr_ok_i`` to ``chain_loaded_o``                               59.9
+hw_tile (large)     ``pwr_ok_i`` to ``chain_loaded_o``                               55.1
+==================  ===============================================================  =========
+
+hw_sched and hw_pdma were not laid out on these budgets. Their figures below
+are those of the earlier run of ``make pnr PNR_JOBS=3 NUM_CORES=2`` on the RTL
+of release 1.0, with 700 ps on every port, and they do not hold for the
+budgets of section 8. Run on the budgets, the synthesis step of ``make pnr``
+meets every port of hw_pdma and every port of hw_sched but the take
+(section 8.3). That step was run alone for these units, with the script and
+constraints that ``make pnr`` uses.
+
+==================  ======  ========  ===  =======  =====  =======  =====  ========
+Unit (build)        Cells   Area um2  DRC  WC       WC     BC       BC     Equal to
+                                           setup    hold   setup    hold   RTL
+==================  ======  ========  ===  =======  =====  =======  =====  ========
+hw_sched (small)    37,822   5,430.0  0    720.3    74.3   1,063.3  33.7   proved
+hw_sched (large)    67,474   9,362.8  0    446.9    74.4   954.5    33.7   proved
+hw_pdma (small)     26,253   5,423.1  0    930.3    66.0   1,580.9  21.4   proved
+hw_pdma (large)     52,870   9,292.8  0    863.1    74.6   1,510.7  18.6   proved
+==================  ======  ========  ===  =======  =====  =======  =====  ========
+
+The remaining units are laid out, once their RTL is final, by ``make pnr
+PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_rtr hw_scanhost hw_mbist
+hw_bira hw_lrc hw_tile' PNR_JOBS=2 NUM_CORES=3``.
+
+In the run of release 1.0 the equivalence check of the large build's
+scheduler first ended undecided when its budget of 1,200 s ran out, on the
+register of the admitted job cost (``u_job.sum_q``), which adds the costs of
+16 clusters in one cycle, so the inner stages of synthesis are now given to
+the check as guidance. The check of the hub's NI ended without an answer,
+because its reference held an unknown value at a read of the SCAN packet
+buffer past its last entry. With the read index bounded, it is proved.
 
 The glue of hw_hub outside its units, and that of hw_top (reset and power
 synchronizers), are not laid out alone. The tile's glue is laid out in
@@ -453,35 +580,39 @@ without timing, so the test checks function and reset, not timing.
 8. Timing budgets between units
 ===============================
 
-Every unit is laid out alone with 700 ps of input delay and 700 ps of output
-delay on each fabric port (section 6). Together these cover only half the
-cycle, so a path that leaves one unit late and enters another is timed in
-neither layout, and the glue of hw_hub and hw_top is timed only before
-placement. The budgets below divide the cycle between the two ends of every
-signal that crosses a unit boundary. The layouts still use the 700 ps
-constraints, and these budgets are the basis for the next constraints of the
-units. Signals between the units of one tile are timed in the layout of
-hw_tile and are not listed.
+The budgets below divide the cycle between the two ends of every signal that
+crosses a unit boundary. The layout constraints of every unit take their port
+delays from them (section 6.1), so a path that leaves one unit and enters
+another is timed in both layouts, each for its own share. The glue of hw_hub
+and hw_top is not laid out, and its gates fall within the wire allowances.
+Signals between the units of one tile are timed in the layout of hw_tile and
+are not listed.
 
 8.1 Budget rule
 ---------------
 
-At each boundary the source's budget, from the clock edge to its output port,
-and the sink's budget, from its input port to the setup of the capturing
-flop, add up to the cycle of 2,780 ps less the wire allowance of the
-boundary. The output delay of the source is then the cycle less the source's
-budget, and the input delay of the sink is the cycle less the sink's budget.
-A registered output needs only clock-to-q, taken as 150 ps, and a registered
-input needs only setup, taken as 50 ps. The ASAP7 RVT flop (DFFHQNx1) gives
-110 ps to 130 ps of clock-to-q and 20 ps to 35 ps of setup at the slow corner
-for the slews and loads of a port, and the rounding up covers the skew
-between the clock trees of two units. An end marked gated has at most about
-four levels of gates between its flop and the port (a count compare, an
-enable or a four-entry read mux), and it is given 300 ps. The other end of a
-signal then takes the rest of the cycle. Where both ends are registered or
-gated, the source keeps its own figure and the sink takes the rest. Where
-neither end is, the source keeps the delay that synthesis or a reading of its
-logic gives it.
+At each boundary the source's budget, from the clock at its flops to its
+output port, and the sink's budget, from its input port to the setup of the
+capturing flop, add up to the cycle of 2,780 ps less the wire allowance of
+the boundary. The output delay of the source is then the cycle less the
+source's budget, and the input delay of the sink is the cycle less the sink's
+budget. The clock trees of the units are taken to be balanced at the top, so
+both budgets count from the clock at the flops, and the rounding up of the
+figures below covers the skew between two trees.
+
+A registered output is given 250 ps. The ASAP7 RVT flops have only an
+inverted output (DFFHQNx1 gives 110 ps to 130 ps from the clock to QN at the
+slow corner for the loads of a port), so a registered output also passes an
+inverter and the port's buffer. Before placement the router's lookahead
+outputs (``out_la_o``) took 198 ps in the synthesis step of ``make pnr``,
+where an earlier version of this rule allowed 150 ps. A registered input is
+given 100 ps, for the port's buffer and 20 ps to 35 ps of setup. An end
+marked gated has at most about four levels of gates between its flop and the
+port (a count compare, an enable or a four-entry read mux), and it is given
+400 ps. The other end of a signal then takes the rest of the cycle. Where
+both ends are registered or gated, the source keeps its own figure and the
+sink takes the rest. Where neither end is, the source keeps the delay that
+synthesis or a reading of its logic gives it.
 
 The wire allowances are listed below. They assume that every unit is placed
 at the 50% utilization of its layout, so that a tile (14,155 um2 of cells in
@@ -502,180 +633,172 @@ Mesh link         Router to router, and hub endpoint to router (0,0),   100
 Far tile, large   Hub to the centre of tile (3,3), about 1,300 um       700
 Far tile, small   Hub to the centre of tile (1,1), about 600 um         350
 Hub pin           A pin of hw_top to a unit of the hub                  250
-Tile pin          A pin of hw_top to its tile                           100
+Tile pin          A pin of hw_top to its tile, and a power              100
+                  synchronizer stage to the tile beside it
 ================  ====================================================  =========
 
 The outside of a pin keeps the 700 ps of section 2, so a unit at a pin takes
 the cycle less 700 ps and the wire. The gates of the hub's glue (the OR of
 the interrupt events) fall within the hub's allowance.
 
-A budget at an end with logic is met where it is at least the bound of that
-unit, which is 2,080 ps less the unit's least setup slack at WC in section 6.
-The layout timed every port path of the unit against 2,080 ps and left at
-least that slack, so no port path of the unit needs more than its bound. For
-a path from an input of a unit to one of its outputs the layout allowed
-1,380 ps, and the bound is 1,380 ps less the slack. The bounds are listed
-below.
-
-==============  ===========  ===========
-Unit            Bound small  Bound large
-                (ps)         (ps)
-==============  ===========  ===========
-hw_access       387          388
-hw_sched        1,360        1,633
-hw_pdma         1,150        1,217
-hw_alloc        915          1,012
-hw_ni (hub)     962          962
-hw_tile         1,419        1,606
-==============  ===========  ===========
+A budget is met where the layout of each end passes with the port delays
+that the budget gives it (section 6.3). The ends in hw_sched and hw_pdma
+were checked only by the synthesis step of the layout flow, before
+placement, because their layouts were not rerun on these budgets
+(section 6.4).
 
 8.2 Budgets
 -----------
 
 The budgets of every boundary signal of the large build are listed below in
-picoseconds. Out and In tell whether the signal leaves a flop at the source
-and enters a flop at the sink, as read from the RTL of the driving and
-receiving units. A multi-bit signal is marked by its worst bits, so the
-flits into a router are marked no because the head's destination feeds the
-route of the bypass. Units are named without their prefix, R(0,0) is the
-router of tile (0,0), and the hub's two NIs are named by their endpoints.
-The hub units that read ``lock_owner`` are hw_sched, hw_pdma and hw_alloc.
-Met is yes where every end with logic is within its bound, yes (R) where the
-source rests on a reading of its logic instead, and untimed where no
-constraint times the signal today.
+picoseconds. They are the rows of ``syn/layout/budgets.txt``. Out and In tell
+whether the signal leaves a flop at the source and enters a flop at the sink,
+as read from the RTL of the driving and receiving units. A multi-bit signal
+is marked by its worst bits, so the flits into a router are marked no because
+the head's destination feeds the route of the bypass. Units are named
+without their prefix, R(0,0) is the router of tile (0,0), and the hub's two
+NIs are named by their endpoints. The hub units that read ``lock_owner`` are
+hw_sched, hw_pdma and hw_alloc. Met is yes where every end that was laid out
+passed with these delays, synthesis where an end in hw_sched or hw_pdma was
+checked before placement only, partly where the ends in hw_sched and hw_pdma
+are not timed at all (the reset, which synthesis cuts), and no where an end
+misses.
 
-============================  ==========  ============  =======  =====  ======  ====  ======  =====  =======
-Signal                        From        To            Bits     Out    In      Wire  Source  Sink   Met
-============================  ==========  ============  =======  =====  ======  ====  ======  =====  =======
-``unit_req[HUB_UNIT_SCHED]``  access      sched         48       gated  no      250   300     2,230  yes
-``unit_req[HUB_UNIT_PDMA]``   access      pdma          48       gated  no      250   300     2,230  yes
-``unit_req[HUB_UNIT_ALLOC]``  access      alloc         48       gated  no      250   300     2,230  yes
-``unit_rsp[HUB_UNIT_SCHED]``  sched       access        33       yes    no      250   150     2,380  yes
-``unit_rsp[HUB_UNIT_PDMA]``   pdma        access        33       yes    no      250   150     2,380  yes
-``unit_rsp[HUB_UNIT_ALLOC]``  alloc       access        33       yes    no      250   150     2,380  yes
-``lock_owner``                access      hub units     2        yes    no      250   150     2,380  yes
-``sched_irq_event``           sched       access        8        gated  no      250   300     2,230  yes
-``pdma_irq_event``            pdma        access        8        yes    no      250   150     2,380  yes
-``alloc_irq_event``           alloc       access        8        yes    no      250   150     2,380  yes
-``ctrl_tx_valid``             sched       ctrl NI       4        gated  gated   250   300     2,230  yes
-``ctrl_tx_flit``              sched       ctrl NI       4 x 66   yes    gated   250   150     2,380  yes
-``ctrl_tx_ready``             ctrl NI     sched         4        gated  no      250   300     2,230  yes
-``ctrl_rx_valid``             ctrl NI     sched         4        gated  no      250   300     2,230  yes
-``ctrl_rx_flit``              ctrl NI     sched         4 x 66   gated  no      250   300     2,230  yes
-``ctrl_rx_ready``             sched       ctrl NI       4        yes    gated   250   150     2,380  yes
-``alloc_rx_valid[VNET_REQ]``  alloc NI    alloc         1        gated  gated   250   300     2,230  yes
-``alloc_rx_flit[VNET_REQ]``   alloc NI    alloc         66       gated  yes     250   300     2,230  yes
-``alloc_req_ready``           alloc       alloc NI      1        no     gated   250   2,230   300    yes
-``alloc_rsp_valid``           alloc       alloc NI      1        gated  gated   250   300     2,230  yes
-``alloc_rsp_flit``            alloc       alloc NI      66       gated  gated   250   300     2,230  yes
-``alloc_tx_ready[VNET_RSP]``  alloc NI    alloc         1        gated  gated   250   300     2,230  yes
-``job_valid_vec``             pdma        sched         16       gated  no      250   300     2,230  yes
-``job_cost``                  pdma        sched         16 x 12  yes    no      250   150     2,380  yes
-``job_admit``                 sched       pdma          16       yes    gated   250   150     2,380  yes
-``job_stop``                  pdma        sched         16       yes    gated   250   150     2,380  yes
-``pkt_valid``                 pdma        sched         16       no     no      250   350     2,180  yes (R)
-``pkt_info``                  pdma        sched         16 x 9   no     no      250   400     2,130  yes (R)
-``take_valid``                sched       pdma          1        no     no      250   1,737   793    no
-``take_cluster``              sched       pdma          4        no     no      250   1,737   793    no
-``dma_flit_valid``            pdma        sched         1        yes    gated   250   150     2,380  yes
-``dma_flit``                  pdma        sched         66       yes    gated   250   150     2,380  yes
-``dma_flit_ready``            sched       pdma          1        gated  no      250   300     2,230  yes
-``event_valid``               sched       pdma          1        gated  gated   250   300     2,230  yes
-``job_event``                 sched       pdma          61       no     yes     250   2,480   50     yes
-``event_ready``               pdma        sched         1        yes    no      250   150     2,380  yes
-``ctrl_to_mesh_la``           ctrl NI     R(0,0)        9        yes    yes     100   150     2,530  yes
-``ctrl_to_mesh``              ctrl NI     R(0,0)        73       yes    no      100   150     2,530  yes
-``mesh_to_ctrl_credit``       ctrl NI     R(0,0)        4        yes    no      100   150     2,530  yes
-``mesh_to_ctrl_la``           R(0,0)      ctrl NI       9        yes    unused  100   150     2,530  yes
-``mesh_to_ctrl``              R(0,0)      ctrl NI       73       yes    gated   100   150     2,530  yes
-``ctrl_from_mesh_credit``     R(0,0)      ctrl NI       4        yes    no      100   150     2,530  yes
-``alloc_to_mesh_la``          alloc NI    R(0,0)        9        yes    yes     100   150     2,530  yes
-``alloc_to_mesh``             alloc NI    R(0,0)        73       yes    no      100   150     2,530  yes
-``mesh_to_alloc_credit``      alloc NI    R(0,0)        4        yes    no      100   150     2,530  yes
-``mesh_to_alloc_la``          R(0,0)      alloc NI      9        yes    unused  100   150     2,530  yes
-``mesh_to_alloc``             R(0,0)      alloc NI      73       yes    gated   100   150     2,530  yes
-``alloc_from_mesh_credit``    R(0,0)      alloc NI      4        yes    no      100   150     2,530  yes
-``tile_out_la``               tile        tile          48 x 9   yes    yes     100   150     2,530  yes
-``tile_out_flit``             tile        tile          48 x 73  yes    no      100   150     2,530  yes
-``tile_in_credit``            tile        tile          48 x 4   yes    no      100   150     2,530  yes
-``fence``                     sched       every tile    16       gated  no      700   300     1,780  yes
-``report_credit``             sched       every tile    16       yes    yes     700   150     1,930  yes
-``chain_loaded``              every tile  sched         16       gated  no      700   300     1,780  yes
-``pwr_ok``                    top         sched, tiles  16       yes    no      700   150     1,930  yes
-``rst_n``                     top         every unit    1        yes    reset   700   150     1,930  untimed
-APB inputs                    pin         access        54       pin    gated   250   700     1,830  yes
-``prdata_o``, ``pready_o``    access      pin           33       yes    pin     250   1,830   700    yes
-``pslverr_o``                 access      pin           1        gated  pin     250   1,830   700    yes
-``irq_o``                     access      pin           1        yes    pin     250   1,830   700    yes
-``axi_req_o``                 pdma        pin           272      yes    pin     250   1,830   700    yes
-``axi_rsp_i``                 pin         pdma          146      pin    no      250   700     1,830  yes
-``fuse_req_o``                alloc       pin           14       yes    pin     250   1,830   700    yes
-``fuse_rsp_i``                pin         alloc         32       pin    yes     250   700     1,830  yes
-``scan_req_o``                tile        pin           16 x 18  gated  pin     100   1,980   700    yes
-``scan_rsp_i``                pin         tile          16 x 17  pin    no      100   700     1,980  yes
-``sram_req_o``                tile        pin           16 x 54  gated  pin     100   1,980   700    yes
-``sram_rdata_i``              pin         tile          16 x 32  pin    yes     100   700     1,980  yes
-``repair_req_o``              tile        pin           16 x 3   gated  pin     100   1,980   700    yes
-``repair_data_i``             pin         tile          16       pin    gated   100   700     1,980  yes
-============================  ==========  ============  =======  =====  ======  ====  ======  =====  =======
+============================  ==========  ==========  =======  =====  ======  ====  ======  =====  =========
+Signal                        From        To          Bits     Out    In      Wire  Source  Sink   Met
+============================  ==========  ==========  =======  =====  ======  ====  ======  =====  =========
+``unit_req[HUB_UNIT_SCHED]``  access      sched       48       gated  no      250   400     2,130  synthesis
+``unit_req[HUB_UNIT_PDMA]``   access      pdma        48       gated  no      250   400     2,130  synthesis
+``unit_req[HUB_UNIT_ALLOC]``  access      alloc       48       gated  no      250   400     2,130  yes
+``unit_rsp[HUB_UNIT_SCHED]``  sched       access      33       yes    no      250   250     2,280  synthesis
+``unit_rsp[HUB_UNIT_PDMA]``   pdma        access      33       yes    no      250   250     2,280  synthesis
+``unit_rsp[HUB_UNIT_ALLOC]``  alloc       access      33       yes    no      250   250     2,280  yes
+``lock_owner``                access      hub units   2        yes    no      250   250     2,280  synthesis
+``sched_irq_event``           sched       access      8        gated  no      250   400     2,130  synthesis
+``pdma_irq_event``            pdma        access      8        yes    no      250   250     2,280  synthesis
+``alloc_irq_event``           alloc       access      8        yes    no      250   250     2,280  yes
+``ctrl_tx_valid``             sched       ctrl NI     4        gated  gated   250   400     2,130  synthesis
+``ctrl_tx_flit``              sched       ctrl NI     4 x 66   yes    gated   250   250     2,280  synthesis
+``ctrl_tx_ready``             ctrl NI     sched       4        gated  no      250   400     2,130  synthesis
+``ctrl_rx_valid``             ctrl NI     sched       4        gated  no      250   400     2,130  synthesis
+``ctrl_rx_flit``              ctrl NI     sched       4 x 66   gated  no      250   400     2,130  synthesis
+``ctrl_rx_ready``             sched       ctrl NI     4        yes    gated   250   250     2,280  synthesis
+``alloc_rx_valid[VNET_REQ]``  alloc NI    alloc       1        gated  gated   250   400     2,130  yes
+``alloc_rx_flit[VNET_REQ]``   alloc NI    alloc       66       gated  yes     250   400     2,130  yes
+``alloc_req_ready``           alloc       alloc NI    1        no     gated   250   2,130   400    yes
+``alloc_rsp_valid``           alloc       alloc NI    1        gated  gated   250   400     2,130  yes
+``alloc_rsp_flit``            alloc       alloc NI    66       gated  gated   250   400     2,130  yes
+``alloc_tx_ready[VNET_RSP]``  alloc NI    alloc       1        gated  gated   250   400     2,130  yes
+``job_valid_vec``             pdma        sched       16       gated  no      250   400     2,130  synthesis
+``job_cost``                  pdma        sched       16 x 12  yes    no      250   250     2,280  synthesis
+``job_admit``                 sched       pdma        16       yes    gated   250   250     2,280  synthesis
+``job_stop``                  pdma        sched       16       yes    gated   250   250     2,280  synthesis
+``pkt_valid``                 pdma        sched       16       no     no      250   350     2,180  synthesis
+``pkt_info``                  pdma        sched       16 x 9   no     no      250   400     2,130  synthesis
+``take_valid``                sched       pdma        1        no     no      250   250     2,280  no
+``take_cluster``              sched       pdma        4        no     no      250   250     2,280  no
+``dma_flit_valid``            pdma        sched       1        yes    gated   250   250     2,280  synthesis
+``dma_flit``                  pdma        sched       66       yes    gated   250   250     2,280  synthesis
+``dma_flit_ready``            sched       pdma        1        gated  no      250   400     2,130  synthesis
+``event_valid``               sched       pdma        1        gated  gated   250   400     2,130  synthesis
+``job_event``                 sched       pdma        61       no     yes     250   2,430   100    synthesis
+``event_ready``               pdma        sched       1        yes    no      250   250     2,280  synthesis
+``ctrl_to_mesh_la``           ctrl NI     R(0,0)      9        yes    yes     100   250     2,430  yes
+``ctrl_to_mesh``              ctrl NI     R(0,0)      73       yes    no      100   250     2,430  yes
+``mesh_to_ctrl_credit``       ctrl NI     R(0,0)      4        yes    no      100   250     2,430  yes
+``mesh_to_ctrl_la``           R(0,0)      ctrl NI     9        yes    unused  100   250     2,430  yes
+``mesh_to_ctrl``              R(0,0)      ctrl NI     73       yes    gated   100   250     2,430  yes
+``ctrl_from_mesh_credit``     R(0,0)      ctrl NI     4        yes    no      100   250     2,430  yes
+``alloc_to_mesh_la``          alloc NI    R(0,0)      9        yes    yes     100   250     2,430  yes
+``alloc_to_mesh``             alloc NI    R(0,0)      73       yes    no      100   250     2,430  yes
+``mesh_to_alloc_credit``      alloc NI    R(0,0)      4        yes    no      100   250     2,430  yes
+``mesh_to_alloc_la``          R(0,0)      alloc NI    9        yes    unused  100   250     2,430  yes
+``mesh_to_alloc``             R(0,0)      alloc NI    73       yes    gated   100   250     2,430  yes
+``alloc_from_mesh_credit``    R(0,0)      alloc NI    4        yes    no      100   250     2,430  yes
+``tile_out_la``               tile        tile        48 x 9   yes    yes     100   250     2,430  yes
+``tile_out_flit``             tile        tile        48 x 73  yes    no      100   250     2,430  yes
+``tile_in_credit``            tile        tile        48 x 4   yes    no      100   250     2,430  yes
+``fence``                     sched       every tile  16       gated  no      700   400     1,680  synthesis
+``report_credit``             sched       every tile  16       yes    yes     700   250     1,830  synthesis
+``chain_loaded``              every tile  sched       16       gated  no      700   500     1,580  synthesis
+``pwr_ok`` (scheduler)        top         sched       16       yes    no      700   250     1,830  synthesis
+``pwr_ok`` (tile)             top         its tile    1        yes    no      100   250     2,430  yes
+``rst_n``                     top         every unit  1        yes    reset   700   250     1,830  partly
+APB inputs                    pin         access      54       pin    gated   250   700     1,830  yes
+``prdata_o``, ``pready_o``    access      pin         33       yes    pin     250   1,830   700    yes
+``pslverr_o``                 access      pin         1        gated  pin     250   1,830   700    yes
+``irq_o``                     access      pin         1        yes    pin     250   1,830   700    yes
+``axi_req_o``                 pdma        pin         272      yes    pin     250   1,830   700    synthesis
+``axi_rsp_i``                 pin         pdma        146      pin    no      250   700     1,830  synthesis
+``fuse_req_o``                alloc       pin         14       yes    pin     250   1,830   700    yes
+``fuse_rsp_i``                pin         alloc       32       pin    yes     250   700     1,830  yes
+``scan_req_o``                tile        pin         16 x 18  gated  pin     100   1,980   700    yes
+``scan_rsp_i``                pin         tile        16 x 17  pin    no      100   700     1,980  yes
+``sram_req_o``                tile        pin         16 x 54  gated  pin     100   1,980   700    yes
+``sram_rdata_i``              pin         tile        16 x 32  pin    yes     100   700     1,980  yes
+``repair_req_o``              tile        pin         16 x 3   gated  pin     100   1,980   700    yes
+``repair_data_i``             pin         tile        16       pin    gated   100   700     1,980  yes
+============================  ==========  ==========  =======  =====  ======  ====  ======  =====  =========
 
 Four signals are registered at both ends: the lookaheads from the hub's two
 endpoints and between tiles, and the report credit. No signal within the
 hub is registered at both ends. The small build has the same signals, with 4
 clusters and 8 links between tiles. Its hub-to-tile signals have 350 ps of
-wire, so their ends share 2,430 ps, and every row is within its bound. Its
-take is bounded by the two layouts to 1,360 ps and 1,150 ps, which fits the
-2,530 ps of the hub with 20 ps to spare.
+wire, so their ends share 2,430 ps and each sink takes 350 ps more than in
+the table.
 
-The JTAG pins keep the delays of section 2 on ``tck_i``, and the TAP has
-half a TCK period of 10,000 ps less those delays. The clocks, ``rst_ni``,
-``trst_ni``, ``test_mode_i`` and ``pwr_ok_i`` are cut at the pins (section 3),
-and the tile coordinates are constants. None of them is in the table.
+The budgets assume that each cluster's stage of the power synchronizer in
+hw_top is placed beside its tile, so the power status reaches its tile over
+the wire of a tile pin and the scheduler over the far wire. The JTAG pins keep the delays of section 2 on
+``tck_i``, and the TAP has half a TCK period of 10,000 ps less those delays.
+The clocks, ``rst_ni``, ``trst_ni``, ``test_mode_i`` and ``pwr_ok_i`` are cut
+at the pins of hw_top (section 3), and the tile coordinates are constants.
+None of them is in the table.
 
-Two paths pass through a tile in one cycle. The fence and the power status
-reach the cluster pins (``scan_req_o``, ``sram_req_o``, ``repair_req_o``)
-through the tile's abort and power gates. After the fence's 300 ps, the
-700 ps to the farthest tile, and the pin's 100 ps and 700 ps outside, 980 ps
-are left inside the tile, and the tile's layout bounds such a path to
-906 ps. The power status also reaches ``chain_loaded`` through the LRC. The
-budget of ``chain_loaded`` therefore assumes that each cluster's stage of the
-power synchronizer in hw_top is placed beside its tile, because otherwise the
-path would cross the long wire twice.
+Two paths pass through a tile in one cycle, and the layout of hw_tile times
+both against the delays of its ports. The fence and the power status reach
+the cluster pins (``scan_req_o``, ``sram_req_o``, ``repair_req_o``) through
+the tile's abort and power gates. After the fence's 400 ps, the 700 ps to the
+farthest tile, and the pin's 100 ps and 700 ps outside, 880 ps are left inside
+the tile. The power status also reaches ``chain_loaded`` through the LRC's
+gate. It arrives 350 ps into the cycle, 100 ps after a registered output, so
+``chain_loaded`` is given 100 ps more than a gated output, and 150 ps are left
+for the path from the tile's ``pwr_ok_i`` to its ``chain_loaded_o``. In the
+large build's layout that path has 55.1 ps of slack, the least of the tile
+(section 6.4), so the fence's path has more.
 
 8.3 Signals that miss
 ---------------------
 
-The signals below cannot meet their share with the logic they have today.
+The signal below cannot meet its share with the logic it has today.
 
-1. The take (``take_valid`` and ``take_cluster``, hw_sched to hw_pdma) in
-   the large build. The take leaves hw_sched 1,737 ps into the cycle, and the
-   DMA needs 929 ps after it, up to the ring's count of packets left, which
-   has 114 ps of slack with no wire (section 5). The 2,666 ps that the two
-   ends need exceed the 2,530 ps left by the hub's wire by 136 ps. The take
-   is also the middle of a path that crosses two boundaries, because the
-   DMA's offer (``pkt_valid``, ``pkt_info``) chooses the take in hw_sched and
-   the take returns to the ring's counts in the same cycle. The take should
-   be registered at the source in hw_sched, which makes it a registered
-   output of 150 ps and leaves the DMA 2,380 ps. The DMA then sees each take
-   one cycle later, which changes the protocol in three ways. The DMA's offer
-   still shows the taken packet in the cycle after the take, so the
-   scheduler must treat that offer as already taken. The DMA must carry out
-   a take whose offer it withdrew in the cycle between, because the
-   scheduler has already queued the packet's flits, so the assertions that a
-   take finds a valid offer (``PdmaTakeWhenValid_A``, ``RingTakeWhenValid_A``)
-   must check the offer of the cycle before. Every DMA packet reaches the
-   scheduler's skid buffer one cycle later than today, counted from its
-   choice, so the weighted-share and job tests must show that heads still
-   reach the first cycle of their slots. A register at the sink in hw_pdma
-   would need the same protocol changes and keep the long path of hw_sched
-   on the hub's wires, so the source is the better place. The RTL is shared,
-   so the small build changes too.
-2. The release of the fabric reset (``rst_n``, from the reset synchronizer
-   in hw_top to every unit). This is not a shortfall of logic. The unit
-   constraints cut ``rst_ni`` as a false path, and the synthesis constraints
-   cut every reset pin before placement, so the release to the farthest tile
-   is timed nowhere. Its budget leaves 1,930 ps for the reset tree and the
-   recovery check in the large build. The next constraints should time
-   recovery from ``rst_ni`` at each unit with the input delay of that budget
-   (850 ps in the large build and 500 ps in the small build) in place of the
-   false path.
+1. The take (``take_valid`` and ``take_cluster``, hw_sched to hw_pdma). The
+   table holds the take as a registered output of hw_sched, 250 ps at the
+   source, which leaves the DMA 2,280 ps. In the current RTL the take is not
+   registered. It leaves hw_sched 1,737 ps into the cycle in the large build,
+   and the DMA needs 929 ps after it, up to the ring's count of packets left,
+   so the two ends need 2,666 ps where the hub's wire leaves 2,530 ps. With
+   the table's delays, the synthesis step of ``make pnr`` (run alone for
+   hw_sched and hw_pdma, section 6.4) gives hw_sched
+   -779.0 ps in the large build and -637.5 ps in the small one, from the
+   DMA's offer (``pkt_info_i``) to ``take_valid_o``, and -40.3 ps in the large
+   build from the current cluster of the weighted round robin
+   (``u_drr.current_q``) to ``take_cluster_o``. Every other port of hw_sched,
+   and every port of hw_pdma, meets its budget before placement. The least
+   slack of hw_pdma is 27.9 ps, at the job event (``event_i``), a registered
+   input of 100 ps. The take is also the middle of a path that crosses two
+   boundaries, because the DMA's offer (``pkt_valid``, ``pkt_info``) chooses
+   the take in hw_sched and the take returns to the ring's counts in the same
+   cycle. Registered at the source, the take reaches the DMA one cycle later,
+   which changes the protocol in three ways. The DMA's offer still shows the
+   taken packet in the cycle after the take, so the scheduler must treat that
+   offer as already taken. The DMA must carry out a take whose offer it
+   withdrew in the cycle between, because the scheduler has already queued
+   the packet's flits, so the assertions that a take finds a valid offer
+   (``PdmaTakeWhenValid_A``, ``RingTakeWhenValid_A``) must check the offer of
+   the cycle before. Every DMA packet reaches the scheduler's skid buffer one
+   cycle later than before, counted from its choice, so the weighted-share and
+   job tests must show that heads still reach the first cycle of their slots.
+   A register at the sink in hw_pdma would need the same protocol changes and
+   keep the long path of hw_sched on the hub's wires, so the source is the
+   better place. The RTL is shared, so the small build changes too.
