@@ -21,13 +21,13 @@ link and of the 8-VC router            single router with 8 VCs (``rtr_single.sb
                                        router pair are proved, and the NI link is checked to 8 cycles
                                        only (task ``bmc``), since the ninth step alone ran for over 10
                                        minutes.
-Glue of hw_hub and hw_top not laid     ``make pnr`` lays out every unit of both builds alone, and hw_tile
-out alone                              whole, and all 18 passed in one run (Synthesis and Timing,
-                                       section 6). The glue of hw_hub outside its units and that of
-                                       hw_top (reset and power synchronizers) is not laid out alone, so
-                                       its wires and the paths between the hub's units, such as the
-                                       DMA's take from the scheduler, are timed only before placement
-                                       (``make synth``).
+Glue of hw_hub and hw_top not laid     ``make pnr`` lays out every unit of both builds alone, and
+out alone                              hw_tile whole (Synthesis and Timing, section 6). The glue of
+                                       hw_hub outside its units and that of hw_top (reset and power
+                                       synchronizers) is not laid out alone, so its gates and wires are
+                                       covered only by the wire allowances of the budgets between units
+                                       (Synthesis and Timing, section 8) and timed only before
+                                       placement (``make synth``).
 Features planned after the third       Broadcast of one scan pattern to many clusters, a scan
 release                                decompressor and response compactor in each scan host, logic
                                        BIST with PRPG and MISR in each cluster, IEEE 1500 wrappers
@@ -211,17 +211,16 @@ Thin synthesis margin in hw_pdma       ``make synth`` gave hw_pdma 114 ps of set
                                        short of a clear margin in the first. The path from a ring's state
                                        to the staging slots' lists is gone, and the worst path now
                                        starts in hw_sched and enters through the take, which arrives
-                                       1,737 ps into the cycle, beyond the 700 ps that the unit's own
-                                       constraints give a port. Synthesized alone by the synthesis step
-                                       of ``make pnr``, the large build's hw_pdma has 427 ps. The take
-                                       is not registered, since that would change the take's timing at
-                                       the ports. Because the take arrives later than the unit
-                                       constraints assume, the layout of hw_pdma and hw_sched alone
-                                       (``make pnr``) does not time this path, and only ``make synth``
-                                       does, before placement. By the budgets of Synthesis and Timing,
-                                       section 8, the take is 136 ps short in the large build, and
-                                       the fix given there (a register in hw_sched, one cycle more
-                                       of latency) is not built.
+                                       1,737 ps into the cycle, beyond the 700 ps that the unit
+                                       constraints of release 1.0 gave a port. Synthesized alone with
+                                       those constraints by the synthesis step of ``make pnr``, the
+                                       large build's hw_pdma had 427 ps. The take is not registered,
+                                       since that would change the take's timing at the ports. The unit
+                                       constraints now give the take the budget of a registered output
+                                       of hw_sched, which the current scheduler misses by 779.0 ps in
+                                       the large build before placement (Synthesis and Timing, section
+                                       8.3). The register in hw_sched that the budget assumes (one
+                                       cycle more of latency) is not built.
 Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
                                        sources differ only in another unit: hw_sched gave 58 ps and
                                        -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of
@@ -305,11 +304,12 @@ other clusters streaming               slow log writes) is tested by ``pdma_log_
                                        writes until the buffer of 8 records is full while other
                                        clusters stream their patterns, so that other clusters are not
                                        stalled then is not checked by a test.
-Reset release timed in no layout       The unit constraints cut the reset input as a false path, and
-                                       the synthesis constraints cut every reset pin, so the release
-                                       of the fabric reset from its synchronizer in hw_top to the
-                                       farthest tile is checked by no timing run (Synthesis and
-                                       Timing, section 8).
+Reset release not timed in hw_sched    The release of the fabric reset is timed as recovery and removal
+and hw_pdma                            in the layout of every unit, with the input delay of its budget,
+                                       and it was met in the 14 layouts run on these constraints
+                                       (Synthesis and Timing, section 6.2). hw_sched and hw_pdma have
+                                       not been laid out on them, so their reset release is not yet
+                                       timed.
 Mutant draws record no seed            ``scripts/mutants.py draw`` takes a seed, but the table keeps
                                        no seed of earlier draws, so a draw cannot be repeated from the
                                        table alone. The draw skips the reset condition line of a flop

@@ -39,7 +39,9 @@ cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
 This is release 1.0 of Haworth-PSN. It holds the features that the
 requirements give to their first, second and third releases. Every unit of
 both builds, and the tile whole, passed `make pnr` in one run, and the small
-build's netlist passed `make gate` (section 3). Two checks that the
+build's netlist passed `make gate` (section 3). On the timing budgets between
+units, 14 of the 18 layouts have passed again, and hw_sched and hw_pdma are
+still to be laid out on them. Two checks that the
 requirements ask for are not complete (section 2.2). The features that the
 requirements place after the third release (scan broadcast, scan
 decompression and compaction, logic BIST, IEEE 1500 wrappers and ECC logs)
@@ -135,10 +137,10 @@ the paths between the hub's units are timed only before placement.
 
 No target is missed and no test is listed as failing. The CI script ran
 in 58.6 minutes on 2 cores and in 23.4 minutes on 8, where the requirements
-aim at half an hour and CI allows 120 minutes. The timing budgets between
-units (Synthesis and Timing, section 8) are written but the layouts do not
-use them yet, and the DMA's take from the scheduler misses its budget in
-the large build. The scheduler's answer queues and
+aim at half an hour and CI allows 120 minutes. The layouts take their port
+delays from the timing budgets between units (Synthesis and Timing,
+section 8), but hw_sched and hw_pdma have not been laid out on them, and the
+scheduler's take, which is not registered, misses its budget. The scheduler's answer queues and
 the DMA's staging slots are checked to 10 and 11 cycles only. The slack
 before placement of hw_sched (79.7 ps in `make synth` on this RTL, 58 ps
 and -6 ps in earlier runs) is smaller than the spread of up to 443 ps seen
@@ -200,7 +202,7 @@ alone, which the design adds.
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 38 rows of dv/mutants.tsv killed in the last full run, and row 44, drawn since, killed with the scheduler's other rows, none waived | `make mutants` |
 | Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | 79.7 ps worst (hw_sched), 2,573 ps on TCK, 1,598,065 cells. Slack moved by up to 443 ps between runs, and hw_sched gave -6 ps with a variant of hw_pdma that was not kept | `make synth` |
 | hw_rtr alone at 360 MHz, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells | `make synth-rtr` |
-| Layout of both builds, unit by unit, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 units pass. Least setup slack 446.9 ps (hw_sched, large, WC), least hold slack 18.6 ps (hw_pdma, large, BC) | `make pnr` |
+| Layout of both builds, unit by unit, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | the 14 units other than hw_sched and hw_pdma pass on the budgets between units, least setup slack 47.3 ps (hw_lrc, small, WC), least hold slack 25.4 ps (hw_rtr, WC), reset recovery at least 924.5 ps. hw_sched and hw_pdma not rerun (all 18 passed with 700 ps ports in release 1.0) | `make pnr` |
 | Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles | `make gate` |
 | CI script, all stages, 2 cores | within CI's limit of 120 minutes | 58.6 minutes (3,514 s) on 2 cores with nothing else running, every stage passed | CI script (.ci/run) under `taskset -c 0,1` |
 | CI script, all stages, 8 cores | half an hour (an aim) | 23.4 minutes (1,403 s), every stage passed, with other work on the machine | CI script (.ci/run) |
@@ -218,33 +220,37 @@ gives the cells and slack of each unit.
 one configuration and one set of constraints (syn/layout), and proves each
 routed netlist equal to its RTL. The small build is 358,446 cells whole,
 past the requirements' limit of 40,000 cells for a whole layout, so both builds are laid out unit by
-unit, with hw_rtr and hw_tile (one cluster's units and glue) whole. One run
-on this RTL passed all 18 units, with every net routed, no DRC violation of
-the router, positive slack at both corners and every netlist proved equal
-(Synthesis and Timing, section 6). The glue of hw_hub and hw_top is not
-laid out alone (Known Issues, section 1). The figures of that run are listed
-below.
+unit, with hw_rtr and hw_tile (one cluster's units and glue) whole. Every
+port's delays come from the timing budgets between units, and the release of
+the fabric reset is timed as recovery and removal (Synthesis and Timing,
+sections 6 and 8). One run on these constraints passed the 14 units other
+than hw_sched and hw_pdma of both builds, with every net routed, no DRC
+violation of the router, positive slack at both corners and every netlist
+proved equal. hw_sched and hw_pdma keep the figures of the run of release
+1.0, which passed all 18 units with 700 ps on every port. The glue of hw_hub
+and hw_top is not laid out alone (Known Issues, section 1). The figures are
+listed below, those of hw_sched and hw_pdma marked as from release 1.0.
 
-| Unit (build) | Cells | Area | DRC | WC setup | WC hold | BC setup | BC hold | Equal to RTL |
-|---|---|---|---|---|---|---|---|---|
-| hw_access (small) | 2,121 | 318 um2 | 0 | 1,693.4 ps | 36.3 ps | 1,891.3 ps | 31.0 ps | proved |
-| hw_access (large) | 2,127 | 318 um2 | 0 | 1,691.8 ps | 36.6 ps | 1,889.1 ps | 31.0 ps | proved |
-| hw_sched (small) | 37,822 | 5,430 um2 | 0 | 720.3 ps | 74.3 ps | 1,063.3 ps | 33.7 ps | proved |
-| hw_sched (large) | 67,474 | 9,363 um2 | 0 | 446.9 ps | 74.4 ps | 954.5 ps | 33.7 ps | proved |
-| hw_pdma (small) | 26,253 | 5,423 um2 | 0 | 930.3 ps | 66.0 ps | 1,580.9 ps | 21.4 ps | proved |
-| hw_pdma (large) | 52,870 | 9,293 um2 | 0 | 863.1 ps | 74.6 ps | 1,510.7 ps | 18.6 ps | proved |
-| hw_alloc (small) | 11,586 | 1,732 um2 | 0 | 1,165.1 ps | 71.8 ps | 1,625.3 ps | 36.4 ps | proved |
-| hw_alloc (large) | 38,348 | 5,682 um2 | 0 | 1,068.3 ps | 73.7 ps | 1,590.3 ps | 33.7 ps | proved |
-| hw_lrc (small) | 8,276 | 1,238 um2 | 0 | 931.1 ps | 55.9 ps | 1,158.7 ps | 31.0 ps | proved |
-| hw_lrc (large) | 8,169 | 1,230 um2 | 0 | 884.4 ps | 46.6 ps | 1,140.9 ps | 31.0 ps | proved |
-| hw_ni | 23,553 | 3,405 um2 | 0 | 1,041.5 ps | 74.3 ps | 1,221.0 ps | 33.7 ps | proved |
-| hw_ni (hub) | 20,390 | 2,926 um2 | 0 | 1,118.3 ps | 67.0 ps | 1,631.7 ps | 33.9 ps | proved |
-| hw_rtr | 61,349 | 8,631 um2 | 0 | 901.7 ps | 73.8 ps | 1,535.8 ps | 33.6 ps | proved |
-| hw_scanhost | 5,005 | 756 um2 | 0 | 1,250.5 ps | 35.8 ps | 1,313.1 ps | 30.1 ps | proved |
-| hw_mbist | 5,281 | 796 um2 | 0 | 1,446.1 ps | 32.3 ps | 1,779.4 ps | 27.5 ps | proved |
-| hw_bira | 7,361 | 1,025 um2 | 0 | 1,154.7 ps | 43.2 ps | 1,271.4 ps | 33.3 ps | proved |
-| hw_tile (small) | 97,331 | 14,108 um2 | 0 | 660.9 ps | 60.6 ps | 1,114.6 ps | 23.5 ps | proved |
-| hw_tile (large) | 97,663 | 14,155 um2 | 0 | 473.7 ps | 65.2 ps | 1,039.7 ps | 24.4 ps | proved |
+| Unit (build) | Cells | Area | DRC | WC setup | WC hold | BC setup | BC hold | Reset recovery | Equal to RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| hw_access (small) | 2,076 | 310 um2 | 0 | 87.0 ps | 41.2 ps | 176.4 ps | 31.0 ps | 1,971.3 ps | proved |
+| hw_access (large) | 2,074 | 311 um2 | 0 | 75.9 ps | 42.9 ps | 169.3 ps | 30.7 ps | 1,705.5 ps | proved |
+| hw_sched (small), release 1.0 | 37,822 | 5,430 um2 | 0 | 720.3 ps | 74.3 ps | 1,063.3 ps | 33.7 ps | not timed | proved |
+| hw_sched (large), release 1.0 | 67,474 | 9,363 um2 | 0 | 446.9 ps | 74.4 ps | 954.5 ps | 33.7 ps | not timed | proved |
+| hw_pdma (small), release 1.0 | 26,253 | 5,423 um2 | 0 | 930.3 ps | 66.0 ps | 1,580.9 ps | 21.4 ps | not timed | proved |
+| hw_pdma (large), release 1.0 | 52,870 | 9,293 um2 | 0 | 863.1 ps | 74.6 ps | 1,510.7 ps | 18.6 ps | not timed | proved |
+| hw_alloc (small) | 11,265 | 1,701 um2 | 0 | 102.0 ps | 52.4 ps | 178.3 ps | 35.8 ps | 1,555.0 ps | proved |
+| hw_alloc (large) | 37,351 | 5,590 um2 | 0 | 90.3 ps | 46.3 ps | 181.0 ps | 34.3 ps | 961.0 ps | proved |
+| hw_lrc (small) | 7,950 | 1,205 um2 | 0 | 47.3 ps | 51.1 ps | 97.2 ps | 29.8 ps | 1,829.8 ps | proved |
+| hw_lrc (large) | 7,892 | 1,201 um2 | 0 | 60.4 ps | 38.6 ps | 103.9 ps | 33.0 ps | 1,316.9 ps | proved |
+| hw_ni | 21,068 | 3,213 um2 | 0 | 789.7 ps | 53.1 ps | 886.2 ps | 33.5 ps | 1,516.8 ps | proved |
+| hw_ni (hub) | 18,802 | 2,780 um2 | 0 | 86.9 ps | 57.5 ps | 174.5 ps | 30.9 ps | 1,354.9 ps | proved |
+| hw_rtr | 57,059 | 8,276 um2 | 0 | 77.9 ps | 25.4 ps | 170.1 ps | 33.6 ps | 1,313.7 ps | proved |
+| hw_scanhost | 4,856 | 745 um2 | 0 | 1,114.3 ps | 38.0 ps | 1,194.8 ps | 29.4 ps | 1,615.2 ps | proved |
+| hw_mbist | 5,120 | 784 um2 | 0 | 1,311.0 ps | 26.5 ps | 1,708.5 ps | 28.4 ps | 1,621.9 ps | proved |
+| hw_bira | 7,207 | 1,015 um2 | 0 | 861.8 ps | 32.0 ps | 918.9 ps | 37.0 ps | 1,395.5 ps | proved |
+| hw_tile (small) | 92,394 | 13,663 um2 | 0 | 59.9 ps | 36.4 ps | 105.3 ps | 27.9 ps | 1,236.1 ps | proved |
+| hw_tile (large) | 92,681 | 13,671 um2 | 0 | 55.1 ps | 28.3 ps | 102.2 ps | 25.7 ps | 924.5 ps | proved |
 
 `make gate` ran the small build's netlist (358,446 cells) from unknown state
 through the boot, test, repair and reboot flow and passed, with every control
@@ -272,7 +278,7 @@ The test command is `make test`. The other targets are listed below.
 | `make synth` | Synthesis and timing of the large build, whole, with cells and slack per unit |
 | `make synth-rtr` | Synthesis and timing of hw_rtr alone |
 | `make synth-tile` | Synthesis and timing of hw_lrc and hw_mbist, each alone |
-| `make pnr` | Every unit of both builds laid out alone at both corners, each routed netlist proved equal to its RTL, and the reports checked (Synthesis and Timing, section 6) |
+| `make pnr` | Every unit of both builds laid out alone at both corners, each routed netlist proved equal to its RTL, and the reports checked (Synthesis and Timing, section 6). `PNR_SKIP` names units to leave out, and `PNR_JOBS` and `NUM_CORES` set the layouts run at once and the cores of each |
 | `make gate` | The small build synthesized whole and its netlist run from unknown state through the boot, test, repair and reboot flow |
 
 `make test ONLY=regex` runs a subset. The tools each step uses, with their
