@@ -58,13 +58,16 @@ foreach row $rows {
   switch -- [lindex $row 0] {
     cycle     { set cycle [lindex $row 1] }
     min_delay { set min_delay [lindex $row 1] }
-    internal  { lassign [lrange $row 1 2] internal_max internal_min }
+    internal  { set internal_max [lindex $row 1] }
     shared    { set shared [lrange $row 1 end] }
     wire {
       lassign [lrange $row 1 3] class small large
       set wire(small,$class) $small
       set wire(large,$class) $large
     }
+    boundary  -
+    port      {}
+    default   { error "hw_unit.sdc: unknown row [lindex $row 0] in the budget table" }
   }
 }
 if {$cycle != $clk_period} {
