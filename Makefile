@@ -173,9 +173,9 @@ PNR_JOBS        ?= 2
 PNR_SKIP        ?=
 PNR_ALL         := $(foreach build,$(BUILDS),$(addprefix $(BUILD)/pnr/$(build)/,$(PNR_UNITS_$(build))))
 
-# PNR_SKIP names units left out of a run, in both builds, and the check
-# lists them as not run. The largest units start first, so that the jobs
-# that end last are short ones.
+# PNR_SKIP names units left out of a run, in both builds, which make pnr
+# lists as not run and the check leaves out. The largest units start first,
+# so that the jobs that end last are short ones.
 PNR_SIZE_ORDER  := hw_tile hw_rtr hw_sched hw_pdma hw_alloc hw_ni hw_ni_hub hw_lrc hw_bira \
                    hw_mbist hw_scanhost hw_access
 PNR_FOLDERS     := $(foreach unit,$(filter-out $(PNR_SKIP),$(PNR_SIZE_ORDER)),\
