@@ -125,19 +125,29 @@ scheduler. No ring is held for it.
 
 A packet of a group job reserves answer entries of the job event queue for
 each live member. The ``SCAN_SETUP`` reserves 1 entry per member. A
-``SCAN_DATA`` packet reserves its exact count per member: with ``C = 8``
-slices per packet and windows of ``W = L`` slices, a packet of a run with
-``L`` of 8 or more ends at most one window, and the DMA gives 0 or 1 from the
-position of the packet in the run, leaving out window 0, which gives no
-result. For ``L`` below 8 the DMA gives the bound ``1 + floor(7 / L)``.
-``B`` is therefore 1 for ``L`` of 8 or more and ``1 + floor(7 / L)`` below
-that. A group of 16 members needs ``L`` of at least 8, a group of 8 needs
-``L`` of at least 4, and a group of 5 or fewer may use any ``L``.
+``SCAN_DATA`` packet of a run with ``L`` of 8 or more ends at most one
+window, and the DMA gives its exact count. The packet that holds slices
+``8j`` to ``8j + 7`` gives 1 when it holds the last slice ``(k + 1) * L - 1``
+of a window ``k`` of 1 to ``N``, and 0 otherwise, since window 0 gives no
+result. For ``L`` below 8 the DMA gives the bound ``1 + floor(7 / L)``, as
+for a cluster job. ``B`` is therefore 1 for ``L`` of 8 or more and
+``1 + floor(7 / L)`` below that, and the longest group that each chain
+length allows is given below.
+
+==============  =====  ==================
+``L``           ``B``  Members at most
+==============  =====  ==================
+1               8      2
+2               4      4
+3               3      5
+4 to 7          2      8
+8 or more       1      16
+==============  =====  ==================
 
 The bound keeps two launches within the 32 answer entries, so a group never
-waits for room that cannot free. Exact counts are needed for the rate: with
-one entry reserved per packet and member, a group of 16 could have only two
-launches uncredited at any time.
+waits for room that cannot free. Exact counts are needed for the rate,
+because with one entry reserved per packet and member a group of 16 could
+have only two launches uncredited at any time.
 
 2.4 Multicast head
 ------------------
@@ -174,7 +184,7 @@ one does. Every flit of a multicast packet is announced by a lookahead whose
 The job event queue of the scheduler gains one end entry for the group, so
 it holds 32 answer entries, one end entry per cluster and one for the group.
 ``job_event_t`` gains a ``group`` bit. An answer to a group packet is queued
-with ``group`` set and the member in ``cluster``. The scheduler queues three
+with ``group`` set and the member in ``cluster``. The scheduler queues two
 kinds of group end events, listed below.
 
 ===================  ==========================================  =================
@@ -204,7 +214,8 @@ The group ring works like a cluster ring (Interface Specification, section
 14.1) with its own ring engine and the registers ``GROUP_BASE``,
 ``GROUP_SIZE``, ``GROUP_TAIL`` and ``GROUP_CTRL`` (section 7.1). The engine
 fetches the descriptor at the head while the ring is enabled, not stopped,
-the head differs from the tail and no group job is in the scheduler. It
+the head differs from the tail and no group job is in progress (section
+7.1). It
 advances the head after the job's status has been written.
 
 A well-formed group descriptor is offered to the scheduler with its member
@@ -222,8 +233,9 @@ as an admitted cluster (4 packets landed or being fetched, up to 16), and
 each 64-byte slot becomes one ``SCAN_DATA`` packet. The pattern is read
 once, whatever the number of members. The DMA gives the packet's head with
 ``dst = (0, 0, EP_NONE)``, its ``tag``, its length, its answer count per
-member and its last flag. The scheduler writes the branch set, the live mask
-and ``credit_req`` into the head as it streams the packet (section 4.4). The
+member and its last flag. The scheduler writes the live mask and
+``credit_req`` into the head as it streams the packet (section 4.4), and the
+controller NI writes the branch set at router (0,0) (section 5.1). The
 ``SCAN_SETUP`` is offered from the cycle after admission as two flits with
 answer count 1.
 
@@ -272,7 +284,7 @@ or the stop bit stops the group ring, and the cluster rings go on.
 ----------
 
 An AXI error on a group data read stops the job as ``job_stop`` does for a
-cluster job: no further read is issued, the staged slots are freed, a packet
+cluster job. No further read is issued, the staged slots are freed, a packet
 already taken is streamed whole, and the job ends through Ending with status
 ERROR. An AXI error on a group log write or status write is handled as for a
 cluster ring, and the status write error is shown in ``GROUP_CTRL[24]``.
@@ -286,8 +298,9 @@ cluster ring, and the status write error is shown in ``GROUP_CTRL[24]``.
 A gathering group becomes ready in the first cycle in which every member that
 is ACTIVE is held and has all 4 SCAN credits home, and no host SCAN packet of
 any held member is pending. A held member that is DRAINING or FENCED does not
-delay readiness. When no member is ACTIVE the group ends at once with status
-FENCED, and every member is released from the hold.
+delay readiness. When every member is held and none is ACTIVE, the group
+ends at once with status FENCED, and every member is released from the
+hold.
 
 The cost of a group is its per-member cost times the number of its members
 that are ACTIVE, recomputed in every cycle while the group is ready. Ready
@@ -310,7 +323,8 @@ released in that cycle. The rest is released when the job ends.
 
 The group is one more class of the deficit round robin, after the clusters
 and before the host class, with the weight ``GROUP_WEIGHT`` and a quantum of
-9 flits for each unit of weight. It is backlogged from admission until its
+9 flits for each unit of weight, so the round robin serves the clusters of
+the build, the group and the host class. It is backlogged from admission until its
 last packet is taken, and it is idle (it places idle slot runs) in Holding.
 In every other state it is neither. A cluster that is held by the group is
 neither eligible nor idle in its own class, whatever its fence state.
@@ -349,9 +363,10 @@ held.
 4.4 Packet stream
 -----------------
 
-The streamer writes three things into a group packet's head as it loads it
-into the lane's output register: the live mask of the choice in bits [15:0],
-``credit_req`` in bit 16, and ``la_port`` as the DMA gave it (zero). The
+As the streamer loads a group packet's head into the lane's output
+register, it writes the live mask of the choice into bits [15:0] and
+``credit_req`` into bit 16, and leaves ``la_port`` as the DMA gave it
+(zero). The
 controller NI computes the branch set at router (0,0) (section 5.1). The
 scheduler sets ``credit_req`` on every packet of the job whose index, counted
 from 0 at the ``SCAN_SETUP``, is odd, and on the job's last packet. Credits
@@ -378,8 +393,8 @@ its per-member cost and raises interrupt bit 1. The other members go on.
 -------------------
 
 The scan progress timer of a member follows the Interface Specification,
-section 10.5, with one more case in which it does not count: while the
-member's only uncredited SCAN packet is a group packet without
+section 10.5, with one more case in which it does not count. It stops while
+the member's only uncredited SCAN packet is a group packet without
 ``credit_req``. The member's NI holds that packet's credit until the next
 group packet with ``credit_req`` is processed, so the member is waiting on
 the group and not stalled. The timer counts again from zero when the next
@@ -390,8 +405,9 @@ all its SCAN credits home or holds only such a packet, because all members
 receive the same packets and the pairs of section 4.4 align with the window
 of 4 credits. Their timers therefore do not count, and a member that stops
 is the only one fenced. A member that stops while its only uncredited packet
-lacks ``credit_req`` is found one timeout after the next group launch. A
-turn ends on such a packet only when ``GROUP_WEIGHT`` is odd, because a turn
+lacks ``credit_req`` is found one timeout after the next group launch.
+While the DMA keeps the group's packets ready, a turn ends on such a packet
+only when ``GROUP_WEIGHT`` is odd, because a turn
 of weight ``w`` launches ``w`` packets and the first turn starts at the
 ``SCAN_SETUP``, so with an even weight every turn ends on a packet with
 ``credit_req``.
@@ -416,9 +432,9 @@ packets, and they leave in the order in which they were handed over.
 
 A cluster NI takes a multicast packet into its SCAN VC buffers and queue like
 a unicast one, with one SCAN credit per packet. When its head reaches the
-front of the SCAN queue the sink decides as for a unicast packet: a fenced
-cluster sinks the packet whole and returns its credit at the tail, and
-otherwise the packet is delivered to the scan host as a unicast packet with
+front of the SCAN queue the sink decides as for a unicast packet. A fenced
+cluster sinks the packet whole and returns its credit at the tail.
+Otherwise the packet is delivered to the scan host as a unicast packet with
 the head rewritten as listed below.
 
 ===============  ==============================================================
@@ -512,9 +528,10 @@ The input stage offers a multicast VC as it offers a unicast one, with one
 request to each output still in the flit's remaining mask. A head's request
 at an output is offered only when the free-VC queue of SCAN at that output
 is not empty, and a body or tail's request only when that branch's
-downstream VC has a credit. The input presents the requests of one VC in a
-cycle, and the output arbiters grant them independently in their own
-rotations. The crossbar drives one input onto every output that granted it
+downstream VC has a credit. A multicast VC none of whose remaining
+branches can go is not offered, and the input serves its other VCs
+meanwhile. The input presents the requests of one VC in a cycle, and the
+output arbiters grant them independently in their own rotations. The crossbar drives one input onto every output that granted it
 in the cycle.
 
 Each grant clears its output's bit from the flit's remaining mask, and a
@@ -543,8 +560,9 @@ branch. A multicast head may take a VC at output ``o`` only after every older
 SCAN head of its input bound for ``o`` has won ``o``, whether that head is
 unicast (route ``o``) or multicast (``o`` in its branch mask). A younger
 unicast head bound for ``o`` waits in the same way for an older multicast
-head's branch to ``o``. The input keeps, per SCAN VC, the branches whose head
-has been granted. Packets of the group therefore reach every member in the
+head's branch to ``o``, and a unicast SCAN lookahead bound for ``o`` is not
+eligible for bypass while such a head waits. The input keeps, per SCAN VC,
+the branches whose head has been granted. Packets of the group therefore reach every member in the
 order of their launches, and unicast and multicast packets to one cluster
 keep the order in which the controller sent them.
 
@@ -680,7 +698,8 @@ scheduler. The DMA releases a held ring engine only on ``grp_release``.
 The credit loop of a group is that of its farthest live member, counted from
 the launch of a packet (cycle 0, its head handed to the controller NI) to the
 first launch that can spend the credit it returns. The hops below are taken
-at zero load from the Router and Network Interface documents, for a 9-flit
+at zero load from the Router, Network Interface, Scan Host and Scheduler
+documents, for a 9-flit
 packet to the 4x4 corner member at (3,3) and to the 2x2 corner member at
 (1,1).
 
@@ -712,9 +731,8 @@ a return path buffered at every router gives 99 and 67.
 ---------------
 
 Each member holds 4 SCAN credits. With a loop of ``P`` cycles and
-``D = ceil(P / S)`` slots, a group
-that has the link to itself launches 4 packets in 4 slots and then waits for
-credits. With credits in pairs, the pair of packets ``k`` and ``k + 1``
+``D = ceil(P / S)`` slots, a group that has the link to itself launches 4
+packets in 4 slots and then waits for credits. With credits in pairs, the pair of packets ``k`` and ``k + 1``
 returns ``D`` slots after the launch of ``k + 1``, so the group launches 4
 packets every ``D + 1`` slots. With one credit per packet it would launch 4
 every ``D`` slots. The rate target of section 9.4 needs 4 packets in 8 slots,
@@ -733,8 +751,7 @@ that is ``D`` of at most 7 with pairs. The figures are given below.
 A group of 16 at the reset slot length (``S = 13``) therefore meets the
 target only while the credits of its farthest member lose no more than 6
 cycles on the way back, and at ``S = 15`` with every return hop buffered.
-The answer room gives a second bound for short
-chains. A group of 16 at ``L = 8`` reserves 16 answer entries for every data
+The answer room gives a second bound for short chains. A group of 16 at ``L = 8`` reserves 16 answer entries for every data
 packet after the first, so at most 2 of its packets are uncredited, and it
 launches at most 2 packets every ``D + 1`` slots, one every 52 cycles at
 ``S = 13``.
@@ -767,8 +784,8 @@ Group                ``L``       Credits        Messages a launch   Messages a c
 ===================  ==========  =============  ==================  =======================
 
 A group of 16 at ``L = 8`` is held by the inbound link to one launch every 61
-cycles, slower than the answer-room bound. In the sharing target of section 9.4,
-the 8 unicast clusters (weights 1 to 4, 20 slots) and the group of 8 at
+cycles, slower than the answer-room bound. In the sharing target of
+section 9.4, the 8 unicast clusters (weights 1 to 4, 20 slots) and the group of 8 at
 weight 4 make a round of 24 slots, 312 cycles at ``S = 13``, with 20 unicast
 credits and 16 group credits in pairs, 0.12 messages a cycle before results.
 
@@ -789,11 +806,12 @@ count and the controller's inbound load in messages a cycle.
   clusters 8 to 15 at weight 4: every class's slot share is within 3% of its
   weight share over 200,000 cycles.
 * A member that stops accepting, with the group's next turn a full round
-  away, is fenced within 2,048 cycles, no other member is fenced, the other members finish with correct
-  results, and the rates of clusters outside the group move by less than 2%.
-* The last live member fenced: the job ends FENCED with its masks, the
-  group's share stays as idle slots, and the other clusters' rates move by
-  less than 2%.
+  away, is fenced within 2,048 cycles, no other member is fenced, the other
+  members finish with correct results, and the rates of clusters outside the
+  group move by less than 2%.
+* When the last live member is fenced, the job ends FENCED with its masks,
+  the group's share stays as idle slots, and the other clusters' rates move
+  by less than 2%.
 
 10. Contention outcomes
 =======================
@@ -811,7 +829,7 @@ Member enters DRAINING between choice and launch   The packet keeps its mask, is
                                                    and sunk by that member's NI
 Fence of the last live member with a group packet  The packet is sent whole, the job ends when the
 chosen and not yet launched                        member is FENCED, then Holding
-Member fenced in the cycle of admission            Live at admission, leaves the mask from the next
+Fence cause of a member in the cycle of admission  Live at admission, leaves the mask from the next
                                                    choice, its cost released when FENCED
 ``POWER_BUDGET`` write in the cycle of a group     The admission uses the old budget and stands. A
 admission                                          lower budget never ends an admitted group
@@ -820,8 +838,9 @@ admission                                          lower budget never ends an ad
 Member fenced while the group is ready             Its cost leaves the group's cost from the next
                                                    cycle
 Group and a cluster job ready in one cycle         The cluster job counts as older
-Release of a fenced member while the group runs    The member becomes ACTIVE, leaves the hold and
-                                                   returns to its own ring. It never rejoins the group
+Release of a fenced member while the group runs    When the release takes effect the member is
+                                                   ACTIVE, leaves the hold and returns to its own
+                                                   ring. It never rejoins the group
 Release written in the cycle a member's fence      Fence first, the release is refused
 starts
 Release of the last held member in Holding         Holding ends in that cycle, the group ring may
@@ -850,8 +869,8 @@ are cleared, ``GROUP_WEIGHT`` is 1, ``GROUP_SLOTS`` is 0, and every router's
 branch masks, per-branch VCs and granted-branch flags are cleared. Group
 packets in the mesh and the NIs are lost, and held credits in the NIs are
 cleared with the credit counters. The DMA never writes the status of the
-group job that was running, so its descriptor keeps the done bit clear, and
-software must treat it as not run. The members' LRCs reload their repair
+group job that was running, so words 4, 5 and 7 of its descriptor keep
+what software wrote there, and software must treat the job as not run. The members' LRCs reload their repair
 chains as after any reset.
 
 A register access in the first cycle after reset ends reads the reset values
@@ -897,18 +916,19 @@ stops taking data after packet 1. The credits of packets 0 and 1 come back
 from all three. Packets 2 to 5 are launched, B's NI queues them, and A and C
 return their pairs. B then has no credit and the group waits. A and C have
 all their credits home, so their timers do not count. B's timer counts from
-its last credit and expires, B drains, its NI sinks packets 2 to 5 and
-returns their credits, and B is FENCED. Its member fenced event is queued, its
+its last credit and expires, B drains, its NI sinks or delivers packets 2
+to 5 under the fence and returns their credits, and B is FENCED. Its member fenced event is queued, its
 cost is released, and the next choice has the live mask 0x8020, with the
 branch set {EAST} at (2,0) and no branch to (2,1). The job ends with A and C
 in the passed or failed mask and B in the fenced mask, and B takes no idle
 run of its own until the job ends.
 
 *Sixteen members at* ``L = 8``. ``B`` is 1, so 16 times 1 is 16 and the
-descriptor is well formed. The ``SCAN_SETUP`` reserves 16 answer entries and
-each later data packet reserves 16 (one result per member), so at most two
-packets are uncredited and the launch rate is set by the answer room and the
-inbound link (sections 9.2 and 9.3). At ``L = 7``, ``B`` is 2 and the
+descriptor is well formed. The ``SCAN_SETUP`` reserves 16 answer entries,
+the first data packet none (it holds window 0) and each later data packet 16
+(one result per member). At most two packets with answers are therefore
+uncredited, and the launch rate is set by the answer room and the inbound
+link (sections 9.2 and 9.3). At ``L = 7``, ``B`` is 2 and the
 descriptor is malformed.
 
 *One member.* See section 11.3. With cluster 0 as the member, the branch set
