@@ -32,8 +32,8 @@ Features planned after the third       Broadcast of one scan pattern to many clu
 release                                decompressor and response compactor in each scan host, logic
                                        BIST with PRPG and MISR in each cluster, IEEE 1500 wrappers
                                        around the clusters, and SRAM ECC error logs that feed soft
-                                       repair are not built. The Interface Specification does not
-                                       describe them yet.
+                                       repair are not built. The Scan Broadcast document specifies
+                                       the first, and the Interface Specification describes none yet.
 =====================================  ================================================================
 
 2. Missed targets

@@ -286,7 +286,7 @@ The folders of the repository are listed below.
 |---|---|
 | rtl/ | RTL, one module a file, with .f file lists (rtl/hw_top.f is the whole design) |
 | dv/ | Testbenches, bus-functional models, cluster models, the reference model, tests.list and mutants.tsv |
-| doc/ | Interface specification, unit documents, mailbox protocol, design review, test plans, known issues |
+| doc/ | Interface specification, unit documents, mailbox protocol, scan broadcast specification (not yet built), design review, test plans, known issues |
 | formal/ | SymbiYosys proofs |
 | model/ | Murphi models |
 | syn/ | Timing constraints, and the layout settings and constraints in syn/layout |
