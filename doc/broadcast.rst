@@ -214,9 +214,9 @@ The group ring works like a cluster ring (Interface Specification, section
 14.1) with its own ring engine and the registers ``GROUP_BASE``,
 ``GROUP_SIZE``, ``GROUP_TAIL`` and ``GROUP_CTRL`` (section 7.1). The engine
 fetches the descriptor at the head while the ring is enabled, not stopped,
-the head differs from the tail and no group job is in progress (section
-7.1). It
-advances the head after the job's status has been written.
+the head differs from the tail and no earlier group job is in progress (section
+7.1). The descriptor read is one INCR burst of 2 beats. The engine advances
+the head after the job's status has been written.
 
 A well-formed group descriptor is offered to the scheduler with its member
 mask and its per-member cost. The DMA holds each member's ring engine from
@@ -627,7 +627,8 @@ Address     Name                    Type  Contents
 ==========  ======================  ====  ==================================================================
 
 A group job is in progress from its descriptor read until its head advances,
-or until Holding ends if that is later.
+or until Holding ends if that is later. ``PDMA_COUNTS`` and ``PDMA_JOBS``
+count group jobs and their errors as they count cluster jobs.
 
 7.2 Scheduler registers
 -----------------------
