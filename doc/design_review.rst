@@ -456,3 +456,183 @@ with 9-flit packets. The two turns named in P10, the one that holds a job's
 not compared, because the set-up's turn ends before the job's first data
 packets are read and the jobs of these tests have no short data packet
 (Weighted Sharing and Fencing Test Plan, section 2.3).
+
+9. Review of the scan broadcast plan
+====================================
+
+The scan broadcast of the plan (group jobs, multicast in the routers, rate
+and results) was reviewed before its specification was written, by one
+reviewer who had the requirements and the plan. The four faults below were
+fixed in the plan and carried into the Scan Broadcast document. The
+broadcast is not built, so none of the tests named below is written yet.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+B1   Member B of a group of three stops as the group     critical  While the group waits, the scan progress timer of   Not yet written. A member stops with the
+     spends its last credit. The other two members wait            a live member that holds all its SCAN credits, or   group's next turn a full round away, no other
+     in mid-pattern with no data and no heartbeat, so              only a group credit kept for pairing, does not      member is fenced and all finish with correct
+     their progress timers run out near B's own fence              count (Scan Broadcast, section 4.6).                results (Scan Broadcast, section 9.4).
+     and healthy members are fenced.
+B2   A group of 16 whose cost alone exceeds the budget   critical  A ready group whose cost is above ``POWER_BUDGET``  Not yet written. An over-budget group, and a
+     is the oldest ready job and holds every member's              ends ERROR with cause OVER_BUDGET, checked when it  budget lowered while a group waits, after
+     ring, so no job is admitted again. A budget                   becomes ready and after every budget write (Scan    which younger jobs are admitted.
+     lowered under a waiting group does the same.                  Broadcast, sections 4.1 and 10).
+B3   A fenced member placed an idle run of its own       critical  A held member takes no turn of its own. The last    Not yet written. A member fence and a
+     beside the group's share, so the round grew and               fence ends the job with its masks, the group keeps  last-member fence, in which the rates of
+     the other clusters' rates fell by 14%. A group of             its weight as idle slots until the members are      clusters outside the group move by less than
+     one whose member was fenced either shrank the                 released, and a released member returns to its own  2%.
+     round or kept idle slots with its job still open.             ring (Scan Broadcast, sections 2.1, 4.3 and 11.3).
+B4   A group of all 16 clusters cannot launch in every   critical  The rates are stated with the credit loop, the      Not yet written. The all-cluster rate and the
+     slot. A credit message per member and launch                  launch rate and the inbound load, and credits of a  sharing measurement, each printing the rates
+     overloads the controller's inbound link, and 4                group come back in pairs. The all-cluster target    and the controller's inbound load.
+     credits over a loop of 60 to 80 cycles allow about            is 8 flits every ``2S`` cycles at each member, and
+     one launch in 15 to 20 cycles. A group of every               the share target uses 8 unicast clusters beside a
+     cluster beside unicast clusters cannot exist.                 group of the other 8 (Scan Broadcast, section 9).
+===  ==================================================  ========  ==================================================  ==============================================
+
+10. Review of the scan broadcast specification
+==============================================
+
+The Scan Broadcast document was reviewed before any of its RTL was written,
+by one reviewer who had the requirements, the plan, the plan's review and
+the project's specification, and no RTL, testbench or script. Besides the
+Scan Broadcast, the reviewer read sections 5, 7, 10 and 14 of the Interface
+Specification, the Scheduler, Pattern DMA, Network Interface and Router
+documents, and the earlier sections of this document. The findings below are to be fixed in the Scan
+Broadcast document before its RTL is written.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+S1   A host commits a SCAN packet for cluster 3 just     critical  Readiness waits only for host SCAN packets of a     Not yet written. A host SCAN packet committed
+     before the ring engine of cluster 3 goes idle and             held member that were sent and are not yet          for a member while the group gathers, and one
+     a gathering group holds it, or the packet still               credited, as a cluster job's ``SCAN_SETUP`` does    held by credits when the hold starts. The
+     waits for a credit when the hold starts. By                   (Interface Specification, section 10.2). A host     group is admitted and ends, and each host
+     section 10 of the Scan Broadcast the packet waits             SCAN packet still pending for a held member waits   packet is sent after its member's release.
+     until cluster 3 leaves the hold, and by section               for the end of the hold and does not delay
+     4.1 the group waits until no host SCAN packet of a            readiness (Scan Broadcast, sections 4.1 and 10).
+     held member is pending. Neither can move. The
+     group never becomes ready, every member's ring
+     stays held, and no timer runs before admission.
+S2   An AXI error on the first data read of a group      critical  A stopped job must bring back every kept credit.    Not yet written. A group with an error
+     stops the job after its ``SCAN_SETUP``, which has             For example the scheduler drives a line to each     response on its first data read, and one with
+     index 0 and no ``credit_req``. A stop after any               member's NI, beside ``fence_o``, from               an error after an even number of packets. The
+     packet of even index does the same. Every member's            ``grp_job_stop`` until the job ends, under which    job ends ERROR with cause AXI_DATA, its
+     NI keeps that credit until a packet with                      the NI returns kept group credits at once and       members are released and the group ring stops.
+     ``credit_req`` arrives, and none will (Scan                   treats every group packet as carrying
+     Broadcast, section 5.3). Section 4.6 stops the                ``credit_req``. The timer rule of section 4.6 does
+     scan timer of every member whose only uncredited              not apply to a job in Ending (Scan Broadcast,
+     packet is such a packet, and ``JOB_TIMEOUT`` is 0             sections 3.4, 4.6 and 5.3).
+     after reset. The job stays in Ending, and its
+     members stay held, until the host fences every
+     member.
+S3   ``POWER_BUDGET`` is 1,000 and a group of 12         critical  The group's cost is compared with ``POWER_BUDGET``  Not yet written. The case above, and the same
+     members costs 100 a member. Three members are                 in every cycle while it is ready, and the group     release in the cycle of admission. The group
+     FENCED when it becomes ready, so its cost is 900              ends ERROR OVER_BUDGET in the cycle after its cost  ends OVER_BUDGET, or is admitted within the
+     and it waits behind admitted cluster jobs. The                first exceeds it. The document also states whether  budget, and younger jobs are then admitted.
+     host releases the three, they become ACTIVE while             a held member released before admission stays held
+     still held, and the cost recomputed by section 4.1            (Scan Broadcast, sections 2.1, 4.1 and 10).
+     rises to 1,200. The budget check runs only when
+     the group becomes ready and after a budget write,
+     so the group stays the oldest ready job and no
+     younger job is admitted again.
+S4   The round robin moves only to a class that is       major     The group class counts as a class to move to while  Not yet written. The member-stop target of
+     eligible or idle (Scheduler, section 6.2), and the            it is backlogged with a packet ready, whether or    section 9.4 with the slot sequence through the
+     group is neither while it waits for a credit or               not it has credits and answer room, so it keeps     hold compared with the reference model and the
+     answer room (Scan Broadcast, section 4.2). It is              its turn from its arrival (Scan Broadcast, section  idle slots of ``GROUP_SLOTS`` printed.
+     then passed at each arrival, and the rule that a              4.2, with the matching rule in the Scheduler
+     credit-bound turn fills its ``w`` slots with idle             document).
+     slots applies only to a turn that runs dry after
+     it starts. With 8 unicast clusters at weights 1 to
+     4 and the group at 4, a member that stops holds
+     the group without credit at every arrival until
+     its fence. The round falls from 24 slots to 20,
+     and the other clusters run 20% faster for about
+     ``PROGRESS_TIMEOUT`` cycles, until the fence.
+S5   A turn that runs dry places each idle slot as soon  major     Section 9.4 states ``GROUP_WEIGHT`` and the build   Not yet written. The all-cluster rate at
+     as the SCAN queue of two entries has room                     for the all-cluster target, and section 9.2 gives   ``GROUP_WEIGHT`` of 1, 4 and 8, printing
+     (Scheduler, section 7.1), up to ``2S - 1`` cycles             the rate of weights above 4. Otherwise section 4.2  launches and idle slots.
+     before the slot starts, so a credit that returns              places the idle slot of a credit-bound turn no
+     meanwhile cannot use the slots already placed.                earlier than the last cycle in which a packet
+     Section 9.2 assumes a launch 4 cycles after the               could still be chosen for that slot, 4 cycles
+     credit's choice. For a group of 16 alone at ``S =             before its start.
+     13``, with the 85-cycle loop of section 9.1 worked
+     cycle by cycle, turns of weight 1 to 4 give one
+     launch in 26.0 cycles. At ``GROUP_WEIGHT`` of 5 to
+     15 turns run dry and give one launch in 28.7 to
+     32.5 cycles, against 26 for the target. The target
+     of section 9.4 does not state the weight.
+S6   In the sharing target 8 cluster jobs and the group  major     Section 3.2 gives the slot budget of a group        Not yet written. The sharing target of section
+     are admitted together, so the staging buffer keeps            beside clusters, for example 36 or more staging     9.4, printing for each class the turns that
+     9 lists. Section 3.2 refills the group's list to 4            slots, or a first refill level that keeps 4 slots   ended for want of a ready packet and the
+     packets landed or being fetched, as a cluster's,              for each class of weight 4 and fewer for lighter    lowest list level at a turn's start.
+     but 9 lists of 4 need 36 of the 32 slots. At least            ones. Section 9 shows that every turn of the
+     one list is therefore below 4 in every cycle, and             sharing target finds its packets landed.
+     the rule of Interface Specification, section 14.3
+     that each admitted list holds 4 once the buffer
+     has filled cannot hold. A weight-4 class that
+     starts its turn with 3 packets landed has its
+     fourth read issued at its first take. That read
+     lands about 110 cycles later, after the turn's
+     fourth slot at 39 cycles, so the turn is passed
+     one slot short.
+S7   A group whose members are all fenced before         minor     The status table of section 3.3 takes FENCED and    Not yet written. A group whose members are all
+     admission ends FENCED, and one above the budget               ERROR OVER_BUDGET from the group end event, as the  fenced while it gathers, and an over-budget
+     ends OVER_BUDGET (Scan Broadcast, section 4.1).               DMA does for a cluster job. Section 3.3 states      group, with words 4, 5 and 7 checked against
+     Section 2.5 queues member fenced events only at               words 5 and 7 of a group that ends before           the reference model.
+     admission and during a job, and the status table              admission, with the fenced mask set for every
+     of section 3.3 records only AXI and SCAN_ERROR                member not ACTIVE and zero for OVER_BUDGET.
+     errors. Every member then has 0 results, falls in
+     the error mask of word 7, and the job ends ERROR
+     with cause RESULTS in both cases.
+S8   A member fenced at the 10th packet is released      minor     The DMA keeps each member's group results, failing  Not yet written. A member fenced, released and
+     while the group runs and returns to its own ring              results and fenced flag in the group's own state    running its own job to its end before the
+     (Scan Broadcast, section 10), which fetches and               from admission until the status write (Scan         group ends. The group's masks and the cluster
+     runs a cluster job before the group ends. Section             Broadcast, section 3.3).                            job's words 4 and 5 are both checked.
+     3.3 keeps the member's group counts in its held
+     ring engine, which then counts for its own job,
+     and no section says where the member's fenced
+     event is kept until the group's masks are written.
+S9   Section 11.5 of the plan also sets a target for a   minor     Section 9.4 lists the over-budget target and the    Not yet written. The over-budget group and the
+     group over the budget, also with the budget                   four corner cases with what each must show, taking  four corner cases as top-level or router
+     lowered while it waits, and four corner cases: one            the outcomes of sections 10 and 11.2.               tests.
+     branch held on credits while another advances, two
+     group packets open on both SCAN VCs, a member
+     powered off while group body flits hold its branch
+     VC, and an older unicast head meeting a multicast
+     head at one fork. Section 9.4 lists none of them,
+     so a test plan written from the specification
+     alone leaves them out.
+S10  Software appends a group descriptor by writing      minor     The row of section 10 names only ``GROUP_BASE``     Not yet written. A register test that writes
+     ``GROUP_TAIL``, or disables the group ring, while             and ``GROUP_SIZE``, and ``GROUP_TAIL`` and          each ``GROUP_*`` register while a group job
+     a group job runs. Section 7.1 accepts both, as for            ``GROUP_CTRL`` follow the rules of section 7.1.     runs and while the group is Holding, from both
+     a cluster ring, but the contention table of                                                                       hosts.
+     section 10 refuses every ``GROUP_*`` ring write
+     while a group job is in progress, which lasts
+     until Holding ends. A reference model written from
+     one section expects an error that the other
+     forbids.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The rates of S5 were counted slot by slot with a small model of the turn
+rules of section 4.2 of the Scan Broadcast, the SCAN queue and streamer of
+the Scheduler, section 7, and the loop of section 9.1. No part of the
+design was simulated. The case of S4 and the slot shortage of S6 follow from
+the rules as written and were not counted in a model.
+
+The other cases held. The answer bound table of section 2.3, the status
+write strobe 0xF0FF, the sums of the credit loop table (85 and 61 cycles,
+99 and 67 with every return hop buffered), the launch rates of section 9.2 for a group
+whose turns do not run dry, and the inbound loads of section 9.3 were
+recomputed and agree. The group registers take free addresses of the
+scheduler's and the DMA's windows, bit 13 of ``CL_STATUS`` is unused, the
+multicast head fits ``head_t``, and ``PORT_MULTI`` (7) is a value that
+``port_e`` does not use. The branch sets of the three-member worked case
+form the XY tree, before and after the fence. With an even
+``GROUP_WEIGHT`` every full turn ends on a packet with ``credit_req``. A
+fence cause, a budget write and a cluster job's readiness in the cycle of a
+group choice or admission have one outcome each in sections 4 and 10, and
+the fabric reset, a power fall while group body flits hold a branch VC and
+a group of one member follow the existing rules of the Network Interface and
+Router documents.
