@@ -613,6 +613,19 @@ S10  Software appends a group descriptor by writing      minor     The row of se
      until Holding ends. A reference model written from
      one section expects an error that the other
      forbids.
+S11  Every hop of a multicast head carries               minor     Section 1 lists the link rule of Interface          Not yet written. Every router assertion and
+     ``PORT_MULTI`` in its lookahead and a branch set              Specification, section 5.3 among the changes, and   the link checker enabled on multicast traffic
+     in ``la_port`` (Scan Broadcast, sections 2.4 and              section 6.7 states that ``InLookaheadRoute_A`` and  in the mesh testbench.
+     6.1). Interface Specification, section 5.3                    any check of ``la_port`` against the lookahead
+     requires a head's lookahead port to be its XY                 port leave out ``PORT_MULTI``, which
+     route and its ``la_port`` to hold the same value,             ``McBranchSetValid_A`` checks instead.
+     and the router's ``InLookaheadRoute_A`` checks the
+     XY route of ``dst``, which for ``(0, 0, EP_NONE)``
+     is WEST, SOUTH or LOCAL. Every multicast head
+     therefore fires that assertion, yet section 1 does
+     not name section 5.3 among the parts that change
+     and section 6.7 adds assertions without exempting
+     the existing ones.
 ===  ==================================================  ========  ==================================================  ==============================================
 
 The rates of S5 were counted slot by slot with a small model of the turn
