@@ -505,7 +505,7 @@ Broadcast document before its RTL is written.
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
 ===  ==================================================  ========  ==================================================  ==============================================
-S1   A host commits a SCAN packet for cluster 3 just     critical  Readiness waits only for host SCAN packets of a     Not yet written. A host SCAN packet committed
+G1   A host commits a SCAN packet for cluster 3 just     critical  Readiness waits only for host SCAN packets of a     Not yet written. A host SCAN packet committed
      before the ring engine of cluster 3 goes idle and             held member that were sent and are not yet          for a member while the group gathers, and one
      a gathering group holds it, or the packet still               credited, as a cluster job's ``SCAN_SETUP`` does    held by credits when the hold starts. The
      waits for a credit when the hold starts. By                   (Interface Specification, section 10.2). A host     group is admitted and ends, and each host
@@ -515,7 +515,7 @@ S1   A host commits a SCAN packet for cluster 3 just     critical  Readiness wai
      held member is pending. Neither can move. The
      group never becomes ready, every member's ring
      stays held, and no timer runs before admission.
-S2   An AXI error on the first data read of a group      critical  A stopped job must bring back every kept credit.    Not yet written. A group with an error
+G2   An AXI error on the first data read of a group      critical  A stopped job must bring back every kept credit.    Not yet written. A group with an error
      stops the job after its ``SCAN_SETUP``, which has             For example the scheduler drives a line to each     response on its first data read, and one with
      index 0 and no ``credit_req``. A stop after any               member's NI, beside ``fence_o``, from               an error after an even number of packets. The
      packet of even index does the same. Every member's            ``grp_job_stop`` until the job ends, under which    job ends ERROR with cause AXI_DATA, its
@@ -527,7 +527,7 @@ S2   An AXI error on the first data read of a group      critical  A stopped job
      after reset. The job stays in Ending, and its
      members stay held, until the host fences every
      member.
-S3   ``POWER_BUDGET`` is 1,000 and a group of 12         critical  The group's cost is compared with ``POWER_BUDGET``  Not yet written. The case above, and the same
+G3   ``POWER_BUDGET`` is 1,000 and a group of 12         critical  The group's cost is compared with ``POWER_BUDGET``  Not yet written. The case above, and the same
      members costs 100 a member. Three members are                 in every cycle while it is ready, and the group     release in the cycle of admission. The group
      FENCED when it becomes ready, so its cost is 900              ends ERROR OVER_BUDGET in the cycle after its cost  ends OVER_BUDGET, or is admitted within the
      and it waits behind admitted cluster jobs. The                first exceeds it. The document also states whether  budget, and younger jobs are then admitted.
@@ -537,7 +537,7 @@ S3   ``POWER_BUDGET`` is 1,000 and a group of 12         critical  The group's c
      the group becomes ready and after a budget write,
      so the group stays the oldest ready job and no
      younger job is admitted again.
-S4   The round robin moves only to a class that is       major     The group class counts as a class to move to while  Not yet written. The member-stop target of
+G4   The round robin moves only to a class that is       major     The group class counts as a class to move to while  Not yet written. The member-stop target of
      eligible or idle (Scheduler, section 6.2), and the            it is backlogged with a packet ready, whether or    section 9.4 with the slot sequence through the
      group is neither while it waits for a credit or               not it has credits and answer room, so it keeps     hold compared with the reference model and the
      answer room (Scan Broadcast, section 4.2). It is              its turn from its arrival (Scan Broadcast, section  idle slots of ``GROUP_SLOTS`` printed.
@@ -550,7 +550,7 @@ S4   The round robin moves only to a class that is       major     The group cla
      its fence. The round falls from 24 slots to 20,
      and the other clusters run 20% faster for about
      ``PROGRESS_TIMEOUT`` cycles, until the fence.
-S5   A turn that runs dry places each idle slot as soon  major     Section 9.4 states ``GROUP_WEIGHT`` and the build   Not yet written. The all-cluster rate at
+G5   A turn that runs dry places each idle slot as soon  major     Section 9.4 states ``GROUP_WEIGHT`` and the build   Not yet written. The all-cluster rate at
      as the SCAN queue of two entries has room                     for the all-cluster target, and section 9.2 gives   ``GROUP_WEIGHT`` of 1, 4 and 8, printing
      (Scheduler, section 7.1), up to ``2S - 1`` cycles             the rate of weights above 4. Otherwise section 4.2  launches and idle slots.
      before the slot starts, so a credit that returns              places the idle slot of a credit-bound turn no
@@ -563,7 +563,7 @@ S5   A turn that runs dry places each idle slot as soon  major     Section 9.4 s
      15 turns run dry and give one launch in 28.7 to
      32.5 cycles, against 26 for the target. The target
      of section 9.4 does not state the weight.
-S6   In the sharing target 8 cluster jobs and the group  major     Section 3.2 gives the slot budget of a group        Not yet written. The sharing target of section
+G6   In the sharing target 8 cluster jobs and the group  major     Section 3.2 gives the slot budget of a group        Not yet written. The sharing target of section
      are admitted together, so the staging buffer keeps            beside clusters, for example 36 or more staging     9.4, printing for each class the turns that
      9 lists. Section 3.2 refills the group's list to 4            slots, or a first refill level that keeps 4 slots   ended for want of a ready packet and the
      packets landed or being fetched, as a cluster's,              for each class of weight 4 and fewer for lighter    lowest list level at a turn's start.
@@ -577,7 +577,7 @@ S6   In the sharing target 8 cluster jobs and the group  major     Section 3.2 g
      lands about 110 cycles later, after the turn's
      fourth slot at 39 cycles, so the turn is passed
      one slot short.
-S7   A group whose members are all fenced before         minor     The status table of section 3.3 takes FENCED and    Not yet written. A group whose members are all
+G7   A group whose members are all fenced before         minor     The status table of section 3.3 takes FENCED and    Not yet written. A group whose members are all
      admission ends FENCED, and one above the budget               ERROR OVER_BUDGET from the group end event, as the  fenced while it gathers, and an over-budget
      ends OVER_BUDGET (Scan Broadcast, section 4.1).               DMA does for a cluster job. Section 3.3 states      group, with words 4, 5 and 7 checked against
      Section 2.5 queues member fenced events only at               words 5 and 7 of a group that ends before           the reference model.
@@ -586,7 +586,7 @@ S7   A group whose members are all fenced before         minor     The status ta
      errors. Every member then has 0 results, falls in
      the error mask of word 7, and the job ends ERROR
      with cause RESULTS in both cases.
-S8   A member fenced at the 10th packet is released      minor     The DMA keeps each member's group results, failing  Not yet written. A member fenced, released and
+G8   A member fenced at the 10th packet is released      minor     The DMA keeps each member's group results, failing  Not yet written. A member fenced, released and
      while the group runs and returns to its own ring              results and fenced flag in the group's own state    running its own job to its end before the
      (Scan Broadcast, section 10), which fetches and               from admission until the status write (Scan         group ends. The group's masks and the cluster
      runs a cluster job before the group ends. Section             Broadcast, section 3.3).                            job's words 4 and 5 are both checked.
@@ -594,7 +594,7 @@ S8   A member fenced at the 10th packet is released      minor     The DMA keeps
      ring engine, which then counts for its own job,
      and no section says where the member's fenced
      event is kept until the group's masks are written.
-S9   Section 11.5 of the plan also sets a target for a   minor     Section 9.4 lists the over-budget target and the    Not yet written. The over-budget group and the
+G9   Section 11.5 of the plan also sets a target for a   minor     Section 9.4 lists the over-budget target and the    Not yet written. The over-budget group and the
      group over the budget, also with the budget                   four corner cases with what each must show, taking  four corner cases as top-level or router
      lowered while it waits, and four corner cases: one            the outcomes of sections 10 and 11.2.               tests.
      branch held on credits while another advances, two
@@ -604,7 +604,7 @@ S9   Section 11.5 of the plan also sets a target for a   minor     Section 9.4 l
      head at one fork. Section 9.4 lists none of them,
      so a test plan written from the specification
      alone leaves them out.
-S10  Software appends a group descriptor by writing      minor     The row of section 10 names only ``GROUP_BASE``     Not yet written. A register test that writes
+G10  Software appends a group descriptor by writing      minor     The row of section 10 names only ``GROUP_BASE``     Not yet written. A register test that writes
      ``GROUP_TAIL``, or disables the group ring, while             and ``GROUP_SIZE``, and ``GROUP_TAIL`` and          each ``GROUP_*`` register while a group job
      a group job runs. Section 7.1 accepts both, as for            ``GROUP_CTRL`` follow the rules of section 7.1.     runs and while the group is Holding, from both
      a cluster ring, but the contention table of                                                                       hosts.
@@ -613,7 +613,7 @@ S10  Software appends a group descriptor by writing      minor     The row of se
      until Holding ends. A reference model written from
      one section expects an error that the other
      forbids.
-S11  Every hop of a multicast head carries               minor     Section 1 lists the link rule of Interface          Not yet written. Every router assertion and
+G11  Every hop of a multicast head carries               minor     Section 1 lists the link rule of Interface          Not yet written. Every router assertion and
      ``PORT_MULTI`` in its lookahead and a branch set              Specification, section 5.3 among the changes, and   the link checker enabled on multicast traffic
      in ``la_port`` (Scan Broadcast, sections 2.4 and              section 6.7 states that ``InLookaheadRoute_A`` and  in the mesh testbench.
      6.1). Interface Specification, section 5.3                    any check of ``la_port`` against the lookahead
@@ -628,10 +628,10 @@ S11  Every hop of a multicast head carries               minor     Section 1 lis
      the existing ones.
 ===  ==================================================  ========  ==================================================  ==============================================
 
-The rates of S5 were counted slot by slot with a small model of the turn
+The rates of G5 were counted slot by slot with a small model of the turn
 rules of section 4.2 of the Scan Broadcast, the SCAN queue and streamer of
 the Scheduler, section 7, and the loop of section 9.1. No part of the
-design was simulated. The case of S4 and the slot shortage of S6 follow from
+design was simulated. The case of G4 and the slot shortage of G6 follow from
 the rules as written and were not counted in a model.
 
 The other cases held. The answer bound table of section 2.3, the status
