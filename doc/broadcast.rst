@@ -296,9 +296,12 @@ cluster ring, and the status write error is shown in ``GROUP_CTRL[24]``.
 ---------------------------
 
 A gathering group becomes ready in the first cycle in which every member that
-is ACTIVE is held and has all 4 SCAN credits home, and no host SCAN packet of
-any held member is pending. A held member that is DRAINING or FENCED does not
-delay readiness. When every member is held and none is ACTIVE, the group
+is ACTIVE is held and has all 4 SCAN credits home. A held member that is
+DRAINING or FENCED does not delay readiness. A host SCAN packet that was sent
+to a member and is not yet credited holds one of its credits, so readiness
+waits for it as a cluster job's ``SCAN_SETUP`` does. A host SCAN packet that
+is still pending for a held member is not chosen until the member leaves the
+hold (section 4.2), and it does not delay readiness. When every member is held and none is ACTIVE, the group
 ends at once with status FENCED, and every member is released from the
 hold.
 
@@ -323,30 +326,48 @@ released in that cycle. The rest is released when the job ends.
 
 The group is one more class of the deficit round robin, after the clusters
 and before the host class, with the weight ``GROUP_WEIGHT`` and a quantum of
-9 flits for each unit of weight, so the round robin serves the clusters of
-the build, the group and the host class. It is backlogged from admission until its
-last packet is taken, and it is idle (it places idle slot runs) in Holding.
-In every other state it is neither. A cluster that is held by the group is
-neither eligible nor idle in its own class, whatever its fence state.
+9 flits for each unit of weight. It presents the signals of the Scheduler
+document, section 6.1, as listed below.
 
-The group class is eligible when all of the following hold.
+=============  ==========================================================================
+Signal         Group class
+=============  ==========================================================================
+eligible       Job Admitted, ``grp_pkt_valid``, a SCAN credit at every live member, and
+               the packet's answer count times the live count in answer entries of the
+               job event queue, neither queued nor reserved
+held           Job Admitted and ``grp_pkt_valid``, but a live member without a SCAN
+               credit or too few answer entries
+backlogged     Job Admitted, that is its last packet not yet taken
+idle           Holding
+length         ``grp_pkt_info.len``
+weight         ``GROUP_WEIGHT``
+room           A free entry in the SCAN queue
+=============  ==========================================================================
 
-* Its job is admitted and its next packet is ready in the DMA.
-* Every live member holds a SCAN credit.
-* The job event queue has, neither queued nor reserved, the packet's answer
-  count times the live count in answer entries.
+A cluster that is held by the group is neither eligible, held nor idle in
+its own class, whatever its fence state. A host SCAN candidate whose cluster
+is held is neither eligible nor held. This is checked in the cycle of use,
+as for a DRAINING cluster (Scheduler, section 4.4), because the hold starts
+without a host choice.
 
 A group choice spends one SCAN credit of every live member, pushes one entry
 into every live member's window of uncredited SCAN packets, marked as a job
 packet with the packet's ``credit_req``, and reserves the packet's answer
 count in each of those entries. Each packet takes one slot.
 
-When the round robin arrives at the group class while it is backlogged with a
-packet ready but not eligible for want of a credit or answer room, the class
-keeps its turn. Each slot that it cannot fill is placed as an idle slot and
-charged 9 flits to its deficit, as a packet would be, so a turn of weight
-``w`` takes ``w`` slots whether the class is credit-bound or not. A group
-without a packet ready in the DMA is passed as a cluster class is.
+A held group keeps its turn, as any held class does (Scheduler, section
+6.2). Each slot that it cannot fill becomes a held slot charged 9 flits to
+its deficit, so a turn of weight ``w`` takes ``w`` slots whether the group
+is credit-bound or not. The group's held slot needs one condition more than
+a cluster's. Besides a deficit of at least 9 flits, room and an empty SCAN
+queue, the next slot must start 4 or fewer cycles after the decision.
+Until then the round robin waits at the group. A credit or answer entry
+that arrives up to 4 cycles before a slot starts therefore still fills that
+slot with a packet, which is the earliest launch that section 9.1 counts.
+Without the condition, a run of held slots places each slot as soon as the
+one before has left the queue, ``S - 1`` cycles ahead, and the credits that
+arrive in between wait a whole slot more (section 9.2). A group without a
+packet ready in the DMA is neither eligible nor held and is passed.
 
 4.3 Turns of held members
 -------------------------
@@ -733,11 +754,14 @@ a return path buffered at every router gives 99 and 67.
 
 Each member holds 4 SCAN credits. With a loop of ``P`` cycles and
 ``D = ceil(P / S)`` slots, a group that has the link to itself launches 4
-packets in 4 slots and then waits for credits. With credits in pairs, the pair of packets ``k`` and ``k + 1``
-returns ``D`` slots after the launch of ``k + 1``, so the group launches 4
-packets every ``D + 1`` slots. With one credit per packet it would launch 4
-every ``D`` slots. The rate target of section 9.4 needs 4 packets in 8 slots,
-that is ``D`` of at most 7 with pairs. The figures are given below.
+packets in 4 slots and then fills held slots until its credits return. With
+credits in pairs, the pair of packets ``k`` and ``k + 1`` returns ``D``
+slots after the launch of ``k + 1``, so the group launches 4 packets every
+``D + 1`` slots. With one credit per packet it would launch 4 every ``D``
+slots. The rate target of section 9.4 needs 4 packets in 8 slots, that is
+``D`` of at most 7 with pairs. The figures are given below. They do not
+depend on ``GROUP_WEIGHT``, because a group of every cluster holds every
+member's ring and no other class has slots to fill.
 
 =====  ================  ========================  ========================  ============================
 ``S``  4x4, ``P = 85``   4x4, ``P = 99``           2x2, ``P = 61``           Target, 4x4 at zero load
@@ -752,7 +776,17 @@ that is ``D`` of at most 7 with pairs. The figures are given below.
 A group of 16 at the reset slot length (``S = 13``) therefore meets the
 target only while the credits of its farthest member lose no more than 6
 cycles on the way back, and at ``S = 15`` with every return hop buffered.
-The answer room gives a second bound for short chains. A group of 16 at ``L = 8`` reserves 16 answer entries for every data
+
+The figures rely on the late held slot of section 4.2, which lets a credit
+chosen 4 cycles before a slot start fill that slot. If held slots were
+placed as soon as the SCAN queue is empty, each held slot after the first
+of a run would be placed ``S - 1`` cycles before its slot, and a credit pair
+that returns within those cycles would wait one slot more. A group of 16
+alone at ``S = 13`` would then launch 4 packets in 9 slots with ``P = 85``
+and 4 in 10 with ``P = 99``, and miss the target.
+
+The answer room gives a second bound for short chains. A group of 16 at
+``L = 8`` reserves 16 answer entries for every data
 packet after the first, so at most 2 of its packets are uncredited, and it
 launches at most 2 packets every ``D + 1`` slots, one every 52 cycles at
 ``S = 13``.
@@ -800,9 +834,11 @@ count and the controller's inbound load in messages a cycle.
 * Every member receives every group packet once and in launch order, and each
   member's results match the reference model for the defects planted in that
   member.
-* A group of every cluster, alone, with ``L = 2,048`` at ``S = 13``, receives
-  at least 8 payload flits every ``2S`` cycles at each member, measured over
-  the data packets of a run after its first 8 launches.
+* A group of all 16 clusters of the large build, alone, with ``L = 2,048``
+  and ``S = 13``, receives at least 8 payload flits every ``2S`` cycles at
+  each member, measured over the data packets of a run after its first 8
+  launches. It is run at ``GROUP_WEIGHT`` 1, 4 and 8, and each run prints
+  the launches and the group's held slots.
 * 8 unicast clusters (0 to 7) at weights 1, 2, 3, 4, 1, 2, 3, 4 and a group of
   clusters 8 to 15 at weight 4: every class's slot share is within 3% of its
   weight share over 200,000 cycles.
@@ -847,7 +883,10 @@ starts
 Release of the last held member in Holding         Holding ends in that cycle, the group ring may
                                                    fetch from the next
 Group end and a member fenced event in one cycle   The member event is queued first
-Host SCAN packet for a held member                 Waits until the member leaves the hold
+Host SCAN packet pending for a held member         Not chosen until the member leaves the hold. It
+                                                   does not delay readiness
+Host SCAN packet chosen in the cycle in which its  It is sent, and readiness waits for its credit
+cluster becomes held
 Two branches grant one flit in one cycle           Both take it, and the flit leaves the buffer
 One branch granted, another without a credit       The flit stays, its bit clear for the granted
                                                    branch, and the waiting branch requests again

@@ -507,14 +507,16 @@ Broadcast document before its RTL is written.
 ===  ==================================================  ========  ==================================================  ==============================================
 G1   A host commits a SCAN packet for cluster 3 just     critical  Readiness waits only for host SCAN packets of a     Not yet written. A host SCAN packet committed
      before the ring engine of cluster 3 goes idle and             held member that were sent and are not yet          for a member while the group gathers, and one
-     a gathering group holds it, or the packet still               credited, as a cluster job's ``SCAN_SETUP`` does    held by credits when the hold starts. The
-     waits for a credit when the hold starts. By                   (Interface Specification, section 10.2). A host     group is admitted and ends, and each host
-     section 10 of the Scan Broadcast the packet waits             SCAN packet still pending for a held member waits   packet is sent after its member's release.
-     until cluster 3 leaves the hold, and by section               for the end of the hold and does not delay
-     4.1 the group waits until no host SCAN packet of a            readiness (Scan Broadcast, sections 4.1 and 10).
-     held member is pending. Neither can move. The
-     group never becomes ready, every member's ring
-     stays held, and no timer runs before admission.
+     a gathering group holds it, or the packet still               credited, as for a cluster job's ``SCAN_SETUP``,    held by credits when the hold starts. The
+     waits for a credit when the hold starts. By                   because each holds one of the member's 4 credits.   group is admitted and ends, and each host
+     section 10 of the Scan Broadcast the packet waits             A host SCAN packet still pending for a held member  packet is sent after its member's release.
+     until cluster 3 leaves the hold, and by section               is neither eligible nor held, checked in the cycle
+     4.1 the group waits until no host SCAN packet of a            of use, so it is chosen only after the hold ends
+     held member is pending. Neither can move. The                 and never delays readiness. In the case above the
+     group never becomes ready, every member's ring                packet waits, the credits of cluster 3 come home,
+     stays held, and no timer runs before admission.               the group is admitted, and the packet is sent
+                                                                   after the member's release (Scan Broadcast,
+                                                                   sections 4.1, 4.2 and 10).
 G2   An AXI error on the first data read of a group      critical  A stopped job must bring back every kept credit.    Not yet written. A group with an error
      stops the job after its ``SCAN_SETUP``, which has             For example the scheduler drives a line to each     response on its first data read, and one with
      index 0 and no ``credit_req``. A stop after any               member's NI, beside ``fence_o``, from               an error after an even number of packets. The
@@ -537,32 +539,33 @@ G3   ``POWER_BUDGET`` is 1,000 and a group of 12         critical  The group's c
      the group becomes ready and after a budget write,
      so the group stays the oldest ready job and no
      younger job is admitted again.
-G4   The round robin moves only to a class that is       major     The group class counts as a class to move to while  Not yet written. The member-stop target of
-     eligible or idle (Scheduler, section 6.2), and the            it is backlogged with a packet ready, whether or    section 9.4 with the slot sequence through the
-     group is neither while it waits for a credit or               not it has credits and answer room, so it keeps     hold compared with the reference model and the
-     answer room (Scan Broadcast, section 4.2). It is              its turn from its arrival (Scan Broadcast, section  idle slots of ``GROUP_SLOTS`` printed.
-     then passed at each arrival, and the rule that a              4.2, with the matching rule in the Scheduler
-     credit-bound turn fills its ``w`` slots with idle             document).
-     slots applies only to a turn that runs dry after
-     it starts. With 8 unicast clusters at weights 1 to
-     4 and the group at 4, a member that stops holds
-     the group without credit at every arrival until
+G4   The round robin moves only to a class that is       major     The group class presents the signals of Scheduler,  Not yet written. The member-stop target of
+     eligible or idle (Scheduler, section 6.2), and the            section 6.1. It is held while admitted with a       section 9.4 with the slot sequence through the
+     group is neither while it waits for a credit or               packet ready but a live member without a credit or  hold compared with the reference model, and
+     answer room (Scan Broadcast, section 4.2). It is              too few answer entries, and the round robin moves   the held slots of ``SLOT_IDLE`` and
+     then passed at each arrival, and the rule that a              to a held class, which keeps its turn and fills     ``GROUP_SLOTS`` printed.
+     credit-bound turn fills its ``w`` slots with idle             each slot that it cannot use with a held slot
+     slots applies only to a turn that runs dry after              charged 9 flits (Scheduler, section 6.2). In the
+     it starts. With 8 unicast clusters at weights 1 to            case above every turn of the group takes 4 slots
+     4 and the group at 4, a member that stops holds               until the fence, and the round stays at 24 slots
+     the group without credit at every arrival until               (Scan Broadcast, section 4.2).
      its fence. The round falls from 24 slots to 20,
      and the other clusters run 20% faster for about
      ``PROGRESS_TIMEOUT`` cycles, until the fence.
-G5   A turn that runs dry places each idle slot as soon  major     Section 9.4 states ``GROUP_WEIGHT`` and the build   Not yet written. The all-cluster rate at
-     as the SCAN queue of two entries has room                     for the all-cluster target, and section 9.2 gives   ``GROUP_WEIGHT`` of 1, 4 and 8, printing
-     (Scheduler, section 7.1), up to ``2S - 1`` cycles             the rate of weights above 4. Otherwise section 4.2  launches and idle slots.
-     before the slot starts, so a credit that returns              places the idle slot of a credit-bound turn no
-     meanwhile cannot use the slots already placed.                earlier than the last cycle in which a packet
-     Section 9.2 assumes a launch 4 cycles after the               could still be chosen for that slot, 4 cycles
-     credit's choice. For a group of 16 alone at ``S =             before its start.
-     13``, with the 85-cycle loop of section 9.1 worked
-     cycle by cycle, turns of weight 1 to 4 give one
-     launch in 26.0 cycles. At ``GROUP_WEIGHT`` of 5 to
-     15 turns run dry and give one launch in 28.7 to
-     32.5 cycles, against 26 for the target. The target
-     of section 9.4 does not state the weight.
+G5   A turn that runs dry places each idle slot as soon  major     Besides the conditions of Scheduler, section 6.2,   Not yet written. The all-cluster rate at
+     as the SCAN queue of two entries has room                     a held slot of the group is placed only when the    ``GROUP_WEIGHT`` of 1, 4 and 8, printing
+     (Scheduler, section 7.1), up to ``2S - 1`` cycles             next slot starts 4 or fewer cycles later, so a      launches and held slots.
+     before the slot starts, so a credit that returns              credit chosen 4 cycles before a slot fills it, as
+     meanwhile cannot use the slots already placed.                section 9.1 counts. With the Scheduler's rule
+     Section 9.2 assumes a launch 4 cycles after the               alone each held slot after the first of a run is
+     credit's choice. For a group of 16 alone at ``S =             placed ``S - 1`` cycles ahead, and a group of 16
+     13``, with the 85-cycle loop of section 9.1 worked            alone at ``S = 13`` with the 85-cycle loop
+     cycle by cycle, turns of weight 1 to 4 give one               launches 4 packets in 9 slots (29.2 cycles a
+     launch in 26.0 cycles. At ``GROUP_WEIGHT`` of 5 to            launch). With the added condition it launches 4 in
+     15 turns run dry and give one launch in 28.7 to               8 (26.0) at every weight. Section 9.4 names the
+     32.5 cycles, against 26 for the target. The target            large build and runs the target at
+     of section 9.4 does not state the weight.                     ``GROUP_WEIGHT`` 1, 4 and 8 (Scan Broadcast,
+                                                                   sections 4.2, 9.2 and 9.4).
 G6   In the sharing target 8 cluster jobs and the group  major     Section 3.2 gives the slot budget of a group        Not yet written. The sharing target of section
      are admitted together, so the staging buffer keeps            beside clusters, for example 36 or more staging     9.4, printing for each class the turns that
      9 lists. Section 3.2 refills the group's list to 4            slots, or a first refill level that keeps 4 slots   ended for want of a ready packet and the
