@@ -27,9 +27,10 @@ hw_pdma        A group ring beside the cluster rings, group descriptors with a m
                mask, per-member results and a status write-back with three masks
 hw_sched       The group class in the deficit round robin, the hold of the members'
                rings, admission with the cost of the live members, launches under the
-               credits and answer room of every live member, and member fences
+               credits and answer room of every live member, member fences, and a
+               flush line to each member's NI
 hw_ni          Multicast heads from the controller, multicast packets taken by the
-               members, and SCAN credits of group packets returned in pairs
+               members, and SCAN credits of group packets returned in pairs or flushed
 hw_rtr         Multicast on the SCAN network, with a branch mask in the input VC and
                one VC, credit count and free-VC queue entry per branch
 =============  ====================================================================
@@ -286,7 +287,9 @@ or the stop bit stops the group ring, and the cluster rings go on.
 An AXI error on a group data read stops the job as ``job_stop`` does for a
 cluster job. No further read is issued, the staged slots are freed, a packet
 already taken is streamed whole, and the job ends through Ending with status
-ERROR. An AXI error on a group log write or status write is handled as for a
+ERROR. The flush line of section 5.3 brings back the credits that the
+members' NIs hold for pairing, so the job's last packet needs no
+``credit_req``. An AXI error on a group log write or status write is handled as for a
 cluster ring, and the status write error is shown in ``GROUP_CTRL[24]``.
 
 4. Scheduler
@@ -394,6 +397,14 @@ from 0 at the ``SCAN_SETUP``, is odd, and on the job's last packet. Credits
 of a group therefore come back in pairs, and a job's last packet brings back
 every credit still held.
 
+A job that the DMA stops (section 3.4) enters Ending without its last
+packet, and the packet sent last may have an even index. While the group job
+is in Ending, the scheduler drives ``grp_flush_o[c]`` high for every live
+member ``c``, so that each member's NI returns its held credits (section
+5.3). The line is driven from a flop, rises in the cycle after the job
+enters Ending, and falls in the cycle after the job ends. After a normal
+end it changes nothing, because the last packet carries ``credit_req``.
+
 4.5 Member fences
 -----------------
 
@@ -415,11 +426,12 @@ its per-member cost and raises interrupt bit 1. The other members go on.
 
 The scan progress timer of a member follows the Interface Specification,
 section 10.5, with one more case in which it does not count. It stops while
-the member's only uncredited SCAN packet is a group packet without
-``credit_req``. The member's NI holds that packet's credit until the next
-group packet with ``credit_req`` is processed, so the member is waiting on
-the group and not stalled. The timer counts again from zero when the next
-group packet is chosen.
+the group job is Admitted and the member's only uncredited SCAN packet is a
+group packet without ``credit_req``. The member's NI holds that packet's
+credit until the next group packet with ``credit_req`` is processed, so the
+member is waiting on the group and not stalled. The timer counts again from
+zero when the next group packet is chosen. In Ending the rule does not
+apply, because the flush line makes every held credit due.
 
 While the group waits for one member's credits, every other live member has
 all its SCAN credits home or holds only such a packet, because all members
@@ -427,11 +439,10 @@ receive the same packets and the pairs of section 4.4 align with the window
 of 4 credits. Their timers therefore do not count, and a member that stops
 is the only one fenced. A member that stops while its only uncredited packet
 lacks ``credit_req`` is found one timeout after the next group launch.
-While the DMA keeps the group's packets ready, a turn ends on such a packet
-only when ``GROUP_WEIGHT`` is odd, because a turn
-of weight ``w`` launches ``w`` packets and the first turn starts at the
-``SCAN_SETUP``, so with an even weight every turn ends on a packet with
-``credit_req``.
+While the DMA keeps the group's packets ready and the credits come back in
+time, a turn of weight ``w`` launches ``w`` packets. The first turn starts
+at the ``SCAN_SETUP``, so a turn ends on a packet without ``credit_req``
+only when ``GROUP_WEIGHT`` is odd or the turn holds held slots.
 
 5. Network interface
 ====================
@@ -484,6 +495,21 @@ become due together and leave in one ``CREDIT`` with their count in the
 held group credit with them. While the cluster is fenced every held credit
 is due at once, and a sunk packet's credit is due at its tail whatever its
 ``credit_req``.
+
+The NI gains the input listed below.
+
+===============  ===  ======  ===================================================================
+Port             Dir  Type    Description
+===============  ===  ======  ===================================================================
+``grp_flush_i``  in   logic   Group flush from the scheduler (``grp_flush_o[c]``). While it is
+                              high, every held group credit is due at once and every group
+                              packet is treated as carrying ``credit_req``.
+===============  ===  ======  ===================================================================
+
+The line is high only while a group job that the NI's cluster belongs to is
+in Ending. A group that the DMA stopped after a packet of even index would
+otherwise leave that packet's credit held for a partner that never comes,
+and the job could not end.
 
 One message per packet was not chosen, because the controller's inbound
 link cannot carry it for a large group (section 9.3). The controller's CTRL
@@ -905,7 +931,8 @@ progress
 
 ``rst_ni`` resets the broadcast with the rest of the fabric. The group ring
 is disabled with base 0, size 2, head and tail 0, the group job and its hold
-are cleared, ``GROUP_WEIGHT`` is 1, ``GROUP_SLOTS`` is 0, and every router's
+are cleared, ``grp_flush_o`` is low, ``GROUP_WEIGHT`` is 1, ``GROUP_SLOTS``
+is 0, and every router's
 branch masks, per-branch VCs and granted-branch flags are cleared. Group
 packets in the mesh and the NIs are lost, and held credits in the NIs are
 cleared with the credit counters. The DMA never writes the status of the

@@ -517,18 +517,18 @@ G1   A host commits a SCAN packet for cluster 3 just     critical  Readiness wai
      stays held, and no timer runs before admission.               the group is admitted, and the packet is sent
                                                                    after the member's release (Scan Broadcast,
                                                                    sections 4.1, 4.2 and 10).
-G2   An AXI error on the first data read of a group      critical  A stopped job must bring back every kept credit.    Not yet written. A group with an error
-     stops the job after its ``SCAN_SETUP``, which has             For example the scheduler drives a line to each     response on its first data read, and one with
-     index 0 and no ``credit_req``. A stop after any               member's NI, beside ``fence_o``, from               an error after an even number of packets. The
-     packet of even index does the same. Every member's            ``grp_job_stop`` until the job ends, under which    job ends ERROR with cause AXI_DATA, its
-     NI keeps that credit until a packet with                      the NI returns kept group credits at once and       members are released and the group ring stops.
-     ``credit_req`` arrives, and none will (Scan                   treats every group packet as carrying
-     Broadcast, section 5.3). Section 4.6 stops the                ``credit_req``. The timer rule of section 4.6 does
-     scan timer of every member whose only uncredited              not apply to a job in Ending (Scan Broadcast,
-     packet is such a packet, and ``JOB_TIMEOUT`` is 0             sections 3.4, 4.6 and 5.3).
-     after reset. The job stays in Ending, and its
-     members stay held, until the host fences every
-     member.
+G2   An AXI error on the first data read of a group      critical  While the group job is in Ending, the scheduler     Not yet written. A group with an error
+     stops the job after its ``SCAN_SETUP``, which has             drives a line ``grp_flush_o[c]`` to each live       response on its first data read, and one with
+     index 0 and no ``credit_req``. A stop after any               member's NI, beside ``fence_o``, under which the    an error after an even number of packets. The
+     packet of even index does the same. Every member's            NI returns its held group credits at once and       job ends ERROR with cause AXI_DATA, its
+     NI keeps that credit until a packet with                      treats every group packet as carrying               members are released and the group ring stops.
+     ``credit_req`` arrives, and none will (Scan                   ``credit_req``. The timer rule of section 4.6
+     Broadcast, section 5.3). Section 4.6 stops the                applies only while the job is Admitted. In the
+     scan timer of every member whose only uncredited              case above the job enters Ending at the stop, each
+     packet is such a packet, and ``JOB_TIMEOUT`` is 0             NI returns the credit of the ``SCAN_SETUP`` when
+     after reset. The job stays in Ending, and its                 the scan host releases it, the answer arrives, and
+     members stay held, until the host fences every                the job ends ERROR (Scan Broadcast, sections 3.4,
+     member.                                                       4.4, 4.6 and 5.3).
 G3   ``POWER_BUDGET`` is 1,000 and a group of 12         critical  The group's cost is compared with ``POWER_BUDGET``  Not yet written. The case above, and the same
      members costs 100 a member. Three members are                 in every cycle while it is ready, and the group     release in the cycle of admission. The group
      FENCED when it becomes ready, so its cost is 900              ends ERROR OVER_BUDGET in the cycle after its cost  ends OVER_BUDGET, or is admitted within the
