@@ -71,6 +71,16 @@ fetches no descriptor. The live mask of the job is the set of members that
 are ACTIVE in the cycle of admission. Members that are DRAINING or FENCED at
 admission end their part at once with status FENCED (section 4.5).
 
+A held member that is FENCED can be released through ``CL_CTRL`` at any
+time. A release that takes effect while the group is gathering or ready
+leaves the member held. The member is ACTIVE from the next cycle, so it
+takes part in readiness, adds its cost (section 4.1) and is live if it is
+still ACTIVE at admission. A release never takes effect in the cycle of
+admission, nor while a member fenced event of the member waits in the job
+event queue (section 2.5). A release that takes effect after admission
+leaves the member out of the running group. It leaves the hold in the cycle
+in which the release takes effect and returns to its own ring.
+
 After a normal end every member is released from the hold in the cycle in
 which the job ends, and each ring engine fetches its next descriptor as
 usual. A member that was fenced during the job is then an ordinary FENCED
@@ -312,12 +322,16 @@ The cost of a group is its per-member cost times the number of its members
 that are ACTIVE, recomputed in every cycle while the group is ready. Ready
 jobs, the group among them, are admitted oldest first as in the Interface
 Specification, section 10.2. A group that becomes ready in the same cycle as
-cluster jobs counts as younger than all of them. A ready group whose cost
-is above ``POWER_BUDGET`` ends at once with status ERROR and cause
-OVER_BUDGET. The check is made when the group becomes ready and in the cycle
-after each write of ``POWER_BUDGET`` while it is ready, so a group that can
-never fit never blocks a younger job. Its members are released from the hold
-in the cycle in which it ends.
+cluster jobs counts as younger than all of them.
+
+A ready group whose cost is above ``POWER_BUDGET`` in a cycle ends in the
+next cycle with status ERROR and cause OVER_BUDGET, and its members are
+released from the hold in that cycle. The check is made in every cycle
+while the group is ready, and not only when it becomes ready and after a
+budget write as for a cluster job, because the cost of a waiting group can
+rise. A held member that is released before admission becomes ACTIVE and
+adds its cost (section 2.1). A group that can never fit therefore never
+blocks a younger job.
 
 At admission the live mask is set to the members that are ACTIVE in that
 cycle, and the admitted cost grows by the per-member cost times the live
@@ -900,10 +914,18 @@ admission                                          lower budget never ends an ad
                                                    if its cost is above the new value
 Member fenced while the group is ready             Its cost leaves the group's cost from the next
                                                    cycle
+Member released while the group gathers or is     It stays held and is ACTIVE from the next cycle.
+ready                                              Its cost joins the group's cost, and a ready group
+                                                   whose cost is then above ``POWER_BUDGET`` ends
+                                                   ERROR OVER_BUDGET in the cycle after
 Group and a cluster job ready in one cycle         The cluster job counts as older
-Release of a fenced member while the group runs    When the release takes effect the member is
-                                                   ACTIVE, leaves the hold and returns to its own
-                                                   ring. It never rejoins the group
+Release due in the cycle of admission              Takes effect after the DMA has taken the member
+                                                   fenced event queued at admission. The member
+                                                   then leaves the hold and returns to its own ring
+Release of a fenced member while the group runs    Takes effect once the DMA has taken the member's
+                                                   fenced event. The member is then ACTIVE, leaves
+                                                   the hold and returns to its own ring. It never
+                                                   rejoins the group
 Release written in the cycle a member's fence      Fence first, the release is refused
 starts
 Release of the last held member in Holding         Holding ends in that cycle, the group ring may

@@ -531,14 +531,18 @@ G2   An AXI error on the first data read of a group      critical  While the gro
      member.                                                       4.4, 4.6 and 5.3).
 G3   ``POWER_BUDGET`` is 1,000 and a group of 12         critical  The group's cost is compared with ``POWER_BUDGET``  Not yet written. The case above, and the same
      members costs 100 a member. Three members are                 in every cycle while it is ready, and the group     release in the cycle of admission. The group
-     FENCED when it becomes ready, so its cost is 900              ends ERROR OVER_BUDGET in the cycle after its cost  ends OVER_BUDGET, or is admitted within the
-     and it waits behind admitted cluster jobs. The                first exceeds it. The document also states whether  budget, and younger jobs are then admitted.
-     host releases the three, they become ACTIVE while             a held member released before admission stays held
-     still held, and the cost recomputed by section 4.1            (Scan Broadcast, sections 2.1, 4.1 and 10).
-     rises to 1,200. The budget check runs only when
-     the group becomes ready and after a budget write,
-     so the group stays the oldest ready job and no
-     younger job is admitted again.
+     FENCED when it becomes ready, so its cost is 900              ends ERROR OVER_BUDGET in the cycle after a cycle   ends OVER_BUDGET, or is admitted within the
+     and it waits behind admitted cluster jobs. The                in which its cost is above it. A held member        budget, and younger jobs are then admitted.
+     host releases the three, they become ACTIVE while             released before admission stays held, is ACTIVE
+     still held, and the cost recomputed by section 4.1            from the next cycle and adds its cost. A release
+     rises to 1,200. The budget check runs only when               never takes effect in the cycle of admission, and
+     the group becomes ready and after a budget write,             one that takes effect later returns the member to
+     so the group stays the oldest ready job and no                its own ring. In the case above the cost reaches
+     younger job is admitted again.                                1,200 one cycle after the releases and the group
+                                                                   ends OVER_BUDGET in the next cycle. Released in
+                                                                   the cycle of admission, the three stay out and the
+                                                                   group is admitted at 900 (Scan Broadcast, sections
+                                                                   2.1, 4.1 and 10).
 G4   The round robin moves only to a class that is       major     The group class presents the signals of Scheduler,  Not yet written. The member-stop target of
      eligible or idle (Scheduler, section 6.2), and the            section 6.1. It is held while admitted with a       section 9.4 with the slot sequence through the
      group is neither while it waits for a credit or               packet ready but a live member without a credit or  hold compared with the reference model, and
