@@ -206,9 +206,12 @@ Member fenced        A member is not live at admission, or a     The member's ow
 Group end            The job ends, with its status and cause     The group entry
 ===================  ==========================================  =================
 
-A held member has no job of its own, so its end entry is free. Member fenced
-events of one cycle are queued in order of cluster index, ahead of a group
-end of the same cycle.
+A held member has no job of its own, so its end entry is free. A member
+fenced event stays in that entry until the DMA takes it, and the member's
+release waits for that (section 2.1), so the entry is free again before the
+member can have a job of its own. Member fenced events of one cycle are
+queued in order of cluster index, ahead of a group end of the same cycle.
+A group that ends before admission queues no member fenced event.
 
 A log record of a group job is a ``pdma_log_t`` with the failing member in
 word 0 bits [3:0], bit 4 of word 0 set to mark a group job, the group ring's
@@ -253,8 +256,13 @@ answer count 1.
 3.3 Results and status
 ----------------------
 
-The DMA counts results and failing results per member. A member's count is
-kept in its held ring engine, which has no job of its own. Every failing
+The DMA counts results and failing results per member in the group's own
+state, beside the ring engines, from admission until the status write. It
+also keeps a fenced flag per member there, set when it takes the member's
+fenced event. A member released during the job can therefore run a cluster
+job of its own before the group ends, and the two never share a count. An
+answer with ``group`` set is counted in the group's state, and any other in
+the ring engine of its cluster. Every failing
 ``SCAN_RESULT`` of a group job is written to the log as in the Interface
 Specification, section 14.4, with the record of section 2.5. A ``COMPL`` of
 unit SCAN with status ERROR records SCAN_ERROR for the job unless it is the
@@ -262,8 +270,8 @@ first answer of that member, which answers the member's ``SCAN_SETUP``.
 
 At the group end event the DMA forms the masks and the status as listed
 below, waits for every log write of the job to be answered, and writes words
-4, 5 and 7. Members are judged in the order of the table, and each member
-falls in exactly one of the four masks.
+4, 5 and 7. For a job that was admitted, members are judged in the order of
+the table, and each member falls in exactly one of the four masks.
 
 =====================================================  ============================
 Member                                                 Mask
@@ -279,6 +287,8 @@ The status is decided in the order below.
 =====  ==============================================================  ======  ===========
 Order  Condition                                                       Status  Cause
 =====  ==============================================================  ======  ===========
+0      The job ended before admission                                  From    From
+                                                                       event   event
 1      An error was recorded for the job (AXI or SCAN_ERROR)           ERROR   first error
 2      Every member is fenced                                          FENCED  NONE
 3      A member received other than ``N`` results                      ERROR   RESULTS
@@ -286,8 +296,14 @@ Order  Condition                                                       Status  C
 5      Otherwise                                                       OK      NONE
 =====  ==============================================================  ======  ===========
 
-A group job with some members fenced and the others passing therefore ends
-OK, and software reads the fenced mask in word 7. Interrupt bits 4 and 5
+A group job that ends before admission takes its status and cause from the
+group end event, which gives FENCED when no member was ACTIVE and ERROR
+OVER_BUDGET when its cost was above the budget (section 4.1). Its members
+are not judged. Word 5 and word 7 bits [31:16] are zero, and word 7 bits
+[15:0] hold the member mask for FENCED and zero for OVER_BUDGET.
+
+A group job with some members fenced and the others passing ends OK, and
+software reads the fenced mask in word 7. Interrupt bits 4 and 5
 follow the rules of the Interface Specification, section 14.5. An error end
 or the stop bit stops the group ring, and the cluster rings go on.
 

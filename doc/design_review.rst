@@ -584,23 +584,26 @@ G6   In the sharing target 8 cluster jobs and the group  major     Section 3.2 g
      lands about 110 cycles later, after the turn's
      fourth slot at 39 cycles, so the turn is passed
      one slot short.
-G7   A group whose members are all fenced before         minor     The status table of section 3.3 takes FENCED and    Not yet written. A group whose members are all
-     admission ends FENCED, and one above the budget               ERROR OVER_BUDGET from the group end event, as the  fenced while it gathers, and an over-budget
-     ends OVER_BUDGET (Scan Broadcast, section 4.1).               DMA does for a cluster job. Section 3.3 states      group, with words 4, 5 and 7 checked against
-     Section 2.5 queues member fenced events only at               words 5 and 7 of a group that ends before           the reference model.
-     admission and during a job, and the status table              admission, with the fenced mask set for every
-     of section 3.3 records only AXI and SCAN_ERROR                member not ACTIVE and zero for OVER_BUDGET.
-     errors. Every member then has 0 results, falls in
-     the error mask of word 7, and the job ends ERROR
-     with cause RESULTS in both cases.
+G7   A group whose members are all fenced before         minor     The group end event gives FENCED or ERROR           Not yet written. A group whose members are all
+     admission ends FENCED, and one above the budget               OVER_BUDGET for a job that ends before admission,   fenced while it gathers, and an over-budget
+     ends OVER_BUDGET (Scan Broadcast, section 4.1).               and the status table of section 3.3 takes them      group, with words 4, 5 and 7 checked against
+     Section 2.5 queues member fenced events only at               from it, as the DMA does for a cluster job. Such a  the reference model.
+     admission and during a job, and the status table              job's members are not judged. Word 5 and word 7
+     of section 3.3 records only AXI and SCAN_ERROR                bits [31:16] are zero, and word 7 bits [15:0] hold
+     errors. Every member then has 0 results, falls in             the member mask for FENCED and zero for
+     the error mask of word 7, and the job ends ERROR              OVER_BUDGET (Scan Broadcast, sections 2.5 and
+     with cause RESULTS in both cases.                             3.3).
 G8   A member fenced at the 10th packet is released      minor     The DMA keeps each member's group results, failing  Not yet written. A member fenced, released and
      while the group runs and returns to its own ring              results and fenced flag in the group's own state    running its own job to its end before the
-     (Scan Broadcast, section 10), which fetches and               from admission until the status write (Scan         group ends. The group's masks and the cluster
-     runs a cluster job before the group ends. Section             Broadcast, section 3.3).                            job's words 4 and 5 are both checked.
-     3.3 keeps the member's group counts in its held
-     ring engine, which then counts for its own job,
-     and no section says where the member's fenced
-     event is kept until the group's masks are written.
+     (Scan Broadcast, section 10), which fetches and               from admission until the status write, and counts   group ends. The group's masks and the cluster
+     runs a cluster job before the group ends. Section             an answer there only when its ``group`` bit is      job's words 4 and 5 are both checked.
+     3.3 keeps the member's group counts in its held               set. A release of a fenced member takes effect
+     ring engine, which then counts for its own job,               only after the DMA has taken its member fenced
+     and no section says where the member's fenced                 event, so the member's end entry is free before it
+     event is kept until the group's masks are written.            can run a job of its own. In the case above the
+                                                                   cluster job is counted in the ring engine and the
+                                                                   group's masks keep the member as fenced (Scan
+                                                                   Broadcast, sections 2.1, 2.5 and 3.3).
 G9   Section 11.5 of the plan also sets a target for a   minor     Section 9.4 lists the over-budget target and the    Not yet written. The over-budget group and the
      group over the budget, also with the budget                   four corner cases with what each must show, taking  four corner cases as top-level or router
      lowered while it waits, and four corner cases: one            the outcomes of sections 10 and 11.2.               tests.
