@@ -242,10 +242,24 @@ from the held mask, the fence states and the credits.
 ---------------------
 
 An admitted group job streams its pattern data as a cluster job does. Its
-slots form one more list in the staging buffer, refilled at the same levels
-as an admitted cluster (4 packets landed or being fetched, up to 16), and
-each 64-byte slot becomes one ``SCAN_DATA`` packet. The pattern is read
-once, whatever the number of members. The DMA gives the packet's head with
+slots form one more list in the staging buffer, refilled by the levels of
+the Pattern DMA document, section 5.3, up to 16 slots, and each 64-byte slot
+becomes one ``SCAN_DATA`` packet. The pattern is read once, whatever the
+number of members.
+
+While a group job is admitted, level 1 of the refill serves each list below
+the weight of its class, capped at 4, instead of below 4. The scheduler
+gives these levels on ``refill_level`` (section 8). Levels 2 and 3 are
+unchanged. With the group admitted, 9 or more lists can share the 32 slots,
+and 4 slots each would not fit. The sharing target of section 9.4 (8
+clusters at weights 1 to 4 and the group at 4) needs 20 slots for the
+clusters and 4 for the group, 24 in all. Once the buffer has filled, every
+list holds at least its level, and level 2 replaces each take with the next
+free slot. A class of weight ``w`` therefore starts each turn with ``w``
+packets landed, because the read issued at each take lands about 110 cycles
+later and the class's next turn comes a round later (24 slots, 312 cycles
+at ``S = 13``). This holds while the levels of the admitted classes add up
+to 32 slots or fewer and every round is longer than 110 cycles. The DMA gives the packet's head with
 ``dst = (0, 0, EP_NONE)``, its ``tag``, its length, its answer count per
 member and its last flag. The scheduler writes the live mask and
 ``credit_req`` into the head as it streams the packet (section 4.4), and the
@@ -761,6 +775,10 @@ Signal                    From    Type                      Description
 ``grp_pkt_valid``         DMA     logic                     The next group packet is ready
 ``grp_pkt_info``          DMA     ``pdma_pkt_t``            Its length, answers per member, and last flag
 ``take_group``            sched   logic                     With ``take_valid``: take the next group packet
+``refill_level``          sched   logic [Clusters:0][2:0]   Level 1 of each list while a group job is
+                                                            admitted: ``CL_WEIGHT[c]`` for cluster ``c``
+                                                            and ``GROUP_WEIGHT`` at index ``Clusters``,
+                                                            each capped at 4
 ========================  ======  ========================  ==================================================
 
 The timing rules of section 14.8 for a cluster's packets hold for the group's.

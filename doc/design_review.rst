@@ -570,18 +570,18 @@ G5   A turn that runs dry places each idle slot as soon  major     Besides the c
      32.5 cycles, against 26 for the target. The target            large build and runs the target at
      of section 9.4 does not state the weight.                     ``GROUP_WEIGHT`` 1, 4 and 8 (Scan Broadcast,
                                                                    sections 4.2, 9.2 and 9.4).
-G6   In the sharing target 8 cluster jobs and the group  major     Section 3.2 gives the slot budget of a group        Not yet written. The sharing target of section
-     are admitted together, so the staging buffer keeps            beside clusters, for example 36 or more staging     9.4, printing for each class the turns that
-     9 lists. Section 3.2 refills the group's list to 4            slots, or a first refill level that keeps 4 slots   ended for want of a ready packet and the
-     packets landed or being fetched, as a cluster's,              for each class of weight 4 and fewer for lighter    lowest list level at a turn's start.
-     but 9 lists of 4 need 36 of the 32 slots. At least            ones. Section 9 shows that every turn of the
-     one list is therefore below 4 in every cycle, and             sharing target finds its packets landed.
-     the rule of Interface Specification, section 14.3
-     that each admitted list holds 4 once the buffer
-     has filled cannot hold. A weight-4 class that
-     starts its turn with 3 packets landed has its
-     fourth read issued at its first take. That read
-     lands about 110 cycles later, after the turn's
+G6   In the sharing target 8 cluster jobs and the group  major     While a group job is admitted, level 1 of the       Not yet written. The sharing target of section
+     are admitted together, so the staging buffer keeps            refill serves each list below its class's weight,   9.4, printing for each class the turns that
+     9 lists. Section 3.2 refills the group's list to 4            capped at 4, which the scheduler gives on           ended for want of a ready packet and the
+     packets landed or being fetched, as a cluster's,              ``refill_level``. The sharing target then needs 24  lowest list level at a turn's start.
+     but 9 lists of 4 need 36 of the 32 slots. At least            of the 32 slots at level 1, and level 2 replaces
+     one list is therefore below 4 in every cycle, and             every take at once. Each class of weight ``w``
+     the rule of Interface Specification, section 14.3             starts its turn with ``w`` packets landed, because
+     that each admitted list holds 4 once the buffer               a refill lands about 110 cycles after its take and
+     has filled cannot hold. A weight-4 class that                 the round is 312 cycles at ``S = 13``. The rule
+     starts its turn with 3 packets landed has its                 holds while the levels add up to 32 or fewer and a
+     fourth read issued at its first take. That read               round is longer than 110 cycles (Scan Broadcast,
+     lands about 110 cycles later, after the turn's                sections 3.2 and 8).
      fourth slot at 39 cycles, so the turn is passed
      one slot short.
 G7   A group whose members are all fenced before         minor     The group end event gives FENCED or ERROR           Not yet written. A group whose members are all
