@@ -40,6 +40,14 @@ Unicast traffic, the CTRL, REQ and RSP networks and every existing register
 are unchanged. A cluster that is not a member of a running group keeps its
 own ring and its own turns.
 
+Two rules of the Interface Specification change for group traffic. The link
+rule of section 5.3 there, by which a head's lookahead port is its XY route
+and its ``la_port`` holds the same value, does not hold for a multicast
+head, which carries ``PORT_MULTI`` in its lookahead and a branch set in
+``la_port`` (sections 2.4 and 6.1). The refill rule of section 14.3 there
+keeps each list at a level set by its class's weight while a group job is
+admitted (section 3.2).
+
 2. Group jobs
 =============
 
@@ -670,9 +678,16 @@ targets are unchanged.
 --------------
 
 The router gains the assertions listed below. They are bound into every
-router of the mesh testbench, and the link checker of the Router document,
-section 10, runs unchanged on every output link, where each branch is an
-ordinary packet.
+router of the mesh testbench. ``InLookaheadRoute_A`` of the Router document,
+section 9, and every other check that compares a head's ``la_port`` or
+lookahead port with the XY route of its ``dst`` leave out lookaheads with
+``PORT_MULTI``, whose branch sets ``McBranchSetValid_A`` and
+``McBranchSetRoute_A`` check instead. ``InBodyRouteKept_A`` holds unchanged,
+because the body and tail lookaheads of a multicast packet carry
+``PORT_MULTI`` as its head's does. The link checker of the Router document,
+section 10, runs on every output link, where each branch is an ordinary
+packet. Its port tracking follows ``PORT_MULTI`` for a multicast packet and
+compares the receiver's branch mask with the head's ``la_port``.
 
 =============================  ==================================================================
 Assertion                      Checks
@@ -684,6 +699,8 @@ Assertion                      Checks
                                controller port in row 0 and from the south elsewhere
 ``McNeverBypass_A``            No flit with ``PORT_MULTI`` is bypassed
 ``McBranchSetValid_A``         A branch set is not empty and names only LOCAL, NORTH and EAST
+``McBranchSetRoute_A``         The branch set of a multicast head is the one that section 6.1
+                               gives for its live mask, the router and the input it arrived on
 ``McBranchCredits_A``          Per branch, credits spent equal flits sent, and a branch sends
                                only with a credit
 ``McNoInterleave_A``           Flits of two packets never interleave within a VC, on any branch
@@ -923,6 +940,29 @@ count and the controller's inbound load in messages a cycle.
 * When the last live member is fenced, the job ends FENCED with its masks,
   the group's share stays as idle slots, and the other clusters' rates move
   by less than 2%.
+* A group whose cost is above ``POWER_BUDGET`` when it becomes ready, and
+  one whose budget is lowered below its cost while it waits, end ERROR
+  OVER_BUDGET in the next cycle (section 4.1), and the younger ready jobs
+  are then admitted.
+
+The corner cases below are run as router or top-level tests, each with the
+outcome that it must show.
+
+=============================================  ==========================================================
+Corner case                                    Outcome
+=============================================  ==========================================================
+One branch held on credits while another       The flit stays with the granted branch's bit clear, the
+advances                                       waiting branch takes it when its credit returns, and the
+                                               flit leaves the buffer only then (sections 6.3 and 10)
+Two group packets open on both SCAN VCs        Both are sent whole, and every member receives them in
+                                               launch order (sections 5.1 and 6.5)
+A member powered off while group body flits    The member's NI sinks or delivers the packet to its tail,
+hold its branch VC                             the other members receive it whole, and the member is
+                                               fenced and leaves the branch sets (section 11.2)
+An older unicast head and a multicast head     The unicast head wins the shared output first, and the
+meeting at one fork                            multicast head's other branches may go meanwhile
+                                               (sections 6.5 and 10)
+=============================================  ==========================================================
 
 10. Contention outcomes
 =======================
@@ -975,8 +1015,10 @@ One branch granted, another without a credit       The flit stays, its bit clear
 Older unicast head and a younger multicast head    The unicast head wins ``o`` first, the multicast
 at one input, both bound for output ``o``          head's other branches may go
 ``GROUP_WEIGHT`` written while the group runs      Takes effect at the next quantum or idle run
-``GROUP_*`` ring write while a group job is in     Refused with error, nothing changes
-progress
+``GROUP_BASE`` or ``GROUP_SIZE`` write while a      Refused with error, nothing changes
+group job is in progress
+``GROUP_TAIL`` or ``GROUP_CTRL`` write while a      As in section 7.1. A disable stops further fetches
+group job is in progress                           and the job runs to its end, through Holding
 =================================================  ===================================================
 
 11. Reset and corner cases

@@ -604,34 +604,34 @@ G8   A member fenced at the 10th packet is released      minor     The DMA keeps
                                                                    cluster job is counted in the ring engine and the
                                                                    group's masks keep the member as fenced (Scan
                                                                    Broadcast, sections 2.1, 2.5 and 3.3).
-G9   Section 11.5 of the plan also sets a target for a   minor     Section 9.4 lists the over-budget target and the    Not yet written. The over-budget group and the
-     group over the budget, also with the budget                   four corner cases with what each must show, taking  four corner cases as top-level or router
-     lowered while it waits, and four corner cases: one            the outcomes of sections 10 and 11.2.               tests.
-     branch held on credits while another advances, two
-     group packets open on both SCAN VCs, a member
+G9   Section 11.5 of the plan also sets a target for a   minor     Section 9.4 lists the over-budget target, with the  Not yet written. The over-budget group and the
+     group over the budget, also with the budget                   budget lowered while the group waits, and the four  four corner cases as top-level or router
+     lowered while it waits, and four corner cases: one            corner cases in a table with the outcome that each  tests.
+     branch held on credits while another advances, two            must show, taken from sections 6.3, 6.5, 10 and
+     group packets open on both SCAN VCs, a member                 11.2.
      powered off while group body flits hold its branch
      VC, and an older unicast head meeting a multicast
      head at one fork. Section 9.4 lists none of them,
      so a test plan written from the specification
      alone leaves them out.
-G10  Software appends a group descriptor by writing      minor     The row of section 10 names only ``GROUP_BASE``     Not yet written. A register test that writes
-     ``GROUP_TAIL``, or disables the group ring, while             and ``GROUP_SIZE``, and ``GROUP_TAIL`` and          each ``GROUP_*`` register while a group job
-     a group job runs. Section 7.1 accepts both, as for            ``GROUP_CTRL`` follow the rules of section 7.1.     runs and while the group is Holding, from both
-     a cluster ring, but the contention table of                                                                       hosts.
-     section 10 refuses every ``GROUP_*`` ring write
-     while a group job is in progress, which lasts
+G10  Software appends a group descriptor by writing      minor     The rows of section 10 name only ``GROUP_BASE``     Not yet written. A register test that writes
+     ``GROUP_TAIL``, or disables the group ring, while             and ``GROUP_SIZE`` as refused while a group job is  each ``GROUP_*`` register while a group job
+     a group job runs. Section 7.1 accepts both, as for            in progress, and give ``GROUP_TAIL`` and            runs and while the group is Holding, from both
+     a cluster ring, but the contention table of                   ``GROUP_CTRL`` the rules of section 7.1, under      hosts.
+     section 10 refuses every ``GROUP_*`` ring write               which a disable stops further fetches and the job
+     while a group job is in progress, which lasts                 runs to its end.
      until Holding ends. A reference model written from
      one section expects an error that the other
      forbids.
-G11  Every hop of a multicast head carries               minor     Section 1 lists the link rule of Interface          Not yet written. Every router assertion and
-     ``PORT_MULTI`` in its lookahead and a branch set              Specification, section 5.3 among the changes, and   the link checker enabled on multicast traffic
-     in ``la_port`` (Scan Broadcast, sections 2.4 and              section 6.7 states that ``InLookaheadRoute_A`` and  in the mesh testbench.
-     6.1). Interface Specification, section 5.3                    any check of ``la_port`` against the lookahead
-     requires a head's lookahead port to be its XY                 port leave out ``PORT_MULTI``, which
-     route and its ``la_port`` to hold the same value,             ``McBranchSetValid_A`` checks instead.
-     and the router's ``InLookaheadRoute_A`` checks the
-     XY route of ``dst``, which for ``(0, 0, EP_NONE)``
-     is WEST, SOUTH or LOCAL. Every multicast head
+G11  Every hop of a multicast head carries               minor     Section 1 names the link rule of Interface          Not yet written. Every router assertion and
+     ``PORT_MULTI`` in its lookahead and a branch set              Specification, section 5.3 among the rules that     the link checker enabled on multicast traffic
+     in ``la_port`` (Scan Broadcast, sections 2.4 and              change. Section 6.7 states that                     in the mesh testbench.
+     6.1). Interface Specification, section 5.3                    ``InLookaheadRoute_A`` and every check of
+     requires a head's lookahead port to be its XY                 ``la_port`` or the lookahead port against the XY
+     route and its ``la_port`` to hold the same value,             route leave out ``PORT_MULTI``, adds
+     and the router's ``InLookaheadRoute_A`` checks the            ``McBranchSetRoute_A`` to check the branch set
+     XY route of ``dst``, which for ``(0, 0, EP_NONE)``            against section 6.1, and has the link checker
+     is WEST, SOUTH or LOCAL. Every multicast head                 follow ``PORT_MULTI`` and the branch mask.
      therefore fires that assertion, yet section 1 does
      not name section 5.3 among the parts that change
      and section 6.7 adds assertions without exempting
