@@ -748,19 +748,21 @@ register.
 ==========  ======================  ====  ==================================================================
 Address     Name                    Type  Contents
 ==========  ======================  ====  ==================================================================
-0x124       ``GROUP_WEIGHT``        RW    [3:0] weight of the group class, reset 1. A write of 0 is
+0x128       ``GROUP_WEIGHT``        RW    [3:0] weight of the group class, reset 1. A write of 0 is
                                           refused. An accepted write clears ``GROUP_SLOTS``.
-0x128       ``GROUP_STATUS``        RO    [15:0] live mask, [18:16] state (0 none, 1 gathering, 2 ready,
+0x12C       ``GROUP_STATUS``        RO    [15:0] live mask, [18:16] state (0 none, 1 gathering, 2 ready,
                                           3 admitted, 4 ending, 5 holding)
-0x12C       ``GROUP_MEMBERS``       RO    [15:0] clusters held by the group, [31:16] members fenced in the
+0x130       ``GROUP_MEMBERS``       RO    [15:0] clusters held by the group, [31:16] members fenced in the
                                           current or last group job
-0x130       ``GROUP_SLOTS``         RO    [15:0] group packets launched, [31:16] idle slots of the group
-                                          class, both saturating at 65,535
+0x134       ``GROUP_SLOTS``         RO    [15:0] group packets launched, [31:16] idle slots of the group
+                                          class (held slots and the runs of Holding), both saturating at
+                                          65,535
 0x400+4c    ``CL_STATUS[c]``        RO    Adds [13] held by the group
 ==========  ======================  ====  ==================================================================
 
 A weight written while the group's traffic runs takes effect at the class's
-next quantum or idle run. ``JOB_STATUS`` counts an admitted group as one job
+next quantum or idle run. The group's held slots are also counted in the
+scheduler's ``SLOT_IDLE`` (Scheduler, section 6.4). ``JOB_STATUS`` counts an admitted group as one job
 and includes its admitted cost. ``CL_CTRL[c]`` shows the job state of a held
 member as none.
 
@@ -1079,8 +1081,9 @@ sets are {EAST} at (0,0), {EAST, NORTH} at (1,0) and (2,0), {NORTH} at (3,0),
 (2,1), (3,1) and (3,2), and {LOCAL} at (1,1), (2,2) and (3,3). B's scan host
 stops taking data after packet 1. The credits of packets 0 and 1 come back
 from all three. Packets 2 to 5 are launched, B's NI queues them, and A and C
-return their pairs. B then has no credit and the group waits. A and C have
-all their credits home, so their timers do not count. B's timer counts from
+return their pairs. B then has no credit, and the group keeps its turns and
+fills them with held slots (section 4.2). A and C have all their credits
+home, so their timers do not count. B's timer counts from
 its last credit and expires, B drains, its NI sinks or delivers packets 2
 to 5 under the fence and returns their credits, and B is FENCED. Its member fenced event is queued, its
 cost is released, and the next choice has the live mask 0x8020, with the
