@@ -255,6 +255,13 @@ the Pattern DMA document, section 5.3, up to 16 slots, and each 64-byte slot
 becomes one ``SCAN_DATA`` packet. The pattern is read once, whatever the
 number of members.
 
+The DMA gives each packet's head with ``dst = (0, 0, EP_NONE)``, its ``tag``,
+its length, its answer count per member and its last flag. The scheduler
+writes the live mask and ``credit_req`` into the head as it streams the
+packet (section 4.4), and the controller NI writes the branch set at router
+(0,0) (section 5.1). The ``SCAN_SETUP`` is offered from the cycle after
+admission as two flits with answer count 1.
+
 While a group job is admitted, level 1 of the refill serves each list below
 the weight of its class, capped at 4, instead of below 4. The scheduler
 gives these levels on ``refill_level`` (section 8). Levels 2 and 3 are
@@ -267,13 +274,7 @@ free slot. A class of weight ``w`` therefore starts each turn with ``w``
 packets landed, because the read issued at each take lands about 110 cycles
 later and the class's next turn comes a round later (24 slots, 312 cycles
 at ``S = 13``). This holds while the levels of the admitted classes add up
-to 32 slots or fewer and every round is longer than 110 cycles. The DMA gives the packet's head with
-``dst = (0, 0, EP_NONE)``, its ``tag``, its length, its answer count per
-member and its last flag. The scheduler writes the live mask and
-``credit_req`` into the head as it streams the packet (section 4.4), and the
-controller NI writes the branch set at router (0,0) (section 5.1). The
-``SCAN_SETUP`` is offered from the cycle after admission as two flits with
-answer count 1.
+to 32 slots or fewer and every round is longer than 110 cycles.
 
 3.3 Results and status
 ----------------------
@@ -284,11 +285,11 @@ also keeps a fenced flag per member there, set when it takes the member's
 fenced event. A member released during the job can therefore run a cluster
 job of its own before the group ends, and the two never share a count. An
 answer with ``group`` set is counted in the group's state, and any other in
-the ring engine of its cluster. Every failing
-``SCAN_RESULT`` of a group job is written to the log as in the Interface
-Specification, section 14.4, with the record of section 2.5. A ``COMPL`` of
-unit SCAN with status ERROR records SCAN_ERROR for the job unless it is the
-first answer of that member, which answers the member's ``SCAN_SETUP``.
+the ring engine of its cluster. Every failing ``SCAN_RESULT`` of a group job
+is written to the log as in the Interface Specification, section 14.4, with
+the record of section 2.5. A ``COMPL`` of unit SCAN with status ERROR
+records SCAN_ERROR for the job unless it is the first answer of that member,
+which answers the member's ``SCAN_SETUP``.
 
 At the group end event the DMA forms the masks and the status as listed
 below, waits for every log write of the job to be answered, and writes words
@@ -337,8 +338,9 @@ cluster job. No further read is issued, the staged slots are freed, a packet
 already taken is streamed whole, and the job ends through Ending with status
 ERROR. The flush line of section 5.3 brings back the credits that the
 members' NIs hold for pairing, so the job's last packet needs no
-``credit_req``. An AXI error on a group log write or status write is handled as for a
-cluster ring, and the status write error is shown in ``GROUP_CTRL[24]``.
+``credit_req``. An AXI error on a group log write or status write is handled
+as for a cluster ring, and the status write error is shown in
+``GROUP_CTRL[24]``.
 
 4. Scheduler
 ============
@@ -346,15 +348,15 @@ cluster ring, and the status write error is shown in ``GROUP_CTRL[24]``.
 4.1 Readiness and admission
 ---------------------------
 
-A gathering group becomes ready in the first cycle in which every member that
-is ACTIVE is held and has all 4 SCAN credits home. A held member that is
-DRAINING or FENCED does not delay readiness. A host SCAN packet that was sent
-to a member and is not yet credited holds one of its credits, so readiness
-waits for it as a cluster job's ``SCAN_SETUP`` does. A host SCAN packet that
-is still pending for a held member is not chosen until the member leaves the
-hold (section 4.2), and it does not delay readiness. When every member is held and none is ACTIVE, the group
-ends at once with status FENCED, and every member is released from the
-hold.
+A gathering group becomes ready in the first cycle in which every member
+that is ACTIVE is held and has all 4 SCAN credits home. A held member that
+is DRAINING or FENCED does not delay readiness. A host SCAN packet that was
+sent to a member and is not yet credited holds one of its credits, so
+readiness waits for it as a cluster job's ``SCAN_SETUP`` does. A host SCAN
+packet that is still pending for a held member is not chosen until the
+member leaves the hold (section 4.2), and it does not delay readiness. When
+every member is held and none is ACTIVE, the group ends at once with status
+FENCED, and every member is released from the hold.
 
 The cost of a group is its per-member cost times the number of its members
 that are ACTIVE, recomputed in every cycle while the group is ready. Ready
@@ -439,15 +441,14 @@ held.
 4.4 Packet stream
 -----------------
 
-As the streamer loads a group packet's head into the lane's output
-register, it writes the live mask of the choice into bits [15:0] and
-``credit_req`` into bit 16, and leaves ``la_port`` as the DMA gave it
-(zero). The
+As the streamer loads a group packet's head into the lane's output register,
+it writes the live mask of the choice into bits [15:0] and ``credit_req``
+into bit 16, and leaves ``la_port`` as the DMA gave it (zero). The
 controller NI computes the branch set at router (0,0) (section 5.1). The
-scheduler sets ``credit_req`` on every packet of the job whose index, counted
-from 0 at the ``SCAN_SETUP``, is odd, and on the job's last packet. Credits
-of a group therefore come back in pairs, and a job's last packet brings back
-every credit still held.
+scheduler sets ``credit_req`` on every packet of the job whose index,
+counted from 0 at the ``SCAN_SETUP``, is odd, and on the job's last packet.
+Credits of a group therefore come back in pairs, and a job's last packet
+brings back every credit still held.
 
 A job that the DMA stops (section 3.4) enters Ending without its last
 packet, and the packet sent last may have an even index. While the group job
@@ -464,7 +465,8 @@ Member fences follow the fence state machine of the Interface Specification,
 section 10.5. A member whose synchronized ``pwr_ok_i`` is low while it is
 held by a group in any state is fenced with cause power, as a cluster with a
 job is. The group job has its own job timer from admission, and its expiry
-fences every live member with cause job timer.
+fences every live member with cause job timer when it reaches
+``JOB_TIMEOUT``, as a cluster job's timer does.
 
 A member that enters DRAINING leaves the live mask from the next choice. A
 packet chosen in an earlier cycle keeps the mask of its choice, is launched
@@ -548,7 +550,22 @@ held group credit with them. While the cluster is fenced every held credit
 is due at once, and a sunk packet's credit is due at its tail whatever its
 ``credit_req``.
 
-The NI gains the input listed below.
+One message per packet was not chosen, because the controller's inbound
+link cannot carry it for a large group (section 9.3). The controller's CTRL
+input takes at most 2 one-flit messages every 5 cycles, and every message a
+cluster sends to the controller is one flit except ``MBIST_FAIL``. A group of
+16 with one ``CREDIT`` per packet and member would need 40 cycles a launch
+for its credits alone, against the 26 of the rate target at ``S = 13``. With
+pairs it needs 20. A pair costs each first packet of a pair one launch
+interval more in its credit loop, which section 9.2 counts.
+
+In a job that runs to its last packet, the pairing never waits for a launch
+that cannot come. The window of 4 credits is even, pairs start at even
+packet indices, and a job's last packet has ``credit_req``, so a member with
+no SCAN credit left always holds a packet with ``credit_req`` among its
+uncredited ones. In a job that the DMA stops, the last packet sent may have
+an even index and lack ``credit_req``. For this case the NI gains the input
+listed below.
 
 ===============  ===  ======  ===================================================================
 Port             Dir  Type    Description
@@ -559,23 +576,7 @@ Port             Dir  Type    Description
 ===============  ===  ======  ===================================================================
 
 The line is high only while a group job that the NI's cluster belongs to is
-in Ending. A group that the DMA stopped after a packet of even index would
-otherwise leave that packet's credit held for a partner that never comes,
-and the job could not end.
-
-One message per packet was not chosen, because the controller's inbound
-link cannot carry it for a large group (section 9.3). The controller's CTRL
-input takes at most 2 one-flit messages every 5 cycles, and every message a
-cluster sends to the controller is one flit except ``MBIST_FAIL``. A group of
-16 with one ``CREDIT`` per packet and member would need 40 cycles a launch
-for its credits alone, against the 26 of the rate target at ``S = 13``. With
-pairs it needs 20. A pair costs each first packet of a pair one launch
-interval more in its credit loop, which section 9.2 counts.
-
-The pairing never waits for a launch that cannot come. The window of 4
-credits is even, pairs start at even packet indices, and a job's last packet
-has ``credit_req``, so a member with no SCAN credit left always holds a
-packet with ``credit_req`` among its uncredited ones.
+in Ending (section 4.4), so a stopped job gets back every credit and ends.
 
 6. Router
 =========
@@ -627,11 +628,11 @@ The input stage offers a multicast VC as it offers a unicast one, with one
 request to each output still in the flit's remaining mask. A head's request
 at an output is offered only when the free-VC queue of SCAN at that output
 is not empty, and a body or tail's request only when that branch's
-downstream VC has a credit. A multicast VC none of whose remaining
-branches can go is not offered, and the input serves its other VCs
-meanwhile. The input presents the requests of one VC in a cycle, and the
-output arbiters grant them independently in their own rotations. The crossbar drives one input onto every output that granted it
-in the cycle.
+downstream VC has a credit. A multicast VC none of whose remaining branches
+can go is not offered, and the input serves its other VCs meanwhile. The
+input presents the requests of one VC in a cycle, and the output arbiters
+grant them independently in their own rotations. The crossbar drives one
+input onto every output that granted it in the cycle.
 
 Each grant clears its output's bit from the flit's remaining mask, and a
 request that loses is kept for the next cycle, as a buffered request is. The
@@ -655,15 +656,16 @@ The input VC keeps one downstream VC per branch.
 ---------
 
 The older-head rule of the Router document, section 7, applies to each
-branch. A multicast head may take a VC at output ``o`` only after every older
-SCAN head of its input bound for ``o`` has won ``o``, whether that head is
-unicast (route ``o``) or multicast (``o`` in its branch mask). A younger
-unicast head bound for ``o`` waits in the same way for an older multicast
-head's branch to ``o``, and a unicast SCAN lookahead bound for ``o`` is not
-eligible for bypass while such a head waits. The input keeps, per SCAN VC,
-the branches whose head has been granted. Packets of the group therefore reach every member in the
-order of their launches, and unicast and multicast packets to one cluster
-keep the order in which the controller sent them.
+branch. A multicast head may take a VC at output ``o`` only after every
+older SCAN head of its input bound for ``o`` has won ``o``, whether that
+head is unicast (route ``o``) or multicast (``o`` in its branch mask). A
+younger unicast head bound for ``o`` waits in the same way for an older
+multicast head's branch to ``o``, and a unicast SCAN lookahead bound for
+``o`` is not eligible for bypass while such a head waits. The input keeps,
+per SCAN VC, the branches whose head has been granted. Packets of the group
+therefore reach every member in the order of their launches, and unicast and
+multicast packets to one cluster keep the order in which the controller sent
+them.
 
 6.6 Deadlock
 ------------
@@ -762,9 +764,9 @@ Address     Name                    Type  Contents
 
 A weight written while the group's traffic runs takes effect at the class's
 next quantum or idle run. The group's held slots are also counted in the
-scheduler's ``SLOT_IDLE`` (Scheduler, section 6.4). ``JOB_STATUS`` counts an admitted group as one job
-and includes its admitted cost. ``CL_CTRL[c]`` shows the job state of a held
-member as none.
+scheduler's ``SLOT_IDLE`` (Scheduler, section 6.4). ``JOB_STATUS`` counts an
+admitted group as one job and includes its admitted cost. ``CL_CTRL[c]``
+shows the job state of a held member as none.
 
 7.3 Interrupts
 --------------
@@ -811,12 +813,11 @@ scheduler. The DMA releases a held ring engine only on ``grp_release``.
 ---------------
 
 The credit loop of a group is that of its farthest live member, counted from
-the launch of a packet (cycle 0, its head handed to the controller NI) to the
-first launch that can spend the credit it returns. The hops below are taken
-at zero load from the Router, Network Interface, Scan Host and Scheduler
-documents, for a 9-flit
-packet to the 4x4 corner member at (3,3) and to the 2x2 corner member at
-(1,1).
+the launch of a packet (cycle 0, its head handed to the controller NI) to
+the first launch that can spend the credit it returns. The hops below are
+taken at zero load from the Router, Network Interface, Scan Host and
+Scheduler documents, for a 9-flit packet to the 4x4 corner member at (3,3)
+and to the 2x2 corner member at (1,1).
 
 ===================================================================  =========  =========
 Step                                                                 4x4 (3,3)  2x2 (1,1)
@@ -911,11 +912,12 @@ Group                ``L``       Credits        Messages a launch   Messages a c
 4 members (2x2)      2,048       in pairs       2.1                 0.08
 ===================  ==========  =============  ==================  =======================
 
-A group of 16 at ``L = 8`` is held by the inbound link to one launch every 61
-cycles, slower than the answer-room bound. In the sharing target of
-section 9.4, the 8 unicast clusters (weights 1 to 4, 20 slots) and the group of 8 at
-weight 4 make a round of 24 slots, 312 cycles at ``S = 13``, with 20 unicast
-credits and 16 group credits in pairs, 0.12 messages a cycle before results.
+A group of 16 at ``L = 8`` is held by the inbound link to one launch every
+61 cycles, slower than the answer-room bound. In the sharing target of
+section 9.4, the 8 unicast clusters (weights 1 to 4, 20 slots) and the group
+of 8 at weight 4 make a round of 24 slots, 312 cycles at ``S = 13``, with 20
+unicast credits and 16 group credits in pairs, 0.12 messages a cycle before
+results.
 
 9.4 Targets
 -----------
@@ -990,7 +992,7 @@ admission                                          lower budget never ends an ad
                                                    if its cost is above the new value
 Member fenced while the group is ready             Its cost leaves the group's cost from the next
                                                    cycle
-Member released while the group gathers or is     It stays held and is ACTIVE from the next cycle.
+Member released while the group gathers or is      It stays held and is ACTIVE from the next cycle.
 ready                                              Its cost joins the group's cost, and a ready group
                                                    whose cost is then above ``POWER_BUDGET`` ends
                                                    ERROR OVER_BUDGET in the cycle after
@@ -1017,9 +1019,9 @@ One branch granted, another without a credit       The flit stays, its bit clear
 Older unicast head and a younger multicast head    The unicast head wins ``o`` first, the multicast
 at one input, both bound for output ``o``          head's other branches may go
 ``GROUP_WEIGHT`` written while the group runs      Takes effect at the next quantum or idle run
-``GROUP_BASE`` or ``GROUP_SIZE`` write while a      Refused with error, nothing changes
+``GROUP_BASE`` or ``GROUP_SIZE`` write while a     Refused with error, nothing changes
 group job is in progress
-``GROUP_TAIL`` or ``GROUP_CTRL`` write while a      As in section 7.1. A disable stops further fetches
+``GROUP_TAIL`` or ``GROUP_CTRL`` write while a     As in section 7.1. A disable stops further fetches
 group job is in progress                           and the job runs to its end, through Holding
 =================================================  ===================================================
 
@@ -1032,13 +1034,13 @@ group job is in progress                           and the job runs to its end, 
 ``rst_ni`` resets the broadcast with the rest of the fabric. The group ring
 is disabled with base 0, size 2, head and tail 0, the group job and its hold
 are cleared, ``grp_flush_o`` is low, ``GROUP_WEIGHT`` is 1, ``GROUP_SLOTS``
-is 0, and every router's
-branch masks, per-branch VCs and granted-branch flags are cleared. Group
-packets in the mesh and the NIs are lost, and held credits in the NIs are
-cleared with the credit counters. The DMA never writes the status of the
-group job that was running, so words 4, 5 and 7 of its descriptor keep
-what software wrote there, and software must treat the job as not run. The members' LRCs reload their repair
-chains as after any reset.
+is 0, and every router's branch masks, per-branch VCs and granted-branch
+flags are cleared. Group packets in the mesh and the NIs are lost, and held
+credits in the NIs are cleared with the credit counters. The DMA never
+writes the status of the group job that was running, so words 4, 5 and 7 of
+its descriptor keep what software wrote there, and software must treat the
+job as not run. The members' LRCs reload their repair chains as after any
+reset.
 
 A register access in the first cycle after reset ends reads the reset values
 above, and a write of ``GROUP_BASE``, ``GROUP_SIZE``, ``GROUP_TAIL``,
@@ -1077,19 +1079,19 @@ places no idle run while it is held.
 
 *Three members, one stopping.* Members A (cluster 5 at (1,1)), B (cluster 10
 at (2,2)) and C (cluster 15 at (3,3)) give the live mask 0x8420. The branch
-sets are {EAST} at (0,0), {EAST, NORTH} at (1,0) and (2,0), {NORTH} at (3,0),
-(2,1), (3,1) and (3,2), and {LOCAL} at (1,1), (2,2) and (3,3). B's scan host
-stops taking data after packet 1. The credits of packets 0 and 1 come back
-from all three. Packets 2 to 5 are launched, B's NI queues them, and A and C
-return their pairs. B then has no credit, and the group keeps its turns and
-fills them with held slots (section 4.2). A and C have all their credits
-home, so their timers do not count. B's timer counts from
-its last credit and expires, B drains, its NI sinks or delivers packets 2
-to 5 under the fence and returns their credits, and B is FENCED. Its member fenced event is queued, its
-cost is released, and the next choice has the live mask 0x8020, with the
-branch set {EAST} at (2,0) and no branch to (2,1). The job ends with A and C
-in the passed or failed mask and B in the fenced mask, and B takes no idle
-run of its own until the job ends.
+sets are {EAST} at (0,0), {EAST, NORTH} at (1,0) and (2,0), {NORTH} at
+(3,0), (2,1), (3,1) and (3,2), and {LOCAL} at (1,1), (2,2) and (3,3). B's
+scan host stops taking data after packet 1. The credits of packets 0 and 1
+come back from all three. Packets 2 to 5 are launched, B's NI queues them,
+and A and C return their pairs. B then has no credit, and the group keeps
+its turns and fills them with held slots (section 4.2). A and C have all
+their credits home, so their timers do not count. B's timer counts from its
+last credit and expires, B drains, its NI sinks or delivers packets 2 to 5
+under the fence and returns their credits, and B is FENCED. Its member
+fenced event is queued, its cost is released, and the next choice has the
+live mask 0x8020, with the branch set {EAST} at (2,0) and no branch to
+(2,1). The job ends with A and C in the passed or failed mask and B in the
+fenced mask, and B takes no idle run of its own until the job ends.
 
 *Sixteen members at* ``L = 8``. ``B`` is 1, so 16 times 1 is 16 and the
 descriptor is well formed. The ``SCAN_SETUP`` reserves 16 answer entries,
