@@ -499,8 +499,10 @@ by one reviewer who had the requirements, the plan, the plan's review and
 the project's specification, and no RTL, testbench or script. Besides the
 Scan Broadcast, the reviewer read sections 5, 7, 10 and 14 of the Interface
 Specification, the Scheduler, Pattern DMA, Network Interface and Router
-documents, and the earlier sections of this document. The findings below are to be fixed in the Scan
-Broadcast document before its RTL is written.
+documents, and the earlier sections of this document. The findings below
+were fixed in the Scan Broadcast document, and each fix was worked through
+the finding's failing case. The broadcast is not built, so none of the
+tests named below is written yet.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
@@ -640,22 +642,27 @@ G11  Every hop of a multicast head carries               minor     Section 1 nam
 
 The rates of G5 were counted slot by slot with a small model of the turn
 rules of section 4.2 of the Scan Broadcast, the SCAN queue and streamer of
-the Scheduler, section 7, and the loop of section 9.1. No part of the
-design was simulated. The case of G4 and the slot shortage of G6 follow from
-the rules as written and were not counted in a model.
+the Scheduler, section 7, and the loop of section 9.1. After the fix they
+were counted again with the held slot of Scheduler, section 6.2, alone and
+with the group's added condition, for ``S`` of 11 to 15, weights of 1, 2,
+4, 8 and 15, and loops of 85, 99 and 61 cycles. With the condition the model
+gives the table of section 9.2 of the Scan Broadcast at every weight. No
+part of the design was simulated. The case of G4 and the slot shortage of
+G6 follow from the rules as written and were not counted in a model.
 
 The other cases held. The answer bound table of section 2.3, the status
-write strobe 0xF0FF, the sums of the credit loop table (85 and 61 cycles,
-99 and 67 with every return hop buffered), the launch rates of section 9.2 for a group
-whose turns do not run dry, and the inbound loads of section 9.3 were
-recomputed and agree. The group registers take free addresses of the
-scheduler's and the DMA's windows, bit 13 of ``CL_STATUS`` is unused, the
-multicast head fits ``head_t``, and ``PORT_MULTI`` (7) is a value that
-``port_e`` does not use. The branch sets of the three-member worked case
-form the XY tree, before and after the fence. With an even
-``GROUP_WEIGHT`` every full turn ends on a packet with ``credit_req``. A
-fence cause, a budget write and a cluster job's readiness in the cycle of a
-group choice or admission have one outcome each in sections 4 and 10, and
-the fabric reset, a power fall while group body flits hold a branch VC and
-a group of one member follow the existing rules of the Network Interface and
-Router documents.
+write strobe 0xF0FF, the sums of the credit loop table (85 and 61 cycles, 99
+and 67 with every return hop buffered), the launch rates of section 9.2 for
+a group whose turns do not run dry, and the inbound loads of section 9.3
+were recomputed and agree. The group registers took free addresses of the
+scheduler's and the DMA's windows. The held slot count ``SLOT_IDLE`` of the
+Scheduler, section 6.4, takes 0x124, so the scheduler's group registers
+moved to 0x128 to 0x134. Bit 13 of ``CL_STATUS`` is unused, the multicast
+head fits ``head_t``, and ``PORT_MULTI`` (7) is a value that ``port_e`` does
+not use. The branch sets of the three-member worked case form the XY tree,
+before and after the fence. With an even ``GROUP_WEIGHT`` every full turn
+ends on a packet with ``credit_req``. A fence cause, a budget write and a
+cluster job's readiness in the cycle of a group choice or admission have one
+outcome each in sections 4 and 10, and the fabric reset, a power fall while
+group body flits hold a branch VC and a group of one member follow the
+existing rules of the Network Interface and Router documents.
