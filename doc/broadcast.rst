@@ -24,7 +24,8 @@ The broadcast adds one piece to each of four units, listed below.
 Unit           Addition
 =============  ====================================================================
 hw_pdma        A group ring beside the cluster rings, group descriptors with a member
-               mask, per-member results and a status write-back with three masks
+               mask, per-member results, a status write-back with three masks, and
+               refill levels by class weight while a group job is admitted
 hw_sched       The group class in the deficit round robin, the hold of the members'
                rings, admission with the cost of the live members, launches under the
                credits and answer room of every live member, member fences, and a
@@ -40,13 +41,13 @@ Unicast traffic, the CTRL, REQ and RSP networks and every existing register
 are unchanged. A cluster that is not a member of a running group keeps its
 own ring and its own turns.
 
-Two rules of the Interface Specification change for group traffic. The link
-rule of section 5.3 there, by which a head's lookahead port is its XY route
-and its ``la_port`` holds the same value, does not hold for a multicast
-head, which carries ``PORT_MULTI`` in its lookahead and a branch set in
-``la_port`` (sections 2.4 and 6.1). The refill rule of section 14.3 there
-keeps each list at a level set by its class's weight while a group job is
-admitted (section 3.2).
+Besides these additions, two rules of the Interface Specification change
+when the broadcast is built. The link rule of section 5.3 there, by which a
+head's lookahead port is its XY route and its ``la_port`` holds the same
+value, does not hold for a multicast head, which carries ``PORT_MULTI`` in
+its lookahead and a branch set in ``la_port`` (sections 2.4 and 6.1). The
+refill rule of section 14.3 there keeps each list at a level set by its
+class's weight while a group job is admitted (section 3.2).
 
 2. Group jobs
 =============
@@ -280,7 +281,8 @@ to 32 slots or fewer and every round is longer than 110 cycles.
 ----------------------
 
 The DMA counts results and failing results per member in the group's own
-state, beside the ring engines, from admission until the status write. It
+state, beside the ring engines, from admission until the status write. The
+counts have the widths and saturation of a cluster job's counts. The DMA
 also keeps a fenced flag per member there, set when it takes the member's
 fenced event. A member released during the job can therefore run a cluster
 job of its own before the group ends, and the two never share a count. An
