@@ -499,3 +499,213 @@ C3   Small build, S = 13. A compressed cluster at        major     A class with 
      fall by 29%. A credit-bound group and its                                                                         scan broadcast.
      last-member fence do the same.
 ===  ==================================================  ========  ==================================================  ==============================================
+
+10. Review of the scan broadcast plan
+=====================================
+
+The scan broadcast of the plan (group jobs, multicast in the routers, rate
+and results) was reviewed before its specification was written, by one
+reviewer who had the requirements and the plan. The four faults below were
+fixed in the plan and carried into the Scan Broadcast document. The
+broadcast is not built, so none of the tests named below is written yet.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+B1   Member B of a group of three stops as the group     critical  While the group waits, the scan progress timer of   Not yet written. A member stops with the
+     spends its last credit. The other two members wait            a live member that holds all its SCAN credits, or   group's next turn a full round away, no other
+     in mid-pattern with no data and no heartbeat, so              only a group credit kept for pairing, does not      member is fenced and all finish with correct
+     their progress timers run out near B's own fence              count (Scan Broadcast, section 4.6).                results (Scan Broadcast, section 9.4).
+     and healthy members are fenced.
+B2   A group of 16 whose cost alone exceeds the budget   critical  A ready group whose cost is above ``POWER_BUDGET``  Not yet written. An over-budget group, and a
+     is the oldest ready job and holds every member's              ends ERROR with cause OVER_BUDGET, checked when it  budget lowered while a group waits, after
+     ring, so no job is admitted again. A budget                   becomes ready and after every budget write (Scan    which younger jobs are admitted.
+     lowered under a waiting group does the same.                  Broadcast, sections 4.1 and 10).
+B3   A fenced member placed an idle run of its own       critical  A held member takes no turn of its own. The last    Not yet written. A member fence and a
+     beside the group's share, so the round grew and               fence ends the job with its masks, the group keeps  last-member fence, in which the rates of
+     the other clusters' rates fell by 14%. A group of             its weight as idle slots until the members are      clusters outside the group move by less than
+     one whose member was fenced either shrank the                 released, and a released member returns to its own  2%.
+     round or kept idle slots with its job still open.             ring (Scan Broadcast, sections 2.1, 4.3 and 11.3).
+B4   A group of all 16 clusters cannot launch in every   critical  The rates are stated with the credit loop, the      Not yet written. The all-cluster rate and the
+     slot. A credit message per member and launch                  launch rate and the inbound load, and credits of a  sharing measurement, each printing the rates
+     overloads the controller's inbound link, and 4                group come back in pairs. The all-cluster target    and the controller's inbound load.
+     credits over a loop of 60 to 80 cycles allow about            is 8 flits every ``2S`` cycles at each member, and
+     one launch in 15 to 20 cycles. A group of every               the share target uses 8 unicast clusters beside a
+     cluster beside unicast clusters cannot exist.                 group of the other 8 (Scan Broadcast, section 9).
+===  ==================================================  ========  ==================================================  ==============================================
+
+11. Review of the scan broadcast specification
+==============================================
+
+The Scan Broadcast document was reviewed before any of its RTL was written,
+by one reviewer who had the requirements, the plan, the plan's review and
+the project's specification, and no RTL, testbench or script. Besides the
+Scan Broadcast, the reviewer read sections 5, 7, 10 and 14 of the Interface
+Specification, the Scheduler, Pattern DMA, Network Interface and Router
+documents, and the earlier sections of this document. The findings below
+were fixed in the Scan Broadcast document, and each fix was worked through
+the finding's failing case. The broadcast is not built, so none of the
+tests named below is written yet.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+G1   A host commits a SCAN packet for cluster 3 just     critical  Readiness waits only for host SCAN packets of a     Not yet written. A host SCAN packet committed
+     before the ring engine of cluster 3 goes idle and             held member that were sent and are not yet          for a member while the group gathers, and one
+     a gathering group holds it, or the packet still               credited, as for a cluster job's ``SCAN_SETUP``,    held by credits when the hold starts. The
+     waits for a credit when the hold starts. By                   because each holds one of the member's 4 credits.   group is admitted and ends, and each host
+     section 10 of the Scan Broadcast the packet waits             A host SCAN packet still pending for a held member  packet is sent after its member's release.
+     until cluster 3 leaves the hold, and by section               is neither eligible nor held, checked in the cycle
+     4.1 the group waits until no host SCAN packet of a            of use, so it is chosen only after the hold ends
+     held member is pending. Neither can move. The                 and never delays readiness. In the case above the
+     group never becomes ready, every member's ring                packet waits, the credits of cluster 3 come home,
+     stays held, and no timer runs before admission.               the group is admitted, and the packet is sent
+                                                                   after the member's release (Scan Broadcast,
+                                                                   sections 4.1, 4.2 and 10).
+G2   An AXI error on the first data read of a group      critical  While the group job is in Ending, the scheduler     Not yet written. A group with an error
+     stops the job after its ``SCAN_SETUP``, which has             drives a line ``grp_flush_o[c]`` to each live       response on its first data read, and one with
+     index 0 and no ``credit_req``. A stop after any               member's NI, beside ``fence_o``, under which the    an error after an even number of packets. The
+     packet of even index does the same. Every member's            NI returns its held group credits at once and       job ends ERROR with cause AXI_DATA, its
+     NI keeps that credit until a packet with                      treats every group packet as carrying               members are released and the group ring stops.
+     ``credit_req`` arrives, and none will (Scan                   ``credit_req``. The timer rule of section 4.6
+     Broadcast, section 5.3). Section 4.6 stops the                applies only while the job is Admitted. In the
+     scan timer of every member whose only uncredited              case above the job enters Ending at the stop, each
+     packet is such a packet, and ``JOB_TIMEOUT`` is 0             NI returns the credit of the ``SCAN_SETUP`` when
+     after reset. The job stays in Ending, and its                 the scan host releases it, the answer arrives, and
+     members stay held, until the host fences every                the job ends ERROR (Scan Broadcast, sections 3.4,
+     member.                                                       4.4, 4.6 and 5.3).
+G3   ``POWER_BUDGET`` is 1,000 and a group of 12         critical  The group's cost is compared with ``POWER_BUDGET``  Not yet written. The case above, and the same
+     members costs 100 a member. Three members are                 in every cycle while it is ready, and the group     release in the cycle of admission. The group
+     FENCED when it becomes ready, so its cost is 900              ends ERROR OVER_BUDGET in the cycle after a cycle   ends OVER_BUDGET, or is admitted within the
+     and it waits behind admitted cluster jobs. The                in which its cost is above it. A held member        budget, and younger jobs are then admitted.
+     host releases the three, they become ACTIVE while             released before admission stays held, is ACTIVE
+     still held, and the cost recomputed by section 4.1            from the next cycle and adds its cost. A release
+     rises to 1,200. The budget check runs only when               never takes effect in the cycle of admission, and
+     the group becomes ready and after a budget write,             one that takes effect later returns the member to
+     so the group stays the oldest ready job and no                its own ring. In the case above the cost reaches
+     younger job is admitted again.                                1,200 one cycle after the releases and the group
+                                                                   ends OVER_BUDGET in the next cycle. Released in
+                                                                   the cycle of admission, the three stay out and the
+                                                                   group is admitted at 900 (Scan Broadcast, sections
+                                                                   2.1, 4.1 and 10).
+G4   The round robin moves only to a class that is       major     The group class presents the signals of Scheduler,  Not yet written. The member-stop target of
+     eligible or idle (Scheduler, section 6.2), and the            section 6.1. It is held while admitted with a       section 9.4 with the slot sequence through the
+     group is neither while it waits for a credit or               packet ready but a live member without a credit or  hold compared with the reference model, and
+     answer room (Scan Broadcast, section 4.2). It is              too few answer entries, and the round robin moves   the held slots of ``SLOT_IDLE`` and
+     then passed at each arrival, and the rule that a              to a held class, which keeps its turn and fills     ``GROUP_SLOTS`` printed.
+     credit-bound turn fills its ``w`` slots with idle             each slot that it cannot use with a held slot
+     slots applies only to a turn that runs dry after              charged 9 flits (Scheduler, section 6.2). In the
+     it starts. With 8 unicast clusters at weights 1 to            case above every turn of the group takes 4 slots
+     4 and the group at 4, a member that stops holds               until the fence, and the round stays at 24 slots
+     the group without credit at every arrival until               (Scan Broadcast, section 4.2).
+     its fence. The round falls from 24 slots to 20,
+     and the other clusters run 20% faster for about
+     ``PROGRESS_TIMEOUT`` cycles, until the fence.
+G5   A turn that runs dry places each idle slot as soon  major     Besides the conditions of Scheduler, section 6.2,   Not yet written. The all-cluster rate at
+     as the SCAN queue of two entries has room                     a held slot of the group is placed only when the    ``GROUP_WEIGHT`` of 1, 4 and 8, printing
+     (Scheduler, section 7.1), up to ``2S - 1`` cycles             next slot starts 4 or fewer cycles later, so a      launches and held slots.
+     before the slot starts, so a credit that returns              credit chosen 4 cycles before a slot fills it, as
+     meanwhile cannot use the slots already placed.                section 9.1 counts. With the Scheduler's rule
+     Section 9.2 assumes a launch 4 cycles after the               alone each held slot after the first of a run is
+     credit's choice. For a group of 16 alone at ``S =             placed ``S - 1`` cycles ahead, and a group of 16
+     13``, with the 85-cycle loop of section 9.1 worked            alone at ``S = 13`` with the 85-cycle loop
+     cycle by cycle, turns of weight 1 to 4 give one               launches 4 packets in 9 slots (29.2 cycles a
+     launch in 26.0 cycles. At ``GROUP_WEIGHT`` of 5 to            launch). With the added condition it launches 4 in
+     15 turns run dry and give one launch in 28.7 to               8 (26.0) at every weight. Section 9.4 names the
+     32.5 cycles, against 26 for the target. The target            large build and runs the target at
+     of section 9.4 does not state the weight.                     ``GROUP_WEIGHT`` 1, 4 and 8 (Scan Broadcast,
+                                                                   sections 4.2, 9.2 and 9.4).
+G6   In the sharing target 8 cluster jobs and the group  major     While a group job is admitted, level 1 of the       Not yet written. The sharing target of section
+     are admitted together, so the staging buffer keeps            refill serves each list below its class's weight,   9.4, printing for each class the turns that
+     9 lists. Section 3.2 refills the group's list to 4            capped at 4, which the scheduler gives on           ended for want of a ready packet and the
+     packets landed or being fetched, as a cluster's,              ``refill_level``. The sharing target then needs 24  lowest list level at a turn's start.
+     but 9 lists of 4 need 36 of the 32 slots. At least            of the 32 slots at level 1, and level 2 replaces
+     one list is therefore below 4 in every cycle, and             every take at once. Each class of weight ``w``
+     the rule of Interface Specification, section 14.3             starts its turn with ``w`` packets landed, because
+     that each admitted list holds 4 once the buffer               a refill lands about 110 cycles after its take and
+     has filled cannot hold. A weight-4 class that                 the round is 312 cycles at ``S = 13``. The rule
+     starts its turn with 3 packets landed has its                 holds while the levels add up to 32 or fewer and a
+     fourth read issued at its first take. That read               round is longer than 110 cycles (Scan Broadcast,
+     lands about 110 cycles later, after the turn's                sections 3.2 and 8).
+     fourth slot at 39 cycles, so the turn is passed
+     one slot short.
+G7   A group whose members are all fenced before         minor     The group end event gives FENCED or ERROR           Not yet written. A group whose members are all
+     admission ends FENCED, and one above the budget               OVER_BUDGET for a job that ends before admission,   fenced while it gathers, and an over-budget
+     ends OVER_BUDGET (Scan Broadcast, section 4.1).               and the status table of section 3.3 takes them      group, with words 4, 5 and 7 checked against
+     Section 2.5 queues member fenced events only at               from it, as the DMA does for a cluster job. Such a  the reference model.
+     admission and during a job, and the status table              job's members are not judged. Word 5 and word 7
+     of section 3.3 records only AXI and SCAN_ERROR                bits [31:16] are zero, and word 7 bits [15:0] hold
+     errors. Every member then has 0 results, falls in             the member mask for FENCED and zero for
+     the error mask of word 7, and the job ends ERROR              OVER_BUDGET (Scan Broadcast, sections 2.5 and
+     with cause RESULTS in both cases.                             3.3).
+G8   A member fenced at the 10th packet is released      minor     The DMA keeps each member's group results, failing  Not yet written. A member fenced, released and
+     while the group runs and returns to its own ring              results and fenced flag in the group's own state    running its own job to its end before the
+     (Scan Broadcast, section 10), which fetches and               from admission until the status write, and counts   group ends. The group's masks and the cluster
+     runs a cluster job before the group ends. Section             an answer there only when its ``group`` bit is      job's words 4 and 5 are both checked.
+     3.3 keeps the member's group counts in its held               set. A release of a fenced member takes effect
+     ring engine, which then counts for its own job,               only after the DMA has taken its member fenced
+     and no section says where the member's fenced                 event, so the member's end entry is free before it
+     event is kept until the group's masks are written.            can run a job of its own. In the case above the
+                                                                   cluster job is counted in the ring engine and the
+                                                                   group's masks keep the member as fenced (Scan
+                                                                   Broadcast, sections 2.1, 2.5 and 3.3).
+G9   Section 11.5 of the plan also sets a target for a   minor     Section 9.4 lists the over-budget target, with the  Not yet written. The over-budget group and the
+     group over the budget, also with the budget                   budget lowered while the group waits, and the four  four corner cases as top-level or router
+     lowered while it waits, and four corner cases: one            corner cases in a table with the outcome that each  tests.
+     branch held on credits while another advances, two            must show, taken from sections 6.3, 6.5, 10 and
+     group packets open on both SCAN VCs, a member                 11.2.
+     powered off while group body flits hold its branch
+     VC, and an older unicast head meeting a multicast
+     head at one fork. Section 9.4 lists none of them,
+     so a test plan written from the specification
+     alone leaves them out.
+G10  Software appends a group descriptor by writing      minor     The rows of section 10 name only ``GROUP_BASE``     Not yet written. A register test that writes
+     ``GROUP_TAIL``, or disables the group ring, while             and ``GROUP_SIZE`` as refused while a group job is  each ``GROUP_*`` register while a group job
+     a group job runs. Section 7.1 accepts both, as for            in progress, and give ``GROUP_TAIL`` and            runs and while the group is Holding, from both
+     a cluster ring, but the contention table of                   ``GROUP_CTRL`` the rules of section 7.1, under      hosts.
+     section 10 refuses every ``GROUP_*`` ring write               which a disable stops further fetches and the job
+     while a group job is in progress, which lasts                 runs to its end.
+     until Holding ends. A reference model written from
+     one section expects an error that the other
+     forbids.
+G11  Every hop of a multicast head carries               minor     Section 1 names the link rule of Interface          Not yet written. Every router assertion and
+     ``PORT_MULTI`` in its lookahead and a branch set              Specification, section 5.3 among the rules that     the link checker enabled on multicast traffic
+     in ``la_port`` (Scan Broadcast, sections 2.4 and              change. Section 6.7 states that                     in the mesh testbench.
+     6.1). Interface Specification, section 5.3                    ``InLookaheadRoute_A`` and every check of
+     requires a head's lookahead port to be its XY                 ``la_port`` or the lookahead port against the XY
+     route and its ``la_port`` to hold the same value,             route leave out ``PORT_MULTI``, adds
+     and the router's ``InLookaheadRoute_A`` checks the            ``McBranchSetRoute_A`` to check the branch set
+     XY route of ``dst``, which for ``(0, 0, EP_NONE)``            against section 6.1, and has the link checker
+     is WEST, SOUTH or LOCAL. Every multicast head                 follow ``PORT_MULTI`` and the branch mask.
+     therefore fires that assertion, yet section 1 does
+     not name section 5.3 among the parts that change
+     and section 6.7 adds assertions without exempting
+     the existing ones.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The rates of G5 were counted slot by slot with a small model of the turn
+rules of section 4.2 of the Scan Broadcast, the SCAN queue and streamer of
+the Scheduler, section 7, and the loop of section 9.1. After the fix they
+were counted again with the held slot of Scheduler, section 6.2, alone and
+with the group's added condition, for ``S`` of 11 to 15, weights of 1, 2,
+4, 8 and 15, and loops of 85, 99 and 61 cycles. With the condition the model
+gives the table of section 9.2 of the Scan Broadcast at every weight. No
+part of the design was simulated. The case of G4 and the slot shortage of
+G6 follow from the rules as written and were not counted in a model.
+
+The other cases held. The answer bound table of section 2.3, the status
+write strobe 0xF0FF, the sums of the credit loop table (85 and 61 cycles, 99
+and 67 with every return hop buffered), the launch rates of section 9.2 for
+a group whose turns do not run dry, and the inbound loads of section 9.3
+were recomputed and agree. The group registers took free addresses of the
+scheduler's and the DMA's windows. The held slot count ``SLOT_IDLE`` of the
+Scheduler, section 6.4, takes 0x124, so the scheduler's group registers
+moved to 0x128 to 0x134. Bit 13 of ``CL_STATUS`` is unused, the multicast
+head fits ``head_t``, and ``PORT_MULTI`` (7) is a value that ``port_e`` does
+not use. The branch sets of the three-member worked case form the XY tree,
+before and after the fence. With an even ``GROUP_WEIGHT`` every full turn
+ends on a packet with ``credit_req``. A fence cause, a budget write and a
+cluster job's readiness in the cycle of a group choice or admission have one
+outcome each in sections 4 and 10, and the fabric reset, a power fall while
+group body flits hold a branch VC and a group of one member follow the
+existing rules of the Network Interface and Router documents.
