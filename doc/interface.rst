@@ -1081,6 +1081,7 @@ Address     Name                    Type  Contents
 0x118       ``FENCE_STATUS``        RO    Fenced and draining clusters (section 10.6)
 0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length (section 10.6)
 0x120       ``SLOT_STATUS``         RO    Slipped launches and slot length (section 10.6)
+0x124       ``SLOT_IDLE``           RO    Held slots placed (section 10.6)
 0x200+4i    ``INJ_DATA[i]``         RW    Staged packet, 18 words: flit ``i/2`` payload, low word first
 0x280       ``INJ_COMMIT``          WO    [3:0] length, [6:5] VNET (CTRL or SCAN)
 0x284       ``INJ_STATUS``          RO    [0] pending, [1] error, [15:8] packets injected (own host)
@@ -1277,17 +1278,39 @@ to the deficit of their class.
 * The host class is eligible when a pending host packet meets its target's
   end-to-end credit, completion reservation and unit rule (section 7).
 
-The round robin visits the classes in index order, the host class last.
+A class is held when it has a packet ready that it cannot send for want of a
+credit or of answer room. A cluster class is held when its cluster is
+active and its admitted job's next packet is ready in the DMA, but the
+cluster has no SCAN credit, the job event queue lacks room for the packet's
+answers, or a host SCAN packet of the cluster is not yet credited. The host
+class is held when no host packet is eligible and a pending host SCAN packet
+lacks only its target's SCAN credit or its completion reservation. A host
+CTRL packet is never held, because it takes no slot. A class with no packet
+ready, such as a job whose next packet has not landed in the DMA, is
+neither eligible nor held.
+
+The host class's eligibility and the packet it offers are those of the
+cycle before, so a committed packet can be chosen from the second cycle
+after its commit, and in the cycle after a host packet is chosen the
+host class waits. A host packet is never chosen for a cluster that is
+draining in the cycle of the choice, nor a host SCAN packet for a cluster
+whose job is admitted or ending in that cycle.
+
+The round robin visits the classes in index order, the host class last,
+and stops at every class that is eligible, held, draining or fenced.
 When it arrives at a class, the class's quantum is added to its deficit.
 While the class is eligible and its deficit is at least the length of its
-next packet, that packet is chosen and the length subtracted. The round
-robin then moves to the next class. A class that is not backlogged has its
-deficit set to zero when it is passed. A cluster class is backlogged while
+next packet, that packet is chosen and the length subtracted. While the
+class is held and its deficit is at least 9 flits, it keeps its turn. Each
+time the queue of chosen SCAN packets is empty, one idle slot is placed for
+it and 9 flits are subtracted, and a packet that becomes eligible in the
+meantime is chosen as above. The round robin then moves to the next
+class. A class that is not backlogged has its deficit set to zero when it
+is passed. A cluster class is backlogged while
 its admitted job has a packet ready or being fetched (``pkt_valid`` or
 ``pkt_info.last`` not yet taken), and the host class while a host packet is
-pending. A backlogged class that waits for a packet, a credit or room keeps
-its deficit, of which at most 8 flits are kept when a new quantum is
-added.
+pending. A backlogged class that is passed or left keeps its deficit, of
+which at most 8 flits are kept when a new quantum is added.
 
 The controller launches SCAN packets on a grid of slots of ``S`` cycles,
 ``S`` being ``SLOT_CTRL[3:0]``. A slot carries at most one SCAN packet of a
@@ -1317,18 +1340,22 @@ many idle slots as the cluster's weight in the order of chosen SCAN
 packets, sets the cluster's deficit to zero and moves on. Nothing is
 launched in an idle slot, and packets still in the NI or the mesh neither
 shorten nor lengthen it. A backlogged cluster of weight ``w`` fills ``w``
-slots in each round with 9-flit packets, so after a fence the round keeps
-its length in cycles and the other clusters' rates do not change, as long
-as no launch slips. While backlogged, the link carries 8 payload flits every
-``S`` cycles. A SCAN packet shorter than 9 flits takes a whole slot but is
+slots in each round with 9-flit packets or held slots, so after a fence
+the round keeps its length in cycles and the other clusters' rates do not
+change, as long as no launch slips. This holds also for a cluster that its
+credits or its answer room limit, because its held turn takes as many slots
+as its weight. Each held slot is counted in ``SLOT_IDLE``, and the idle
+slots of a draining or fenced cluster are not. While backlogged, the link
+carries 8 payload flits every ``S`` cycles. A SCAN packet shorter than 9 flits takes a whole slot but is
 charged only its flits. ``S = 9`` gives the full link rate for wafer sort,
 with no bound on the change of the other rates when a cluster is fenced.
 
 A weight written while traffic runs takes effect at the class's next
 quantum or idle run. A weight of 0 is refused. A cluster can have at most 4
-SCAN packets in flight (section 7), so a weight whose quantum is more than 4
-packets is served in proportion only while the credit loop is shorter than
-the class's visit.
+SCAN packets in flight (section 7). A cluster whose credit loop is longer
+than its turn fills fewer slots of each turn with packets and the rest with
+held slots, so its share of slots stays in proportion to its weight while
+its payload falls.
 
 10.5 Fencing
 ------------
@@ -1396,10 +1423,12 @@ Address     Name                    Type  Contents
 0x118       ``FENCE_STATUS``        RO    [15:0] cluster ``c`` FENCED, [31:16] cluster ``c`` DRAINING
 0x11C       ``SLOT_CTRL``           RW    [3:0] SCAN slot length ``S`` in cycles, 9 to 15, reset 13. A write
                                           below 9 is refused. An accepted write clears
-                                          ``SLOT_STATUS[15:0]``.
+                                          ``SLOT_STATUS[15:0]`` and ``SLOT_IDLE[15:0]``.
 0x120       ``SLOT_STATUS``         RO    [15:0] SCAN launches that slipped since reset or the last accepted
                                           write of ``SLOT_CTRL``, saturating at 65,535, [19:16] length of
                                           the slot last started
+0x124       ``SLOT_IDLE``           RO    [15:0] held slots placed since reset or the last accepted write of
+                                          ``SLOT_CTRL``, saturating at 65,535
 0x480+4c    ``CL_WEIGHT[c]``        RW    [3:0] weight of cluster ``c``, reset 1. A write of 0 is refused.
 0x4C0+4c    ``CL_CTRL[c]``          RW    Write: [0] release, [1] fence. Read: [1:0] state (0 ACTIVE,
                                           1 DRAINING, 2 FENCED), [2] release pending, [7:4] causes since
@@ -1413,7 +1442,10 @@ a cluster that is not ACTIVE changes nothing and answers without error. Power
 and timer causes are recorded in every state. Bits [31:4] of ``SLOT_CTRL``
 are ignored on a write and read zero. A slip is counted in the cycle in
 which its late head is handed to the NI, and a slip counted in the cycle of
-an accepted ``SLOT_CTRL`` write is added after the clear.
+an accepted ``SLOT_CTRL`` write is added after the clear. A held slot is
+counted in the cycle after the round robin places it, and one placed in the
+cycle of an accepted ``SLOT_CTRL`` write is counted after the clear. Bits
+[31:16] of ``SLOT_IDLE`` read zero.
 
 11. Contention outcomes
 =======================

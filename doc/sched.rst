@@ -18,8 +18,9 @@ the job event queue that the DMA takes.
 Every cycle each class of the round robin (one per cluster and one for the
 hosts) shows from flops whether its next packet can be sent. The round robin
 makes at most one decision a cycle. It either chooses a packet of the class
-it is visiting, places a run of idle slots for a fenced cluster, or moves to
-the next class that has something to do. A choice takes the credit, the
+it is visiting, places a run of idle slots for a fenced cluster, places one
+idle slot for a class whose packet waits for a credit or answer room, or
+moves to the next class that has something to do. A choice takes the credit, the
 reservation and, for a job packet, the DMA's packet in the same cycle, so
 the next cycle's eligibility already sees them. Chosen SCAN packets and idle
 slot runs wait in a two-entry queue in front of the streamer, which launches
@@ -47,7 +48,7 @@ Module                   Contents
 ``hw_sched_job``         Job state of every cluster, admission, admitted cost, end events
 ``hw_sched_age``         Age matrix, used for the ready jobs and for the end events
 ``hw_sched_drr``         Deficit round robin over the classes
-``hw_sched_pace``        Slot timer: slot length, slot starts and slip count
+``hw_sched_pace``        Slot timer: slot length, slot starts, slip and held slot counts
 ``hw_sched_stream``      SCAN queue, CTRL lane, DMA flit buffer and registered output flits
 ``hw_sched_sink``        Inbound CTRL reassembly and message decode
 ``hw_sched_cq``          Completion queue (``hw_fifo``), its reservation count and the
@@ -135,6 +136,7 @@ Address     Name                    Type  Contents
                                           (section 11.4)
 0x120       ``SLOT_STATUS``         RO    [15:0] launches that slipped (saturates at 65,535), [19:16]
                                           length of the last slot started
+0x124       ``SLOT_IDLE``           RO    [15:0] held slots placed (saturates at 65,535, section 6.4)
 0x200+4i    ``INJ_DATA[i]``         RW    Staged word ``i`` of 18 of the reading or writing host, reset 0
 0x280       ``INJ_COMMIT``          WO    [3:0] length in flits, [6:5] VNET
 0x284       ``INJ_STATUS``          RO    [0] pending, [1] error, [15:8] packets injected (wraps)
@@ -165,7 +167,8 @@ The answer to each access follows the rules below.
   in bits [3:0] of ``HOST_WEIGHT`` or ``CL_WEIGHT``, a slot length below 9
   in bits [3:0] of ``SLOT_CTRL``, and a ``CL_CTRL`` write with both bits set
   or with the release bit to a cluster that is not FENCED.
-* An accepted write of ``SLOT_CTRL`` also clears ``SLOT_STATUS[15:0]``.
+* An accepted write of ``SLOT_CTRL`` also clears ``SLOT_STATUS[15:0]`` and
+  ``SLOT_IDLE[15:0]``.
 * A write to a read-only register is ignored without error, and a read of a
   write-only register returns zero.
 * Reads of ``CQ_FIELDS``, ``CQ_INFO`` and ``CQ_DATA`` return zero while the
@@ -249,7 +252,30 @@ following hold in the current cycle:
 * the cluster is not DRAINING.
 
 The host class offers one candidate. When both hosts have an eligible
-packet, the host after the one last chosen goes first.
+packet, the host after the one last chosen goes first. When neither has one,
+a held SCAN packet (section 6.1) is offered in the same order, and the class
+is held.
+
+The candidate is chosen one cycle ahead, so that the round robin sees it
+from flops. In every cycle the candidate of that cycle's state is registered
+with its descriptor and its eligible or held flag, and the round robin uses
+it in the next cycle. A packet committed in cycle ``t`` is therefore offered
+from ``t + 2``, and a credit, entry or answer that arrives reaches the
+candidate one cycle later than it reaches the cluster's state. Two
+conditions can turn false without a host choice and are checked again in
+the cycle of use. A candidate whose cluster is DRAINING in that cycle, or a
+SCAN candidate whose cluster has a job in the Admitted or Ending state, is
+neither eligible nor held. Every other condition of the list above turns
+false only through a host choice, except the free count of the completion
+queue, which an answer without a reservation lowers only while more than 9
+entries are free (section 8.3), so a candidate registered as fitting still
+fits.
+
+In the cycle after a host packet is chosen, the registered candidate
+predates the choice. The host class has no room in that cycle (section
+6.1), so the round robin waits on it for one cycle, and a second host
+packet of the same visit is chosen two cycles after the first at the
+earliest.
 
 5. Jobs
 =======
@@ -322,14 +348,27 @@ Signal         Cluster class / host class
 eligible       ACTIVE, job ADMITTED, ``pkt_valid``, a SCAN credit, room in the job event
                queue for the packet's answers, and no host SCAN packet of the cluster
                uncredited / an eligible host candidate (section 4.4)
+held           ACTIVE, job ADMITTED and ``pkt_valid``, but no SCAN credit, no room in
+               the job event queue for the packet's answers, or a host SCAN packet of
+               the cluster uncredited / a held host candidate (section 4.4)
 backlogged     Job ADMITTED, that is its last packet not yet taken / a host packet
                pending and not chosen
 idle           Cluster DRAINING or FENCED / never
 length         ``pkt_info.len`` / length of the host candidate
 weight         ``CL_WEIGHT`` / ``HOST_WEIGHT``
 room           A free entry in the SCAN queue / a free entry in the SCAN queue for a
-               SCAN candidate, an empty CTRL lane for a CTRL candidate
+               SCAN candidate, an empty CTRL lane for a CTRL candidate, none in the
+               cycle after a host choice
 =============  ==========================================================================
+
+A host SCAN packet is held when it is pending and not chosen, its cluster
+is not DRAINING and has no job in the Admitted or Ending state, and its
+cluster has no SCAN credit or the completion queue has fewer free entries
+than the packet reserves. A host CTRL packet is never held. It takes no
+slot, so an idle slot in its place would lengthen the round, and a host
+class whose only waiting packet is a CTRL packet is passed as before.
+A class with no packet ready (no admitted job, or a job whose next packet
+has not landed in the DMA) is neither eligible nor held and is passed.
 
 The condition on host SCAN packets keeps the window of uncredited SCAN
 packets of a cluster all host packets or all job packets. Answers are
@@ -351,20 +390,38 @@ following.
 * Idle: the class at the position was idle when the position arrived at
   it, is still idle, and the SCAN queue has a free entry. An idle slot run
   is placed (section 6.4).
-* Wait: the class could be served or placed but has no room.
+* Held slot: the class at the position is held, its deficit is at least 9
+  flits, it has room, and the SCAN queue is empty. One idle slot is placed
+  (section 6.4) and 9 flits are subtracted from the deficit. The position
+  stays.
+* Wait: the class could be served, placed or given a held slot but has no
+  room, or it is held with a deficit of at least 9 flits and the SCAN
+  queue is not empty.
 * Move: the position has no quantum added, or its class can no longer be
-  served. A class that becomes idle while it is at the position can no
-  longer be served, so it is left by a move and places its run at the next
-  arrival. The next class in index order, wrapping, that is eligible or idle
+  served or held. A class that becomes idle while it is at the position can
+  no longer be served, so it is left by a move and places its run at the
+  next arrival. A held class whose deficit is below 9 flits is left. The
+  next class in index order, wrapping, that is eligible, held or idle
   becomes the position, with its quantum added. The class left keeps its
-  deficit when it is backlogged and loses it otherwise. Every class passed on
-  the way gets its quantum when backlogged and loses its deficit otherwise.
-  When no class is eligible or idle, the position stays and nothing changes.
+  deficit when it is backlogged and loses it otherwise. Every class passed
+  on the way gets its quantum when backlogged and loses its deficit
+  otherwise. When no class is eligible, held or idle, the position stays
+  and nothing changes.
+
+A held class keeps its turn. Each slot that it cannot fill becomes an idle
+slot charged to its deficit as a 9-flit packet would be, so a turn of weight
+``w`` takes ``w`` slots whether the class is held or not. With the 9-flit
+charge this holds also when the packet that waits is a 1-flit
+``SCAN_SETUP``. A held slot waits for an empty SCAN queue, so that it gives
+up only the next slot to start, and a credit that returns while the earlier
+entries are streamed still fills that slot. A class that becomes eligible
+while it waits is served, and one that becomes neither eligible nor held is
+left.
 
 The search is one find-first over the classes above the position and one
 over those at or below it, each built from parallel OR trees. A class that
-is backlogged but waits for a packet, a credit or room keeps at most 8
-flits of its deficit when its next quantum is added, so no deficit exceeds
+is backlogged but is passed or left keeps at most 8 flits of its deficit
+when its next quantum is added, so no deficit exceeds
 its quantum plus 8 flits (143 flits at weight 15). Because every move costs
 a cycle, a visit of a class that sends one 9-flit packet costs at most
 three decisions. A slot lasts at least 9 cycles, so the SCAN queue is
@@ -453,6 +510,14 @@ before that cycle are launched in their slots and sent whole. A cluster that
 becomes ACTIVE again is served from its next arrival, and a run already
 placed for it is completed.
 
+A held slot (section 6.2) is a run of one slot in the SCAN queue and
+follows the rules above. It costs its class 9 flits of deficit and nothing
+else. Held slots are counted in ``SLOT_IDLE[15:0]``, which is incremented in
+the cycle after the decision that places each one. Runs of idle clusters
+are not counted. The count saturates at 65,535 and is cleared by reset and
+by an accepted write of ``SLOT_CTRL``. A held slot placed in the cycle of
+that write is counted after the clear.
+
 6.5 Host and CTRL packets
 -------------------------
 
@@ -496,13 +561,20 @@ free, and the progress timer of its unit counts meanwhile.
 Each SCAN packet and each idle slot costs one slot of ``S`` cycles, whatever
 its route and however long the mesh holds its flits. When every class is
 backlogged with 9-flit packets, a class of weight ``w`` fills ``w`` slots in
-each round, and the round lasts ``S`` times the sum of the weights of the
-classes that are served or idle. A fenced cluster's run fills the slots that
+each round, with packets or, while it is held, with held slots, and the
+round lasts ``S`` times the sum of the weights of the classes that are
+served, held or idle. A fenced cluster's run fills the slots that
 its packets filled, so the round keeps its length in cycles and every other
 class keeps its rate, as long as no launch slips. For example, 8 clusters at
 weights 1, 2, 3, 4, 1, 2, 3, 4 make a round of 20 slots, which is 220 cycles
 at ``S = 11``. When a weight-4 cluster is fenced, its 4 packets are replaced
 by an idle run of 4 slots, 44 cycles, and the round stays at 220 cycles.
+
+The same holds for a class that its credits or its answer room limit. If a
+weight-4 cluster's credits cover only 2 packets a round, its turn holds 2
+packets and 2 held slots, still 4 slots, and its fence replaces them by a
+run of 4. A class whose next packet has not landed in the DMA when the
+round robin reaches it is passed, and that round is shorter by its slots.
 
 A slip adds the cycles that its launch waited to the round. If the slips
 add ``D`` more cycles to each round after a fence than before it, the other
@@ -529,12 +601,14 @@ A SCAN packet shorter than 9 flits (a ``SCAN_SETUP``, the last
 but is charged only its flits. A job's first turn starts with a deficit of
 ``9w`` flits. Its 1-flit ``SCAN_SETUP`` and ``w - 1`` data packets fill
 the ``w`` slots of that turn and leave 8 flits, which pay for no 9-flit
-packet, so the set-up adds no slot. A turn takes one slot more than ``w``
-only when the deficit left after its 9-flit packets, at most 8 flits
-carried from earlier turns included, pays for a last data packet of 8 flits
-or fewer. ``S = 9`` gives the full link rate for wafer sort, and
-there a launch slips whenever a packet waits a cycle in the mesh, so the
-other clusters' rates are not held.
+packet, so the set-up adds no slot. A held slot is charged 9 flits, so a
+held turn that starts with a 1-flit ``SCAN_SETUP`` also takes ``w``
+slots. A turn takes one slot more than ``w`` only when the deficit left
+after its 9-flit packets and held slots, at most 8 flits carried from
+earlier turns included, pays for a last data packet of 8 flits or fewer.
+``S = 9`` gives the full link rate for wafer sort, and there a launch slips
+whenever a packet waits a cycle in the mesh, so the other clusters' rates
+are not held.
 
 7. Injection
 ============
@@ -806,7 +880,8 @@ Module                         Properties
 ``hw_sched_age``               Total order of the members, one oldest candidate
 ``hw_sched_drr``               One position, a served packet fits its deficit, eligible and with
                                room, an idle run only for a class idle since its arrival and as long
-                               as its weight,
+                               as its weight, a held slot only for a held class with 9 flits of
+                               deficit, room and an empty SCAN queue,
                                targets are stops and passed classes are not, deficit bound,
                                quantum plus 8 flits on arrival, weights not zero
 ``hw_sched_pace``              Slot length within 9 to 15 and stable through a slot, a slot
@@ -1080,8 +1155,10 @@ release, and only then expect the cluster to run commands again. They pass
 in the team's simulator (Test, Repair and Reboot Test Plan, section 7).
 
 The rates of section 6.6 hold only while no launch slips and every class
-fills its turn. A cluster whose quantum holds more packets than its 4 SCAN
-credits can cover within a round (Interface Specification, section 10.4)
-fills fewer slots than its idle run will, so fencing it slows the other
-clusters. A turn that ends with a data packet of 8 flits or fewer can take
-one slot more than the class's weight (section 6.6).
+has its next packet landed in the DMA when its turn comes. A class that is
+passed for want of a landed packet shortens the round, and its fence then
+lengthens it again. A turn that ends with a data packet of 8 flits or fewer
+can take one slot more than the class's weight (section 6.6). A held class
+gives up the slots of its turn for which its credits come back too late,
+so a credit-bound cluster alone on the link launches fewer packets than its
+credit loop would allow.

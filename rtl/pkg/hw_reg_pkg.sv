@@ -28,6 +28,7 @@ package hw_reg_pkg;
   localparam logic [RegAddrWidth-1:0] REG_FENCE_STATUS = 12'h118;
   localparam logic [RegAddrWidth-1:0] REG_SLOT_CTRL = 12'h11C;
   localparam logic [RegAddrWidth-1:0] REG_SLOT_STATUS = 12'h120;
+  localparam logic [RegAddrWidth-1:0] REG_SLOT_IDLE = 12'h124;
   localparam logic [RegAddrWidth-1:0] REG_INJ_DATA = 12'h200;
   localparam logic [RegAddrWidth-1:0] REG_INJ_COMMIT = 12'h280;
   localparam logic [RegAddrWidth-1:0] REG_INJ_STATUS = 12'h284;

@@ -58,6 +58,7 @@
 #define HW_REG_FENCE_STATUS       0x118u
 #define HW_REG_SLOT_CTRL          0x11Cu
 #define HW_REG_SLOT_STATUS        0x120u
+#define HW_REG_SLOT_IDLE          0x124u
 #define HW_REG_INJ_DATA(i)        (0x200u + 4u * (i))
 #define HW_REG_INJ_COMMIT         0x280u
 #define HW_REG_INJ_STATUS         0x284u
@@ -99,6 +100,7 @@
 #define HW_SLOT_CTRL_LENGTH(v)    ((v) & 0xFu)
 #define HW_SLOT_STATUS_SLIPS(v)   ((v) & 0xFFFFu)
 #define HW_SLOT_STATUS_LENGTH(v)  (((v) >> 16) & 0xFu)
+#define HW_SLOT_IDLE_HELD(v)      ((v) & 0xFFFFu)
 
 #define HW_CL_CTRL_RELEASE        (1u << 0)
 #define HW_CL_CTRL_FENCE          (1u << 1)
