@@ -73,6 +73,7 @@ module hw_sched
   logic [SlotWidth-1:0] slot_length;
   logic slot_write;
   slot_status_t slot_status;
+  logic [SlipWidth-1:0] slot_held;
   logic inj_error;
 
   // Host class
@@ -80,20 +81,38 @@ module hw_sched
   logic [NumHosts-1:0][MaxPacketFlits-1:0][PayloadWidth-1:0] payload;
   logic [NumHosts-1:0] room_ok;
   logic [Clusters-1:0][NumHosts-1:0] host_ok;
+  logic [Clusters-1:0][NumHosts-1:0] host_held;
   logic [NumHosts-1:0] host_eligible;
+  logic [NumHosts-1:0] host_waiting;
+  logic [NumHosts-1:0] host_offered;
   logic [NumHosts-1:0] host_chosen;
   logic [NumHosts-1:0] host_sent;
   logic [HostIndexWidth-1:0] host_first_q;
+  logic [HostIndexWidth-1:0] offer_host;
   logic [HostIndexWidth-1:0] grant_host;
   pkt_desc_t grant_desc;
   logic host_backlog;
   logic grant;
+  logic grant_q;
+
+  // Registered host offer
+  logic offer_eligible_q;
+  logic offer_held_q;
+  logic [HostIndexWidth-1:0] offer_host_q;
+  pkt_desc_t offer_desc_q;
+  logic [Clusters-1:0] offer_cluster_q;
+  logic [Clusters-1:0] offer_cluster;
+  logic [Clusters-1:0] draining;
+  logic [Clusters-1:0] job_busy;
+  logic offer_blocked;
+  logic host_room;
   logic [Clusters-1:0] cluster_grant;
 
   // Job state
   job_state_e [Clusters-1:0] job_state;
   logic [Clusters-1:0] job_admitted;
   logic [Clusters-1:0] job_eligible;
+  logic [Clusters-1:0] job_held;
   logic [Clusters-1:0] job_open;
   logic [Clusters-1:0] job_grant;
   pdma_pkt_t take_info;
@@ -114,6 +133,7 @@ module hw_sched
 
   // Weighted sharing
   logic [Classes-1:0] class_eligible;
+  logic [Classes-1:0] class_held;
   logic [Classes-1:0] class_backlog;
   logic [Classes-1:0] class_idle;
   logic [Classes-1:0][LengthWidth-1:0] class_length;
@@ -121,6 +141,7 @@ module hw_sched
   logic [Classes-1:0] class_room;
   logic serve;
   logic serve_idle;
+  logic serve_held;
   logic [Classes-1:0] serve_class;
   logic [ClassIndexWidth-1:0] serve_index;
   logic [WeightWidth-1:0] idle_weight;
@@ -129,6 +150,7 @@ module hw_sched
 
   // Streamer and slot timer
   logic scan_free;
+  logic scan_empty;
   logic ctrl_free;
   logic choice_push;
   choice_t choice;
@@ -186,6 +208,7 @@ module hw_sched
       .slot_length_o     (slot_length),
       .slot_write_o      (slot_write),
       .slot_status_i     (slot_status),
+      .slot_held_i       (slot_held),
       .budget_o          (budget),
       .job_timeout_o     (job_timeout),
       .job_status_i      (job_status),
@@ -226,23 +249,56 @@ module hw_sched
   // Host packet eligibility
   always_comb begin
     host_eligible = '0;
+    host_waiting  = '0;
     for (int unsigned c = 0; c < Clusters; c++) begin
       host_eligible = host_eligible | host_ok[c];
+      host_waiting  = host_waiting | host_held[c];
     end
   end
 
-  // Hosts alternate
-  assign grant_host   = host_eligible[host_first_q] ? host_first_q : host_first_q + 1'b1;
-  assign grant_desc   = host_desc[grant_host];
+  // Hosts alternate, eligible packets before held ones
+  assign host_offered = (host_eligible != '0) ? host_eligible : host_waiting;
+  assign offer_host   = host_offered[host_first_q] ? host_first_q : host_first_q + 1'b1;
   assign host_backlog = (host_desc[0].valid || host_desc[1].valid);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_first_q <= '0;
-    end else if (grant) begin
-      host_first_q <= grant_host + 1'b1;
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      offer_cluster[c] = (host_desc[offer_host].cluster == ClusterWidth'(c));
     end
   end
+
+  // The offer is registered to keep the pending descriptors out of the deficit
+  // update. Credits, free entries and free units fall only by a host choice,
+  // except that an unreserved answer takes an entry while more than 9 are free,
+  // so the cycle after a choice gives the host class no room. Fence and job
+  // state can change without a choice and are checked again where it is used.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_first_q     <= '0;
+      grant_q          <= 1'b0;
+      offer_eligible_q <= 1'b0;
+      offer_held_q     <= 1'b0;
+      offer_host_q     <= '0;
+      offer_desc_q     <= '0;
+      offer_cluster_q  <= '0;
+    end else begin
+      if (grant) begin
+        host_first_q <= grant_host + 1'b1;
+      end
+      grant_q          <= grant;
+      offer_eligible_q <= (host_eligible != '0);
+      offer_held_q     <= (host_eligible == '0) && (host_waiting != '0);
+      offer_host_q     <= offer_host;
+      offer_desc_q     <= host_desc[offer_host];
+      offer_cluster_q  <= offer_cluster;
+    end
+  end
+
+  assign offer_blocked = ((offer_cluster_q & draining) != '0) ||
+                         ((offer_desc_q.vnet == VNET_SCAN) && ((offer_cluster_q & job_busy) != '0));
+  assign grant_host = offer_host_q;
+  assign grant_desc = offer_desc_q;
+  assign host_room = !grant_q && ((grant_desc.vnet == VNET_CTRL) ? ctrl_free : scan_free);
 
   // ==========================================================================
   // Per-cluster state and candidates
@@ -263,6 +319,7 @@ module hw_sched
         .host_desc_i       (host_desc),
         .room_ok_i         (room_ok),
         .host_ok_o         (host_ok[c]),
+        .host_held_o       (host_held[c]),
         .host_grant_i      (cluster_grant[c]),
         .host_grant_desc_i (grant_desc),
         .job_state_i       (job_state[c]),
@@ -270,6 +327,7 @@ module hw_sched
         .pkt_info_i        (pkt_info_i[c]),
         .jq_free_i         (jq_free),
         .job_eligible_o    (job_eligible[c]),
+        .job_held_o        (job_held[c]),
         .job_grant_i       (job_grant[c]),
         .job_open_o        (job_open[c]),
         .msg_i             (msg),
@@ -286,6 +344,8 @@ module hw_sched
 
     assign active[c]        = (fence_state[c] == FENCE_ACTIVE);
     assign job_admitted[c]  = (job_state[c] == JOB_ADMITTED);
+    assign job_busy[c]      = (job_state[c] == JOB_ADMITTED) || (job_state[c] == JOB_ENDING);
+    assign draining[c]      = (fence_state[c] == FENCE_DRAINING);
     assign cluster_grant[c] = grant && (grant_desc.cluster == ClusterWidth'(c));
     assign job_grant[c]     = job_take && (serve_index == ClassIndexWidth'(c));
   end
@@ -333,18 +393,20 @@ module hw_sched
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
       class_eligible[c] = job_eligible[c];
+      class_held[c]     = job_held[c];
       class_backlog[c]  = job_admitted[c];
       class_idle[c]     = !active[c];
       class_length[c]   = pkt_info_i[c].len;
       class_weight[c]   = cl_weight[c];
       class_room[c]     = scan_free;
     end
-    class_eligible[HostClassIndex] = (host_eligible != '0);
+    class_eligible[HostClassIndex] = offer_eligible_q && !offer_blocked;
+    class_held[HostClassIndex]     = offer_held_q && !offer_blocked;
     class_backlog[HostClassIndex]  = host_backlog;
     class_idle[HostClassIndex]     = 1'b0;
     class_length[HostClassIndex]   = grant_desc.length;
     class_weight[HostClassIndex]   = host_weight;
-    class_room[HostClassIndex]     = (grant_desc.vnet == VNET_CTRL) ? ctrl_free : scan_free;
+    class_room[HostClassIndex]     = host_room;
   end
 
   hw_sched_drr #(
@@ -353,14 +415,17 @@ module hw_sched
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .eligible_i   (class_eligible),
+      .held_i       (class_held),
       .backlog_i    (class_backlog),
       .idle_i       (class_idle),
       .length_i     (class_length),
       .weight_i     (class_weight),
       .room_i       (class_room),
       .scan_free_i  (scan_free),
+      .scan_empty_i (scan_empty),
       .serve_o      (serve),
       .idle_o       (serve_idle),
+      .held_o       (serve_held),
       .class_o      (serve_class),
       .index_o      (serve_index),
       .idle_weight_o(idle_weight)
@@ -378,21 +443,23 @@ module hw_sched
   // ==========================================================================
 
   hw_sched_pace u_pace (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .length_i(slot_length),
-      .clear_i (slot_write),
-      .offer_i (head_offer),
-      .handed_i(head_handed),
-      .first_o (slot_first),
-      .status_o(slot_status)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .length_i    (slot_length),
+      .clear_i     (slot_write),
+      .offer_i     (head_offer),
+      .handed_i    (head_handed),
+      .held_i      (serve_held),
+      .first_o     (slot_first),
+      .status_o    (slot_status),
+      .held_count_o(slot_held)
   );
 
   always_comb begin
     choice        = '0;
     choice.source = SOURCE_IDLE;
     choice.vnet   = VNET_SCAN;
-    choice.length = RunWidth'(idle_weight);
+    choice.length = serve_held ? RunWidth'(1) : RunWidth'(idle_weight);
     if (host_serve) begin
       choice.source = SOURCE_HOST;
       choice.host   = grant_host;
@@ -405,26 +472,27 @@ module hw_sched
     end
   end
 
-  assign choice_push = serve || serve_idle;
+  assign choice_push = serve || serve_idle || serve_held;
 
   hw_sched_stream u_stream (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (choice_push),
-      .choice_i   (choice),
-      .scan_free_o(scan_free),
-      .ctrl_free_o(ctrl_free),
-      .payload_i  (payload),
-      .dma_valid_i(dma_valid_i),
-      .dma_ready_o(dma_ready_o),
-      .dma_flit_i (dma_flit_i),
-      .tx_valid_o (tx_valid_o),
-      .tx_ready_i (tx_ready_i),
-      .tx_flit_o  (tx_flit_o),
-      .first_i    (slot_first),
-      .offer_o    (head_offer),
-      .handed_o   (head_handed),
-      .sent_o     (host_sent)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (choice_push),
+      .choice_i    (choice),
+      .scan_free_o (scan_free),
+      .scan_empty_o(scan_empty),
+      .ctrl_free_o (ctrl_free),
+      .payload_i   (payload),
+      .dma_valid_i (dma_valid_i),
+      .dma_ready_o (dma_ready_o),
+      .dma_flit_i  (dma_flit_i),
+      .tx_valid_o  (tx_valid_o),
+      .tx_ready_i  (tx_ready_i),
+      .tx_flit_o   (tx_flit_o),
+      .first_i     (slot_first),
+      .offer_o     (head_offer),
+      .handed_o    (head_handed),
+      .sent_o      (host_sent)
   );
 
   // ==========================================================================
@@ -520,8 +588,15 @@ module hw_sched
   // Assertions
   // ==========================================================================
 
-  `HW_ASSERT(SchedGrantIsCandidate_A, grant |-> grant_desc.valid && host_eligible[grant_host])
+  `HW_ASSERT(SchedGrantIsCandidate_A,
+             grant |-> host_desc[grant_host].valid && host_eligible[grant_host])
   `HW_ASSERT(SchedGrantFits_A, grant |-> room_ok[grant_host])
+  `HW_ASSERT(SchedOfferMatchesHost_A, grant |-> host_desc[grant_host] == grant_desc)
+  `HW_ASSERT(SchedOfferOneCluster_A, grant |-> $onehot(offer_cluster_q))
+  `HW_ASSERT(SchedOneOfferKind_A, !(offer_eligible_q && offer_held_q))
+  `HW_ASSERT(SchedHeldOnlyScan_A,
+             serve_held && serve_class[HostClassIndex] |-> grant_desc.vnet == VNET_SCAN)
+  `HW_ASSERT(SchedHeldActive_A, serve_held |-> (serve_class & {1'b1, active}) != '0)
   `HW_ASSERT(SchedOneClusterAnswers_A, $onehot0(cluster_matched | cluster_job_matched))
   `HW_ASSERT(SchedCqLevel_A, irq_event_o[IRQ_CQ_NONEMPTY] == (cq_count != '0))
   `HW_ASSERT(SchedOneTakePerChoice_A, take_valid_o |-> serve && $onehot(job_grant))

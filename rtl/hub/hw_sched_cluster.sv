@@ -20,6 +20,7 @@ module hw_sched_cluster
     input  pkt_desc_t    [       NumHosts-1:0] host_desc_i,
     input  logic         [       NumHosts-1:0] room_ok_i,
     output logic         [       NumHosts-1:0] host_ok_o,
+    output logic         [       NumHosts-1:0] host_held_o,
     input  logic                               host_grant_i,
     input  pkt_desc_t                          host_grant_desc_i,
     // Job class
@@ -28,6 +29,7 @@ module hw_sched_cluster
     input  pdma_pkt_t                          pkt_info_i,
     input  logic         [   JqCountWidth-1:0] jq_free_i,
     output logic                               job_eligible_o,
+    output logic                               job_held_o,
     input  logic                               job_grant_i,
     output logic                               job_open_o,
     // Inbound message
@@ -50,6 +52,8 @@ module hw_sched_cluster
 
   // Packet candidates
   logic job_busy;
+  logic job_ready;
+  logic job_sendable;
   logic [NeedWidth-1:0] job_need_now;
   logic host_scan_open;
   fence_state_e fence_state;
@@ -124,6 +128,16 @@ module hw_sched_cluster
     end
   end
 
+  // Held host SCAN packets, short of a credit or completion entries only
+  always_comb begin
+    for (int unsigned h = 0; h < NumHosts; h++) begin
+      host_held_o[h] = host_desc_i[h].valid && (host_desc_i[h].vnet == VNET_SCAN) &&
+                       (host_desc_i[h].cluster == ClusterWidth'(Cluster)) &&
+                       (fence_state != FENCE_DRAINING) && !job_busy &&
+                       ((scan_credits_q == '0) || !room_ok_i[h]);
+    end
+  end
+
   assign ctrl_spend = host_grant_i && (host_grant_desc_i.vnet == VNET_CTRL);
   assign host_scan_spend = host_grant_i && (host_grant_desc_i.vnet == VNET_SCAN);
   assign scan_spend = host_scan_spend || job_grant_i;
@@ -138,9 +152,11 @@ module hw_sched_cluster
   // be charged to the host packet.
   assign host_scan_open = ((scan_live & ~scan_job_q) != '0);
   assign job_need_now = job_need(pkt_info_i.len, pkt_info_i.answers);
-  assign job_eligible_o = (fence_state == FENCE_ACTIVE) && (job_state_i == JOB_ADMITTED) &&
-                          pkt_valid_i && (scan_credits_q != '0) && !host_scan_open &&
-                          (JqCountWidth'(job_need_now) <= jq_free_i);
+  assign job_ready = (fence_state == FENCE_ACTIVE) && (job_state_i == JOB_ADMITTED) && pkt_valid_i;
+  assign job_sendable = (scan_credits_q != '0) && !host_scan_open &&
+                        (JqCountWidth'(job_need_now) <= jq_free_i);
+  assign job_eligible_o = job_ready && job_sendable;
+  assign job_held_o = job_ready && !job_sendable;
 
   // ==========================================================================
   // Inbound message

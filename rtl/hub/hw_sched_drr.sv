@@ -13,6 +13,7 @@ module hw_sched_drr
     input  logic                                    rst_ni,
     // Class state from flops
     input  logic [    Classes-1:0]                  eligible_i,
+    input  logic [    Classes-1:0]                  held_i,
     input  logic [    Classes-1:0]                  backlog_i,
     input  logic [    Classes-1:0]                  idle_i,
     input  logic [    Classes-1:0][LengthWidth-1:0] length_i,
@@ -20,8 +21,10 @@ module hw_sched_drr
     // Packet and idle room
     input  logic [    Classes-1:0]                  room_i,
     input  logic                                    scan_free_i,
+    input  logic                                    scan_empty_i,
     output logic                                    serve_o,
     output logic                                    idle_o,
+    output logic                                    held_o,
     output logic [    Classes-1:0]                  class_o,
     output logic [ IndexWidth-1:0]                  index_o,
     output logic [WeightWidth-1:0]                  idle_weight_o
@@ -41,7 +44,9 @@ module hw_sched_drr
   // Current class
   logic [Classes-1:0] fits;
   logic [Classes-1:0] serve_ok;
+  logic [Classes-1:0] held_ok;
   logic here_serve_ok;
+  logic here_held_ok;
   logic here_room;
   logic here_idle;
   logic here_place;
@@ -91,6 +96,8 @@ module hw_sched_drr
       topped[k]   = add_quantum(deficit_q[k], quantum[k]);
       fits[k]     = (deficit_q[k] >= DeficitWidth'(length_i[k]));
       serve_ok[k] = eligible_i[k] && fits[k] && !idle_i[k];
+      held_ok[k]  = held_i[k] && !eligible_i[k] && !idle_i[k] &&
+                    (deficit_q[k] >= DeficitWidth'(HeldSlotFlits));
     end
   end
 
@@ -106,17 +113,19 @@ module hw_sched_drr
   end
 
   assign here_serve_ok = ((current_q & serve_ok) != '0);
+  assign here_held_ok  = ((current_q & held_ok) != '0);
   assign here_room     = ((current_q & room_i) != '0);
   assign here_idle     = ((current_q & idle_i) != '0);
 
-  // A class is served while it is eligible and its deficit covers its next
-  // packet. A class that was fenced when the position arrived places an idle
-  // run for its share. One that becomes fenced during its visit is left and
-  // places its run at the next arrival.
+  // A class that was fenced when the position arrived places an idle run for
+  // its share. One that becomes fenced during its visit is left and places its
+  // run at the next arrival. A held class gives up one slot at a time, and
+  // only once the SCAN queue is empty, so that a late credit still fills it.
   assign here_place    = arrived_idle_q && here_idle;
   assign serve_o       = visit_q && here_serve_ok && here_room;
   assign idle_o        = visit_q && here_place && scan_free_i;
-  assign leave         = visit_q && !here_place && !here_serve_ok;
+  assign held_o        = visit_q && !here_place && here_held_ok && here_room && scan_empty_i;
+  assign leave         = visit_q && !here_place && !here_serve_ok && !here_held_ok;
   assign move          = !visit_q || leave;
 
   assign class_o       = current_q;
@@ -138,7 +147,7 @@ module hw_sched_drr
   // The next stop is the next eligible or fenced class in index order,
   // wrapping, with the current class last. Classes passed on the way get their
   // quantum, or lose their deficit when they have nothing to send.
-  assign stop         = eligible_i | idle_i;
+  assign stop         = eligible_i | held_i | idle_i;
   assign above        = prefix_or(current_q << 1);
   assign stop_above   = stop & above;
   assign stop_below   = stop & ~above;
@@ -189,11 +198,18 @@ module hw_sched_drr
       end
     end
 
-    // Served packet
+    // Served packet or held slot
     if (serve_o) begin
       for (int unsigned k = 0; k < Classes; k++) begin
         if (current_q[k]) begin
           deficit_d[k] = deficit_q[k] - DeficitWidth'(length_i[k]);
+        end
+      end
+    end
+    if (held_o) begin
+      for (int unsigned k = 0; k < Classes; k++) begin
+        if (current_q[k]) begin
+          deficit_d[k] = deficit_q[k] - DeficitWidth'(HeldSlotFlits);
         end
       end
     end
@@ -226,6 +242,11 @@ module hw_sched_drr
   `HW_ASSERT(DrrServeFits_A, serve_o |-> here_deficit >= DeficitWidth'(here_length))
   `HW_ASSERT(DrrServeEligible_A, serve_o |-> (class_o & eligible_i) != '0)
   `HW_ASSERT(DrrNotBoth_A, !(serve_o && idle_o))
+  `HW_ASSERT(DrrOneChoice_A, $onehot0({serve_o, idle_o, held_o}))
+  `HW_ASSERT(DrrHeldClass_A, held_o |-> (class_o & held_i & ~eligible_i & ~idle_i) != '0)
+  `HW_ASSERT(DrrHeldCharge_A, held_o |-> here_deficit >= DeficitWidth'(HeldSlotFlits))
+  `HW_ASSERT(DrrHeldWhenEmpty_A, held_o |-> scan_empty_i && scan_free_i)
+  `HW_ASSERT(DrrHeldKeepsTurn_A, held_o |=> visit_q && current_q == $past(current_q))
   `HW_ASSERT(DrrServeWithRoom_A, serve_o |-> (class_o & room_i) != '0)
   `HW_ASSERT(DrrIdleWhenFree_A, idle_o |-> scan_free_i)
   `HW_ASSERT(DrrIdleSinceArrival_A, idle_o |-> arrived_idle_q && (class_o & idle_i) != '0)

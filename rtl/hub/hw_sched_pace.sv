@@ -1,5 +1,5 @@
 // ============================================================================
-// hw_sched_pace.sv  SCAN slot timer and slip count
+// hw_sched_pace.sv  SCAN slot timer, slip and held slot counts
 // ============================================================================
 
 module hw_sched_pace
@@ -14,9 +14,12 @@ module hw_sched_pace
     // SCAN head offer
     input  logic                 offer_i,
     input  logic                 handed_i,
+    // Held slot placed
+    input  logic                 held_i,
     // First cycle of slot
     output logic                 first_o,
-    output slot_status_t         status_o
+    output slot_status_t         status_o,
+    output logic [SlipWidth-1:0] held_count_o
 );
 
   `include "hw_assert.svh"
@@ -28,6 +31,8 @@ module hw_sched_pace
   logic waiting_q;
   logic [SlipWidth-1:0] slips_q;
   logic [SlipWidth-1:0] slips_kept;
+  logic [SlipWidth-1:0] held_q;
+  logic [SlipWidth-1:0] held_kept;
   logic hold;
   logic slip;
 
@@ -76,6 +81,24 @@ module hw_sched_pace
     end
   end
 
+  // ==========================================================================
+  // Held slot count
+  // ==========================================================================
+
+  assign held_kept = clear_i ? '0 : held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (held_i && (held_kept != SlipMax)) begin
+      held_q <= held_kept + 1'b1;
+    end else begin
+      held_q <= held_kept;
+    end
+  end
+
+  assign held_count_o = held_q;
+
   always_comb begin
     status_o        = '0;
     status_o.slips  = slips_q;
@@ -99,5 +122,7 @@ module hw_sched_pace
   `HW_ASSERT(PaceLengthStable_A, !first_o |=> $stable(length_q))
   `HW_ASSERT(PaceSlipSaturates_A, slips_q == SlipMax && !clear_i |=> slips_q == SlipMax)
   `HW_ASSERT(PaceSlipOnlyLate_A, !slip && !clear_i |=> $stable(slips_q))
+  `HW_ASSERT(PaceHeldSaturates_A, held_q == SlipMax && !clear_i |=> held_q == SlipMax)
+  `HW_ASSERT(PaceHeldOnlyPlaced_A, !held_i && !clear_i |=> $stable(held_q))
 
 endmodule

@@ -40,6 +40,7 @@ module hw_sched_regs
     output logic [SlotWidth-1:0] slot_length_o,
     output logic slot_write_o,
     input slot_status_t slot_status_i,
+    input logic [SlipWidth-1:0] slot_held_i,
     // Job settings
     output logic [JobCostWidth-1:0] budget_o,
     output logic [JobTimeoutWidth-1:0] job_timeout_o,
@@ -80,6 +81,7 @@ module hw_sched_regs
   logic sel_fence_status;
   logic sel_slot_ctrl;
   logic sel_slot_status;
+  logic sel_slot_idle;
   logic sel_data;
   logic sel_commit;
   logic sel_inj_status;
@@ -126,6 +128,7 @@ module hw_sched_regs
   assign sel_fence_status = (req.addr == REG_FENCE_STATUS);
   assign sel_slot_ctrl = (req.addr == REG_SLOT_CTRL);
   assign sel_slot_status = (req.addr == REG_SLOT_STATUS);
+  assign sel_slot_idle = (req.addr == REG_SLOT_IDLE);
   assign sel_data = aligned && (word_index < WordIndexWidth'(InjectWords)) &&
       (req.addr[RegAddrWidth-1:DataWindowLsb] == REG_INJ_DATA[RegAddrWidth-1:DataWindowLsb]);
   assign sel_commit = (req.addr == REG_INJ_COMMIT);
@@ -147,7 +150,7 @@ module hw_sched_regs
 
   assign mapped = host_known && (sel_sched_status || sel_timeout || sel_budget ||
       sel_host_weight || sel_job_timeout || sel_job_status || sel_fence_status ||
-      sel_slot_ctrl || sel_slot_status || sel_data ||
+      sel_slot_ctrl || sel_slot_status || sel_slot_idle || sel_data ||
       sel_commit || sel_inj_status || sel_cq_status || sel_cq_fields || sel_cq_info ||
       sel_cq_data || sel_cq_pop || sel_cl_status || sel_cl_weight || sel_cl_ctrl);
 
@@ -306,6 +309,7 @@ module hw_sched_regs
         sel_fence_status: read_word = {draining, fenced};
         sel_slot_ctrl:    read_word = RegDataWidth'(slot_length_q);
         sel_slot_status:  read_word = RegDataWidth'(slot_status_i);
+        sel_slot_idle:    read_word = RegDataWidth'(slot_held_i);
         sel_data:         read_word = staged_word;
         sel_inj_status:   read_word = RegDataWidth'(inj_status_i[host]);
         sel_cq_status:    read_word = RegDataWidth'(cq_count_i);
@@ -344,7 +348,7 @@ module hw_sched_regs
 
   `HW_ASSERT(RegsOneSelect_A, $onehot0({sel_sched_status, sel_timeout, sel_budget, sel_host_weight,
                                         sel_job_timeout, sel_job_status, sel_fence_status,
-                                        sel_slot_ctrl, sel_slot_status, sel_data, sel_commit, sel_inj_status, sel_cq_status,
+                                        sel_slot_ctrl, sel_slot_status, sel_slot_idle, sel_data, sel_commit, sel_inj_status, sel_cq_status,
                                         sel_cq_fields, sel_cq_info, sel_cq_data, sel_cq_pop,
                                         sel_cl_status, sel_cl_weight, sel_cl_ctrl}))
   `HW_ASSERT(

@@ -12,6 +12,7 @@ module hw_sched_stream
     input  logic                                                                 push_i,
     input  choice_t                                                              choice_i,
     output logic                                                                 scan_free_o,
+    output logic                                                                 scan_empty_o,
     output logic                                                                 ctrl_free_o,
     input  logic      [      NumHosts-1:0][MaxPacketFlits-1:0][PayloadWidth-1:0] payload_i,
     // DMA packet flits
@@ -115,6 +116,7 @@ module hw_sched_stream
 
   assign scan_packet = scan_valid && (scan_entry.source != SOURCE_IDLE);
   assign scan_run    = scan_valid && (scan_entry.source == SOURCE_IDLE);
+  assign scan_empty_o = !scan_valid;
   assign ctrl_free_o = !ctrl_valid_q;
 
   // ==========================================================================
