@@ -131,7 +131,7 @@ module hw_sched_fv
 
   assign f_serve_legal = !u_sched.serve || (u_sched.serve_index < 2'(Clusters + 1)
       && u_sched.serve_class == 3'b001 << u_sched.serve_index
-      && (u_sched.serve_class & u_sched.class_eligible) != '0);
+      && (u_sched.serve_class & u_sched.class_eligible & u_sched.class_room) != '0);
 
 `ifdef SCHED_FV_CUT
   always_comb begin
