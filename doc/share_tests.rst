@@ -163,6 +163,9 @@ SCAN payload rate      SCAN payload flits over the window's cycles. With every c
 Slips                  ``SLOT_STATUS[15:0]`` at the end of the measurement, beside
                        the monitor's launches off the grid before the read and
                        after it
+Held slots             ``SLOT_IDLE[15:0]`` at the end of the measurement, the idle
+                       slots placed for classes short of a SCAN credit or answer
+                       room (Scheduler, section 6.4). It is printed, not judged.
 Rate of a cluster      SCAN flits to the cluster over the window's cycles
 Fence time             Cycles from the stop (the first cycle of the chains' hold,
                        the power switch turned off, or the first ``SCAN_DATA`` of a

@@ -298,7 +298,9 @@ task automatic test_regs();
     add_op(ops, REG_OP_UNMAPPED, REG_CL_CTRL + 12'(4 * c), '0, '1, $sformatf("CL_CTRL[%0d]", c));
   end
   add_op(ops, REG_OP_UNMAPPED, 12'h500, '0, '1, "0x500");
-  add_op(ops, REG_OP_UNMAPPED, 12'h124, '0, '1, "0x124");
+  add_op(ops, REG_OP_UNMAPPED, 12'h128, '0, '1, "0x128");
+  add_op(ops, REG_OP_ANY_WRITE, REG_SLOT_IDLE, 32'hFFFF_FFFF, '1, "SLOT_IDLE");
+  add_op(ops, REG_OP_EXPECT, REG_SLOT_IDLE, 32'd0, 32'hFFFF_0000, "SLOT_IDLE upper bits");
   add_op(ops, REG_OP_EXPECT, REG_JOB_STATUS, 32'd0, 32'h1F1F_1FFF, "JOB_STATUS at the end");
   run_reg_ops(ops);
 endtask

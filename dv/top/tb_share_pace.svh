@@ -298,7 +298,7 @@ task automatic test_pace_slot_rewrite();
 endtask
 
 // ============================================================================
-// SLOT_CTRL and SLOT_STATUS from both hosts
+// SLOT_CTRL, SLOT_STATUS and SLOT_IDLE from both hosts
 // ============================================================================
 
 task automatic slot_expect(input host_e host, input logic [31:0] ctrl, input logic [31:0] status,
@@ -311,6 +311,9 @@ task automatic slot_expect(input host_e host, input logic [31:0] ctrl, input log
   check((value & status_mask) == (status & status_mask),
         $sformatf("%s: %s reads SLOT_STATUS %08h, expected %08h under %08h", what,
                   host_name(host), value, status, status_mask));
+  host_read(host, SlotIdleAddr, value, "SLOT_IDLE");
+  check(value == '0, $sformatf("%s: %s reads SLOT_IDLE %08h with no job", what, host_name(host),
+                               value));
 endtask
 
 task automatic test_pace_slot_regs();
@@ -342,9 +345,10 @@ task automatic test_pace_slot_regs();
   repeat (2 * SlotMax) @(posedge clk);
   slot_expect(HOST_APB, SlotMax, SlotMax << 16, StatusMask, "longest slot");
 
-  // A write without the lock is refused, and SLOT_STATUS ignores writes
+  // A write without the lock is refused, and the status registers ignore writes
   host_write_refused(HOST_JTAG, SlotCtrlAddr, 32'd10, "SLOT_CTRL without the lock");
   host_write(HOST_APB, SlotStatusAddr, 32'hFFFF_FFFF, "SLOT_STATUS");
+  host_write(HOST_APB, SlotIdleAddr, 32'hFFFF_FFFF, "SLOT_IDLE");
   slot_expect(HOST_JTAG, SlotMax, SlotMax << 16, StatusMask, "JTAG write without the lock");
 
   // The JTAG host takes the lock and writes, the APB host is refused

@@ -26,6 +26,7 @@ localparam int unsigned     ReadsInFlight = 16;
 // Slot grid registers and their limits
 localparam logic [RegAddrWidth-1:0] SlotCtrlAddr   = 12'h11C;
 localparam logic [RegAddrWidth-1:0] SlotStatusAddr = 12'h120;
+localparam logic [RegAddrWidth-1:0] SlotIdleAddr   = 12'h124;
 localparam int unsigned             SlotReset      = 13;
 localparam int unsigned             SlotMin        = 9;
 localparam int unsigned             SlotMax        = 15;
@@ -125,6 +126,15 @@ task automatic report_slips(input string what, input bit none_allowed);
           $sformatf("%s: %0d slips counted and %0d launches off the grid at S = %0d", what, slips,
                     u_link.off_grid, slot_length));
   end
+  report_held(what);
+endtask
+
+// Held slots of classes short of a credit or answer room
+task automatic report_held(input string what);
+  logic [31:0] value;
+  host_read(HOST_APB, SlotIdleAddr, value, "SLOT_IDLE");
+  $display("MEASURE held slots = %0d at S = %0d (SLOT_IDLE), %s", value[15:0], slot_length, what);
+  check(value[31:16] == '0, $sformatf("%s: SLOT_IDLE %08h, bits [31:16] not zero", what, value));
 endtask
 
 // The swept length, written before any job
