@@ -133,20 +133,22 @@ path between the clocks falls under one of these exceptions.
 ==========
 
 ``make synth`` gave the following figures for the whole design, on the RTL
-of this release, on 6 cores of the shared machine beside other work.
+with the registered host offer and the held turns of the scheduler
+(hw_sched test scheduler, sections 4.4 and 6.2), on the shared machine
+beside other work.
 
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               1,598,065
-Registers                           382,560
-Cell area                           237,451 um2
-Worst setup slack, ``clk_i``        79.7 ps, hw_sched, a host's pending descriptor
-                                    (``u_host.pending_desc_q``) to the deficit counters of the
-                                    weighted round robin (``u_drr.deficit_q``)
-Worst setup slack, ``tck_i``        2,573 ps, answer data into the TAP's status (maximum delay)
-Slack, layout estimate              296 ps (wires, clock tree and port buffers estimated)
-Run time                            212 s of wall time, 1.9 GB of memory at the peak
+Cells                               1,597,495
+Registers                           382,610
+Cell area                           237,562 um2
+Worst setup slack, ``clk_i``        35.2 ps, hw_sched, a cluster's window of uncredited SCAN
+                                    packets (``u_cluster.scan_head_q``) through the answer charge
+                                    into an entry of the job event queue (``u_jq.mem_q``)
+Worst setup slack, ``tck_i``        2,572 ps, answer data into the TAP's status (maximum delay)
+Slack, layout estimate              356 ps (wires, clock tree and port buffers estimated)
+Run time                            116 s of wall time, 1.5 GB of memory at the peak
 ==================================  ==============================================================
 
 The cells and worst setup slack of each unit are listed below. Cells are
@@ -157,20 +159,20 @@ dash marks a unit without endpoints in that clock.
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,638      1,316        2,573
-hw_sched        1          56,374     80           \-
-hw_pdma         1          46,439     385          \-
-hw_alloc        1          36,419     584          \-
-hw_ni           18         274,270    1,026        \-
-hw_rtr          16         772,560    115          \-
-hw_scanhost     16         73,648     690          \-
-hw_mbist        16         82,384     1,032        \-
-hw_bira         16         117,408    589          \-
-hw_lrc          16         124,672    759          \-
+hw_access       1          1,636      1,357        2,572
+hw_sched        1          57,256     35           \-
+hw_pdma         1          46,073     297          \-
+hw_alloc        1          36,265     212          \-
+hw_ni           18         273,836    995          \-
+hw_rtr          16         772,736    67           \-
+hw_scanhost     16         73,872     894          \-
+hw_mbist        16         81,984     920          \-
+hw_bira         16         117,344    450          \-
+hw_lrc          16         124,672    814          \-
 hw_hub          1          3          \-           \-
-hw_tile         16         12,112     \-           \-
-hw_top          1          138        1,158        7,900
-Total                      1,598,065
+hw_tile         16         11,680     \-           \-
+hw_top          1          138        1,172        7,900
+Total                      1,597,495
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
@@ -190,7 +192,10 @@ slots' join, whose sources differed further only in three assertion lines
 of hw_sched_cq, gave hw_sched 166 ps and hw_alloc 623 ps. The earlier
 difference of hw_pdma, 219 ps and then 69 ps on unchanged RTL, is most
 likely of the same kind. A margin before placement therefore holds only
-where it exceeds this spread, which reached 443 ps.
+where it exceeds this spread, which reached 443 ps. The release RTL gave
+hw_sched 80 ps, hw_pdma 385 ps, hw_alloc 584 ps and hw_rtr 115 ps, and the
+run above, whose sources differ only in hw_sched, gave hw_alloc 212 ps and
+hw_rtr 67 ps.
 
 5. Paths
 ========
@@ -211,9 +216,8 @@ and 5.3). The links now have 1,794 ps, and the unit's worst paths start in
 hw_sched and enter through the take. Within hw_pdma, the longest path from
 a ring to the AR register has 286 ps. The tightest paths of that run, before
 this release's allocator error flag and SCAN packet buffer read bound, are
-listed below. In the run on this release's RTL the worst path of hw_sched is
-the same one, at 79.7 ps, and the per-unit slacks are those of the table
-above.
+listed below. In the run on the release RTL the worst path of hw_sched was
+the same one, at 79.7 ps.
 
 ==============  ====================================================================
 Unit            Path
@@ -231,6 +235,32 @@ hw_alloc        The fuse store's record state to the one-hot relocation register
 hw_bira         The fail list's column match to its entries (``u_list.entry_q``),
                 slack 589 ps.
 ==============  ====================================================================
+
+The path from a host's pending descriptor to the deficit counters was cut
+by registering the host class's offer (hw_sched test scheduler, section
+4.4). In the run of section 4 the paths from the pending descriptors end at
+the offer registers, with 1,420 ps or more, and a timing query on its
+netlist from ``u_host.pending_desc_q`` to ``u_drr.deficit_q`` found no path.
+The worst paths of hw_sched in that run are listed below.
+
+==========================================================  =========  =========
+Path                                                        Endpoints  Slack
+                                                            under      (ps)
+                                                            300 ps
+==========================================================  =========  =========
+A cluster's window of uncredited SCAN packets               45         35.2
+(``u_cluster.scan_head_q``) through the answer charge into
+an entry of the job event queue (``u_jq.mem_q``)
+A DMA ring's count of packets left in hw_pdma               19         198.6
+(``u_ring.takes_left_q``) through ``pkt_valid`` and a
+cluster's eligible and held flags into the deficit
+counters (``u_drr.deficit_q``)
+==========================================================  =========  =========
+
+Neither has a margin that the spread between runs keeps. The first did not
+appear among the worst paths of earlier runs, and its sources did not
+change. The second starts in hw_pdma and reaches the round robin through
+the DMA's offer (``pkt_valid`` and ``pkt_info``).
 
 The path into hw_pdma crosses two units. The layout constraints of a unit
 give each port 700 ps (section 6), and the take arrives about 1,040 ps

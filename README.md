@@ -96,8 +96,10 @@ must-repair-only analysis of their first release.
 - Weighted deficit round robin over the clusters and the host class. SCAN
   packets launch on a grid of slots of programmable length, one packet a
   slot, and a fenced cluster's turn becomes a run of idle slots, so the
-  other clusters keep their rates. Host CTRL packets pass on a lane of
-  their own beside the slots.
+  other clusters keep their rates. A class whose packet waits for a credit
+  or answer room keeps its turn and fills it with idle slots, counted in
+  `SLOT_IDLE`. Host CTRL packets pass on a lane of their own beside the
+  slots.
 - Controller NI with two SCAN packets open at once, one on each SCAN VC,
   sent in the order of their launch and ahead of CTRL flits.
 - Per-cluster fence, drain and timeout state machine with a progress timer
@@ -140,10 +142,11 @@ units (Synthesis and Timing, section 8) are written but the layouts do not
 use them yet, and the DMA's take from the scheduler misses its budget in
 the large build. The scheduler's answer queues and
 the DMA's staging slots are checked to 10 and 11 cycles only. The slack
-before placement of hw_sched (79.7 ps in `make synth` on this RTL, 58 ps
-and -6 ps in earlier runs) is smaller than the spread of up to 443 ps seen
-between runs whose sources differ only in another unit (Synthesis and
-Timing, section 4).
+before placement of hw_sched (35.2 ps in `make synth` on this RTL, on the
+answers into the job event queue, and 79.7 ps, 58 ps and -6 ps in earlier
+runs on the host packets' path, which is now registered) is smaller than
+the spread of up to 443 ps seen between runs whose sources differ only in
+another unit (Synthesis and Timing, sections 4 and 5).
 
 No row of the Known Issues document describes a data corruption or a hang
 at the reset settings. The rows that come closest to a data loss or a hang
@@ -186,7 +189,7 @@ alone, which the design adds.
 | Shares of 8 clusters at weights 1 to 4 (large build) | each gets its weighted share of the injection link within 3% over 200,000 cycles | largest error 0.1% | `make test` (share_fair, in the team's simulator), `make test-full` |
 | Shares after the weights change while traffic runs | each within 3% | largest error 0.4% | `make test` (share_weights, in the team's simulator), `make test-full` |
 | A cluster that stops accepting, time to fenced | within 2,048 cycles | 1,120 cycles | `make test` (share_isolation, in the team's simulator), `make test-full` |
-| Other clusters' rates after the fence, also with a host reading a register every 200 cycles | move by less than 2% | 0.26% at most, no slip | `make test` (share_isolation, share_polled, in the team's simulator), `make test-full` |
+| Other clusters' rates after the fence, also with a host reading a register every 200 cycles | move by less than 2% | 0.11% in share_isolation with held turns, 0.26% at most on the release RTL with the reads (share_polled, not run again), no slip | `make test` (share_isolation, share_polled, in the team's simulator), `make test-full` |
 | Spare requests of all 16 clusters back to back (request handshakes released together by the testbench), answer time | every request is answered within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in the team's simulator), `make test-full` |
 | Random repairable fault maps | at least 99.5% of 20,000 repaired, with misses printed | 20,000 of 20,000 (100.00 %) in each simulator, no miss | `make test` (bira_measure) |
 | DMA reads in flight | 16 reads of 64 bytes | 16 | `make test` (job_all, job_all_large) |
@@ -198,7 +201,7 @@ alone, which the design adds.
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
 | Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (985 of 997), 98.3% of branches (1,591 of 1,618), all 36 cover points hit, over the 141 Verilator runs of `make test` | `make coverage` |
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 38 rows of dv/mutants.tsv killed in the last full run, and row 44, drawn since, killed with the scheduler's other rows, none waived | `make mutants` |
-| Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | 79.7 ps worst (hw_sched), 2,573 ps on TCK, 1,598,065 cells. Slack moved by up to 443 ps between runs, and hw_sched gave -6 ps with a variant of hw_pdma that was not kept | `make synth` |
+| Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | 35.2 ps worst (hw_sched), 2,572 ps on TCK, 1,597,495 cells. Slack moved by up to 443 ps between runs, and hw_sched gave -6 ps with a variant of hw_pdma that was not kept | `make synth` |
 | hw_rtr alone at 360 MHz, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells | `make synth-rtr` |
 | Layout of both builds, unit by unit, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 units pass. Least setup slack 446.9 ps (hw_sched, large, WC), least hold slack 18.6 ps (hw_pdma, large, BC) | `make pnr` |
 | Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles | `make gate` |
