@@ -914,6 +914,8 @@ The results in sections 11.1 to 11.3 were measured on the earlier design,
 whose idle slots were paced by a running average of the controller NI's
 SCAN rate. Sections 11.4 and 11.5 hold the runs on the slot grid of section
 6.3, which repeat the sharing tests of section 11.3 and none of the rest.
+Section 11.7 holds the runs on the registered host offer (section 4.4) and
+the held turns (section 6.2).
 
 11.1 Lint and synthesis
 -----------------------
@@ -1142,6 +1144,72 @@ reservation, a report sent with its credit queued in its cluster's report
 entry and the credit conserved) are checked from reset to a bound that
 fills neither queue (``make formal``). Their induction (``make
 formal-full``) does not decide within CI's time.
+
+11.7 Held turns and the registered host offer
+---------------------------------------------
+
+The runs on the RTL with the registered host offer and the held turns are
+listed below, at the reset ``S`` of 13 and the seeds of the test list. The
+large-build tests ran in the team's simulator only, because their
+Verilator build does not fit beside the other work on the machine.
+
+===================================================  ==========================================
+Run                                                  Result
+===================================================  ==========================================
+``make lint``, ``make elab``                         No warning, latch, loop, undriven or
+                                                     multiply driven net in either build
+``job_regs``, ``job_reg_table``, ``job_one``,        Passed in Verilator
+``job_all``, ``job_ring_isolation``,
+``job_budget``, ``job_fenced``, ``job_random_1``,
+``job_random_2``,
+``job_slots_full``, ``job_fence_ending``,
+``job_fence_power``, ``path_scan_multi``,
+``path_all_clusters``, ``path_commit_refusals``,
+``path_mbist_apb``, ``top_regs``, ``top_staging``,
+``top_race``
+``share_fair``, ``share_isolation``,                 Passed in the team's simulator
+``share_weights``, ``share_isolation_mid_turn``,
+``share_deficit_cap``, ``pace_fence_open``,
+``pace_power_open``, ``pace_same_cluster``,
+``pace_slot_rewrite``, ``pace_slot_regs``,
+``pace_lone_cluster``, ``pace_ready_phase``
+Formal tasks ``serve``, ``slot``, ``fence`` and      Proved by k-induction
+``budget`` of ``formal/sched/sched.sby``
+Formal task ``answers_bmc``                          No failure to its bound of 10 cycles
+Formal task ``answers``, ``share_polled``,           Not run
+``top_random``, ``job_random_1`` in the team's
+simulator
+===================================================  ==========================================
+
+The figures of the sharing tests are listed below.
+
+==================================================  ===============  =============
+Figure                                              Measured         Target
+==================================================  ===============  =============
+Largest share error, ``share_fair``                 0.1%             3%
+Largest share error, ``share_weights``              0.4%             3%
+Largest share error before the stop,                0.2%             3%
+``share_isolation``
+Worst rate change of the others after the fence,    0.11%            2%
+``share_isolation``
+Worst rate change, ``share_isolation_mid_turn``     0.52%            2%
+Fence time, ``share_isolation``                     1,120 cycles     2,048 cycles
+Slips in every sharing and pacing test at 13        0                0
+Held slots in ``share_fair`` and ``share_weights``  0                printed
+Held slots in ``share_isolation``                   12               printed
+Held slots in ``pace_lone_cluster``                 573 beside 769   printed
+                                                    launches
+==================================================  ===============  =============
+
+In every sharing test the slot sequence matched the reference model of the
+slot grid in every window compared. The model takes every backlogged class
+to be eligible at its turn, so it predicts no held slot. In ``pace_lone_cluster``
+the lone cluster's credits cover 4 packets of a loop longer than 4 slots,
+so it holds its turn and gives up most slots between its credit returns.
+``pace_ready_phase`` first failed on the new rule, because a cluster paced
+by its credits now takes its packets only at the phases at which its held
+slots leave the queue. It now paces its cluster by the memory's beats
+instead (Weighted Sharing and Fencing Test Plan).
 
 12. Known limits
 ================
