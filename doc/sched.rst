@@ -1172,13 +1172,18 @@ Run                                                  Result
 ``share_deficit_cap``, ``pace_fence_open``,
 ``pace_power_open``, ``pace_same_cluster``,
 ``pace_slot_rewrite``, ``pace_slot_regs``,
-``pace_lone_cluster``, ``pace_ready_phase``
+``pace_lone_cluster``, ``pace_ready_phase``,
+``share_polled``, ``top_random``,
+``top_random_large``, ``top_regs_large``,
+``job_reg_table_large``, ``job_all_large``,
+``path_mbist_jtag``, ``path_scan_jtag``,
+``path_reset_tap``, ``path_large_smoke``,
+``fence_release``, ``fence_hung_polled``,
+``fence_job_timer``
 Formal tasks ``serve``, ``slot``, ``fence`` and      Proved by k-induction
 ``budget`` of ``formal/sched/sched.sby``
 Formal task ``answers_bmc``                          No failure to its bound of 10 cycles
-Formal task ``answers``, ``share_polled``,           Not run
-``top_random``, ``job_random_1`` in the team's
-simulator
+Formal task ``answers`` (k-induction)               Not run, as in CI
 ===================================================  ==========================================
 
 The figures of the sharing tests are listed below.
@@ -1193,6 +1198,7 @@ Largest share error before the stop,                0.2%             3%
 Worst rate change of the others after the fence,    0.11%            2%
 ``share_isolation``
 Worst rate change, ``share_isolation_mid_turn``     0.52%            2%
+Worst rate change, ``share_polled``                 0.19%            2%
 Fence time, ``share_isolation``                     1,120 cycles     2,048 cycles
 Slips in every sharing and pacing test at 13        0                0
 Held slots in ``share_fair`` and ``share_weights``  0                printed
