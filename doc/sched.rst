@@ -1183,7 +1183,7 @@ Run                                                  Result
 Formal tasks ``serve``, ``slot``, ``fence`` and      Proved by k-induction
 ``budget`` of ``formal/sched/sched.sby``
 Formal task ``answers_bmc``                          No failure to its bound of 10 cycles
-Formal task ``answers`` (k-induction)               Not run, as in CI
+Formal task ``answers`` (k-induction)                Not run, as in CI
 ===================================================  ==========================================
 
 The figures of the sharing tests are listed below.
