@@ -1169,6 +1169,7 @@ Run                                                  Result
 ``top_race``
 ``share_fair``, ``share_isolation``,                 Passed in the team's simulator
 ``share_weights``, ``share_isolation_mid_turn``,
+``share_isolation_held``,
 ``share_deficit_cap``, ``pace_fence_open``,
 ``pace_power_open``, ``pace_same_cluster``,
 ``pace_slot_rewrite``, ``pace_slot_regs``,
@@ -1199,10 +1200,14 @@ Worst rate change of the others after the fence,    0.11%            2%
 ``share_isolation``
 Worst rate change, ``share_isolation_mid_turn``     0.52%            2%
 Worst rate change, ``share_polled``                 0.19%            2%
+Worst rate change, ``share_isolation_held``         0.17%            2%
+Share of the held cluster before the stop,          9.3% of 20%      printed
+``share_isolation_held``
 Fence time, ``share_isolation``                     1,120 cycles     2,048 cycles
 Slips in every sharing and pacing test at 13        0                0
 Held slots in ``share_fair`` and ``share_weights``  0                printed
 Held slots in ``share_isolation``                   12               printed
+Held slots in ``share_isolation_held``              920              printed
 Held slots in ``pace_lone_cluster``                 573 beside 769   printed
                                                     launches
 ==================================================  ===============  =============
@@ -1212,7 +1217,11 @@ slot grid in every window compared. The model takes every backlogged class
 to be eligible at its turn, so it predicts no held slot. In ``pace_lone_cluster``
 the lone cluster's credits cover 4 packets of a loop longer than 4 slots,
 so it holds its turn and gives up most slots between its credit returns.
-``pace_ready_phase`` first failed on the new rule, because a cluster paced
+In ``share_isolation_held`` the weight-4 cluster's chains are ready in 5%
+of the cycles, so its credits fill fewer than half of its slots and it
+holds the rest. Its fence replaced those turns by idle runs of the same
+length, and the others' rates held. ``pace_ready_phase`` first failed on
+the new rule, because a cluster paced
 by its credits now takes its packets only at the phases at which its held
 slots leave the queue. It now paces its cluster by the memory's beats
 instead (Weighted Sharing and Fencing Test Plan).

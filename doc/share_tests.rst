@@ -291,6 +291,16 @@ Test                          Stimulus and checks
                               place of each turn of cluster 15. No launch
                               may slip. Its job ends FENCED and the others OK or
                               FAIL.
+``share_isolation_held``      ``share_isolation`` with the chains of cluster 15
+                              ready in 5% of the cycles at random from the start
+                              (``+SLOW=5``), so its credits cover only part of
+                              each turn of weight 4 and it fills the rest with
+                              held slots. Its share before the stop is printed
+                              and not judged, and the window before the stop is
+                              not compared with the model, which has no held
+                              slot. The other clusters' rates must move by less
+                              than 2% after its fence, and the held slots of
+                              ``SLOT_IDLE`` are printed.
 ``share_isolation_mid_turn``  ``share_isolation`` with windows of 50,000 cycles,
                               in which the host fences cluster 15 by ``CL_CTRL``
                               right after the second packet of one of its turns

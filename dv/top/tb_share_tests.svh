@@ -231,7 +231,8 @@ endtask
 
 // Shares of the flits to the measured clusters against weight over sum
 task automatic check_shares(input string what, input link_sample_t first,
-                            input link_sample_t last, input int unsigned weights[ShareCount]);
+                            input link_sample_t last, input int unsigned weights[ShareCount],
+                            input bit judged = 1'b1);
   longint unsigned counts[ShareCount];
   longint unsigned total;
   int unsigned     weight_sum;
@@ -254,6 +255,7 @@ task automatic check_shares(input string what, input link_sample_t first,
     $display("MEASURE share cluster %0d = %.4f target %.4f error %.1f%% (limit %.0f%%) weight %0d, %s",
              ShareClusters[k], share, target, 100.0 * error, 100.0 * ShareLimit, weights[k],
              what);
+    if (!judged) continue;
     check(error <= ShareLimit, $sformatf("%s: cluster %0d share %.4f, target %.4f, error %.1f%%",
                                          what, ShareClusters[k], share, target, 100.0 * error));
   end
@@ -638,18 +640,25 @@ task automatic test_share_isolation();
   int unsigned     after_begin;
   int              fence_entry;
   int unsigned     fenced_turn;
+  bit              slow;
+  int unsigned     slow_percent;
 
   // The heaviest cluster stops, and its share becomes idle link time. With
   // +MID_TURN=<packets> the host fences it after that many packets of its
-  // turn instead.
+  // turn instead. With +SLOW=<percent> its chains are ready only in that
+  // share of the cycles, so its credits cover part of each turn and it holds
+  // the rest. Its share is then printed and not judged, and the window before
+  // the stop is not compared with the model, which has no held slot.
   stopped_slot = 3;
   stopped      = ShareClusters[stopped_slot];
   mid_turn     = $value$plusargs("MID_TURN=%d", mid_packets) && mid_packets != 0;
+  slow         = $value$plusargs("SLOW=%d", slow_percent) && slow_percent != 0;
   if (!$value$plusargs("WINDOW=%d", window)) window = 100_000;
   for (int k = 0; k < ShareCount; k++) begin
     patterns[k] = patterns_for(real'(ShareWeights[k]) / 20.0 * real'(2 * window + 6_000));
   end
   start_share(ShareWeights, patterns);
+  if (slow) cluster_op(stopped, CL_OP_SCAN_READY, slow_percent);
   host_write(HOST_APB, REG_IRQ_ENABLE, 32'(1 << IRQ_FENCE), "IRQ_ENABLE");
   poll_start(ShareClusters[0]);
 
@@ -658,7 +667,7 @@ task automatic test_share_isolation();
   repeat (window) @(posedge clk);
   sample_link(middle);
   before_end = u_link.launch_cycle.size();
-  check_shares("before the stop", first, middle, ShareWeights);
+  check_shares("before the stop", first, middle, ShareWeights, !slow);
   report_link("before the stop", first, middle);
 
   // The stop: chains held not ready from the next edge, or the host's fence
@@ -723,7 +732,7 @@ task automatic test_share_isolation();
     compare_slots("through the fence", ShareWeights, 0, u_link.launch_cycle.size() - 1,
                   stopped_slot, fence_entry);
   end else begin
-    compare_slots("before the stop", ShareWeights, 0, before_end - 1, -1, -1);
+    if (!slow) compare_slots("before the stop", ShareWeights, 0, before_end - 1, -1, -1);
     compare_slots("after the fence", ShareWeights, after_begin, u_link.launch_cycle.size() - 1,
                   stopped_slot, -1);
   end

@@ -189,7 +189,7 @@ alone, which the design adds.
 | Shares of 8 clusters at weights 1 to 4 (large build) | each gets its weighted share of the injection link within 3% over 200,000 cycles | largest error 0.1% | `make test` (share_fair, in the team's simulator), `make test-full` |
 | Shares after the weights change while traffic runs | each within 3% | largest error 0.4% | `make test` (share_weights, in the team's simulator), `make test-full` |
 | A cluster that stops accepting, time to fenced | within 2,048 cycles | 1,120 cycles | `make test` (share_isolation, in the team's simulator), `make test-full` |
-| Other clusters' rates after the fence, also with a host reading a register every 200 cycles | move by less than 2% | 0.19% at most, no slip | `make test` (share_isolation, share_polled, in the team's simulator), `make test-full` |
+| Other clusters' rates after the fence, also with a host reading a register every 200 cycles, and with the fenced cluster short of credits before its stop | move by less than 2% | 0.19% at most, no slip | `make test` (share_isolation, share_polled, share_isolation_held, in the team's simulator), `make test-full` |
 | Spare requests of all 16 clusters back to back (request handshakes released together by the testbench), answer time | every request is answered within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in the team's simulator), `make test-full` |
 | Random repairable fault maps | at least 99.5% of 20,000 repaired, with misses printed | 20,000 of 20,000 (100.00 %) in each simulator, no miss | `make test` (bira_measure) |
 | DMA reads in flight | 16 reads of 64 bytes | 16 | `make test` (job_all, job_all_large) |
