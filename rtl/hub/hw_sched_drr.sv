@@ -144,7 +144,7 @@ module hw_sched_drr
   // Next stop
   // ==========================================================================
 
-  // The next stop is the next eligible or fenced class in index order,
+  // The next stop is the next eligible, held or fenced class in index order,
   // wrapping, with the current class last. Classes passed on the way get their
   // quantum, or lose their deficit when they have nothing to send.
   assign stop         = eligible_i | held_i | idle_i;

@@ -46,11 +46,11 @@ package hw_sched_pkg;
   localparam int unsigned DeficitCarry = MaxPacketFlits - 1;
   localparam int unsigned DeficitMax = ((1 << WeightWidth) - 1) * QuantumFlits + DeficitCarry;
   localparam int unsigned HostWeightReset = 1;
+  localparam int unsigned ClusterWeightReset = 1;
 
   // A held slot is charged as a full packet, so that a held turn of weight w
   // takes w slots also when the packet waiting is a one-flit SCAN_SETUP.
   localparam int unsigned HeldSlotFlits = MaxPacketFlits;
-  localparam int unsigned ClusterWeightReset = 1;
 
   // Jobs and fencing
   localparam int unsigned BudgetReset = (1 << JobCostWidth) - 1;
