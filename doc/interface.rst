@@ -1470,6 +1470,10 @@ Release written in the cycle a fence starts   Fence first, the release is refuse
 Fence cause while the cluster drains          Cause recorded, state unchanged
 Answer of a job and end of drain in a cycle   Answer queued ahead of the end event
 Host SCAN packet for a cluster with a job     Waits until the job has ended
+Credit back in the cycle a held slot is       The slot stays idle, the credit serves the next
+placed                                        decision
+Fence of a cluster whose held slot is queued  The held slot is completed, the fence's idle run
+                                              comes at the next arrival
 MBIST wait at its 64th heartbeat with         The run starts, ABORTED under abort or low
 ``repair_ready``, abort or low power          power, and the command does not end BUSY
 Load requested at the last edge of an MBIST   Starts after the run and does not hold the
