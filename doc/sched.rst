@@ -1158,15 +1158,8 @@ Run                                                  Result
 ===================================================  ==========================================
 ``make lint``, ``make elab``                         No warning, latch, loop, undriven or
                                                      multiply driven net in either build
-``job_regs``, ``job_reg_table``, ``job_one``,        Passed in Verilator
-``job_all``, ``job_ring_isolation``,
-``job_budget``, ``job_fenced``, ``job_random_1``,
-``job_random_2``,
-``job_slots_full``, ``job_fence_ending``,
-``job_fence_power``, ``path_scan_multi``,
-``path_all_clusters``, ``path_commit_refusals``,
-``path_mbist_apb``, ``top_regs``, ``top_staging``,
-``top_race``
+The 46 ``job_``, ``path_`` and ``top_`` tests       Passed in Verilator
+that the test list runs in Verilator
 ``share_fair``, ``share_isolation``,                 Passed in the team's simulator
 ``share_weights``, ``share_isolation_mid_turn``,
 ``share_isolation_held``,
