@@ -1158,7 +1158,7 @@ Run                                                  Result
 ===================================================  ==========================================
 ``make lint``, ``make elab``                         No warning, latch, loop, undriven or
                                                      multiply driven net in either build
-The 46 ``job_``, ``path_`` and ``top_`` tests       Passed in Verilator
+The 46 ``job_``, ``path_`` and ``top_`` tests        Passed in Verilator
 that the test list runs in Verilator
 ``share_fair``, ``share_isolation``,                 Passed in the team's simulator
 ``share_weights``, ``share_isolation_mid_turn``,
