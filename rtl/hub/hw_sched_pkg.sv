@@ -48,6 +48,10 @@ package hw_sched_pkg;
   localparam int unsigned HostWeightReset = 1;
   localparam int unsigned ClusterWeightReset = 1;
 
+  // A held slot is charged as a full packet, so that a held turn of weight w
+  // takes w slots also when the packet waiting is a one-flit SCAN_SETUP.
+  localparam int unsigned HeldSlotFlits = MaxPacketFlits;
+
   // Jobs and fencing
   localparam int unsigned BudgetReset = (1 << JobCostWidth) - 1;
   localparam int unsigned JobTimeoutWidth = 32;
