@@ -24,6 +24,9 @@ module hw_scan_chain_model
   int unsigned  base;
 
   int unsigned    ready_percent;
+  int unsigned    ready_period;
+  int unsigned    ready_high;
+  int unsigned    ready_phase;
   bit             ready_hold_low;
   capture_fault_t faults[$];
 
@@ -32,6 +35,7 @@ module hw_scan_chain_model
   int unsigned stalled_requests;
 
   logic         ready_q;
+  bit           ready_draw;
   scan_column_t last_q;
 
   // Position i of the chain sits at ring entry base + i
@@ -53,6 +57,14 @@ module hw_scan_chain_model
 
   task automatic set_ready(int unsigned percent);
     ready_percent = percent;
+  endtask
+
+  // Ready in the first high cycles of every period, the same in every
+  // simulator. A period of 0 goes back to the random percentage.
+  task automatic set_ready_pattern(int unsigned high, int unsigned period);
+    ready_high   = high;
+    ready_period = period;
+    ready_phase  = 0;
   endtask
 
   task automatic hold_ready_low(bit hold);
@@ -78,6 +90,9 @@ module hw_scan_chain_model
 
   initial begin
     ready_percent  = 100;
+    ready_period   = 0;
+    ready_high     = 0;
+    ready_phase    = 0;
     ready_hold_low = 1'b0;
     set_length(1);
   end
@@ -119,7 +134,14 @@ module hw_scan_chain_model
     end else if (pwr_i && (scan_req_i.shift || scan_req_i.capture)) begin
       stalled_requests++;
     end
-    ready_q <= pwr_i && !ready_hold_low && ($urandom_range(99) < ready_percent);
+
+    // Draw in pattern mode too, so the run's random sequence stays as it was
+    ready_draw = $urandom_range(99) < ready_percent;
+    if (ready_period != 0) begin
+      ready_draw  = ready_phase < ready_high;
+      ready_phase = (ready_phase + 1 == ready_period) ? 0 : ready_phase + 1;
+    end
+    ready_q <= pwr_i && !ready_hold_low && ready_draw;
     last_q  <= cells[ring_index(length - 1)];
   end
 

@@ -22,7 +22,8 @@ package hw_harness_pkg;
     CL_OP_SCAN_FAULT,
     CL_OP_SCAN_CLEAR,
     CL_OP_SNAPSHOT,
-    CL_OP_FORGET_PARTIAL
+    CL_OP_FORGET_PARTIAL,
+    CL_OP_SCAN_PATTERN
   } cluster_op_e;
 
   typedef struct {

@@ -259,6 +259,7 @@ module hw_top_harness
           CL_OP_SCAN_FAULT:     u_model.u_chains.add_fault(op.first, op.second, op.third);
           CL_OP_SCAN_CLEAR:     u_model.u_chains.clear_faults();
           CL_OP_FORGET_PARTIAL: u_model.forget_partial();
+          CL_OP_SCAN_PATTERN:   u_model.u_chains.set_ready_pattern(op.first, op.second);
           default: begin
             for (int s = 0; s < int'(Srams); s++) active_words[c][s] = repair_words[c][s];
             for (int i = 0; i < int'(op.first); i++) chain_cells[c][i] = u_model.u_chains.peek(i);
