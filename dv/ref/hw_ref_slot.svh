@@ -5,12 +5,16 @@
 localparam int unsigned SlotClasses      = MaxClusters + 1;
 localparam int unsigned SlotQuantumFlits = 9;
 localparam int unsigned SlotCarryFlits   = 8;
+localparam int unsigned SlotHeldFlits    = 9;
 
 // One slot as the model expects it. An idle slot belongs to the run of the
-// cluster in owner, an empty slot has no owner.
+// cluster in owner, an empty slot has no owner. A slot of a credit-bound
+// class is open: it carries the packet in flits and payload, or it is a
+// held slot, and either is charged to the class.
 typedef struct {
   int          owner;
   bit          idle;
+  bit          open;
   int unsigned flits;
   int unsigned payload;
 } slot_ref_t;
@@ -25,7 +29,8 @@ typedef enum int unsigned {
   SLOT_EVENT_FENCE,
   SLOT_EVENT_RELEASE,
   SLOT_EVENT_WEIGHT,
-  SLOT_EVENT_STOP
+  SLOT_EVENT_STOP,
+  SLOT_EVENT_BOUND
 } slot_event_e;
 
 // A change of one class, applied once the given number of choices is made
@@ -41,8 +46,8 @@ typedef struct {
 // ============================================================================
 
 // Every class that is backlogged is taken to be eligible when the round
-// robin visits it, and the SCAN queue never runs dry while one is, so the
-// model has no empty slot and no slip. Host CTRL packets take no slot and
+// robin visits it, or eligible or held when it is bound, and the SCAN queue
+// never runs dry while one is, so the model has no empty slot and no slip. Host CTRL packets take no slot and
 // are left out.
 class hw_ref_slot;
 
@@ -54,6 +59,7 @@ class hw_ref_slot;
   int unsigned     deficit  [SlotClasses];
   bit              active   [SlotClasses];
   bit              endless  [SlotClasses];
+  bit              bound    [SlotClasses];
   slot_packet_t    template [SlotClasses];
   slot_packet_t    waiting  [SlotClasses][$];
 
@@ -76,6 +82,7 @@ class hw_ref_slot;
       deficit[c]  = 0;
       active[c]   = 1'b1;
       endless[c]  = 1'b0;
+      bound[c]    = 1'b0;
       template[c] = '{flits: 0, data: 1'b0};
       waiting[c].delete();
     end
@@ -105,6 +112,14 @@ class hw_ref_slot;
   function void set_endless(int unsigned class_index, int unsigned flits, bit data);
     endless[class_index]  = 1'b1;
     template[class_index] = '{flits: flits, data: data};
+  endfunction
+
+  // A class that may be held at any slot of its turn, for want of a SCAN
+  // credit or answer room, and keeps its turn. The model cannot tell a held
+  // slot from a packet, so it is given endless 9-flit packets, for which
+  // both cost the same 9 flits.
+  function void set_bound(int unsigned class_index, bit value);
+    bound[class_index] = value;
   endfunction
 
   // Events are kept in the order of their choice counts
@@ -164,6 +179,7 @@ class hw_ref_slot;
         SLOT_EVENT_FENCE:   active[events[0].class_index] = 1'b0;
         SLOT_EVENT_RELEASE: active[events[0].class_index] = 1'b1;
         SLOT_EVENT_WEIGHT:  weight[events[0].class_index] = events[0].value;
+        SLOT_EVENT_BOUND:   bound[events[0].class_index] = events[0].value != 0;
         default: begin
           endless[events[0].class_index] = 1'b0;
           waiting[events[0].class_index].delete();
@@ -189,7 +205,7 @@ class hw_ref_slot;
       // Idle slot run of a class that was idle on arrival
       if (arrived_idle && idle(here)) begin
         for (int unsigned s = 0; s < weight[here]; s++) begin
-          slots.push_back('{owner: int'(here), idle: 1'b1, flits: 0, payload: 0});
+          slots.push_back('{owner: int'(here), idle: 1'b1, open: 1'b0, flits: 0, payload: 0});
         end
         deficit[here] = 0;
         arrived_idle  = 1'b0;
@@ -197,14 +213,14 @@ class hw_ref_slot;
         return 1'b1;
       end
 
-      // Serve a packet
+      // Serve a packet, or for a bound class a packet or a held slot
       if (eligible(here)) begin
         packet = next_packet(here);
-        if (deficit[here] >= packet.flits) begin
-          if (waiting[here].size() != 0) void'(waiting[here].pop_front());
+        if (deficit[here] >= packet.flits && (!bound[here] || deficit[here] >= SlotHeldFlits)) begin
+          if (waiting[here].size() != 0 && !bound[here]) void'(waiting[here].pop_front());
           deficit[here] -= packet.flits;
-          slots.push_back('{owner: int'(here), idle: 1'b0, flits: packet.flits,
-                            payload: packet.data ? packet.flits - 1 : 0});
+          slots.push_back('{owner: int'(here), idle: 1'b0, open: bound[here],
+                            flits: packet.flits, payload: packet.data ? packet.flits - 1 : 0});
           choices++;
           return 1'b1;
         end
@@ -256,11 +272,23 @@ class hw_ref_slot;
   // Results
   // ==========================================================================
 
+  // Payload of the slots that are not open
   function int unsigned payload_of(int unsigned first, int unsigned count);
     int unsigned total;
     total = 0;
     for (int unsigned s = first; s < first + count && s < slots.size(); s++) begin
-      total += slots[s].payload;
+      if (!slots[s].open) total += slots[s].payload;
+    end
+    return total;
+  endfunction
+
+  // Slots charged to one class, filled, idle or open
+  function int unsigned slots_of(int unsigned class_index, int unsigned first,
+                                 int unsigned count);
+    int unsigned total;
+    total = 0;
+    for (int unsigned s = first; s < first + count && s < slots.size(); s++) begin
+      if (slots[s].owner == int'(class_index)) total++;
     end
     return total;
   endfunction
@@ -269,6 +297,7 @@ class hw_ref_slot;
     if (index >= slots.size()) return "none";
     if (slots[index].owner < 0) return "empty";
     if (slots[index].idle) return $sformatf("idle %0d", slots[index].owner);
+    if (slots[index].open) return $sformatf("%0d or idle", slots[index].owner);
     return $sformatf("%0d", slots[index].owner);
   endfunction
 
