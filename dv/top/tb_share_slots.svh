@@ -20,6 +20,14 @@ typedef struct {
 slot_seen_t seen_slots[$];
 hw_ref_slot slot_model;
 
+// Slots of the last comparison charged to each cluster: its launches, and
+// the slots without a launch that the model gives it, which are counted
+// apart, and of them the held slots
+int unsigned     compared_slots;
+int unsigned     charged_slots[MaxClusters];
+int unsigned     unfilled_slots[MaxClusters];
+int unsigned     held_slots[MaxClusters];
+
 // Slots of launch log entries first to last - 1. A gap of m slots between
 // two launches holds m - 1 slots without a launch, idle or empty.
 function automatic void collect_slots(int unsigned first, int unsigned last);
@@ -59,6 +67,7 @@ function automatic bit slot_matches(int unsigned index);
   slot_ref_t want;
   want = slot_model.slots[index];
   if (want.owner < 0 || want.idle) return !seen_slots[index].launched;
+  if (want.open && !seen_slots[index].launched) return 1'b1;
   return seen_slots[index].launched && seen_slots[index].owner == want.owner &&
          seen_slots[index].payload == want.payload;
 endfunction
@@ -68,14 +77,15 @@ endfunction
 // ============================================================================
 
 // The model of the measured clusters, every one backlogged with 9-flit
-// SCAN_DATA packets. A fenced slot of -1 fences none.
+// SCAN_DATA packets. A fenced or bound slot of -1 names none.
 function automatic void slot_model_new(input int unsigned weights[ShareCount],
-                                       input int fenced_slot);
+                                       input int fenced_slot, input int bound_slot);
   slot_model = new(Clusters, slot_length);
   for (int k = 0; k < ShareCount; k++) begin
     slot_model.set_weight(ShareClusters[k], weights[k]);
     slot_model.set_endless(ShareClusters[k], MaxPacketFlits, 1'b1);
   end
+  if (bound_slot >= 0) slot_model.set_bound(ShareClusters[bound_slot], 1'b1);
   if (fenced_slot >= 0) slot_model.add_event(0, ShareClusters[fenced_slot], SLOT_EVENT_FENCE);
 endfunction
 
@@ -92,9 +102,11 @@ endfunction
 // the first turn of the lowest measured cluster in that range. Entry last
 // marks the end of the link's payload count. With fence_entry at 0 or above,
 // the stopped cluster is fenced after the choice of that entry's packet.
+// The cluster of bound_slot may leave any slot of its turns idle.
 task automatic compare_slots(input string what, input int unsigned weights[ShareCount],
                              input int unsigned from, input int unsigned last,
-                             input int fenced_slot, input int fence_entry);
+                             input int fenced_slot, input int fence_entry,
+                             input int bound_slot = -1);
   int              sync;
   int unsigned     count;
   int unsigned     mismatches;
@@ -115,7 +127,7 @@ task automatic compare_slots(input string what, input int unsigned weights[Share
   if (!(sync >= 0 && last < u_link.launch_cycle.size() && int'(last) > sync)) return;
 
   // Model from the turn start, with the fence placed among its choices
-  slot_model_new(weights, (fence_entry >= 0) ? -1 : fenced_slot);
+  slot_model_new(weights, (fence_entry >= 0) ? -1 : fenced_slot, bound_slot);
   if (fence_entry >= 0) begin
     slot_model.add_event(longint'(fence_entry - sync + 1), ShareClusters[fenced_slot],
                          SLOT_EVENT_FENCE);
@@ -129,13 +141,26 @@ task automatic compare_slots(input string what, input int unsigned weights[Share
                   count));
   if (slot_model.slots.size() < count) count = slot_model.slots.size();
 
-  // Slot by slot
+  // Slot by slot, each charged to the model's owner
   mismatches = 0;
   first_bad  = -1;
+  compared_slots = count;
+  foreach (charged_slots[c]) begin
+    charged_slots[c]  = 0;
+    unfilled_slots[c] = 0;
+    held_slots[c]     = 0;
+  end
   for (int unsigned s = 0; s < count; s++) begin
     if (!slot_matches(s)) begin
       mismatches++;
       if (first_bad < 0) first_bad = int'(s);
+    end
+    if (seen_slots[s].launched) begin
+      charged_slots[seen_slots[s].owner]++;
+    end else if (slot_matches(s) && slot_model.slots[s].owner >= 0) begin
+      charged_slots[slot_model.slots[s].owner]++;
+      unfilled_slots[slot_model.slots[s].owner]++;
+      if (slot_model.slots[s].open) held_slots[slot_model.slots[s].owner]++;
     end
   end
   if (first_bad >= 0) begin
@@ -148,8 +173,14 @@ task automatic compare_slots(input string what, input int unsigned weights[Share
     note($sformatf("%s: slots around the first difference:%s", what, text));
   end
 
-  // Payload at the hand-over and on the link
+  // Payload at the hand-over and on the link. An open slot that was filled
+  // has been checked to carry the model's payload.
   model_payload = slot_model.payload_of(0, count);
+  for (int unsigned s = 0; s < count; s++) begin
+    if (slot_model.slots[s].open && seen_slots[s].launched) begin
+      model_payload += slot_model.slots[s].payload;
+    end
+  end
   seen_payload  = 0;
   for (int unsigned s = 0; s < count; s++) seen_payload += seen_slots[s].payload;
   link_payload = longint'(u_link.launch_link_payload[last]) -

@@ -321,13 +321,15 @@ task automatic gap_text(input link_sample_t first, input link_sample_t last);
            heads, ratio(idle, heads), text);
 endtask
 
-// Every measured job still running at the end of a window
+// Every measured job still running at the end of a window, but the one of
+// a fenced slot
 task automatic check_backlogged(input string what, input link_sample_t first,
-                                input link_sample_t last);
+                                input link_sample_t last, input int skip = -1);
   job_end_t image;
   check(last.setups == first.setups, $sformatf("%s: %0d SCAN_SETUP packets in the window", what,
                                                last.setups - first.setups));
   for (int k = 0; k < ShareCount; k++) begin
+    if (k == skip) continue;
     read_job_end(share_jobs[k], image);
     check(!image.done, $sformatf("%s: cluster %0d job ended inside the window", what,
                                  ShareClusters[k]));

@@ -70,11 +70,13 @@ module tb_top
       endcase
       GROUP_SHARE:
       case (name)
-        "share_fair":      return 1_200_000;
-        "share_isolation": return 1_200_000;
-        "share_weights":   return 1_000_000;
-        "pace_fence_open": return 1_000_000;
-        default:           return 600_000;
+        "share_fair":       return 1_200_000;
+        "share_isolation":  return 1_200_000;
+        "share_slow":       return 1_200_000;
+        "share_slow_fence": return 1_200_000;
+        "share_weights":    return 1_000_000;
+        "pace_fence_open":  return 1_000_000;
+        default:            return 600_000;
       endcase
       default: return 400_000;
     endcase
@@ -912,6 +914,7 @@ module tb_top
       `include "tb_share_review.svh"
       `include "tb_share_pace.svh"
       `include "tb_share_slots.svh"
+      `include "tb_share_slow.svh"
 
       task automatic run();
         models_init();
@@ -946,6 +949,8 @@ module tb_top
           if (selected("pace_slot_regs")) test_pace_slot_regs();
           if (selected("pace_lone_cluster")) test_pace_lone_cluster();
           if (selected("pace_ready_phase")) test_pace_ready_phase();
+          if (selected("share_slow")) test_share_slow();
+          if (selected("share_slow_fence")) test_share_slow_fence();
         join
       endtask
 
