@@ -26,6 +26,8 @@ contains the following parts:
 * A blank fuse macro model, so the allocator boots every cache empty.
 * For every cluster a power switch and a cluster model with the 16 scan
   chains, a cell model on each of its 64 SRAMs and the whole repair chain.
+  The chains can hold ``ready`` low, at random in a share of the cycles or
+  in a fixed pattern of cycles.
 
 A link monitor on the controller's link into router (0,0), described in
 section 2.1, and the pin monitors are part of the group. They check only
@@ -55,6 +57,8 @@ File                          Contents
 ``tb_share_pace.svh``         Slot grid, open SCAN packets and slot registers
 ``tb_share_slots.svh``        Slot sequence against the reference model, ready
                               phases of a lone cluster
+``tb_share_slow.svh``         Credit-bound cluster among backlogged clusters, its
+                              held slots and its fence
 ``hw_sched_probe.sv``         Scheduler's SCAN stream, reset and takes of DMA
                               packets, bound to hw_sched
 ============================  =====================================================
@@ -223,12 +227,23 @@ packets. The turn that holds a job's ``SCAN_SETUP`` is not compared,
 because the job's first data packets are read from memory after it and are
 not ready within that turn.
 
+A class can be marked bound in the model. It is then taken to be eligible
+or held at every slot of its turn (Scheduler, section 6.2), and each of its
+slots is open: the slot seen may carry the class's packet with the model's
+payload or be a held slot without a launch. Both cost the class 9 flits, so
+its turn of weight ``w`` takes ``w`` slots either way. The comparison
+charges every launch to its cluster and every slot without a launch to the
+class that the model gives it, where the model allows a slot without a
+launch. The slots of each class, its slots without a launch and, of these,
+its held slots (the open slots of the model) are counted.
+
 3. Tests
 ========
 
 A test is chosen by ``+TEST=<name>``. ``+LINK_TRACE=<cycles>`` prints the
 monitor's counts at that period, ``+WINDOW=<cycles>`` sets the window of
-``share_isolation`` and ``+SLOT=<cycles>`` the slot length (section 2.2).
+``share_isolation`` and the first window of ``share_slow_fence``, and
+``+SLOT=<cycles>`` the slot length (section 2.2).
 With ``+MID_TURN=<packets>`` ``share_isolation`` fences cluster 15 from the
 host right after that many packets of one of its turns are taken, in place
 of the chains' hold.
@@ -312,6 +327,36 @@ Test                          Stimulus and checks
                               4, 3, 2, 1 written while the jobs run. After 2,000
                               cycles the shares over 100,000 cycles must follow the
                               new weights within 3 percent. No launch may slip.
+``share_slow``                The clusters and weights of ``share_fair``, with the
+                              chains of cluster 15 (weight 4) ready in the first
+                              cycle of every 16, and its job sized to outlast the
+                              window at that rate. Over 200,000 cycles, from the
+                              first launch of a turn of cluster 0 to that of a
+                              later turn, the slot sequence must match the model
+                              with cluster 15 bound. Cluster 15 must have exactly
+                              the model's slots, filled or held, and every
+                              cluster's slots must be within 3 percent of its
+                              weight share. ``SLOT_IDLE``, read at both turn
+                              starts, must rise by the held slots of the sequence,
+                              and at least one slot must be held. The flit rate of
+                              every cluster is printed. No launch may slip, no job
+                              may send a ``SCAN_SETUP`` or end in the window, and
+                              every job must end with its expected status.
+``share_slow_fence``          ``share_slow`` with a window of 100,000 cycles, then
+                              the chains of cluster 15 held not ready. It must be
+                              FENCED within 2,048 cycles of the stop by its scan
+                              progress timer, with every credit home. Over
+                              200,000 cycles from the first turn of cluster 0
+                              after the fence, the rate of every other cluster
+                              must differ from its rate before the stop by less
+                              than 2 percent, no flit may go to cluster 15, and
+                              the slot sequence must match the model with an idle
+                              run of 4 slots for each turn of cluster 15.
+                              ``SLOT_IDLE`` must not change over that window,
+                              because the runs of a fenced cluster are not
+                              counted. No launch may slip, and no other job may end
+                              in either window. The job of cluster 15 ends FENCED
+                              and the others OK or FAIL.
 ``fence_power_vc``            Jobs on clusters 15, 0, 5 and 10. In the cycle after a
                               ``SCAN_DATA`` head to cluster 15 leaves the
                               controller, the power switch of cluster 15 is turned
@@ -458,6 +503,17 @@ Test                          Stimulus and checks
                               launched no later than the first slot that starts 4
                               or more cycles after its take. The job must end OK.
 ============================  ======================================================
+
+In ``share_slow`` and ``share_slow_fence`` the scan host of cluster 15 takes
+8 slices in 128 cycles, where its 4 slots of a round of 20 at ``S = 13``
+come every 65 cycles on average. Its credits therefore cover about 2 packets
+a turn, and the other slots of the turn are held (Scheduler, section 6.6).
+The pattern of ready cycles is fixed, so both simulators draw the same one.
+``SLOT_IDLE`` is read at the first launch of a turn of cluster 0. The last
+slot of cluster 15 has then been placed, and its next turn is 16 slots
+away, so no held slot is counted during the read. The two tests are split
+because the weight-4 jobs of the pattern block last about 330,000 cycles,
+which does not cover 200,000 cycles before and after the fence.
 
 ``pace_fence_open``, ``pace_power_open`` and ``pace_same_cluster`` write
 ``SLOT_CTRL`` to 9 before their jobs start, unless ``+SLOT`` is given. At the

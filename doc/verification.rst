@@ -319,6 +319,10 @@ Test                             Measurement
                                  0 every 200 cycles
 ``share_isolation_mid_turn``     ``share_isolation`` with a host fence after the
                                  second packet of a turn, windows of 50,000 cycles
+``share_slow``                   Slots and held slots of 8 clusters over 200,000
+                                 cycles, one of them credit-bound at weight 4
+``share_slow_fence``             Rates over 200,000 cycles after the fence of the
+                                 credit-bound cluster
 ``repair_latency_large``         Answer times of 128 spare requests, every cluster
                                  requesting, staggered starts
 ``repair_answer_burst_large``    Answer times of 64 spare requests sent back to back
@@ -1263,6 +1267,8 @@ Test                             make test             Time (s)
 ``share_polled``                 team's simulator      392
 ``pace_ready_phase``             team's simulator      57
 ``share_isolation_mid_turn``     team's simulator      272
+``share_slow``                   team's simulator      300
+``share_slow_fence``             team's simulator      400
 ``share_fair_s9``                make test-full only   243
 ``share_isolation_s9``           make test-full only   291
 ``share_weights_s9``             make test-full only   246

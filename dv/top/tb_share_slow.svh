@@ -232,6 +232,7 @@ task automatic test_share_slow_fence();
   check_slot_shares("before the stop", ShareWeights);
   check_idle_count("before the stop", first_mark, middle_mark, 1'b1);
   report_rates("before the stop", first, middle, ShareWeights);
+  check_backlogged("before the stop", first, middle);
 
   // Chains held not ready from the next edge
   rises = irq_rises;
