@@ -333,15 +333,16 @@ Test                          Stimulus and checks
 ``share_slow``                The clusters and weights of ``share_fair``, with the
                               chains of cluster 15 (weight 4) ready in the first
                               cycle of every 16, and its job sized to outlast the
-                              window at that rate. Over 200,000 cycles, from the
-                              first launch of a turn of cluster 0 to that of a
-                              later turn, the slot sequence must match the model
-                              with cluster 15 bound. Cluster 15 must have exactly
-                              the model's slots, filled or held, and every
-                              cluster's slots must be within 3 percent of its
-                              weight share. ``SLOT_IDLE``, read at both turn
-                              starts, must rise by the held slots of the sequence,
-                              and at least one slot must be held. The flit rate of
+                              window at that rate. Over 200,000 cycles in whole
+                              rounds, from the first launch of a turn of cluster 0
+                              to that of a later turn, the slot sequence must
+                              match the model with cluster 15 bound. Cluster 15
+                              must have exactly the model's slots, filled or held,
+                              and every cluster's slots must be within 3 percent
+                              of its weight share. ``SLOT_IDLE``, read at every
+                              turn start of cluster 0, must rise in each round by
+                              the held slots of that round in the sequence, and at
+                              least one slot must be held. The flit rate of
                               every cluster is printed. No launch may slip, no job
                               may send a ``SCAN_SETUP`` or end in the window, and
                               every job must end with its expected status.
@@ -512,9 +513,11 @@ In ``share_slow`` and ``share_slow_fence`` the scan host of cluster 15 takes
 come every 65 cycles on average. Its credits therefore cover about 2 packets
 a turn, and the other slots of the turn are held (Scheduler, section 6.6).
 The pattern of ready cycles is fixed, so both simulators draw the same one.
-``SLOT_IDLE`` is read at the first launch of a turn of cluster 0. The last
-slot of cluster 15 has then been placed, and its next turn is 16 slots
-away, so no held slot is counted during the read. The two tests are split
+``SLOT_IDLE`` is read at the first launch of every turn of cluster 0. The
+last slot of cluster 15 has then been placed, and its next turn is 16 slots
+away, so no held slot is counted during the read. The comparison of these
+windows ends with the slot before the closing turn start, so the held
+slots at the end of the last round are compared too. The two tests are split
 because the weight-4 jobs of the pattern block last about 330,000 cycles,
 which does not cover 200,000 cycles before and after the fence.
 

@@ -27,13 +27,15 @@ int unsigned     compared_slots;
 int unsigned     charged_slots[MaxClusters];
 int unsigned     unfilled_slots[MaxClusters];
 int unsigned     held_slots[MaxClusters];
+longint unsigned held_cycles[$];
 
 // Slots of launch log entries first to last - 1. A gap of m slots between
-// two launches holds m - 1 slots without a launch, idle or empty.
-function automatic void collect_slots(int unsigned first, int unsigned last);
+// two launches holds m - 1 slots without a launch, idle or empty. With
+// to_last the slots without a launch before entry last are taken too.
+function automatic void collect_slots(int unsigned first, int unsigned last, bit to_last);
   longint unsigned gap;
   seen_slots.delete();
-  for (int unsigned i = first; i < last; i++) begin
+  for (int unsigned i = first; i < last + int'(to_last); i++) begin
     if (i > first) begin
       gap = u_link.launch_cycle[i] - u_link.launch_cycle[i-1];
       for (longint unsigned s = 1; s < gap / slot_length; s++) begin
@@ -41,6 +43,7 @@ function automatic void collect_slots(int unsigned first, int unsigned last);
                                at: u_link.launch_cycle[i-1] + s * slot_length});
       end
     end
+    if (i == last) break;
     seen_slots.push_back('{owner: u_link.launch_cluster[i], launched: 1'b1,
                            payload: u_link.launch_data[i] ? u_link.launch_flits[i] - 1 : 0,
                            at: u_link.launch_cycle[i]});
@@ -102,11 +105,13 @@ endfunction
 // the first turn of the lowest measured cluster in that range. Entry last
 // marks the end of the link's payload count. With fence_entry at 0 or above,
 // the stopped cluster is fenced after the choice of that entry's packet.
-// The cluster of bound_slot may leave any slot of its turns idle.
+// The cluster of bound_slot may leave any slot of its turns idle. With
+// whole_rounds, entry last starts a turn of that cluster too, and the
+// comparison ends with the slot before it.
 task automatic compare_slots(input string what, input int unsigned weights[ShareCount],
                              input int unsigned from, input int unsigned last,
                              input int fenced_slot, input int fence_entry,
-                             input int bound_slot = -1);
+                             input int bound_slot = -1, input bit whole_rounds = 1'b0);
   int              sync;
   int unsigned     count;
   int unsigned     mismatches;
@@ -133,7 +138,7 @@ task automatic compare_slots(input string what, input int unsigned weights[Share
                          SLOT_EVENT_FENCE);
   end
   slot_model.begin_turn(first_share_cluster());
-  collect_slots(sync, last);
+  collect_slots(sync, last, whole_rounds);
   count = seen_slots.size();
   slot_model.run(count);
   check(slot_model.slots.size() >= count,
@@ -150,6 +155,7 @@ task automatic compare_slots(input string what, input int unsigned weights[Share
     unfilled_slots[c] = 0;
     held_slots[c]     = 0;
   end
+  held_cycles.delete();
   for (int unsigned s = 0; s < count; s++) begin
     if (!slot_matches(s)) begin
       mismatches++;
@@ -160,7 +166,10 @@ task automatic compare_slots(input string what, input int unsigned weights[Share
     end else if (slot_matches(s) && slot_model.slots[s].owner >= 0) begin
       charged_slots[slot_model.slots[s].owner]++;
       unfilled_slots[slot_model.slots[s].owner]++;
-      if (slot_model.slots[s].open) held_slots[slot_model.slots[s].owner]++;
+      if (slot_model.slots[s].open) begin
+        held_slots[slot_model.slots[s].owner]++;
+        held_cycles.push_back(seen_slots[s].at);
+      end
     end
   end
   if (first_bad >= 0) begin

@@ -75,15 +75,41 @@ function automatic int unsigned idle_slots_between(logic [31:0] first, logic [31
   return int'(last[15:0]) - int'(first[15:0]);
 endfunction
 
-// Launch log index and idle slot count at a turn start
+// Launch log index and cycle of a turn start, and the idle slot count read
+// after it
 typedef struct {
-  int          index;
-  logic [31:0] count;
+  int              index;
+  longint unsigned at;
+  logic [31:0]     count;
+  longint unsigned read_at;
 } slow_mark_t;
+
+slow_mark_t marks[$];
 
 task automatic mark_turn(output slow_mark_t mark);
   wait_turn_start(mark.index);
+  mark.at = (mark.index >= 0) ? u_link.launch_cycle[mark.index] : cycle;
   read_idle_slots(mark.count);
+  mark.read_at = cycle;
+endtask
+
+// A window of at least the given cycles in whole rounds, with the count read
+// at every turn start of cluster 0 and the link sampled at the first and
+// the last
+task automatic mark_window(input longint unsigned cycles, output link_sample_t first,
+                           output link_sample_t last);
+  slow_mark_t      mark;
+  longint unsigned start;
+  marks.delete();
+  mark_turn(mark);
+  marks.push_back(mark);
+  sample_link(first);
+  start = cycle;
+  while (mark.index >= 0 && cycle - start < cycles) begin
+    mark_turn(mark);
+    marks.push_back(mark);
+  end
+  sample_link(last);
 endtask
 
 // Slots of each measured cluster, filled or idle, against its weight share.
@@ -129,29 +155,65 @@ task automatic report_rates(input string what, input link_sample_t first,
   end
 endtask
 
-// Slots without a launch between two marks, from the slot sequence, against
-// the held slots that the scheduler counted. The idle runs of a fenced
-// cluster are not counted.
-task automatic check_idle_count(input string what, input slow_mark_t first,
-                                input slow_mark_t last, input bit bound);
-  int unsigned slow;
-  int unsigned counted;
-  int unsigned held;
-  int unsigned other;
+// Slots without a launch between the first and the last mark, from the slot
+// sequence, against the held slots that the scheduler counted, in total and
+// round by round. The idle runs of a fenced cluster are not counted.
+task automatic check_idle_count(input string what, input bit bound);
+  int unsigned     slow;
+  int unsigned     counted;
+  int unsigned     held;
+  int unsigned     other;
+  int unsigned     in_round;
+  int unsigned     read_round;
+  int unsigned     bad_rounds;
+  int unsigned     next;
+  longint unsigned longest_read;
+  string           text;
+
   slow    = ShareClusters[SlowSlot];
-  counted = idle_slots_between(first.count, last.count);
+  counted = idle_slots_between(marks[0].count, marks[$].count);
   held    = 0;
   other   = 0;
   for (int k = 0; k < ShareCount; k++) begin
     held += held_slots[ShareClusters[k]];
     if (k != SlowSlot) other += unfilled_slots[ShareClusters[k]];
   end
+
+  // Round by round
+  bad_rounds   = 0;
+  longest_read = 0;
+  next         = 0;
+  for (int m = 1; m < marks.size(); m++) begin
+    in_round = 0;
+    while (next < held_cycles.size() && held_cycles[next] < marks[m].at) begin
+      if (held_cycles[next] >= marks[m-1].at) in_round++;
+      next++;
+    end
+    read_round = idle_slots_between(marks[m-1].count, marks[m].count);
+    if (marks[m].read_at - marks[m].at > longest_read) longest_read = marks[m].read_at - marks[m].at;
+    if (in_round == read_round) continue;
+    bad_rounds++;
+    if (bad_rounds > 4) continue;
+    text = "";
+    foreach (held_cycles[h]) begin
+      if (held_cycles[h] >= marks[m-1].at && held_cycles[h] < marks[m].at) begin
+        text = {text, $sformatf(" %0d", held_cycles[h])};
+      end
+    end
+    note($sformatf("%s: round from cycle %0d to %0d, SLOT_IDLE %0d to %0d read at cycles %0d and %0d, held slots at cycles%s",
+                   what, marks[m-1].at, marks[m].at, marks[m-1].count, marks[m].count,
+                   marks[m-1].read_at, marks[m].read_at, text));
+  end
+
   $display("MEASURE idle slots of cluster %0d = %0d of its %0d slots, %0d of them held (slot sequence), %0d held slots counted in SLOT_IDLE (%0d to %0d), %0d idle slots of other clusters, %s",
            slow, unfilled_slots[slow], charged_slots[slow], held_slots[slow], counted,
-           first.count, last.count, other, what);
-  check(last.count[15:0] != 16'hFFFF, $sformatf("%s: SLOT_IDLE saturated", what));
-  check(counted == held, $sformatf("%s: SLOT_IDLE counted %0d held slots, the slot sequence shows %0d",
-                                   what, counted, held));
+           marks[0].count, marks[$].count, other, what);
+  $display("MEASURE SLOT_IDLE read at %0d turn starts, %0d rounds differ from the slot sequence, longest read %0d cycles after its turn start, %s",
+           marks.size(), bad_rounds, longest_read, what);
+  check(marks[$].count[15:0] != 16'hFFFF, $sformatf("%s: SLOT_IDLE saturated", what));
+  check(counted == held && bad_rounds == 0,
+        $sformatf("%s: SLOT_IDLE counted %0d held slots, the slot sequence shows %0d, %0d rounds differ",
+                  what, counted, held, bad_rounds));
   if (bound) begin
     check(held > 0, $sformatf("%s: cluster %0d left no slot idle, so it was never held", what,
                               slow));
@@ -163,25 +225,19 @@ endtask
 // ============================================================================
 
 task automatic test_share_slow();
-  slow_mark_t   first_mark;
-  slow_mark_t   last_mark;
   link_sample_t first;
   link_sample_t last;
 
   start_slow(longint'(FairWindow) + 20_000);
 
   u_link.log_start();
-  mark_turn(first_mark);
-  sample_link(first);
-  repeat (FairWindow) @(posedge clk);
-  mark_turn(last_mark);
-  sample_link(last);
+  mark_window(FairWindow, first, last);
   u_link.log_on = 1'b0;
 
-  compare_slots("credit-bound", ShareWeights, first_mark.index, last_mark.index, -1, -1,
-                SlowSlot);
+  compare_slots("credit-bound", ShareWeights, marks[0].index, marks[$].index, -1, -1, SlowSlot,
+                1'b1);
   check_slot_shares("credit-bound", ShareWeights);
-  check_idle_count("credit-bound", first_mark, last_mark, 1'b1);
+  check_idle_count("credit-bound", 1'b1);
   report_rates("credit-bound", first, last, ShareWeights);
   report_link("credit-bound", first, last);
   check_backlogged("credit-bound", first, last);
@@ -196,10 +252,6 @@ endtask
 // ============================================================================
 
 task automatic test_share_slow_fence();
-  slow_mark_t      first_mark;
-  slow_mark_t      middle_mark;
-  slow_mark_t      after_mark;
-  slow_mark_t      last_mark;
   link_sample_t    first;
   link_sample_t    middle;
   link_sample_t    after;
@@ -222,23 +274,21 @@ task automatic test_share_slow_fence();
 
   // Credit-bound window
   u_link.log_start();
-  mark_turn(first_mark);
-  sample_link(first);
-  repeat (window) @(posedge clk);
-  mark_turn(middle_mark);
-  sample_link(middle);
-  compare_slots("before the stop", ShareWeights, first_mark.index, middle_mark.index, -1, -1,
-                SlowSlot);
+  mark_window(window, first, middle);
+  compare_slots("before the stop", ShareWeights, marks[0].index, marks[$].index, -1, -1,
+                SlowSlot, 1'b1);
   check_slot_shares("before the stop", ShareWeights);
-  check_idle_count("before the stop", first_mark, middle_mark, 1'b1);
+  check_idle_count("before the stop", 1'b1);
   report_rates("before the stop", first, middle, ShareWeights);
   check_backlogged("before the stop", first, middle);
 
-  // Chains held not ready from the next edge
-  rises = irq_rises;
+  // Chains held not ready. The hold's cycle is read once the harness has
+  // applied it, which can come after this process in the same falling edge.
+  rises   = irq_rises;
+  stop_at = u_harness.hold_cycle[stopped];
   cluster_op(stopped, CL_OP_SCAN_HOLD, 1);
-  @(posedge clk);
-  @(negedge clk);
+  do @(negedge clk);
+  while (u_harness.hold_cycle[stopped] == stop_at);
   stop_at = u_harness.hold_cycle[stopped];
   note($sformatf("cluster %0d stops accepting at cycle %0d", stopped, stop_at));
   wait_fence_irq(rises, 20_000, seen);
@@ -250,11 +300,7 @@ task automatic test_share_slow_fence();
                                             stopped, fence_time));
 
   // Rates of the others from the fence on
-  mark_turn(after_mark);
-  sample_link(after);
-  repeat (SlowFenceWindow) @(posedge clk);
-  mark_turn(last_mark);
-  sample_link(last);
+  mark_window(SlowFenceWindow, after, last);
   u_link.log_on = 1'b0;
   report_link("after the fence", after, last);
   check_backlogged("after the fence", after, last, SlowSlot);
@@ -279,9 +325,9 @@ task automatic test_share_slow_fence();
   report_slips("credit-bound fence", !slot_swept);
 
   // Idle runs of 4 in place of each turn, none of them counted
-  compare_slots("after the fence", ShareWeights, after_mark.index, last_mark.index, SlowSlot,
-                -1);
-  check_idle_count("after the fence", after_mark, last_mark, 1'b0);
+  compare_slots("after the fence", ShareWeights, marks[0].index, marks[$].index, SlowSlot, -1,
+                -1, 1'b1);
+  check_idle_count("after the fence", 1'b0);
   check(last.flits[stopped] - after.flits[stopped] == 0,
         $sformatf("%0d flits sent to fenced cluster %0d", last.flits[stopped] -
                   after.flits[stopped], stopped));
