@@ -553,6 +553,8 @@ builds once for every large top-level test. ``share_fair``, ``share_isolation``,
 the team's simulator only in ``make test-full``, and the rows of the slot
 length sweep (names ending in ``_s9`` to ``_s12``) only in ``make
 test-full`` in both simulators.
+``share_slow`` and ``share_slow_fence`` run in the team's simulator in
+``make test``.
 
 5. Results
 ==========
@@ -818,3 +820,53 @@ the figures above. In Verilator ``share_isolation_mid_turn`` and
 failed on the runner's time-out of 900 s, busy on one core throughout
 (878 s of processor time), before it printed a result. The other
 tests of the group were not run again.
+
+5.7 Held turns
+--------------
+
+The tests below ran on the design with held turns (Scheduler, section 6.2)
+at the reset ``S`` of 13 and the seeds of the test list, in the team's
+simulator with ``make test-team JOBS=2`` and ``ONLY`` naming the tests.
+Their verdicts and figures are listed below.
+
+=====================  ========  =======  ===================================================
+Test                   Team sim  Cycles   Result
+=====================  ========  =======  ===================================================
+``share_fair``         pass      333,394  Every share within 0.1% of its target, payload
+                                          123,077 flits against 123,077, 15,363 slots as
+                                          the model's, no slip in 15,860 launches, no held
+                                          slot
+``share_weights``      pass      313,474  Every share within 0.4% of its target (0.2% after
+                                          the weight change), no slip in 12,175 launches,
+                                          no held slot
+``share_isolation``    pass      399,930  Others' rates moved by 0.11% at most, fenced 1,120
+                                          cycles after the stop, shares within 0.2%, 7,671
+                                          slots before the stop and 7,690 after the fence
+                                          as the model's, no slip in 14,394 launches, 12
+                                          held slots between the stop and the fence
+``share_slow``         pass      325,856  15,400 slots as the model's, of which 3,080 of
+                                          cluster 15 (1,517 held), every slot share equal
+                                          to its weight share,
+                                          ``SLOT_IDLE`` up by 1,517 and equal to the
+                                          sequence in each of 770 rounds, no slip in 14,333
+                                          launches
+``share_slow_fence``   pass      333,430  Before the stop 7,700 slots as the model's, 758 of
+                                          the 1,540 of cluster 15 held and counted. Fenced
+                                          1,015 cycles after the stop. Others' rates moved by
+                                          0.00% over 200,200 cycles after the fence, 15,400
+                                          slots as the model's with idle runs of 4, no held
+                                          slot counted, no slip in 19,792 launches
+=====================  ========  =======  ===================================================
+
+Against the figures of section 5.4, the largest share errors of
+``share_fair`` (0.1%) and ``share_weights`` (0.4%) and the fence time of
+``share_isolation`` (1,120 cycles) are unchanged, and the largest rate
+change of ``share_isolation`` fell from 0.26% to 0.11%. Cluster 15 of the
+slow tests filled 50.7% of its slots with packets, and every other cluster
+had the flit rate of its weight with every slot filled.
+
+An earlier form of the two slow tests ran on the design before held
+turns, where a cluster without a SCAN credit at its turn was passed. In
+``share_slow_fence`` cluster 15 had 781 of the 1,536 slots that the model
+gave it before the stop, and the other clusters' rates fell by 10.96%
+after its fence, the loss that held turns remove.

@@ -1267,8 +1267,8 @@ Test                             make test             Time (s)
 ``share_polled``                 team's simulator      392
 ``pace_ready_phase``             team's simulator      57
 ``share_isolation_mid_turn``     team's simulator      272
-``share_slow``                   team's simulator      300
-``share_slow_fence``             team's simulator      400
+``share_slow``                   team's simulator      279
+``share_slow_fence``             team's simulator      214
 ``share_fair_s9``                make test-full only   243
 ``share_isolation_s9``           make test-full only   291
 ``share_weights_s9``             make test-full only   246

@@ -187,6 +187,7 @@ alone, which the design adds.
 | Shares after the weights change while traffic runs | each within 3% | largest error 0.4% | `make test` (share_weights, in the team's simulator), `make test-full` |
 | A cluster that stops accepting, time to fenced | within 2,048 cycles | 1,120 cycles | `make test` (share_isolation, in the team's simulator), `make test-full` |
 | Other clusters' rates after the fence, also with a host reading a register every 200 cycles | move by less than 2% | 0.26% at most, no slip | `make test` (share_isolation, share_polled, in the team's simulator), `make test-full` |
+| Slots of a credit-bound cluster at weight 4 among 7 backlogged clusters, and the others' rates after its fence | each within 3% of its weighted share over 200,000 cycles, rates move by less than 2% | every slot share exact, 1,517 held slots counted, rates moved 0.00% | `make test` (share_slow, share_slow_fence, in the team's simulator) |
 | Spare requests of all 16 clusters back to back (request handshakes released together by the testbench), answer time | every request is answered within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in the team's simulator), `make test-full` |
 | Random repairable fault maps | at least 99.5% of 20,000 repaired, with misses printed | 20,000 of 20,000 (100.00 %) in each simulator, no miss | `make test` (bira_measure) |
 | DMA reads in flight | 16 reads of 64 bytes | 16 | `make test` (job_all, job_all_large) |
