@@ -846,10 +846,9 @@ Test                   Team sim  Cycles   Result
                                           held slots between the stop and the fence
 ``share_slow``         pass      325,856  15,400 slots as the model's, of which 3,080 of
                                           cluster 15 (1,517 held), every slot share equal
-                                          to its weight share,
-                                          ``SLOT_IDLE`` up by 1,517 and equal to the
-                                          sequence in each of 770 rounds, no slip in 14,333
-                                          launches
+                                          to its weight share, ``SLOT_IDLE`` up by 1,517
+                                          and equal to the sequence in each of 770 rounds,
+                                          no slip in 14,333 launches
 ``share_slow_fence``   pass      333,430  Before the stop 7,700 slots as the model's, 758 of
                                           the 1,540 of cluster 15 held and counted. Fenced
                                           1,015 cycles after the stop. Others' rates moved by
@@ -857,6 +856,16 @@ Test                   Team sim  Cycles   Result
                                           slots as the model's with idle runs of 4, no held
                                           slot counted, no slip in 19,792 launches
 =====================  ========  =======  ===================================================
+
+``share_slow`` also ran in Verilator with ``make test-verilator
+ONLY='^share_slow$' JOBS=2 COVERAGE=0`` and passed with the same figures, in
+294 s of processor time after a build of 161 s of verilation and 366 s of
+compilation. The other tests of the table were not run in Verilator on this
+design. ``share_isolation`` and ``share_slow_fence`` read the cycle of the
+chains' hold only once the harness has applied it, because the test
+process can run before the harness in the falling edge that applies it and
+then read the cycle of no hold. ``share_isolation`` was run again in the
+team's simulator after this change and gave the same figures.
 
 Against the figures of section 5.4, the largest share errors of
 ``share_fair`` (0.1%) and ``share_weights`` (0.4%) and the fence time of

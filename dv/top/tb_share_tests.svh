@@ -670,9 +670,12 @@ task automatic test_share_isolation();
     fence_mid_turn(stopped, mid_packets, stop_at);
     note($sformatf("cluster %0d fenced by the host from cycle %0d", stopped, stop_at));
   end else begin
+    // The hold's cycle is read once the harness has applied it, which can
+    // come after this process in the same falling edge
+    stop_at = u_harness.hold_cycle[stopped];
     cluster_op(stopped, CL_OP_SCAN_HOLD, 1);
-    @(posedge clk);
-    @(negedge clk);
+    do @(negedge clk);
+    while (u_harness.hold_cycle[stopped] == stop_at);
     stop_at = u_harness.hold_cycle[stopped];
     note($sformatf("cluster %0d stops accepting at cycle %0d", stopped, stop_at));
   end
