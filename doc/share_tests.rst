@@ -345,7 +345,11 @@ Test                          Stimulus and checks
                               least one slot must be held. The flit rate of
                               every cluster is printed. No launch may slip, no job
                               may send a ``SCAN_SETUP`` or end in the window, and
-                              every job must end with its expected status.
+                              every job must end with its expected status. Then
+                              ``SLOT_CTRL`` is written with its own value at a
+                              turn start of cluster 0. ``SLOT_IDLE`` must read 0
+                              after it and count the held slots of the sequence
+                              again, round by round, over the next 10,000 cycles.
 ``share_slow_fence``          ``share_slow`` with a window of 100,000 cycles, then
                               the chains of cluster 15 held not ready. It must be
                               FENCED within 2,048 cycles of the stop by its scan
@@ -762,6 +766,14 @@ fence is placed after the fenced cluster's last packet launched, which the
 launch log gives, because the scheduler's fence output is not probed. The
 cluster's last take is checked to come before its fence rise at the tile.
 
+The slot sequence of a bound cluster accepts a packet or a held slot in
+each of its slots, and the testbench does not see the end-to-end credits,
+so it does not check that each held slot came at a moment when the cluster
+had no SCAN credit. The scheduler's own assertion on held slots covers
+that. A class held for want of answer room, a held host SCAN packet, a
+held turn that starts with a ``SCAN_SETUP`` and the saturation and clear
+of ``SLOT_IDLE`` are not tested by the tests of this group.
+
 5.6 Slot sequence and ready phases
 ----------------------------------
 
@@ -848,7 +860,9 @@ Test                   Team sim  Cycles   Result
                                           cluster 15 (1,517 held), every slot share equal
                                           to its weight share, ``SLOT_IDLE`` up by 1,517
                                           and equal to the sequence in each of 770 rounds,
-                                          no slip in 14,333 launches
+                                          no slip in 14,333 launches. After the write of
+                                          ``SLOT_CTRL`` 0, then 76 held slots in 39 rounds
+                                          as the sequence
 ``share_slow_fence``   pass      333,430  Before the stop 7,700 slots as the model's, 758 of
                                           the 1,540 of cluster 15 held and counted. Fenced
                                           1,015 cycles after the stop. Others' rates moved by
@@ -860,8 +874,9 @@ Test                   Team sim  Cycles   Result
 ``share_slow`` also ran in Verilator with ``make test-verilator
 ONLY='^share_slow$' JOBS=2 COVERAGE=0`` and passed with the same figures, in
 294 s of processor time after a build of 161 s of verilation and 366 s of
-compilation. The other tests of the table were not run in Verilator on this
-design. ``share_isolation`` and ``share_slow_fence`` read the cycle of the
+compilation. That run was made before the check of the ``SLOT_CTRL``
+write was added, which ran in the team's simulator alone. The other tests
+of the table were not run in Verilator on this design. ``share_isolation`` and ``share_slow_fence`` read the cycle of the
 chains' hold only once the harness has applied it, because the test
 process can run before the harness in the falling edge that applies it and
 then read the cycle of no hold. ``share_isolation`` was run again in the

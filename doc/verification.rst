@@ -1267,7 +1267,7 @@ Test                             make test             Time (s)
 ``share_polled``                 team's simulator      392
 ``pace_ready_phase``             team's simulator      57
 ``share_isolation_mid_turn``     team's simulator      272
-``share_slow``                   team's simulator      279
+``share_slow``                   team's simulator      327
 ``share_slow_fence``             team's simulator      214
 ``share_fair_s9``                make test-full only   243
 ``share_isolation_s9``           make test-full only   291

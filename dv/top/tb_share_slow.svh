@@ -14,6 +14,7 @@ localparam int unsigned SlowReadyHigh   = 1;
 localparam int unsigned SlowReadyPeriod = 16;
 
 localparam longint unsigned SlowFenceWindow = 200_000;
+localparam longint unsigned SlowClearWindow = 10_000;
 
 // Patterns that keep the slowed cluster backlogged for the given cycles
 function automatic int unsigned slow_patterns(longint unsigned cycles);
@@ -86,22 +87,24 @@ typedef struct {
 
 slow_mark_t marks[$];
 
-task automatic mark_turn(output slow_mark_t mark);
+// With clear, SLOT_CTRL is written with its own value before the read
+task automatic mark_turn(output slow_mark_t mark, input bit clear = 1'b0);
   wait_turn_start(mark.index);
   mark.at = (mark.index >= 0) ? u_link.launch_cycle[mark.index] : cycle;
+  if (clear) write_slot(slot_length);
   read_idle_slots(mark.count);
   mark.read_at = cycle;
 endtask
 
 // A window of at least the given cycles in whole rounds, with the count read
 // at every turn start of cluster 0 and the link sampled at the first and
-// the last
+// the last. With clear the count is cleared at the first.
 task automatic mark_window(input longint unsigned cycles, output link_sample_t first,
-                           output link_sample_t last);
+                           output link_sample_t last, input bit clear = 1'b0);
   slow_mark_t      mark;
   longint unsigned start;
   marks.delete();
-  mark_turn(mark);
+  mark_turn(mark, clear);
   marks.push_back(mark);
   sample_link(first);
   start = cycle;
@@ -242,6 +245,20 @@ task automatic test_share_slow();
   report_link("credit-bound", first, last);
   check_backlogged("credit-bound", first, last);
   report_slips("credit-bound", !slot_swept);
+
+  // An accepted SLOT_CTRL write clears the count, which then counts again
+  u_link.log_start();
+  mark_window(SlowClearWindow, first, last, 1'b1);
+  u_link.log_on = 1'b0;
+  $display("MEASURE SLOT_IDLE after a write of SLOT_CTRL at a turn start = %0d, %0d after %0d rounds",
+           marks[0].count, marks[$].count, marks.size() - 1);
+  check(marks[0].count == 0, $sformatf("SLOT_IDLE reads %0d after the write of SLOT_CTRL",
+                                       marks[0].count));
+  compare_slots("after the clear", ShareWeights, marks[0].index, marks[$].index, -1, -1,
+                SlowSlot, 1'b1);
+  check_idle_count("after the clear", 1'b1);
+  check_backlogged("after the clear", first, last);
+  report_slips("after the clear", !slot_swept);
 
   finish_share(600_000);
   release_lock(HOST_APB);
