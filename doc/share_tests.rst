@@ -306,6 +306,16 @@ Test                          Stimulus and checks
                               place of each turn of cluster 15. No launch
                               may slip. Its job ends FENCED and the others OK or
                               FAIL.
+``share_isolation_held``      ``share_isolation`` with the chains of cluster 15
+                              ready in 5% of the cycles at random from the start
+                              (``+SLOW=5``), so its credits cover only part of
+                              each turn of weight 4 and it fills the rest with
+                              held slots. Its share before the stop is printed
+                              and not judged, and the window before the stop is
+                              not compared with the model, which has no held
+                              slot. The other clusters' rates must move by less
+                              than 2% after its fence, and the held slots of
+                              ``SLOT_IDLE`` are printed.
 ``share_isolation_mid_turn``  ``share_isolation`` with windows of 50,000 cycles,
                               in which the host fences cluster 15 by ``CL_CTRL``
                               right after the second packet of one of its turns
@@ -501,11 +511,15 @@ Test                          Stimulus and checks
 ``pace_lone_cluster``         A job of 2 patterns on cluster 15 alone, whose
                               packets are chosen at every phase of the slot by its
                               credit loop. It must end OK and no launch may slip.
-``pace_ready_phase``          A job of 2 patterns on cluster 10 alone, with its
-                              chains ready in half of the cycles at random, so its
-                              credits, and with them its takes, come at any phase
-                              of the slot. Every phase must see a take that finds
-                              the lane idle. No launch may slip, every launch must
+``pace_ready_phase``          A job of 2 patterns on cluster 10 alone, with the
+                              memory offering a read beat in 5% of the cycles at
+                              random, so its data, and with it its takes, come at
+                              any phase of the slot. Its credits are back before
+                              its next packet lands, and no held slot
+                              may be placed (``SLOT_IDLE`` reads 0), because a
+                              held slot in the queue would delay a take that the
+                              monitor sees with the lane idle. Every phase must
+                              see a take that finds the lane idle. No launch may slip, every launch must
                               fall on a slot start of the grid from reset, and
                               every packet taken with the lane idle must be
                               launched no later than the first slot that starts 4
