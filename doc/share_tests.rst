@@ -312,10 +312,10 @@ Test                          Stimulus and checks
                               each turn of weight 4 and it fills the rest with
                               held slots. Its share before the stop is printed
                               and not judged, and the window before the stop is
-                              not compared with the model, which has no held
-                              slot. The other clusters' rates must move by less
-                              than 2% after its fence, and the held slots of
-                              ``SLOT_IDLE`` are printed.
+                              compared with the model in which cluster 15 is
+                              bound (section 2.3). The other clusters' rates must
+                              move by less than 2% after its fence, and the held
+                              slots of ``SLOT_IDLE`` are printed.
 ``share_isolation_mid_turn``  ``share_isolation`` with windows of 50,000 cycles,
                               in which the host fences cluster 15 by ``CL_CTRL``
                               right after the second packet of one of its turns
@@ -853,48 +853,58 @@ tests of the group were not run again.
 The tests below ran on the design with held turns (Scheduler, section 6.2)
 at the reset ``S`` of 13 and the seeds of the test list, in the team's
 simulator with ``make test-team JOBS=2`` and ``ONLY`` naming the tests.
-Their verdicts and figures are listed below.
+All but ``share_isolation_held`` ran first on the design before the
+outcomes of a credit or a fence that meets a held slot were stated, and
+all of them on the design after, with the same figures in both. Their
+verdicts and figures are listed below.
 
-=====================  ========  =======  ===================================================
-Test                   Team sim  Cycles   Result
-=====================  ========  =======  ===================================================
-``share_fair``         pass      333,394  Every share within 0.1% of its target, payload
-                                          123,077 flits against 123,077, 15,363 slots as
-                                          the model's, no slip in 15,860 launches, no held
-                                          slot
-``share_weights``      pass      313,474  Every share within 0.4% of its target (0.2% after
-                                          the weight change), no slip in 12,175 launches,
-                                          no held slot
-``share_isolation``    pass      399,930  Others' rates moved by 0.11% at most, fenced 1,120
-                                          cycles after the stop, shares within 0.2%, 7,671
-                                          slots before the stop and 7,690 after the fence
-                                          as the model's, no slip in 14,394 launches, 12
-                                          held slots between the stop and the fence
-``share_slow``         pass      325,856  15,400 slots as the model's, of which 3,080 of
-                                          cluster 15 (1,517 held), every slot share equal
-                                          to its weight share, ``SLOT_IDLE`` up by 1,517
-                                          and equal to the sequence in each of 770 rounds,
-                                          no slip in 14,333 launches. After the write of
-                                          ``SLOT_CTRL`` 0, then 76 held slots in 39 rounds
-                                          as the sequence
-``share_slow_fence``   pass      333,430  Before the stop 7,700 slots as the model's, 758 of
-                                          the 1,540 of cluster 15 held and counted. Fenced
-                                          1,015 cycles after the stop. Others' rates moved by
-                                          0.00% over 200,200 cycles after the fence, 15,400
-                                          slots as the model's with idle runs of 4, no held
-                                          slot counted, no slip in 19,792 launches
-=====================  ========  =======  ===================================================
+========================  ========  =======  ================================================
+Test                      Team sim  Cycles   Result
+========================  ========  =======  ================================================
+``share_fair``            pass      333,394  Every share within 0.1% of its target, payload
+                                             123,077 flits against 123,077, 15,363 slots as
+                                             the model's, no slip in 15,860 launches, no
+                                             held slot
+``share_weights``         pass      313,474  Every share within 0.4% of its target (0.2%
+                                             after the weight change), no slip in 12,175
+                                             launches, no held slot
+``share_isolation``       pass      399,930  Others' rates moved by 0.11% at most, fenced
+                                             1,120 cycles after the stop, shares within
+                                             0.2%, 7,671 slots before the stop and 7,690
+                                             after the fence as the model's, no slip in
+                                             14,394 launches, 12 held slots between the
+                                             stop and the fence
+``share_isolation_held``  pass      399,930  7,671 slots before the stop as the model's with
+                                             cluster 15 bound, others' rates moved by 0.17%
+                                             at most, fenced 1,105 cycles after the stop,
+                                             920 held slots in the whole run
+``share_slow``            pass      325,856  15,400 slots as the model's, of which 3,080 of
+                                             cluster 15 (1,517 held), every slot share equal
+                                             to its weight share, ``SLOT_IDLE`` up by 1,517
+                                             and equal to the sequence in each of 770
+                                             rounds, no slip in 14,333 launches. After the
+                                             write of ``SLOT_CTRL`` 0, then 76 held slots in
+                                             39 rounds as the sequence
+``share_slow_fence``      pass      333,430  Before the stop 7,700 slots as the model's, 758
+                                             of the 1,540 of cluster 15 held and counted.
+                                             Fenced 1,015 cycles after the stop. Others'
+                                             rates moved by 0.00% over 200,200 cycles after
+                                             the fence, 15,400 slots as the model's with idle
+                                             runs of 4, no held slot counted, no slip in
+                                             19,792 launches
+========================  ========  =======  ================================================
 
 ``share_slow`` also ran in Verilator with ``make test-verilator
 ONLY='^share_slow$' JOBS=2 COVERAGE=0`` and passed with the same figures, in
 294 s of processor time after a build of 161 s of verilation and 366 s of
-compilation. That run was made before the check of the ``SLOT_CTRL``
-write was added, which ran in the team's simulator alone. The other tests
-of the table were not run in Verilator on this design. ``share_isolation`` and ``share_slow_fence`` read the cycle of the
-chains' hold only once the harness has applied it, because the test
-process can run before the harness in the falling edge that applies it and
-then read the cycle of no hold. ``share_isolation`` was run again in the
-team's simulator after this change and gave the same figures.
+compilation. That run was made on the first of the two designs and before
+the check of the ``SLOT_CTRL`` write was added. The other tests of the
+table were not run in Verilator on either design.
+
+``share_isolation`` and ``share_slow_fence`` read the cycle of the chains'
+hold only once the harness has applied it, because the test process can
+run before the harness in the falling edge that applies it and then read
+the cycle of no hold. Both gave the figures above after this change.
 
 Against the figures of section 5.4, the largest share errors of
 ``share_fair`` (0.1%) and ``share_weights`` (0.4%) and the fence time of

@@ -649,8 +649,8 @@ task automatic test_share_isolation();
   // +MID_TURN=<packets> the host fences it after that many packets of its
   // turn instead. With +SLOW=<percent> its chains are ready only in that
   // share of the cycles, so its credits cover part of each turn and it holds
-  // the rest. Its share is then printed and not judged, and the window before
-  // the stop is not compared with the model, which has no held slot.
+  // the rest. Its share is then printed and not judged, and the model takes
+  // it as bound in the window before the stop.
   stopped_slot = 3;
   stopped      = ShareClusters[stopped_slot];
   mid_turn     = $value$plusargs("MID_TURN=%d", mid_packets) && mid_packets != 0;
@@ -737,7 +737,8 @@ task automatic test_share_isolation();
     compare_slots("through the fence", ShareWeights, 0, u_link.launch_cycle.size() - 1,
                   stopped_slot, fence_entry);
   end else begin
-    if (!slow) compare_slots("before the stop", ShareWeights, 0, before_end - 1, -1, -1);
+    compare_slots("before the stop", ShareWeights, 0, before_end - 1, -1, -1,
+                  slow ? int'(stopped_slot) : -1);
     compare_slots("after the fence", ShareWeights, after_begin, u_link.launch_cycle.size() - 1,
                   stopped_slot, -1);
   end
