@@ -26,6 +26,8 @@ contains the following parts:
 * A blank fuse macro model, so the allocator boots every cache empty.
 * For every cluster a power switch and a cluster model with the 16 scan
   chains, a cell model on each of its 64 SRAMs and the whole repair chain.
+  The chains can hold ``ready`` low, at random in a share of the cycles or
+  in a fixed pattern of cycles.
 
 A link monitor on the controller's link into router (0,0), described in
 section 2.1, and the pin monitors are part of the group. They check only
@@ -55,6 +57,8 @@ File                          Contents
 ``tb_share_pace.svh``         Slot grid, open SCAN packets and slot registers
 ``tb_share_slots.svh``        Slot sequence against the reference model, ready
                               phases of a lone cluster
+``tb_share_slow.svh``         Credit-bound cluster among backlogged clusters, its
+                              held slots and its fence
 ``hw_sched_probe.sv``         Scheduler's SCAN stream, reset and takes of DMA
                               packets, bound to hw_sched
 ============================  =====================================================
@@ -227,12 +231,23 @@ packets. The turn that holds a job's ``SCAN_SETUP`` is not compared,
 because the job's first data packets are read from memory after it and are
 not ready within that turn.
 
+A class can be marked bound in the model. It is then taken to be eligible
+or held at every slot of its turn (Scheduler, section 6.2), and each of its
+slots is open: the slot seen may carry the class's packet with the model's
+payload or be a held slot without a launch. Both cost the class 9 flits, so
+its turn of weight ``w`` takes ``w`` slots either way. The comparison
+charges every launch to its cluster and every slot without a launch to the
+class that the model gives it, where the model allows a slot without a
+launch. The slots of each class, its slots without a launch and, of these,
+its held slots (the open slots of the model) are counted.
+
 3. Tests
 ========
 
 A test is chosen by ``+TEST=<name>``. ``+LINK_TRACE=<cycles>`` prints the
 monitor's counts at that period, ``+WINDOW=<cycles>`` sets the window of
-``share_isolation`` and ``+SLOT=<cycles>`` the slot length (section 2.2).
+``share_isolation`` and the first window of ``share_slow_fence``, and
+``+SLOT=<cycles>`` the slot length (section 2.2).
 With ``+MID_TURN=<packets>`` ``share_isolation`` fences cluster 15 from the
 host right after that many packets of one of its turns are taken, in place
 of the chains' hold.
@@ -298,10 +313,10 @@ Test                          Stimulus and checks
                               each turn of weight 4 and it fills the rest with
                               held slots. Its share before the stop is printed
                               and not judged, and the window before the stop is
-                              not compared with the model, which has no held
-                              slot. The other clusters' rates must move by less
-                              than 2% after its fence, and the held slots of
-                              ``SLOT_IDLE`` are printed.
+                              compared with the model in which cluster 15 is
+                              bound (section 2.3). The other clusters' rates must
+                              move by less than 2% after its fence, and the held
+                              slots of ``SLOT_IDLE`` are printed.
 ``share_isolation_mid_turn``  ``share_isolation`` with windows of 50,000 cycles,
                               in which the host fences cluster 15 by ``CL_CTRL``
                               right after the second packet of one of its turns
@@ -326,6 +341,41 @@ Test                          Stimulus and checks
                               4, 3, 2, 1 written while the jobs run. After 2,000
                               cycles the shares over 100,000 cycles must follow the
                               new weights within 3 percent. No launch may slip.
+``share_slow``                The clusters and weights of ``share_fair``, with the
+                              chains of cluster 15 (weight 4) ready in the first
+                              cycle of every 16, and its job sized to outlast the
+                              window at that rate. Over 200,000 cycles in whole
+                              rounds, from the first launch of a turn of cluster 0
+                              to that of a later turn, the slot sequence must
+                              match the model with cluster 15 bound. Cluster 15
+                              must have exactly the model's slots, filled or held,
+                              and every cluster's slots must be within 3 percent
+                              of its weight share. ``SLOT_IDLE``, read at every
+                              turn start of cluster 0, must rise in each round by
+                              the held slots of that round in the sequence, and at
+                              least one slot must be held. The flit rate of
+                              every cluster is printed. No launch may slip, no job
+                              may send a ``SCAN_SETUP`` or end in the window, and
+                              every job must end with its expected status. Then
+                              ``SLOT_CTRL`` is written with its own value at a
+                              turn start of cluster 0. ``SLOT_IDLE`` must read 0
+                              after it and count the held slots of the sequence
+                              again, round by round, over the next 10,000 cycles.
+``share_slow_fence``          ``share_slow`` with a window of 100,000 cycles, then
+                              the chains of cluster 15 held not ready. It must be
+                              FENCED within 2,048 cycles of the stop by its scan
+                              progress timer, with every credit home. Over
+                              200,000 cycles from the first turn of cluster 0
+                              after the fence, the rate of every other cluster
+                              must differ from its rate before the stop by less
+                              than 2 percent, no flit may go to cluster 15, and
+                              the slot sequence must match the model with an idle
+                              run of 4 slots for each turn of cluster 15.
+                              ``SLOT_IDLE`` must not change over that window,
+                              because the runs of a fenced cluster are not
+                              counted. No launch may slip, and no other job may end
+                              in either window. The job of cluster 15 ends FENCED
+                              and the others OK or FAIL.
 ``fence_power_vc``            Jobs on clusters 15, 0, 5 and 10. In the cycle after a
                               ``SCAN_DATA`` head to cluster 15 leaves the
                               controller, the power switch of cluster 15 is turned
@@ -477,6 +527,19 @@ Test                          Stimulus and checks
                               or more cycles after its take. The job must end OK.
 ============================  ======================================================
 
+In ``share_slow`` and ``share_slow_fence`` the scan host of cluster 15 takes
+8 slices in 128 cycles, where its 4 slots of a round of 20 at ``S = 13``
+come every 65 cycles on average. Its credits therefore cover about 2 packets
+a turn, and the other slots of the turn are held (Scheduler, section 6.6).
+The pattern of ready cycles is fixed, so both simulators draw the same one.
+``SLOT_IDLE`` is read at the first launch of every turn of cluster 0. The
+last slot of cluster 15 has then been placed, and its next turn is 16 slots
+away, so no held slot is counted during the read. The comparison of these
+windows ends with the slot before the closing turn start, so the held
+slots at the end of the last round are compared too. The two tests are split
+because the weight-4 jobs of the pattern block last about 330,000 cycles,
+which does not cover 200,000 cycles before and after the fence.
+
 ``pace_fence_open``, ``pace_power_open`` and ``pace_same_cluster`` write
 ``SLOT_CTRL`` to 9 before their jobs start, unless ``+SLOT`` is given. At the
 reset length of 13 the mesh keeps up with the grid, so the controller NI
@@ -509,6 +572,8 @@ builds once for every large top-level test. ``share_fair``, ``share_isolation``,
 the team's simulator only in ``make test-full``, and the rows of the slot
 length sweep (names ending in ``_s9`` to ``_s12``) only in ``make
 test-full`` in both simulators.
+``share_slow`` and ``share_slow_fence`` run in the team's simulator in
+``make test``.
 
 5. Results
 ==========
@@ -716,6 +781,14 @@ fence is placed after the fenced cluster's last packet launched, which the
 launch log gives, because the scheduler's fence output is not probed. The
 cluster's last take is checked to come before its fence rise at the tile.
 
+The slot sequence of a bound cluster accepts a packet or a held slot in
+each of its slots, and the testbench does not see the end-to-end credits,
+so it does not check that each held slot came at a moment when the cluster
+had no SCAN credit. The scheduler's own assertion on held slots covers
+that. A class held for want of answer room, a held host SCAN packet, a
+held turn that starts with a ``SCAN_SETUP`` and the saturation and clear
+of ``SLOT_IDLE`` are not tested by the tests of this group.
+
 5.6 Slot sequence and ready phases
 ----------------------------------
 
@@ -774,3 +847,75 @@ the figures above. In Verilator ``share_isolation_mid_turn`` and
 failed on the runner's time-out of 900 s, busy on one core throughout
 (878 s of processor time), before it printed a result. The other
 tests of the group were not run again.
+
+5.7 Held turns
+--------------
+
+The tests below ran on the design with held turns (Scheduler, section 6.2)
+at the reset ``S`` of 13 and the seeds of the test list, in the team's
+simulator with ``make test-team JOBS=2`` and ``ONLY`` naming the tests.
+All but ``share_isolation_held`` ran first on the design before the
+outcomes of a credit or a fence that meets a held slot were stated, and
+all of them on the design after, with the same figures in both. Their
+verdicts and figures are listed below.
+
+========================  ========  =======  ================================================
+Test                      Team sim  Cycles   Result
+========================  ========  =======  ================================================
+``share_fair``            pass      333,394  Every share within 0.1% of its target, payload
+                                             123,077 flits against 123,077, 15,363 slots as
+                                             the model's, no slip in 15,860 launches, no
+                                             held slot
+``share_weights``         pass      313,474  Every share within 0.4% of its target (0.2%
+                                             after the weight change), no slip in 12,175
+                                             launches, no held slot
+``share_isolation``       pass      399,930  Others' rates moved by 0.11% at most, fenced
+                                             1,120 cycles after the stop, shares within
+                                             0.2%, 7,671 slots before the stop and 7,690
+                                             after the fence as the model's, no slip in
+                                             14,394 launches, 12 held slots between the
+                                             stop and the fence
+``share_isolation_held``  pass      399,930  7,671 slots before the stop as the model's with
+                                             cluster 15 bound, others' rates moved by 0.17%
+                                             at most, fenced 1,105 cycles after the stop,
+                                             920 held slots in the whole run
+``share_slow``            pass      325,856  15,400 slots as the model's, of which 3,080 of
+                                             cluster 15 (1,517 held), every slot share equal
+                                             to its weight share, ``SLOT_IDLE`` up by 1,517
+                                             and equal to the sequence in each of 770
+                                             rounds, no slip in 14,333 launches. After the
+                                             write of ``SLOT_CTRL`` 0, then 76 held slots in
+                                             39 rounds as the sequence
+``share_slow_fence``      pass      333,430  Before the stop 7,700 slots as the model's, 758
+                                             of the 1,540 of cluster 15 held and counted.
+                                             Fenced 1,015 cycles after the stop. Others'
+                                             rates moved by 0.00% over 200,200 cycles after
+                                             the fence, 15,400 slots as the model's with idle
+                                             runs of 4, no held slot counted, no slip in
+                                             19,792 launches
+========================  ========  =======  ================================================
+
+``share_slow`` also ran in Verilator with ``make test-verilator
+ONLY='^share_slow$' JOBS=2 COVERAGE=0`` and passed with the same figures, in
+294 s of processor time after a build of 161 s of verilation and 366 s of
+compilation. That run was made on the first of the two designs and before
+the check of the ``SLOT_CTRL`` write was added. The other tests of the
+table were not run in Verilator on either design.
+
+``share_isolation`` and ``share_slow_fence`` read the cycle of the chains'
+hold only once the harness has applied it, because the test process can
+run before the harness in the falling edge that applies it and then read
+the cycle of no hold. Both gave the figures above after this change.
+
+Against the figures of section 5.4, the largest share errors of
+``share_fair`` (0.1%) and ``share_weights`` (0.4%) and the fence time of
+``share_isolation`` (1,120 cycles) are unchanged, and the largest rate
+change of ``share_isolation`` fell from 0.26% to 0.11%. Cluster 15 of the
+slow tests filled 50.7% of its slots with packets, and every other cluster
+had the flit rate of its weight with every slot filled.
+
+An earlier form of the two slow tests ran on the design before held
+turns, where a cluster without a SCAN credit at its turn was passed. In
+``share_slow_fence`` cluster 15 had 781 of the 1,536 slots that the model
+gave it before the stop, and the other clusters' rates fell by 10.96%
+after its fence, the loss that held turns remove.

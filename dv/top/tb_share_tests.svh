@@ -333,13 +333,15 @@ task automatic gap_text(input link_sample_t first, input link_sample_t last);
            heads, ratio(idle, heads), text);
 endtask
 
-// Every measured job still running at the end of a window
+// Every measured job still running at the end of a window, but the one of
+// a fenced slot
 task automatic check_backlogged(input string what, input link_sample_t first,
-                                input link_sample_t last);
+                                input link_sample_t last, input int skip = -1);
   job_end_t image;
   check(last.setups == first.setups, $sformatf("%s: %0d SCAN_SETUP packets in the window", what,
                                                last.setups - first.setups));
   for (int k = 0; k < ShareCount; k++) begin
+    if (k == skip) continue;
     read_job_end(share_jobs[k], image);
     check(!image.done, $sformatf("%s: cluster %0d job ended inside the window", what,
                                  ShareClusters[k]));
@@ -647,8 +649,8 @@ task automatic test_share_isolation();
   // +MID_TURN=<packets> the host fences it after that many packets of its
   // turn instead. With +SLOW=<percent> its chains are ready only in that
   // share of the cycles, so its credits cover part of each turn and it holds
-  // the rest. Its share is then printed and not judged, and the window before
-  // the stop is not compared with the model, which has no held slot.
+  // the rest. Its share is then printed and not judged, and the model takes
+  // it as bound in the window before the stop.
   stopped_slot = 3;
   stopped      = ShareClusters[stopped_slot];
   mid_turn     = $value$plusargs("MID_TURN=%d", mid_packets) && mid_packets != 0;
@@ -677,9 +679,12 @@ task automatic test_share_isolation();
     fence_mid_turn(stopped, mid_packets, stop_at);
     note($sformatf("cluster %0d fenced by the host from cycle %0d", stopped, stop_at));
   end else begin
+    // The hold's cycle is read once the harness has applied it, which can
+    // come after this process in the same falling edge
+    stop_at = u_harness.hold_cycle[stopped];
     cluster_op(stopped, CL_OP_SCAN_HOLD, 1);
-    @(posedge clk);
-    @(negedge clk);
+    do @(negedge clk);
+    while (u_harness.hold_cycle[stopped] == stop_at);
     stop_at = u_harness.hold_cycle[stopped];
     note($sformatf("cluster %0d stops accepting at cycle %0d", stopped, stop_at));
   end
@@ -732,7 +737,8 @@ task automatic test_share_isolation();
     compare_slots("through the fence", ShareWeights, 0, u_link.launch_cycle.size() - 1,
                   stopped_slot, fence_entry);
   end else begin
-    if (!slow) compare_slots("before the stop", ShareWeights, 0, before_end - 1, -1, -1);
+    compare_slots("before the stop", ShareWeights, 0, before_end - 1, -1, -1,
+                  slow ? int'(stopped_slot) : -1);
     compare_slots("after the fence", ShareWeights, after_begin, u_link.launch_cycle.size() - 1,
                   stopped_slot, -1);
   end
