@@ -6,6 +6,7 @@
 # Usage: tools/synth_block.sh [-GNAME=VALUE]... [-u UNIT]... [-s STAGES] TOP FILELIST SDC OUTDIR
 # HW_ROOT must name the repository root; the file list refers to it. STAGES
 # is a folder for the inner stages that guide the equivalence checker.
+# SYNTH_SEED, when set and not 0, is the synthesis seed.
 
 set -euo pipefail
 
@@ -142,7 +143,13 @@ foreach cell [get_cells -hierarchical -filter {is_hierarchical == true} *] {
 }
 EOF
 
-  echo "synthesize${stages:+ -stages $stages}"
+  # A seed other than 0 meets the gates in another order, for a second draw
+  # of the same sources
+  seed_option=
+  if [ "${SYNTH_SEED:-0}" != 0 ]; then
+    seed_option=" -seed $SYNTH_SEED"
+  fi
+  echo "synthesize${seed_option}${stages:+ -stages $stages}"
   echo "report_results"
   echo "report_cell_usage > $outdir/cell_usage.rpt"
   echo "report_checks -path_delay max -path_count 3 -format full"
