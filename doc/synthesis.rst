@@ -132,23 +132,27 @@ path between the clocks falls under one of these exceptions.
 4. Results
 ==========
 
-``make synth`` gave the following figures for the whole design, on the RTL
-with the registered host offer and the held turns of the scheduler
-(hw_sched test scheduler, sections 4.4 and 6.2), on the shared machine
-beside other work.
+``make synth`` was run twice on the RTL of this change, which registers the
+scheduler's take and the host class's offer, holds credit-bound turns in the
+weighted round robin and counts the DMA's answers exactly (hw_sched test
+scheduler, sections 4.4 and 6.2). Both runs were started together on the
+shared machine beside other work. Synthesis gives the same netlist for the
+same sources and options, and the two runs wrote the same netlist, byte for
+byte, and the same unit table, so every figure below holds for both.
 
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               1,597,495
-Registers                           382,610
-Cell area                           237,562 um2
-Worst setup slack, ``clk_i``        35.2 ps, hw_sched, a cluster's window of uncredited SCAN
-                                    packets (``u_cluster.scan_head_q``) through the answer charge
-                                    into an entry of the job event queue (``u_jq.mem_q``)
-Worst setup slack, ``tck_i``        2,572 ps, answer data into the TAP's status (maximum delay)
-Slack, layout estimate              356 ps (wires, clock tree and port buffers estimated)
-Run time                            116 s of wall time, 1.5 GB of memory at the peak
+Cells                               1,600,046
+Registers                           383,031
+Cell area                           237,902 um2
+Worst setup slack, ``clk_i``        37.3 ps, hw_rtr of tile (0,0), an input's lookahead register
+                                    (``u_input.la_q``) to a credit counter of an output
+                                    (``u_credit.count_q``)
+Worst setup slack, ``tck_i``        2,573 ps, answer data into the TAP's status (maximum delay)
+Slack, layout estimate              322 ps (wires, clock tree and port buffers estimated)
+Run time                            525 s and 519 s of wall time with both runs at once, 1.9 GB
+                                    of memory at the peak of each
 ==================================  ==============================================================
 
 The cells and worst setup slack of each unit are listed below. Cells are
@@ -159,43 +163,64 @@ dash marks a unit without endpoints in that clock.
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,636      1,357        2,572
-hw_sched        1          57,256     35           \-
-hw_pdma         1          46,073     297          \-
-hw_alloc        1          36,265     212          \-
-hw_ni           18         273,836    995          \-
-hw_rtr          16         772,736    67           \-
-hw_scanhost     16         73,872     894          \-
-hw_mbist        16         81,984     920          \-
-hw_bira         16         117,344    450          \-
-hw_lrc          16         124,672    814          \-
+hw_access       1          1,655      1,242        2,573
+hw_sched        1          57,432     99.6         \-
+hw_pdma         1          48,696     99.2         \-
+hw_alloc        1          36,442     292          \-
+hw_ni           18         273,968    993          \-
+hw_rtr          16         772,656    37.3         \-
+hw_scanhost     16         73,952     872          \-
+hw_mbist        16         82,064     1,044        \-
+hw_bira         16         117,136    416          \-
+hw_lrc          16         124,240    789          \-
 hw_hub          1          3          \-           \-
-hw_tile         16         11,680     \-           \-
-hw_top          1          138        1,172        7,900
-Total                      1,597,495
+hw_tile         16         11,664     \-           \-
+hw_top          1          138        1,167        7,900
+Total                      1,600,046
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
 of hw_top in ``clk_i`` is a cluster output (``scan_req_o``), and in ``tck_i``
 it is ``tdo_o``.
 
-The slack of a unit moves between runs whose sources differ only in another
-unit, because a change anywhere in the sources reorders the synthesis of the
-whole design. The run before this release's allocator error flag and the
-SCAN packet buffer's read bound gave hw_sched 58 ps, hw_pdma 114 ps and
-hw_alloc 180 ps, against 80 ps, 385 ps and 584 ps above. That run and a run
-with a variant of hw_pdma that also
-chose its list counts by the take at the end differed only in hw_pdma.
-hw_sched gave 58 and -6 ps in them, and hw_alloc 180 and 495 ps. The
-variant was not kept, since its run failed. The run before the staging
-slots' join, whose sources differed further only in three assertion lines
-of hw_sched_cq, gave hw_sched 166 ps and hw_alloc 623 ps. The earlier
-difference of hw_pdma, 219 ps and then 69 ps on unchanged RTL, is most
-likely of the same kind. A margin before placement therefore holds only
-where it exceeds this spread, which reached 443 ps. The release RTL gave
-hw_sched 80 ps, hw_pdma 385 ps, hw_alloc 584 ps and hw_rtr 115 ps, and the
-run above, whose sources differ only in hw_sched, gave hw_alloc 212 ps and
-hw_rtr 67 ps.
+The slack of a unit moves between runs whose sources differ, also where the
+unit's own sources do not. Synthesis meets the gates in an order that any
+change of the sources draws anew, and the result depends on that order.
+hw_rtr, whose RTL has not changed since release 1.0, gave 115 ps on the
+release RTL, 67 ps in the run on the registered host offer and 37.3 ps
+above. Earlier runs that differed only in hw_pdma gave hw_sched 58 ps and
+-6 ps, and hw_alloc 180 ps and 495 ps. A margin before placement therefore
+holds only where it exceeds this spread, which reached 443 ps. Runs on
+unchanged sources cannot show the spread, since they repeat exactly.
+
+A seed of synthesis draws another gate order for the same sources, so it
+shows the spread without a change of RTL. ``SYNTH_SEED=1 make synth``, run
+once on the same RTL after the two runs, gave the unit slacks below beside
+those of seed 0. It took 121 s of wall time and 2.0 GB of memory.
+
+==============  ===========  ===========
+Unit            Seed 0       Seed 1
+                (ps)         (ps)
+==============  ===========  ===========
+hw_access       1,242        1,176
+hw_sched        99.6         77.4
+hw_pdma         99.2         120.5
+hw_alloc        292          358
+hw_ni           993          880
+hw_rtr          37.3         108.6
+hw_scanhost     872          747
+hw_mbist        1,044        1,233
+hw_bira         416          557
+hw_lrc          789          694
+hw_top          1,167        1,159
+==============  ===========  ===========
+
+With seed 1 the design has 1,601,104 cells, the same 383,031 registers and
+a worst slack of 77.4 ps, in hw_sched on the path from the DMA's offer into
+the deficit counters (section 5). The slack of a unit moved by up to 189 ps
+between the two draws (hw_mbist), and by up to 71 ps among the units under
+300 ps (hw_rtr). The figures of the other sections are those of
+seed 0, the default of ``make synth``.
 
 5. Paths
 ========
@@ -207,65 +232,68 @@ has its data written in the cycle after its take, and the shadow's write
 enables no longer wait for the take (allocator document, section 4). The
 clock was not relaxed.
 
-In the run before this one, hw_pdma had 69 ps from a ring's state through
-the read choice and the tail pointer of the chosen cluster to the links of
-the staging slots' lists (``u_slots.next_q``). A slot now joins its list in
-the cycle after its allocation, from registers, and the descriptor check's
+In an earlier run, hw_pdma had 69 ps from a ring's state through the read
+choice and the tail pointer of the chosen cluster to the links of the
+staging slots' lists (``u_slots.next_q``). A slot now joins its list in the
+cycle after its allocation, from registers, and the descriptor check's
 multiply is split over its two stages (Pattern DMA document, sections 4.2
-and 5.3). The links now have 1,794 ps, and the unit's worst paths start in
-hw_sched and enter through the take. Within hw_pdma, the longest path from
-a ring to the AR register has 286 ps. The tightest paths of that run, before
-this release's allocator error flag and SCAN packet buffer read bound, are
-listed below. In the run on the release RTL the worst path of hw_sched was
-the same one, at 79.7 ps.
+and 5.3).
 
-==============  ====================================================================
-Unit            Path
-==============  ====================================================================
-hw_sched        A host's pending descriptor to the deficit counters of the weighted
-                round robin (``u_drr.deficit_q``), slack 58 ps.
-hw_pdma         A host's pending descriptor in hw_sched through the scheduler's take
-                to a ring's count of packets left (``u_ring.takes_left_q``), slack
-                114 ps. The take reaches the DMA 1,737 ps into the cycle.
-hw_rtr          An input's lookahead register through the lookahead's switch
-                allocation to the lookahead register of an output
-                (``u_output.out_la_q``), slack 115 ps.
-hw_alloc        The fuse store's record state to the one-hot relocation register
-                (``u_store.reloc_onehot_q``), slack 180 ps.
-hw_bira         The fail list's column match to its entries (``u_list.entry_q``),
-                slack 589 ps.
-==============  ====================================================================
+Two paths of hw_sched were cut by registers. The path from a host's pending
+descriptor to the deficit counters of the weighted round robin
+(``u_drr.deficit_q``), 58 ps in an earlier run, was cut by registering the
+host class's offer. The path from the DMA's offer through the take to a
+ring's count of packets left (``u_ring.takes_left_q``), 114 ps in the same
+run, was cut by registering the take (section 8.3). In the run of section 4,
+a timing query on the netlist found no path from ``u_host.pending_desc_q``
+to ``u_drr.deficit_q``, nor to any other register of the round robin, and
+the same held for the netlist of seed 1. The query reproduced the 99.6 ps
+path of the table below exactly. The take
+registers (``take_valid_q``, ``take_cluster_q``) reach the heads of the
+DMA's slot lists (``u_slots.list_head_q``) with 1,027 ps, their least.
 
-The path into hw_pdma crosses two units. The layout constraints of release
-1.0 gave each port 700 ps, and the take arrives about 1,040 ps later than
-that, so hw_pdma synthesized alone had 427 ps (Pattern DMA document,
-section 12) where the whole design gives it 114 ps. The constraints now take
-the take's budget from section 8.
-The path from a host's pending descriptor to the deficit counters was cut
-by registering the host class's offer (hw_sched test scheduler, section
-4.4). In the run of section 4 the paths from the pending descriptors end at
-the offer registers, with 1,420 ps or more, and a timing query on its
-netlist from ``u_host.pending_desc_q`` to ``u_drr.deficit_q`` found no path.
-The worst paths of hw_sched in that run are listed below.
+The paths of hw_sched and hw_pdma with less than 300 ps in the run of
+section 4 are listed below, with the worst path of the whole design. Each
+endpoint is counted by the start of its own worst path.
 
-==========================================================  =========  =========
-Path                                                        Endpoints  Slack
-                                                            under      (ps)
-                                                            300 ps
-==========================================================  =========  =========
-A cluster's window of uncredited SCAN packets               45         35.2
-(``u_cluster.scan_head_q``) through the answer charge into
-an entry of the job event queue (``u_jq.mem_q``)
-A DMA ring's count of packets left in hw_pdma               19         198.6
+==========================================================  =========  =========  =========
+Path                                                        Unit of    Endpoints  Slack
+                                                            endpoint   under      (ps)
+                                                                       300 ps
+==========================================================  =========  =========  =========
+An input's lookahead register (``u_input.la_q``) to a       hw_rtr     \-         37.3
+credit counter of an output (``u_credit.count_q``)
+A ring's head pointer in hw_pdma (``u_ring.head_q``) to     hw_pdma    26         99.2
+the AR register of the read side (``u_read.ar_q``)
+A ring's count of packets left in hw_pdma                   hw_sched   77         99.6
 (``u_ring.takes_left_q``) through ``pkt_valid`` and a
 cluster's eligible and held flags into the deficit
 counters (``u_drr.deficit_q``)
-==========================================================  =========  =========
+A cluster's window of uncredited SCAN packets               hw_sched   257        103.3
+(``u_cluster.scan_head_q``) through the answer charge into
+an entry of the job event queue (``u_jq.mem_q``)
+A ring's head pointer to its count of reads left            hw_pdma    58         111.4
+(``u_ring.reads_left_q``)
+A ring's head pointer to its next block                     hw_pdma    6          118.3
+(``u_ring.next_block_q``)
+A ring's count of packets left to the free count of the     hw_sched   2          239.4
+job event queue (``u_jq.free_q``)
+A cluster's window of uncredited SCAN packets to an entry   hw_sched   653        262.8
+of the completion queue (``u_cq.u_queue.mem_q``)
+==========================================================  =========  =========  =========
 
-Neither has a margin that the spread between runs keeps. The first did not
-appear among the worst paths of earlier runs, and its sources did not
-change. The second starts in hw_pdma and reaches the round robin through
-the DMA's offer (``pkt_valid`` and ``pkt_info``).
+The path from the window of uncredited SCAN packets into the job event queue
+had 35.2 ps and 45 endpoints under 300 ps in the run on the registered host
+offer, and the path from the DMA's offer into the deficit counters had
+198.6 ps and 19 endpoints. The take's register and the DMA's exact answer
+counts came between the two runs, and a change of that size cannot be told
+apart from the spread of section 4. With seed 1 (section 4) the path from the DMA's offer into the deficit
+counters had 77.4 ps and 99 endpoints under 300 ps, and the path into the job
+event queue 312.2 ps. No path of hw_sched or hw_pdma has a margin that this
+spread keeps.
+The path from the DMA's offer still crosses the boundary within one cycle,
+because the round robin reads ``pkt_valid`` and ``pkt_info`` directly, and
+section 8.2 gives its budget.
 
 6. Layout
 =========
@@ -379,17 +407,23 @@ hw_bira hw_lrc hw_tile'`` lays out hw_sched and hw_pdma of both builds.
 6.4 Results
 -----------
 
-The small build synthesizes to 358,446 cells whole (section 7), past the
+The small build synthesizes to 359,328 cells whole (section 7), past the
 requirements' limit of 40,000 cells for a whole layout, so both builds are
-laid out unit by unit. The results below are those of one run of ``make pnr
-PNR_SKIP='hw_sched hw_pdma' PNR_JOBS=2 NUM_CORES=3`` on the port budgets of
-section 8, from an empty build folder, which laid out the 14 units in
-853 s of wall time, with at most 4.7 GB of memory in use at once.
-``scripts/check_layout.py`` passed every unit, and its figures are listed
-below. Cells count the standard cells of the logic (fill, tap and tie cells
-excluded). Slack is in picoseconds, and the recovery and removal slacks are
-the worst of both corners. Time is the wall time of the unit's synthesis,
-layout and equivalence check, with two units running at once.
+laid out unit by unit. Every unit was laid out on the port budgets of
+section 8, in two runs from an empty build folder. The first, ``make pnr
+PNR_SKIP='hw_sched hw_pdma' PNR_JOBS=2 NUM_CORES=3``, laid out the 14 other
+units in 853 s of wall time, with at most 4.7 GB of memory in use at once.
+Their RTL has not changed since, apart from one register address in the
+register package that they do not decode. The second, ``make pnr
+PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_rtr hw_scanhost hw_mbist
+hw_bira hw_lrc hw_tile' PNR_JOBS=2 NUM_CORES=3``, laid out hw_sched and
+hw_pdma of both builds on the RTL of this change in 972 s of wall time. Its
+memory was not measured. ``scripts/check_layout.py`` passed every unit of
+both runs, and its figures are listed below. Cells count the standard cells
+of the logic (fill, tap and tie cells excluded). Slack is in picoseconds,
+and the recovery and removal slacks are the worst of both corners. Time is
+the wall time of the unit's synthesis, layout and equivalence check, with
+two units running at once.
 
 ==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  ========  ====
 Unit (build)        Cells   Area um2  DRC  WC       WC     BC       BC     Recovery  Removal  Equal to  Time
@@ -397,6 +431,10 @@ Unit (build)        Cells   Area um2  DRC  WC       WC     BC       BC     Recov
 ==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  ========  ====
 hw_access (small)    2,076     310.3  0    87.0     41.2   176.4    31.0   1,971.3   41.2     proved    33
 hw_access (large)    2,074     311.3  0    75.9     42.9   169.3    30.7   1,705.5   42.9     proved    34
+hw_sched (small)    36,271   5,323.1  0    85.5     42.3   173.4    32.5   1,755.8   54.8     proved    318
+hw_sched (large)    63,356   9,029.5  0    90.4     42.3   173.9    33.7   947.2     104.6    proved    429
+hw_pdma (small)     24,964   5,386.2  0    13.9     49.4   53.5     19.3   1,627.4   87.9     proved    301
+hw_pdma (large)     52,759   9,459.8  0    11.4     42.7   49.0     18.4   1,000.8   86.9     proved    543
 hw_alloc (small)    11,265   1,701.0  0    102.0    52.4   178.3    35.8   1,555.0   68.6     proved    91
 hw_alloc (large)    37,351   5,590.1  0    90.3     46.3   181.0    34.3   961.0     87.5     proved    286
 hw_lrc (small)       7,950   1,204.9  0    47.3     51.1   97.2     29.8   1,829.8   50.8     proved    87
@@ -413,21 +451,29 @@ hw_tile (large)     92,681  13,671.1  0    55.1     28.3   102.2    25.7   924.5
 
 Every net of every unit was routed, with no DRC violation of the router, and
 every slack is positive at both corners. Every routed netlist was proved
-equal to its RTL. The least setup slack is that of the small build's LRC at
-WC (47.3 ps), and the least hold slack that of the router at WC (25.4 ps).
-The release of the fabric reset meets recovery with at least 924.5 ps, in
-the large build's tile, and removal with at least 26.5 ps, in the MBIST.
+equal to its RTL. The least setup slack is that of the large build's DMA at
+WC (11.4 ps), and the least hold slack that of the same unit at BC
+(18.4 ps), at a data pin of the staging buffer's macro. The release of the
+fabric reset meets recovery with at least 924.5 ps, in the large build's
+tile, and removal with at least 26.5 ps, in the MBIST.
 
-The worst setup path of every unit now runs to or from a port, as listed
-below. A registered output took about 160 ps to 175 ps of its 250 ps at WC
-(the lookahead outputs of the router and the hub's NI, the lock owner of
-hw_access). The tightest path is the power status through the LRC's gate to
-``chain_loaded_o``, which has 150 ps in hw_lrc and hw_tile (section 8.2).
+The worst setup path of every unit runs to or from a port, as listed below.
+A registered output took about 160 ps to 175 ps of its 250 ps at WC (the
+lookahead outputs of the router and the hub's NI, the lock owner of
+hw_access, the scheduler's flits). The tightest path is the DMA's job event
+(``event_i``), a registered input of 100 ps, which passes only the port's
+buffer before the event register of the log (``u_log.event_q``).
 
 ==================  ===============================================================  =========
 Unit (build)        Worst setup path at WC                                           Slack (ps)
 ==================  ===============================================================  =========
 hw_access (large)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``          75.9
+hw_sched (small)    CTRL flit register (``u_stream.ctrl_out_flit_q``) to             85.5
+                    ``tx_flit_o``
+hw_sched (large)    SCAN flit register (``u_stream.scan_out_flit_q``) to             90.4
+                    ``tx_flit_o``
+hw_pdma (small)     ``event_i`` to the log's event register (``u_log.event_q``)      13.9
+hw_pdma (large)     ``event_i`` to the log's event register (``u_log.event_q``)      11.4
 hw_alloc (large)    Answer queue's read pointer to ``rsp_flit_o``                    90.3
 hw_alloc (small)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``     102.0
 hw_lrc (small)      ``pwr_ok_i`` to ``chain_loaded_o``                               47.3
@@ -438,28 +484,6 @@ hw_rtr              Output lookahead register (``out_la_q``) to ``out_la_o``    
 hw_tile (small)     ``pwr_ok_i`` to ``chain_loaded_o``                               59.9
 hw_tile (large)     ``pwr_ok_i`` to ``chain_loaded_o``                               55.1
 ==================  ===============================================================  =========
-
-hw_sched and hw_pdma were not laid out on these budgets. Their figures below
-are those of the earlier run of ``make pnr PNR_JOBS=3 NUM_CORES=2`` on the RTL
-of release 1.0, with 700 ps on every port, and they do not hold for the
-budgets of section 8. Run on the budgets, the synthesis step of ``make pnr``
-meets every port of hw_pdma and every port of hw_sched but the take
-(section 8.3). That step was run alone for these units, with the script and
-constraints that ``make pnr`` uses.
-
-==================  ======  ========  ===  =======  =====  =======  =====  ========
-Unit (build)        Cells   Area um2  DRC  WC       WC     BC       BC     Equal to
-                                           setup    hold   setup    hold   RTL
-==================  ======  ========  ===  =======  =====  =======  =====  ========
-hw_sched (small)    37,822   5,430.0  0    720.3    74.3   1,063.3  33.7   proved
-hw_sched (large)    67,474   9,362.8  0    446.9    74.4   954.5    33.7   proved
-hw_pdma (small)     26,253   5,423.1  0    930.3    66.0   1,580.9  21.4   proved
-hw_pdma (large)     52,870   9,292.8  0    863.1    74.6   1,510.7  18.6   proved
-==================  ======  ========  ===  =======  =====  =======  =====  ========
-
-The remaining units are laid out, once their RTL is final, by ``make pnr
-PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_rtr hw_scanhost hw_mbist
-hw_bira hw_lrc hw_tile' PNR_JOBS=2 NUM_CORES=3``.
 
 In the run of release 1.0 the equivalence check of the large build's
 scheduler first ended undecided when its budget of 1,200 s ran out, on the
@@ -539,23 +563,27 @@ End                 None                                         No bus, chain, 
                                                                  the models
 ==================  ===========================================  =============================================
 
-The runs of ``make gate`` gave the figures below. The first ran on the RTL
+The figures of ``make gate`` are listed below. The first run was on the RTL
 before the allocator error flag, the DMA's slot join and the SCAN packet
 buffer's read bound, on the shared machine at a load average of 30 to 45 on
-8 cores. The second ran on the RTL of this release, on 6 of the 8 cores
-beside other work. Every figure of the simulation was the same in both
-runs, and those that differ are given for each.
+8 cores. The second was on the RTL of release 1.0, on 6 of the 8 cores
+beside other work, and the third on the RTL of this change, beside two
+layouts and other work. Every figure of the simulation was the same in all
+three runs, and those that differ are given for each.
 
 ==================================  ===============================================================
 Figure                              Value
 ==================================  ===============================================================
 Cells of the netlist                358,395 (88,142 registers) in the first run, 358,446 (88,180
-                                    flip-flops in the cell report) on this RTL
-Worst setup slack, ``clk_i``        74.7 ps in the first run, 384.7 ps on this RTL, before placement
+                                    flip-flops in the cell report) on release 1.0, 359,328
+                                    (88,325 registers) on this change
+Worst setup slack, ``clk_i``        74.7 ps in the first run, 384.7 ps on release 1.0, 413.4 ps on
+                                    this change, before placement
 Wall time of ``make gate``          First run 313 s (216 s of processor time): synthesis 262 s,
-                                    simulation 51 s with its compile, on two threads. On this RTL
-                                    the synthesis step reported 158 s
-Simulated cycles                    23,065, about 450 a second of wall time with the compile
+                                    simulation 51 s with its compile, on two threads. On release
+                                    1.0 the synthesis step reported 158 s. On this change 80 s
+                                    (96 s of processor time), of which synthesis 66 s
+Simulated cycles                    23,065
 Result                              PASS, 860 checks, every control output known in all 23,062
                                     sampled cycles
 Boot                                Done 2,192 cycles after reset, every chain loaded 2,888
@@ -567,12 +595,13 @@ Reruns                              ``COMPL`` OK 418 cycles after staging over A
                                     JTAG
 ==================================  ===============================================================
 
-Three other runs of the simulation alone on the same netlist took 33 s,
-63 s and 77 s of wall time. The whole flow runs on the netlist in about a
-minute, so nothing was cut. Every cycle count that the test prints was the
-same in the RTL runs of ``top_gate_flow`` in both simulators, which passed
-as listed below. They ran through the test runner with two jobs, without
-coverage, at the same load.
+Three other runs of the simulation alone on the netlist of the first run
+took 33 s, 63 s and 77 s of wall time. The whole flow runs on the netlist in
+about a minute, so nothing was cut. Every cycle count that the test prints
+was the same in the RTL runs of ``top_gate_flow`` in both simulators, which
+passed as listed below. They ran through the test
+runner with two jobs, without coverage, at the same load as the first run.
+``top_gate_flow`` was not run again on the RTL of this change.
 
 =================  ======  =============================================================
 Simulator          Result  Time
@@ -671,10 +700,8 @@ the cycle less 700 ps and the wire. The gates of the hub's glue (the OR of
 the interrupt events) fall within the hub's allowance.
 
 A budget is met where the layout of each end passes with the port delays
-that the budget gives it (section 6.3). The ends in hw_sched and hw_pdma
-were checked only by the synthesis step of the layout flow, before
-placement, because their layouts were not rerun on these budgets
-(section 6.4).
+that the budget gives it (section 6.3). Every unit of both builds has been
+laid out with the delays of the table below (section 6.4).
 
 8.2 Budgets
 -----------
@@ -687,51 +714,48 @@ is marked by its worst bits, so the flits into a router are marked no because
 the head's destination feeds the route of the bypass. Units are named
 without their prefix, R(0,0) is the router of tile (0,0), and the hub's two
 NIs are named by their endpoints. The hub units that read ``lock_owner`` are
-hw_sched, hw_pdma and hw_alloc. Met is yes where every end that was laid out
-passed with these delays, synthesis where an end in hw_sched or hw_pdma was
-checked before placement only, partly where the ends in hw_sched and hw_pdma
-are not timed at all (the reset, which synthesis cuts), and no where an end
-misses.
+hw_sched, hw_pdma and hw_alloc. Met is yes where every end passed its layout
+with these delays.
 
 ============================  ==========  ==========  =======  =====  ======  ====  ======  =====  =========
 Signal                        From        To          Bits     Out    In      Wire  Source  Sink   Met
 ============================  ==========  ==========  =======  =====  ======  ====  ======  =====  =========
-``unit_req[HUB_UNIT_SCHED]``  access      sched       48       gated  no      250   400     2,130  synthesis
-``unit_req[HUB_UNIT_PDMA]``   access      pdma        48       gated  no      250   400     2,130  synthesis
+``unit_req[HUB_UNIT_SCHED]``  access      sched       48       gated  no      250   400     2,130  yes
+``unit_req[HUB_UNIT_PDMA]``   access      pdma        48       gated  no      250   400     2,130  yes
 ``unit_req[HUB_UNIT_ALLOC]``  access      alloc       48       gated  no      250   400     2,130  yes
-``unit_rsp[HUB_UNIT_SCHED]``  sched       access      33       yes    no      250   250     2,280  synthesis
-``unit_rsp[HUB_UNIT_PDMA]``   pdma        access      33       yes    no      250   250     2,280  synthesis
+``unit_rsp[HUB_UNIT_SCHED]``  sched       access      33       yes    no      250   250     2,280  yes
+``unit_rsp[HUB_UNIT_PDMA]``   pdma        access      33       yes    no      250   250     2,280  yes
 ``unit_rsp[HUB_UNIT_ALLOC]``  alloc       access      33       yes    no      250   250     2,280  yes
-``lock_owner``                access      hub units   2        yes    no      250   250     2,280  synthesis
-``sched_irq_event``           sched       access      8        gated  no      250   400     2,130  synthesis
-``pdma_irq_event``            pdma        access      8        yes    no      250   250     2,280  synthesis
+``lock_owner``                access      hub units   2        yes    no      250   250     2,280  yes
+``sched_irq_event``           sched       access      8        gated  no      250   400     2,130  yes
+``pdma_irq_event``            pdma        access      8        yes    no      250   250     2,280  yes
 ``alloc_irq_event``           alloc       access      8        yes    no      250   250     2,280  yes
-``ctrl_tx_valid``             sched       ctrl NI     4        gated  gated   250   400     2,130  synthesis
-``ctrl_tx_flit``              sched       ctrl NI     4 x 66   yes    gated   250   250     2,280  synthesis
-``ctrl_tx_ready``             ctrl NI     sched       4        gated  no      250   400     2,130  synthesis
-``ctrl_rx_valid``             ctrl NI     sched       4        gated  no      250   400     2,130  synthesis
-``ctrl_rx_flit``              ctrl NI     sched       4 x 66   gated  no      250   400     2,130  synthesis
-``ctrl_rx_ready``             sched       ctrl NI     4        yes    gated   250   250     2,280  synthesis
+``ctrl_tx_valid``             sched       ctrl NI     4        gated  gated   250   400     2,130  yes
+``ctrl_tx_flit``              sched       ctrl NI     4 x 66   yes    gated   250   250     2,280  yes
+``ctrl_tx_ready``             ctrl NI     sched       4        gated  no      250   400     2,130  yes
+``ctrl_rx_valid``             ctrl NI     sched       4        gated  no      250   400     2,130  yes
+``ctrl_rx_flit``              ctrl NI     sched       4 x 66   gated  no      250   400     2,130  yes
+``ctrl_rx_ready``             sched       ctrl NI     4        yes    gated   250   250     2,280  yes
 ``alloc_rx_valid[VNET_REQ]``  alloc NI    alloc       1        gated  gated   250   400     2,130  yes
 ``alloc_rx_flit[VNET_REQ]``   alloc NI    alloc       66       gated  yes     250   400     2,130  yes
 ``alloc_req_ready``           alloc       alloc NI    1        no     gated   250   2,130   400    yes
 ``alloc_rsp_valid``           alloc       alloc NI    1        gated  gated   250   400     2,130  yes
 ``alloc_rsp_flit``            alloc       alloc NI    66       gated  gated   250   400     2,130  yes
 ``alloc_tx_ready[VNET_RSP]``  alloc NI    alloc       1        gated  gated   250   400     2,130  yes
-``job_valid_vec``             pdma        sched       16       gated  no      250   400     2,130  synthesis
-``job_cost``                  pdma        sched       16 x 12  yes    no      250   250     2,280  synthesis
-``job_admit``                 sched       pdma        16       yes    gated   250   250     2,280  synthesis
-``job_stop``                  pdma        sched       16       yes    gated   250   250     2,280  synthesis
-``pkt_valid``                 pdma        sched       16       no     no      250   350     2,180  synthesis
-``pkt_info``                  pdma        sched       16 x 9   no     no      250   400     2,130  synthesis
-``take_valid``                sched       pdma        1        no     no      250   250     2,280  no
-``take_cluster``              sched       pdma        4        no     no      250   250     2,280  no
-``dma_flit_valid``            pdma        sched       1        yes    gated   250   250     2,280  synthesis
-``dma_flit``                  pdma        sched       66       yes    gated   250   250     2,280  synthesis
-``dma_flit_ready``            sched       pdma        1        gated  no      250   400     2,130  synthesis
-``event_valid``               sched       pdma        1        gated  gated   250   400     2,130  synthesis
-``job_event``                 sched       pdma        61       no     yes     250   2,430   100    synthesis
-``event_ready``               pdma        sched       1        yes    no      250   250     2,280  synthesis
+``job_valid_vec``             pdma        sched       16       gated  no      250   400     2,130  yes
+``job_cost``                  pdma        sched       16 x 12  yes    no      250   250     2,280  yes
+``job_admit``                 sched       pdma        16       yes    gated   250   250     2,280  yes
+``job_stop``                  pdma        sched       16       yes    gated   250   250     2,280  yes
+``pkt_valid``                 pdma        sched       16       no     no      250   350     2,180  yes
+``pkt_info``                  pdma        sched       16 x 9   no     no      250   400     2,130  yes
+``take_valid``                sched       pdma        1        yes    no      250   250     2,280  yes
+``take_cluster``              sched       pdma        4        yes    no      250   250     2,280  yes
+``dma_flit_valid``            pdma        sched       1        yes    gated   250   250     2,280  yes
+``dma_flit``                  pdma        sched       66       yes    gated   250   250     2,280  yes
+``dma_flit_ready``            sched       pdma        1        gated  no      250   400     2,130  yes
+``event_valid``               sched       pdma        1        gated  gated   250   400     2,130  yes
+``job_event``                 sched       pdma        61       no     yes     250   2,430   100    yes
+``event_ready``               pdma        sched       1        yes    no      250   250     2,280  yes
 ``ctrl_to_mesh_la``           ctrl NI     R(0,0)      9        yes    yes     100   250     2,430  yes
 ``ctrl_to_mesh``              ctrl NI     R(0,0)      73       yes    no      100   250     2,430  yes
 ``mesh_to_ctrl_credit``       ctrl NI     R(0,0)      4        yes    no      100   250     2,430  yes
@@ -747,18 +771,18 @@ Signal                        From        To          Bits     Out    In      Wi
 ``tile_out_la``               tile        tile        48 x 9   yes    yes     100   250     2,430  yes
 ``tile_out_flit``             tile        tile        48 x 73  yes    no      100   250     2,430  yes
 ``tile_in_credit``            tile        tile        48 x 4   yes    no      100   250     2,430  yes
-``fence``                     sched       every tile  16       gated  no      700   400     1,680  synthesis
-``report_credit``             sched       every tile  16       yes    yes     700   250     1,830  synthesis
-``chain_loaded``              every tile  sched       16       gated  no      700   500     1,580  synthesis
-``pwr_ok`` (scheduler)        top         sched       16       yes    no      700   250     1,830  synthesis
+``fence``                     sched       every tile  16       gated  no      700   400     1,680  yes
+``report_credit``             sched       every tile  16       yes    yes     700   250     1,830  yes
+``chain_loaded``              every tile  sched       16       gated  no      700   500     1,580  yes
+``pwr_ok`` (scheduler)        top         sched       16       yes    no      700   250     1,830  yes
 ``pwr_ok`` (tile)             top         its tile    1        yes    no      100   250     2,430  yes
-``rst_n``                     top         every unit  1        yes    reset   700   250     1,830  partly
+``rst_n``                     top         every unit  1        yes    reset   700   250     1,830  yes
 APB inputs                    pin         access      54       pin    gated   250   700     1,830  yes
 ``prdata_o``, ``pready_o``    access      pin         33       yes    pin     250   1,830   700    yes
 ``pslverr_o``                 access      pin         1        gated  pin     250   1,830   700    yes
 ``irq_o``                     access      pin         1        yes    pin     250   1,830   700    yes
-``axi_req_o``                 pdma        pin         272      yes    pin     250   1,830   700    synthesis
-``axi_rsp_i``                 pin         pdma        146      pin    no      250   700     1,830  synthesis
+``axi_req_o``                 pdma        pin         272      yes    pin     250   1,830   700    yes
+``axi_rsp_i``                 pin         pdma        146      pin    no      250   700     1,830  yes
 ``fuse_req_o``                alloc       pin         14       yes    pin     250   1,830   700    yes
 ``fuse_rsp_i``                pin         alloc       32       pin    yes     250   700     1,830  yes
 ``scan_req_o``                tile        pin         16 x 18  gated  pin     100   1,980   700    yes
@@ -796,38 +820,41 @@ for the path from the tile's ``pwr_ok_i`` to its ``chain_loaded_o``. In the
 large build's layout that path has 55.1 ps of slack, the least of the tile
 (section 6.4), so the fence's path has more.
 
-8.3 Signals that miss
----------------------
+8.3 The take
+------------
 
-The signal below cannot meet its share with the logic it has today.
+When the budgets were drawn, the take (``take_valid`` and ``take_cluster``,
+hw_sched to hw_pdma) was the one signal that could not meet its share. It
+left hw_sched 1,737 ps into the cycle in the large build, and the DMA needed
+929 ps after it, up to a ring's count of packets left, so the two ends
+needed 2,666 ps where the hub's wire leaves 2,530 ps. Its path also crossed
+two boundaries in one cycle, because the DMA's offer (``pkt_valid``,
+``pkt_info``) chose the take in hw_sched and the take returned to the ring's
+counts.
 
-1. The take (``take_valid`` and ``take_cluster``, hw_sched to hw_pdma). The
-   table holds the take as a registered output of hw_sched, 250 ps at the
-   source, which leaves the DMA 2,280 ps. In the current RTL the take is not
-   registered. It leaves hw_sched 1,737 ps into the cycle in the large build,
-   and the DMA needs 929 ps after it, up to the ring's count of packets left,
-   so the two ends need 2,666 ps where the hub's wire leaves 2,530 ps. With
-   the table's delays, the synthesis step of ``make pnr`` (run alone for
-   hw_sched and hw_pdma, section 6.4) gives hw_sched
-   -779.0 ps in the large build and -637.5 ps in the small one, from the
-   DMA's offer (``pkt_info_i``) to ``take_valid_o``, and -40.3 ps in the large
-   build from the current cluster of the weighted round robin
-   (``u_drr.current_q``) to ``take_cluster_o``. Every other port of hw_sched,
-   and every port of hw_pdma, meets its budget before placement. The least
-   slack of hw_pdma is 27.9 ps, at the job event (``event_i``), a registered
-   input of 100 ps. The take is also the middle of a path that crosses two
-   boundaries, because the DMA's offer (``pkt_valid``, ``pkt_info``) chooses
-   the take in hw_sched and the take returns to the ring's counts in the same
-   cycle. Registered at the source, the take reaches the DMA one cycle later,
-   which changes the protocol in three ways. The DMA's offer still shows the
-   taken packet in the cycle after the take, so the scheduler must treat that
-   offer as already taken. The DMA must carry out a take whose offer it
-   withdrew in the cycle between, because the scheduler has already queued
-   the packet's flits, so the assertions that a take finds a valid offer
-   (``PdmaTakeWhenValid_A``, ``RingTakeWhenValid_A``) must check the offer of
-   the cycle before. Every DMA packet reaches the scheduler's skid buffer one
-   cycle later than before, counted from its choice, so the weighted-share and
-   job tests must show that heads still reach the first cycle of their slots.
-   A register at the sink in hw_pdma would need the same protocol changes and
-   keep the long path of hw_sched on the hub's wires, so the source is the
-   better place. The RTL is shared, so the small build changes too.
+The take is now registered at the source in hw_sched (``take_valid_q``,
+``take_cluster_q``), and the DMA serves it in the cycle after the choice. The
+protocol rules that follow are given in Interface Specification, section
+14.8. The table's rows of the take, a registered output of 250 ps that
+leaves the DMA 2,280 ps, hold for this RTL and were not changed. The host
+class's offer, also registered now, stays inside hw_sched and has no row.
+
+The layouts of section 6.4 time the take at both ends with the table's
+delays, as listed below in picoseconds. The source slack is that of the path
+from the take registers to ``take_valid_o`` and ``take_cluster_o``, and the
+sink slack that of the paths from ``take_valid_i`` and ``take_cluster_i``,
+whose worst ends at the heads of the slot lists (``u_slots.list_head_q``).
+
+============  ======  =========  =========  =========  =========
+End           Build   WC setup   WC hold    BC setup   BC hold
+============  ======  =========  =========  =========  =========
+hw_sched      small   95.6       170.1      178.3      107.7
+hw_sched      large   97.7       162.6      176.8      106.5
+hw_pdma       small   1,019.7    89.7       1,673.7    64.5
+hw_pdma       large   742.1      94.7       1,547.0    67.0
+============  ======  =========  =========  =========  =========
+
+At the source the take leaves the flop 154 ps after the clock at WC in the
+small build and 142 ps in the large one, of its 250 ps. Before placement,
+in the whole design of section 4, the worst path from the take registers
+reaches the slot list heads with 1,027 ps.
