@@ -22,12 +22,13 @@ link and of the 8-VC router            single router with 8 VCs (``rtr_single.sb
                                        only (task ``bmc``), since the ninth step alone ran for over 10
                                        minutes.
 Glue of hw_hub and hw_top not laid     ``make pnr`` lays out every unit of both builds alone, and hw_tile
-out alone                              whole, and all 18 passed in one run (Synthesis and Timing,
-                                       section 6). The glue of hw_hub outside its units and that of
-                                       hw_top (reset and power synchronizers) is not laid out alone, so
-                                       its wires and the paths between the hub's units, such as the
-                                       DMA's take from the scheduler, are timed only before placement
-                                       (``make synth``).
+out alone                              whole, and all 18 passed on the budgets between units in two
+                                       runs (Synthesis and Timing, section 6). The glue of hw_hub
+                                       outside its units and that of hw_top (reset and power
+                                       synchronizers) is not laid out alone, so its wires are
+                                       allowances, and the paths between the hub's units, such as the
+                                       DMA's offer into the scheduler, are timed whole only before
+                                       placement (``make synth``).
 Features planned after the third       Broadcast of one scan pattern to many clusters, a scan
 release                                decompressor and response compactor in each scan host, logic
                                        BIST with PRPG and MISR in each cluster, IEEE 1500 wrappers
@@ -206,20 +207,25 @@ Timing before placement only           ``make synth`` times data pins with ideal
                                        wires, and does not time hold. The synthesis tool warns that a
                                        change of ``test_mode_i`` reaches reset pins by two paths, which
                                        is harmless while test mode is held static.
-Thin synthesis margin in hw_pdma       ``make synth`` gave hw_pdma 114 ps of setup slack before
-                                       placement in one run and 385 ps on the RTL of an earlier
-                                       release. Its worst path then started in hw_sched and entered
-                                       through the take, 1,737 ps into the cycle. The take is now
-                                       registered in hw_sched (Synthesis and Timing, section 8.3), but
-                                       ``make synth`` has not been run on that RTL, so the new margin
-                                       is not measured.
+Thin margins in hw_sched and hw_pdma   ``make synth`` gave hw_sched 99.6 ps and hw_pdma 99.2 ps of
+                                       setup slack before placement on the current RTL, and 77.4 ps and
+                                       120.5 ps with synthesis seed 1. The worst path of hw_sched runs
+                                       from the DMA's offer into the deficit counters within one cycle.
+                                       In layout the DMA's job event input (``event_i``), a registered
+                                       input of 100 ps, has 11.4 ps of setup slack at WC in the large
+                                       build and 13.9 ps in the small one (Synthesis and Timing,
+                                       sections 5 and 6.4). The take is registered and meets its
+                                       budget at both ends with 95.6 ps or more (section 8.3).
 Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
                                        sources differ only in another unit: hw_sched gave 58 ps and
                                        -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of
-                                       hw_pdma. On the RTL of this release they gave hw_sched 79.7 ps,
-                                       hw_pdma 385 ps and hw_alloc 584 ps. hw_sched and hw_pdma
-                                       therefore have no margin that a change elsewhere keeps.
-                                       hw_rtr (115 ps) gave the same slack in every run.
+                                       hw_pdma, and hw_rtr, unchanged since release 1.0, gave 115 ps,
+                                       67 ps and 37.3 ps in three runs. Two runs on the same sources
+                                       give the same netlist. A second draw with synthesis seed 1 on the
+                                       current RTL moved the slack of a unit by up to 189 ps, and that
+                                       of hw_rtr from 37.3 ps to 108.6 ps (Synthesis and Timing,
+                                       section 4). hw_sched, hw_pdma and hw_rtr therefore have no
+                                       margin before placement that a change elsewhere keeps.
 A soft request stuck at its retry      Soft queued entries are requested one at a time behind the
 limit holds the later soft requests    outstanding request. They stay applied, but no record is asked
                                        for them until a RESTART or an answer ends the stuck request.
