@@ -248,9 +248,9 @@ run, was cut by registering the take (section 8.3). In the run of section 4,
 a timing query on the netlist found no path from ``u_host.pending_desc_q``
 to ``u_drr.deficit_q``, nor to any other register of the round robin, and
 the same held for the netlist of seed 1. The query reproduced the 99.6 ps
-path of the table below exactly. The take
-registers (``take_valid_q``, ``take_cluster_q``) reach the heads of the
-DMA's slot lists (``u_slots.list_head_q``) with 1,027 ps, their least.
+path of the table below exactly. The take registers (``take_valid_q``,
+``take_cluster_q``) reach the heads of the DMA's slot lists
+(``u_slots.list_head_q``) with 1,027 ps, their least.
 
 The paths of hw_sched and hw_pdma with less than 300 ps in the run of
 section 4 are listed below, with the worst path of the whole design. Each
@@ -413,8 +413,8 @@ laid out unit by unit. Every unit was laid out on the port budgets of
 section 8, in two runs from an empty build folder. The first, ``make pnr
 PNR_SKIP='hw_sched hw_pdma' PNR_JOBS=2 NUM_CORES=3``, laid out the 14 other
 units in 853 s of wall time, with at most 4.7 GB of memory in use at once.
-Their RTL has not changed since, apart from one register address in the
-register package that they do not decode. The second, ``make pnr
+Their RTL has not changed since, apart from a new register address that
+only hw_sched decodes. The second, ``make pnr
 PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_rtr hw_scanhost hw_mbist
 hw_bira hw_lrc hw_tile' PNR_JOBS=2 NUM_CORES=3``, laid out hw_sched and
 hw_pdma of both builds on the RTL of this change in 972 s of wall time. Its
@@ -842,8 +842,10 @@ class's offer, also registered now, stays inside hw_sched and has no row.
 The layouts of section 6.4 time the take at both ends with the table's
 delays, as listed below in picoseconds. The source slack is that of the path
 from the take registers to ``take_valid_o`` and ``take_cluster_o``, and the
-sink slack that of the paths from ``take_valid_i`` and ``take_cluster_i``,
-whose worst ends at the heads of the slot lists (``u_slots.list_head_q``).
+sink slack that of the paths from ``take_valid_i`` and ``take_cluster_i``.
+The worst setup path at the sink ends at the heads of the slot lists
+(``u_slots.list_head_q``), and the worst hold path at the packet queue of
+the stage (``u_stage.u_pkt_queue.mem_q``).
 
 ============  ======  =========  =========  =========  =========
 End           Build   WC setup   WC hold    BC setup   BC hold
@@ -854,7 +856,7 @@ hw_pdma       small   1,019.7    89.7       1,673.7    64.5
 hw_pdma       large   742.1      94.7       1,547.0    67.0
 ============  ======  =========  =========  =========  =========
 
-At the source the take leaves the flop 154 ps after the clock at WC in the
-small build and 142 ps in the large one, of its 250 ps. Before placement,
+At WC the take reaches its port 154 ps after the clock edge at its flop in
+the small build and 142 ps in the large one, of its 250 ps. Before placement,
 in the whole design of section 4, the worst path from the take registers
 reaches the slot list heads with 1,027 ps.
