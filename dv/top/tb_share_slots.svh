@@ -254,14 +254,18 @@ function automatic int last_launch_of(int unsigned cluster, output int unsigned 
 endfunction
 
 // Host fence written right after the given take of the cluster's turn. The
-// write takes less than a slot, so the fence rises before the next take.
+// write takes less than a slot, so the fence rises before the next take. The
+// monitor dates a take at its choice, a cycle before the take leaves the
+// scheduler.
 task automatic fence_mid_turn(input int unsigned cluster, input int unsigned packets,
                               output longint unsigned stop_at);
   longint unsigned start;
   start = cycle;
   do @(negedge clk);
   while (!(u_link.take_run_cluster == int'(cluster) && u_link.take_run_length == packets &&
-           u_link.take_run_at + 1 >= cycle) && cycle - start < 20_000);
+           u_link.take_run_at + 2 >= cycle) && cycle - start < 20_000);
+  check(cycle - start < 20_000, $sformatf("no take %0d of a turn of cluster %0d to fence after",
+                                          packets, cluster));
   stop_at = cycle;
   host_write(HOST_APB, cl_reg(REG_CL_CTRL, cluster), 32'h2, "host fence in mid-turn");
 endtask
