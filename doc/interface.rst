@@ -1308,17 +1308,21 @@ host class waits. A host packet is never chosen for a cluster that is
 draining in the cycle of the choice, nor a host SCAN packet for a cluster
 whose job is admitted or ending in that cycle.
 
-The round robin visits the classes in index order, the host class last,
-and stops at every class that is eligible, held, draining or fenced.
-When it arrives at a class, the class's quantum is added to its deficit.
-While the class is eligible and its deficit is at least the length of its
-next packet, that packet is chosen and the length subtracted. While the
-class is held and its deficit is at least 9 flits, it keeps its turn. Each
-time the queue of chosen SCAN packets is empty, one idle slot is placed for
-it and 9 flits are subtracted, and a packet that becomes eligible in the
-meantime is chosen as above. The round robin then moves to the next
-class. A class that is not backlogged has its deficit set to zero when it
-is passed. A cluster class is backlogged while
+The round robin visits the classes in index order, the host class last, and
+stops at every class that is eligible, held, draining or fenced. When it
+arrives at a class, the class's quantum is added to its deficit. While the
+class is eligible and its deficit is at least the length of its next packet,
+that packet is chosen and the length subtracted. While the class is held and
+its deficit is at least 9 flits, it keeps its turn. One idle slot (a held
+slot) is placed for it and 9 flits are subtracted when the queue of chosen
+SCAN packets is empty, no packet head waits for its slot, and the next slot
+starts within 4 cycles for a cluster class or 2 cycles for the host class. A
+job packet chosen 4 or more cycles before a slot starts, or a host packet 2
+or more cycles before, takes that slot, and one chosen later does not. A
+packet that becomes eligible by then is therefore chosen as above and takes
+the slot, and every held slot takes the next slot to start. The round
+robin then moves to the next class. A class that is not backlogged has its
+deficit set to zero when it is passed. A cluster class is backlogged while
 its admitted job has a packet ready or being fetched (``pkt_valid`` or
 ``pkt_info.last`` not yet taken), and the host class while a host packet is
 pending. A backlogged class that is passed or left keeps its deficit, of

@@ -394,14 +394,16 @@ following.
   it, is still idle, and the SCAN queue has a free entry. An idle slot run
   is placed (section 6.4).
 * Held slot: the class at the position is held, its deficit is at least 9
-  flits, it has room, and the SCAN queue is empty. One idle slot is placed
-  (section 6.4) and 9 flits are subtracted from the deficit. The position
-  stays.
+  flits, it has room, the SCAN queue is empty, no head waits in the SCAN
+  lane's output register, and the next slot starts within the held lead of
+  the class. One idle slot is placed (section 6.4) and 9 flits are
+  subtracted from the deficit. The position stays.
 * Wait: the class could be served, placed or given a held slot but has no
-  room, or it is held with a deficit of at least 9 flits and the SCAN
-  queue is not empty. A cluster whose packet was chosen in the cycle before
-  also waits, whatever its offer shows, because the DMA has not yet seen the
-  take (section 7.1). It is not held in that cycle.
+  room, or it is held with a deficit of at least 9 flits while the SCAN
+  queue is not empty, a head waits in the output register or the next slot
+  starts later than the held lead. A cluster whose packet was chosen in the
+  cycle before also waits, whatever its offer shows, because the DMA has not
+  yet seen the take (section 7.1). It is not held in that cycle.
 * Move: the position has no quantum added, or its class can no longer be
   served or held. A class that becomes idle while it is at the position can
   no longer be served, so it is left by a move and places its run at the
@@ -417,11 +419,40 @@ A held class keeps its turn. Each slot that it cannot fill becomes an idle
 slot charged to its deficit as a 9-flit packet would be, so a turn of weight
 ``w`` takes ``w`` slots whether the class is held or not. With the 9-flit
 charge this holds also when the packet that waits is a 1-flit
-``SCAN_SETUP``. A held slot waits for an empty SCAN queue, so that it gives
-up only the next slot to start, and a credit that returns while the earlier
-entries are streamed still fills that slot. A class that becomes eligible
-while it waits is served, and one that becomes neither eligible nor held is
-left.
+``SCAN_SETUP``. A class that becomes eligible while it waits is served, and
+one that becomes neither eligible nor held is left.
+
+A held slot gives up only the next slot to start, and it is placed no
+earlier than the last cycle in which a packet of the class, chosen in that
+cycle, would still take that slot. A credit or answer entry that makes the
+class eligible before then lets its packet be chosen instead, in time for
+the slot. The held lead is the number of cycles from that last cycle to
+the first cycle of the slot. It follows from the time at which the head of
+a chosen packet reaches the SCAN lane's output register, which must be
+before the slot's first cycle (section 6.3), as listed below for a packet
+chosen in cycle ``t``.
+
+=======  ====  ============================================================
+Class    Lead  Head of a packet chosen in cycle ``t``
+=======  ====  ============================================================
+Cluster  4     Take in ``t + 1``, head from the DMA by ``t + 3`` (Interface
+               Specification, section 14.8) and loaded straight from it,
+               in the register from ``t + 4``
+Host     2     Queue entry from ``t + 1``, head loaded from the pending
+               payload, in the register from ``t + 2``
+=======  ====  ============================================================
+
+A held slot decided in cycle ``t`` is a SCAN queue entry from ``t + 1``.
+Since the queue was empty, it is the oldest entry in the first cycle of the
+next slot, which starts 1 to 4 cycles later. ``hw_sched_pace`` counts the
+cycles to that start from the length of the slot in progress, which a write
+of ``SLOT_CTRL`` does not change (section 6.3), so the lead holds for every
+``S`` from 9 to 15 and across a rewrite. The first cycle of a slot is never
+within the lead, because ``S`` is at least 9. A head that waits in the
+output register belongs to a 1-flit packet that has already left the queue
+and takes the next slot, so no held slot is placed until that head has been
+handed. A class that is still held in the first cycle of the lead gives
+up the slot, and a packet chosen for it afterwards takes a later slot.
 
 The search is one find-first over the classes above the position and one
 over those at or below it, each built from parallel OR trees. A class that
@@ -515,27 +546,32 @@ before that cycle are launched in their slots and sent whole. A cluster that
 becomes ACTIVE again is served from its next arrival, and a run already
 placed for it is completed.
 
-A held slot (section 6.2) is a run of one slot in the SCAN queue and
-follows the rules above. It costs its class 9 flits of deficit and nothing
-else. Held slots are counted in ``SLOT_IDLE[15:0]``, which is incremented in
-the cycle after the decision that places each one. Runs of idle clusters
-are not counted. The count saturates at 65,535 and is cleared by reset and
-by an accepted write of ``SLOT_CTRL``. A held slot placed in the cycle of
-that write is counted after the clear.
+A held slot (section 6.2) is a run of one slot in the SCAN queue and follows
+the rules above. Because it is placed within the held lead into an empty
+queue, it takes exactly the next slot to start. It costs its class 9 flits
+of deficit and nothing else. Held slots are counted in ``SLOT_IDLE[15:0]``,
+which is incremented in the cycle after the decision that places each one.
+Runs of idle clusters are not counted. The count saturates at 65,535 and is
+cleared by reset and by an accepted write of ``SLOT_CTRL``. A held slot
+placed in the cycle of that write is counted after the clear.
 
 6.5 Host and CTRL packets
 -------------------------
 
 The host class takes its turn in the round like a cluster, with the quantum
-of ``HOST_WEIGHT``. A host SCAN packet takes one slot, like a job packet. A
-host CTRL packet takes no slot. It is charged to the host class's deficit
-in flits like any packet, and is handed to the NI over the CTRL lane of the
-streamer, which works beside the SCAN lane in every cycle, including the
-first cycle of a slot and the slots of an idle run. The two lanes reach the
-NI on their own streams (``tx_valid_o[VNET_CTRL]`` and
-``tx_valid_o[VNET_SCAN]``). The scheduler sends no CTRL packet of its own.
-The packets of a job, its ``SCAN_SETUP`` included, are SCAN packets and
-take slots.
+of ``HOST_WEIGHT``. A host SCAN packet takes one slot, like a job packet.
+Its held slots are placed within the host lead of 2 cycles (section 6.2),
+because a host packet's head needs no DMA and is in the output register in
+the second cycle after its choice. The host class's held state is that of
+the cycle before (section 4.4), so a host packet that becomes eligible 3 or
+more cycles before a slot starts still takes that slot. A host CTRL packet
+takes no slot. It is charged to the host class's deficit in flits like any
+packet, and is handed to the NI over the CTRL lane of the streamer, which
+works beside the SCAN lane in every cycle, including the first cycle of a
+slot and the slots of an idle run. The two lanes reach the NI on their own
+streams (``tx_valid_o[VNET_CTRL]`` and ``tx_valid_o[VNET_SCAN]``). The
+scheduler sends no CTRL packet of its own. The packets of a job, its
+``SCAN_SETUP`` included, are SCAN packets and take slots.
 
 In hub mode the NI grants a CTRL flit the injection link only in a cycle in
 which no SCAN flit can go, that is, while every open SCAN packet waits for a
@@ -578,8 +614,11 @@ by an idle run of 4 slots, 44 cycles, and the round stays at 220 cycles.
 The same holds for a class that its credits or its answer room limit. If a
 weight-4 cluster's credits cover only 2 packets a round, its turn holds 2
 packets and 2 held slots, still 4 slots, and its fence replaces them by a
-run of 4. A class whose next packet has not landed in the DMA when the
-round robin reaches it is passed, and that round is shorter by its slots.
+run of 4. A slot of a held turn carries a packet whenever the class is
+eligible by the first cycle of its held lead, so a credit-bound class loses
+only the slots for which its credit returns later than that. A class whose
+next packet has not landed in the DMA when the round robin reaches it is
+passed, and that round is shorter by its slots.
 
 A slip adds the cycles that its launch waited to the round. If the slips
 add ``D`` more cycles to each round after a fence than before it, the other
@@ -1277,6 +1316,6 @@ has its next packet landed in the DMA when its turn comes. A class that is
 passed for want of a landed packet shortens the round, and its fence then
 lengthens it again. A turn that ends with a data packet of 8 flits or fewer
 can take one slot more than the class's weight (section 6.6). A held class
-gives up the slots of its turn for which its credits come back too late,
-so a credit-bound cluster alone on the link launches fewer packets than its
-credit loop would allow.
+gives up the slots of its turn for which its credits come back within the
+held lead of the slot start (section 6.2). Such a credit then waits for the
+next slot of the class's turn or for its next turn.
