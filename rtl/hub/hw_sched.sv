@@ -158,6 +158,11 @@ module hw_sched
   logic choice_push;
   choice_t choice;
   logic slot_first;
+  logic slot_near_job;
+  logic slot_near_host;
+  logic head_loaded;
+  logic [Classes-1:0] class_near;
+  logic held_waits_q;
   logic head_offer;
   logic head_handed;
 
@@ -405,6 +410,7 @@ module hw_sched
       class_length[c]   = take_hold[c] ? '0 : pkt_info_i[c].len;
       class_weight[c]   = cl_weight[c];
       class_room[c]     = scan_free && !take_hold[c];
+      class_near[c]     = slot_near_job && !head_loaded;
     end
     class_eligible[HostClassIndex] = offer_eligible_q && !offer_blocked;
     class_held[HostClassIndex]     = offer_held_q && !offer_blocked;
@@ -413,6 +419,7 @@ module hw_sched
     class_length[HostClassIndex]   = grant_desc.length;
     class_weight[HostClassIndex]   = host_weight;
     class_room[HostClassIndex]     = host_room;
+    class_near[HostClassIndex]     = slot_near_host && !head_loaded;
   end
 
   hw_sched_drr #(
@@ -429,6 +436,7 @@ module hw_sched
       .room_i       (class_room),
       .scan_free_i  (scan_free),
       .scan_empty_i (scan_empty),
+      .near_i       (class_near),
       .serve_o      (serve),
       .idle_o       (serve_idle),
       .held_o       (serve_held),
@@ -474,6 +482,8 @@ module hw_sched
       .handed_i    (head_handed),
       .held_i      (serve_held),
       .first_o     (slot_first),
+      .near_job_o  (slot_near_job),
+      .near_host_o (slot_near_host),
       .status_o    (slot_status),
       .held_count_o(slot_held)
   );
@@ -498,24 +508,25 @@ module hw_sched
   assign choice_push = serve || serve_idle || serve_held;
 
   hw_sched_stream u_stream (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (choice_push),
-      .choice_i    (choice),
-      .scan_free_o (scan_free),
-      .scan_empty_o(scan_empty),
-      .ctrl_free_o (ctrl_free),
-      .payload_i   (payload),
-      .dma_valid_i (dma_valid_i),
-      .dma_ready_o (dma_ready_o),
-      .dma_flit_i  (dma_flit_i),
-      .tx_valid_o  (tx_valid_o),
-      .tx_ready_i  (tx_ready_i),
-      .tx_flit_o   (tx_flit_o),
-      .first_i     (slot_first),
-      .offer_o     (head_offer),
-      .handed_o    (head_handed),
-      .sent_o      (host_sent)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (choice_push),
+      .choice_i     (choice),
+      .scan_free_o  (scan_free),
+      .scan_empty_o (scan_empty),
+      .ctrl_free_o  (ctrl_free),
+      .payload_i    (payload),
+      .dma_valid_i  (dma_valid_i),
+      .dma_ready_o  (dma_ready_o),
+      .dma_flit_i   (dma_flit_i),
+      .tx_valid_o   (tx_valid_o),
+      .tx_ready_i   (tx_ready_i),
+      .tx_flit_o    (tx_flit_o),
+      .first_i      (slot_first),
+      .offer_o      (head_offer),
+      .head_loaded_o(head_loaded),
+      .handed_o     (head_handed),
+      .sent_o       (host_sent)
   );
 
   // ==========================================================================
@@ -611,6 +622,17 @@ module hw_sched
   // Assertions
   // ==========================================================================
 
+  // Held slot waiting for its slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_waits_q <= 1'b0;
+    end else if (serve_held) begin
+      held_waits_q <= 1'b1;
+    end else if (slot_first) begin
+      held_waits_q <= 1'b0;
+    end
+  end
+
   `HW_ASSERT(SchedGrantIsCandidate_A,
              grant |-> host_desc[grant_host].valid && host_eligible[grant_host])
   `HW_ASSERT(SchedGrantFits_A, grant |-> room_ok[grant_host])
@@ -620,6 +642,8 @@ module hw_sched
   `HW_ASSERT(SchedHeldOnlyScan_A,
              serve_held && serve_class[HostClassIndex] |-> grant_desc.vnet == VNET_SCAN)
   `HW_ASSERT(SchedHeldActive_A, serve_held |-> (serve_class & {1'b1, active}) != '0)
+  `HW_ASSERT(SchedHeldOnePerSlot_A, serve_held |-> !held_waits_q)
+  `HW_ASSERT(SchedHeldTakesNext_A, held_waits_q && slot_first |-> !head_offer)
   `HW_ASSERT(SchedOneClusterAnswers_A, $onehot0(cluster_matched | cluster_job_matched))
   `HW_ASSERT(SchedCqLevel_A, irq_event_o[IRQ_CQ_NONEMPTY] == (cq_count != '0))
   `HW_ASSERT(SchedOneTakePerChoice_A, job_take |-> $onehot(job_grant))

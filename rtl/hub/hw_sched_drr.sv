@@ -22,6 +22,7 @@ module hw_sched_drr
     input  logic [    Classes-1:0]                  room_i,
     input  logic                                    scan_free_i,
     input  logic                                    scan_empty_i,
+    input  logic [    Classes-1:0]                  near_i,
     output logic                                    serve_o,
     output logic                                    idle_o,
     output logic                                    held_o,
@@ -48,6 +49,7 @@ module hw_sched_drr
   logic here_serve_ok;
   logic here_held_ok;
   logic here_room;
+  logic here_near;
   logic here_idle;
   logic here_place;
   logic [LengthWidth-1:0] here_length;
@@ -115,16 +117,19 @@ module hw_sched_drr
   assign here_serve_ok = ((current_q & serve_ok) != '0);
   assign here_held_ok  = ((current_q & held_ok) != '0);
   assign here_room     = ((current_q & room_i) != '0);
+  assign here_near     = ((current_q & near_i) != '0);
   assign here_idle     = ((current_q & idle_i) != '0);
 
   // A class that was fenced when the position arrived places an idle run for
   // its share. One that becomes fenced during its visit is left and places its
   // run at the next arrival. A held class gives up one slot at a time, and
-  // only once the SCAN queue is empty, so that a late credit still fills it.
+  // only once a packet of its own could no longer reach that slot, so that a
+  // credit returning until then still fills it.
   assign here_place    = arrived_idle_q && here_idle;
   assign serve_o       = visit_q && here_serve_ok && here_room;
   assign idle_o        = visit_q && here_place && scan_free_i;
-  assign held_o        = visit_q && !here_place && here_held_ok && here_room && scan_empty_i;
+  assign held_o        = visit_q && !here_place && here_held_ok && here_room && scan_empty_i &&
+                         here_near;
   assign leave         = visit_q && !here_place && !here_serve_ok && !here_held_ok;
   assign move          = !visit_q || leave;
 
@@ -246,6 +251,9 @@ module hw_sched_drr
   `HW_ASSERT(DrrHeldClass_A, held_o |-> (class_o & held_i & ~eligible_i & ~idle_i) != '0)
   `HW_ASSERT(DrrHeldCharge_A, held_o |-> here_deficit >= DeficitWidth'(HeldSlotFlits))
   `HW_ASSERT(DrrHeldWhenEmpty_A, held_o |-> scan_empty_i && scan_free_i)
+  `HW_ASSERT(DrrHeldNear_A, held_o |-> (class_o & near_i) != '0)
+  `HW_ASSERT(DrrHeldWaits_A,
+             visit_q && !here_place && here_held_ok && !here_near |-> !held_o && !leave)
   `HW_ASSERT(DrrHeldKeepsTurn_A, held_o |=> visit_q && current_q == $past(current_q))
   `HW_ASSERT(DrrServeWithRoom_A, serve_o |-> (class_o & room_i) != '0)
   `HW_ASSERT(DrrIdleWhenFree_A, idle_o |-> scan_free_i)

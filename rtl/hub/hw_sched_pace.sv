@@ -18,6 +18,8 @@ module hw_sched_pace
     input  logic                 held_i,
     // First cycle of slot
     output logic                 first_o,
+    output logic                 near_job_o,
+    output logic                 near_host_o,
     output slot_status_t         status_o,
     output logic [SlipWidth-1:0] held_count_o
 );
@@ -35,6 +37,7 @@ module hw_sched_pace
   logic [SlipWidth-1:0] held_kept;
   logic hold;
   logic slip;
+  logic [SlotWidth:0] until_start;
 
   // ==========================================================================
   // Slot count
@@ -45,6 +48,11 @@ module hw_sched_pace
   assign first_o = (count_q == '0);
   assign hold    = first_o && offer_i && !handed_i;
   assign slip    = first_o && handed_i && waiting_q;
+
+  // Next slot start
+  assign until_start = {1'b0, length_q} - {1'b0, count_q};
+  assign near_job_o  = !first_o && (until_start <= (SlotWidth + 1)'(HeldLeadJob));
+  assign near_host_o = !first_o && (until_start <= (SlotWidth + 1)'(HeldLeadHost));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,6 +128,9 @@ module hw_sched_pace
              !first_o && (count_q != length_q - 1'b1) |=> count_q == $past(count_q) + 1'b1)
   `HW_ASSERT(PaceSlotEnds_A, !first_o && (count_q == length_q - 1'b1) |=> first_o)
   `HW_ASSERT(PaceLengthStable_A, !first_o |=> $stable(length_q))
+  `HW_ASSERT(PaceHostNearInJob_A, near_host_o |-> near_job_o)
+  `HW_ASSERT(PaceNearBeforeStart_A, !first_o && !near_host_o |=> !first_o)
+  `HW_ASSERT(PaceNearUntilStart_A, near_job_o |=> near_job_o || first_o)
   `HW_ASSERT(PaceSlipSaturates_A, slips_q == SlipMax && !clear_i |=> slips_q == SlipMax)
   `HW_ASSERT(PaceSlipOnlyLate_A, !slip && !clear_i |=> $stable(slips_q))
   `HW_ASSERT(PaceHeldSaturates_A, held_q == SlipMax && !clear_i |=> held_q == SlipMax)

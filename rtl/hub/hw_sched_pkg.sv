@@ -52,6 +52,11 @@ package hw_sched_pkg;
   // takes w slots also when the packet waiting is a one-flit SCAN_SETUP.
   localparam int unsigned HeldSlotFlits = MaxPacketFlits;
 
+  // Lead of a held slot over its slot start. A job packet chosen 4 cycles
+  // before a slot starts still takes it, and a host packet 2 cycles before.
+  localparam int unsigned HeldLeadJob = 4;
+  localparam int unsigned HeldLeadHost = 2;
+
   // Jobs and fencing
   localparam int unsigned BudgetReset = (1 << JobCostWidth) - 1;
   localparam int unsigned JobTimeoutWidth = 32;

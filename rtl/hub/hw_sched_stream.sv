@@ -26,6 +26,7 @@ module hw_sched_stream
     // Slot timer
     input  logic                                                                 first_i,
     output logic                                                                 offer_o,
+    output logic                                                                 head_loaded_o,
     output logic                                                                 handed_o,
     // Host packet tail sent
     output logic      [      NumHosts-1:0]                                       sent_o
@@ -176,6 +177,7 @@ module hw_sched_stream
   assign scan_accept = tx_valid_o[VNET_SCAN] && tx_ready_i[VNET_SCAN];
   assign scan_head_ready = scan_out_valid_q && scan_out_flit_q.head;
   assign offer_o = first_i && scan_head_ready;
+  assign head_loaded_o = scan_head_ready;
   assign handed_o = offer_o && tx_ready_i[VNET_SCAN];
 
   // An empty buffer passes the DMA's flit straight to the lane. This wins
