@@ -775,6 +775,60 @@ module hw_sched_fv
       || (f_count_slip_q && u_sched.u_stream.scan_head_ready && u_sched.u_pace.first_o));
   SlotRegister_L :
   assert property (@(posedge clk_i) f_first || u_sched.slot_length >= SlotWidth'(SlotMin));
+
+  // Held slot placed late and taken by the next slot start
+  logic f_held_waits_q;
+  logic f_held_host_q;
+  logic [SlotWidth-1:0] f_held_age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      f_held_waits_q <= 1'b0;
+      f_held_host_q  <= 1'b0;
+      f_held_age_q   <= '0;
+    end else if (u_sched.serve_held) begin
+      f_held_waits_q <= 1'b1;
+      f_held_host_q  <= u_sched.serve_class[Clusters];
+      f_held_age_q   <= SlotWidth'(1);
+    end else if (u_sched.u_pace.first_o) begin
+      f_held_waits_q <= 1'b0;
+      f_held_age_q   <= '0;
+    end else if (f_held_waits_q) begin
+      f_held_age_q <= f_held_age_q + 1'b1;
+    end
+  end
+
+  HeldScanQueue_L :
+  assert property (@(posedge clk_i) f_first
+      || (u_sched.u_stream.u_scan_queue.count_q <= 2'd2
+          && u_sched.u_stream.u_scan_queue.wr_ptr_q
+             == (u_sched.u_stream.u_scan_queue.rd_ptr_q ^ u_sched.u_stream.u_scan_queue.count_q[0])
+          && (u_sched.u_stream.scan_valid || u_sched.u_stream.scan_index_q == '0)));
+  HeldPosition_L :
+  assert property (@(posedge clk_i) f_first || (u_sched.u_drr.current_q != '0
+      && (u_sched.u_drr.current_q & (u_sched.u_drr.current_q - 1'b1)) == '0));
+  HeldOnePerSlot_P :
+  assert property (@(posedge clk_i) f_first || !u_sched.serve_held || !f_held_waits_q);
+  HeldTakesNextSlot_P :
+  assert property (@(posedge clk_i) f_first || !f_held_waits_q || !u_sched.u_pace.first_o
+      || u_sched.u_stream.idle_slot);
+  HeldLate_P :
+  assert property (@(posedge clk_i) f_first || !f_held_waits_q
+      || f_held_age_q <= SlotWidth'(f_held_host_q ? HeldLeadHost : HeldLeadJob));
+  HeldNotEarly_P :
+  assert property (@(posedge clk_i) f_first || !u_sched.serve_held
+      || (!u_sched.u_stream.scan_head_ready && !u_sched.u_pace.first_o
+          && u_sched.u_pace.count_q < u_sched.u_pace.length_q
+          && u_sched.u_pace.length_q - u_sched.u_pace.count_q
+             <= SlotWidth'(u_sched.serve_class[Clusters] ? HeldLeadHost : HeldLeadJob)));
+  HeldQueueAlone_L :
+  assert property (@(posedge clk_i) f_first || !f_held_waits_q
+      || (u_sched.u_stream.scan_run && !u_sched.u_stream.scan_head_ready
+          && u_sched.u_stream.scan_entry.length == RunWidth'(1)
+          && u_sched.u_stream.scan_index_q == '0 && f_held_age_q != '0
+          && (u_sched.u_pace.first_o || {1'b0, f_held_age_q} + {1'b0, u_sched.u_pace.length_q}
+              - {1'b0, u_sched.u_pace.count_q}
+              <= (SlotWidth + 1)'(f_held_host_q ? HeldLeadHost : HeldLeadJob))));
 `endif
 `ifdef SCHED_FV_AGE
   // Age matrices of the job unit order their members
