@@ -525,10 +525,11 @@ Task             Properties                                 Result              
                  of a slot and never in an idle slot, the   over 20 steps
                  slot length is legal, and ``SLOT_STATUS``
                  counts the slips. A held slot is placed
-                 only while none waits, with no head in the
-                 output register and within 4 cycles of the
-                 next slot start (2 for the host class),
-                 and that start takes it as an idle slot.
+                 only while none waits, with no head in
+                 the output register and within 4 cycles
+                 of the next slot start (2 for the host
+                 class), and that start takes it as an
+                 idle slot.
 ``answers_bmc``  Completion queue: a matched answer         bounded, 10 cycles  2 min 40 s
                  always has room, queued plus reserved
                  answer entries at most 32, a report sent
