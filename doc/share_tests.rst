@@ -462,15 +462,14 @@ Test                          Stimulus and checks
 ``pace_lone_cluster``         A job of 2 patterns on cluster 15 alone, whose
                               packets are chosen at every phase of the slot by its
                               credit loop. It must end OK and no launch may slip.
-``pace_ready_phase``          A job of 2 patterns on cluster 10 alone, with the
-                              memory offering a read beat in 5% of the cycles at
-                              random, so its data, and with it its takes, come at
-                              any phase of the slot. Its credits are back before
-                              its next packet lands, and no held slot
-                              may be placed (``SLOT_IDLE`` reads 0), because a
-                              held slot in the queue would delay a take that the
-                              monitor sees with the lane idle. Every phase must
-                              see a take that finds the lane idle. No launch may slip, every launch must
+``pace_ready_phase``          A job of 2 patterns on cluster 10 alone, with its
+                              chains ready in half of the cycles at random, so its
+                              credits, and with them its takes, come at any phase
+                              of the slot. The cluster holds its turn between its
+                              credits, and ``SLOT_IDLE`` must show held slots, so
+                              that the takes are judged beside them. Every phase
+                              must see a take that finds the lane idle. No launch
+                              may slip, every launch must
                               fall on a slot start of the grid from reset, and
                               every packet taken with the lane idle must be
                               launched no later than the first slot that starts 4

@@ -231,20 +231,18 @@ endtask
 // ============================================================================
 
 // A lone cluster's credits come back at a fixed distance from its launches,
-// which would tie its takes to one phase of the slot. A cluster short of
-// credits holds its turn and gives up whole slots, so its takes are paced
-// instead by its data. The memory offers a read beat in 5% of the cycles at
-// random, so a packet lands about every 80 cycles, after its credit is
-// back, and is taken at any phase.
+// which would tie its takes to one phase of the slot. Its chains are ready
+// at random in half of the cycles, so each packet's credit, and with it the
+// next take, comes at any phase. The cluster is short of credits and holds
+// its turn between them, so its held slots sit beside these takes.
 localparam int unsigned ReadyCluster = 10;
-localparam int unsigned ReadyChance  = 5;
+localparam int unsigned ReadyPercent = 50;
 
 task automatic test_pace_ready_phase();
   share_job_t job;
   bit         ended;
   string      text;
   int unsigned missing;
-  int unsigned chance_saved;
   logic [31:0] value;
 
   check(Clusters == MaxClusters, "the slot tests need the large build");
@@ -254,16 +252,13 @@ task automatic test_pace_ready_phase();
   log_init();
   if (!slot_swept) u_link.phase_start();
   job = make_job(ReadyCluster, 2);
-  chance_saved = u_harness.u_mem.ready_chance;
-  u_harness.u_mem.set_ready_chance(ReadyChance);
   start_job(job);
+  cluster_op(ReadyCluster, CL_OP_SCAN_READY, ReadyPercent);
   wait_job_end(job, 400_000, ended);
-  u_harness.u_mem.set_ready_chance(chance_saved);
   if (ended) check_job_end(job, STATUS_OK, "ready phases");
   report_slips("ready phases", !slot_swept);
   host_read(HOST_APB, SlotIdleAddr, value, "SLOT_IDLE");
-  check(value == '0, $sformatf("%0d held slots, so takes with the lane idle are not judged",
-                               value[15:0]));
+  check(value != '0, "no held slot was placed, so none was judged beside the takes");
   if (slot_swept) begin
     release_lock(HOST_APB);
     return;
