@@ -1300,6 +1300,58 @@ by its credits now takes its packets only at the phases at which its held
 slots leave the queue. It now paces its cluster by the memory's beats
 instead (Weighted Sharing and Fencing Test Plan).
 
+11.9 Late held slots
+--------------------
+
+Held slots have been placed within the held lead of section 6.2 since the
+runs of section 11.8. The runs on that RTL are listed below, at the reset
+``S`` of 13 and the seeds of the test list. The large-build tests ran in
+the team's simulator only.
+
+===================================================  ==========================================
+Run                                                  Result
+===================================================  ==========================================
+``make lint``, ``make elab``                         No warning, latch, loop, undriven or
+                                                     multiply driven net in either build
+The 31 ``job_`` rows of the small build              Passed in Verilator
+``share_fair``, ``share_weights``,                   Passed in the team's simulator
+``share_isolation``, ``share_isolation_held``,
+``share_deficit_cap``, ``pace_slot_rewrite``,
+``pace_fence_open``, ``pace_lone_cluster``,
+``pace_ready_phase``
+``pace_ready_phase`` with the stimulus of section    Passed in the team's simulator, on a copy
+11.8 (memory beats in 5% of the cycles)
+Formal tasks ``serve``, ``slot``, ``fence`` and      Proved by k-induction
+``budget`` of ``formal/sched/sched.sby``
+===================================================  ==========================================
+
+The figures that changed are listed below. The others are those of
+section 11.8.
+
+==================================================  ===============  =============
+Figure                                              Measured         Target
+==================================================  ===============  =============
+Run of ``pace_lone_cluster``                        15,496 cycles    printed
+Held slots in ``pace_lone_cluster``                 382 beside 769   printed
+                                                    launches
+Held slots in ``pace_ready_phase``                  405              more than 0
+Fewest takes with the lane idle at one phase,       1 (phase 10)     more than 0
+``pace_ready_phase``
+Run of ``pace_ready_phase`` with the stimulus of    61,502 cycles,   printed
+section 11.8                                        0 held slots
+==================================================  ===============  =============
+
+The run of ``pace_lone_cluster`` is 6 cycles longer than the 15,490 cycles
+that it took before held turns (Weighted Sharing and Fencing Test Plan).
+Its held slots fell from 573 to 382, because a credit that is back by the
+first cycle of a slot's lead now fills that slot. ``pace_ready_phase`` again runs the
+stimulus that it had before section 11.8, with the chains of cluster 10
+ready in half of the cycles, and its held slots delayed no take that it
+judges. It now requires held slots, so that the takes are judged beside
+them. Phase 10 of the slot saw only one take with the lane idle, so this
+check has little margin at the test's seed. Synthesis was not run on this
+RTL.
+
 12. Known limits
 ================
 
