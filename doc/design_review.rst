@@ -491,12 +491,12 @@ C2   A group of 16 at bypass L = 4 (or compressed        critical  A group descr
      eligible, no progress timer runs, the job never               groups from being limited to two launches in        come with the scan broadcast.
      ends, and its members' rings and admitted cost                flight. The check belongs to the scan broadcast,
      stay held.                                                    which is not built yet.
-C3   Small build, S = 13. A compressed cluster at        major     A class with a packet ready but no credit or        ``share_slow`` (name not final, test not
-     weight 4 fills about 2 of its 4 slots a round,                answer room at its turn keeps its turn, and its     written yet): a credit-bound cluster at weight
-     because its credits return at one packet per 33               unfilled slots are idle, so every turn of weight w  4 fenced among other clusters, with the
-     cycles. The round shrinks, and its fence restores             takes w slots (Scheduler, section 6).               others' rates moving less than 2%. The
-     the full idle run, so the other clusters' rates                                                                   last-member fence of a group comes with the
-     fall by 29%. A credit-bound group and its                                                                         scan broadcast.
+C3   Small build, S = 13. A compressed cluster at        major     A class with a packet ready but no credit or        ``share_slow``: a credit-bound cluster at
+     weight 4 fills about 2 of its 4 slots a round,                answer room at its turn keeps its turn, and its     weight 4 among seven keeps its 20% of the
+     because its credits return at one packet per 33               unfilled slots are idle, so every turn of weight w  slots, its held slots counted.
+     cycles. The round shrinks, and its fence restores             takes w slots (Scheduler, section 6).               ``share_slow_fence``: its fence moves the
+     the full idle run, so the other clusters' rates                                                                   others' rates less than 2%. The last-member
+     fall by 29%. A credit-bound group and its                                                                         fence of a group comes with the scan broadcast.
      last-member fence do the same.
 ===  ==================================================  ========  ==================================================  ==============================================
 

@@ -302,16 +302,45 @@ other clusters streaming               slow log writes) is tested by ``pdma_log_
                                        writes until the buffer of 8 records is full while other
                                        clusters stream their patterns, so that other clusters are not
                                        stalled then is not checked by a test.
-Reset release timed in no layout       The unit constraints cut the reset input as a false path, and
-                                       the synthesis constraints cut every reset pin, so the release
-                                       of the fabric reset from its synchronizer in hw_top to the
-                                       farthest tile is checked by no timing run (Synthesis and
-                                       Timing, section 8).
+Reset release timed per unit only      Each unit's layout times the release of the fabric reset as
+                                       recovery and removal, with the input delay of its budget, so
+                                       the reset tree of hw_top and hw_hub is an allowance and not a
+                                       layout. The synthesis constraints still cut every reset pin
+                                       (Synthesis and Timing, sections 6 and 8).
 Mutant draws record no seed            ``scripts/mutants.py draw`` takes a seed, but the table keeps
                                        no seed of earlier draws, so a draw cannot be repeated from the
                                        table alone. The draw skips the reset condition line of a flop
                                        but not the assignments of its reset branch, so a reset value
                                        can be drawn (row 41 is one).
+Held slots checked by ports and        The sharing tests see only the scheduler's ports and registers,
+assertions only                        so they do not check that each held slot came while its class
+                                       had no credit or answer room. ``DrrHeldClass_A`` and the slot
+                                       proof check it inside the scheduler. Held turns waiting for
+                                       answer room, a held host SCAN packet, a held turn that starts
+                                       with a ``SCAN_SETUP`` and the saturation of ``SLOT_IDLE`` are
+                                       not driven by a test (Weighted Sharing and Fencing Test Plan,
+                                       section 5.5).
+Lead of a held slot rests on the       A held slot is placed within 4 cycles of the next slot start for
+DMA's head timing                      a cluster class, because a packet chosen earlier takes that slot
+                                       under the head timing of the Interface Specification, section
+                                       14.8. The slot proof treats the DMA as free, so only
+                                       ``pace_ready_phase`` checks that a packet chosen 4 cycles ahead
+                                       is launched in time. At its seed one phase of the slot saw a
+                                       single take with the lane idle.
+End of a job after an aborted run is   A power fall shorter than the fence's latency aborts the scan
+not stated                             run, and the scan host's COMPL can then be charged to a younger
+                                       uncredited packet that still holds an entry, which ends the job
+                                       with a scan error, or find no entry and be counted in
+                                       ``SCHED_STATUS[15:8]``. The Interface Specification (sections
+                                       10.3 and 14.3) does not say which end a test must expect, and no
+                                       test drives the case.
+Exact answer counts checked on         ``job_answers_3``, ``_8``, ``_9`` and ``_2048`` and the DMA unit
+completed packets                      test check every packet's count, but the unit test judges
+                                       exactness only for jobs whose every result arrived, and
+                                       packets answered by an error COMPL are not judged.
+Take after a withdrawn offer proved    The ring's take, error and stop in adjacent cycles are checked
+by no proof                            by assertions and ``pdma_take_at_error`` only. No DMA proof
+                                       includes the ring engine.
 =====================================  ================================================================
 
 5. Held-back runs and waivers
