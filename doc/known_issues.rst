@@ -40,10 +40,22 @@ release                                decompressor and response compactor in ea
 2. Missed targets
 =================
 
-No target is missed. The CI script passed
-every stage in 58.6 minutes on 2 cores with nothing else running and in
-23.4 minutes on 8 cores with other work on the machine (Verification Plan,
-section 6.6).
+One target is missed on the current RTL. The large build must meet the
+360 MHz clock at the slow corner before placement, and ``make synth`` fails.
+hw_sched has -81.1 ps of setup slack from a ring's count of packets left in
+hw_pdma (``u_ring.takes_left_q``) through ``pkt_valid`` and the held decision
+into the deficit counters of the round robin (``u_drr.deficit_q``), and two
+endpoints are below zero. With synthesis seed 1 the same path has -49.1 ps,
+with four endpoints below zero. The path had 99.6 ps before held slots were
+placed within their class's lead of the next slot start, which adds a
+compare at the held decision. The clock was not relaxed, and the path has
+not been mended (Synthesis and Timing, sections 4 and 5). The layouts of
+hw_sched in both builds pass at both corners on this RTL, because each end
+of the DMA's offer is timed there only against its own budget.
+
+The CI script passed every stage in 58.6 minutes on 2 cores with nothing
+else running and in 23.4 minutes on 8 cores with other work on the machine
+(Verification Plan, section 6.6). It was not run on the current RTL.
 
 3. Failing tests
 ================
@@ -207,25 +219,25 @@ Timing before placement only           ``make synth`` times data pins with ideal
                                        wires, and does not time hold. The synthesis tool warns that a
                                        change of ``test_mode_i`` reaches reset pins by two paths, which
                                        is harmless while test mode is held static.
-Thin margins in hw_sched and hw_pdma   ``make synth`` gave hw_sched 99.6 ps and hw_pdma 99.2 ps of
-                                       setup slack before placement on the current RTL, and 77.4 ps and
-                                       120.5 ps with synthesis seed 1. The worst path of hw_sched runs
-                                       from the DMA's offer into the deficit counters within one cycle.
-                                       In layout the DMA's job event input (``event_i``), a registered
-                                       input of 100 ps, has 11.4 ps of setup slack at WC in the large
-                                       build and 13.9 ps in the small one (Synthesis and Timing,
-                                       sections 5 and 6.4). The take is registered and meets its
-                                       budget at both ends with 95.6 ps or more (section 8.3).
+Thin margins in hw_pdma                ``make synth`` gave hw_pdma 321.4 ps of setup slack before
+                                       placement on the current RTL, and synthesis seed 1 gave it
+                                       246.0 ps. In layout the DMA's job event input (``event_i``), a
+                                       registered input of 100 ps, has 11.4 ps of setup slack at WC in
+                                       the large build and 13.9 ps in the small one (Synthesis and
+                                       Timing, sections 5 and 6.4). The take is registered and meets
+                                       its budget at both ends with 86.2 ps or more (section 8.3).
 Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
                                        sources differ only in another unit: hw_sched gave 58 ps and
                                        -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of
                                        hw_pdma, and hw_rtr, unchanged since release 1.0, gave 115 ps,
-                                       67 ps and 37.3 ps in three runs. Two runs on the same sources
-                                       give the same netlist. A second draw with synthesis seed 1 on the
-                                       current RTL moved the slack of a unit by up to 189 ps, and that
-                                       of hw_rtr from 37.3 ps to 108.6 ps (Synthesis and Timing,
-                                       section 4). hw_sched, hw_pdma and hw_rtr therefore have no
-                                       margin before placement that a change elsewhere keeps.
+                                       67 ps and 37.3 ps in three runs, and 37.3 ps again on the
+                                       current RTL. Two runs on the same sources give the same
+                                       netlist. A second draw with synthesis seed 1 on the current RTL
+                                       moved the slack of a unit by up to 189 ps, and that of hw_rtr
+                                       from 37.3 ps to 108.6 ps (Synthesis and Timing, section 4).
+                                       hw_pdma, hw_alloc and hw_rtr therefore have no margin before
+                                       placement that a change elsewhere keeps, and hw_sched misses
+                                       the clock.
 A soft request stuck at its retry      Soft queued entries are requested one at a time behind the
 limit holds the later soft requests    outstanding request. They stay applied, but no record is asked
                                        for them until a RESTART or an answer ends the stuck request.
