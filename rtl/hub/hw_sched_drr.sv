@@ -46,6 +46,8 @@ module hw_sched_drr
   logic [Classes-1:0] fits;
   logic [Classes-1:0] serve_ok;
   logic [Classes-1:0] held_ok;
+  logic [Classes-1:0] serve_take;
+  logic [Classes-1:0] held_take;
   logic here_serve_ok;
   logic here_held_ok;
   logic here_room;
@@ -126,12 +128,21 @@ module hw_sched_drr
   // only once a packet of its own could no longer reach that slot, so that a
   // credit returning until then still fills it.
   assign here_place    = arrived_idle_q && here_idle;
-  assign serve_o       = visit_q && here_serve_ok && here_room;
+  assign serve_o       = |serve_take;
   assign idle_o        = visit_q && here_place && scan_free_i;
-  assign held_o        = visit_q && !here_place && here_held_ok && here_room && scan_empty_i &&
-                         here_near;
+  assign held_o        = |held_take;
   assign leave         = visit_q && !here_place && !here_serve_ok && !here_held_ok;
   assign move          = !visit_q || leave;
+
+  // Each class decides its own charge, because a shared serve or held strobe
+  // feeding every deficit update missed timing from the DMA's offer.
+  always_comb begin
+    for (int unsigned k = 0; k < Classes; k++) begin
+      serve_take[k] = visit_q && current_q[k] && serve_ok[k] && room_i[k];
+      held_take[k]  = visit_q && current_q[k] && !here_place && held_ok[k] && room_i[k] &&
+                      scan_empty_i && near_i[k];
+    end
+  end
 
   assign class_o       = current_q;
   assign idle_weight_o = here_weight;
@@ -204,18 +215,12 @@ module hw_sched_drr
     end
 
     // Served packet or held slot
-    if (serve_o) begin
-      for (int unsigned k = 0; k < Classes; k++) begin
-        if (current_q[k]) begin
-          deficit_d[k] = deficit_q[k] - DeficitWidth'(length_i[k]);
-        end
+    for (int unsigned k = 0; k < Classes; k++) begin
+      if (serve_take[k]) begin
+        deficit_d[k] = deficit_q[k] - DeficitWidth'(length_i[k]);
       end
-    end
-    if (held_o) begin
-      for (int unsigned k = 0; k < Classes; k++) begin
-        if (current_q[k]) begin
-          deficit_d[k] = deficit_q[k] - DeficitWidth'(HeldSlotFlits);
-        end
+      if (held_take[k]) begin
+        deficit_d[k] = deficit_q[k] - DeficitWidth'(HeldSlotFlits);
       end
     end
   end
@@ -255,6 +260,11 @@ module hw_sched_drr
   `HW_ASSERT(DrrHeldWaits_A,
              visit_q && !here_place && here_held_ok && !here_near |-> !held_o && !leave)
   `HW_ASSERT(DrrHeldKeepsTurn_A, held_o |=> visit_q && current_q == $past(current_q))
+  `HW_ASSERT(DrrServeSame_A, serve_o == (visit_q && here_serve_ok && here_room))
+  `HW_ASSERT(DrrHeldSame_A,
+             held_o == (visit_q && !here_place && here_held_ok && here_room && scan_empty_i &&
+                        here_near))
+  `HW_ASSERT(DrrTakeOneClass_A, $onehot0(serve_take | held_take))
   `HW_ASSERT(DrrServeWithRoom_A, serve_o |-> (class_o & room_i) != '0)
   `HW_ASSERT(DrrIdleWhenFree_A, idle_o |-> scan_free_i)
   `HW_ASSERT(DrrIdleSinceArrival_A, idle_o |-> arrived_idle_q && (class_o & idle_i) != '0)
