@@ -132,38 +132,35 @@ path between the clocks falls under one of these exceptions.
 4. Results
 ==========
 
-``make synth`` was run once on the RTL of this change, which places a held
-slot of the round robin only within its class's lead of the next slot start
-(hw_sched test scheduler, section 6.2), beside the layouts of section 6.4 on
-the shared machine. The run failed. hw_sched has -81.1 ps of setup slack on
-the path from the DMA's offer into the deficit counters (section 5), and two
-endpoints of the design miss the clock. The clock was not relaxed, and no
-path has been mended since. The RTL of every other unit is that of the
+``make synth`` was run once on the RTL of this change, in which each class of
+the round robin forms its own serve and held charge (section 5), at the same
+time as ``SYNTH_SEED=1 make synth`` and beside other work on the shared
+machine. The run passed with no negative setup slack. The run with seed 1
+failed on a path of hw_sched that this change does not touch (see below).
+The clock was not relaxed. The RTL of every other unit is that of the
 earlier runs.
 
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               1,599,622
+Cells                               1,598,998
 Registers                           383,031
-Cell area                           237,878 um2
-Worst setup slack, ``clk_i``        -81.1 ps, hw_sched, a ring's count of packets left in hw_pdma
-                                    (``u_ring.takes_left_q``) to a deficit counter of the round
-                                    robin (``u_drr.deficit_q``)
-Endpoints with negative slack       2 (-81.1 ps and -28.7 ps, both deficit counters)
+Cell area                           237,816 um2
+Worst setup slack, ``clk_i``        57.2 ps, hw_rtr of tile (0,0), an input's lookahead register
+                                    (``u_input.la_q``) to a credit counter of an output
+                                    (``u_credit.count_q``)
+Endpoints with negative slack       0
 Worst setup slack, ``tck_i``        2,573 ps, answer data into the TAP's status (maximum delay)
-Slack, layout estimate              322 ps (wires, clock tree and port buffers estimated)
-Run time                            181 s of wall time, 1.5 GB of memory at the peak
+Slack, layout estimate              333 ps (wires, clock tree and port buffers estimated)
+Run time                            93 s of wall time, 1.5 GB of memory at the peak
 ==================================  ==============================================================
 
 The slacks of synthesis are taken with ideal clocks and wires by fan-out,
 before any repair, and ``make synth`` judges these. The layout estimate adds
-wires, the clock tree and the repair of the netlist. It gives 322 ps, on a
-router path of hw_tile, and with seed 1 it gives 211 ps, on the failing path
-of hw_sched. The failing path drives a net of fan-out 26 from an AND4x1 and
-a net of fan-out 27 from an INVx1, which take 462 ps of its 2,847 ps and
-which a repair would buffer. The estimate is not a timing check, so the run
-stands as failed.
+wires, the clock tree and the repair of the netlist. It gives 333 ps, on a
+router path of hw_tile, and with seed 1 it gives 269 ps, also on a router
+path of hw_tile. The estimate is not a timing check, so it decides neither
+run.
 
 The cells and worst setup slack of each unit are listed below. Cells are
 summed over the instances of a unit, and its slack is the worst of them. A
@@ -173,20 +170,20 @@ dash marks a unit without endpoints in that clock.
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,686      1,251        2,573
-hw_sched        1          57,435     -81.1        \-
-hw_pdma         1          48,632     321.4        \-
-hw_alloc        1          36,046     218          \-
-hw_ni           18         273,971    806          \-
-hw_rtr          16         772,656    37.3         \-
-hw_scanhost     16         73,952     872          \-
-hw_mbist        16         82,064     1,044        \-
-hw_bira         16         117,136    416          \-
-hw_lrc          16         124,240    789          \-
-hw_hub          1          2          \-           \-
+hw_access       1          1,661      1,427        2,573
+hw_sched        1          56,760     91.2         \-
+hw_pdma         1          48,859     477.2        \-
+hw_alloc        1          35,763     130          \-
+hw_ni           18         273,753    904          \-
+hw_rtr          16         772,752    57.2         \-
+hw_scanhost     16         73,952     884          \-
+hw_mbist        16         82,032     1,050        \-
+hw_bira         16         117,184    462          \-
+hw_lrc          16         124,480    790          \-
+hw_hub          1          0          \-           \-
 hw_tile         16         11,664     \-           \-
-hw_top          1          138        1,167        7,900
-Total                      1,599,622
+hw_top          1          138        1,175        7,900
+Total                      1,598,998
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
@@ -197,8 +194,9 @@ The slack of a unit moves between runs whose sources differ, also where the
 unit's own sources do not. Synthesis meets the gates in an order that any
 change of the sources draws anew, and the result depends on that order.
 hw_rtr, whose RTL has not changed since release 1.0, gave 115 ps on the
-release RTL, 67 ps in the run on the registered host offer and 37.3 ps in
-the run on the registered take and above. Earlier runs that differed only in
+release RTL, 67 ps in the run on the registered host offer, 37.3 ps in the
+runs on the registered take and on held slots within their lead, and
+57.2 ps above. Earlier runs that differed only in
 hw_pdma gave hw_sched 58 ps and -6 ps, and hw_alloc 180 ps and 495 ps. A
 margin before placement therefore holds only where it exceeds this spread,
 which reached 443 ps. Two runs on unchanged sources wrote the same netlist,
@@ -207,32 +205,36 @@ spread.
 
 A seed of synthesis draws another gate order for the same sources, so it
 shows the spread without a change of RTL. ``SYNTH_SEED=1 make synth``, run
-once on the same RTL beside ``make gate``, also failed. It gave the unit
-slacks below beside those of seed 0, in 88 s of wall time and 1.5 GB of
+once on the same RTL at the same time as seed 0, failed. It gave the unit
+slacks below beside those of seed 0, in 90 s of wall time and 1.5 GB of
 memory.
 
 ==============  ===========  ===========
 Unit            Seed 0       Seed 1
                 (ps)         (ps)
 ==============  ===========  ===========
-hw_access       1,251        1,336
-hw_sched        -81.1        -49.1
-hw_pdma         321.4        246.0
-hw_alloc        218          377
-hw_ni           806          830
-hw_rtr          37.3         108.6
-hw_scanhost     872          747
-hw_mbist        1,044        1,233
-hw_bira         416          557
-hw_lrc          789          694
-hw_top          1,167        1,159
+hw_access       1,427        1,215
+hw_sched        91.2         -4.2
+hw_pdma         477.2        132.0
+hw_alloc        130          556
+hw_ni           904          1,090
+hw_rtr          57.2         91.8
+hw_scanhost     884          747
+hw_mbist        1,050        1,203
+hw_bira         462          499
+hw_lrc          790          699
+hw_top          1,175        1,161
 ==============  ===========  ===========
 
-With seed 1 the design has 1,601,056 cells and a worst slack of -49.1 ps, on
-the same path of hw_sched, with 4 endpoints below zero (-49.1 ps to -5.4 ps),
-all of them deficit counters. hw_sched misses the clock in both draws, so the
-miss is not an artifact of one gate order. The figures of the other sections
-are those of seed 0, the default of ``make synth``.
+With seed 1 the design has 1,599,559 cells and a worst slack of -4.2 ps, in
+hw_sched on the path from a cluster's window of uncredited SCAN packets into
+the job event queue (section 5). Three endpoints are below zero (-4.2 ps to
+-2.5 ps), all of them bits of one entry of that queue. The same path has
+91.2 ps with seed 0, and it had 221.0 ps and 240.7 ps in the two draws on the
+RTL before this change, so the miss lies within the spread of gate orders.
+The slack of a unit moved by up to 426 ps between the two draws (hw_alloc).
+The figures of the other sections are those of seed 0, the default of
+``make synth``.
 
 5. Paths
 ========
@@ -256,10 +258,10 @@ descriptor to the deficit counters of the weighted round robin
 (``u_drr.deficit_q``), 58 ps in an earlier run, was cut by registering the
 host class's offer. The path from the DMA's offer through the take to a
 ring's count of packets left (``u_ring.takes_left_q``), 114 ps in the same
-run, was cut by registering the take (section 8.3). In the run on the
-registered take, a timing query on the netlist found no path from
-``u_host.pending_desc_q`` to ``u_drr.deficit_q``, nor to any other register
-of the round robin. That query was not repeated on the RTL of this change.
+run, was cut by registering the take (section 8.3). On the netlist of
+section 4, as on that of the registered take, a timing query found no path
+from ``u_host.pending_desc_q`` to ``u_drr.deficit_q``, constrained or not.
+The query was not run on the netlist of seed 1.
 
 The paths of hw_sched and hw_pdma with less than 300 ps in the run of
 section 4 are listed below, with the worst path of each other unit under
@@ -271,35 +273,46 @@ Path                                                        Unit of    Endpoints
                                                             endpoint   under      (ps)
                                                                        300 ps
 ==========================================================  =========  =========  =========
-A ring's count of packets left in hw_pdma                   hw_sched   108        -81.1
+An input's lookahead register (``u_input.la_q``) to a       hw_rtr     \-         57.2
+credit counter of an output (``u_credit.count_q``)
+A cluster's window of uncredited SCAN packets               hw_sched   116        91.2
+(``u_cluster.scan_head_q``) through the answer charge into
+an entry of the job event queue (``u_jq.mem_q``)
+The fuse store's record state (``u_store.state_q``) to      hw_alloc   151        130.3
+itself
+A ring's count of packets left in hw_pdma                   hw_sched   3          294.5
 (``u_ring.takes_left_q``) through ``pkt_valid`` and a
 cluster's eligible and held flags into the deficit
 counters (``u_drr.deficit_q``)
-An input's lookahead register (``u_input.la_q``) to a       hw_rtr     \-         37.3
-credit counter of an output (``u_credit.count_q``)
-The fuse store's record state (``u_store.state_q``) to      hw_alloc   109        218
-itself
-A cluster's window of uncredited SCAN packets               hw_sched   20         221.0
-(``u_cluster.scan_head_q``) through the answer charge into
-an entry of the job event queue (``u_jq.mem_q``)
 ==========================================================  =========  =========  =========
 
-The path into the deficit counters had 99.6 ps and 77 endpoints under 300 ps
-in the run on the registered take (77.4 ps with seed 1). Between that run and
-this one only the placement of held slots within their lead came into the
-RTL. It adds the compare of a 5-bit difference of flops to the held
-decision, which this path passes. With seed 1 the same path had
--49.1 ps and 94 endpoints under 300 ps, and the path into the job event queue
-240.7 ps. Seed 1 also gave hw_pdma 246.0 ps, from a ring's head pointer
-(``u_ring.head_q``) to the AR register of the read side (``u_read.ar_q``).
+The path into the deficit counters had 99.6 ps in the run on the registered
+take, and -81.1 ps with 108 endpoints under 300 ps once held slots were placed
+within their lead (-49.1 ps with seed 1), because the slot-near compare
+lengthened a held decision that one shared signal carried to the counter of
+every class. Each class of the round robin now forms its own serve and held
+charge from its own flags and uses it for its own deficit counter, and the
+round robin's serve and held outputs are the OR of these charges, which
+leaves the behaviour in every cycle as it was. The path then has 294.5 ps
+with 3 endpoints under 300 ps, and 288.9 ps with 1 endpoint with seed 1.
+
+With seed 1 the path into the job event queue had -4.2 ps and 578 endpoints
+under 300 ps. The queue's write address for an end event depends on whether
+an answer is matched in the same cycle, so the match drives the write
+enables of every entry. Writing each entry from its own decode of the write
+pointer and of the next pointer, with the match selecting between them, was
+tried on this RTL. It gave -15.8 ps on the same path with seed 0 and
+191.1 ps for hw_sched with seed 1, so it only moved the miss to the other
+draw, and it was not kept. This path must be shortened in the RTL before ``SYNTH_SEED=1 make
+synth`` can pass. Seed 1 also gave hw_pdma 132.0 ps, from a ring's state
+(``u_ring.state_q``) to the AR register of the read side (``u_read.ar_q``),
+and 278.2 ps from the budget register (``u_regs.budget_q``) to the job sum
+of hw_sched (``u_job.sum_q``).
+
 The path from the DMA's offer still crosses the boundary within one cycle,
 because the round robin reads ``pkt_valid`` and ``pkt_info`` directly, and
-section 8.2 gives its budget. In the failing path of section 4 the offer
-leaves hw_pdma 569 ps after the clock, where the budget gives the source
-350 ps, and hw_sched takes the remaining 2,277 ps, where the budget gives the
-sink 2,180 ps. Both ends are over their budgets before placement, although
-each passes its own layout on them (section 6.4). The path must be cut or
-shortened in the RTL before ``make synth`` can pass.
+section 8.2 gives its budget. Each end passes its own layout on that budget
+(section 6.4).
 
 6. Layout
 =========
@@ -413,10 +426,10 @@ hw_bira hw_lrc hw_tile'`` lays out hw_sched and hw_pdma of both builds.
 6.4 Results
 -----------
 
-The small build synthesizes to 359,329 cells whole (section 7), past the
+The small build synthesizes to 359,343 cells whole (section 7), past the
 requirements' limit of 40,000 cells for a whole layout, so both builds are
 laid out unit by unit. Every unit was laid out on the port budgets of
-section 8, in three runs from an empty build folder. The first, ``make pnr
+section 8, in four runs from an empty build folder. The first, ``make pnr
 PNR_SKIP='hw_sched hw_pdma' PNR_JOBS=2 NUM_CORES=3``, laid out the 14 other
 units in 853 s of wall time, with at most 4.7 GB of memory in use at once.
 Their RTL has not changed since, apart from a new register address that
@@ -427,10 +440,14 @@ hw_pdma of both builds on the RTL with the registered take, in 972 s of wall
 time. The RTL of hw_pdma has not changed since, so its rows below are those of
 the second run. The third, ``make pnr`` with every unit but hw_sched in
 ``PNR_SKIP``, ``PNR_JOBS=2`` and ``NUM_CORES=2``, laid out hw_sched of both
-builds on the RTL of this change in 374 s of wall time, beside ``make synth``
-and the work of others. The memory of the second and third runs was not
-measured. ``scripts/check_layout.py`` passed every unit of the three runs,
-and its figures are listed below. Cells count the standard cells of the
+builds on the RTL with held slots placed within their lead, in 374 s of wall
+time. The fourth, ``make pnr PNR_SKIP='hw_access hw_pdma hw_alloc hw_ni
+hw_ni_hub hw_rtr hw_scanhost hw_mbist hw_bira hw_lrc hw_tile' PNR_JOBS=2
+NUM_CORES=3``, laid out hw_sched of both builds on the RTL of this change in
+107 s of wall time, beside ``make test`` and other work, and its rows of
+hw_sched replace those of the third. The memory of the second to fourth runs
+was not measured. ``scripts/check_layout.py`` passed every unit of the four
+runs, and its figures are listed below. Cells count the standard cells of the
 logic (fill, tap and tie cells excluded). Slack is in picoseconds, and the
 recovery and removal slacks are the worst of both corners. Time is the wall
 time of the unit's synthesis, layout and equivalence check, with two units
@@ -442,8 +459,8 @@ Unit (build)        Cells   Area um2  DRC  WC       WC     BC       BC     Recov
 ==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  ========  ====
 hw_access (small)    2,076     310.3  0    87.0     41.2   176.4    31.0   1,971.3   41.2     proved    33
 hw_access (large)    2,074     311.3  0    75.9     42.9   169.3    30.7   1,705.5   42.9     proved    34
-hw_sched (small)    36,242   5,326.5  0    86.2     35.4   176.7    33.3   1,679.3   84.0     proved    266
-hw_sched (large)    62,744   9,011.4  0    89.1     43.1   173.4    33.6   1,086.8   97.2     proved    361
+hw_sched (small)    36,266   5,335.0  0    87.7     35.0   174.3    33.7   1,587.9   54.9     proved    78
+hw_sched (large)    63,318   9,039.0  0    87.4     37.5   174.8    33.4   1,121.5   94.3     proved    106
 hw_pdma (small)     24,964   5,386.2  0    13.9     49.4   53.5     19.3   1,627.4   87.9     proved    301
 hw_pdma (large)     52,759   9,459.8  0    11.4     42.7   49.0     18.4   1,000.8   86.9     proved    543
 hw_alloc (small)    11,265   1,701.0  0    102.0    52.4   178.3    35.8   1,555.0   68.6     proved    91
@@ -479,8 +496,10 @@ buffer before the event register of the log (``u_log.event_q``).
 Unit (build)        Worst setup path at WC                                           Slack (ps)
 ==================  ===============================================================  =========
 hw_access (large)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``          75.9
-hw_sched (small)    Take register (``take_cluster_q``) to ``take_cluster_o``         86.2
-hw_sched (large)    Take register (``take_cluster_q``) to ``take_cluster_o``         89.1
+hw_sched (small)    CTRL flit register (``u_stream.ctrl_out_flit_q``) to             87.7
+                    ``tx_flit_o``
+hw_sched (large)    CTRL flit register (``u_stream.ctrl_out_flit_q``) to             87.4
+                    ``tx_flit_o``
 hw_pdma (small)     ``event_i`` to the log's event register (``u_log.event_q``)      13.9
 hw_pdma (large)     ``event_i`` to the log's event register (``u_log.event_q``)      11.4
 hw_alloc (large)    Answer queue's read pointer to ``rsp_flit_o``                    90.3
@@ -577,9 +596,11 @@ before the allocator error flag, the DMA's slot join and the SCAN packet
 buffer's read bound, on the shared machine at a load average of 30 to 45 on
 8 cores. The second was on the RTL of release 1.0, on 6 of the 8 cores
 beside other work, the third on the RTL with the registered take, beside two
-layouts and other work, and the fourth on the RTL of this change, beside
-``SYNTH_SEED=1 make synth`` and other work. Every figure of the simulation
-was the same in all four runs, and those that differ are given for each.
+layouts and other work, the fourth on the RTL with held slots placed within
+their lead, beside ``SYNTH_SEED=1 make synth`` and other work, and the fifth
+on the RTL of this change, beside the layouts of section 6.4 and other work.
+Every figure of the simulation was the same in all five runs, and those that
+differ are given for each.
 
 ==================================  ===============================================================
 Figure                              Value
@@ -587,15 +608,19 @@ Figure                              Value
 Cells of the netlist                358,395 (88,142 registers) in the first run, 358,446 (88,180
                                     flip-flops in the cell report) on release 1.0, 359,328
                                     (88,325 registers) on the registered take, 359,329 (88,325
+                                    registers) on held slots within their lead, 359,343 (88,326
                                     registers) on this change
 Worst setup slack, ``clk_i``        74.7 ps in the first run, 384.7 ps on release 1.0, 413.4 ps on
-                                    the registered take, 305.3 ps on this change, before placement
+                                    the registered take, 305.3 ps on held slots within their lead,
+                                    476.6 ps on this change, before placement
 Wall time of ``make gate``          First run 313 s (216 s of processor time): synthesis 262 s,
                                     simulation 51 s with its compile, on two threads. On release
                                     1.0 the synthesis step reported 158 s. On the registered take
-                                    80 s (96 s of processor time), of which synthesis 66 s. On this
-                                    change 52 s (88 s of processor time, 1.2 GB of memory at the
-                                    peak), of which synthesis 45 s
+                                    80 s (96 s of processor time), of which synthesis 66 s. On held
+                                    slots within their lead 52 s (88 s of processor time, 1.2 GB of
+                                    memory at the peak), of which synthesis 45 s. On this change
+                                    60 s (98 s of processor time, 1.2 GB of memory at the peak), of
+                                    which synthesis 52 s
 Simulated cycles                    23,065
 Result                              PASS, 860 checks, every control output known in all 23,062
                                     sampled cycles
@@ -615,7 +640,7 @@ was the same in the RTL runs of ``top_gate_flow`` in both simulators, which
 passed as listed below. They ran through the test
 runner with two jobs, without coverage, at the same load as the first run.
 ``top_gate_flow`` was not run again on the RTL with the registered take or
-on the RTL of this change.
+on any later RTL.
 
 =================  ======  =============================================================
 Simulator          Result  Time
@@ -855,7 +880,7 @@ class's offer, also registered now, stays inside hw_sched and has no row.
 
 The layouts of section 6.4 time the take at both ends with the table's
 delays, as listed below in picoseconds. The rows of hw_sched come from the
-third run of section 6.4, on the RTL of this change, and those of hw_pdma
+fourth run of section 6.4, on the RTL of this change, and those of hw_pdma
 from the second, on the same RTL of hw_pdma. The source slack is that of the
 path from the take registers to ``take_valid_o`` and ``take_cluster_o``, and
 the sink slack that of the paths from ``take_valid_i`` and ``take_cluster_i``.
@@ -866,14 +891,14 @@ the stage (``u_stage.u_pkt_queue.mem_q``).
 ============  ======  =========  =========  =========  =========
 End           Build   WC setup   WC hold    BC setup   BC hold
 ============  ======  =========  =========  =========  =========
-hw_sched      small   86.2       160.7      176.7      98.8
-hw_sched      large   89.1       166.0      174.1      105.6
+hw_sched      small   95.7       179.1      178.7      112.6
+hw_sched      large   99.4       161.3      180.8      102.5
 hw_pdma       small   1,019.7    89.7       1,673.7    64.5
 hw_pdma       large   742.1      94.7       1,547.0    67.0
 ============  ======  =========  =========  =========  =========
 
-At WC the take reaches its port 158 ps after the clock edge at its flop in
-the small build and 148 ps in the large one, of its 250 ps. The take is the
-worst setup path of hw_sched in both builds. Before placement, in the
-whole design of section 4, 483 endpoints have their worst path from the take
-registers, and the least of them is a slot list head with 956.6 ps.
+At WC the take reaches its port 154 ps after the clock edge at its flop in
+the small build and 142 ps in the large one, of its 250 ps. Before
+placement, in the whole design of section 4, 418 endpoints have their worst
+path from the take registers, and the least of them is a slot list head with
+1,047.0 ps.
