@@ -40,18 +40,18 @@ release                                decompressor and response compactor in ea
 2. Missed targets
 =================
 
-One target is missed on the current RTL. The large build must meet the
-360 MHz clock at the slow corner before placement, and ``make synth`` fails.
-hw_sched has -81.1 ps of setup slack from a ring's count of packets left in
-hw_pdma (``u_ring.takes_left_q``) through ``pkt_valid`` and the held decision
-into the deficit counters of the round robin (``u_drr.deficit_q``), and two
-endpoints are below zero. With synthesis seed 1 the same path has -49.1 ps,
-with four endpoints below zero. The path had 99.6 ps before held slots were
-placed within their class's lead of the next slot start, which adds a
-compare at the held decision. The clock was not relaxed, and the path has
-not been mended (Synthesis and Timing, sections 4 and 5). The layouts of
-hw_sched in both builds pass at both corners on this RTL, because each end
-of the DMA's offer is timed there only against its own budget.
+One target is met in one draw only. The large build must meet the 360 MHz
+clock at the slow corner before placement. ``make synth`` passes on the
+current RTL with 57.2 ps of worst setup slack, but ``SYNTH_SEED=1 make
+synth`` fails. With seed 1, hw_sched has -4.2 ps of setup slack from a
+cluster's window of uncredited SCAN packets (``u_cluster.scan_head_q``)
+through the answer charge into an entry of the job event queue
+(``u_jq.mem_q``), and three endpoints are below zero. The same path has
+91.2 ps with seed 0. The path from the DMA's offer into the deficit counters
+of the round robin, which failed both draws by up to 81.1 ps before each
+class formed its own held charge, has 294.5 ps with seed 0 and 288.9 ps with
+seed 1. The clock was not relaxed, and the path into the job event queue has
+not been mended (Synthesis and Timing, sections 4 and 5).
 
 The CI script passed every stage in 58.6 minutes on 2 cores with nothing
 else running and in 23.4 minutes on 8 cores with other work on the machine
@@ -219,25 +219,25 @@ Timing before placement only           ``make synth`` times data pins with ideal
                                        wires, and does not time hold. The synthesis tool warns that a
                                        change of ``test_mode_i`` reaches reset pins by two paths, which
                                        is harmless while test mode is held static.
-Thin margins in hw_pdma                ``make synth`` gave hw_pdma 321.4 ps of setup slack before
+Thin margins in hw_pdma                ``make synth`` gave hw_pdma 477.2 ps of setup slack before
                                        placement on the current RTL, and synthesis seed 1 gave it
-                                       246.0 ps. In layout the DMA's job event input (``event_i``), a
+                                       132.0 ps. In layout the DMA's job event input (``event_i``), a
                                        registered input of 100 ps, has 11.4 ps of setup slack at WC in
                                        the large build and 13.9 ps in the small one (Synthesis and
                                        Timing, sections 5 and 6.4). The take is registered and meets
-                                       its budget at both ends with 86.2 ps or more (section 8.3).
+                                       its budget at both ends with 95.7 ps or more (section 8.3).
 Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
                                        sources differ only in another unit: hw_sched gave 58 ps and
                                        -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of
                                        hw_pdma, and hw_rtr, unchanged since release 1.0, gave 115 ps,
-                                       67 ps and 37.3 ps in three runs, and 37.3 ps again on the
+                                       67 ps, 37.3 ps and 37.3 ps in four runs, and 57.2 ps on the
                                        current RTL. Two runs on the same sources give the same
                                        netlist. A second draw with synthesis seed 1 on the current RTL
-                                       moved the slack of a unit by up to 189 ps, and that of hw_rtr
-                                       from 37.3 ps to 108.6 ps (Synthesis and Timing, section 4).
-                                       hw_pdma, hw_alloc and hw_rtr therefore have no margin before
-                                       placement that a change elsewhere keeps, and hw_sched misses
-                                       the clock.
+                                       moved the slack of a unit by up to 426 ps (hw_alloc), and that
+                                       of hw_rtr from 57.2 ps to 91.8 ps (Synthesis and Timing,
+                                       section 4). hw_sched, hw_pdma, hw_alloc and hw_rtr therefore
+                                       have no margin before placement that a change elsewhere keeps,
+                                       and hw_sched misses the clock with seed 1.
 A soft request stuck at its retry      Soft queued entries are requested one at a time behind the
 limit holds the later soft requests    outstanding request. They stay applied, but no record is asked
                                        for them until a RESTART or an answer ends the stuck request.

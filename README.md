@@ -41,8 +41,8 @@ requirements give to their first, second and third releases. Every unit of
 both builds, and the tile whole, passed `make pnr` in one run, and the small
 build's netlist passed `make gate` (section 3). On the timing budgets between
 units, all 18 layouts have passed again, in three runs of `make pnr`. On the
-current RTL `make synth` fails, because a path of hw_sched misses the clock
-by 81.1 ps before placement (section 3). Two checks
+current RTL `make synth` passes, but with synthesis seed 1 a path of hw_sched
+misses the clock by 4.2 ps before placement (section 3). Two checks
 that the requirements ask for are not complete (section 2.2). The features that the
 requirements place after the third release (scan broadcast, scan
 decompression and compaction, logic BIST, IEEE 1500 wrappers and ECC logs)
@@ -139,19 +139,21 @@ checked to 8 cycles. The glue of hw_hub and hw_top is not laid out alone, so
 the wires between the hub's units are budgeted in the layouts and timed only
 before placement.
 
-One target is missed on the current RTL. `make synth` fails with -81.1 ps of
-setup slack in hw_sched, on the path from the DMA's offer (a ring's count of
-packets left) through the held decision into the deficit counters of the
-round robin, and with synthesis seed 1 the same path has -49.1 ps. The same
-path had 99.6 ps before held slots were placed within their lead. It has not
-been mended (Known Issues, section 2). No test is listed as failing. The CI script ran
+`make synth` passes on the current RTL with 57.2 ps of worst setup slack
+before placement. The path from the DMA's offer into the deficit counters of
+the round robin, which missed the clock by 81.1 ps once held slots were
+placed within their lead, now has 294.5 ps, since each class forms its own
+held charge. With synthesis seed 1 the path from a cluster's window of
+uncredited SCAN packets into the job event queue of hw_sched misses the clock
+by 4.2 ps, so the timing target holds in one draw of the gate order only
+(Known Issues, section 2). No test is listed as failing. The CI script ran
 in 58.6 minutes on 2 cores and in 23.4 minutes on 8, where the requirements
 aim at half an hour and CI allows 120 minutes. The layouts take their port
 delays from the timing budgets between units (Synthesis and Timing,
 section 8), and every unit meets them. The scheduler's take is now
 registered and meets its budget at both ends. The scheduler's answer queues
 and the DMA's staging slots are checked to 10 and 11 cycles only. The slack
-before placement of hw_pdma (321.4 ps in `make synth` on this RTL, 246.0 ps
+before placement of hw_pdma (477.2 ps in `make synth` on this RTL, 132.0 ps
 with synthesis seed 1) is smaller than the spread of up to 443 ps seen
 between runs whose sources differ only in another unit, and the large build's
 DMA has 11.4 ps of setup slack after layout, at its job event input
@@ -211,10 +213,10 @@ alone, which the design adds.
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
 | Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (985 of 997), 98.3% of branches (1,591 of 1,618), all 36 cover points hit, over the 141 Verilator runs of `make test` | `make coverage` |
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 38 rows of dv/mutants.tsv killed in the last full run, and row 44, drawn since, killed with the scheduler's other rows, none waived | `make mutants` |
-| Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | fails, -81.1 ps worst (hw_sched, 2 endpoints below zero), hw_rtr 37.3 ps, hw_pdma 321.4 ps, 2,573 ps on TCK, 1,599,622 cells. With synthesis seed 1, -49.1 ps worst (hw_sched, 4 endpoints below zero). Slack moved by up to 443 ps between runs on different sources | `make synth` |
+| Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 57.2 ps worst (hw_rtr), hw_sched 91.2 ps, hw_pdma 477.2 ps, 2,573 ps on TCK, 1,598,998 cells. With synthesis seed 1 fails, -4.2 ps worst (hw_sched, job event queue, 3 endpoints below zero). Slack moved by up to 443 ps between runs on different sources | `make synth` |
 | hw_rtr alone at 360 MHz, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells | `make synth-rtr` |
 | Layout of both builds, unit by unit, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass on the budgets between units, in three runs (hw_sched on the current RTL, hw_pdma on its current RTL, the 14 others), least setup slack 11.4 ps (hw_pdma, large, WC), least hold slack 18.4 ps (hw_pdma, large, BC), reset recovery at least 924.5 ps | `make pnr` |
-| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 359,329 cells, 52 s of wall time | `make gate` |
+| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 359,343 cells, 60 s of wall time | `make gate` |
 | CI script, all stages, 2 cores | within CI's limit of 120 minutes | 58.6 minutes (3,514 s) on 2 cores with nothing else running, every stage passed | CI script (.ci/run) under `taskset -c 0,1` |
 | CI script, all stages, 8 cores | half an hour (an aim) | 23.4 minutes (1,403 s), every stage passed, with other work on the machine | CI script (.ci/run) |
 
@@ -229,7 +231,7 @@ gives the cells and slack of each unit.
 
 `make pnr` lays out the design unit by unit at the WC and BC corners, from
 one configuration and one set of constraints (syn/layout), and proves each
-routed netlist equal to its RTL. The small build is 359,329 cells whole,
+routed netlist equal to its RTL. The small build is 359,343 cells whole,
 past the requirements' limit of 40,000 cells for a whole layout, so both builds are laid out unit by
 unit, with hw_rtr and hw_tile (one cluster's units and glue) whole. Every
 port's delays come from the timing budgets between units, and the release of
@@ -246,8 +248,8 @@ netlist proved equal. The glue of hw_hub and hw_top is not laid out alone
 |---|---|---|---|---|---|---|---|---|---|
 | hw_access (small) | 2,076 | 310 um2 | 0 | 87.0 ps | 41.2 ps | 176.4 ps | 31.0 ps | 1,971.3 ps | proved |
 | hw_access (large) | 2,074 | 311 um2 | 0 | 75.9 ps | 42.9 ps | 169.3 ps | 30.7 ps | 1,705.5 ps | proved |
-| hw_sched (small) | 36,242 | 5,327 um2 | 0 | 86.2 ps | 35.4 ps | 176.7 ps | 33.3 ps | 1,679.3 ps | proved |
-| hw_sched (large) | 62,744 | 9,011 um2 | 0 | 89.1 ps | 43.1 ps | 173.4 ps | 33.6 ps | 1,086.8 ps | proved |
+| hw_sched (small) | 36,266 | 5,335 um2 | 0 | 87.7 ps | 35.0 ps | 174.3 ps | 33.7 ps | 1,587.9 ps | proved |
+| hw_sched (large) | 63,318 | 9,039 um2 | 0 | 87.4 ps | 37.5 ps | 174.8 ps | 33.4 ps | 1,121.5 ps | proved |
 | hw_pdma (small) | 24,964 | 5,386 um2 | 0 | 13.9 ps | 49.4 ps | 53.5 ps | 19.3 ps | 1,627.4 ps | proved |
 | hw_pdma (large) | 52,759 | 9,460 um2 | 0 | 11.4 ps | 42.7 ps | 49.0 ps | 18.4 ps | 1,000.8 ps | proved |
 | hw_alloc (small) | 11,265 | 1,701 um2 | 0 | 102.0 ps | 52.4 ps | 178.3 ps | 35.8 ps | 1,555.0 ps | proved |
@@ -263,7 +265,7 @@ netlist proved equal. The glue of hw_hub and hw_top is not laid out alone
 | hw_tile (small) | 92,394 | 13,663 um2 | 0 | 59.9 ps | 36.4 ps | 105.3 ps | 27.9 ps | 1,236.1 ps | proved |
 | hw_tile (large) | 92,681 | 13,671 um2 | 0 | 55.1 ps | 28.3 ps | 102.2 ps | 25.7 ps | 924.5 ps | proved |
 
-`make gate` ran the small build's netlist (359,329 cells) from unknown state
+`make gate` ran the small build's netlist (359,343 cells) from unknown state
 through the boot, test, repair and reboot flow and passed, with every control
 output known from inside reset to the end, in 23,065 cycles, on the current
 RTL (Synthesis and Timing, section 7).
