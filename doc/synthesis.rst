@@ -259,9 +259,9 @@ descriptor to the deficit counters of the weighted round robin
 host class's offer. The path from the DMA's offer through the take to a
 ring's count of packets left (``u_ring.takes_left_q``), 114 ps in the same
 run, was cut by registering the take (section 8.3). On the netlist of
-section 4, as on that of the registered take, a timing query found no path
-from ``u_host.pending_desc_q`` to ``u_drr.deficit_q``, constrained or not.
-The query was not run on the netlist of seed 1.
+section 4 and on that of seed 1, as on that of the registered take, a timing
+query found no path from ``u_host.pending_desc_q`` to ``u_drr.deficit_q``,
+constrained or not.
 
 The paths of hw_sched and hw_pdma with less than 300 ps in the run of
 section 4 are listed below, with the worst path of each other unit under
