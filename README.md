@@ -36,17 +36,26 @@ cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
 
 ## 2. Release
 
-This is release 1.0 of Haworth-PSN. It holds the features that the
-requirements give to their first, second and third releases. Every unit of
-both builds, and the tile whole, passed `make pnr` in one run, and the small
-build's netlist passed `make gate` (section 3). On the timing budgets between
-units, all 18 layouts have passed again, in three runs of `make pnr`. On the
-current RTL `make synth` passes, but with synthesis seed 1 a path of hw_sched
-misses the clock by 4.2 ps before placement (section 3). Two checks
-that the requirements ask for are not complete (section 2.2). The features that the
-requirements place after the third release (scan broadcast, scan
-decompression and compaction, logic BIST, IEEE 1500 wrappers and ECC logs)
-are not part of it.
+This is release 1.1 of Haworth-PSN. Like release 1.0, it holds the
+features that the requirements give to their first, second and third
+releases. Release 1.1 changes three of them. A class of the round robin
+whose packet waits for a credit or answer room keeps its turn and gives up
+its slots as held slots, so a credit-bound cluster no longer changes the
+other clusters' rates when it is fenced. The DMA gives the exact number of
+results of each SCAN packet of a long chain, so such jobs no longer reserve
+answer entries that they never use. The scheduler's take of DMA packets and
+its host offer are registered, and every unit of both builds, and the tile
+whole, is laid out on the timing budgets between units (section 3). The
+small build's netlist passed `make gate`. `make synth` passes, but with
+synthesis seed 1 a path of hw_sched misses the clock by 4.2 ps before
+placement (section 2.2). Two checks that the requirements ask for are not
+complete (section 2.2).
+
+The scan broadcast is specified and its specification reviewed (Scan
+Broadcast, and Design Review, sections 10 and 11), but it is not built. It
+and the other features that the requirements place after the third release
+(scan decompression and compaction, logic BIST, IEEE 1500 wrappers and ECC
+logs) are not part of this release.
 
 ### 2.1 Features
 
@@ -114,7 +123,10 @@ The features of the requirements' third release are listed below.
 - Pattern DMA with a 128-bit AXI4 master, one descriptor ring per cluster,
   up to 16 reads of 64 bytes outstanding into a 32-slot staging buffer of
   2 KB on a single-port macro, a miscompare log ring and status write-back,
-  and error handling that stops only the failing cluster's ring.
+  and error handling that stops only the failing cluster's ring. Each SCAN
+  packet of a chain of 8 cells or more is given with the exact number of
+  results it causes, 0 or 1, and shorter chains keep the bound of their
+  length.
 - Fuse programming behind the answer, on each grant or by a host's fuse
   commit, with programmable macro timing, pulse retry, read-back and
   relocation.
