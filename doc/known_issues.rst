@@ -53,9 +53,14 @@ class formed its own held charge, has 294.5 ps with seed 0 and 288.9 ps with
 seed 1. The clock was not relaxed, and the path into the job event queue has
 not been mended (Synthesis and Timing, sections 4 and 5).
 
-The CI script passed every stage in 58.6 minutes on 2 cores with nothing
-else running and in 23.4 minutes on 8 cores with other work on the machine
-(Verification Plan, section 6.6). It was not run on the current RTL.
+The path into the job event queue was worked on twice. The per-class held
+charge mended the deficit path, and a write decode of the job event queue
+per entry gave -15.8 ps with seed 0 and was not kept. The answer match in
+hw_sched_cluster must be shortened to mend it.
+
+The CI script passed every stage in 39.7 minutes on 2 cores with nothing
+else running, on the current tree (Verification Plan, section 6.6). Its
+8-core time was last measured on the tree of release 1.0 (23.4 minutes).
 
 3. Failing tests
 ================

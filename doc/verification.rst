@@ -940,37 +940,39 @@ Stage                      Work
 ``make formal``            Every proof task but the three of ``make formal-full``
 =========================  ======================================================
 
-The script was run on a clean clone with an empty HOME, restricted to 2
-cores (``taskset -c 0,1``) with no other work running on the machine. Its
-code was that of the present tree but for the way ``scripts/run_tests.py
---table`` prints its table. It passed every stage in 3,514 s (58.6
-minutes), within CI's limit of 120 minutes on 2 cores. Its stages are
-listed below. The total also holds the package installation at its start.
+The script was run on a clean clone of the present tree with an empty HOME,
+restricted to 2 cores (``taskset -c 0,1``) with no other work running on
+the machine. It passed every stage in 2,381 s (39.7 minutes), within CI's
+limit of 120 minutes on 2 cores. Its stages are listed below. The total also
+holds the package installation at its start.
 
 =========================  ============  ==============
 Stage                      Wall time     Processor time
 =========================  ============  ==============
-``make lint``              41 s          41 s
-``make test``              2,776 s       5,540 s
-``make coverage``          5 s           4 s
-``make elab``              2 s           2 s
-``make openocd``           88 s          150 s
-``make mutants``           172 s         332 s
-``make formal``            432 s         856 s
-Total                      3,514 s       6,925 s
+``make lint``              23 s          23 s
+``make test``              1,937 s       3,867 s
+``make coverage``          3 s           3 s
+``make elab``              1 s           1 s
+``make openocd``           62 s          105 s
+``make mutants``           122 s         240 s
+``make formal``            234 s         455 s
+Total                      2,381 s       4,694 s
 =========================  ============  ==============
 
-``make test`` passed 257 of 257 tests. Its runs of the team's simulator took
-4,005 s of processor time, compiles included, and Verilator's 5 builds
-789 s and its 141 runs 731 s. The longest runs were ``share_isolation``
-(425 s), ``share_polled`` (371 s), ``share_fair`` (235 s),
-``repair_boot_large`` (235 s) and ``share_weights`` (210 s), and the small
-tb_top build took 511 s. The two cores were busy for 5,540 s of the 5,552 s
-that the stage had. ``make mutants`` killed all 39 rows, and every task of
-``make formal`` passed.
+``make test`` passed 267 of 267 tests. Its 122 runs of the team's simulator
+took 2,848 s of processor time, compiles included, and Verilator's 5 builds
+466 s and its 145 runs 545 s. The longest runs were ``share_polled``
+(173 s), ``share_isolation`` (149 s), ``repair_boot_large`` (147 s),
+``share_slow`` (132 s) and ``share_isolation_held`` (131 s), and the small
+tb_top build took 290 s. ``make mutants`` killed all 39 rows, and every task
+of ``make formal`` passed. The tree of release 1.0, with 257 tests, took
+3,514 s (58.6 minutes) on 2 cores in the same way, its runs of the team's
+simulator 4,005 s of processor time. The same rows ran shorter on this tree
+(``share_isolation`` 149 s against 425 s), and the cause was not looked
+into, so the 2-core time can be longer on another machine.
 
-The script was also run on all 8 cores, on a clean clone of a tree that
-also held the hierarchical tile block of section 2.1.1 for the large
+The script was also run on all 8 cores, on a clean clone of the tree of
+release 1.0 that also held the hierarchical tile block of section 2.1.1 for the large
 Verilator build, which ``make test`` does not build. It took 1,403 s (23.4 minutes) with every stage passed, within the aim
 of half an hour. Other work shared the machine during that run, at a load
 average of about 10 to 18, so its figures are an upper bound. Its stages are

@@ -159,8 +159,8 @@ held charge. With synthesis seed 1 the path from a cluster's window of
 uncredited SCAN packets into the job event queue of hw_sched misses the clock
 by 4.2 ps, so the timing target holds in one draw of the gate order only
 (Known Issues, section 2). No test is listed as failing. The CI script ran
-in 58.6 minutes on 2 cores and in 23.4 minutes on 8, where the requirements
-aim at half an hour and CI allows 120 minutes. The layouts take their port
+in 39.7 minutes on 2 cores on this tree, where the requirements aim at half
+an hour (on 8 cores) and CI allows 120 minutes. The layouts take their port
 delays from the timing budgets between units (Synthesis and Timing,
 section 8), and every unit meets them. The scheduler's take is now
 registered and meets its budget at both ends. The scheduler's answer queues
@@ -223,18 +223,18 @@ alone, which the design adds.
 | Credit conservation and no interleaving within a VC | proved | proved by k-induction for one router with 2 VCs and for a router-to-router link. Undecided for 8 VCs and the NI link (stopped at 3,000 s outside make), NI link checked to 8 cycles | `make formal`, `make formal-full` |
 | Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota unless a record was relocated since reset, an answer only for a request sent and every repeat identical, with caches that send at most three copies of a request, proved by k-induction | `make formal` |
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
-| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (985 of 997), 98.3% of branches (1,591 of 1,618), all 36 cover points hit, over the 141 Verilator runs of `make test` | `make coverage` |
-| One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 38 rows of dv/mutants.tsv killed in the last full run, and row 44, drawn since, killed with the scheduler's other rows, none waived | `make mutants` |
+| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (1,002 of 1,014), 98.3% of branches (1,614 of 1,642), all 36 cover points hit, over the 145 Verilator runs of `make test` | `make coverage` |
+| One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 39 rows of dv/mutants.tsv killed in the CI run on this tree, none waived | `make mutants` |
 | Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 57.2 ps worst (hw_rtr), hw_sched 91.2 ps, hw_pdma 477.2 ps, 2,573 ps on TCK, 1,598,998 cells. With synthesis seed 1 fails, -4.2 ps worst (hw_sched, job event queue, 3 endpoints below zero). Slack moved by up to 443 ps between runs on different sources | `make synth` |
 | hw_rtr alone at 360 MHz, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells | `make synth-rtr` |
 | Layout of both builds, unit by unit, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass on the budgets between units, in three runs (hw_sched on the current RTL, hw_pdma on its current RTL, the 14 others), least setup slack 11.4 ps (hw_pdma, large, WC), least hold slack 18.4 ps (hw_pdma, large, BC), reset recovery at least 924.5 ps | `make pnr` |
 | Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 359,343 cells, 60 s of wall time | `make gate` |
-| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 58.6 minutes (3,514 s) on 2 cores with nothing else running, every stage passed | CI script (.ci/run) under `taskset -c 0,1` |
-| CI script, all stages, 8 cores | half an hour (an aim) | 23.4 minutes (1,403 s), every stage passed, with other work on the machine | CI script (.ci/run) |
+| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 39.7 minutes (2,381 s) on 2 cores with nothing else running, every stage passed, 267 of 267 tests | CI script (.ci/run) under `taskset -c 0,1` |
+| CI script, all stages, 8 cores | half an hour (an aim) | 23.4 minutes (1,403 s) on the tree of release 1.0, with other work on the machine. Not measured on this tree | CI script (.ci/run) |
 
 `make test` runs each test once, in the simulator that its row of
 dv/tests.list names, and `make coverage` counts its Verilator runs. The CI
-script passed every stage on 2 cores in 58.6 minutes, with 257 of 257 tests
+script passed every stage on 2 cores in 39.7 minutes, with 267 of 267 tests
 passed (Verification Plan, section 6.6). `make test-full` runs every test in
 both simulators and was not run whole on this RTL. The unit documents and
 test plans give the other measured figures, such as the router's stream
