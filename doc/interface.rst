@@ -80,8 +80,13 @@ Port                Dir   Type                      Description
 ``repair_data_i``   in    logic [C-1:0]             Repair chain return
 ==================  ====  ========================  ===============================================
 
-``C`` is the number of clusters. While ``pwr_ok_i[c]`` is low, or while the
-fabric is in reset, every output of cluster ``c`` is driven to zero.
+``C`` is the number of clusters. While the fabric is in reset, and from the
+second rising edge of ``clk_i`` after ``pwr_ok_i[c]`` falls until the second
+edge after it rises, every output of cluster ``c`` is driven to zero. A change
+of ``pwr_ok_i[c]`` that meets the synchronizer's setup window can take effect
+one edge later. An SRAM operation or a scan shift can therefore still reach the
+cluster at the first two edges after the fall. The synchronizer leaves reset
+low, so the outputs stay at zero for two edges after the fabric reset ends.
 
 3.1 Scan port
 -------------
@@ -112,11 +117,11 @@ numbered ``{bit[4:0], col[2:0]}``.
 ----------------
 
 The repair chain passes through every SRAM wrapper of the cluster in SRAM
-order, 40 bits per wrapper, laid out as ``repair_word_t``. At each edge where
-``repair_req_o.shift`` is high, ``repair_req_o.data`` enters the chain. A
-pulse of ``repair_req_o.update`` copies every wrapper's shift register into
-its active repair register. The word of the last SRAM is shifted first, most
-significant bit first.
+order, 40 bits per wrapper, laid out as ``repair_word_t`` (section 6.1). At
+each edge where ``repair_req_o.shift`` is high, ``repair_req_o.data`` enters
+the chain. A pulse of ``repair_req_o.update`` copies every wrapper's shift
+register into its active repair register. The word of the last SRAM is
+shifted first, most significant bit first.
 
 3.4 Fuse macro
 --------------
@@ -197,10 +202,21 @@ Reset         Effect
               IDCODE) and the TAP's sticky status. It never clears the
               request register or the request level of an access in flight.
               The fabric is not affected.
-``pwr_ok_i``  A low bit holds its cluster's outputs idle and fences the
-              cluster's scan and MBIST traffic. It resets nothing in the
-              block.
+``pwr_ok_i``  A fall drives its cluster's outputs to zero from the second
+              edge after it (section 3) and fences the cluster's scan and
+              MBIST traffic. It resets nothing in the block.
 ============  ================================================================
+
+``test_mode_i`` must be held static while the block runs. With it high the
+block works as in functional mode, except that ``rst_ni`` reaches the flops
+of ``clk_i`` and the fabric-reset flops of the TCK side without
+synchronizers. The release of ``rst_ni`` must then meet the recovery and
+removal times of those flops in both clock domains.
+
+Clock gates use the wrapper hw_clk_gate, which no unit instantiates in this
+release. Its output is ``clk_i AND (en_i OR test_en_i)``, with the enable
+taken by a latch that is open while ``clk_i`` is low, so the gated clock
+never glitches.
 
 5. Network
 ==========
@@ -365,6 +381,51 @@ A CTRL packet to a cluster has at most 2 flits. Messages from a cluster to
 the controller carry ``dst = (0,0,EP_CTRL)``, ``src`` the cluster's endpoint
 and the tag of the command they answer. ``HEARTBEAT`` and ``CREDIT`` carry
 tag zero.
+
+The fields of these structs, of the scan slice and of the repair chain word
+are given below. Every field not listed is zero on output and ignored on
+input.
+The DMA sends the unused bits of a scan slice as the pattern data holds them,
+and the scan host ignores them.
+
+==========================  =======  ===================  ==========================================
+Struct                      Bits     Field                Meaning
+==========================  =======  ===================  ==========================================
+``reg_cmd_fields_t``        [11:0]   ``addr``             Cluster register byte address
+``mbist_run_fields_t``      [5:0]    ``sram``             SRAM
+                            [9:6]    ``row_bits``         Row address bits
+                            [11:10]  ``col_bits``         Column address bits
+                            [13:12]  ``algo``             0 March C-, 1 checkerboard, 2 programmed
+                            [15:14]  ``latency_m1``       Read latency ``L`` minus 1
+``mbist_fail_fields_t``     [2:0]    ``col``              Column address
+                            [12:3]   ``row``              Row address
+                            [18:13]  ``sram``             SRAM
+``scan_result_fields_t``    [15:0]   ``pattern``          Pattern number
+                            [27:16]  ``fail_bits``        Failing bits, saturating at 4,095
+                            [31]     ``fail``             Pattern failed
+``compl_fields_t``          [15:0]   ``info``             Section 6.2
+                            [18:16]  ``status``           ``status_e`` (section 6.3)
+                            [20:19]  ``unit``             0 REGS, 1 SCAN, 2 MBIST, 3 LRC
+``credit_fields_t``         [3:0]    ``ctrl``             CTRL credits returned
+                            [7:4]    ``scan``             SCAN credits returned
+``lrc_cmd_fields_t``        [3:0]    ``op``               Operation (section 8.7)
+``lrc_report_fields_t``     [2:0]    ``event_code``       Event (section 8.7)
+                            [15:8]   ``seq``              Sequence number
+                            [21:16]  ``sram``             SRAM
+                            [24:22]  ``reason``           Refusal reason
+``scan_slice_t``            [15:0]   ``stimulus``         Stimulus bit of chain ``k`` at bit ``k``
+                            [31:16]  ``expected``         Expected bit of chain ``k``
+                            [47:32]  ``mask``             Compare enable of chain ``k``
+                            [63:48]  ``spare``            Unused
+``repair_word_t``           [9:0]    ``row0``             Row replaced by spare row 0
+                            [10]     ``row0_en``          Spare row 0 enabled
+                            [20:11]  ``row1``             Row replaced by spare row 1
+                            [21]     ``row1_en``          Spare row 1 enabled
+                            [29:22]  ``col0``             Physical column replaced by spare column 0
+                            [30]     ``col0_en``          Spare column 0 enabled
+                            [38:31]  ``col1``             Physical column replaced by spare column 1
+                            [39]     ``col1_en``          Spare column 1 enabled
+==========================  =======  ===================  ==========================================
 
 6.2 Commands and their answers
 ------------------------------
@@ -608,9 +669,16 @@ the programmed algorithm has no valid element, or ``row_bits`` and
 ``col_bits`` are both zero. Because ``pwr_ok_i`` reaches the MBIST
 through a synchronizer, reads of a collapsing domain can be compared before
 the fall is seen. The MBIST therefore holds its ``COMPL`` for 4 cycles after
-the last compare and ends the run ABORTED if power fell at any time from its
-start to that point. A run that does not end OK or FAIL passes no result to
-the BIRA.
+the last compare and ends the run ABORTED if power fell or ``abort_o`` was
+high at any time from its start to that point. The last cycle of the hold is
+the one that ends at edge ``m + 7`` of the MBIST document's timing table, and
+a fall or an abort seen in that cycle counts. ``pwr_ok_i`` reaches the MBIST
+two edges after the pin (section 3). A fence written to ``CL_CTRL`` of an
+ACTIVE cluster raises the NI's ``abort_o`` at the second edge after the edge
+that ends the setup phase of the APB access that writes it. That is two
+edges before the access completes, because an APB access to a scheduler
+register completes at the fourth edge after its setup phase. A run that
+does not end OK or FAIL passes no result to the BIRA.
 
 A run tests the SRAMs only while their repair registers hold every repair of
 the LRC, so it is gated by the LRC's ``repair_ready`` (section 8.7). A
@@ -1068,9 +1136,9 @@ Address     Name                    Type  Contents
 0x004       ``BUILD``               RO    [3:0] mesh x, [7:4] mesh y, [15:8] SRAMs, [23:16] records
 0x008       ``LOCK``                RW    Read: [1:0] owner (0 none, 1 JTAG, 2 APB).
                                           Write: [1:0] op (1 claim, 2 release, 3 break), [31:16] key
-0x00C       ``SCRATCH``             RW    Scratch
+0x00C       ``SCRATCH``             RW    Scratch, reset 0
 0x010       ``IRQ_STATUS``          W1C   Interrupt status, bits below
-0x014       ``IRQ_ENABLE``          RW    Interrupt enable
+0x014       ``IRQ_ENABLE``          RW    [7:0] interrupt enable, reset 0
 0x100       ``SCHED_STATUS``        RO    [5:0] completion entries reserved, [15:8] messages
                                           queued without a reservation, [23:16] messages
                                           dropped for want of room (section 7)
@@ -1371,7 +1439,10 @@ quantum or idle run. A weight of 0 is refused. A cluster can have at most 4
 SCAN packets in flight (section 7). A cluster whose credit loop is longer
 than its turn fills fewer slots of each turn with packets and the rest with
 held slots, so its share of slots stays in proportion to its weight while
-its payload falls.
+its payload falls. The time from a launch to its credit depends on the
+route, the load of the mesh and the cluster's scan ``ready``, and is not
+specified, so which slots of a turn are held is free. Only their number in a
+round follows the rules above.
 
 10.5 Fencing
 ------------
@@ -1987,6 +2058,9 @@ a status other than ERROR counts neither as a result nor as an error. A
 ``COMPL`` with status ERROR that is a job's first answer is the answer to
 its ``SCAN_SETUP`` (section 10.2), because the scan host answers a set-up
 before any result of the run it starts. Any later one records SCAN_ERROR.
+A job whose scan run a power fall aborted ends FENCED, or ERROR with cause
+SCAN_ERROR when the scan host's ``COMPL`` is charged to one of its packets.
+Which of the two it takes is free.
 
 14.6 AXI use
 ------------

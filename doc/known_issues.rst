@@ -344,13 +344,6 @@ DMA's head timing                      a cluster class, because a packet chosen 
                                        ``pace_ready_phase`` checks that a packet chosen 4 cycles ahead
                                        is launched in time. At its seed one phase of the slot saw a
                                        single take with the lane idle.
-End of a job after an aborted run is   A power fall shorter than the fence's latency aborts the scan
-not stated                             run, and the scan host's COMPL can then be charged to a younger
-                                       uncredited packet that still holds an entry, which ends the job
-                                       with a scan error, or find no entry and be counted in
-                                       ``SCHED_STATUS[15:8]``. The Interface Specification (sections
-                                       10.3 and 14.3) does not say which end a test must expect, and no
-                                       test drives the case.
 Exact answer counts checked on         ``job_answers_3``, ``_8``, ``_9`` and ``_2048`` and the DMA unit
 completed packets                      test check every packet's count, but the unit test judges
                                        exactness only for jobs whose every result arrived, and
