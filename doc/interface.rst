@@ -380,11 +380,12 @@ Command             Unit      Final answer               Answers at most
 ``REG_RD``          REGS      ``RD_DATA`` or ``COMPL``   1
 ``MBIST_RUN``       MBIST     ``COMPL``                  9
 ``LRC_CMD``         LRC       ``COMPL``                  1
-other code          REGS      ``COMPL`` status ERROR     1
+malformed           REGS      ``COMPL`` status ERROR     1
 ==================  ========  =========================  ===============
 
 A CTRL packet whose type is not one of the four commands, or whose length
 does not match its type (``REG_WR`` 2 flits, the others 1), is malformed. It
+is a command of unit REGS with one answer whatever its type (section 7). It
 is answered by a ``COMPL`` with unit REGS and status ERROR and counted in
 ``NI_UNKNOWN``.
 

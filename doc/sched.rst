@@ -229,17 +229,19 @@ by the NI, and the count of packets injected is then incremented.
 --------------------------
 
 The unit and the completion entries that a packet reserves are decided at
-commit from the head's ``mtype`` and the VNET, as listed below.
+commit from the head's ``mtype``, the VNET and the committed length, as
+listed below. A CTRL packet of the wrong length is malformed and is answered
+by the NI's register unit, so it is charged to REGS whatever its type.
 
-=======  ==================  ========  ===========
-VNET     Head type           Unit      Reserved
-=======  ==================  ========  ===========
-CTRL     ``MBIST_RUN``       MBIST     9
-CTRL     ``LRC_CMD``         LRC       1
-CTRL     any other type      REGS      1
-SCAN     ``SCAN_SETUP``      SCAN      1
-SCAN     any other type      SCAN      8
-=======  ==================  ========  ===========
+=======  ==================  ========  ========  ===========
+VNET     Head type           Length    Unit      Reserved
+=======  ==================  ========  ========  ===========
+CTRL     ``MBIST_RUN``       1         MBIST     9
+CTRL     ``LRC_CMD``         1         LRC       1
+CTRL     any other case      any       REGS      1
+SCAN     ``SCAN_SETUP``      any       SCAN      1
+SCAN     any other type      any       SCAN      8
+=======  ==================  ========  ========  ===========
 
 4.4 Host candidate
 ------------------

@@ -50,6 +50,7 @@ module hw_sched_host
   logic dst_bad;
   logic owner_bad;
   logic commit_accept;
+  logic ctrl_single;
   unit_e commit_unit;
   logic [NeedWidth-1:0] commit_need;
 
@@ -129,6 +130,10 @@ module hw_sched_host
   assign commit_accept = commit_i && !commit_refused_o;
 
   // Entries the packet can cause
+  assign ctrl_single = (commit_data_i.length == LengthWidth'(1));
+
+  // A CTRL packet whose length does not match its type is answered by the NI's
+  // register unit, so it is charged to REGS with one entry whatever its type.
   always_comb begin
     commit_unit = UNIT_REGS;
     commit_need = NeedWidth'(1);
@@ -137,7 +142,7 @@ module hw_sched_host
       if (head.mtype != MSG_SCAN_SETUP) begin
         commit_need = NeedWidth'(ScanDataAnswers);
       end
-    end else begin
+    end else if (ctrl_single) begin
       unique case (head.mtype)
         MSG_MBIST_RUN: begin
           commit_unit = UNIT_MBIST;
