@@ -395,13 +395,17 @@ address is answered by ``COMPL`` with status ERROR instead of ``RD_DATA``.
 The ``info`` field of a ``COMPL`` carries the MBIST failing-word count
 (saturating at 65,535) or zero.
 
-A ``SCAN_SETUP`` causes at most one answer (a ``COMPL`` with status ERROR
-when it ends a run in progress). A ``SCAN_DATA`` packet causes at most 8
-answers, one ``SCAN_RESULT`` for each pattern whose unload window ends in
-it. ``CREDIT`` and ``HEARTBEAT`` messages are consumed by the scheduler and
-are not answers. ``LRC_REPORT`` is sent by the LRC on its own (section 8.7)
-and is not an answer either. It is queued in the completion queue in an
-entry that the scheduler keeps for the sending cluster (section 7).
+Every answer to a SCAN packet has unit SCAN, whatever the packet's type and
+length. A ``SCAN_SETUP`` causes at most one answer (a ``COMPL`` with status
+ERROR when it ends a run in progress). One that is longer than 1 flit is
+taken as a set-up, and its further flits are dropped without an answer. A
+``SCAN_DATA`` packet causes at most 8 answers, one ``SCAN_RESULT`` for each
+pattern whose unload window ends in it. A SCAN packet of any other type is
+dropped and answered by one ``COMPL`` with status ERROR. ``CREDIT`` and
+``HEARTBEAT`` messages are consumed by the scheduler and are not answers.
+``LRC_REPORT`` is sent by the LRC on its own (section 8.7) and is not an
+answer either. It is queued in the completion queue in an entry that the
+scheduler keeps for the sending cluster (section 7).
 
 6.3 Status codes
 ----------------
