@@ -26,6 +26,6 @@ module hw_rst_sync #(
   // Scan test takes the reset straight from the pin, bypassing the synchronizer.
   assign rst_no = test_mode_i ? rst_ni : chain_q[Stages-1];
 
-  `HW_ASSERT(RstSyncRelease_A, !$past(rst_no) && rst_no |-> $past(chain_q[Stages-2]))
+  `HW_ASSERT(RstSyncRelease_A, !test_mode_i && $rose(rst_no) |-> $past(chain_q[Stages-2]))
 
 endmodule
