@@ -374,6 +374,10 @@ Test                  Cluster 3, ``N``  Cluster 1, ``L``  Cluster 1, ``N``
 
 The third job of cluster 3 is the one ended by the data read error.
 
+``job_one_test_mode`` runs ``one`` with ``+TEST_MODE``, which holds
+``test_mode_i`` high from power-up through the fabric reset, with every
+assertion of the design enabled.
+
 5. Readings of the specification
 ================================
 

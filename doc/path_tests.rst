@@ -36,6 +36,7 @@ File                        Contents
 ``tb_path_scan.svh``        Scan and all-cluster tests
 ``tb_path_reset.svh``       Lock, commit, reset, random-start and large-build
                             tests
+``tb_path_malformed.svh``   Malformed command and scan test mode tests
 ``hw_ref_path.svh``         Path part of the reference model, in ``hw_ref_pkg``
 ==========================  ====================================================
 
@@ -66,7 +67,8 @@ Command          Unit   Answers in order                         At most
 ``MBIST_RUN``    MBIST  ``MBIST_FAIL`` for each of the first 8   9
                         failing words, then ``COMPL`` with the
                         status and the failing-word count
-Malformed        REGS   ``COMPL`` ERROR                          1
+Malformed        REGS   ``COMPL`` ERROR, or FENCED while its     1
+                        cluster is fenced
 ``SCAN_SETUP``   scan   none, or ``COMPL`` ERROR when refused    1
 ``SCAN_DATA``    scan   one ``SCAN_RESULT`` for each pattern     8
                         whose unload window ends in the packet,
@@ -74,7 +76,9 @@ Malformed        REGS   ``COMPL`` ERROR                          1
 ===============  =====  =======================================  ========
 
 The ``unit`` field of a ``COMPL`` caused by a SCAN packet is not compared,
-because a SCAN packet is not a command of a unit.
+because a SCAN packet is not a command of a unit. The model takes a CTRL
+packet's unit and answer bound from its type and length together, so a
+``MBIST_RUN`` or ``LRC_CMD`` of 2 flits belongs to REGS with one answer.
 
 The model also checks the scheduler's registers against what it knows. The
 rules are listed below.
@@ -86,7 +90,8 @@ Register             Rule
                      equals the commits whose packet has left. The error bit
                      is zero until a commit is refused, one right after it,
                      and not compared afterwards.
-``CL_STATUS[c]``     Power good, not fenced, at most 4 credits of each kind.
+``CL_STATUS[c]``     Power good, fenced only while the test holds the cluster
+                     fenced, at most 4 credits of each kind.
                      A unit bit (REGS, MBIST, LRC) is set only while the model
                      has a command of that unit open. When the completion
                      queue reads empty after ``CL_STATUS``, an injected and
@@ -231,7 +236,45 @@ Test                     Stimulus and checks
 ``large_smoke``          Large build only: ``BUILD``, ``NI_ID``, scratch,
                          March C- on SRAM 63 and a scan run with one fault,
                          all to cluster 15.
+``malformed_mbist``      APB sends the last cluster a ``MBIST_RUN`` of 2
+                         flits with valid run fields. It must be answered
+                         ``COMPL`` ERROR with unit REGS and its tag, start no
+                         run and raise ``NI_UNKNOWN`` to 1. Twice the
+                         progress timeout later, ``CL_STATUS`` must show no
+                         unit outstanding and all credits home,
+                         ``SCHED_STATUS`` must read zero and ``CL_CTRL`` must
+                         read ACTIVE with no cause and no expired timer. A
+                         ``MBIST_RUN`` of 1 flit (March C- on a clean SRAM of
+                         16 words) must then be injected within 30,000
+                         cycles and answered as the March model predicts,
+                         and the same register checks follow.
+``malformed_lrc``        The same with an ``LRC_CMD`` of 2 flits (op CLEAR),
+                         followed by a 1-flit ``LRC_CMD`` CLEAR that must be
+                         answered OK with unit LRC.
+``malformed_cmd``        Both of the above in turn to one cluster, with
+                         ``NI_UNKNOWN`` reaching 2.
+``malformed_jtag``       ``malformed_mbist`` from JTAG on cluster 1.
+``malformed_fenced``     APB fences cluster 1 by ``CL_CTRL`` and waits for
+                         FENCED. A ``MBIST_RUN`` and an ``LRC_CMD`` of 2
+                         flits must each be answered ``COMPL`` FENCED with
+                         unit REGS, with the register checks above and the
+                         host cause alone in ``CL_CTRL``. After a release
+                         the cluster must be ACTIVE, ``NI_UNKNOWN`` must
+                         read 2, and a 1-flit ``MBIST_RUN`` and ``LRC_CMD``
+                         must be answered normally.
+``test_mode``            Run with ``+TEST_MODE``, which holds ``test_mode_i``
+                         high from power-up through the fabric reset. ``ID``,
+                         ``BUILD`` and ``SCRATCH`` are read and written from
+                         both hosts, JTAG reads ``NI_ID`` of the last cluster
+                         by a packet, and APB writes and reads its
+                         ``NI_SCRATCH`` and runs March C- on it. Every
+                         assertion of the design stays enabled.
 =======================  ======================================================
+
+The test list runs ``malformed_cmd`` and ``test_mode`` in the large build
+as well (``path_malformed_large`` and ``path_test_mode_large``). A
+command that is still pending after 30,000 cycles ends its test, because the
+host can then inject nothing else.
 
 5. Running
 ==========

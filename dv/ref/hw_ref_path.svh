@@ -115,6 +115,9 @@ class hw_ref_path;
   int unsigned entries_checked;
   int unsigned unexpected;
 
+  // Clusters that a test holds fenced
+  bit fenced[int unsigned];
+
   function new(int unsigned mesh_x, int unsigned mesh_y);
     this.mesh_x = mesh_x;
     this.mesh_y = mesh_y;
@@ -132,6 +135,15 @@ class hw_ref_path;
     end
     entries_checked = 0;
     unexpected      = 0;
+    fenced.delete();
+  endfunction
+
+  function void set_fenced(int unsigned cluster, bit value);
+    fenced[cluster] = value;
+  endfunction
+
+  function bit fence_expected(int unsigned cluster);
+    return fenced.exists(cluster) && fenced[cluster];
   endfunction
 
   function int unsigned clusters();
@@ -202,6 +214,29 @@ class hw_ref_path;
   // ==========================================================================
   // Commands
   // ==========================================================================
+
+  // A CTRL packet whose type is not a command, or whose length does not
+  // match its type, is malformed and belongs to REGS with one answer
+  static function bit malformed_command(msg_type_e mtype, int unsigned flits);
+    case (mtype)
+      MSG_REG_WR:                             return flits != 2;
+      MSG_REG_RD, MSG_MBIST_RUN, MSG_LRC_CMD: return flits != 1;
+      default:                                return 1'b1;
+    endcase
+  endfunction
+
+  static function unit_e command_unit(msg_type_e mtype, int unsigned flits);
+    if (malformed_command(mtype, flits)) return UNIT_REGS;
+    case (mtype)
+      MSG_MBIST_RUN: return UNIT_MBIST;
+      MSG_LRC_CMD:   return UNIT_LRC;
+      default:       return UNIT_REGS;
+    endcase
+  endfunction
+
+  static function int unsigned command_answers(msg_type_e mtype, int unsigned flits);
+    return (command_unit(mtype, flits) == UNIT_MBIST) ? MbistFailReports + 1 : 1;
+  endfunction
 
   function hw_path_packet command(string name, int unsigned cluster, msg_type_e mtype,
                                   logic [TagWidth-1:0] tag, unit_e unit,
@@ -583,7 +618,9 @@ class hw_ref_path;
     status   = value;
     compared = 4'b1101;
     if (status.pwr_ok !== pwr_ok) return $sformatf("pwr_ok %b", status.pwr_ok);
-    if (status.fenced !== 1'b0) return "cluster fenced";
+    if (status.fenced !== fence_expected(cluster)) begin
+      return $sformatf("fenced %b, expected %b", status.fenced, fence_expected(cluster));
+    end
     if (status.ctrl_credits > CtrlQueuePackets || status.scan_credits > ScanQueuePackets) begin
       return $sformatf("credits CTRL %0d SCAN %0d above the queue size", status.ctrl_credits,
                        status.scan_credits);

@@ -18,6 +18,7 @@ module hw_top_harness
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
+    input  logic                                              test_mode_i,
     input  longint unsigned                                   cycle_i,
     input  logic            [Clusters-1:0]                    power_on_i,
     // The fuse macro reads blank and programs nothing, so the caches boot
@@ -77,7 +78,7 @@ module hw_top_harness
   ) u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .test_mode_i  (1'b0),
+      .test_mode_i  (test_mode_i),
       .tck_i        (tck),
       .trst_ni      (trst_n),
       .tms_i        (tms),

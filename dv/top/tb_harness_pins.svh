@@ -39,6 +39,7 @@ hw_top_harness #(
 ) u_harness (
     .clk_i           (clk),
     .rst_ni          (rst_n),
+    .test_mode_i     (test_mode),
     .cycle_i         (cycle),
     .power_on_i      (power_on),
     .fuse_idle_i     (fuse_idle),

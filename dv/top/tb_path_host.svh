@@ -587,20 +587,25 @@ function automatic hw_path_packet read_reg_error(int unsigned cluster,
   return path.reg_rd(cluster, addr, new_tag(cluster), '0, '1, 1'b1);
 endfunction
 
-// A CTRL packet with a wrong type or length, answered COMPL ERROR from REGS
+// A CTRL packet with a wrong type or length, answered COMPL ERROR from REGS,
+// or FENCED while its cluster is fenced
 function automatic hw_path_packet malformed(int unsigned cluster, msg_type_e mtype,
-                                            int unsigned length);
+                                            int unsigned length,
+                                            logic [FieldsWidth-1:0] fields = '0,
+                                            status_e status = STATUS_ERROR);
   logic [PayloadWidth-1:0] flits[$];
   logic [TagWidth-1:0]     tag;
   hw_path_packet           packet;
-  tag = new_tag(cluster);
-  flits.push_back(path.head_word(cluster, mtype, length, tag, '0));
+  unit_e                   unit;
+  tag  = new_tag(cluster);
+  unit = hw_ref_path::command_unit(mtype, length);
+  flits.push_back(path.head_word(cluster, mtype, length, tag, fields));
   for (int i = 1; i < int'(length); i++) flits.push_back({$urandom, $urandom});
   packet = path.raw_packet($sformatf("malformed %s of %0d flits c%0d", mtype.name(), length,
-                                     cluster), cluster, VNET_CTRL, flits, UNIT_REGS, 1);
+                                     cluster), cluster, VNET_CTRL, flits, unit,
+                           hw_ref_path::command_answers(mtype, length));
   packet.answers.push_back(hw_ref_path::expect_entry(cluster, MSG_COMPL, tag,
-                                                     hw_ref_path::compl_word(UNIT_REGS,
-                                                                             STATUS_ERROR)));
+                                                     hw_ref_path::compl_word(unit, status)));
   return packet;
 endfunction
 

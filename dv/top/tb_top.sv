@@ -95,6 +95,8 @@ module tb_top
   // reset sees an edge even from a random initial state
   logic            clk = 1'b0;
   logic            rst_n = 1'b1;
+  // Scan test mode for the whole run, set by +TEST_MODE before the first reset
+  logic            test_mode = 1'b0;
   longint          clk_half_ps;
   longint unsigned cycle;
   longint unsigned watchdog_cycles;
@@ -609,6 +611,7 @@ module tb_top
       `include "tb_path_mbist.svh"
       `include "tb_path_scan.svh"
       `include "tb_path_reset.svh"
+      `include "tb_path_malformed.svh"
 
       task automatic run();
         models_init();
@@ -631,6 +634,12 @@ module tb_top
           if (selected("reset_tap")) test_reset_tap();
           if (selected("random_init")) test_random_init();
           if (selected("large_smoke")) test_large_smoke();
+          if (selected("malformed_mbist")) test_malformed_cmd(HOST_APB, 1'b1, 1'b0);
+          if (selected("malformed_lrc")) test_malformed_cmd(HOST_APB, 1'b0, 1'b1);
+          if (selected("malformed_cmd")) test_malformed_cmd(HOST_APB, 1'b1, 1'b1);
+          if (selected("malformed_jtag")) test_malformed_cmd(HOST_JTAG, 1'b1, 1'b0);
+          if (selected("malformed_fenced")) test_malformed_fenced();
+          if (selected("test_mode")) test_test_mode();
         join
       endtask
 
@@ -1024,6 +1033,8 @@ module tb_top
       watchdog_cycles = default_watchdog(group, test_name);
     end
     fuse_idle = (group == GROUP_TOP || group == GROUP_PATH);
+    test_mode = $test$plusargs("TEST_MODE");
+    if (test_mode) note("scan test mode from power-up");
 
     // The host access group's reset falls at time zero, the others' after an
     // explicit rise, so the asynchronous reset acts before the first clock edge
