@@ -917,12 +917,16 @@ Module                         Properties
                                legal timeout, weight and slot length, one control a write,
                                answer known
 ``hw_sched_host``              Chosen only when offered, sent only when chosen, one pending
-                               packet, pending length and VNET legal, no write after the lock left
+                               packet, pending length and VNET legal, no write after the lock
+                               left, unit SCAN exactly for SCAN packets, MBIST and LRC only for
+                               one-flit packets, one entry for REGS
 ``hw_sched_cluster``           Credits within 0 to 4, spent only when held, SCAN credits plus
-                               uncredited packets equal 4, one command per unit, entries left at
-                               most 9 and zero when idle, credits close only uncredited packets,
-                               one grant a cycle, nothing chosen for a DRAINING cluster, window
-                               never mixes host and job packets
+                               uncredited packets equal 4, one command per unit, every unit answer
+                               finds its unit's command outstanding, a non-final answer leaves an
+                               entry for the final one, entries left at most 9 and zero when idle,
+                               credits close only uncredited packets, one grant a cycle, nothing
+                               chosen for a DRAINING cluster, window never mixes host and job
+                               packets
 ``hw_sched_fence``             Legal state, release only when FENCED, no causes while ACTIVE,
                                FENCED only when drained and never straight from ACTIVE, an
                                expired timer makes an ACTIVE cluster DRAINING and an ended drain

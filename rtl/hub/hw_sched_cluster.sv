@@ -419,6 +419,9 @@ module hw_sched_cluster
              SumWidth'(scan_credits_q) + SumWidth'(scan_count_q) == SumWidth'(ScanWindow))
   `HW_ASSERT(ClusterOneCommandPerUnit_A, ctrl_spend |-> !outstanding_q[host_grant_desc_i.unit])
   `HW_ASSERT(ClusterNoScanCommand_A, !outstanding_q[UNIT_SCAN])
+  `HW_ASSERT(ClusterAnswerHasCommand_A, unit_msg |-> outstanding_q[msg_i.unit])
+  `HW_ASSERT(ClusterAnswerLeavesFinal_A,
+             unit_msg && !msg_i.final_answer |-> unit_left_q[msg_i.unit] > NeedWidth'(1))
   `HW_ASSERT(ClusterOneRelease_A, !((unit_release != '0) && (scan_release_host != '0)))
   `HW_ASSERT(ClusterScanPopsCredited_A,
              credit_msg |-> ScanCountWidth'(credit_fields.scan) <= scan_count_q)

@@ -228,5 +228,8 @@ module hw_sched_host
   `HW_ASSERT(HostPendingLength_A, pending_q |-> pending_desc_q.length inside {[1 : MaxPacketFlits]})
   `HW_ASSERT(HostPendingVnet_A, pending_q |-> pending_desc_q.vnet inside {VNET_CTRL, VNET_SCAN})
   `HW_ASSERT(HostNoWriteWhenLost_A, lock_lost |-> !data_write_i)
+  `HW_ASSERT(HostScanUnit_A, (commit_data_i.vnet == VNET_SCAN) == (commit_unit == UNIT_SCAN))
+  `HW_ASSERT(HostUnitCommandOneFlit_A, commit_unit inside {UNIT_MBIST, UNIT_LRC} |-> ctrl_single)
+  `HW_ASSERT(HostRegsOneEntry_A, commit_unit == UNIT_REGS |-> commit_need == NeedWidth'(1))
 
 endmodule
