@@ -50,6 +50,7 @@ module hw_sched_host
   logic dst_bad;
   logic owner_bad;
   logic commit_accept;
+  logic ctrl_single;
   unit_e commit_unit;
   logic [NeedWidth-1:0] commit_need;
 
@@ -129,6 +130,10 @@ module hw_sched_host
   assign commit_accept = commit_i && !commit_refused_o;
 
   // Entries the packet can cause
+  assign ctrl_single = (commit_data_i.length == LengthWidth'(1));
+
+  // A CTRL packet whose length does not match its type is answered by the NI's
+  // register unit, so it is charged to REGS with one entry whatever its type.
   always_comb begin
     commit_unit = UNIT_REGS;
     commit_need = NeedWidth'(1);
@@ -137,7 +142,7 @@ module hw_sched_host
       if (head.mtype != MSG_SCAN_SETUP) begin
         commit_need = NeedWidth'(ScanDataAnswers);
       end
-    end else begin
+    end else if (ctrl_single) begin
       unique case (head.mtype)
         MSG_MBIST_RUN: begin
           commit_unit = UNIT_MBIST;
@@ -223,5 +228,8 @@ module hw_sched_host
   `HW_ASSERT(HostPendingLength_A, pending_q |-> pending_desc_q.length inside {[1 : MaxPacketFlits]})
   `HW_ASSERT(HostPendingVnet_A, pending_q |-> pending_desc_q.vnet inside {VNET_CTRL, VNET_SCAN})
   `HW_ASSERT(HostNoWriteWhenLost_A, lock_lost |-> !data_write_i)
+  `HW_ASSERT(HostScanUnit_A, (commit_data_i.vnet == VNET_SCAN) == (commit_unit == UNIT_SCAN))
+  `HW_ASSERT(HostUnitCommandOneFlit_A, commit_unit inside {UNIT_MBIST, UNIT_LRC} |-> ctrl_single)
+  `HW_ASSERT(HostRegsOneEntry_A, commit_unit == UNIT_REGS |-> commit_need == NeedWidth'(1))
 
 endmodule
