@@ -377,6 +377,8 @@ The third job of cluster 3 is the one ended by the data read error.
 ``job_one_test_mode`` runs ``one`` with ``+TEST_MODE``, which holds
 ``test_mode_i`` high from power-up through the fabric reset, with every
 assertion of the design enabled.
+It passed in the team's simulator in 13,511 cycles, and in Verilator
+as well.
 
 5. Readings of the specification
 ================================

@@ -322,6 +322,24 @@ its time on 2 cores, ``make test`` runs it in the team's simulator alone,
 and ``make test-full`` runs it in Verilator as well (Verification Plan,
 section 2.2).
 
+The malformed command and test mode tests were added later and run through
+the test runner in both simulators at the seeds of dv/tests.list, with the
+results below and the cycles of the team's simulator. The large-build test
+mode test was run in Verilator only against the design before its reset
+assertion excluded test mode, where it failed on that assertion alone.
+
+==========================  =====  =======  ==========  ==========
+Test                        Build  Cycles   Team sim    Verilator
+==========================  =====  =======  ==========  ==========
+``path_malformed_mbist``    small  5,200    pass        pass
+``path_malformed_lrc``      small  4,518    pass        pass
+``path_malformed_jtag``     small  45,450   pass        pass
+``path_malformed_fenced``   small  7,072    pass        pass
+``path_malformed_large``    large  18,306   pass        pass
+``path_test_mode``          small  15,464   pass        pass
+``path_test_mode_large``    large  15,712   pass        not run
+==========================  =====  =======  ==========  ==========
+
 The fuse macro never answers in this group, so the allocator's boot read
 does not end, no LRC finishes its boot and no spare request is made. The
 repair path is tested by the ``repair`` group (Test, Repair and Reboot Test

@@ -1088,6 +1088,13 @@ Test                             make test             Time (s)
 ``path_reset_tap``               team's simulator      20
 ``path_random_init``             Verilator             2
 ``path_large_smoke``             team's simulator      17
+``path_malformed_mbist``         Verilator             3
+``path_malformed_lrc``           Verilator             2
+``path_malformed_jtag``          team's simulator      6
+``path_malformed_fenced``        Verilator             3
+``path_malformed_large``         team's simulator      13
+``path_test_mode``               Verilator             6
+``path_test_mode_large``         team's simulator      17
 ``alloc_regs``                   Verilator             1
 ``alloc_first_cycle``            Verilator             1
 ``alloc_boot_classes``           Verilator             1
@@ -1234,6 +1241,7 @@ Test                             make test             Time (s)
 ``pdma_random_large``            team's simulator      1
 ``job_regs``                     Verilator             5
 ``job_one``                      Verilator             7
+``job_one_test_mode``            Verilator             5
 ``job_all``                      Verilator             3
 ``job_ring_isolation``           Verilator             4
 ``job_budget``                   Verilator             2
