@@ -94,15 +94,19 @@ module hw_access_cdc_clk
       state_q    <= CDC_IDLE;
       armed_q    <= 1'b0;
       ack_q      <= 1'b0;
-      ack_data_q <= '0;
       host_req_q <= '0;
     end else begin
       state_q    <= state_d;
       armed_q    <= armed_d;
       ack_q      <= ack_d;
-      ack_data_q <= ack_data_d;
       host_req_q <= host_req_d;
     end
+  end
+
+  // The answer has no reset. The TCK side may be taking it when rst_ni falls,
+  // and a cleared answer would read back as OK with zero data.
+  always_ff @(posedge clk_i) begin
+    ack_data_q <= ack_data_d;
   end
 
   assign ack_o        = ack_q;

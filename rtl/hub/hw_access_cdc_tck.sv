@@ -22,6 +22,7 @@ module hw_access_cdc_tck
   `include "hw_assert.svh"
 
   logic fabric_rst_n;
+  logic fabric_reset_seen;
   logic ack_sync;
   logic busy;
   logic accept;
@@ -34,6 +35,7 @@ module hw_access_cdc_tck
   logic req_q, req_d;
   host_req_t req_data_q, req_data_d;
   logic launched_q, launched_d;
+  logic answered_q, answered_d;
   fabric_status_e status_q, status_d;
   logic [RegDataWidth-1:0] rdata_q, rdata_d;
 
@@ -57,13 +59,23 @@ module hw_access_cdc_tck
       .q_o   (ack_sync)
   );
 
+  // Fabric reset level for the status
+  hw_sync #(
+      .Width(1)
+  ) u_abort_sync (
+      .clk_i (tck_i),
+      .rst_ni(trst_ni),
+      .d_i   (!fabric_rst_n),
+      .q_o   (fabric_reset_seen)
+  );
+
   // ==========================================================================
   // Request register
   // ==========================================================================
 
   // Wait for four-phase end
   assign busy   = req_q || ack_sync;
-  assign accept = launch_i && !busy;
+  assign accept = launch_i && !busy && !fabric_reset_seen;
   assign answer = req_q && ack_sync;
 
   always_comb begin
@@ -97,50 +109,51 @@ module hw_access_cdc_tck
   // Status seen by the TAP
   // ==========================================================================
 
-  // launched_q marks the TAP's own access in flight. After trst_ni it is low,
-  // so the answer to an access launched before the reset is discarded. A launch
-  // while held in fabric reset sets launched_q with req_q still low, which
-  // reads back ABORTED like an access cleared by that reset.
+  // launched_q marks the TAP's own access in flight, so trst_ni discards the
+  // answer to an access launched before it. req_q and ack_sync fall with the
+  // fabric reset at any point of the TCK period. Only launched_q and
+  // answered_q sample them, one flop for each decision, and the abort is taken
+  // from u_abort_sync.
   always_comb begin
     launched_d = launched_q;
+    answered_d = launched_q && answer;
     status_d   = status_q;
     rdata_d    = rdata_q;
     if (launch_i) begin
-      launched_d = !busy;
-      status_d   = FABRIC_BUSY;
+      launched_d = !busy && !fabric_reset_seen;
+      answered_d = 1'b0;
+      status_d   = fabric_reset_seen ? FABRIC_ABORTED : FABRIC_BUSY;
       rdata_d    = '0;
-    end else if (launched_q && answer) begin
+    end else if (launched_q && fabric_reset_seen) begin
       launched_d = 1'b0;
+      answered_d = 1'b0;
+      status_d   = FABRIC_ABORTED;
+    end else if (launched_q && answered_q) begin
+      launched_d = 1'b0;
+      answered_d = 1'b0;
       status_d   = ack_data_i.status;
       rdata_d    = ack_data_i.rdata;
-    end else if (launched_q && !req_q) begin
-      launched_d = 1'b0;
-      status_d   = FABRIC_ABORTED;
     end
   end
 
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       launched_q <= 1'b0;
+      answered_q <= 1'b0;
       status_q   <= FABRIC_OK;
       rdata_q    <= '0;
     end else begin
       launched_q <= launched_d;
+      answered_q <= answered_d;
       status_q   <= status_d;
       rdata_q    <= rdata_d;
     end
   end
 
   always_comb begin
-    capture_o       = '0;
-    capture_o.rdata = rdata_q;
-    if (!launched_q) begin
-      capture_o.status = status_q;
-    end else if (req_q) begin
-      capture_o.status = FABRIC_BUSY;
-    end else begin
-      capture_o.status = FABRIC_ABORTED;
-    end
+    capture_o        = '0;
+    capture_o.status = launched_q ? FABRIC_BUSY : status_q;
+    capture_o.rdata  = rdata_q;
   end
 
   // ==========================================================================
@@ -154,6 +167,9 @@ module hw_access_cdc_tck
   logic check_rst_n;
   assign check_rst_n = fabric_rst_n && rst_ni;
 
+  logic take_answer;
+  assign take_answer = launched_q && answered_q && !fabric_reset_seen && !launch_i;
+
   `HW_ASSERT_CLK(CdcReqRiseAfterAckLow_A, $rose(req_q) |-> !$past(ack_sync), tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcReqFallAfterAck_A, $fell(req_q) |-> $past(ack_sync), tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcReqFieldsStable_A, req_q && $past(req_q) |-> $stable(req_data_q), tck_i,
@@ -161,5 +177,19 @@ module hw_access_cdc_tck
   `HW_ASSERT_CLK(CdcAckRiseWithReq_A, $rose(ack_sync) |-> req_q, tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcAckFallWithoutReq_A, $fell(ack_sync) |-> !req_q, tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcLaunchNotWhileBusy_A, launch_i && busy |=> !$rose(req_q), tck_i, check_rst_n)
+
+  // Status of the TAP, checked through the fabric reset
+  `HW_ASSERT_CLK(
+      CdcAbortReadsAborted_A,
+      launched_q && fabric_reset_seen && !launch_i |=> capture_o.status == FABRIC_ABORTED, tck_i,
+      trst_ni)
+  `HW_ASSERT_CLK(CdcLaunchInResetAborted_A,
+                 launch_i && fabric_reset_seen |=> capture_o.status == FABRIC_ABORTED && !req_q,
+                 tck_i, trst_ni)
+  `HW_ASSERT_CLK(CdcResultHeld_A, !launched_q && !launch_i |=> $stable(capture_o), tck_i, trst_ni)
+  `HW_ASSERT_CLK(CdcAnswerStatus_A, take_answer |=> status_q == $past(ack_data_i.status), tck_i,
+                 trst_ni)
+  `HW_ASSERT_CLK(CdcAnswerData_A, take_answer |=> rdata_q == $past(ack_data_i.rdata), tck_i,
+                 trst_ni)
 
 endmodule

@@ -270,6 +270,8 @@ if {$has_tck} {
   set_false_path -from [get_clocks tck] -to [get_cells -hierarchical *u_req_sync*meta_q*]
   # Answer level enters TCK through a two-flop synchronizer
   set_false_path -from [get_clocks clk] -to [get_cells -hierarchical *u_ack_sync*meta_q*]
+  # Fabric reset level enters the TAP status through a two-flop synchronizer
+  set_false_path -from [get_clocks clk] -to [get_cells -hierarchical *u_abort_sync*meta_q*]
   # Fabric reset asserts TCK registers asynchronously and is released by a TCK reset synchronizer
   set_false_path -from [get_clocks clk] -to [all_registers -clock tck -async_pins]
 }

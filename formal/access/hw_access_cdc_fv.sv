@@ -1,0 +1,191 @@
+// ============================================================================
+// hw_access_cdc_fv.sv  TAP status through a fabric reset at any cycle
+// ============================================================================
+
+module hw_access_cdc_fv
+  import hw_pkg::*;
+  import hw_access_pkg::*;
+#(
+    parameter int unsigned AbortEdges = 4
+) (
+    input logic        tck_i,
+    input logic        trst_ni,
+    input logic        rst_ni,
+    input logic        launch_i,
+    input fabric_cmd_t cmd_i,
+    input logic        ack_i,
+    input host_rsp_t   ack_data_i
+);
+
+  fabric_capture_t capture;
+  logic req;
+  host_req_t req_data;
+
+  hw_access_cdc_tck u_cdc_tck (
+      .tck_i      (tck_i),
+      .trst_ni    (trst_ni),
+      .rst_ni     (rst_ni),
+      .test_mode_i(1'b0),
+      .launch_i   (launch_i),
+      .cmd_i      (cmd_i),
+      .capture_o  (capture),
+      .req_o      (req),
+      .req_data_o (req_data),
+      .ack_i      (ack_i),
+      .ack_data_i (ack_data_i)
+  );
+
+  logic unused_req_data;
+  assign unused_req_data = ^req_data;
+
+`ifdef FORMAL
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+
+  // Both resets are low in the first cycle. rst_ni is free afterwards, so the
+  // fabric reset can fall and rise in any cycle.
+  logic f_first = 1'b1;
+
+  always_ff @(posedge tck_i) begin
+    f_first <= 1'b0;
+  end
+
+  always_comb begin
+    if (f_first) begin
+      assume (!trst_ni);
+      assume (!rst_ni);
+    end else begin
+      assume (trst_ni);
+    end
+  end
+
+  // ==========================================================================
+  // Clock side
+  // ==========================================================================
+
+  // The answer level rises only for a request seen high and falls only after
+  // the request fell, or at once in fabric reset. The answer changes only as
+  // its level rises and is not reset. The register file never answers BUSY,
+  // and ABORTED carries no data.
+  logic      f_req_q;
+  logic      f_ack_q;
+  host_rsp_t f_ack_data_q;
+
+  always_ff @(posedge tck_i) begin
+    f_req_q      <= req;
+    f_ack_q      <= ack_i;
+    f_ack_data_q <= ack_data_i;
+  end
+
+  always_comb begin
+    if (!rst_ni || f_first) begin
+      assume (!ack_i);
+    end
+    assume (ack_data_i.status != FABRIC_BUSY);
+    if (ack_data_i.status == FABRIC_ABORTED) begin
+      assume (ack_data_i.rdata == '0);
+    end
+    if (!f_first) begin
+      if (ack_i && !f_ack_q) begin
+        assume (f_req_q);
+      end
+      if (!ack_i && f_ack_q && rst_ni) begin
+        assume (!f_req_q);
+      end
+      if (ack_data_i != f_ack_data_q) begin
+        assume (ack_i && !f_ack_q);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Expected status
+  // ==========================================================================
+
+  // A launch is clean when no handshake can be in progress, so it is taken or
+  // refused as launched in reset. The cut age counts cycles from the first
+  // cycle of fabric reset after a clean launch.
+  logic                  f_launched_q;
+  logic                  f_answered_q;
+  host_rsp_t             f_answer_q;
+  logic            [1:0] f_ack_low_q;
+  logic                  f_clean;
+  logic                  f_open_q;
+  logic            [2:0] f_cut_age_q;
+  fabric_capture_t       f_capture_q;
+  logic                  f_launch_q;
+
+  assign f_clean = launch_i && !req && !ack_i && (f_ack_low_q == 2'd3);
+
+  always_ff @(posedge tck_i) begin
+    f_capture_q <= capture;
+    f_launch_q  <= launch_i;
+    if (f_first) begin
+      f_launched_q <= 1'b0;
+      f_answered_q <= 1'b0;
+      f_answer_q   <= '0;
+      f_ack_low_q  <= '0;
+      f_open_q     <= 1'b0;
+      f_cut_age_q  <= '0;
+    end else begin
+      f_ack_low_q <= ack_i ? 2'd0 : ((f_ack_low_q == 2'd3) ? 2'd3 : f_ack_low_q + 2'd1);
+      if (launch_i) begin
+        f_launched_q <= 1'b1;
+        f_answered_q <= 1'b0;
+        f_open_q     <= f_clean;
+        f_cut_age_q  <= (f_clean && !rst_ni) ? 3'd1 : 3'd0;
+      end else begin
+        if (ack_i && !f_ack_q) begin
+          f_answered_q <= 1'b1;
+          f_answer_q   <= ack_data_i;
+        end
+        if (f_open_q && (f_cut_age_q != 3'd0) && (f_cut_age_q != 3'd7)) begin
+          f_cut_age_q <= f_cut_age_q + 3'd1;
+        end else if (f_open_q && (f_cut_age_q == 3'd0) && !rst_ni) begin
+          f_cut_age_q <= 3'd1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always_comb begin
+    if (!f_first) begin
+      // Only an answer of the clock side ends other than BUSY or ABORTED
+      if (f_launched_q && (capture.status != FABRIC_BUSY) &&
+          (capture.status != FABRIC_ABORTED)) begin
+        assert (f_answered_q);
+        assert (capture.status == f_answer_q.status);
+        assert (capture.rdata == f_answer_q.rdata);
+      end
+
+      // No read data without an answer
+      if (f_launched_q && ((capture.status == FABRIC_BUSY) ||
+                           (capture.status == FABRIC_ABORTED))) begin
+        assert (capture.rdata == '0);
+      end
+
+      // A cut access leaves BUSY within the bound
+      if (f_open_q && (f_cut_age_q >= 3'(AbortEdges))) begin
+        assert (capture.status != FABRIC_BUSY);
+      end
+
+      // A result holds until the next launch
+      if (!f_launch_q && (f_capture_q.status != FABRIC_BUSY)) begin
+        assert (capture == f_capture_q);
+      end
+
+      // Reachability
+      cover (f_open_q && !f_answered_q && (f_cut_age_q == 3'(AbortEdges)) &&
+             (capture.status == FABRIC_ABORTED));
+      cover (f_open_q && f_answered_q && (f_cut_age_q != 3'd0) &&
+             (capture.status == FABRIC_DENIED));
+    end
+  end
+`endif
+
+endmodule
