@@ -15,7 +15,8 @@ other access to the scheduler, the pattern DMA or the allocator over a
 one-cycle request and answer bus.
 
 The only clock crossing is the TAP's fabric access. It uses a four-phase
-request and acknowledge handshake through two-flop synchronizers.
+request and acknowledge handshake through two-flop synchronizers, and the TAP
+status sees the fabric reset through a third.
 
 The unit is split into the modules listed below.
 
@@ -121,7 +122,7 @@ Code   Status       Meaning
 =====  ===========  ===================================================================
 
 With ``clk_i`` at 360 MHz and TCK at 50 MHz, the answer is in place at a
-Capture-DR that is reached after at least three TCK cycles in Run-Test/Idle
+Capture-DR that is reached after at least four TCK cycles in Run-Test/Idle
 following Update-DR. A host that comes sooner reads BUSY and scans again with
 ``start`` low.
 
@@ -165,19 +166,31 @@ A flag in the ``trst_ni`` domain marks that the TAP owns the access in
 flight. ``trst_ni`` clears it, so the answer to an access launched before a
 TAP reset is discarded.
 
+The fabric reset clears the request level and the answer synchronizer at any
+point of the TCK period, so the ``trst_ni`` domain must not load several
+flops from them. The flag is the only flop that samples them, once at a
+launch and once as the answer arrives. The status and read data are loaded
+one TCK cycle later from the registered answer, and the abort is taken from
+the fabric reset level through ``hw_sync`` (``u_abort_sync``, reset by
+``trst_ni``). While the flag is set, Capture-DR loads BUSY. The answer flops
+of the clock side have no reset, because the TCK side may be taking the
+answer as ``rst_ni`` falls. The bounds on the abort and on the first launch
+after a fabric reset are given in the Interface Specification, section 9.3.
+
 The outcome of each reset in each phase of an access is given below.
 
 ===============================  =================================================================
 Case                             Outcome
 ===============================  =================================================================
 ``rst_ni`` before the clock      The request level is cleared asynchronously. The access is never
-side takes the request           executed and reads back ABORTED.
+side takes the request           executed, reads BUSY until the TAP has seen the reset, and then
+                                 reads back ABORTED.
 ``rst_ni`` after execution,      The answer is lost and the access reads back ABORTED. The fabric
 before the TCK side has the      reset also returns every register the access wrote to its reset
 answer                           value.
 Launch while ``rst_ni`` is low,  Not accepted, reads back ABORTED.
-or before the TCK side has left
-fabric reset
+or before the TAP has seen the
+fabric reset end
 Request level high when the      Stale. Answered ABORTED without execution, and the answer level
 clock side leaves reset          stays high until the request level falls.
 ``trst_ni`` while the request    The access is executed once with its original fields. The TCK
@@ -205,7 +218,8 @@ register, need a maximum delay of one ``clk_i`` period and no hold check
 against the other clock. They are safe because each field is stable for at
 least two cycles of the capturing clock before it is used. The two levels
 enter only ``hw_sync`` instances. ``rst_ni`` reaches ``hw_rst_sync`` in the
-TCK domain as an asynchronous reset.
+TCK domain as an asynchronous reset, and the fabric reset level of the TCK
+side enters the TAP status only through ``u_abort_sync``.
 
 5. APB slave
 ============
@@ -308,7 +322,8 @@ Module                  Checked
                         launches only in Update-DR
 ``hw_access_cdc_tck``   Request rises only with the answer low and falls only after
                         it, fields stable while the request is high, no launch while
-                        busy
+                        busy, ABORTED after a seen fabric reset, result from the
+                        answer and held until the next launch
 ``hw_access_cdc_clk``   Answer rises only with the request high and falls only after
                         it, answer stable while high, request data stable, register
                         file handshake
@@ -321,8 +336,9 @@ Module                  Checked
 ``hw_access``           PREADY low in reset, owner and interrupt known
 ======================  ==============================================================
 
-The assertions of ``hw_access_cdc_tck`` are disabled while ``rst_ni`` or the
-TCK side's fabric reset is low. A two-state start with ``rst_ni`` low from
+The handshake assertions of ``hw_access_cdc_tck`` are disabled while
+``rst_ni`` or the TCK side's fabric reset is low, and the status assertions
+only while ``trst_ni`` is low. A two-state start with ``rst_ni`` low from
 time zero has no falling edge, so the synchronizer keeps its random start
 until the first TCK edge, and the fabric reset alone could read released
 inside the power-up reset.
@@ -338,4 +354,6 @@ key, interrupts, a fabric reset during a JTAG access, a TAP reset during a
 JTAG write, ignored launches with ``clk_i`` slowed, and both hosts claiming
 the lock across a sweep of offsets that included one same-cycle claim. It
 also passed from a random two-state start. The unit is verified by the
-top-level tests. Synthesis and timing of the unit alone have not been run.
+top-level tests. The TAP status through a fabric reset is also covered by a
+bounded proof (Verification Plan, section 5.6). Synthesis and timing of the
+unit alone have not been run.

@@ -1159,7 +1159,12 @@ After a fabric reset the clock side treats a request that is already high as
 stale, answers it ABORTED without executing it and waits for the request to
 fall. The request register and request level are cleared by the handshake or
 by a fabric reset, never by ``trst_ni``. An access whose request is cleared
-by a fabric reset reads back ABORTED. After a TAP reset the TAP side drops the
+by a fabric reset reads back ABORTED. The TAP takes the abort from the fabric
+reset level through a two-flop synchronizer, so the status may read BUSY
+until the fourth rising TCK edge after ``rst_ni`` falls, and a Capture-DR on
+the fifth or any later edge loads ABORTED. A launch is refused with ABORTED
+until the TAP has seen the fabric reset end, which takes four rising TCK
+edges after ``rst_ni`` rises (five when it rises close to an edge). After a TAP reset the TAP side drops the
 request once the answer is seen, discards that answer and reports BUSY to any
 new access until the answer level is low again.
 

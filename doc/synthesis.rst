@@ -115,6 +115,10 @@ carries a one-line comment in ``syn/hw_top.sdc``.
      - ``clk_i`` to the first stage of the answer synchronizer
      - Level into a two-flop synchronizer.
    * - False path
+     - ``clk_i`` to the first stage of the abort synchronizer
+       (``u_abort_sync`` of hw_access_cdc_tck)
+     - Fabric reset level of the TCK side into a two-flop synchronizer.
+   * - False path
      - ``clk_i`` to the set and reset pins of ``tck_i`` registers
      - The fabric reset asserts the TAP-side registers asynchronously and
        is released by a reset synchronizer in the TCK domain.

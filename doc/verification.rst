@@ -699,7 +699,45 @@ clears the read index, ``ScanBufReadIdle_P`` failed at step 4. Without the
 Both times were taken at a load average of about 30, and ``prove`` used
 3 s of processor time.
 
-5.6 Run times
+5.6 TAP status crossing
+-----------------------
+
+The harness (``formal/access``) holds hw_access_cdc_tck with its reset
+synchronizer. One proof step is one TCK cycle. ``rst_ni`` is free after the
+first cycle, so the fabric reset can fall and rise in any cycle, and it
+clears the TCK side's request level and answer synchronizer in the cycle it
+falls. The launches and command are free. The clock side is replaced by
+free inputs under four rules: the answer level rises only for a request seen
+high, falls only after the request fell or in fabric reset, the answer
+changes only as its level rises, and the answer is never BUSY. In place of
+hw_sync the harness reads a model whose first stage may take a changing
+input one cycle early or late but never goes back, so the abort and answer
+synchronizers resolve either way in their metastable cycle. A launch is
+called clean when the request and answer levels have been low for three
+cycles. The tasks are listed below.
+
+=========  =================================================  ==================  ==========
+Task       Properties                                         Result              Time
+=========  =================================================  ==================  ==========
+``bmc``    A status other than BUSY or ABORTED equals the     passed, bounded     3 s
+           last answer of the clock side since the launch,    at 32 cycles
+           BUSY and ABORTED carry zero data, a clean launch
+           cut by the fabric reset reads other than BUSY
+           from the fourth cycle after the fall, and a result
+           holds until the next launch
+``cover``  A cut access reads ABORTED at that bound, and an   reached at steps    1 s
+           answer is reported across a fabric reset           8 and 9
+=========  =================================================  ==================  ==========
+
+With the bound lowered to three cycles the bounded run failed at step 7. The
+induction of the same properties did not close, so the task is bounded. The
+model takes the sampling of each flop in a cycle as one value, so it does not
+show that only one flop of the ``trst_ni`` domain samples the cleared
+signals. That rests on the RTL (hw_access document, section 4.2), and the
+RTL of release 1.1, in which several flops sampled them, also passes the
+harness.
+
+5.7 Run times
 -------------
 
 The wall times of the scheduler tasks above were taken from single runs of
