@@ -8,7 +8,7 @@ Haworth-PSN Synthesis and Timing
 The large build of hw_top (``MeshX`` = ``MeshY`` = 4, ``Srams`` = 64,
 ``FuseRecords`` = 128) is synthesized for the ASAP7 RVT cells and timed at the
 slow corner (SS) with the constraints of ``syn/hw_top.sdc``. The fabric clock
-``clk_i`` is timed at 360 MHz (2,780 ps) and ``tck_i`` at 50 MHz (20,000 ps).
+``clk_i`` is timed at 360 MHz (2,777 ps) and ``tck_i`` at 50 MHz (20,000 ps).
 ``make synth`` runs the step outside the per-landing CI and writes the log,
 the netlist and the unit table (``units.txt``) to ``build/synth``. It fails
 on negative setup slack.
@@ -48,12 +48,12 @@ below. Times are in picoseconds.
        ``sram_rdata_i``, ``repair_data_i``
      - ``clk_i`` rising
      - 700
-     - 50
+     - 20
    * - APB outputs, ``irq_o``, ``axi_req_o``, ``fuse_req_o``,
        ``scan_req_o``, ``sram_req_o``, ``repair_req_o``
      - ``clk_i`` rising
      - 700
-     - 50
+     - -50
    * - ``tms_i``, ``tdi_i``
      - ``tck_i`` falling
      - 2,000
@@ -71,8 +71,11 @@ below. Times are in picoseconds.
      - 700
      - 50
 
-The JTAG probe drives TMS and TDI on the falling edge of TCK and samples TDO,
-which the TAP drives on the falling edge, at the next rising edge.
+The minimum delays of the fabric ports are the hold budget between units
+(section 8.4). An input may change 20 ps after the clock, and the negative
+minimum output delay requires an output to hold for 50 ps after it. The JTAG
+probe drives TMS and TDI on the falling edge of TCK and samples TDO, which
+the TAP drives on the falling edge, at the next rising edge.
 
 3. Timing exceptions
 ====================
@@ -98,14 +101,14 @@ carries a one-line comment in ``syn/hw_top.sdc``.
      - From ``test_mode_i``
      - Static in operation. It only selects the bypass of the reset
        synchronizers.
-   * - Maximum delay 2,780 ps, no hold check
+   * - Maximum delay 2,777 ps, no hold check
      - TAP request fields (``req_data_q`` of hw_access_cdc_tck) to
        ``clk_i``
      - The four-phase handshake holds the fields stable while the request
        level crosses two synchronizer stages, so they only need to settle
        within one fabric clock, and they never change near the sampling
        edge.
-   * - Maximum delay 2,780 ps, no hold check
+   * - Maximum delay 2,777 ps, no hold check
      - Answer data (``ack_data_q`` of hw_access_cdc_clk) to ``tck_i``
      - The same holds for the answer data while the answer level crosses.
    * - False path
@@ -336,7 +339,8 @@ synthesis guide that search.
 --------------------
 
 Every port of a unit on ``clk_i`` gets the maximum delay of its budget
-(section 8) and a minimum delay of 50 ps. The budgets are kept in one table,
+(section 8) and the minimum delay of the hold budget (section 8.4), 20 ps on
+an input and -50 ps on an output. The budgets are kept in one table,
 ``syn/layout/budgets.txt``, which holds the wire allowances of both builds,
 the source and sink budgets of every boundary signal, and the ports of each
 laid-out unit that carry the signal. The constraints read the table with Tcl
@@ -352,8 +356,8 @@ builds. The constraints stop on a port of a hub unit or of hw_tile that has
 no row, and on a boundary whose budgets and wire do not fill the cycle.
 
 Ports between the units of one tile, the tile coordinates and the ports of
-the hub's NI that hw_hub ties off keep a maximum delay of 700 ps and a
-minimum of 50 ps. The real paths between the tile's units are timed in the
+the hub's NI that hw_hub ties off keep a maximum delay of 700 ps and the
+same minimum delays. The real paths between the tile's units are timed in the
 layout of hw_tile. The port delays of each unit in the large build are
 listed below, in picoseconds, with the signals that set them. Delays of the
 small build differ only on the far wire (section 8.1).
@@ -361,19 +365,19 @@ small build differ only on the far wire (section 8.1).
 ==============  ===============================================  ===============================================
 Unit            Input delays                                     Output delays
 ==============  ===============================================  ===============================================
-hw_access       500 register answers, 650 interrupt events,      2,380 register requests, 2,530 lock owner,
+hw_access       500 register answers, 650 interrupt events,      2,377 register requests, 2,527 lock owner,
                 950 APB and reset                                950 APB and ``irq_o``
-hw_alloc        500 lock owner, 650 register requests and the    2,530 register answer and interrupt events,
-                allocator NI's request flit, valid and answer    2,380 answer flit and valid, 650 request
+hw_alloc        500 lock owner, 650 register requests and the    2,527 register answer and interrupt events,
+                allocator NI's request flit, valid and answer    2,377 answer flit and valid, 650 request
                 ready, 950 fuse answer and reset                 ready, 950 fuse request
-hw_ni (hub)     350 mesh links, 500 flits and ready from the     2,380 valid, ready and flits to the scheduler
-                scheduler, 650 valid from the scheduler and      and the allocator, 2,530 mesh links, 700 tied
-                the allocator's answer, 2,380 the allocator's    ports
+hw_ni (hub)     350 mesh links, 500 flits and ready from the     2,377 valid, ready and flits to the scheduler
+                scheduler, 650 valid from the scheduler and      and the allocator, 2,527 mesh links, 700 tied
+                the allocator's answer, 2,377 the allocator's    ports
                 request ready, 700 tied ports, 950 reset
-hw_tile         350 mesh links and power status, 800 cluster     2,530 mesh links, 2,280 ``chain_loaded``,
+hw_tile         350 mesh links and power status, 800 cluster     2,527 mesh links, 2,277 ``chain_loaded``,
                 pins, 950 report credit and reset, 1,100         800 cluster pins, 700 local port (tied)
                 fence, 700 coordinates and local port
-hw_rtr          350 mesh links, 700 local port and               2,530 mesh links, 700 local port
+hw_rtr          350 mesh links, 700 local port and               2,527 mesh links, 700 local port
                 coordinates, 950 reset
 hw_ni           350 power status, 1,100 fence, 700 tile ports,   700 tile ports
                 950 reset
@@ -382,12 +386,13 @@ hw_mbist        350 power status, 800 ``sram_rdata_i``, 700      800 ``sram_req_
                 tile ports, 950 reset
 hw_bira         350 power status, 1,100 fence, 700 tile ports,   700 tile ports
                 950 reset
-hw_lrc          350 power status, 800 ``repair_data_i``, 950     2,280 ``chain_loaded_o``, 800
+hw_lrc          350 power status, 800 ``repair_data_i``, 950     2,277 ``chain_loaded_o``, 800
                 report credit and reset, 700 tile ports          ``repair_req_o``, 700 tile ports
 ==============  ===============================================  ===============================================
 
 Port delays count from the clock at the unit's flops, because the budget
-rule takes the clock trees of two units to be balanced (section 8.1). In
+rule takes the clock trees of two units to be balanced within the skew
+allowance of section 8.4. In
 layout every port delay refers to the clock pin of one flop of the unit (the
 first by name), so that the unit's own clock tree delay is neither charged to
 its outputs nor credited to its inputs. Before placement the clock is ideal
@@ -429,88 +434,78 @@ hw_bira hw_lrc hw_tile'`` lays out hw_sched and hw_pdma of both builds.
 The small build synthesizes to 359,343 cells whole (section 7), past the
 requirements' limit of 40,000 cells for a whole layout, so both builds are
 laid out unit by unit. Every unit was laid out on the port budgets of
-section 8, in four runs from an empty build folder. The first, ``make pnr
-PNR_SKIP='hw_sched hw_pdma' PNR_JOBS=2 NUM_CORES=3``, laid out the 14 other
-units in 853 s of wall time, with at most 4.7 GB of memory in use at once.
-Their RTL has not changed since, apart from a new register address that
-only hw_sched decodes. The second, ``make pnr
-PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_rtr hw_scanhost hw_mbist
-hw_bira hw_lrc hw_tile' PNR_JOBS=2 NUM_CORES=3``, laid out hw_sched and
-hw_pdma of both builds on the RTL with the registered take, in 972 s of wall
-time. The RTL of hw_pdma has not changed since, so its rows below are those of
-the second run. The third, ``make pnr`` with every unit but hw_sched in
-``PNR_SKIP``, ``PNR_JOBS=2`` and ``NUM_CORES=2``, laid out hw_sched of both
-builds on the RTL with held slots placed within their lead, in 374 s of wall
-time. The fourth, ``make pnr PNR_SKIP='hw_access hw_pdma hw_alloc hw_ni
-hw_ni_hub hw_rtr hw_scanhost hw_mbist hw_bira hw_lrc hw_tile' PNR_JOBS=2
-NUM_CORES=3``, laid out hw_sched of both builds on the RTL of this change in
-107 s of wall time, beside ``make test`` and other work, and its rows of
-hw_sched replace those of the third. The memory of the second to fourth runs
-was not measured. ``scripts/check_layout.py`` passed every unit of the four
-runs, and its figures are listed below. Cells count the standard cells of the
-logic (fill, tap and tie cells excluded). Slack is in picoseconds, and the
-recovery and removal slacks are the worst of both corners. Time is the wall
+section 8 and the hold budget of section 8.4, in two runs on 2 cores a unit.
+The first, ``make pnr PNR_JOBS=2 NUM_CORES=2``, laid out all 18 units in
+781 s of wall time. hw_tile, hw_rtr and hw_sched had started before the hold
+check of paths from input to output ports was cut, and the job event's sink
+budget was then raised to 150 ps, so the second, ``make pnr PNR_JOBS=2
+NUM_CORES=2 PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_lrc hw_bira
+hw_mbist hw_scanhost'``, laid out hw_tile, hw_rtr, hw_sched and hw_pdma again
+in 807 s, while the machine carried other work. The rows of those four units
+come from the second run and the others from the first.
+``scripts/check_layout.py`` passed every unit, and its figures are listed
+below. Cells count the standard cells of the logic (fill, tap and tie cells
+excluded). Slack is in picoseconds, and the recovery and removal slacks are
+the worst of both corners. Hold buffers are those that the hold repair
+inserted after the clock tree and after global routing. Time is the wall
 time of the unit's synthesis, layout and equivalence check, with two units
 running at once.
 
-==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  ========  ====
-Unit (build)        Cells   Area um2  DRC  WC       WC     BC       BC     Recovery  Removal  Equal to  Time
-                                           setup    hold   setup    hold                      RTL       (s)
-==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  ========  ====
-hw_access (small)    2,076     310.3  0    87.0     41.2   176.4    31.0   1,971.3   41.2     proved    33
-hw_access (large)    2,074     311.3  0    75.9     42.9   169.3    30.7   1,705.5   42.9     proved    34
-hw_sched (small)    36,266   5,335.0  0    87.7     35.0   174.3    33.7   1,587.9   54.9     proved    78
-hw_sched (large)    63,318   9,039.0  0    87.4     37.5   174.8    33.4   1,121.5   94.3     proved    106
-hw_pdma (small)     24,964   5,386.2  0    13.9     49.4   53.5     19.3   1,627.4   87.9     proved    301
-hw_pdma (large)     52,759   9,459.8  0    11.4     42.7   49.0     18.4   1,000.8   86.9     proved    543
-hw_alloc (small)    11,265   1,701.0  0    102.0    52.4   178.3    35.8   1,555.0   68.6     proved    91
-hw_alloc (large)    37,351   5,590.1  0    90.3     46.3   181.0    34.3   961.0     87.5     proved    286
-hw_lrc (small)       7,950   1,204.9  0    47.3     51.1   97.2     29.8   1,829.8   50.8     proved    87
-hw_lrc (large)       7,892   1,201.2  0    60.4     38.6   103.9    33.0   1,316.9   38.6     proved    76
-hw_ni               21,068   3,212.6  0    789.7    53.1   886.2    33.5   1,516.8   62.1     proved    173
-hw_ni (hub)         18,802   2,779.7  0    86.9     57.5   174.5    30.9   1,354.9   74.1     proved    103
-hw_rtr              57,059   8,276.1  0    77.9     25.4   170.1    33.6   1,313.7   53.1     proved    214
-hw_scanhost          4,856     744.7  0    1,114.3  38.0   1,194.8  29.4   1,615.2   38.0     proved    37
-hw_mbist             5,120     783.6  0    1,311.0  26.5   1,708.5  28.4   1,621.9   26.5     proved    38
-hw_bira              7,207   1,014.5  0    861.8    32.0   918.9    37.0   1,395.5   49.2     proved    71
-hw_tile (small)     92,394  13,662.5  0    59.9     36.4   105.3    27.9   1,236.1   103.9    proved    231
-hw_tile (large)     92,681  13,671.1  0    55.1     28.3   102.2    25.7   924.5     81.7     proved    234
-==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  ========  ====
+==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  =====  ========  ====
+Unit (build)        Cells   Area um2  DRC  WC       WC     BC       BC     Recovery  Removal  Hold   Equal to  Time
+                                           setup    hold   setup    hold                      bufs   RTL       (s)
+==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  =====  ========  ====
+hw_access (small)    2,151     316.3  0    64.1     34.8   165.0    20.0   1,943.1   29.3     78     proved    36
+hw_access (large)    2,147     317.4  0    62.7     34.8   162.8    20.3   1,654.5   31.1     84     proved    36
+hw_sched (small)    36,993   5,369.6  0    32.9     31.3   146.3    19.5   1,728.5   25.0     485    proved    113
+hw_sched (large)    63,532   9,066.7  0    22.3     23.6   147.5    19.6   1,065.9   59.1     491    proved    130
+hw_pdma (small)     25,583   5,446.0  0    15.3     24.6   80.7     18.7   1,497.3   31.0     769    proved    76
+hw_pdma (large)     53,527   9,531.8  0    3.4      24.7   85.2     18.0   850.8     75.5     878    proved    122
+hw_alloc (small)    11,398   1,716.6  0    55.0     33.9   154.9    20.3   1,735.3   25.2     189    proved    52
+hw_alloc (large)    37,721   5,619.4  0    19.8     25.3   142.0    19.8   1,101.5   32.5     185    proved    133
+hw_lrc (small)       8,164   1,223.8  0    47.2     27.6   97.7     21.6   1,921.7   23.9     183    proved    48
+hw_lrc (large)       8,120   1,222.8  0    61.0     30.9   105.0    20.8   1,480.5   26.4     206    proved    67
+hw_ni               21,565   3,258.7  0    780.5    20.3   878.5    19.4   1,468.9   19.4     490    proved    60
+hw_ni (hub)         19,200   2,831.0  0    46.4     28.0   153.9    20.1   1,397.8   24.7     628    proved    58
+hw_rtr              57,856   8,351.5  0    38.3     24.1   146.5    18.7   1,322.3   35.1     891    proved    142
+hw_scanhost          5,023     760.3  0    1,114.4  33.0   1,192.1  20.8   1,590.0   26.5     154    proved    42
+hw_mbist             5,341     803.9  0    1,294.0  28.9   1,701.2  20.5   1,597.8   30.9     217    proved    42
+hw_bira              7,294   1,024.3  0    859.3    30.8   916.9    21.4   1,554.5   30.1     103    proved    63
+hw_tile (small)     93,315  13,745.3  0    16.4     21.4   94.6     20.0   1,180.8   90.2     924    proved    466
+hw_tile (large)     93,543  13,761.1  0    23.0     30.7   100.7    19.6   877.1     108.1    1,077  proved    473
+==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  =====  ========  ====
 
 Every net of every unit was routed, with no DRC violation of the router, and
 every slack is positive at both corners. Every routed netlist was proved
-equal to its RTL. The least setup slack is that of the large build's DMA at
-WC (11.4 ps), and the least hold slack that of the same unit at BC
-(18.4 ps), at a data pin of the staging buffer's macro. The release of the
-fabric reset meets recovery with at least 924.5 ps, in the large build's
-tile, and removal with at least 26.5 ps, in the MBIST.
+equal to its RTL. The hold repair inserted buffers in every unit, most of
+them on registered outputs that would otherwise change before the source's
+50 ps, and the least hold slack is 18.0 ps (the large build's DMA at BC).
+The least setup slack is that of the large build's DMA at WC (3.4 ps). The
+release of the fabric reset meets recovery with at least 850.8 ps, in the
+large build's DMA, and removal with at least 19.4 ps, in the tile's NI.
 
 The worst setup path of every unit runs to or from a port, as listed below.
-A registered output took about 160 ps to 175 ps of its 250 ps at WC (the
-lookahead outputs of the router and the hub's NI, the lock owner of
-hw_access, the scheduler's take). The tightest path is the DMA's job event
-(``event_i``), a registered input of 100 ps, which passes only the port's
-buffer before the event register of the log (``u_log.event_q``).
+On a registered output the hold buffers take part of the 250 ps at WC. The
+router's flit output in hw_tile, for example, leaves its flop 86 ps after the
+clock and then passes three hold buffers of about 108 ps in all.
 
 ==================  ===============================================================  =========
 Unit (build)        Worst setup path at WC                                           Slack (ps)
 ==================  ===============================================================  =========
-hw_access (large)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``          75.9
-hw_sched (small)    CTRL flit register (``u_stream.ctrl_out_flit_q``) to             87.7
-                    ``tx_flit_o``
-hw_sched (large)    CTRL flit register (``u_stream.ctrl_out_flit_q``) to             87.4
-                    ``tx_flit_o``
-hw_pdma (small)     ``event_i`` to the log's event register (``u_log.event_q``)      13.9
-hw_pdma (large)     ``event_i`` to the log's event register (``u_log.event_q``)      11.4
-hw_alloc (large)    Answer queue's read pointer to ``rsp_flit_o``                    90.3
-hw_alloc (small)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``     102.0
-hw_lrc (small)      ``pwr_ok_i`` to ``chain_loaded_o``                               47.3
-hw_lrc (large)      ``pwr_ok_i`` to ``chain_loaded_o``                               60.4
-hw_ni               ``fence_i`` to ``rx_valid_o``                                    789.7
-hw_ni (hub)         Outbound lookahead register to ``link_la_o``                     86.9
-hw_rtr              Output lookahead register (``out_la_q``) to ``out_la_o``         77.9
-hw_tile (small)     ``pwr_ok_i`` to ``chain_loaded_o``                               59.9
-hw_tile (large)     ``pwr_ok_i`` to ``chain_loaded_o``                               55.1
+hw_access (large)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``          62.7
+hw_sched (small)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``     32.9
+hw_sched (large)    Admit register (``u_job.admit_q``) to ``job_admit_o``            22.3
+hw_pdma (small)     ``event_i`` to the log's event register (``u_log.event_q``)      15.3
+hw_pdma (large)     Take count of a ring (``takes_left_q``) to ``pkt_valid_o``       3.4
+hw_alloc (large)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``     19.8
+hw_alloc (small)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``     55.0
+hw_lrc (small)      ``pwr_ok_i`` to ``chain_loaded_o``                               47.2
+hw_lrc (large)      ``pwr_ok_i`` to ``chain_loaded_o``                               61.0
+hw_ni               ``fence_i`` to ``rx_valid_o``                                    780.5
+hw_ni (hub)         Outbound flit register (``u_outbound.out_q``) to ``link_out_o``  46.4
+hw_rtr              Output flit register (``out_flit_q``) to ``out_flit_o``          38.3
+hw_tile (small)     Router's output flit register to ``out_flit_o``                  16.4
+hw_tile (large)     Router's output flit register to ``out_flit_o``                  23.0
 ==================  ===============================================================  =========
 
 In the run of release 1.0 the equivalence check of the large build's
@@ -690,12 +685,12 @@ are not listed.
 
 At each boundary the source's budget, from the clock at its flops to its
 output port, and the sink's budget, from its input port to the setup of the
-capturing flop, add up to the cycle of 2,780 ps less the wire allowance of
+capturing flop, add up to the cycle of 2,777 ps less the wire allowance of
 the boundary. The output delay of the source is then the cycle less the
 source's budget, and the input delay of the sink is the cycle less the sink's
 budget. The clock trees of the units are taken to be balanced at the top, so
 both budgets count from the clock at the flops, and the rounding up of the
-figures below covers the skew between two trees.
+figures below covers the skew between two trees at the slow corner.
 
 A registered output is given 250 ps. The ASAP7 RVT flops have only an
 inverted output (DFFHQNx1 gives 110 ps to 130 ps from the clock to QN at the
@@ -703,7 +698,9 @@ slow corner for the loads of a port), so a registered output also passes an
 inverter and the port's buffer. Before placement the router's lookahead
 outputs (``out_la_o``) took 198 ps in the synthesis step of ``make pnr``,
 where an earlier version of this rule allowed 150 ps. A registered input is
-given 100 ps, for the port's buffer and 20 ps to 35 ps of setup. An end
+given 100 ps, for the port's buffer and 20 ps to 35 ps of setup, and one
+whose register loads under an enable is given 150 ps, because the enable's
+mux (AO21x1, about 26 ps at WC) comes before the setup. An end
 marked gated has at most about four levels of gates between its flop and the
 port (a count compare, an enable or a four-entry read mux), and it is given
 400 ps. The other end of a signal then takes the rest of the cycle. Where
@@ -759,84 +756,84 @@ with these delays.
 ============================  ==========  ==========  =======  =====  ======  ====  ======  =====  =========
 Signal                        From        To          Bits     Out    In      Wire  Source  Sink   Met
 ============================  ==========  ==========  =======  =====  ======  ====  ======  =====  =========
-``unit_req[HUB_UNIT_SCHED]``  access      sched       48       gated  no      250   400     2,130  yes
-``unit_req[HUB_UNIT_PDMA]``   access      pdma        48       gated  no      250   400     2,130  yes
-``unit_req[HUB_UNIT_ALLOC]``  access      alloc       48       gated  no      250   400     2,130  yes
-``unit_rsp[HUB_UNIT_SCHED]``  sched       access      33       yes    no      250   250     2,280  yes
-``unit_rsp[HUB_UNIT_PDMA]``   pdma        access      33       yes    no      250   250     2,280  yes
-``unit_rsp[HUB_UNIT_ALLOC]``  alloc       access      33       yes    no      250   250     2,280  yes
-``lock_owner``                access      hub units   2        yes    no      250   250     2,280  yes
-``sched_irq_event``           sched       access      8        gated  no      250   400     2,130  yes
-``pdma_irq_event``            pdma        access      8        yes    no      250   250     2,280  yes
-``alloc_irq_event``           alloc       access      8        yes    no      250   250     2,280  yes
-``ctrl_tx_valid``             sched       ctrl NI     4        gated  gated   250   400     2,130  yes
-``ctrl_tx_flit``              sched       ctrl NI     4 x 66   yes    gated   250   250     2,280  yes
-``ctrl_tx_ready``             ctrl NI     sched       4        gated  no      250   400     2,130  yes
-``ctrl_rx_valid``             ctrl NI     sched       4        gated  no      250   400     2,130  yes
-``ctrl_rx_flit``              ctrl NI     sched       4 x 66   gated  no      250   400     2,130  yes
-``ctrl_rx_ready``             sched       ctrl NI     4        yes    gated   250   250     2,280  yes
-``alloc_rx_valid[VNET_REQ]``  alloc NI    alloc       1        gated  gated   250   400     2,130  yes
-``alloc_rx_flit[VNET_REQ]``   alloc NI    alloc       66       gated  yes     250   400     2,130  yes
-``alloc_req_ready``           alloc       alloc NI    1        no     gated   250   2,130   400    yes
-``alloc_rsp_valid``           alloc       alloc NI    1        gated  gated   250   400     2,130  yes
-``alloc_rsp_flit``            alloc       alloc NI    66       gated  gated   250   400     2,130  yes
-``alloc_tx_ready[VNET_RSP]``  alloc NI    alloc       1        gated  gated   250   400     2,130  yes
-``job_valid_vec``             pdma        sched       16       gated  no      250   400     2,130  yes
-``job_cost``                  pdma        sched       16 x 12  yes    no      250   250     2,280  yes
-``job_admit``                 sched       pdma        16       yes    gated   250   250     2,280  yes
-``job_stop``                  pdma        sched       16       yes    gated   250   250     2,280  yes
-``pkt_valid``                 pdma        sched       16       no     no      250   350     2,180  yes
-``pkt_info``                  pdma        sched       16 x 9   no     no      250   400     2,130  yes
-``take_valid``                sched       pdma        1        yes    no      250   250     2,280  yes
-``take_cluster``              sched       pdma        4        yes    no      250   250     2,280  yes
-``dma_flit_valid``            pdma        sched       1        yes    gated   250   250     2,280  yes
-``dma_flit``                  pdma        sched       66       yes    gated   250   250     2,280  yes
-``dma_flit_ready``            sched       pdma        1        gated  no      250   400     2,130  yes
-``event_valid``               sched       pdma        1        gated  gated   250   400     2,130  yes
-``job_event``                 sched       pdma        61       no     yes     250   2,430   100    yes
-``event_ready``               pdma        sched       1        yes    no      250   250     2,280  yes
-``ctrl_to_mesh_la``           ctrl NI     R(0,0)      9        yes    yes     100   250     2,430  yes
-``ctrl_to_mesh``              ctrl NI     R(0,0)      73       yes    no      100   250     2,430  yes
-``mesh_to_ctrl_credit``       ctrl NI     R(0,0)      4        yes    no      100   250     2,430  yes
-``mesh_to_ctrl_la``           R(0,0)      ctrl NI     9        yes    unused  100   250     2,430  yes
-``mesh_to_ctrl``              R(0,0)      ctrl NI     73       yes    gated   100   250     2,430  yes
-``ctrl_from_mesh_credit``     R(0,0)      ctrl NI     4        yes    no      100   250     2,430  yes
-``alloc_to_mesh_la``          alloc NI    R(0,0)      9        yes    yes     100   250     2,430  yes
-``alloc_to_mesh``             alloc NI    R(0,0)      73       yes    no      100   250     2,430  yes
-``mesh_to_alloc_credit``      alloc NI    R(0,0)      4        yes    no      100   250     2,430  yes
-``mesh_to_alloc_la``          R(0,0)      alloc NI    9        yes    unused  100   250     2,430  yes
-``mesh_to_alloc``             R(0,0)      alloc NI    73       yes    gated   100   250     2,430  yes
-``alloc_from_mesh_credit``    R(0,0)      alloc NI    4        yes    no      100   250     2,430  yes
-``tile_out_la``               tile        tile        48 x 9   yes    yes     100   250     2,430  yes
-``tile_out_flit``             tile        tile        48 x 73  yes    no      100   250     2,430  yes
-``tile_in_credit``            tile        tile        48 x 4   yes    no      100   250     2,430  yes
-``fence``                     sched       every tile  16       gated  no      700   400     1,680  yes
-``report_credit``             sched       every tile  16       yes    yes     700   250     1,830  yes
-``chain_loaded``              every tile  sched       16       gated  no      700   500     1,580  yes
-``pwr_ok`` (scheduler)        top         sched       16       yes    no      700   250     1,830  yes
-``pwr_ok`` (tile)             top         its tile    1        yes    no      100   250     2,430  yes
-``rst_n``                     top         every unit  1        yes    reset   700   250     1,830  yes
-APB inputs                    pin         access      54       pin    gated   250   700     1,830  yes
-``prdata_o``, ``pready_o``    access      pin         33       yes    pin     250   1,830   700    yes
-``pslverr_o``                 access      pin         1        gated  pin     250   1,830   700    yes
-``irq_o``                     access      pin         1        yes    pin     250   1,830   700    yes
-``axi_req_o``                 pdma        pin         272      yes    pin     250   1,830   700    yes
-``axi_rsp_i``                 pin         pdma        146      pin    no      250   700     1,830  yes
-``fuse_req_o``                alloc       pin         14       yes    pin     250   1,830   700    yes
-``fuse_rsp_i``                pin         alloc       32       pin    yes     250   700     1,830  yes
-``scan_req_o``                tile        pin         16 x 18  gated  pin     100   1,980   700    yes
-``scan_rsp_i``                pin         tile        16 x 17  pin    no      100   700     1,980  yes
-``sram_req_o``                tile        pin         16 x 54  gated  pin     100   1,980   700    yes
-``sram_rdata_i``              pin         tile        16 x 32  pin    yes     100   700     1,980  yes
-``repair_req_o``              tile        pin         16 x 3   gated  pin     100   1,980   700    yes
-``repair_data_i``             pin         tile        16       pin    gated   100   700     1,980  yes
+``unit_req[HUB_UNIT_SCHED]``  access      sched       48       gated  no      250   400     2,127  yes
+``unit_req[HUB_UNIT_PDMA]``   access      pdma        48       gated  no      250   400     2,127  yes
+``unit_req[HUB_UNIT_ALLOC]``  access      alloc       48       gated  no      250   400     2,127  yes
+``unit_rsp[HUB_UNIT_SCHED]``  sched       access      33       yes    no      250   250     2,277  yes
+``unit_rsp[HUB_UNIT_PDMA]``   pdma        access      33       yes    no      250   250     2,277  yes
+``unit_rsp[HUB_UNIT_ALLOC]``  alloc       access      33       yes    no      250   250     2,277  yes
+``lock_owner``                access      hub units   2        yes    no      250   250     2,277  yes
+``sched_irq_event``           sched       access      8        gated  no      250   400     2,127  yes
+``pdma_irq_event``            pdma        access      8        yes    no      250   250     2,277  yes
+``alloc_irq_event``           alloc       access      8        yes    no      250   250     2,277  yes
+``ctrl_tx_valid``             sched       ctrl NI     4        gated  gated   250   400     2,127  yes
+``ctrl_tx_flit``              sched       ctrl NI     4 x 66   yes    gated   250   250     2,277  yes
+``ctrl_tx_ready``             ctrl NI     sched       4        gated  no      250   400     2,127  yes
+``ctrl_rx_valid``             ctrl NI     sched       4        gated  no      250   400     2,127  yes
+``ctrl_rx_flit``              ctrl NI     sched       4 x 66   gated  no      250   400     2,127  yes
+``ctrl_rx_ready``             sched       ctrl NI     4        yes    gated   250   250     2,277  yes
+``alloc_rx_valid[VNET_REQ]``  alloc NI    alloc       1        gated  gated   250   400     2,127  yes
+``alloc_rx_flit[VNET_REQ]``   alloc NI    alloc       66       gated  yes     250   400     2,127  yes
+``alloc_req_ready``           alloc       alloc NI    1        no     gated   250   2,127   400    yes
+``alloc_rsp_valid``           alloc       alloc NI    1        gated  gated   250   400     2,127  yes
+``alloc_rsp_flit``            alloc       alloc NI    66       gated  gated   250   400     2,127  yes
+``alloc_tx_ready[VNET_RSP]``  alloc NI    alloc       1        gated  gated   250   400     2,127  yes
+``job_valid_vec``             pdma        sched       16       gated  no      250   400     2,127  yes
+``job_cost``                  pdma        sched       16 x 12  yes    no      250   250     2,277  yes
+``job_admit``                 sched       pdma        16       yes    gated   250   250     2,277  yes
+``job_stop``                  pdma        sched       16       yes    gated   250   250     2,277  yes
+``pkt_valid``                 pdma        sched       16       no     no      250   350     2,177  yes
+``pkt_info``                  pdma        sched       16 x 9   no     no      250   400     2,127  yes
+``take_valid``                sched       pdma        1        yes    no      250   250     2,277  yes
+``take_cluster``              sched       pdma        4        yes    no      250   250     2,277  yes
+``dma_flit_valid``            pdma        sched       1        yes    gated   250   250     2,277  yes
+``dma_flit``                  pdma        sched       66       yes    gated   250   250     2,277  yes
+``dma_flit_ready``            sched       pdma        1        gated  no      250   400     2,127  yes
+``event_valid``               sched       pdma        1        gated  gated   250   400     2,127  yes
+``job_event``                 sched       pdma        61       no     yes     250   2,377   150    yes
+``event_ready``               pdma        sched       1        yes    no      250   250     2,277  yes
+``ctrl_to_mesh_la``           ctrl NI     R(0,0)      9        yes    yes     100   250     2,427  yes
+``ctrl_to_mesh``              ctrl NI     R(0,0)      73       yes    no      100   250     2,427  yes
+``mesh_to_ctrl_credit``       ctrl NI     R(0,0)      4        yes    no      100   250     2,427  yes
+``mesh_to_ctrl_la``           R(0,0)      ctrl NI     9        yes    unused  100   250     2,427  yes
+``mesh_to_ctrl``              R(0,0)      ctrl NI     73       yes    gated   100   250     2,427  yes
+``ctrl_from_mesh_credit``     R(0,0)      ctrl NI     4        yes    no      100   250     2,427  yes
+``alloc_to_mesh_la``          alloc NI    R(0,0)      9        yes    yes     100   250     2,427  yes
+``alloc_to_mesh``             alloc NI    R(0,0)      73       yes    no      100   250     2,427  yes
+``mesh_to_alloc_credit``      alloc NI    R(0,0)      4        yes    no      100   250     2,427  yes
+``mesh_to_alloc_la``          R(0,0)      alloc NI    9        yes    unused  100   250     2,427  yes
+``mesh_to_alloc``             R(0,0)      alloc NI    73       yes    gated   100   250     2,427  yes
+``alloc_from_mesh_credit``    R(0,0)      alloc NI    4        yes    no      100   250     2,427  yes
+``tile_out_la``               tile        tile        48 x 9   yes    yes     100   250     2,427  yes
+``tile_out_flit``             tile        tile        48 x 73  yes    no      100   250     2,427  yes
+``tile_in_credit``            tile        tile        48 x 4   yes    no      100   250     2,427  yes
+``fence``                     sched       every tile  16       gated  no      700   400     1,677  yes
+``report_credit``             sched       every tile  16       yes    yes     700   250     1,827  yes
+``chain_loaded``              every tile  sched       16       gated  no      700   500     1,577  yes
+``pwr_ok`` (scheduler)        top         sched       16       yes    no      700   250     1,827  yes
+``pwr_ok`` (tile)             top         its tile    1        yes    no      100   250     2,427  yes
+``rst_n``                     top         every unit  1        yes    reset   700   250     1,827  yes
+APB inputs                    pin         access      54       pin    gated   250   700     1,827  yes
+``prdata_o``, ``pready_o``    access      pin         33       yes    pin     250   1,827   700    yes
+``pslverr_o``                 access      pin         1        gated  pin     250   1,827   700    yes
+``irq_o``                     access      pin         1        yes    pin     250   1,827   700    yes
+``axi_req_o``                 pdma        pin         272      yes    pin     250   1,827   700    yes
+``axi_rsp_i``                 pin         pdma        146      pin    no      250   700     1,827  yes
+``fuse_req_o``                alloc       pin         14       yes    pin     250   1,827   700    yes
+``fuse_rsp_i``                pin         alloc       32       pin    yes     250   700     1,827  yes
+``scan_req_o``                tile        pin         16 x 18  gated  pin     100   1,977   700    yes
+``scan_rsp_i``                pin         tile        16 x 17  pin    no      100   700     1,977  yes
+``sram_req_o``                tile        pin         16 x 54  gated  pin     100   1,977   700    yes
+``sram_rdata_i``              pin         tile        16 x 32  pin    yes     100   700     1,977  yes
+``repair_req_o``              tile        pin         16 x 3   gated  pin     100   1,977   700    yes
+``repair_data_i``             pin         tile        16       pin    gated   100   700     1,977  yes
 ============================  ==========  ==========  =======  =====  ======  ====  ======  =====  =========
 
 Four signals are registered at both ends: the lookaheads from the hub's two
 endpoints and between tiles, and the report credit. No signal within the
 hub is registered at both ends. The small build has the same signals, with 4
 clusters and 8 links between tiles. Its hub-to-tile signals have 350 ps of
-wire, so their ends share 2,430 ps and each sink takes 350 ps more than in
+wire, so their ends share 2,427 ps and each sink takes 350 ps more than in
 the table.
 
 The budgets assume that each cluster's stage of the power synchronizer in
@@ -851,13 +848,12 @@ Two paths pass through a tile in one cycle, and the layout of hw_tile times
 both against the delays of its ports. The fence and the power status reach
 the cluster pins (``scan_req_o``, ``sram_req_o``, ``repair_req_o``) through
 the tile's abort and power gates. After the fence's 400 ps, the 700 ps to the
-farthest tile, and the pin's 100 ps and 700 ps outside, 880 ps are left inside
+farthest tile, and the pin's 100 ps and 700 ps outside, 877 ps are left inside
 the tile. The power status also reaches ``chain_loaded`` through the LRC's
 gate. It arrives 350 ps into the cycle, 100 ps after a registered output, so
 ``chain_loaded`` is given 100 ps more than a gated output, and 150 ps are left
 for the path from the tile's ``pwr_ok_i`` to its ``chain_loaded_o``. In the
-large build's layout that path has 55.1 ps of slack, the least of the tile
-(section 6.4), so the fence's path has more.
+large build's layout that path has 47.7 ps of slack at WC (section 6.4).
 
 8.3 The take
 ------------
@@ -866,7 +862,7 @@ When the budgets were drawn, the take (``take_valid`` and ``take_cluster``,
 hw_sched to hw_pdma) was the one signal that could not meet its share. It
 left hw_sched 1,737 ps into the cycle in the large build, and the DMA needed
 929 ps after it, up to a ring's count of packets left, so the two ends
-needed 2,666 ps where the hub's wire leaves 2,530 ps. Its path also crossed
+needed 2,666 ps where the hub's wire leaves 2,527 ps. Its path also crossed
 two boundaries in one cycle, because the DMA's offer (``pkt_valid``,
 ``pkt_info``) chose the take in hw_sched and the take returned to the ring's
 counts.
@@ -875,30 +871,75 @@ The take is now registered at the source in hw_sched (``take_valid_q``,
 ``take_cluster_q``), and the DMA serves it in the cycle after the choice. The
 protocol rules that follow are given in Interface Specification, section
 14.8. The table's rows of the take, a registered output of 250 ps that
-leaves the DMA 2,280 ps, hold for this RTL and were not changed. The host
+leaves the DMA 2,277 ps, hold for this RTL and were not changed. The host
 class's offer, also registered now, stays inside hw_sched and has no row.
 
 The layouts of section 6.4 time the take at both ends with the table's
-delays, as listed below in picoseconds. The rows of hw_sched come from the
-fourth run of section 6.4, on the RTL of this change, and those of hw_pdma
-from the second, on the same RTL of hw_pdma. The source slack is that of the
+delays, as listed below in picoseconds. The source slack is that of the
 path from the take registers to ``take_valid_o`` and ``take_cluster_o``, and
 the sink slack that of the paths from ``take_valid_i`` and ``take_cluster_i``.
-The worst setup path at the sink ends at the heads of the slot lists
-(``u_slots.list_head_q``), and the worst hold path at the packet queue of
-the stage (``u_stage.u_pkt_queue.mem_q``).
 
 ============  ======  =========  =========  =========  =========
 End           Build   WC setup   WC hold    BC setup   BC hold
 ============  ======  =========  =========  =========  =========
-hw_sched      small   95.7       179.1      178.7      112.6
-hw_sched      large   99.4       161.3      180.8      102.5
-hw_pdma       small   1,019.7    89.7       1,673.7    64.5
-hw_pdma       large   742.1      94.7       1,547.0    67.0
+hw_sched      small   40.1       126.8      151.2      32.4
+hw_sched      large   39.1       111.9      149.9      26.6
+hw_pdma       small   955.4      64.1       1,653.8    38.6
+hw_pdma       large   749.9      67.4       1,552.0    39.1
 ============  ======  =========  =========  =========  =========
 
-At WC the take reaches its port 154 ps after the clock edge at its flop in
-the small build and 142 ps in the large one, of its 250 ps. Before
-placement, in the whole design of section 4, 418 endpoints have their worst
+Before placement, in the whole design of section 4, 418 endpoints have their worst
 path from the take registers, and the least of them is a slot list head with
 1,047.0 ps.
+
+8.4 Hold between units
+----------------------
+
+Hold across a boundary is split between its two ends in the same way as
+setup. A sink assumes that its inputs change no earlier than 20 ps after the
+clock at its own flops, and a source must hold its outputs until 50 ps after
+the clock at its flops. The difference of 30 ps is the skew that the top's
+clock tree may leave between the flops of two units at the fast corner. The
+wire between the units is credited with no delay. The values are the rows
+``hold_sink`` and ``hold_skew`` of ``syn/layout/budgets.txt`` and are listed
+below in picoseconds.
+
+==================  =====  ======================================================
+Value               Time   Reason
+==================  =====  ======================================================
+Sink assumption     20     Leaves the sink's input paths a short delay to add,
+                           because the sinks have most of the cycle for setup
+Skew allowance      30     Budget of the top's clock tree between the flops of
+                           two units at BC, where insertion delays are shortest
+Source hold         50     A registered ASAP7 output changes 40 ps to 45 ps after
+                           its clock at BC (DFFHQNx1 clock to QN 32 ps to 34 ps,
+                           then the inverter and the port's buffer), so a
+                           registered output needs a few hold buffers at most
+                           and still meets its 250 ps at WC
+==================  =====  ======================================================
+
+Every input port of a unit on ``clk_i`` gets a minimum input delay of 20 ps,
+and every output port a minimum output delay of -50 ps. An output's hold
+check requires its arrival to be no less than the negative of that delay, so
+the negative value makes the source hold for 50 ps. A positive minimum
+output delay would be met by every path and would check nothing. As with the
+maximum delays, the port delays refer to the clock pin of one flop of the
+unit.
+
+A path that runs from an input port to an output port without a register,
+such as the tile's power status to ``chain_loaded_o``, has its hold check
+cut in the layout constraints. It only passes the hold of its source on to
+the next sink, and the skew between those two is already counted once, so
+any delay of its own is enough. Checked against both port delays, it would
+have to add the skew allowance a second time, which the tile's path from
+``pwr_ok_i`` to ``chain_loaded_o`` cannot do within its setup budget.
+
+The layout of each unit times these delays at WC and BC after the clock
+tree is built, and its hold repair adds delay cells where an output changes
+too early or an input path is too short, with a margin of 20 ps
+(``HOLD_SLACK_MARGIN``). The paths between the units of one tile are timed
+in the layout of hw_tile, against the tile's own clock tree. The skew
+allowance is a requirement on the clock tree of hw_top, which is not laid
+out, so no step checks it yet. The registers in the glue of hw_top (the
+reset and power synchronizers) are not laid out either, so their outputs are
+not checked against the source's 50 ps. ``make synth`` times setup only.

@@ -3,12 +3,14 @@
 # ============================================================================
 
 # Times in picoseconds, the unit of the ASAP7 libraries
+# Outputs must hold 50 ps after the clock, the 20 ps that every input assumes
+# plus 30 ps of clock skew, hence the negative minimum output delay.
 
-set period        2780
+set period        2777
 set link_in_max   700
-set link_in_min   50
+set link_in_min   20
 set link_out_max  700
-set link_out_min  50
+set link_out_min  -50
 
 create_clock -name clk -period $period [get_ports clk_i]
 

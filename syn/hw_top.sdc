@@ -3,14 +3,16 @@
 # ============================================================================
 
 # Times in picoseconds, the unit of the ASAP7 libraries
+# Outputs must hold 50 ps after the clock, the 20 ps that every input assumes
+# plus 30 ps of clock skew, hence the negative minimum output delay.
 
-set clk_period      2780
+set clk_period      2777
 set tck_period      20000
 
 set fabric_in_max   700
-set fabric_in_min   50
+set fabric_in_min   20
 set fabric_out_max  700
-set fabric_out_min  50
+set fabric_out_min  -50
 
 set jtag_in_max     2000
 set jtag_in_min     200

@@ -4,7 +4,7 @@
 
 # Times in picoseconds, the unit of the ASAP7 libraries
 
-set clk_period      2780
+set clk_period      2777
 set tck_period      20000
 
 set jtag_in_max     2000
@@ -57,7 +57,8 @@ set shared {}
 foreach row $rows {
   switch -- [lindex $row 0] {
     cycle     { set cycle [lindex $row 1] }
-    min_delay { set min_delay [lindex $row 1] }
+    hold_sink { set hold_sink [lindex $row 1] }
+    hold_skew { set hold_skew [lindex $row 1] }
     internal  { set internal_max [lindex $row 1] }
     shared    { set shared [lrange $row 1 end] }
     wire {
@@ -73,6 +74,11 @@ foreach row $rows {
 if {$cycle != $clk_period} {
   error "hw_unit.sdc: budget cycle $cycle is not the clock period $clk_period"
 }
+
+# A sink's inputs may change hold_sink after its clock. A source holds its
+# outputs for the skew beyond that, which a negative minimum output delay asks.
+set input_min  $hold_sink
+set output_min [expr {-($hold_sink + $hold_skew)}]
 set wire_build $build
 if {$unit in $shared} {
   set wire_build large
@@ -205,13 +211,29 @@ foreach name [array names max_delay] {
 foreach key [lsort [array names group]] {
   lassign [split $key ,] direction delay
   if {$direction eq "in"} {
-    set_input_delay  -max $delay      -clock clk {*}$reference $group($key)
-    set_input_delay  -min $min_delay  -clock clk {*}$reference $group($key)
+    set_input_delay  -max $delay       -clock clk {*}$reference $group($key)
+    set_input_delay  -min $input_min   -clock clk {*}$reference $group($key)
   } else {
-    set_output_delay -max $delay      -clock clk {*}$reference $group($key)
-    set_output_delay -min $min_delay  -clock clk {*}$reference $group($key)
+    set_output_delay -max $delay       -clock clk {*}$reference $group($key)
+    set_output_delay -min $output_min  -clock clk {*}$reference $group($key)
   }
   puts "hw_unit.sdc: $unit ($build) [llength $group($key)] $direction bits at $delay ps"
+}
+
+# A path from an input straight to an output only passes its source's hold on
+# to the next sink, and the skew between those two is already in the budget.
+# Any delay of its own is enough, so its hold check is cut.
+set clk_inputs  {}
+set clk_outputs {}
+foreach name [array names max_delay] {
+  if {$bit_direction($name) eq "in"} {
+    lappend clk_inputs $bit_port($name)
+  } else {
+    lappend clk_outputs $bit_port($name)
+  }
+}
+if {[llength $clk_inputs] > 0 && [llength $clk_outputs] > 0} {
+  set_false_path -hold -from $clk_inputs -to $clk_outputs
 }
 
 # ============================================================================
@@ -229,7 +251,7 @@ if {$before_placement} {
 set test_mode [get_ports -quiet test_mode_i]
 if {[llength $test_mode] > 0} {
   set_input_delay -max $internal_max -clock clk $test_mode
-  set_input_delay -min $min_delay -clock clk $test_mode
+  set_input_delay -min $input_min -clock clk $test_mode
   # Scan test mode is static in operation and only selects the reset bypass
   set_false_path -from $test_mode
 }
