@@ -169,6 +169,23 @@ module hw_sched_fv
   JqNoOverbook_P :
   assert property (@(posedge clk_i) f_first
       || u_sched.u_jq.answers_sum + u_sched.u_jq.reserved_sum <= 7'(JobAnswerEntries));
+
+  // Answer room claims: the grants are their clusters' sum and never exceed
+  // the free entries, so a granted packet always finds its reservation
+  RoomGrantsFit_P :
+  assert property (@(posedge clk_i) f_first
+      || u_sched.u_room.granted_q <= u_sched.u_jq.free_q);
+  RoomGrantSum_P :
+  assert property (@(posedge clk_i) f_first || 7'(u_sched.u_room.granted_q)
+      == 7'(u_sched.u_room.grant_q[0]) + 7'(u_sched.u_room.grant_q[1]));
+  RoomStanding_P :
+  assert property (@(posedge clk_i) f_first
+      || u_sched.u_room.standing_q >= 10'(u_sched.u_room.granted_q));
+  for (genvar c = 0; c < Clusters; c++) begin : gen_room
+    RoomReadyGrant_P :
+    assert property (@(posedge clk_i) f_first || ((u_sched.u_room.ready_q[c] == '0)
+        == (u_sched.u_room.grant_q[c] == '0)));
+  end
 `endif
 
 `ifdef SCHED_FV_RESERVE

@@ -29,7 +29,7 @@ fence: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_FENCE --top hw_sched_fv \
 slot: read_slang -DFORMAL -DHW_NO_ASSERT -DSCHED_FV_SLOT --top hw_sched_fv \
   hw_pkg.sv hw_reg_pkg.sv hw_fifo.sv hw_reg_answer.sv \
   hw_sched_pkg.sv hw_sched_host.sv hw_sched_fence.sv hw_sched_cluster.sv hw_sched_age.sv \
-  hw_sched_job.sv hw_sched_jq.sv hw_sched_drr.sv hw_sched_pace.sv hw_sched_stream.sv \
+  hw_sched_job.sv hw_sched_jq.sv hw_sched_room.sv hw_sched_drr.sv hw_sched_pace.sv hw_sched_stream.sv \
   hw_sched_sink.sv hw_sched_cq.sv hw_sched_regs.sv hw_sched.sv \
   hw_sched_fv_sum.sv hw_sched_fv.sv
 prep -top hw_sched_fv
@@ -55,6 +55,7 @@ rtl/hub/hw_sched_cluster.sv
 rtl/hub/hw_sched_age.sv
 rtl/hub/hw_sched_job.sv
 rtl/hub/hw_sched_jq.sv
+rtl/hub/hw_sched_room.sv
 rtl/hub/hw_sched_drr.sv
 rtl/hub/hw_sched_pace.sv
 rtl/hub/hw_sched_stream.sv

@@ -113,6 +113,7 @@ module hw_sched
   logic [Clusters-1:0] job_admitted;
   logic [Clusters-1:0] job_eligible;
   logic [Clusters-1:0] job_held;
+  logic [Clusters-1:0] job_short;
   logic [Clusters-1:0] job_open;
   logic [Clusters-1:0] job_grant;
   pdma_pkt_t take_info;
@@ -122,6 +123,13 @@ module hw_sched
   logic [Clusters-1:0] end_taken;
   job_status_t job_status;
   logic [JqCountWidth-1:0] jq_free;
+
+  // Answer room claims
+  logic [Clusters-1:0] room;
+  logic [Clusters-1:0] room_open;
+  logic [Clusters-1:0][NeedWidth-1:0] room_need;
+  logic [Clusters-1:0] room_setup;
+  logic [Clusters-1:0] room_claim;
 
   // Cluster fences
   fence_state_e [Clusters-1:0] fence_state;
@@ -333,9 +341,10 @@ module hw_sched
         .job_state_i       (job_state[c]),
         .pkt_valid_i       (pkt_valid_i[c]),
         .pkt_info_i        (pkt_info_i[c]),
-        .jq_free_i         (jq_free),
+        .room_i            (room[c]),
         .job_eligible_o    (job_eligible[c]),
         .job_held_o        (job_held[c]),
+        .job_short_o       (job_short[c]),
         .job_grant_i       (job_grant[c]),
         .job_open_o        (job_open[c]),
         .msg_i             (msg),
@@ -468,6 +477,36 @@ module hw_sched
 
   assign take_valid_o   = take_valid_q;
   assign take_cluster_o = take_cluster_q;
+
+  // ==========================================================================
+  // Answer room claims
+  // ==========================================================================
+
+  // A held slot placed for a job packet that lacks only answer room claims
+  // that room for the cluster.
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      room_open[c]  = active[c] && job_admitted[c];
+      room_need[c]  = job_need(pkt_info_i[c].len, pkt_info_i[c].answers);
+      room_setup[c] = (pkt_info_i[c].len == LengthWidth'(1));
+      room_claim[c] = serve_held && serve_class[c] && job_short[c];
+    end
+  end
+
+  hw_sched_room #(
+      .Clusters(Clusters)
+  ) u_room (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .free_i  (jq_free),
+      .open_i  (room_open),
+      .weight_i(cl_weight),
+      .need_i  (room_need),
+      .setup_i (room_setup),
+      .claim_i (room_claim),
+      .take_i  (job_grant),
+      .room_o  (room)
+  );
 
   // ==========================================================================
   // Injection

@@ -27,9 +27,10 @@ module hw_sched_cluster
     input  job_state_e                         job_state_i,
     input  logic                               pkt_valid_i,
     input  pdma_pkt_t                          pkt_info_i,
-    input  logic         [   JqCountWidth-1:0] jq_free_i,
+    input  logic                               room_i,
     output logic                               job_eligible_o,
     output logic                               job_held_o,
+    output logic                               job_short_o,
     input  logic                               job_grant_i,
     output logic                               job_open_o,
     // Inbound message
@@ -54,6 +55,7 @@ module hw_sched_cluster
   logic job_busy;
   logic job_ready;
   logic job_sendable;
+  logic job_path_free;
   logic [NeedWidth-1:0] job_need_now;
   logic host_scan_open;
   fence_state_e fence_state;
@@ -153,10 +155,11 @@ module hw_sched_cluster
   assign host_scan_open = ((scan_live & ~scan_job_q) != '0);
   assign job_need_now = job_need(pkt_info_i.len, pkt_info_i.answers);
   assign job_ready = (fence_state == FENCE_ACTIVE) && (job_state_i == JOB_ADMITTED) && pkt_valid_i;
-  assign job_sendable = (scan_credits_q != '0) && !host_scan_open &&
-                        (JqCountWidth'(job_need_now) <= jq_free_i);
+  assign job_path_free = (scan_credits_q != '0) && !host_scan_open;
+  assign job_sendable = job_path_free && room_i;
   assign job_eligible_o = job_ready && job_sendable;
   assign job_held_o = job_ready && !job_sendable;
+  assign job_short_o = job_ready && job_path_free && !room_i;
 
   // ==========================================================================
   // Inbound message

@@ -52,6 +52,11 @@ package hw_sched_pkg;
   // takes w slots also when the packet waiting is a one-flit SCAN_SETUP.
   localparam int unsigned HeldSlotFlits = MaxPacketFlits;
 
+  // Answer room claims. A class claims at most one packet for each SCAN
+  // credit, and at most one for a SCAN_SETUP.
+  localparam int unsigned ClaimLimit = ScanWindow;
+  localparam int unsigned ClaimCountWidth = $clog2(ClaimLimit + 1);
+
   // Lead of a held slot over its slot start. A job packet chosen 4 cycles
   // before a slot starts still takes it, and a host packet 2 cycles before.
   localparam int unsigned HeldLeadJob = 4;
@@ -88,6 +93,11 @@ package hw_sched_pkg;
     logic [LengthWidth-1:0]  length;
     logic [NeedWidth-1:0]    need;
   } pkt_desc_t;
+
+  typedef struct packed {
+    logic [ClusterWidth-1:0] cluster;
+    logic [NeedWidth-1:0]    need;
+  } claim_t;
 
   typedef struct packed {
     logic [15:0]              zero_high;
