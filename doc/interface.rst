@@ -1259,9 +1259,37 @@ Answer entries are reserved as for the completion queue (section 7). A
 ``SCAN_SETUP`` of a job reserves 1 entry and a ``SCAN_DATA`` packet of a job
 reserves the count that the DMA gives with the packet (section 14.3). That
 count is 0 or 1 when ``L`` is at least 8 and the bound ``1 + floor(7 / L)``
-otherwise. A job packet is sent only while the job event queue has that many
-answer entries neither queued nor reserved. Each entry of a cluster's window
-of uncredited SCAN packets records whether it is a job's or a host's packet.
+otherwise. The answer entries that are neither queued nor reserved are the
+free entries. Each entry of a cluster's window of uncredited SCAN packets
+records whether it is a job's or a host's packet.
+
+A job packet that is ready, whose cluster holds a SCAN credit and has no
+host SCAN packet uncredited, but that cannot be sent by the rules below is
+short of answer room. The free entries are then handed out by claims, so
+that the clusters share them by weight.
+
+* A held slot placed for a cluster whose packet is short of answer room
+  (section 10.4) makes a claim of that packet's count, as long as the
+  cluster has fewer claims than its limit. The limit is the cluster's
+  weight, at most 4, and 1 while its next packet is a ``SCAN_SETUP``.
+* Claims are granted one at a time, in the order in which they were made.
+  The oldest claim is granted when the free entries, less the entries
+  already granted, cover its count. Those entries are then kept for its
+  cluster.
+* A cluster with a claim sends a job packet only from its granted
+  entries, and each packet sent in this way uses one grant. If its
+  packet's count is then above the free entries beyond all grants and
+  waiting claims, the cluster makes a new claim of that count at once.
+* A cluster with no claim sends a job packet only when the free entries
+  beyond all grants and waiting claims cover the packet's count.
+* A cluster gives up its claims and grants when it leaves ACTIVE or its
+  job leaves the Admitted state.
+
+While answer room is short, each backlogged cluster therefore sends
+packets in proportion to its limit, which is its weight for weights of 1 to
+4. Weights above 4 count as 4 there. A granted entry stays free until the
+cluster's turn comes, so a run with ``L`` of 1 carries fewer packets than
+the 32 entries would allow with no sharing.
 
 An answer of unit SCAN is charged to the oldest uncredited SCAN packet of its
 cluster that still has an entry reserved, which need not be the packet that
@@ -1286,15 +1314,15 @@ to the deficit of their class.
 
 * A cluster class is eligible when its cluster is active, it has an
   admitted job whose next packet is ready in the DMA, it holds a SCAN credit
-  and the job event queue has room for the packet's answers.
+  and the packet has answer room by the rules of section 10.3.
 * The host class is eligible when a pending host packet meets its target's
   end-to-end credit, completion reservation and unit rule (section 7).
 
 A class is held when it has a packet ready that it cannot send for want of a
 credit or of answer room. A cluster class is held when its cluster is
 active and its admitted job's next packet is ready in the DMA, but the
-cluster has no SCAN credit, the job event queue lacks room for the packet's
-answers, or a host SCAN packet of the cluster is not yet credited. The host
+cluster has no SCAN credit, the packet is short of answer room (section
+10.3), or a host SCAN packet of the cluster is not yet credited. The host
 class is held when no host packet is eligible and a pending host SCAN packet
 lacks only its target's SCAN credit or its completion reservation. A host
 CTRL packet is never held, because it takes no slot. A class with no packet
@@ -1911,7 +1939,8 @@ Count of each packet  8    4    3    2
 ====================  ===  ===  ===  =======
 
 A packet's reservation lasts until its credit, so jobs with ``L`` below 8 are
-limited by the 32 answer entries, not by the link. A packet with a count of
+limited by the 32 answer entries, not by the link, and share them as
+section 10.3 describes. A packet with a count of
 0 is sent without waiting for room in the job event queue.
 
 A packet that is given 0 can still cause one answer. When an abort of the

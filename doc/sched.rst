@@ -56,6 +56,7 @@ Module                   Contents
 ``hw_sched_cq``          Completion queue (``hw_fifo``), its reservation count and the
                          clusters' report entries and credits
 ``hw_sched_jq``          Job event queue and its reservation count
+``hw_sched_room``        Claims on the job event queue's answer room (section 6.7)
 ``hw_sched_pkg``         Sizes, choice, status and register formats
 =======================  ===================================================================
 
@@ -348,12 +349,12 @@ all computed from flops of the scheduler or of the DMA.
 =============  ==========================================================================
 Signal         Cluster class / host class
 =============  ==========================================================================
-eligible       ACTIVE, job ADMITTED, ``pkt_valid``, a SCAN credit, room in the job event
-               queue for the packet's answers, and no host SCAN packet of the cluster
+eligible       ACTIVE, job ADMITTED, ``pkt_valid``, a SCAN credit, answer room for the
+               packet (section 6.7), and no host SCAN packet of the cluster
                uncredited / an eligible host candidate (section 4.4)
-held           ACTIVE, job ADMITTED and ``pkt_valid``, but no SCAN credit, no room in
-               the job event queue for the packet's answers, or a host SCAN packet of
-               the cluster uncredited / a held host candidate (section 4.4)
+held           ACTIVE, job ADMITTED and ``pkt_valid``, but no SCAN credit, no answer
+               room for the packet, or a host SCAN packet of the cluster uncredited /
+               a held host candidate (section 4.4)
 backlogged     Job ADMITTED, that is its last packet not yet taken / a host packet
                pending and not chosen
 idle           Cluster DRAINING or FENCED / never
@@ -653,6 +654,56 @@ earlier turns included, pays for a last data packet of 8 flits or fewer.
 ``S = 9`` gives the full link rate for wafer sort, and there a launch slips
 whenever a packet waits a cycle in the mesh, so the other clusters' rates
 are not held.
+
+6.7 Answer room claims
+----------------------
+
+``hw_sched_room`` hands out the free answer entries of the job event queue
+(section 8.5) by claims when they run short (Interface Specification,
+section 10.3). It keeps the following state.
+
+=================  ==========================================================
+State              Contents
+=================  ==========================================================
+Claim queue        One entry a claimed packet (cluster, count), ``4 Clusters``
+                   deep, in the order the claims were made
+``pending_q[c]``   Claims of cluster ``c`` waiting in the queue
+``ready_q[c]``     Claims of cluster ``c`` granted and not yet used
+``grant_q[c]``     Entries kept for cluster ``c``
+``stale_q[c]``     Queue entries of cluster ``c`` given up and not yet removed
+``granted_q``      Sum of ``grant_q``
+``standing_q``     ``granted_q`` plus the counts of all queued entries
+=================  ==========================================================
+
+A cluster with a claim (``pending_q`` or ``ready_q`` not zero) has answer
+room when ``grant_q`` covers its packet's count. Any other cluster has it
+when the free count less ``standing_q`` covers the count. The head of the
+queue is granted when the free count less ``granted_q`` covers its count,
+at most one a cycle, and moves its count from the queued claims to the
+cluster's grant, so ``standing_q`` does not change. A take with a grant
+subtracts the count from both totals, and from ``grant_q`` of the cluster.
+``granted_q`` never exceeds the free count, so a granted packet always finds
+its reservation.
+
+A claim is pushed for a held slot of a cluster that is short of room, or
+at once when a cluster uses a grant while its count exceeds the room
+beyond ``standing_q``. A held slot and a take never fall in one cycle, so
+at most one claim is pushed a cycle. The second kind keeps a cluster of
+weight 1, which uses its one slot a turn for the granted packet, from
+waiting a further round before it claims again. No claim is pushed for a
+``SCAN_SETUP`` once the set-up has one, because the data packets that
+follow need more entries than the set-up.
+
+A queue entry cannot be removed from the middle. When a cluster's job
+leaves the Admitted state or the cluster leaves ACTIVE, its grants are
+returned to the totals at once and its queued claims are counted in
+``stale_q``. They leave without a grant when they reach the head. A claim
+is not made while the queue is full of such entries, and the cluster then
+claims at a later held slot.
+
+The room decision uses registers only: the free count, ``standing_q`` or
+``grant_q``, and the DMA's count, in one 10-bit subtraction and a compare
+ahead of the round robin.
 
 7. Injection
 ============
