@@ -49,6 +49,8 @@ module tb_pdma #(
   pkt_flit_t                                       flit;
   logic                                            event_valid;
   logic                                            event_ready;
+  // Weights at reset value, because the takes below go in turn
+  logic       [    Clusters-1:0][ WeightWidth-1:0] cl_weight = '{default: WeightWidth'(1)};
   job_event_t                                      job_event;
   logic       [     NumIrqs-1:0]                   irq_event;
 
@@ -77,7 +79,8 @@ module tb_pdma #(
       .event_valid_i (event_valid),
       .event_ready_o (event_ready),
       .event_i       (job_event),
-      .irq_event_o   (irq_event)
+      .irq_event_o   (irq_event),
+      .cl_weight_i   (cl_weight)
   );
 
   hw_axi_mem #(

@@ -18,6 +18,7 @@ module hw_pdma_slots_fv
     input logic        [    Clusters-1:0]                 read_req_i,
     input logic        [    Clusters-1:0][   BlockWidth-1:0] read_block_i,
     input logic        [    Clusters-1:0]                 discard_i,
+    input logic        [    Clusters-1:0][  WeightWidth-1:0] weight_i,
     input logic                                           take_valid_i,
     input logic        [ClusterWidth-1:0]                 take_cluster_i,
     input logic        [    Clusters-1:0]                 setup_next_i,
@@ -47,8 +48,8 @@ module hw_pdma_slots_fv
   logic free_any;
   logic [SlotWidth-1:0] alloc_slot;
   logic [Clusters-1:0] below_target;
-  logic [Clusters-1:0] owed;
   logic [Clusters-1:0] below_cap;
+  logic [Clusters-1:0][RefillNeedWidth-1:0] need;
   logic [Clusters-1:0] ready;
   logic [StagingSlots-1:0] discarded;
   logic [SlotCountWidth-1:0] used;
@@ -89,8 +90,8 @@ module hw_pdma_slots_fv
       .read_block_i   (read_block_i),
       .read_grant_o   (read_grant),
       .below_target_i (below_target),
-      .owed_i         (owed),
       .below_cap_i    (below_cap),
+      .need_i         (need),
       .free_any_i     (free_any),
       .alloc_slot_i   (alloc_slot),
       .alloc_o        (alloc),
@@ -129,9 +130,10 @@ module hw_pdma_slots_fv
       .release_i      (release_slot),
       .release_slot_i (released_slot),
       .discard_i      (discard_i),
+      .weight_i       (weight_i),
       .below_target_o (below_target),
-      .owed_o         (owed),
       .below_cap_o    (below_cap),
+      .need_o         (need),
       .ready_o        (ready),
       .discarded_o    (discarded),
       .used_o         (used)

@@ -78,7 +78,8 @@ module hw_sched_fv
       .event_valid_o (event_valid),
       .event_ready_i (event_ready_i),
       .event_o       (event_data),
-      .irq_event_o   (irq_event)
+      .irq_event_o   (irq_event),
+      .cl_weight_o   ()
   );
 
   logic unused_outputs;

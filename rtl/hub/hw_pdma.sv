@@ -37,7 +37,9 @@ module hw_pdma
     input  logic                                            event_valid_i,
     output logic                                            event_ready_o,
     input  job_event_t                                      event_i,
-    output logic       [     NumIrqs-1:0]                   irq_event_o
+    output logic       [     NumIrqs-1:0]                   irq_event_o,
+    // Cluster weights
+    input  logic       [    Clusters-1:0][ WeightWidth-1:0] cl_weight_i
 );
 
   `include "hw_assert.svh"
@@ -79,8 +81,8 @@ module hw_pdma
   logic free_any;
   logic [SlotWidth-1:0] alloc_slot;
   logic [Clusters-1:0] below_target;
-  logic [Clusters-1:0] refill_owed;
   logic [Clusters-1:0] below_cap;
+  logic [Clusters-1:0][RefillNeedWidth-1:0] refill_need;
   logic [Clusters-1:0] packet_ready;
   logic [StagingSlots-1:0] discarded;
   logic [SlotCountWidth-1:0] slots_used;
@@ -275,8 +277,8 @@ module hw_pdma
       .read_block_i   (read_block),
       .read_grant_o   (read_grant),
       .below_target_i (below_target),
-      .owed_i         (refill_owed),
       .below_cap_i    (below_cap),
+      .need_i         (refill_need),
       .free_any_i     (free_any),
       .alloc_slot_i   (alloc_slot),
       .alloc_o        (alloc),
@@ -316,9 +318,10 @@ module hw_pdma
       .release_i      (release_slot),
       .release_slot_i (released_slot),
       .discard_i      (discard),
+      .weight_i       (cl_weight_i),
       .below_target_o (below_target),
-      .owed_o         (refill_owed),
       .below_cap_o    (below_cap),
+      .need_o         (refill_need),
       .ready_o        (packet_ready),
       .discarded_o    (discarded),
       .used_o         (slots_used)

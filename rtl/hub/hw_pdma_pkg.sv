@@ -54,6 +54,7 @@ package hw_pdma_pkg;
   // Refill target and cap
   localparam int unsigned RefillTarget = 4;
   localparam int unsigned RefillCap = 16;
+  localparam int unsigned RefillNeedWidth = $clog2(2 * RefillCap + 1);
 
   // Log queue depths
   localparam int unsigned LogQueueDepth = 8;

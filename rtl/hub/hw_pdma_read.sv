@@ -8,51 +8,53 @@ module hw_pdma_read
 #(
     parameter int unsigned Clusters = 4
 ) (
-    input  logic                                                  clk_i,
-    input  logic                                                  rst_ni,
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
     // AXI read channels
-    output axi_ax_t                                               ar_o,
-    output logic                                                  ar_valid_o,
-    input  logic                                                  ar_ready_i,
-    input  axi_r_t                                                r_i,
-    input  logic                                                  r_valid_i,
-    output logic                                                  r_ready_o,
+    output axi_ax_t                                                 ar_o,
+    output logic                                                    ar_valid_o,
+    input  logic                                                    ar_ready_i,
+    input  axi_r_t                                                  r_i,
+    input  logic                                                    r_valid_i,
+    output logic                                                    r_ready_o,
     // Ring requests
-    input  logic          [      Clusters-1:0]                    fetch_req_i,
-    input  logic          [      Clusters-1:0][DescBaseWidth-1:0] desc_addr_i,
-    output logic          [      Clusters-1:0]                    fetch_grant_o,
-    input  logic          [      Clusters-1:0]                    read_req_i,
-    input  logic          [      Clusters-1:0][   BlockWidth-1:0] read_block_i,
-    output logic          [      Clusters-1:0]                    read_grant_o,
+    input  logic          [      Clusters-1:0]                      fetch_req_i,
+    input  logic          [      Clusters-1:0][  DescBaseWidth-1:0] desc_addr_i,
+    output logic          [      Clusters-1:0]                      fetch_grant_o,
+    input  logic          [      Clusters-1:0]                      read_req_i,
+    input  logic          [      Clusters-1:0][     BlockWidth-1:0] read_block_i,
+    output logic          [      Clusters-1:0]                      read_grant_o,
     // Staging slot state
-    input  logic          [      Clusters-1:0]                    below_target_i,
-    input  logic          [      Clusters-1:0]                    owed_i,
-    input  logic          [      Clusters-1:0]                    below_cap_i,
-    input  logic                                                  free_any_i,
-    input  logic          [     SlotWidth-1:0]                    alloc_slot_i,
-    output logic                                                  alloc_o,
-    output logic          [  ClusterWidth-1:0]                    alloc_cluster_o,
-    input  logic          [  StagingSlots-1:0]                    discarded_i,
+    input  logic          [      Clusters-1:0]                      below_target_i,
+    input  logic          [      Clusters-1:0]                      below_cap_i,
+    input  logic          [      Clusters-1:0][RefillNeedWidth-1:0] need_i,
+    input  logic                                                    free_any_i,
+    input  logic          [     SlotWidth-1:0]                      alloc_slot_i,
+    output logic                                                    alloc_o,
+    output logic          [  ClusterWidth-1:0]                      alloc_cluster_o,
+    input  logic          [  StagingSlots-1:0]                      discarded_i,
     // Checked descriptor
-    output logic                                                  desc_valid_o,
-    output logic          [  ClusterWidth-1:0]                    desc_cluster_o,
-    output desc_verdict_e                                         desc_verdict_o,
-    output job_desc_t                                             desc_o,
+    output logic                                                    desc_valid_o,
+    output logic          [  ClusterWidth-1:0]                      desc_cluster_o,
+    output desc_verdict_e                                           desc_verdict_o,
+    output job_desc_t                                               desc_o,
     // Data beats to staging
-    output logic                                                  beat_valid_o,
-    output logic          [  AxiDataWidth-1:0]                    beat_data_o,
-    output logic          [     SlotWidth-1:0]                    beat_slot_o,
-    output logic          [BeatIndexWidth-1:0]                    beat_index_o,
+    output logic                                                    beat_valid_o,
+    output logic          [  AxiDataWidth-1:0]                      beat_data_o,
+    output logic          [     SlotWidth-1:0]                      beat_slot_o,
+    output logic          [BeatIndexWidth-1:0]                      beat_index_o,
     // Data read errors
-    output logic          [      Clusters-1:0]                    data_error_o,
+    output logic          [      Clusters-1:0]                      data_error_o,
     // Read counts
-    output logic          [ReadCountWidth-1:0]                    outstanding_o,
-    output logic                                                  error_resp_o
+    output logic          [ReadCountWidth-1:0]                      outstanding_o,
+    output logic                                                    error_resp_o
 );
 
   `include "hw_assert.svh"
 
   localparam int unsigned ClusterIndexWidth = (Clusters > 1) ? $clog2(Clusters) : 1;
+  localparam int unsigned TreeLevels = (Clusters > 1) ? $clog2(Clusters) : 1;
+  localparam int unsigned TreeLeaves = 1 << TreeLevels;
   localparam int unsigned TrackCountWidth = $clog2(MaxReadsOutstanding + 1);
   localparam int unsigned LengthLsb = SliceLsb;
   localparam int unsigned ProductWidth = AxiAddrWidth - SliceLsb;
@@ -63,16 +65,16 @@ module hw_pdma_read
 
   // Request choice
   logic [Clusters-1:0] urgent;
-  logic [Clusters-1:0] owed;
-  logic [Clusters-1:0] spare;
   logic [Clusters-1:0] urgent_grant;
-  logic [Clusters-1:0] owed_grant;
-  logic [Clusters-1:0] spare_grant;
   logic [ClusterIndexWidth-1:0] urgent_index;
-  logic [ClusterIndexWidth-1:0] owed_index;
-  logic [ClusterIndexWidth-1:0] spare_index;
   logic urgent_valid;
-  logic owed_valid;
+  logic [Clusters-1:0][RefillNeedWidth-1:0] spare_need;
+  logic [TreeLevels:0][TreeLeaves-1:0][RefillNeedWidth-1:0] tree_need;
+  logic [TreeLevels:0][TreeLeaves-1:0][ClusterIndexWidth-1:0] tree_index;
+  logic spare_choice_valid;
+  logic [ClusterIndexWidth-1:0] spare_choice;
+  logic spare_valid_q;
+  logic [ClusterIndexWidth-1:0] spare_index_q;
   logic spare_valid;
   logic [Clusters-1:0] arb_grant;
   logic [ClusterIndexWidth-1:0] arb_index;
@@ -124,23 +126,64 @@ module hw_pdma_read
   // ==========================================================================
 
   // Descriptor fetches and the data reads of clusters below their refill target
-  // go first, then the reads that replace taken packets, then free slots for
-  // clusters below the cap. Each level takes its turns by round robin. A
-  // cluster never asks for a fetch and a data read together, because data is
-  // read only for an admitted job.
+  // go first, by round robin. A cluster never asks for a fetch and a data read
+  // together, because data is read only for an admitted job.
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
       urgent[c] = fetch_req_i[c] || (read_req_i[c] && below_target_i[c] && free_any_i);
-      owed[c]   = read_req_i[c] && owed_i[c] && below_cap_i[c] && free_any_i;
-      spare[c]  = read_req_i[c] && below_cap_i[c] && free_any_i;
     end
   end
+
+  // Other free slots go to the cluster of largest need. The choice is
+  // registered to keep the comparison tree off the AR load, and is checked
+  // again against the requests of the load cycle.
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      spare_need[c] = read_req_i[c] ? need_i[c] : '0;
+    end
+  end
+
+  // Comparison tree, ties to the lower index
+  always_comb begin
+    tree_need  = '0;
+    tree_index = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      tree_need[0][c]  = spare_need[c];
+      tree_index[0][c] = ClusterIndexWidth'(c);
+    end
+    for (int unsigned l = 0; l < TreeLevels; l++) begin
+      for (int unsigned n = 0; n < (TreeLeaves >> (l + 1)); n++) begin
+        if (tree_need[l][2*n+1] > tree_need[l][2*n]) begin
+          tree_need[l+1][n]  = tree_need[l][2*n+1];
+          tree_index[l+1][n] = tree_index[l][2*n+1];
+        end else begin
+          tree_need[l+1][n]  = tree_need[l][2*n];
+          tree_index[l+1][n] = tree_index[l][2*n];
+        end
+      end
+    end
+  end
+
+  assign spare_choice_valid = (tree_need[TreeLevels][0] != '0);
+  assign spare_choice       = tree_index[TreeLevels][0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spare_valid_q <= 1'b0;
+      spare_index_q <= '0;
+    end else begin
+      spare_valid_q <= spare_choice_valid;
+      spare_index_q <= spare_choice;
+    end
+  end
+
+  assign spare_valid = spare_valid_q && read_req_i[spare_index_q] &&
+                       below_cap_i[spare_index_q] && free_any_i;
 
   // An AR is loaded only while the register is empty. A data read holds the R
   // channel for four cycles, so one AR every other cycle is enough.
   assign load = run_q && !ar_valid_q && track_in_ready && arb_valid;
 
-  // Levels arbitrated in parallel
   hw_rr_arb #(
       .Num(Clusters)
   ) u_urgent_arb (
@@ -153,42 +196,16 @@ module hw_pdma_read
       .valid_o  (urgent_valid)
   );
 
-  hw_rr_arb #(
-      .Num(Clusters)
-  ) u_owed_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (owed),
-      .advance_i(load && !urgent_valid && owed_valid),
-      .grant_o  (owed_grant),
-      .index_o  (owed_index),
-      .valid_o  (owed_valid)
-  );
-
-  hw_rr_arb #(
-      .Num(Clusters)
-  ) u_spare_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (spare),
-      .advance_i(load && !urgent_valid && !owed_valid),
-      .grant_o  (spare_grant),
-      .index_o  (spare_index),
-      .valid_o  (spare_valid)
-  );
-
   assign arb_valid = urgent_valid || spare_valid;
 
   always_comb begin
     if (urgent_valid) begin
       arb_grant = urgent_grant;
       arb_index = urgent_index;
-    end else if (owed_valid) begin
-      arb_grant = owed_grant;
-      arb_index = owed_index;
     end else begin
-      arb_grant = spare_grant;
-      arb_index = spare_index;
+      arb_grant = '0;
+      arb_grant[spare_index_q] = 1'b1;
+      arb_index = spare_index_q;
     end
   end
 
@@ -429,8 +446,8 @@ module hw_pdma_read
   `HW_ASSERT(ReadOneGrant_A, $onehot0({fetch_grant_o, read_grant_o}))
   `HW_ASSERT(ReadDataNeedsSlot_A, alloc_o |-> free_any_i && below_cap_i[arb_index])
   `HW_ASSERT(ReadUrgentFirst_A, alloc_o && !below_target_i[arb_index] |-> (urgent == '0))
-  `HW_ASSERT(ReadOwedNext_A,
-             alloc_o && !below_target_i[arb_index] && !owed_i[arb_index] |-> (owed == '0))
+  `HW_ASSERT(ReadSpareRequested_A,
+             alloc_o && !urgent_valid |-> read_req_i[arb_index] && spare_valid_q)
   `HW_ASSERT(ReadNothingInReset_A, !run_q |-> !ar_valid_o && !r_ready_o)
   `HW_ASSERT(ReadDescOneBeat_A, beat && track.desc |-> r_i.last)
 

@@ -8,36 +8,39 @@ module hw_pdma_slots
 #(
     parameter int unsigned Clusters = 4
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Allocate lowest free slot
-    input  logic                      alloc_i,
-    input  logic [  ClusterWidth-1:0] alloc_cluster_i,
-    output logic                      free_any_o,
-    output logic [     SlotWidth-1:0] alloc_slot_o,
+    input  logic                                           alloc_i,
+    input  logic [  ClusterWidth-1:0]                      alloc_cluster_i,
+    output logic                                           free_any_o,
+    output logic [     SlotWidth-1:0]                      alloc_slot_o,
     // Slot written
-    input  logic                      complete_i,
-    input  logic [     SlotWidth-1:0] complete_slot_i,
+    input  logic                                           complete_i,
+    input  logic [     SlotWidth-1:0]                      complete_slot_i,
     // Take oldest ready slot
-    input  logic                      take_i,
-    input  logic [  ClusterWidth-1:0] take_cluster_i,
-    output logic [     SlotWidth-1:0] take_slot_o,
+    input  logic                                           take_i,
+    input  logic [  ClusterWidth-1:0]                      take_cluster_i,
+    output logic [     SlotWidth-1:0]                      take_slot_o,
     // Taken slot read
-    input  logic                      release_i,
-    input  logic [     SlotWidth-1:0] release_slot_i,
+    input  logic                                           release_i,
+    input  logic [     SlotWidth-1:0]                      release_slot_i,
     // Discard per cluster
-    input  logic [      Clusters-1:0] discard_i,
-    output logic [      Clusters-1:0] below_target_o,
-    output logic [      Clusters-1:0] owed_o,
-    output logic [      Clusters-1:0] below_cap_o,
-    output logic [      Clusters-1:0] ready_o,
-    output logic [  StagingSlots-1:0] discarded_o,
-    output logic [SlotCountWidth-1:0] used_o
+    input  logic [      Clusters-1:0]                      discard_i,
+    // Refill levels
+    input  logic [      Clusters-1:0][    WeightWidth-1:0] weight_i,
+    output logic [      Clusters-1:0]                      below_target_o,
+    output logic [      Clusters-1:0]                      below_cap_o,
+    output logic [      Clusters-1:0][RefillNeedWidth-1:0] need_o,
+    output logic [      Clusters-1:0]                      ready_o,
+    output logic [  StagingSlots-1:0]                      discarded_o,
+    output logic [SlotCountWidth-1:0]                      used_o
 );
 
   `include "hw_assert.svh"
 
   localparam int unsigned ClusterIndexWidth = (Clusters > 1) ? $clog2(Clusters) : 1;
+  localparam int unsigned WeightAtCap = RefillCap / RefillTarget;
 
   slot_state_e [StagingSlots-1:0] state_q, state_d;
   slot_state_e [StagingSlots-1:0] state_kept;
@@ -54,7 +57,6 @@ module hw_pdma_slots
   logic [Clusters-1:0][SlotWidth-1:0] list_tail_q;
   logic [Clusters-1:0][SlotCountWidth-1:0] list_count_q;
   logic [Clusters-1:0][SlotCountWidth-1:0] ready_count_q;
-  logic [Clusters-1:0][SlotCountWidth-1:0] owed_count_q;
 
   logic join_q;
   logic [ClusterWidth-1:0] join_cluster_q;
@@ -219,7 +221,6 @@ module hw_pdma_slots
       list_tail_q   <= '0;
       list_count_q  <= '0;
       ready_count_q <= '0;
-      owed_count_q  <= '0;
     end else begin
       for (int unsigned c = 0; c < Clusters; c++) begin
         logic join_here;
@@ -228,17 +229,6 @@ module hw_pdma_slots
         join_here     = join_q && (join_cluster_q == ClusterWidth'(c));
         take_here     = take_i && (take_cluster_i == ClusterWidth'(c));
         complete_here = complete_kept && (complete_owner == ClusterWidth'(c));
-
-        // Takes not yet followed by a read of the cluster. A joining slot was
-        // read in the cycle before, so a take that meets it still counts when
-        // nothing was owed.
-        if (discard_i[c]) begin
-          owed_count_q[c] <= '0;
-        end else if (take_here && !(join_here && (owed_count_q[c] != '0))) begin
-          owed_count_q[c] <= owed_count_q[c] + 1'b1;
-        end else if (join_here && !take_here && (owed_count_q[c] != '0)) begin
-          owed_count_q[c] <= owed_count_q[c] - 1'b1;
-        end
 
         if (discard_i[c]) begin
           list_count_q[c]  <= '0;
@@ -267,16 +257,65 @@ module hw_pdma_slots
     end
   end
 
-  // Refill levels. A cluster below its target goes first, then one that owes a
-  // read for a take, then any cluster below the cap.
+  // Refill levels
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
       below_target_o[c] = (list_count_q[c] < SlotCountWidth'(RefillTarget));
-      owed_o[c]         = (owed_count_q[c] != '0);
       below_cap_o[c]    = (list_count_q[c] < SlotCountWidth'(RefillCap));
       ready_o[c]        = (ready_count_q[c] != '0);
     end
   end
+
+  // ==========================================================================
+  // Refill need
+  // ==========================================================================
+
+  logic [Clusters-1:0][WeightWidth-1:0] weight_q;
+  logic [Clusters-1:0][SlotCountWidth-1:0] weight_target;
+  logic [Clusters-1:0][SlotCountWidth-1:0] listed_soon;
+  logic [Clusters-1:0][RefillNeedWidth-1:0] need_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_q <= '0;
+    end else begin
+      weight_q <= weight_i;
+    end
+  end
+
+  // The count takes in the slot allocated in this cycle and the one joining,
+  // so that the need registered now already holds every allocation made.
+  // Allocations are two cycles apart, so at most one of them adds.
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      if (32'(weight_q[c]) >= WeightAtCap) begin
+        weight_target[c] = SlotCountWidth'(RefillCap);
+      end else begin
+        weight_target[c] = SlotCountWidth'(weight_q[c]) * SlotCountWidth'(RefillTarget);
+      end
+      listed_soon[c] = list_count_q[c] +
+                       SlotCountWidth'(join_q && (join_cluster_q == ClusterWidth'(c))) +
+                       SlotCountWidth'(alloc_i && (alloc_cluster_i == ClusterWidth'(c)));
+    end
+  end
+
+  // Need is the target plus the room below the cap, and zero at the cap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Clusters; c++) begin
+        if (discard_i[c] || (listed_soon[c] >= SlotCountWidth'(RefillCap))) begin
+          need_q[c] <= '0;
+        end else begin
+          need_q[c] <= RefillNeedWidth'(weight_target[c]) + RefillNeedWidth'(RefillCap) -
+                       RefillNeedWidth'(listed_soon[c]);
+        end
+      end
+    end
+  end
+
+  assign need_o = need_q;
 
   // ==========================================================================
   // Slots in use
@@ -346,7 +385,8 @@ module hw_pdma_slots
   for (genvar c = 0; c < Clusters; c++) begin : gen_list_checks
     `HW_ASSERT(SlotsReadyInList_A, ready_count_q[c] <= list_count_q[c])
     `HW_ASSERT(SlotsListWithinCap_A, list_count_q[c] <= SlotCountWidth'(RefillCap))
-    `HW_ASSERT(SlotsOwedWithinCap_A, 32'(list_count_q[c]) + 32'(owed_count_q[c]) <= 32'(RefillCap))
+    `HW_ASSERT(SlotsNeedAtCap_A,
+               (list_count_q[c] == SlotCountWidth'(RefillCap)) |=> (need_q[c] == '0))
   end
 
 endmodule

@@ -45,7 +45,9 @@ module hw_sched
     output logic                                            event_valid_o,
     input  logic                                            event_ready_i,
     output job_event_t                                      event_o,
-    output logic       [     NumIrqs-1:0]                   irq_event_o
+    output logic       [     NumIrqs-1:0]                   irq_event_o,
+    // Weights to the DMA refill
+    output logic       [    Clusters-1:0][ WeightWidth-1:0] cl_weight_o
 );
 
   `include "hw_assert.svh"
@@ -614,6 +616,9 @@ module hw_sched
     irq_event_o[IRQ_FENCE]       = fence_irq_q;
     irq_event_o[IRQ_INJ_ERROR]   = inj_error;
   end
+
+  // Weights to the DMA
+  assign cl_weight_o = cl_weight;
 
   logic unused_desc;
   assign unused_desc = ^{grant_desc.unit, grant_desc.valid};

@@ -180,6 +180,7 @@ module hw_hub
   logic                                            event_valid;
   logic                                            event_ready;
   job_event_t                                      job_event;
+  logic       [    Clusters-1:0][ WeightWidth-1:0] cl_weight;
 
   hw_sched #(
       .MeshX(MeshX),
@@ -214,7 +215,8 @@ module hw_hub
       .event_valid_o  (event_valid),
       .event_ready_i  (event_ready),
       .event_o        (job_event),
-      .irq_event_o    (sched_irq_event)
+      .irq_event_o    (sched_irq_event),
+      .cl_weight_o    (cl_weight)
   );
 
   // ==========================================================================
@@ -332,7 +334,8 @@ module hw_hub
       .event_valid_i (event_valid),
       .event_ready_o (event_ready),
       .event_i       (job_event),
-      .irq_event_o   (pdma_irq_event)
+      .irq_event_o   (pdma_irq_event),
+      .cl_weight_i   (cl_weight)
   );
 
   // ==========================================================================
