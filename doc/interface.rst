@@ -1373,6 +1373,13 @@ than its turn fills fewer slots of each turn with packets and the rest with
 held slots, so its share of slots stays in proportion to its weight while
 its payload falls.
 
+The shares above hold for up to 8 admitted clusters at weights 1 to 4 and a
+read latency of 100 cycles. With more admitted clusters the 32 staging slots
+cannot give every cluster its 4 packets (section 14.3), a cluster whose next
+packet has not landed is passed, and the shares move towards an even split.
+With 16 admitted clusters every cluster gets about 6.25% of the link,
+whatever its weight.
+
 10.5 Fencing
 ------------
 
@@ -1859,18 +1866,20 @@ except for the last.
 Each 64 bytes of pattern data is read by one AXI read of four beats into a
 staging slot, and each slot becomes the payload of one ``SCAN_DATA`` packet.
 The staging buffer has 32 slots of 64 bytes. A data read is issued only
-with a free slot reserved for it. Refill keeps every admitted cluster at 4
-or more packets landed or being fetched whenever its job has data left to
-read. Clusters below 4 are served first, then clusters with a taken packet
-not yet replaced by a read, then the remaining free slots go in turn to
-admitted clusters with data left, up to 16 each, so every admitted cluster
-has
-two or more ready packets when the round robin reaches it once the staging
-buffer has filled, that is once every admitted cluster holds its 4 slots
-and their first reads have landed. A read is issued
-for a cluster as soon as one of its packets is taken. Descriptor data has
-its own buffer, and ``r_ready`` is high for every beat whose destination is
-reserved.
+with a free slot reserved for it. Each admitted cluster holds a list of its
+packets landed or being fetched, and has a refill target of 4 packets for
+each unit of its ``CL_WEIGHT``, at most 16. Free slots go to admitted
+clusters whose job has data left to read, first to those whose list is
+below 4 packets, in turn, and then to the cluster whose target plus the
+room left below 16 less its list is largest, up to 16 packets each. Refill
+therefore keeps every admitted cluster at 4 or more packets landed or being
+fetched whenever its job has data left to read, and shares the rest of the
+buffer by weight, so every admitted cluster has two or more ready packets when the
+round robin reaches it once the staging buffer has filled, that is once
+every admitted cluster holds its 4 slots and their first reads have landed.
+This holds for up to 8 admitted clusters at weights 1 to 4 and a read
+latency of 100 cycles. Descriptor data has its own buffer, and ``r_ready``
+is high for every beat whose destination is reserved.
 
 The ``SCAN_SETUP`` is offered with length 1 and 1 answer. Each
 ``SCAN_DATA`` packet is offered with a count of the results that it can
@@ -2082,6 +2091,8 @@ Signal                    From    Type                      Description
 ``event_valid``           sched   logic                     Job event (answer or end)
 ``event_ready``           DMA     logic
 ``event``                 sched   ``job_event_t``
+``cl_weight[c]``          sched   logic [C-1:0][3:0]        ``CL_WEIGHT`` of each cluster, from a flop, for the
+                                                            refill targets (section 14.3)
 ========================  ======  ========================  ==================================================
 
 The scheduler chooses a packet in a cycle in which ``pkt_valid`` of the

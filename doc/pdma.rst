@@ -86,6 +86,7 @@ Port                Dir   Type                             Description
 ``event_ready_o``   out   logic                            High in every cycle outside reset
 ``event_i``         in    ``job_event_t``                  Answer or end of a job
 ``irq_event_o``     out   logic [7:0]                      Bits 4 and 5, one-cycle pulses from flops
+``cl_weight_i``     in    logic [C-1:0][3:0]               ``CL_WEIGHT`` of each cluster, registered on entry
 ==================  ====  ===============================  ===================================================
 
 ``job_valid_o``, ``pkt_valid_o``, ``pkt_info_o``, ``event_ready_o`` and
@@ -254,11 +255,12 @@ One AR register is loaded while it is empty and the tracker has room. The
 tracker entry is taken at the load, so the AR register and the reads in
 flight never pass 16 together. A cluster requests a descriptor read in
 IDLE, or a data read while its job has reads left and a slot is free. The
-requests are sorted into the three levels of section 5.3, each level has a
-round-robin arbiter over the clusters, and the highest level with a request
-is served. The three arbiters work side by side and only the grant is
-selected after them. Descriptor reads stand in the first level. The free
-slot is reserved for the read at the load. Each entry of the
+requests are sorted into the two levels of section 5.3. The first level has
+a round-robin arbiter over the clusters and is served whenever it has a
+request. The second level's choice is registered in the cycle before the
+load and checked again against the requests of the load cycle, so its
+comparison tree does not reach the AR register. Descriptor reads stand in
+the first level. The free slot is reserved for the read at the load. Each entry of the
 tracker names the cluster, the slot and whether the read is a descriptor. A
 beat counter finds each beat's place in the burst, and the last beat frees
 the entry. An error response on a data beat is charged to the job unless the
@@ -355,30 +357,28 @@ has a request.
 =====  ====================================================================
 Level  Clusters served
 =====  ====================================================================
-1      Lists below 4 slots (and descriptor reads)
-2      Clusters owed a read for a take, with lists below 16 slots
-3      Lists below 16 slots
+1      Lists below 4 slots (and descriptor reads), by round robin
+2      Lists below 16 slots, the cluster of largest need first
 =====  ====================================================================
 
-Each cluster counts its takes that have not yet been followed by one of its
-own reads. A take adds one and a data read of the cluster removes one, so
-every take is replaced by the next free slot that no cluster below 4 claims,
-however many slots the cluster holds. A list plus its count never exceeds
-16. Level 3 hands the remaining slots out in turn, so the lists grow until
-the 32 slots are in use or each list holds 16.
+Each cluster has a refill target of 4 slots for each unit of its weight,
+at most 16, taken from ``cl_weight_i``. Its need is its target plus the
+room left below the cap of 16, that is ``target + 16 - list``, and is zero
+at the cap. The needs are registered per cluster from the list counts, the
+slot joining and the slot allocated in the same cycle, so they hold every
+allocation already made. A comparison tree over the clusters with reads
+left picks the largest need, the lower index on a tie.
 
-With 8 clusters sharing the link evenly each takes a packet every 72 cycles,
-and a refill takes about 110 cycles from the take to the last word written.
-Four slots already hold two ready packets and two on their way. With fewer
-clusters admitted the lists grow beyond 4, so a lone cluster holds 16 slots
-and can keep the 16 reads in flight that cover the link at a read latency
-of 100 cycles.
-
-Level 2 serves the Interface Specification's rule that a read is issued for
-a cluster as soon as one of its packets is taken. Without it a take from a
-list above 4 would wait for its turn in level 3, and a cluster that the
-scheduler drains quickly while the lists are still growing could find its
-next packet not yet landed.
+The lists therefore settle where their shortfalls against their targets
+are equal, and a freed slot goes back to the cluster that falls furthest
+below its target, whichever cluster took the packet. With clusters of
+weights 1 to 4 the 32 slots split as about 4, 5, 9 and 13, and a cluster
+holds about as many slots as it takes packets in a round plus the refill
+time. A refill takes about 120 cycles from the take to the last word
+written at a read latency of 100 cycles. With fewer clusters admitted the
+lists grow to the cap, so a lone cluster holds 16 slots and can keep the 16
+reads in flight that cover the link. A weight written while jobs run moves
+the targets from the second cycle after the write.
 
 A job's ready slots are freed at its end event and at its first data or log
 error. Its slots still reading are marked and freed when their last word
@@ -506,14 +506,16 @@ Module                 Properties
                        tracker equal to the reads outstanding plus the AR register, R only
                        with a read outstanding, last flag on the expected beat, a descriptor
                        read of one beat, ID zero, one grant, data read only with a free
-                       slot and below the cap of 16, level 1 served first and level 2
-                       before level 3, nothing issued or accepted in reset
+                       slot and below the cap of 16, level 1 served first, a level 2
+                       read only for a requesting cluster chosen in the cycle before,
+                       nothing issued or accepted in reset
 ``hw_pdma_slots``      Slots conserved (free, listed, joining, taken or discarded),
                        allocation of a free slot, allocations at least two cycles apart, a
                        joining slot reading and not discarded, completion of a reading slot,
                        take of the cluster's ready head slot, release of a taken slot, no
                        allocation or take of a cluster that discards, ready slots within the
-                       list, list and owed reads within the cap of 16, free flag exact
+                       list, list within the cap of 16, no need at the cap, free flag
+                       exact
 ``hw_pdma_stage``      Flit valid held and stable until ready, whole packets, room in both
                        take queues, the word FIFO and the write queue, one RAM access a cycle,
                        beats in order, no bubble inside a packet
