@@ -27,9 +27,11 @@ module hw_sched_room
   localparam int unsigned StandingWidth = $clog2(Depth * MaxAnswers + JobAnswerEntries + 1);
 
   // Claim queue
-  logic push;
+  logic push_d;
+  claim_t push_claim_d;
+  logic push_q;
+  claim_t push_claim_q;
   logic push_ready;
-  claim_t push_claim;
   logic head_valid;
   claim_t head;
   logic head_stale;
@@ -52,6 +54,8 @@ module hw_sched_room
   logic [Clusters-1:0] used;
   logic [Clusters-1:0] renew;
   logic [Clusters-1:0] head_here;
+  logic [Clusters-1:0] in_flight;
+  logic [ClaimCountWidth:0] held[Clusters];
 
   // Totals
   logic [JqCountWidth-1:0] granted_q, granted_d;
@@ -89,16 +93,32 @@ module hw_sched_room
   // so that the wait for its next turn does not count against it. A held slot
   // and a take never fall in one cycle, so at most one claim is made.
   always_comb begin
-    push_claim = '0;
-    push       = 1'b0;
+    push_claim_d = '0;
+    push_d       = 1'b0;
     for (int unsigned c = 0; c < Clusters; c++) begin
+      in_flight[c] = push_q && (push_claim_q.cluster == ClusterWidth'(c));
+      held[c] = (ClaimCountWidth + 1)'(pending_q[c]) + (ClaimCountWidth + 1)'(ready_q[c]) +
+                (ClaimCountWidth + 1)'(in_flight[c]);
       renew[c] = used[c] && !setup_i[c] && (StandingWidth'(need_i[c]) > spare) &&
-                 (pending_q[c] + ready_q[c] <= limit[c]);
-      if ((claim_i[c] && (pending_q[c] + ready_q[c] < limit[c])) || renew[c]) begin
-        push               = 1'b1;
-        push_claim.cluster = ClusterWidth'(c);
-        push_claim.need    = need_i[c];
+                 (held[c] <= (ClaimCountWidth + 1)'(limit[c]));
+      if ((claim_i[c] && (held[c] < (ClaimCountWidth + 1)'(limit[c]))) || renew[c]) begin
+        push_d               = 1'b1;
+        push_claim_d.cluster = ClusterWidth'(c);
+        push_claim_d.need    = need_i[c];
       end
+    end
+  end
+
+  // The claim is registered before it joins the queue, because the decision
+  // sits at the end of the packet offer's path from the DMA. A claim in this
+  // stage counts against its class's limit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q       <= 1'b0;
+      push_claim_q <= '0;
+    end else begin
+      push_q       <= push_d;
+      push_claim_q <= push_claim_d;
     end
   end
 
@@ -109,9 +129,9 @@ module hw_sched_room
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
-      .in_valid_i (push),
+      .in_valid_i (push_q),
       .in_ready_o (push_ready),
-      .in_data_i  (push_claim),
+      .in_data_i  (push_claim_q),
       .out_valid_o(head_valid),
       .out_ready_i(pop),
       .out_data_o (head),
@@ -145,12 +165,12 @@ module hw_sched_room
   always_comb begin
     used_need = '0;
     cleared   = '0;
-    push_need = push && push_ready ? JqCountWidth'(push_claim.need) : '0;
+    push_need = push_q && push_ready ? JqCountWidth'(push_claim_q.need) : '0;
     for (int unsigned c = 0; c < Clusters; c++) begin
       logic push_here;
       logic pop_stale;
       logic pop_live;
-      push_here = push && push_ready && (push_claim.cluster == ClusterWidth'(c));
+      push_here = push_q && push_ready && (push_claim_q.cluster == ClusterWidth'(c));
       pop_stale = pop && head_here[c] && (stale_q[c] != '0);
       pop_live = pop && head_here[c] && (stale_q[c] == '0);
 
@@ -163,10 +183,11 @@ module hw_sched_room
         used_need = JqCountWidth'(need_i[c]);
       end
 
-      // Ended job gives everything back
+      // Ended job gives everything back, also a claim that joins the queue
       if (!open_i[c]) begin
         stale_d[c]   = stale_q[c] - FifoCountWidth'(pop_stale) +
-                       FifoCountWidth'(pending_q[c]) - FifoCountWidth'(pop_live);
+                       FifoCountWidth'(pending_q[c]) - FifoCountWidth'(pop_live) +
+                       FifoCountWidth'(push_here);
         pending_d[c] = '0;
         ready_d[c] = '0;
         grant_d[c] = '0;
@@ -224,7 +245,7 @@ module hw_sched_room
   `HW_ASSERT(RoomGrantSum_A, StandingWidth'(granted_q) == grant_sum)
   `HW_ASSERT(RoomStandingCovers_A, standing_q >= StandingWidth'(granted_q))
   `HW_ASSERT(RoomQueueCount_A, StandingWidth'(fifo_count) == queued_sum)
-  `HW_ASSERT(RoomClaimNeedsRoom_A, push |-> push_claim.need != '0)
+  `HW_ASSERT(RoomClaimNeedsRoom_A, push_d |-> push_claim_d.need != '0)
   `HW_ASSERT(RoomTakeCovered_A, (take_i & ~room_o) == '0)
 
   for (genvar c = 0; c < Clusters; c++) begin : gen_assert
