@@ -7,7 +7,8 @@ Weighted Sharing and Fencing Test Plan
 
 The ``share`` group of the top-level testbench ``tb_top`` (Host Access Path
 Top-Level Tests, section 1) runs hw_top in the large build (4 x 4 mesh, 16
-clusters of 64 SRAMs, 128 fuse records) with test jobs taken from the
+clusters of 64 SRAMs, 128 fuse records), and its refill and answer room tests
+also in the small build (2 x 2 mesh, 4 clusters), with test jobs taken from the
 pattern DMA's descriptor rings. It measures the requirement's fairness and
 isolation targets on the injection link and drives the fence, drain and
 timeout cases of the scheduler (Interface Specification, sections 10.4 and
@@ -59,6 +60,8 @@ File                          Contents
                               phases of a lone cluster
 ``tb_share_slow.svh``         Credit-bound cluster among backlogged clusters, its
                               held slots and its fence
+``tb_share_refill.svh``       Shares behind a 100-cycle memory and with chains of
+                              1 or 2 cells, in both builds
 ``hw_sched_probe.sv``         Scheduler's SCAN stream, reset and takes of DMA
                               packets, bound to hw_sched
 ============================  =====================================================
@@ -89,6 +92,19 @@ A job's end is read from its descriptor in the memory model, which costs no
 bus cycle. A job that ends OK or FAIL must show ``done``, cause NONE, ``N``
 results and the scoreboard's failing count. A job that ends FENCED must show
 cause NONE, fewer than ``N`` results and no failing pattern.
+
+The refill and answer room tests (``share_refill`` and ``share_room`` with
+their variants) run in both builds and measure clusters 0 to 3 of the small
+build or 0 to 7 of the large one, at weights 1, 2, 3, 4, 1, 2, 3, 4. Each
+cluster has one job of ``N = n * w`` patterns, where ``w`` is its weight,
+read from a pattern block of the job's own chain length. The costs are 1,
+34, 67 and 100 for weights 1 to 4, and ``POWER_BUDGET`` keeps its reset
+value. The memory answers every read 100 cycles after its address with every
+ready high, and the chains are always ready. No chain flips a bit, so every
+job that ends OK has ``N`` results and no failing pattern. These jobs last
+far longer than the measurement. When it is over the host fences every
+cluster that is still active, and each job must end FENCED, or OK with ``N``
+results where it ended earlier.
 
 2. Measurements
 ===============
@@ -188,6 +204,12 @@ a window, so every cluster stays backlogged. The DMA keeps its own packets
 ready, which is the design review's finding on the staging buffer (Design
 Review Findings, row 7). A window that a cluster could not fill would show as
 a missed share.
+
+The refill and answer room tests measure over a whole number of rounds, the
+first at or above the figure that the test names. A round is the sum of the
+weights times ``S`` cycles, so a steady slot sequence gives every cluster the
+same count at any phase of the window. They also print each cluster's SCAN
+payload rate and ``SCAN_DATA`` packets in the window beside its share.
 
 Each figure is printed on a ``MEASURE`` line beside its target, and a missed
 target is a failed check. The sharing tests read ``SLOT_CTRL`` after reset
@@ -524,6 +546,38 @@ Test                          Stimulus and checks
                               every packet taken with the lane idle must be
                               launched no later than the first slot that starts 4
                               or more cycles after its take. The job must end OK.
+``share_refill``              Small build, ``SLOT_CTRL`` written to 11, chains of
+                              16 cells and ``N = 200 * w``. The jobs are posted
+                              lightest first, each once the cluster before it has
+                              sent its first ``SCAN_DATA`` packet, so the staging
+                              buffer fills while the clusters join. From 4,000
+                              cycles after the last job, over 14,080 cycles (128
+                              rounds), each share must be within 3 percent of its
+                              target and no set-up may fall in the window. Then
+                              cluster 3 (weight 4) holds its chains not ready. It
+                              must be FENCED within 2,048 cycles of the stop by its
+                              scan progress timer, with every credit home. From
+                              1,500 cycles after the fence, over an equal window,
+                              the rate of every other cluster must differ from its
+                              rate before the stop by less than 2 percent, and no
+                              flit may go to cluster 3. Slips and held slots are
+                              printed.
+``share_refill_large``        ``share_refill`` in the large build with clusters 0
+                              to 7, fencing cluster 7. A window is 64 rounds
+                              (14,080 cycles).
+``share_refill_large_four``   ``share_refill_large`` with clusters 0 to 3 alone
+                              (``+CLUSTERS=4``), fencing cluster 3.
+``share_room``                Small build at the reset ``S`` of 13, chains of 1
+                              cell and ``N = 1,600 * w``, every job posted at once.
+                              From 3,000 cycles after the last job, over 12,090
+                              cycles (93 rounds), each share must be within 3
+                              percent of its target and every cluster must launch
+                              a ``SCAN_DATA`` packet. No set-up may fall in the
+                              window. Held slots are printed.
+``share_room_l2``             ``share_room`` with chains of 2 cells and
+                              ``N = 800 * w`` (``+CHAIN=2``).
+``share_room_large``          ``share_room`` in the large build with clusters 0 to
+                              7, over 12,220 cycles (47 rounds).
 ============================  ======================================================
 
 In ``share_slow`` and ``share_slow_fence`` the scan host of cluster 15 takes
@@ -555,6 +609,15 @@ Each prints the rate change of the other clusters, the slips of
 ``share_polled_s12`` measure ``share_isolation`` with a read every 200
 cycles at the same lengths, for comparison with the rows without reads.
 
+At a read latency of 100 cycles and ``S = 11`` a round of weights 1 to 4
+lasts 110 cycles, so the reads issued at one turn of a weight-4 cluster must
+have landed 66 cycles after the turn ends (Interface Specification, section
+14.3). The same weights twice over make a round of 220 cycles, which covers
+the read, so ``share_refill_large_four`` measures four clusters in the
+large build. With chains of 1 or 2 cells each ``SCAN_DATA`` packet reserves 8
+or 4 of the 32 job event entries until its credit (section 10.3), so the
+answer room binds before the link does.
+
 Every test ends with the whole-run checks: no SRAM bus error in the cluster
 models, no unexpected completion entry, no link rule broken, no AXI or fuse
 interface protocol error, no APB time-out, every output idle in reset and
@@ -565,14 +628,16 @@ every cluster output idle three cycles after its power fell.
 
 ``make test-team ONLY='^(share|fence|pace)_'`` runs the tests in the team's
 simulator and ``make test-verilator ONLY='^(share|fence|pace)_'`` in
-Verilator. All of them run in the large build of ``tb_top``, which Verilator
-builds once for every large top-level test. ``share_fair``, ``share_isolation``,
+Verilator. All but the small-build rows of the refill and answer room tests run in
+the large build of ``tb_top``, which Verilator builds once for every large
+top-level test. ``share_fair``, ``share_isolation``,
 ``share_weights``, ``share_polled`` and ``share_isolation_mid_turn`` run in
 the team's simulator only in ``make test-full``, and the rows of the slot
 length sweep (names ending in ``_s9`` to ``_s12``) only in ``make
 test-full`` in both simulators.
 ``share_slow`` and ``share_slow_fence`` run in the team's simulator in
-``make test``.
+``make test``. The refill and answer room tests run in the team's simulator
+in ``make test``, those without ``large`` in their names in the small build.
 
 5. Results
 ==========
@@ -918,3 +983,52 @@ turns, where a cluster without a SCAN credit at its turn was passed. In
 ``share_slow_fence`` cluster 15 had 781 of the 1,536 slots that the model
 gave it before the stop, and the other clusters' rates fell by 10.96%
 after its fence, the loss that held turns remove.
+
+5.8 Refill and answer room
+--------------------------
+
+The refill and answer room tests ran on the current design at the seeds of
+the test list, in the team's simulator with ``make test-team JOBS=3`` and
+``ONLY='^share_(refill|room)'``, and the small-build rows also in Verilator
+with ``make test-verilator COVERAGE=0``. Their verdicts and figures are
+listed below. The small-build rows printed the same figures in both
+simulators.
+
+============================  ========  =========  ======  =====  ==================================================
+Test                          Team sim  Verilator  Cycles  Wall   Result
+============================  ========  =========  ======  =====  ==================================================
+``share_refill``              fail      fail       35,912  9 s    Shares 14.3%, 28.6%, 28.4% and 28.7% against 10%,
+                                                                  20%, 30% and 40%. Fenced 1,132 cycles after the
+                                                                  stop. Other rates moved by 39.9%, 30.0% and
+                                                                  7.7%, and the jobs of clusters 0 and 1 ended in
+                                                                  the window after the fence. No slip, 39 held
+                                                                  slots
+``share_refill_large``        pass      not run    37,277  21 s   Every share within 0.6% of its target, fenced
+                                                                  1,083 cycles after the stop, other rates moved
+                                                                  by 0.70% at most, 3 slips, 18 held slots
+``share_refill_large_four``   fail      not run    35,916  27 s   As ``share_refill``, fenced after 1,136 cycles,
+                                                                  1 slip
+``share_room``                fail      fail       15,462  10 s   Shares 4.8%, 18.1%, 32.0% and 45.2% against 10%,
+                                                                  20%, 30% and 40%, every cluster launching, 550
+                                                                  held slots
+``share_room_l2``             fail      fail       15,444  8 s    Shares 10.4%, 20.9%, 31.3% and 37.4%, every
+                                                                  share 4.4% to 6.6% off its target, 47 held
+                                                                  slots
+``share_room_large``          fail      not run    15,760  15 s   Shares of 5.2%, 9.5%, 15.2%, 22.7%, 2.0%, 9.3%,
+                                                                  15.1% and 21.1% against 5%, 10%, 15% and 20%
+                                                                  twice, six of them missed, 544 held slots
+============================  ========  =========  ======  =====  ==================================================
+
+The wall times are those of the team's simulator, compile included, with
+three runs at once. In Verilator the small-build rows took 8 s to 19 s
+after a build of 109 s of verilation and 348 s of compilation. The
+verilation of the large build was stopped by the machine's memory limit
+at 13.9 GB while other builds ran, so the large-build rows were not run in
+Verilator.
+
+``share_refill`` passed with every share on its target and no rate change
+when the four jobs were posted at once, because the staging slots were then
+split evenly while the buffer filled. The test therefore posts the jobs one
+by one. ``share_refill_large`` passes on the
+current design, because its round of 220 cycles leaves time for the reads
+of a turn to land before the next turn of the same cluster.

@@ -43,6 +43,7 @@ typedef struct {
   gap_counts_t     stalls;
   link_counts_t    flits;
   link_counts_t    payload;
+  link_counts_t    packets;
   int unsigned     setups;
   longint unsigned busy;
   longint unsigned idle;
@@ -155,6 +156,7 @@ task automatic sample_link(output link_sample_t sample);
   // SCAN flits alone, so host reads of a cluster do not count in its share
   foreach (sample.flits[c]) sample.flits[c] = u_link.flits[c] - u_link.ctrl_flits[c];
   sample.payload   = u_link.payload;
+  foreach (sample.packets[c]) sample.packets[c] = u_link.data_packets[c];
   sample.setups    = 0;
   foreach (u_link.setups[c]) sample.setups += u_link.setups[c];
   sample.gaps      = u_link.gaps;

@@ -780,9 +780,9 @@ module tb_top
     // Weighted sharing and fencing group
     // ========================================================================
 
-    // The sharing tests name clusters of the large build, so the small build
-    // holds none of them
-    if (MeshX == LargeMeshDim && MeshY == LargeMeshDim) begin : g_share
+    // Most sharing tests name clusters of the large build and check the
+    // build when they start. The refill and answer room tests run in both.
+    if (1) begin : g_share
 
       // Flits to each cluster at a fixed period, with +LINK_TRACE=<cycles>
       initial begin : link_trace
@@ -918,6 +918,7 @@ module tb_top
       `include "tb_share_pace.svh"
       `include "tb_share_slots.svh"
       `include "tb_share_slow.svh"
+      `include "tb_share_refill.svh"
 
       task automatic run();
         models_init();
@@ -954,6 +955,8 @@ module tb_top
           if (selected("pace_ready_phase")) test_pace_ready_phase();
           if (selected("share_slow")) test_share_slow();
           if (selected("share_slow_fence")) test_share_slow_fence();
+          if (selected("share_refill")) test_share_refill();
+          if (selected("share_room")) test_share_room();
         join
       endtask
 
@@ -978,19 +981,6 @@ module tb_top
       function automatic string summary();
         return $sformatf("%s ran %0d cycles, %0d checks, %0d completion entries, %0d APB accesses",
                          test_name, cycle, checks, path.entries_checked, accesses[HOST_APB]);
-      endfunction
-
-    end else begin : g_share
-
-      task automatic run();
-        fail("the sharing tests run in the large build alone");
-      endtask
-
-      task automatic end_checks();
-      endtask
-
-      function automatic string summary();
-        return path_summary();
       endfunction
 
     end

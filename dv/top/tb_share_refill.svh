@@ -1,0 +1,302 @@
+// ============================================================================
+// tb_share_refill.svh  Shares under refill and answer room limits
+// ============================================================================
+
+// ============================================================================
+// Measured set-up
+// ============================================================================
+
+// Clusters 0 to 3 in the small build and 0 to 7 in the large one, each with
+// one long job, and the last weight-4 cluster stops
+localparam int unsigned RefillMax                = 8;
+localparam int unsigned RefillWeights[RefillMax] = '{1, 2, 3, 4, 1, 2, 3, 4};
+localparam int unsigned RefillCosts[4]           = '{1, 34, 67, 100};
+localparam int unsigned MemoryLatency            = 100;
+
+// Long chains behind a slow memory
+localparam int unsigned     RefillSlot      = 11;
+localparam int unsigned     RefillChain     = 16;
+localparam int unsigned     RefillPerWeight = 200;
+localparam longint unsigned RefillWarm      = 4_000;
+localparam longint unsigned RefillWindow    = 14_000;
+localparam longint unsigned RefillSettle    = 1_500;
+
+// Chains of 1 or 2 cells, whose packets reserve 8 or 4 answer entries
+localparam int unsigned     RoomSlot   = 13;
+localparam int unsigned     RoomCells  = 1_600;
+localparam longint unsigned RoomWarm   = 3_000;
+localparam longint unsigned RoomWindow = 12_000;
+
+int unsigned refill_count;
+int unsigned refill_weight_sum;
+share_job_t  refill_jobs[RefillMax];
+
+// ============================================================================
+// Jobs and windows
+// ============================================================================
+
+// A window is the first whole number of rounds at or above the figure, so a
+// steady slot sequence gives every cluster the same count at any phase
+function automatic longint unsigned whole_rounds(longint unsigned cycles, int unsigned slot);
+  longint unsigned round;
+  round = longint'(refill_weight_sum) * slot;
+  return ((cycles + round - 1) / round) * round;
+endfunction
+
+// One pattern block of the chain length, long enough for the heaviest job
+task automatic refill_patterns(input int unsigned length, input int unsigned patterns);
+  pattern_run = new(length, patterns, '0, path.cluster_endpoint(0), path.controller_endpoint());
+  pattern_run.fill_random(85);
+  pattern_run.compute_results();
+  check(pattern_run.fail_patterns == 0,
+        $sformatf("scan reference: %0d failing patterns in the block", pattern_run.fail_patterns));
+  mem_claim();
+  mem_run(MEM_PATTERNS);
+  note($sformatf("pattern block of %0d slices of chains of %0d cells at %08h",
+                 pattern_run.total_slices(), length, PatternBase));
+endtask
+
+// Slot length, memory latency, weights and one job of N = per_weight * w
+// patterns on each measured cluster, all admitted. A staggered start posts
+// each job once the cluster before it has sent its first SCAN_DATA packet,
+// so the staging buffer fills while the clusters join one by one.
+task automatic refill_start(input int unsigned length, input int unsigned per_weight,
+                            input int unsigned slot, input bit staggered);
+  logic [31:0]     value;
+  int unsigned     cost_sum;
+  int unsigned     count;
+  longint unsigned start;
+
+  // +CLUSTERS=<count> measures fewer clusters of the large build
+  refill_count = (Clusters >= RefillMax) ? RefillMax : Clusters;
+  if ($value$plusargs("CLUSTERS=%d", count) && count != 0 && count < refill_count) begin
+    refill_count = count;
+  end
+  refill_weight_sum = 0;
+  cost_sum          = 0;
+  for (int c = 0; c < refill_count; c++) begin
+    refill_weight_sum += RefillWeights[c];
+    cost_sum += RefillCosts[RefillWeights[c]-1];
+  end
+
+  claim(HOST_APB);
+  write_slot(slot);
+  u_link.grid_restart();
+  mem_latency(MemoryLatency);
+  refill_patterns(length, per_weight * 4);
+  log_init();
+  host_write(HOST_APB, REG_IRQ_ENABLE, 32'(1 << IRQ_FENCE), "IRQ_ENABLE");
+  for (int c = 0; c < refill_count; c++) set_weight(c, RefillWeights[c]);
+
+  for (int c = 0; c < refill_count; c++) begin
+    refill_jobs[c]          = make_job(c, per_weight * RefillWeights[c]);
+    refill_jobs[c].length   = length;
+    refill_jobs[c].cost     = RefillCosts[RefillWeights[c]-1];
+    chains_for(refill_jobs[c]);
+  end
+  cluster_settle();
+  for (int c = 0; c < refill_count; c++) ring_init(c);
+  for (int c = 0; c < refill_count; c++) begin
+    start = cycle;
+    if (staggered && c > 0) begin
+      while (u_link.data_packets[c-1] == 0 && cycle - start < 20_000) @(posedge clk);
+      check(u_link.data_packets[c-1] != 0, $sformatf("cluster %0d sent no SCAN_DATA packet", c - 1));
+    end
+    post_job(refill_jobs[c]);
+    if (staggered) note($sformatf("cluster %0d job posted at cycle %0d", c, cycle));
+  end
+  note($sformatf("%0d jobs of chains of %0d cells posted at cycle %0d, S = %0d, reads after %0d cycles",
+                 refill_count, length, cycle, slot, MemoryLatency));
+
+  repeat (200) @(posedge clk);
+  host_read(HOST_APB, REG_JOB_STATUS, value, "JOB_STATUS");
+  check(value[12:0] == 13'(cost_sum) && value[20:16] == 5'(refill_count) && value[28:24] == 0,
+        $sformatf("JOB_STATUS %08h, expected %0d jobs admitted of cost %0d", value, refill_count,
+                  cost_sum));
+endtask
+
+// Shares of the SCAN flits to the measured clusters, beside each payload rate
+task automatic refill_shares(input string what, input link_sample_t first,
+                             input link_sample_t last);
+  longint unsigned counts[RefillMax];
+  longint unsigned total;
+  longint unsigned cycles;
+  real             share;
+  real             target;
+  real             error;
+  cycles = last.at - first.at;
+  total  = 0;
+  for (int c = 0; c < refill_count; c++) begin
+    counts[c] = last.flits[c] - first.flits[c];
+    total += counts[c];
+  end
+  note($sformatf("%s: %0d SCAN flits to the measured clusters in %0d cycles", what, total, cycles));
+  for (int c = 0; c < refill_count; c++) begin
+    share  = ratio(counts[c], total);
+    target = real'(RefillWeights[c]) / real'(refill_weight_sum);
+    error  = relative(share, target);
+    $display("MEASURE share cluster %0d = %.4f target %.4f error %.1f%% (limit %.0f%%) weight %0d, payload rate %.4f flits per cycle, %0d SCAN_DATA packets, %s",
+             c, share, target, 100.0 * error, 100.0 * ShareLimit, RefillWeights[c],
+             ratio(last.payload[c] - first.payload[c], cycles),
+             last.packets[c] - first.packets[c], what);
+    check(error <= ShareLimit, $sformatf("%s: cluster %0d share %.4f, target %.4f, error %.1f%%",
+                                         what, c, share, target, 100.0 * error));
+  end
+endtask
+
+// No set-up and no job end inside a window, so every cluster stayed backlogged
+task automatic refill_backlogged(input string what, input link_sample_t first,
+                                 input link_sample_t last, input int skip = -1);
+  job_end_t image;
+  check(last.setups == first.setups, $sformatf("%s: %0d SCAN_SETUP packets in the window", what,
+                                               last.setups - first.setups));
+  for (int c = 0; c < refill_count; c++) begin
+    if (c == skip) continue;
+    read_job_end(refill_jobs[c], image);
+    check(!image.done, $sformatf("%s: cluster %0d job ended inside the window", what, c));
+  end
+endtask
+
+// The host fences every cluster still active, and every job ends FENCED.
+// A job that ended before, because its share was too large, must have ended
+// OK, and the job of a cluster that stopped ends FENCED.
+task automatic refill_finish(input int stopped = -1);
+  cl_ctrl_read_t   ctrl;
+  longint unsigned start;
+  bit              ended;
+  job_end_t        image;
+  bit              early[RefillMax];
+  for (int c = 0; c < refill_count; c++) begin
+    read_job_end(refill_jobs[c], image);
+    early[c] = image.done && c != stopped;
+    read_cl_ctrl(c, ctrl);
+    if (ctrl.state != FENCE_ACTIVE) continue;
+    host_write(HOST_APB, cl_reg(REG_CL_CTRL, c), 32'h2, $sformatf("CL_CTRL[%0d] fence", c));
+  end
+  for (int c = 0; c < refill_count; c++) begin
+    start = cycle;
+    do read_cl_ctrl(c, ctrl);
+    while (ctrl.state != FENCE_FENCED && cycle - start < 20_000);
+    check(ctrl.state == FENCE_FENCED, $sformatf("cluster %0d not FENCED after the closing fence, CL_CTRL %08h",
+                                                c, ctrl));
+  end
+  for (int c = 0; c < refill_count; c++) begin
+    wait_job_end(refill_jobs[c], 20_000, ended);
+    if (ended) check_job_end(refill_jobs[c], early[c] ? STATUS_OK : STATUS_FENCED, "refill job");
+  end
+  clear_fence_irq();
+  release_lock(HOST_APB);
+endtask
+
+// ============================================================================
+// Refill behind a 100-cycle memory, and a fence
+// ============================================================================
+
+task automatic test_share_refill();
+  int unsigned     stopped;
+  int unsigned     rises;
+  longint unsigned window;
+  longint unsigned stop_at;
+  longint unsigned fence_time;
+  longint unsigned posted_at;
+  link_sample_t    first;
+  link_sample_t    middle;
+  link_sample_t    after;
+  link_sample_t    last;
+  real             before_rate;
+  real             after_rate;
+  real             change;
+  real             worst;
+  bit              seen;
+
+  refill_start(RefillChain, RefillPerWeight, RefillSlot, 1'b1);
+  posted_at = cycle - 200;
+  stopped   = refill_count - 1;
+  window    = whole_rounds(RefillWindow, RefillSlot);
+  while (cycle - posted_at < RefillWarm) @(posedge clk);
+
+  sample_link(first);
+  repeat (window) @(posedge clk);
+  sample_link(middle);
+  refill_shares("before the stop", first, middle);
+  report_link("before the stop", first, middle);
+  refill_backlogged("before the stop", first, middle);
+
+  // The hold's cycle is read once the harness has applied it
+  rises   = irq_rises;
+  stop_at = u_harness.hold_cycle[stopped];
+  cluster_op(stopped, CL_OP_SCAN_HOLD, 1);
+  do @(negedge clk);
+  while (u_harness.hold_cycle[stopped] == stop_at);
+  stop_at = u_harness.hold_cycle[stopped];
+  note($sformatf("cluster %0d stops accepting at cycle %0d", stopped, stop_at));
+  wait_fence_irq(rises, 20_000, seen);
+  check(seen, $sformatf("cluster %0d not fenced 20,000 cycles after it stopped", stopped));
+  fence_time = irq_rise - stop_at;
+  $display("MEASURE fence time cluster %0d = %0d cycles target %0d (stop to interrupt bit 1), drain started after %0d",
+           stopped, fence_time, FenceLimit, fence_rise[stopped] - stop_at);
+  check(fence_time <= FenceLimit, $sformatf("cluster %0d fenced %0d cycles after it stopped",
+                                            stopped, fence_time));
+
+  // The same window from 1,500 cycles after the fence
+  while (cycle - irq_rise < RefillSettle) @(posedge clk);
+  sample_link(after);
+  repeat (window) @(posedge clk);
+  sample_link(last);
+  report_link("after the fence", after, last);
+  refill_backlogged("after the fence", after, last, stopped);
+  worst = 0.0;
+  for (int c = 0; c < refill_count; c++) begin
+    if (c == stopped) continue;
+    before_rate = ratio(middle.flits[c] - first.flits[c], middle.at - first.at);
+    after_rate  = ratio(last.flits[c] - after.flits[c], last.at - after.at);
+    change      = relative(after_rate, before_rate);
+    $display("MEASURE rate cluster %0d = %.5f before, %.5f after, change %.2f%% (limit %.0f%%), payload rate %.4f after",
+             c, before_rate, after_rate, 100.0 * change, 100.0 * RateLimit,
+             ratio(last.payload[c] - after.payload[c], last.at - after.at));
+    if (change > worst) worst = change;
+    check(change < RateLimit, $sformatf("cluster %0d rate %.5f before and %.5f after the fence", c,
+                                        before_rate, after_rate));
+  end
+  $display("MEASURE worst rate change = %.2f%% at S = %0d (limit %.0f%%)", 100.0 * worst,
+           slot_length, 100.0 * RateLimit);
+  check(last.flits[stopped] == after.flits[stopped],
+        $sformatf("%0d flits sent to fenced cluster %0d", last.flits[stopped] - after.flits[stopped],
+                  stopped));
+  report_slips("refill", 1'b0);
+
+  check_fenced(stopped, CauseProgress, 4'(1 << UNIT_SCAN), "stopped cluster");
+  check_credits_home(stopped, 1'b1, "stopped cluster");
+  refill_finish(stopped);
+endtask
+
+// ============================================================================
+// Answer room with chains of 1 or 2 cells
+// ============================================================================
+
+task automatic test_share_room();
+  int unsigned     cells;
+  longint unsigned window;
+  longint unsigned posted_at;
+  link_sample_t    first;
+  link_sample_t    last;
+
+  if (!$value$plusargs("CHAIN=%d", cells) || cells == 0) cells = 1;
+  refill_start(cells, RoomCells / cells, RoomSlot, 1'b0);
+  posted_at = cycle - 200;
+  window    = whole_rounds(RoomWindow, RoomSlot);
+  while (cycle - posted_at < RoomWarm) @(posedge clk);
+
+  sample_link(first);
+  repeat (window) @(posedge clk);
+  sample_link(last);
+  refill_shares($sformatf("chains of %0d cells", cells), first, last);
+  for (int c = 0; c < refill_count; c++) begin
+    check(last.packets[c] > first.packets[c],
+          $sformatf("cluster %0d launched no SCAN_DATA packet in the window", c));
+  end
+  report_link("answer room", first, last);
+  refill_backlogged("answer room", first, last);
+  report_slips("answer room", 1'b0);
+  refill_finish();
+endtask
