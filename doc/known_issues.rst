@@ -71,23 +71,13 @@ below.
 =====================================  ================================================================
 Test                                   Reason
 =====================================  ================================================================
-test ``share_refill``                  Shares of 14.3%, 28.6%, 28.4% and 28.7% against 10%, 20%, 30%
-                                       and 40% at a read latency of 100 cycles and ``S = 11``, and the
-                                       other rates move by up to 39.9% after the fence of cluster 3.
-                                       The refill leaves the staging slots with the clusters that
-                                       joined first, and the weight-4 cluster is passed when its reads
-                                       have not landed (Interface Specification, sections 10.4 and
-                                       14.3).
-test ``share_refill_large_four``       The same figures with four clusters of the large build.
-test ``share_room``                    With chains of 1 cell the weight-1 cluster gets 4.8% against
-                                       10%, and the others miss by 6.5% to 13.1%. The job event entries
-                                       that a credit frees go to whichever class is served first, so a
-                                       held class can find the answer room taken at each turn.
-test ``share_room_l2``                 With chains of 2 cells every share misses by 4.4% to 6.6%, for
-                                       the same cause.
-test ``share_room_large``              With chains of 1 cell in the large build, clusters 4 and 3 get
-                                       2.0% and 22.7% against 5% and 20%, and six of the eight shares
-                                       miss, for the same cause.
+test ``share_room_l2``                 With chains of 2 cells, weights 1 to 4 in the small build and a
+                                       100-cycle memory, the shares are 10.4%, 20.9%, 31.3% and 37.4%
+                                       against 10%, 20%, 30% and 40%. The weight-4 cluster fills 333 of
+                                       its 372 slots in 93 rounds and only 47 held slots are placed, so
+                                       it appears to be passed with no packet ready rather than held,
+                                       and the other shares rise
+                                       (Interface Specification, sections 10.3 and 10.4).
 =====================================  ================================================================
 
 4. Weaknesses

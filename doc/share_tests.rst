@@ -569,15 +569,18 @@ Test                          Stimulus and checks
                               (``+CLUSTERS=4``), fencing cluster 3.
 ``share_room``                Small build at the reset ``S`` of 13, chains of 1
                               cell and ``N = 1,600 * w``, every job posted at once.
-                              From 3,000 cycles after the last job, over 12,090
-                              cycles (93 rounds), each share must be within 3
-                              percent of its target and every cluster must launch
-                              a ``SCAN_DATA`` packet. No set-up may fall in the
+                              The window opens 3,000 cycles after the last job and
+                              lasts 12,090 cycles (93 rounds) or more, in whole
+                              rounds, until every cluster has sent 50
+                              ``SCAN_DATA`` packets in it, at most 200,000 cycles.
+                              Each share must then be within 3 percent of its
+                              target and every cluster must launch a
+                              ``SCAN_DATA`` packet. No set-up may fall in the
                               window. Held slots are printed.
 ``share_room_l2``             ``share_room`` with chains of 2 cells and
                               ``N = 800 * w`` (``+CHAIN=2``).
 ``share_room_large``          ``share_room`` in the large build with clusters 0 to
-                              7, over 12,220 cycles (47 rounds).
+                              7, over 12,220 cycles (47 rounds) or more.
 ============================  ======================================================
 
 In ``share_slow`` and ``share_slow_fence`` the scan host of cluster 15 takes
@@ -616,7 +619,11 @@ have landed 66 cycles after the turn ends (Interface Specification, section
 the read, so ``share_refill_large_four`` measures four clusters in the
 large build. With chains of 1 or 2 cells each ``SCAN_DATA`` packet reserves 8
 or 4 of the 32 job event entries until its credit (section 10.3), so the
-answer room binds before the link does.
+answer room binds before the link does. In the large build a weight-1
+cluster then sends about one packet in 1,000 cycles, and a window of 12,000
+cycles holds so few of its packets that one packet is 8% of its share. The
+window grows until the lightest cluster has sent 50 packets, so one packet
+is at most 2% of its share.
 
 Every test ends with the whole-run checks: no SRAM bus error in the cluster
 models, no unexpected completion entry, no link rule broken, no AXI or fuse
@@ -987,48 +994,80 @@ after its fence, the loss that held turns remove.
 5.8 Refill and answer room
 --------------------------
 
-The refill and answer room tests ran on the current design at the seeds of
-the test list, in the team's simulator with ``make test-team JOBS=3`` and
-``ONLY='^share_(refill|room)'``, and the small-build rows also in Verilator
-with ``make test-verilator COVERAGE=0``. Their verdicts and figures are
-listed below. The small-build rows printed the same figures in both
-simulators.
+The refill and answer room tests ran at the seeds of the test list on two
+designs. The first is the design of release 1.1. The second adds the
+refill that shares the staging slots by weight and the claims on the answer
+room (Interface Specification, section 10.3). They ran in the team's
+simulator with ``make test-team JOBS=3`` and ``ONLY='^share_(refill|room)'``,
+and in Verilator with ``make test-verilator COVERAGE=0``. Their verdicts on
+the first design are listed below, where Verilator printed the same figures
+as the team's simulator. The answer room rows ran with the window of 12,000
+cycles alone, before the window was made to grow.
+
+============================  ========  =========  ======  ==================================================
+Test                          Team sim  Verilator  Cycles  Result
+============================  ========  =========  ======  ==================================================
+``share_refill``              fail      fail       35,912  Shares 14.3%, 28.6%, 28.4% and 28.7% against 10%,
+                                                           20%, 30% and 40%. Fenced 1,132 cycles after the
+                                                           stop. Other rates moved by 39.9%, 30.0% and
+                                                           7.7%, and the jobs of clusters 0 and 1 ended in
+                                                           the window after the fence. No slip, 39 held
+                                                           slots
+``share_refill_large``        pass      pass       37,277  Every share within 0.6% of its target, fenced
+                                                           1,083 cycles after the stop, other rates moved
+                                                           by 0.70% at most, 3 slips, 18 held slots
+``share_refill_large_four``   fail      fail       35,916  As ``share_refill``, fenced after 1,136 cycles,
+                                                           1 slip
+``share_room``                fail      fail       15,462  Shares 4.8%, 18.1%, 32.0% and 45.2% against 10%,
+                                                           20%, 30% and 40%, every cluster launching, 550
+                                                           held slots
+``share_room_l2``             fail      fail       15,444  Shares 10.4%, 20.9%, 31.3% and 37.4%, every
+                                                           share 4.4% to 6.6% off its target, 47 held
+                                                           slots
+``share_room_large``          fail      fail       15,760  Shares of 5.2%, 9.5%, 15.2%, 22.7%, 2.0%, 9.3%,
+                                                           15.1% and 21.1% against 5%, 10%, 15% and 20%
+                                                           twice, six of them missed, 544 held slots
+============================  ========  =========  ======  ==================================================
+
+With the growing window, ``share_room`` and ``share_room_large`` also failed
+on the first design, in the team's simulator. ``share_room`` measured 18,330
+cycles with shares of 6.8%, 16.7%, 32.7% and 43.8%, and
+``share_room_large`` 54,080 cycles with cluster 4 at 2.3% against 5% and
+five shares missed.
+
+The verdicts on the second design are listed below, with the wall time of
+the team's simulator, compile included, at three runs at once.
 
 ============================  ========  =========  ======  =====  ==================================================
 Test                          Team sim  Verilator  Cycles  Wall   Result
 ============================  ========  =========  ======  =====  ==================================================
-``share_refill``              fail      fail       35,912  9 s    Shares 14.3%, 28.6%, 28.4% and 28.7% against 10%,
-                                                                  20%, 30% and 40%. Fenced 1,132 cycles after the
-                                                                  stop. Other rates moved by 39.9%, 30.0% and
-                                                                  7.7%, and the jobs of clusters 0 and 1 ended in
-                                                                  the window after the fence. No slip, 39 held
-                                                                  slots
-``share_refill_large``        pass      not run    37,277  21 s   Every share within 0.6% of its target, fenced
-                                                                  1,083 cycles after the stop, other rates moved
-                                                                  by 0.70% at most, 3 slips, 18 held slots
-``share_refill_large_four``   fail      not run    35,916  27 s   As ``share_refill``, fenced after 1,136 cycles,
-                                                                  1 slip
-``share_room``                fail      fail       15,462  10 s   Shares 4.8%, 18.1%, 32.0% and 45.2% against 10%,
-                                                                  20%, 30% and 40%, every cluster launching, 550
+``share_refill``              pass      see below  35,857  5 s    Every share on its target, fenced 1,077 cycles
+                                                                  after the stop, no rate change, no slip, 38
                                                                   held slots
-``share_room_l2``             fail      fail       15,444  8 s    Shares 10.4%, 20.9%, 31.3% and 37.4%, every
-                                                                  share 4.4% to 6.6% off its target, 47 held
-                                                                  slots
-``share_room_large``          fail      not run    15,760  15 s   Shares of 5.2%, 9.5%, 15.2%, 22.7%, 2.0%, 9.3%,
-                                                                  15.1% and 21.1% against 5%, 10%, 15% and 20%
-                                                                  twice, six of them missed, 544 held slots
+``share_refill_large``        pass      see below  37,371  26 s   Every share within 0.1%, fenced after 1,151
+                                                                  cycles, other rates moved by 0.13% at most, 3
+                                                                  slips, 19 held slots
+``share_refill_large_four``   pass      see below  35,865  45 s   Every share within 0.1%, fenced after 1,091
+                                                                  cycles, other rates moved by 0.12% at most, 2
+                                                                  slips
+``share_room``                pass      see below  16,418  5 s    12,870 cycles, every share within 1.0%, 611
+                                                                  held slots
+``share_room_l2``             fail      see below  15,444  4 s    The figures of the first design: shares 10.4%,
+                                                                  20.9%, 31.3% and 37.4%, 47 held slots
+``share_room_large``          pass      see below  55,752  27 s   52,000 cycles, every share within 0.2%, 3,167
+                                                                  held slots
 ============================  ========  =========  ======  =====  ==================================================
 
-The wall times are those of the team's simulator, compile included, with
-three runs at once. In Verilator the small-build rows took 8 s to 19 s
-after a build of 109 s of verilation and 348 s of compilation. The
-verilation of the large build was stopped by the machine's memory limit
-at 13.9 GB while other builds ran, so the large-build rows were not run in
-Verilator.
+In ``share_room_l2`` the clusters of weights 1 to 3 sent 93, 186 and 279
+packets in 93 rounds, one a round for each unit of weight, and cluster 3
+sent 333 of the 372 that its weight gives. Only 47 held slots were placed
+in the whole run, so most of the 39 missing slots were not held. That fits
+a cluster that the round robin passes with no packet ready, which shortens
+the round for the others (section 10.4).
 
 ``share_refill`` passed with every share on its target and no rate change
 when the four jobs were posted at once, because the staging slots were then
 split evenly while the buffer filled. The test therefore posts the jobs one
-by one. ``share_refill_large`` passes on the
-current design, because its round of 220 cycles leaves time for the reads
-of a turn to land before the next turn of the same cluster.
+by one. ``share_refill_large`` passes on both designs, because its round of
+220 cycles leaves time for the reads of a turn to land before the next turn
+of the same cluster.

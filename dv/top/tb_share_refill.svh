@@ -27,6 +27,13 @@ localparam int unsigned     RoomCells  = 1_600;
 localparam longint unsigned RoomWarm   = 3_000;
 localparam longint unsigned RoomWindow = 12_000;
 
+// The window grows by rounds until the lightest cluster has this many
+// packets in it, so one packet is at most 2% of its share. The link is
+// bound by the answer room, and in the large build a weight-1 cluster can
+// send fewer than 20 packets in 12,000 cycles.
+localparam int unsigned     RoomPackets   = 50;
+localparam longint unsigned RoomWindowMax = 200_000;
+
 int unsigned refill_count;
 int unsigned refill_weight_sum;
 share_job_t  refill_jobs[RefillMax];
@@ -274,6 +281,17 @@ endtask
 // Answer room with chains of 1 or 2 cells
 // ============================================================================
 
+function automatic longint unsigned fewest_packets(link_sample_t first);
+  longint unsigned fewest;
+  fewest = '1;
+  for (int c = 0; c < refill_count; c++) begin
+    if (u_link.data_packets[c] - first.packets[c] < fewest) begin
+      fewest = u_link.data_packets[c] - first.packets[c];
+    end
+  end
+  return fewest;
+endfunction
+
 task automatic test_share_room();
   int unsigned     cells;
   longint unsigned window;
@@ -289,7 +307,12 @@ task automatic test_share_room();
 
   sample_link(first);
   repeat (window) @(posedge clk);
+  while (fewest_packets(first) < RoomPackets && cycle - first.at < RoomWindowMax) begin
+    repeat (whole_rounds(1, RoomSlot)) @(posedge clk);
+  end
   sample_link(last);
+  $display("MEASURE answer room window = %0d cycles, at least %0d SCAN_DATA packets of each cluster",
+           last.at - first.at, fewest_packets(first));
   refill_shares($sformatf("chains of %0d cells", cells), first, last);
   for (int c = 0; c < refill_count; c++) begin
     check(last.packets[c] > first.packets[c],
