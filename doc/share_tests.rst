@@ -1036,25 +1036,27 @@ cycles with shares of 6.8%, 16.7%, 32.7% and 43.8%, and
 five shares missed.
 
 The verdicts on the second design are listed below, with the wall time of
-the team's simulator, compile included, at three runs at once.
+the team's simulator, compile included. Verilator
+printed the same figures. Its runs took 7 s to 48 s after builds of 396 s
+(small) and 544 s (large) of processor time.
 
 ============================  ========  =========  ======  =====  ==================================================
 Test                          Team sim  Verilator  Cycles  Wall   Result
 ============================  ========  =========  ======  =====  ==================================================
-``share_refill``              pass      see below  35,857  5 s    Every share on its target, fenced 1,077 cycles
+``share_refill``              pass      pass       35,857  5 s    Every share on its target, fenced 1,077 cycles
                                                                   after the stop, no rate change, no slip, 38
                                                                   held slots
-``share_refill_large``        pass      see below  37,371  26 s   Every share within 0.1%, fenced after 1,151
+``share_refill_large``        pass      pass       37,371  26 s   Every share within 0.1%, fenced after 1,151
                                                                   cycles, other rates moved by 0.13% at most, 3
                                                                   slips, 19 held slots
-``share_refill_large_four``   pass      see below  35,865  45 s   Every share within 0.1%, fenced after 1,091
+``share_refill_large_four``   pass      pass       35,865  45 s   Every share within 0.1%, fenced after 1,091
                                                                   cycles, other rates moved by 0.12% at most, 2
                                                                   slips
-``share_room``                pass      see below  16,418  5 s    12,870 cycles, every share within 1.0%, 611
+``share_room``                pass      pass       16,418  5 s    12,870 cycles, every share within 1.0%, 611
                                                                   held slots
-``share_room_l2``             fail      see below  15,444  4 s    The figures of the first design: shares 10.4%,
+``share_room_l2``             fail      fail       15,444  4 s    The figures of the first design: shares 10.4%,
                                                                   20.9%, 31.3% and 37.4%, 47 held slots
-``share_room_large``          pass      see below  55,752  27 s   52,000 cycles, every share within 0.2%, 3,167
+``share_room_large``          pass      pass       55,752  27 s   52,000 cycles, every share within 0.2%, 3,167
                                                                   held slots
 ============================  ========  =========  ======  =====  ==================================================
 
