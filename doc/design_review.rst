@@ -709,3 +709,126 @@ cluster job's readiness in the cycle of a group choice or admission have one
 outcome each in sections 4 and 10, and the fabric reset, a power fall while
 group body flits hold a branch VC and a group of one member follow the
 existing rules of the Network Interface and Router documents.
+
+12. Review of the weighted refill and the answer room claims
+============================================================
+
+The weighted refill of the DMA's staging slots and the claims on the job
+event queue's answer room were reviewed after their specification was
+written, by a reviewer who had the requirements and the specification
+documents only, and no RTL or testbench. The cases were worked through
+sections 10.3, 10.4, 14.3 and 14.8 of the Interface Specification, the
+Scheduler, section 6.7 and the Pattern DMA document, section 5.3. They were
+a claim meeting a fence, a job end and a weight write, a cluster admitted
+while the staging buffer is full, the take of a job's last packet, a power
+fall, a full claim queue and a fabric reset in mid-job. The budgets of the
+staging slots, the claim queue and the answer entries were recomputed. W1
+and W2 need a change of the RTL and are listed in Known Issues, section 4.
+W3 to W5 were faults of the documents, which are fixed. No test or
+simulation was run for this review.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+W1   Large build, 16 clusters admitted at weight 1 on    critical  Not fixed. The claim rules must keep no grant for   None. No test admits more than 8 clusters with
+     chains of 1 cell, so every data packet reserves 8             a cluster that has no packet landed or being        chains under 8 cells.
+     entries and the 32 staging slots give each list               fetched, or the refill must serve a cluster with
+     about 2. Room is short. Clusters 0 to 3 each send             grants first. Either is a change of the RTL of the
+     their one landed packet from a grant and claim                scheduler or the DMA, so the fault is listed in
+     again at once, ahead of the other clusters' claims            Known Issues, section 4.
+     of that round. The slots freed by those takes go
+     by round robin to clusters 4 to 7. The four new
+     claims are granted as the credits come home, so
+     the grants reach 32 and equal the free entries.
+     Clusters 0 to 3 have no packet landed or being
+     fetched and cannot use them. Clusters 4 to 15 hold
+     all 32 slots with landed packets, each short of
+     room, and their claims wait behind a head that
+     needs 8 entries beyond the grants. No packet is
+     taken, so no slot is freed and no read is issued.
+     Every SCAN credit is home, so no scan timer runs,
+     and ``JOB_TIMEOUT`` is 0 after reset. Every job
+     stops until a host fences a cluster.
+W2   Cluster 1 runs chains of 1 cell, whose packets      major     Not fixed. A take from a grant must return the      None. ``job_answers_8`` runs chains of 1 cell
+     reserve 8 entries each, beside cluster 3 on chains            grant's own count, a packet of count 0 must use no  beside chains of 8, where the case can arise
+     of 8 cells. Room is short, and cluster 3's                    grant, and a claim made at once must take the       at each set-up, but does not show that it
+     ``SCAN_SETUP`` is sent from its one grant. In the             count of the next packet, which the DMA offers      arose.
+     cycle of that choice the DMA still offers the                 only from the second cycle after the choice. These
+     set-up, so the claim made at once has a count of              change the scheduler's room unit, so the fault is
+     1, while the next packet is data packet 0, whose              listed in Known Issues, section 4.
+     count is 0. Cluster 3 now holds a claim not yet
+     granted. Interface Specification, section 10.3
+     lets it send packet 0 only from granted entries,
+     but section 14.3 sends a packet of count 0 without
+     waiting. By the Scheduler, section 6.7 ``grant_q``
+     covers 0, so the packet is sent and uses a grant
+     that the cluster does not hold. If the claim is
+     granted first, the take subtracts the packet's
+     count of 0 and leaves the entry kept with no claim
+     behind it. On chains of 16 cells every other
+     packet has count 0, so the case recurs through the
+     job.
+W3   Cluster 2 runs chains of 1 cell at weight 1 while   major     Document fixed. Interface Specification, section    None.
+     room is short, and its last data packet is sent               10.3 and the Scheduler, section 6.7 now give up
+     from its grant. The count of 8 is above the room              every claim and grant held at the give-up,
+     beyond the standing claims, so Interface                      including one made or granted in that cycle, and
+     Specification, section 10.3 makes a new claim at              make no claim at the take of a packet with the
+     once, in the cycle in which the take ends the                 last flag. A row of Interface Specification,
+     Admitted state and the cluster gives up its                   section 11 gives the outcome. The RTL was not read
+     claims. Neither document said which comes first.              in this review, so whether it follows the rule is
+     If the claim survives, it is granted later and its            not known.
+     8 entries are kept for a cluster with no job. They
+     come back only when a later job of cluster 2
+     leaves the Admitted state, and never if its ring
+     holds no further job. A held slot decided in the
+     cycle before a fence starts pushes its claim in
+     the cycle of the give-up in the same way. Four
+     such ends keep all 32 entries, and every job
+     packet with a count above 0 then waits for good.
+W4   Small build, a claim queue of 16 entries. Clusters  minor     Document fixed. Interface Specification, section    None.
+     1 to 3 at weight 4 on chains of 1 cell hold 4                 10.3 now gives the queue of 4 entries a cluster,
+     queued claims each, and the job of cluster 0, with            the given-up claims that stay in it and count
+     4 queued claims, is stopped by a data read error.             among the queued claims, and the full queue. The
+     Its claims stay in the queue as given up, and the             Scheduler, section 6.7 says that the queue fills
+     queue is full. The next job of cluster 0 is                   only while it holds given-up entries.
+     admitted and its ``SCAN_SETUP`` is short of room.
+     Interface Specification, section 10.3 makes a
+     claim at its next held slot, because the cluster
+     has none. The Scheduler, section 6.7 makes none
+     while the queue is full and counts the given-up
+     claims against the free entries, where section
+     10.3 counted only waiting claims. A reference
+     model written from the specification sends the
+     set-up earlier than the Scheduler document does.
+W5   Interface Specification, section 14.3 gave the      minor     Document fixed. Section 14.3 gives the need as      None judges the split. ``pdma_staging``
+     second refill level to the cluster whose "target              ``target + 16 - list`` with ties to the lower       reaches the second level in the small build
+     plus the room left below 16 less its list" is                 index, and leaves free which cluster a single read  and checks only that the next packet is ready.
+     largest. Read as ``target + (16 - list) - list``,             at that level goes to, so a test judges the levels
+     the small build at weights 1 to 4 settles at about            at which the lists settle.
+     5, 7, 9 and 11 slots. Read as the Pattern DMA
+     document computes it, ``target + 16 - list``, it
+     settles at about 4, 5, 9 and 13. The section gave
+     no tie rule, so a model of the AXI read order
+     written from it cannot match the design.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The other cases held. With 8 clusters at weights 1 to 4 the targets add up
+to 80 slots, but the first level alone fills the 32 slots with 4 a cluster,
+so the second level gets no slot and the refill in the sharing target is
+that of finding R1. In the small build at weights 1 to 4 the targets add up
+to 40, and the lists settle at about 4, 5.3, 9.3 and 13.3 slots, as the
+Pattern DMA document gives. A cluster admitted while all 32 slots are in use
+is below 4 and takes the next freed slots at the first level. The take of a
+job's last packet leaves no read to request. A cluster has at most 4 live
+claims, so a queue of 4 entries a cluster holds all of them and only
+given-up entries can fill it. The grants never exceed the free entries and
+at most 64 queued claims count 8 each, so in the large build the free
+entries less the standing claims lie between -512 and 32, which the 10-bit
+subtraction of the Scheduler, section 6.7 holds. A weight lowered from 4 to
+1 leaves the claims already made, because the limit gates only new ones. A
+power fall gives up the cluster's claims as it leaves ACTIVE, and a fabric
+reset clears the claims with the rest of the scheduler. With at most 8
+admitted clusters the lists together fall short of 4 a cluster by no more
+than the two slots being streamed, so at most two grants of 8 entries can
+wait for a packet and the head claim still finds 16 entries. W1 therefore needs more than 8 admitted
+clusters.

@@ -1357,11 +1357,21 @@ that the clusters share them by weight.
 * A cluster with a claim sends a job packet only from its granted
   entries, and each packet sent in this way uses one grant. If its
   packet's count is then above the free entries beyond all grants and
-  waiting claims, the cluster makes a new claim of that count at once.
+  queued claims, the cluster makes a new claim of that count at once.
 * A cluster with no claim sends a job packet only when the free entries
-  beyond all grants and waiting claims cover the packet's count.
+  beyond all grants and queued claims cover the packet's count.
 * A cluster gives up its claims and grants when it leaves ACTIVE or its
   job leaves the Admitted state.
+
+Claims wait in a queue of 4 entries for each cluster of the build. A
+cluster that gives up loses every claim and grant it holds, including a
+claim made or granted in that cycle, and no claim is made at the take of a
+packet with the last flag, because the take ends the Admitted state. No
+entry is then kept for a cluster without an admitted job. Claims given up
+while queued stay in the queue until they reach its head, where they leave
+without a grant. Until then their counts still stand among the queued
+claims above. No claim is made while the queue is full, and the cluster
+then claims at a later held slot.
 
 While answer room is short, each backlogged cluster therefore sends
 packets in proportion to its limit, which is its weight for weights of 1 to
@@ -1606,6 +1616,8 @@ Credit back in the cycle a held slot is       The slot stays idle, the credit se
 placed                                        decision
 Fence of a cluster whose held slot is queued  The held slot is completed, the fence's idle run
                                               comes at the next arrival
+Answer room claim made or granted in the      Given up with the cluster's other claims and
+cycle its cluster gives up its claims         grants, no entry kept (section 10.3)
 MBIST wait at its 64th heartbeat with         The run starts, ABORTED under abort or low
 ``repair_ready``, abort or low power          power, and the command does not end BUSY
 Load requested at the last edge of an MBIST   Starts after the run and does not hold the
@@ -1979,8 +1991,10 @@ with a free slot reserved for it. Each admitted cluster holds a list of its
 packets landed or being fetched, and has a refill target of 4 packets for
 each unit of its ``CL_WEIGHT``, at most 16. Free slots go to admitted
 clusters whose job has data left to read, first to those whose list is
-below 4 packets, in turn, and then to the cluster whose target plus the
-room left below 16 less its list is largest, up to 16 packets each. Refill
+below 4 packets, in turn, and then to the cluster of largest need, up to 16
+packets each. The need is ``target + 16 - list``, and the lower cluster
+index wins a tie. Which cluster a single read at this second level goes to
+is free, and a test judges the levels at which the lists settle. Refill
 therefore keeps every admitted cluster at 4 or more packets landed or being
 fetched whenever its job has data left to read, and shares the rest of the
 buffer by weight, so every admitted cluster has two or more ready packets when the

@@ -351,6 +351,19 @@ completed packets                      test check every packet's count, but the 
 Take after a withdrawn offer proved    The ring's take, error and stop in adjacent cycles are checked
 by no proof                            by assertions and ``pdma_take_at_error`` only. No DMA proof
                                        includes the ring engine.
+Grants kept for a cluster with no      With more than 8 admitted clusters on chains under 8 cells, a
+packet ready                           cluster can hold grants of the job event queue's answer room
+                                       while its staging list is empty. When those grants equal the
+                                       free entries and the other clusters' landed packets fill all 32
+                                       slots, no packet is taken and every job stops until a host
+                                       fences a cluster (design review, W1). No test drives the case.
+Claims and packets of different        By the Scheduler, section 6.7, a take from a grant subtracts the
+answer counts                          packet's count, a packet of count 0 of a cluster with a claim
+                                       uses a grant, and a claim made at once takes the count of the
+                                       packet just chosen. On chains of 8 or more cells, where counts
+                                       of 0 and 1 both occur, this leaves a grant entry kept with no
+                                       claim or uses a grant that was never made (design review, W2).
+                                       No test shows that the case arose.
 =====================================  ================================================================
 
 5. Held-back runs and waivers

@@ -700,8 +700,11 @@ A queue entry cannot be removed from the middle. When a cluster's job
 leaves the Admitted state or the cluster leaves ACTIVE, its grants are
 returned to the totals at once and its queued claims are counted in
 ``stale_q``. They leave without a grant when they reach the head. A claim
-is not made while the queue is full of such entries, and the cluster then
-claims at a later held slot.
+pushed or granted in the cycle of the give-up is given up with the others,
+and no claim is pushed at the take of a packet with the last flag, so no
+grant is kept for a cluster without an admitted job. A claim is not made
+while the queue is full, which can only happen while it holds given-up
+entries, and the cluster then claims at a later held slot.
 
 The room decision uses registers only: the free count, ``standing_q`` or
 ``grant_q``, and the DMA's count, in one 10-bit subtraction and a compare
