@@ -172,10 +172,12 @@ module hw_sched_fv
       || u_sched.u_jq.answers_sum + u_sched.u_jq.reserved_sum <= 7'(JobAnswerEntries));
 
   // Answer room claims: the grants are their clusters' sum and never exceed
-  // the free entries, so a granted packet always finds its reservation
+  // the free entries, with a grant used in the cycle before counted as free,
+  // so a granted packet always finds its reservation
   RoomGrantsFit_P :
   assert property (@(posedge clk_i) f_first
-      || u_sched.u_room.granted_q <= u_sched.u_jq.free_q);
+      || 7'(u_sched.u_room.granted_q)
+         <= 7'(u_sched.u_jq.free_q) + 7'(u_sched.u_room.used_need_q));
   RoomGrantSum_P :
   assert property (@(posedge clk_i) f_first || 7'(u_sched.u_room.granted_q)
       == 7'(u_sched.u_room.grant_q[0]) + 7'(u_sched.u_room.grant_q[1]));

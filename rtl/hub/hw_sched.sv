@@ -502,6 +502,7 @@ module hw_sched
       .rst_ni  (rst_ni),
       .free_i  (jq_free),
       .open_i  (room_open),
+      .offer_i (pkt_valid_i),
       .weight_i(cl_weight),
       .need_i  (room_need),
       .setup_i (room_setup),

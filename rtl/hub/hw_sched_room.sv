@@ -13,6 +13,7 @@ module hw_sched_room
     input  logic                                     rst_ni,
     input  logic [JqCountWidth-1:0]                  free_i,
     input  logic [    Clusters-1:0]                  open_i,
+    input  logic [    Clusters-1:0]                  offer_i,
     input  logic [    Clusters-1:0][WeightWidth-1:0] weight_i,
     input  logic [    Clusters-1:0][  NeedWidth-1:0] need_i,
     input  logic [    Clusters-1:0]                  setup_i,
@@ -36,6 +37,7 @@ module hw_sched_room
   claim_t head;
   logic head_stale;
   logic head_open;
+  logic head_offer;
   logic pop;
   logic grant_pop;
   logic [FifoCountWidth-1:0] fifo_count;
@@ -55,6 +57,9 @@ module hw_sched_room
   logic [Clusters-1:0] renew;
   logic [Clusters-1:0] head_here;
   logic [Clusters-1:0] in_flight;
+  logic [Clusters-1:0] used_q;
+  logic [Clusters-1:0] used_setup_q;
+  logic [NeedWidth-1:0] used_need_q;
   logic [ClaimCountWidth:0] held[Clusters];
 
   // Totals
@@ -76,12 +81,33 @@ module hw_sched_room
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
       claimant[c] = (pending_q[c] != '0) || (ready_q[c] != '0);
-      room_o[c]   = claimant[c] ? (grant_q[c] >= JqCountWidth'(need_i[c])) :
-                                  (StandingWidth'(need_i[c]) <= spare);
+      room_o[c]   = !used_q[c] && (claimant[c] ? (grant_q[c] >= JqCountWidth'(need_i[c])) :
+                                                 (StandingWidth'(need_i[c]) <= spare));
       used[c] = take_i[c] && claimant[c] && (need_i[c] != '0);
       limit[c]    = setup_i[c] ? ClaimCountWidth'(1) :
                     (weight_i[c] > WeightWidth'(ClaimLimit)) ? ClaimCountWidth'(ClaimLimit) :
                                                                ClaimCountWidth'(weight_i[c]);
+    end
+  end
+
+  // A used grant is booked a cycle after its take, because the take ends the
+  // round robin's path. Until then the class shows no room, and the spare and
+  // head room only read low, since the packet's reservation has already left
+  // the free count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q       <= '0;
+      used_setup_q <= '0;
+      used_need_q  <= '0;
+    end else begin
+      used_q       <= used;
+      used_setup_q <= used & setup_i;
+      used_need_q  <= '0;
+      for (int unsigned c = 0; c < Clusters; c++) begin
+        if (used[c]) begin
+          used_need_q <= need_i[c];
+        end
+      end
     end
   end
 
@@ -91,7 +117,7 @@ module hw_sched_room
 
   // A class that uses a grant while the room is short claims again at once,
   // so that the wait for its next turn does not count against it. A held slot
-  // and a take never fall in one cycle, so at most one claim is made.
+  // and a booked take never fall in one cycle, so at most one claim is made.
   always_comb begin
     push_claim_d = '0;
     push_d       = 1'b0;
@@ -99,12 +125,16 @@ module hw_sched_room
       in_flight[c] = push_q && (push_claim_q.cluster == ClusterWidth'(c));
       held[c] = (ClaimCountWidth + 1)'(pending_q[c]) + (ClaimCountWidth + 1)'(ready_q[c]) +
                 (ClaimCountWidth + 1)'(in_flight[c]);
-      renew[c] = used[c] && !setup_i[c] && (StandingWidth'(need_i[c]) > spare) &&
+      renew[c] = used_q[c] && !used_setup_q[c] && (StandingWidth'(used_need_q) > spare) &&
                  (held[c] <= (ClaimCountWidth + 1)'(limit[c]));
-      if ((claim_i[c] && (held[c] < (ClaimCountWidth + 1)'(limit[c]))) || renew[c]) begin
+      if (claim_i[c] && (held[c] < (ClaimCountWidth + 1)'(limit[c]))) begin
         push_d               = 1'b1;
         push_claim_d.cluster = ClusterWidth'(c);
         push_claim_d.need    = need_i[c];
+      end else if (renew[c]) begin
+        push_d               = 1'b1;
+        push_claim_d.cluster = ClusterWidth'(c);
+        push_claim_d.need    = used_need_q;
       end
     end
   end
@@ -144,19 +174,25 @@ module hw_sched_room
   always_comb begin
     head_stale = 1'b0;
     head_open  = 1'b0;
+    head_offer = 1'b0;
     for (int unsigned c = 0; c < Clusters; c++) begin
       head_here[c] = head_valid && (head.cluster == ClusterWidth'(c));
       if (head_here[c]) begin
         head_stale = (stale_q[c] != '0);
         head_open  = open_i[c];
+        head_offer = offer_i[c];
       end
     end
   end
 
-  assign head_room = free_i - granted_q;
-  assign grant_pop = head_valid && !head_stale && head_open &&
+  assign head_room = (free_i > granted_q) ? free_i - granted_q : '0;
+  // A claim whose class has no packet offered when it reaches the head is
+  // dropped. Entries kept for a class that cannot send would let the grants
+  // take every free entry while the staging slots all hold packets without
+  // room, and nothing would move again.
+  assign grant_pop = head_valid && !head_stale && head_open && head_offer &&
                      (head_room >= JqCountWidth'(head.need));
-  assign pop = head_valid && (head_stale || !head_open || grant_pop);
+  assign pop = head_valid && (head_stale || !head_open || !head_offer || grant_pop);
 
   // ==========================================================================
   // Class and total updates
@@ -170,17 +206,19 @@ module hw_sched_room
       logic push_here;
       logic pop_stale;
       logic pop_live;
+      logic pop_grant;
       push_here = push_q && push_ready && (push_claim_q.cluster == ClusterWidth'(c));
       pop_stale = pop && head_here[c] && (stale_q[c] != '0);
       pop_live = pop && head_here[c] && (stale_q[c] == '0);
+      pop_grant = grant_pop && head_here[c];
 
       pending_d[c] = pending_q[c] - ClaimCountWidth'(pop_live) + ClaimCountWidth'(push_here);
-      ready_d[c] = ready_q[c] + ClaimCountWidth'(pop_live) - ClaimCountWidth'(used[c]);
+      ready_d[c] = ready_q[c] + ClaimCountWidth'(pop_grant) - ClaimCountWidth'(used_q[c]);
       stale_d[c] = stale_q[c] - FifoCountWidth'(pop_stale);
-      grant_d[c]   = grant_q[c] + (pop_live ? JqCountWidth'(head.need) : '0) -
-                     (used[c] ? JqCountWidth'(need_i[c]) : '0);
-      if (used[c]) begin
-        used_need = JqCountWidth'(need_i[c]);
+      grant_d[c]   = grant_q[c] + (pop_grant ? JqCountWidth'(head.need) : '0) -
+                     (used_q[c] ? JqCountWidth'(used_need_q) : '0);
+      if (used_q[c] && open_i[c]) begin
+        used_need = JqCountWidth'(used_need_q);
       end
 
       // Ended job gives everything back, also a claim that joins the queue
@@ -241,7 +279,7 @@ module hw_sched_room
 
   `HW_ASSERT(RoomOneClaim_A, $onehot0(claim_i))
   `HW_ASSERT(RoomOneTake_A, $onehot0(take_i))
-  `HW_ASSERT(RoomGrantsFit_A, granted_q <= free_i)
+  `HW_ASSERT(RoomGrantsFit_A, granted_q <= free_i + JqCountWidth'(used_need_q))
   `HW_ASSERT(RoomGrantSum_A, StandingWidth'(granted_q) == grant_sum)
   `HW_ASSERT(RoomStandingCovers_A, standing_q >= StandingWidth'(granted_q))
   `HW_ASSERT(RoomQueueCount_A, StandingWidth'(fifo_count) == queued_sum)
@@ -252,6 +290,7 @@ module hw_sched_room
     `HW_ASSERT(RoomClaimLimit_A, pending_q[c] + ready_q[c] <= ClaimCountWidth'(ClaimLimit))
     `HW_ASSERT(RoomReadyHasGrant_A, (ready_q[c] == '0) == (grant_q[c] == '0))
     `HW_ASSERT(RoomUsedReady_A, used[c] |-> ready_q[c] != '0)
+    `HW_ASSERT(RoomBookedReady_A, used_q[c] |-> ready_q[c] != '0 || !$past(open_i[c]))
     `HW_ASSERT(RoomClosedEmpty_A, !open_i[c] |=> !claimant[c])
   end
 
