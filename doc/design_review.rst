@@ -723,19 +723,20 @@ a claim meeting a fence, a job end and a weight write, a cluster admitted
 while the staging buffer is full, the take of a job's last packet, a power
 fall, a full claim queue and a fabric reset in mid-job. The budgets of the
 staging slots, the claim queue and the answer entries were recomputed. W1
-and W2 need a change of the RTL and are listed in Known Issues, section 4.
-W3 to W5 were faults of the documents, which are fixed. No test or
+was fixed in the RTL after the review. W2 needs a change of the RTL and is
+listed in Known Issues, section 4. W3 to W5 were faults of the documents,
+which are fixed. No test or
 simulation was run for this review.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
 ===  ==================================================  ========  ==================================================  ==============================================
-W1   Large build, 16 clusters admitted at weight 1 on    critical  Not fixed. The claim rules must keep no grant for   None. No test admits more than 8 clusters with
-     chains of 1 cell, so every data packet reserves 8             a cluster that has no packet landed or being        chains under 8 cells.
-     entries and the 32 staging slots give each list               fetched, or the refill must serve a cluster with
-     about 2. Room is short. Clusters 0 to 3 each send             grants first. Either is a change of the RTL of the
-     their one landed packet from a grant and claim                scheduler or the DMA, so the fault is listed in
-     again at once, ahead of the other clusters' claims            Known Issues, section 4.
+W1   Large build, 16 clusters admitted at weight 1 on    critical  Fixed in the RTL. A claim that reaches the head   TESTW1
+     chains of 1 cell, so every data packet reserves 8             of the claim queue while its cluster has no packet
+     entries and the 32 staging slots give each list               offered leaves without a grant, so every grant is
+     about 2. Room is short. Clusters 0 to 3 each send             kept for a cluster that has a packet to send
+     their one landed packet from a grant and claim                (Interface Specification, section 10.3).
+     again at once, ahead of the other clusters' claims
      of that round. The slots freed by those takes go
      by round robin to clusters 4 to 7. The four new
      claims are granted as the credits come home, so

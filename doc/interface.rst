@@ -1365,11 +1365,12 @@ that the clusters share them by weight.
 
 Claims wait in a queue of 4 entries for each cluster of the build. A
 cluster that gives up loses every claim and grant it holds, including a
-claim made or granted in that cycle, and no claim is made at the take of a
-packet with the last flag, because the take ends the Admitted state. No
-entry is then kept for a cluster without an admitted job. Claims given up
-while queued stay in the queue until they reach its head, where they leave
-without a grant. Until then their counts still stand among the queued
+claim made or granted in that cycle. A claim that reaches the head of the
+queue while its cluster has no packet offered by the DMA (``pkt_valid``
+low) leaves without a grant, as does a claim made at the take of a job's
+last packet. Every grant is therefore kept for a cluster that has a packet
+to send. Claims given up while queued stay in the queue until they reach
+its head, where they leave without a grant. Until then their counts still stand among the queued
 claims above. No claim is made while the queue is full, and the cluster
 then claims at a later held slot.
 

@@ -73,11 +73,18 @@ Test                                   Reason
 =====================================  ================================================================
 test ``share_room_l2``                 With chains of 2 cells, weights 1 to 4 in the small build and a
                                        100-cycle memory, the shares are 10.4%, 20.9%, 31.3% and 37.4%
-                                       against 10%, 20%, 30% and 40%. The weight-4 cluster fills 333 of
-                                       its 372 slots in 93 rounds and only 47 held slots are placed, so
-                                       it appears to be passed with no packet ready rather than held,
-                                       and the other shares rise
-                                       (Interface Specification, sections 10.3 and 10.4).
+                                       against 10%, 20%, 30% and 40%. The weight-4 cluster sends 333
+                                       packets where 372 are due and places 47 held slots, all for want
+                                       of a SCAN credit. Each data packet causes 5 one-flit messages to
+                                       the controller (4 results and a credit), so its CTRL input runs
+                                       at 0.37 messages a cycle, near the 0.4 that Scan Broadcast,
+                                       section 9.3 derives for its two CTRL VCs, and the
+                                       cluster's credits come back every 36.3 cycles where its turn
+                                       needs 32.5. Its credit loop is longer than its turn, as
+                                       Interface Specification, section 10.4 allows, but the share
+                                       misses the 3% target. A mend needs more messages a cycle into
+                                       the controller or fewer a packet, which changes the rules of
+                                       sections 5.3 and 7.
 =====================================  ================================================================
 
 4. Weaknesses
@@ -364,19 +371,27 @@ completed packets                      test check every packet's count, but the 
 Take after a withdrawn offer proved    The ring's take, error and stop in adjacent cycles are checked
 by no proof                            by assertions and ``pdma_take_at_error`` only. No DMA proof
                                        includes the ring engine.
-Grants kept for a cluster with no      With more than 8 admitted clusters on chains under 8 cells, a
-packet ready                           cluster can hold grants of the job event queue's answer room
-                                       while its staging list is empty. When those grants equal the
-                                       free entries and the other clusters' landed packets fill all 32
-                                       slots, no packet is taken and every job stops until a host
-                                       fences a cluster (design review, W1). No test drives the case.
-Claims and packets of different        By the Scheduler, section 6.7, a take from a grant subtracts the
-answer counts                          packet's count, a packet of count 0 of a cluster with a claim
-                                       uses a grant, and a claim made at once takes the count of the
-                                       packet just chosen. On chains of 8 or more cells, where counts
-                                       of 0 and 1 both occur, this leaves a grant entry kept with no
-                                       claim or uses a grant that was never made (design review, W2).
-                                       No test shows that the case arose.
+Claims and packets of different        A claim made at once after a take has the count of the packet
+answer counts                          just taken, and a later take with a grant subtracts the count of
+                                       its own packet. When the two differ, as between a ``SCAN_SETUP``
+                                       and a data packet of another count, entries can stay kept with
+                                       no claim behind them until the cluster's job ends, and the
+                                       assertion that a cluster with no granted claim holds no entries
+                                       fails (design review, W2). No test shows that the case arose.
+Skew between the units' clock trees    The hold budget leaves 30 ps for skew between the clock trees
+is not checked                         of two units, which the top's clock tree must meet. hw_top is
+                                       not laid out, so no step checks it, and the outputs of the glue
+                                       registers of hw_hub and hw_top (reset and power synchronizers)
+                                       are not checked against the 50 ps hold of a source.
+TAP reset at Update-DR                 ``trst_ni`` asserted at the Update-DR edge clears the TAP's data
+                                       register, and so the command, asynchronously while the request
+                                       register loads from it, so an access with mixed fields could be
+                                       launched. No proof or test covers the case.
+Answer room claims cost throughput     A granted entry stays unused until its cluster's turn. With
+                                       chains of 1 cell in the large build the link carries about half
+                                       the payload that the 32 entries allow without claims. Weights
+                                       above 4 count as 4 while room is short, and a claim is not made
+                                       while the claim queue is full of given-up entries.
 =====================================  ================================================================
 
 5. Held-back runs and waivers

@@ -565,12 +565,15 @@ the router tests.
 11. Synthesis and timing
 ========================
 
-The router alone was synthesized and timed at 360 MHz (2,780 ps) with the
-ASAP7 RVT libraries at the slow corner (SS) and the constraints of
-``syn/hw_rtr.sdc``. Link inputs and outputs have a maximum delay of 700 ps and
-a minimum of 50 ps. Paths from ``rst_ni`` are not timed before placement,
-because the reset is not yet buffered. ``make synth-rtr`` gives the results
-below.
+The router alone is synthesized and timed with the ASAP7 RVT libraries at
+the slow corner (SS) and the constraints of ``syn/hw_rtr.sdc``, which set a
+clock of 2,777 ps. Link inputs and outputs have a maximum delay of 700 ps.
+Link inputs may change 20 ps after the clock, and outputs must hold for
+50 ps. Paths from ``rst_ni`` are not timed before placement, because the
+reset is not yet buffered. The results below are those of ``make
+synth-rtr`` on the router's current RTL with the earlier constraints, a
+clock of 2,780 ps and minimum delays of 50 ps on every port. The router
+was laid out at 2,777 ps by ``make pnr`` (Synthesis and Timing).
 
 ==================================  ==============================================================
 Figure                              Value

@@ -680,17 +680,24 @@ Claim queue        One entry a claimed packet (cluster, count), ``4 Clusters``
 A cluster with a claim (``pending_q`` or ``ready_q`` not zero) has answer
 room when ``grant_q`` covers its packet's count. Any other cluster has it
 when the free count less ``standing_q`` covers the count. The head of the
-queue is granted when the free count less ``granted_q`` covers its count,
-at most one a cycle, and moves its count from the queued claims to the
-cluster's grant, so ``standing_q`` does not change. A take with a grant
-subtracts the count from both totals, and from ``grant_q`` of the cluster.
-``granted_q`` never exceeds the free count, so a granted packet always finds
-its reservation.
+queue is granted when its cluster has a packet offered by the DMA and the
+free count less ``granted_q`` covers its count, at most one a cycle, and
+moves its count from the queued claims to the cluster's grant, so
+``standing_q`` does not change. A head claim whose cluster has no packet
+offered leaves without a grant. A take with a grant is booked in the cycle
+after it, when it subtracts the count from both totals and from
+``grant_q`` of the cluster. The take closes the round robin's path, which
+is too long to carry on into the totals. In that cycle the cluster shows no
+room, and the free count has already lost the packet's reservation, so the
+room of every other cluster and of the head claim only reads low.
+``granted_q`` never exceeds the free count plus the count being booked, so
+a granted packet always finds its reservation.
 
 A claim is pushed for a held slot of a cluster that is short of room, or
-at once when a cluster uses a grant while its count exceeds the room
-beyond ``standing_q``. A held slot and a take never fall in one cycle, so
-at most one claim is pushed a cycle. The second kind keeps a cluster of
+when a take with a grant is booked while its count exceeds the room beyond
+``standing_q``. A held slot and a booked take never fall in one cycle, so
+at most one claim is pushed a cycle. A claim waits one cycle in a register
+before it joins the queue, where it counts against its cluster's limit. The second kind keeps a cluster of
 weight 1, which uses its one slot a turn for the granted packet, from
 waiting a further round before it claims again. No claim is pushed for a
 ``SCAN_SETUP`` once the set-up has one, because the data packets that
@@ -700,9 +707,10 @@ A queue entry cannot be removed from the middle. When a cluster's job
 leaves the Admitted state or the cluster leaves ACTIVE, its grants are
 returned to the totals at once and its queued claims are counted in
 ``stale_q``. They leave without a grant when they reach the head. A claim
-pushed or granted in the cycle of the give-up is given up with the others,
-and no claim is pushed at the take of a packet with the last flag, so no
-grant is kept for a cluster without an admitted job. A claim is not made
+pushed, granted or waiting in the register in the cycle of the give-up is
+given up with the others. A claim pushed at the take of a job's last packet
+finds no packet offered at the head and leaves without a grant, so no grant
+is kept for a cluster without an admitted job. A claim is not made
 while the queue is full, which can only happen while it holds given-up
 entries, and the cluster then claims at a later held slot.
 

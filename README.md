@@ -38,18 +38,22 @@ cache. The block ships in a large build (4x4 mesh, 16 clusters of 64 SRAMs,
 
 This is release 1.1 of Haworth-PSN. Like release 1.0, it holds the
 features that the requirements give to their first, second and third
-releases. Release 1.1 changes three of them. A class of the round robin
-whose packet waits for a credit or answer room keeps its turn and gives up
-its slots as held slots, so a credit-bound cluster no longer changes the
-other clusters' rates when it is fenced. The DMA gives the exact number of
-results of each SCAN packet of a long chain, so such jobs no longer reserve
-answer entries that they never use. The scheduler's take of DMA packets and
-its host offer are registered, and every unit of both builds, and the tile
-whole, is laid out on the timing budgets between units (section 3). The
-small build's netlist passed `make gate`. `make synth` passes, but with
-synthesis seed 1 a path of hw_sched misses the clock by 4.2 ps before
-placement (section 2.2). Two checks that the requirements ask for are not
-complete (section 2.2).
+releases. A class of the round robin whose packet waits for a credit or
+answer room keeps its turn and gives up its slots as held slots, so a
+credit-bound cluster does not change the other clusters' rates when it is
+fenced. The DMA gives the exact number of results of each SCAN packet of a
+long chain. It shares its staging slots by the clusters' weights, so a
+heavy cluster behind a 100-cycle memory has its packets landed when its
+turn comes. The job event queue's answer room is handed out by claims in
+the order of held slots, so clusters on short chains share it by weight. A
+CTRL packet whose length does not match its type is charged to the
+cluster's register unit, which answers it. The TAP takes the fabric reset
+through a synchronizer, so a JTAG access in flight reads ABORTED whatever
+the timing of the reset. Every unit of both builds, and the tile whole, is
+laid out at 2,777 ps with hold budgeted between units (section 3).
+`make gate` and `make synth` were run on this RTL (section 3). Two checks
+that the requirements ask for are not complete, and one sharing test
+misses its target (section 2.2).
 
 The scan broadcast is specified and its specification reviewed (Scan
 Broadcast, and Design Review, sections 10 and 11), but it is not built. It
@@ -110,7 +114,8 @@ must-repair-only analysis of their first release.
   slot, and a fenced cluster's turn becomes a run of idle slots, so the
   other clusters keep their rates. A class whose packet waits for a credit
   or answer room keeps its turn and fills it with idle slots, counted in
-  `SLOT_IDLE`. Host CTRL packets pass on a lane of their own beside the
+  `SLOT_IDLE`. While answer room is short, it is granted to claims in the
+  order of held slots, and each cluster claims up to its weight. Host CTRL packets pass on a lane of their own beside the
   slots.
 - Controller NI with two SCAN packets open at once, one on each SCAN VC,
   sent in the order of their launch and ahead of CTRL flits.
@@ -122,7 +127,8 @@ The features of the requirements' third release are listed below.
 
 - Pattern DMA with a 128-bit AXI4 master, one descriptor ring per cluster,
   up to 16 reads of 64 bytes outstanding into a 32-slot staging buffer of
-  2 KB on a single-port macro, a miscompare log ring and status write-back,
+  2 KB on a single-port macro refilled by the clusters' weights, a
+  miscompare log ring and status write-back,
   and error handling that stops only the failing cluster's ring. Each SCAN
   packet of a chain of 8 cells or more is given with the exact number of
   results it causes, 0 or 1, and shorter chains keep the bound of their
@@ -214,6 +220,8 @@ alone, which the design adds.
 | A cluster that stops accepting, time to fenced | within 2,048 cycles | 1,120 cycles | `make test` (share_isolation, in the team's simulator), `make test-full` |
 | Other clusters' rates after the fence, also with a host reading a register every 200 cycles, and with the fenced cluster short of credits before its stop | move by less than 2% | 0.19% at most, no slip | `make test` (share_isolation, share_polled, share_isolation_held, in the team's simulator), `make test-full` |
 | Slots of a credit-bound cluster at weight 4 among 7 backlogged clusters, and the others' rates after its fence | each within 3% of its weighted share over 200,000 cycles, rates move by less than 2% | every slot share exact, 1,517 held slots counted, rates moved 0.00% | `make test` (share_slow, share_slow_fence, in the team's simulator) |
+| Shares and rates across a fence with a 100-cycle memory, jobs started one by one (small build, 4 clusters at weights 1 to 4, S = 11; large build, 4 and 8 clusters) | each within 3%, others' rates move by less than 2% | shares exact in the small build, 0.1% in the large; rates moved 0.00% (small), 0.13% and 0.12% (large) | `make test` (share_refill, share_refill_large, share_refill_large_four) |
+| Shares with chains of 1 cell (small build 4 clusters, large build 8 clusters at weights 1 to 4) and of 2 cells (small build) | each within 3% | 1 cell: within 1.0% (small) and 1.5% (large); 2 cells: missed, 37.4% for 40% (6.6%) (Known Issues, section 3) | `make test` (share_room, share_room_large, share_room_l2) |
 | Spare requests of all 16 clusters back to back (request handshakes released together by the testbench), answer time | every request is answered within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in the team's simulator), `make test-full` |
 | Random repairable fault maps | at least 99.5% of 20,000 repaired, with misses printed | 20,000 of 20,000 (100.00 %) in each simulator, no miss | `make test` (bira_measure) |
 | DMA reads in flight | 16 reads of 64 bytes | 16 | `make test` (job_all, job_all_large) |
@@ -226,8 +234,8 @@ alone, which the design adds.
 | Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (1,002 of 1,014), 98.3% of branches (1,614 of 1,642), all 36 cover points hit, over the 145 Verilator runs of `make test` | `make coverage` |
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 39 rows of dv/mutants.tsv killed in the CI run on this tree, none waived | `make mutants` |
 | Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 57.2 ps worst (hw_rtr), hw_sched 91.2 ps, hw_pdma 477.2 ps, 2,573 ps on TCK, 1,598,998 cells. With synthesis seed 1 fails, -4.2 ps worst (hw_sched, job event queue, 3 endpoints below zero). Slack moved by up to 443 ps between runs on different sources | `make synth` |
-| hw_rtr alone at 360 MHz, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells | `make synth-rtr` |
-| Layout of both builds, unit by unit, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass on the budgets between units, in three runs (hw_sched on the current RTL, hw_pdma on its current RTL, the 14 others), least setup slack 11.4 ps (hw_pdma, large, WC), least hold slack 18.4 ps (hw_pdma, large, BC), reset recovery at least 924.5 ps | `make pnr` |
+| hw_rtr alone, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells, in a run at 2,780 ps before the clock was set to 2,777 ps; not rerun | `make synth-rtr` |
+| Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass, in two runs on this RTL (hw_sched in the second), with inputs changing 20 ps and outputs held 50 ps after the clock; least setup slack 4.8 ps (hw_sched, small, WC), least hold slack 18.2 ps (hw_sched, small, WC), reset recovery at least 877.1 ps, removal at least 18.2 ps | `make pnr` |
 | Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 359,343 cells, 60 s of wall time | `make gate` |
 | CI script, all stages, 2 cores | within CI's limit of 120 minutes | 39.7 minutes (2,381 s) on 2 cores with nothing else running, every stage passed, 267 of 267 tests | CI script (.ci/run) under `taskset -c 0,1` |
 | CI script, all stages, 8 cores | half an hour (an aim) | 23.4 minutes (1,403 s) on the tree of release 1.0, with other work on the machine. Not measured on this tree | CI script (.ci/run) |
@@ -243,39 +251,43 @@ gives the cells and slack of each unit.
 
 `make pnr` lays out the design unit by unit at the WC and BC corners, from
 one configuration and one set of constraints (syn/layout), and proves each
-routed netlist equal to its RTL. The small build is 359,343 cells whole,
-past the requirements' limit of 40,000 cells for a whole layout, so both builds are laid out unit by
-unit, with hw_rtr and hw_tile (one cluster's units and glue) whole. Every
-port's delays come from the timing budgets between units, and the release of
+routed netlist equal to its RTL. The small build is about 360,000 cells
+whole, past the requirements' limit of 40,000 cells for a whole layout, so
+both builds are laid out unit by unit, with hw_rtr and hw_tile (one
+cluster's units and glue) whole. The clock is 2,777 ps. Every port's
+maximum delays come from the timing budgets between units. A unit's inputs
+may change 20 ps after its clock, and its outputs must hold for 50 ps, which
+leaves 30 ps for skew between the clock trees of two units. The release of
 the fabric reset is timed as recovery and removal (Synthesis and Timing,
-sections 6 and 8). Three runs on these constraints passed every unit of
-both builds. One laid out hw_sched on the current RTL, one hw_pdma on the
-RTL that it still has, and one the 14 other units, whose RTL has not changed
-since. Every net was routed, with
-no DRC violation of the router, positive slack at both corners and every
-netlist proved equal. The glue of hw_hub and hw_top is not laid out alone
-(Known Issues, section 1). The figures are listed below.
+sections 6 and 8). Two runs on this RTL passed every unit of both builds.
+The first laid out all 18 units, of which the large build's hw_sched missed
+setup in synthesis. The answer room unit of hw_sched was then changed, and
+the second run laid out hw_sched in both builds. The other 16 units are
+unchanged since the first run. Every net was routed, with no DRC violation
+of the router, positive slack at both corners and every netlist proved
+equal. The glue of hw_hub and hw_top is not laid out alone (Known Issues,
+section 1). The figures are listed below.
 
-| Unit (build) | Cells | Area | DRC | WC setup | WC hold | BC setup | BC hold | Reset recovery | Equal to RTL |
-|---|---|---|---|---|---|---|---|---|---|
-| hw_access (small) | 2,076 | 310 um2 | 0 | 87.0 ps | 41.2 ps | 176.4 ps | 31.0 ps | 1,971.3 ps | proved |
-| hw_access (large) | 2,074 | 311 um2 | 0 | 75.9 ps | 42.9 ps | 169.3 ps | 30.7 ps | 1,705.5 ps | proved |
-| hw_sched (small) | 36,266 | 5,335 um2 | 0 | 87.7 ps | 35.0 ps | 174.3 ps | 33.7 ps | 1,587.9 ps | proved |
-| hw_sched (large) | 63,318 | 9,039 um2 | 0 | 87.4 ps | 37.5 ps | 174.8 ps | 33.4 ps | 1,121.5 ps | proved |
-| hw_pdma (small) | 24,964 | 5,386 um2 | 0 | 13.9 ps | 49.4 ps | 53.5 ps | 19.3 ps | 1,627.4 ps | proved |
-| hw_pdma (large) | 52,759 | 9,460 um2 | 0 | 11.4 ps | 42.7 ps | 49.0 ps | 18.4 ps | 1,000.8 ps | proved |
-| hw_alloc (small) | 11,265 | 1,701 um2 | 0 | 102.0 ps | 52.4 ps | 178.3 ps | 35.8 ps | 1,555.0 ps | proved |
-| hw_alloc (large) | 37,351 | 5,590 um2 | 0 | 90.3 ps | 46.3 ps | 181.0 ps | 34.3 ps | 961.0 ps | proved |
-| hw_lrc (small) | 7,950 | 1,205 um2 | 0 | 47.3 ps | 51.1 ps | 97.2 ps | 29.8 ps | 1,829.8 ps | proved |
-| hw_lrc (large) | 7,892 | 1,201 um2 | 0 | 60.4 ps | 38.6 ps | 103.9 ps | 33.0 ps | 1,316.9 ps | proved |
-| hw_ni | 21,068 | 3,213 um2 | 0 | 789.7 ps | 53.1 ps | 886.2 ps | 33.5 ps | 1,516.8 ps | proved |
-| hw_ni (hub) | 18,802 | 2,780 um2 | 0 | 86.9 ps | 57.5 ps | 174.5 ps | 30.9 ps | 1,354.9 ps | proved |
-| hw_rtr | 57,059 | 8,276 um2 | 0 | 77.9 ps | 25.4 ps | 170.1 ps | 33.6 ps | 1,313.7 ps | proved |
-| hw_scanhost | 4,856 | 745 um2 | 0 | 1,114.3 ps | 38.0 ps | 1,194.8 ps | 29.4 ps | 1,615.2 ps | proved |
-| hw_mbist | 5,120 | 784 um2 | 0 | 1,311.0 ps | 26.5 ps | 1,708.5 ps | 28.4 ps | 1,621.9 ps | proved |
-| hw_bira | 7,207 | 1,015 um2 | 0 | 861.8 ps | 32.0 ps | 918.9 ps | 37.0 ps | 1,395.5 ps | proved |
-| hw_tile (small) | 92,394 | 13,663 um2 | 0 | 59.9 ps | 36.4 ps | 105.3 ps | 27.9 ps | 1,236.1 ps | proved |
-| hw_tile (large) | 92,681 | 13,671 um2 | 0 | 55.1 ps | 28.3 ps | 102.2 ps | 25.7 ps | 924.5 ps | proved |
+| Unit (build) | Cells | Area | DRC | WC setup | WC hold | BC setup | BC hold | Reset recovery | Reset removal | Equal to RTL |
+|---|---|---|---|---|---|---|---|---|---|---|
+| hw_access (small) | 2,151 | 316 um2 | 0 | 54.9 ps | 34.0 ps | 157.2 ps | 20.0 ps | 1,993.1 ps | 40.1 ps | proved |
+| hw_access (large) | 2,167 | 317 um2 | 0 | 60.8 ps | 35.1 ps | 164.0 ps | 20.7 ps | 1,570.1 ps | 28.6 ps | proved |
+| hw_sched (small) | 38,154 | 5,558 um2 | 0 | 4.8 ps | 18.2 ps | 138.4 ps | 18.4 ps | 1,492.4 ps | 18.2 ps | proved |
+| hw_sched (large) | 68,760 | 9,799 um2 | 0 | 43.6 ps | 26.3 ps | 152.0 ps | 19.4 ps | 910.3 ps | 78.1 ps | proved |
+| hw_pdma (small) | 25,836 | 5,456 um2 | 0 | 14.8 ps | 27.7 ps | 82.1 ps | 19.7 ps | 1,820.8 ps | 24.3 ps | proved |
+| hw_pdma (large) | 53,908 | 9,584 um2 | 0 | 16.0 ps | 24.8 ps | 86.8 ps | 19.9 ps | 972.4 ps | 56.5 ps | proved |
+| hw_alloc (small) | 11,398 | 1,717 um2 | 0 | 55.0 ps | 33.9 ps | 154.9 ps | 20.3 ps | 1,735.3 ps | 25.2 ps | proved |
+| hw_alloc (large) | 37,721 | 5,619 um2 | 0 | 19.8 ps | 25.3 ps | 142.0 ps | 19.8 ps | 1,101.5 ps | 32.5 ps | proved |
+| hw_lrc (small) | 8,164 | 1,224 um2 | 0 | 47.2 ps | 27.6 ps | 97.7 ps | 21.6 ps | 1,921.7 ps | 23.9 ps | proved |
+| hw_lrc (large) | 8,120 | 1,223 um2 | 0 | 61.0 ps | 30.9 ps | 105.0 ps | 20.8 ps | 1,480.5 ps | 26.4 ps | proved |
+| hw_ni | 21,565 | 3,259 um2 | 0 | 780.5 ps | 20.3 ps | 878.5 ps | 19.4 ps | 1,468.9 ps | 19.4 ps | proved |
+| hw_ni (hub) | 19,200 | 2,831 um2 | 0 | 46.4 ps | 28.0 ps | 153.9 ps | 20.1 ps | 1,397.8 ps | 24.7 ps | proved |
+| hw_rtr | 57,856 | 8,352 um2 | 0 | 38.3 ps | 24.1 ps | 146.5 ps | 18.7 ps | 1,322.3 ps | 35.1 ps | proved |
+| hw_scanhost | 5,023 | 760 um2 | 0 | 1,114.4 ps | 33.0 ps | 1,192.1 ps | 20.8 ps | 1,590.0 ps | 26.5 ps | proved |
+| hw_mbist | 5,341 | 804 um2 | 0 | 1,294.0 ps | 28.9 ps | 1,701.2 ps | 20.5 ps | 1,597.8 ps | 30.9 ps | proved |
+| hw_bira | 7,294 | 1,024 um2 | 0 | 859.3 ps | 30.8 ps | 916.9 ps | 21.4 ps | 1,554.5 ps | 30.1 ps | proved |
+| hw_tile (small) | 93,315 | 13,745 um2 | 0 | 16.4 ps | 21.4 ps | 94.6 ps | 20.0 ps | 1,180.8 ps | 90.2 ps | proved |
+| hw_tile (large) | 93,543 | 13,761 um2 | 0 | 23.0 ps | 30.7 ps | 100.7 ps | 19.6 ps | 877.1 ps | 108.1 ps | proved |
 
 `make gate` ran the small build's netlist (359,343 cells) from unknown state
 through the boot, test, repair and reboot flow and passed, with every control
