@@ -581,6 +581,13 @@ Test                          Stimulus and checks
                               ``N = 800 * w`` (``+CHAIN=2``).
 ``share_room_large``          ``share_room`` in the large build with clusters 0 to
                               7, over 12,220 cycles (47 rounds) or more.
+``share_room_sixteen``        ``share_room_large`` with all 16 clusters at weight 1
+                              (``+CLUSTERS=16``). No share is promised beyond 8
+                              admitted clusters, so the shares are printed and
+                              not judged. From 3,000 cycles after the jobs, every
+                              cluster must launch a ``SCAN_DATA`` packet in each
+                              of 4 spans of 3,120 cycles (15 rounds), and no job
+                              may end or start a set-up.
 ============================  ======================================================
 
 In ``share_slow`` and ``share_slow_fence`` the scan host of cluster 15 takes

@@ -9,6 +9,7 @@
 // Clusters 0 to 3 in the small build and 0 to 7 in the large one, each with
 // one long job, and the last weight-4 cluster stops
 localparam int unsigned RefillMax                = 8;
+localparam int unsigned RefillAll                = 16;
 localparam int unsigned RefillWeights[RefillMax] = '{1, 2, 3, 4, 1, 2, 3, 4};
 localparam int unsigned RefillCosts[4]           = '{1, 34, 67, 100};
 localparam int unsigned MemoryLatency            = 100;
@@ -34,9 +35,15 @@ localparam longint unsigned RoomWindow = 12_000;
 localparam int unsigned     RoomPackets   = 50;
 localparam longint unsigned RoomWindowMax = 200_000;
 
+// All 16 clusters at weight 1 have no share target, so only their progress
+// is checked, span by span
+localparam int unsigned     RoomSpans    = 4;
+localparam longint unsigned RoomSpanSize = 3_000;
+
 int unsigned refill_count;
 int unsigned refill_weight_sum;
-share_job_t  refill_jobs[RefillMax];
+int unsigned refill_weights[RefillAll];
+share_job_t  refill_jobs[RefillAll];
 
 // ============================================================================
 // Jobs and windows
@@ -74,16 +81,26 @@ task automatic refill_start(input int unsigned length, input int unsigned per_we
   int unsigned     count;
   longint unsigned start;
 
-  // +CLUSTERS=<count> measures fewer clusters of the large build
+  // +CLUSTERS=<count> measures fewer clusters of the large build, or more
+  // than 8, which are then all admitted at weight 1
   refill_count = (Clusters >= RefillMax) ? RefillMax : Clusters;
-  if ($value$plusargs("CLUSTERS=%d", count) && count != 0 && count < refill_count) begin
+  for (int c = 0; c < RefillMax; c++) refill_weights[c] = RefillWeights[c];
+  count = 0;
+  void'($value$plusargs("CLUSTERS=%d", count));
+  if (count != 0 && count < refill_count) begin
     refill_count = count;
+  end else if (count > RefillMax) begin
+    check(count <= Clusters, $sformatf("+CLUSTERS=%0d, the build has %0d clusters", count, Clusters));
+    if (count <= Clusters) begin
+      refill_count = count;
+      for (int c = 0; c < RefillAll; c++) refill_weights[c] = 1;
+    end
   end
   refill_weight_sum = 0;
   cost_sum          = 0;
   for (int c = 0; c < refill_count; c++) begin
-    refill_weight_sum += RefillWeights[c];
-    cost_sum += RefillCosts[RefillWeights[c]-1];
+    refill_weight_sum += refill_weights[c];
+    cost_sum += RefillCosts[refill_weights[c]-1];
   end
 
   claim(HOST_APB);
@@ -93,12 +110,12 @@ task automatic refill_start(input int unsigned length, input int unsigned per_we
   refill_patterns(length, per_weight * 4);
   log_init();
   host_write(HOST_APB, REG_IRQ_ENABLE, 32'(1 << IRQ_FENCE), "IRQ_ENABLE");
-  for (int c = 0; c < refill_count; c++) set_weight(c, RefillWeights[c]);
+  for (int c = 0; c < refill_count; c++) set_weight(c, refill_weights[c]);
 
   for (int c = 0; c < refill_count; c++) begin
-    refill_jobs[c]          = make_job(c, per_weight * RefillWeights[c]);
+    refill_jobs[c]          = make_job(c, per_weight * refill_weights[c]);
     refill_jobs[c].length   = length;
-    refill_jobs[c].cost     = RefillCosts[RefillWeights[c]-1];
+    refill_jobs[c].cost     = RefillCosts[refill_weights[c]-1];
     chains_for(refill_jobs[c]);
   end
   cluster_settle();
@@ -124,8 +141,8 @@ endtask
 
 // Shares of the SCAN flits to the measured clusters, beside each payload rate
 task automatic refill_shares(input string what, input link_sample_t first,
-                             input link_sample_t last);
-  longint unsigned counts[RefillMax];
+                             input link_sample_t last, input bit judged = 1'b1);
+  longint unsigned counts[RefillAll];
   longint unsigned total;
   longint unsigned cycles;
   real             share;
@@ -140,10 +157,17 @@ task automatic refill_shares(input string what, input link_sample_t first,
   note($sformatf("%s: %0d SCAN flits to the measured clusters in %0d cycles", what, total, cycles));
   for (int c = 0; c < refill_count; c++) begin
     share  = ratio(counts[c], total);
-    target = real'(RefillWeights[c]) / real'(refill_weight_sum);
+    target = real'(refill_weights[c]) / real'(refill_weight_sum);
     error  = relative(share, target);
+    if (!judged) begin
+      $display("MEASURE share cluster %0d = %.4f, weight %0d of %0d, not judged, payload rate %.4f flits per cycle, %0d SCAN_DATA packets, %s",
+               c, share, refill_weights[c], refill_weight_sum,
+               ratio(last.payload[c] - first.payload[c], cycles),
+               last.packets[c] - first.packets[c], what);
+      continue;
+    end
     $display("MEASURE share cluster %0d = %.4f target %.4f error %.1f%% (limit %.0f%%) weight %0d, payload rate %.4f flits per cycle, %0d SCAN_DATA packets, %s",
-             c, share, target, 100.0 * error, 100.0 * ShareLimit, RefillWeights[c],
+             c, share, target, 100.0 * error, 100.0 * ShareLimit, refill_weights[c],
              ratio(last.payload[c] - first.payload[c], cycles),
              last.packets[c] - first.packets[c], what);
     check(error <= ShareLimit, $sformatf("%s: cluster %0d share %.4f, target %.4f, error %.1f%%",
@@ -172,7 +196,7 @@ task automatic refill_finish(input int stopped = -1);
   longint unsigned start;
   bit              ended;
   job_end_t        image;
-  bit              early[RefillMax];
+  bit              early[RefillAll];
   for (int c = 0; c < refill_count; c++) begin
     read_job_end(refill_jobs[c], image);
     early[c] = image.done && c != stopped;
@@ -292,6 +316,38 @@ function automatic longint unsigned fewest_packets(link_sample_t first);
   return fewest;
 endfunction
 
+// Every cluster must launch a SCAN_DATA packet in each span, and no job may
+// end or start a set-up meanwhile
+task automatic room_progress(input int unsigned cells);
+  longint unsigned span;
+  link_sample_t    first;
+  link_sample_t    start;
+  link_sample_t    last;
+
+  span = whole_rounds(RoomSpanSize, RoomSlot);
+  sample_link(first);
+  last = first;
+  for (int k = 0; k < RoomSpans; k++) begin
+    start = last;
+    repeat (span) @(posedge clk);
+    sample_link(last);
+    note($sformatf("span %0d of %0d cycles: fewest %0d SCAN_DATA packets of a cluster", k, span,
+                   fewest_packets(start)));
+    for (int c = 0; c < refill_count; c++) begin
+      check(last.packets[c] > start.packets[c],
+            $sformatf("span %0d: cluster %0d launched no SCAN_DATA packet in %0d cycles", k, c, span));
+    end
+  end
+  $display("MEASURE answer room progress = %0d spans of %0d cycles, %0d clusters at weight 1, at least %0d SCAN_DATA packets of each cluster",
+           RoomSpans, span, refill_count, fewest_packets(first));
+  refill_shares($sformatf("%0d clusters on chains of %0d cells", refill_count, cells), first, last,
+                1'b0);
+  report_link("answer room", first, last);
+  refill_backlogged("answer room", first, last);
+  report_slips("answer room", 1'b0);
+  refill_finish();
+endtask
+
 task automatic test_share_room();
   int unsigned     cells;
   longint unsigned window;
@@ -304,6 +360,10 @@ task automatic test_share_room();
   posted_at = cycle - 200;
   window    = whole_rounds(RoomWindow, RoomSlot);
   while (cycle - posted_at < RoomWarm) @(posedge clk);
+  if (refill_count > RefillMax) begin
+    room_progress(cells);
+    return;
+  end
 
   sample_link(first);
   repeat (window) @(posedge clk);
