@@ -40,23 +40,14 @@ release                                decompressor and response compactor in ea
 2. Missed targets
 =================
 
-One target is met in one draw only. The large build must meet the 360 MHz
-clock at the slow corner before placement. ``make synth`` passes on the
-current RTL with 57.2 ps of worst setup slack, but ``SYNTH_SEED=1 make
-synth`` fails. With seed 1, hw_sched has -4.2 ps of setup slack from a
-cluster's window of uncredited SCAN packets (``u_cluster.scan_head_q``)
-through the answer charge into an entry of the job event queue
-(``u_jq.mem_q``), and three endpoints are below zero. The same path has
-91.2 ps with seed 0. The path from the DMA's offer into the deficit counters
-of the round robin, which failed both draws by up to 81.1 ps before each
-class formed its own held charge, has 294.5 ps with seed 0 and 288.9 ps with
-seed 1. The clock was not relaxed, and the path into the job event queue has
-not been mended (Synthesis and Timing, sections 4 and 5).
+The share target of the requirements is missed with chains of 2 cells in
+the small build at weights 1 to 4, where the weight-4 cluster gets 37.4%
+for 40% (section 3, ``share_room_l2``).
 
-The path into the job event queue was worked on twice. The per-class held
-charge mended the deficit path, and a write decode of the job event queue
-per entry gave -15.8 ps with seed 0 and was not kept. The answer match in
-hw_sched_cluster must be shortened to mend it.
+``make synth`` passes on the current RTL with 12.7 ps of worst setup slack
+(hw_pdma), and ``SYNTH_SEED=1 make synth`` with 111.5 ps (hw_rtr), at
+2,777 ps. The margin before placement of hw_pdma with seed 0 is smaller
+than the spread between draws (Synthesis and Timing, sections 4 and 5).
 
 The CI script passed every stage in 39.7 minutes on 2 cores with nothing
 else running, on the current tree (Verification Plan, section 6.6). Its

@@ -157,25 +157,19 @@ checked to 8 cycles. The glue of hw_hub and hw_top is not laid out alone, so
 the wires between the hub's units are budgeted in the layouts and timed only
 before placement.
 
-`make synth` passes on the current RTL with 57.2 ps of worst setup slack
-before placement. The path from the DMA's offer into the deficit counters of
-the round robin, which missed the clock by 81.1 ps once held slots were
-placed within their lead, now has 294.5 ps, since each class forms its own
-held charge. With synthesis seed 1 the path from a cluster's window of
-uncredited SCAN packets into the job event queue of hw_sched misses the clock
-by 4.2 ps, so the timing target holds in one draw of the gate order only
-(Known Issues, section 2). No test is listed as failing. The CI script ran
-in 39.7 minutes on 2 cores on this tree, where the requirements aim at half
-an hour (on 8 cores) and CI allows 120 minutes. The layouts take their port
-delays from the timing budgets between units (Synthesis and Timing,
-section 8), and every unit meets them. The scheduler's take is now
-registered and meets its budget at both ends. The scheduler's answer queues
-and the DMA's staging slots are checked to 10 and 11 cycles only. The slack
-before placement of hw_pdma (477.2 ps in `make synth` on this RTL, 132.0 ps
-with synthesis seed 1) is smaller than the spread of up to 443 ps seen
-between runs whose sources differ only in another unit, and the large build's
-DMA has 11.4 ps of setup slack after layout, at its job event input
-(Synthesis and Timing, sections 4 to 6).
+`make synth` passes on the current RTL at 2,777 ps with 12.7 ps of worst
+setup slack before placement (hw_pdma), and with synthesis seed 1 with
+111.5 ps. The margin of hw_pdma is smaller than the spread seen between
+draws. One test is listed as failing: `share_room_l2`, where with chains
+of 2 cells the weight-4 cluster is short of SCAN credits and gets 37.4% of
+the link for 40% (Known Issues, sections 2 and 3). The layouts take their
+port delays from the timing budgets between units and hold 50 ps at every
+output for inputs that may change 20 ps after the clock (Synthesis and
+Timing, section 8), and every unit meets them. The 30 ps left for skew
+between the units' clock trees is not checked, because hw_top is not laid
+out. The least setup slack after layout is 4.8 ps (hw_sched, small build).
+The scheduler's answer queues and the DMA's staging slots are checked to
+10 and 11 cycles only. The CI time on this tree is given in section 3.
 
 No row of the Known Issues document describes a data corruption or a hang
 at the reset settings. The rows that come closest to a data loss or a hang
@@ -233,10 +227,10 @@ alone, which the design adds.
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
 | Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (1,002 of 1,014), 98.3% of branches (1,614 of 1,642), all 36 cover points hit, over the 145 Verilator runs of `make test` | `make coverage` |
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 39 rows of dv/mutants.tsv killed in the CI run on this tree, none waived | `make mutants` |
-| Large build at 360 MHz and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 57.2 ps worst (hw_rtr), hw_sched 91.2 ps, hw_pdma 477.2 ps, 2,573 ps on TCK, 1,598,998 cells. With synthesis seed 1 fails, -4.2 ps worst (hw_sched, job event queue, 3 endpoints below zero). Slack moved by up to 443 ps between runs on different sources | `make synth` |
+| Large build at 360 MHz (2,777 ps) and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 12.7 ps worst (hw_pdma), hw_sched 89.1 ps, 2,545 ps on TCK, 1,602,885 cells. With synthesis seed 1 passes, 111.5 ps worst (hw_rtr), 1,607,914 cells | `make synth`, `SYNTH_SEED=1 make synth` |
 | hw_rtr alone, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells, in a run at 2,780 ps before the clock was set to 2,777 ps; not rerun | `make synth-rtr` |
 | Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass, in two runs on this RTL (hw_sched in the second), with inputs changing 20 ps and outputs held 50 ps after the clock; least setup slack 4.8 ps (hw_sched, small, WC), least hold slack 18.2 ps (hw_sched, small, WC), reset recovery at least 877.1 ps, removal at least 18.2 ps | `make pnr` |
-| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 359,343 cells, 60 s of wall time | `make gate` |
+| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 360,041 cells | `make gate` |
 | CI script, all stages, 2 cores | within CI's limit of 120 minutes | 39.7 minutes (2,381 s) on 2 cores with nothing else running, every stage passed, 267 of 267 tests | CI script (.ci/run) under `taskset -c 0,1` |
 | CI script, all stages, 8 cores | half an hour (an aim) | 23.4 minutes (1,403 s) on the tree of release 1.0, with other work on the machine. Not measured on this tree | CI script (.ci/run) |
 
