@@ -1080,3 +1080,25 @@ split evenly while the buffer filled. The test therefore posts the jobs one
 by one. ``share_refill_large`` passes on both designs, because its round of
 220 cycles leaves time for the reads of a turn to land before the next turn
 of the same cluster.
+
+``share_room_sixteen`` ran in the team's simulator at seed 197 on the
+current design, which drops a head claim whose cluster has no packet
+offered, and on the design before that rule. Both runs passed with the same
+figures, and Verilator printed them too on the current design. The test
+therefore does not show the stop of all jobs with 16 clusters at weight 1
+(design review, W1). A run of 16 spans (49,920 cycles) on the design before
+the rule did not stop either.
+
+The figures of the run are given in the table below.
+
+==================================  ==============================================
+Figure                              Value
+==================================  ==============================================
+Cycles, whole test                  16,446
+``SCAN_DATA`` packets per span      3 or more for every cluster
+Packets per cluster, 4 spans        15
+Share of every cluster              6.25%
+Slips and held slots                0 and 882
+Wall time, team's simulator         42 s to 49 s, compile included
+Verilator                           17 s run after a build of 583 s
+==================================  ==============================================
