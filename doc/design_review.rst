@@ -731,7 +731,7 @@ simulation was run for this review.
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
 ===  ==================================================  ========  ==================================================  ==============================================
-W1   Large build, 16 clusters admitted at weight 1 on    critical  Fixed in the RTL. A claim that reaches the head   TESTW1
+W1   Large build, 16 clusters admitted at weight 1 on    critical  Fixed in the RTL. A claim that reaches the head   ``share_room_sixteen_staged``
      chains of 1 cell, so every data packet reserves 8             of the claim queue while its cluster has no packet
      entries and the 32 staging slots give each list               offered leaves without a grant, so every grant is
      about 2. Room is short. Clusters 0 to 3 each send             kept for a cluster that has a packet to send

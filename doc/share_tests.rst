@@ -588,6 +588,9 @@ Test                          Stimulus and checks
                               cluster must launch a ``SCAN_DATA`` packet in each
                               of 4 spans of 3,120 cycles (15 rounds), and no job
                               may end or start a set-up.
+``share_room_sixteen_staged`` ``share_room_sixteen`` with the jobs posted one by
+                              one, each once the cluster before it has sent its
+                              first ``SCAN_DATA`` packet (``+STAGGER``).
 ============================  ======================================================
 
 In ``share_slow`` and ``share_slow_fence`` the scan host of cluster 15 takes
@@ -1087,7 +1090,10 @@ offered, and on the design before that rule. Both runs passed with the same
 figures, and Verilator printed them too on the current design. The test
 therefore does not show the stop of all jobs with 16 clusters at weight 1
 (design review, W1). A run of 16 spans (49,920 cycles) on the design before
-the rule did not stop either.
+the rule did not stop either. ``share_room_sixteen_staged``, which posts the
+jobs one by one, passed on the current design in the team's simulator, and
+on the design before the rule every cluster stopped launching once the job
+of cluster 13 was posted, so it shows the stop.
 
 The figures of the run are given in the table below.
 

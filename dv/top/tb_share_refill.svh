@@ -356,7 +356,8 @@ task automatic test_share_room();
   link_sample_t    last;
 
   if (!$value$plusargs("CHAIN=%d", cells) || cells == 0) cells = 1;
-  refill_start(cells, RoomCells / cells, RoomSlot, 1'b0);
+  // +STAGGER posts the jobs one by one, as the refill tests do
+  refill_start(cells, RoomCells / cells, RoomSlot, $test$plusargs("STAGGER"));
   posted_at = cycle - 200;
   window    = whole_rounds(RoomWindow, RoomSlot);
   while (cycle - posted_at < RoomWarm) @(posedge clk);
