@@ -139,35 +139,30 @@ path between the clocks falls under one of these exceptions.
 4. Results
 ==========
 
-``make synth`` was run once on the RTL of this change, in which each class of
-the round robin forms its own serve and held charge (section 5), at the same
-time as ``SYNTH_SEED=1 make synth`` and beside other work on the shared
-machine. The run passed with no negative setup slack. The run with seed 1
-failed on a path of hw_sched that this change does not touch (see below).
-The clock was not relaxed. The RTL of every other unit is that of the
-earlier runs.
+``make synth`` and ``SYNTH_SEED=1 make synth`` were each run once on the
+current RTL, with the clock at 2,777 ps, beside other work on the shared
+machine. Both passed with no negative setup slack. The figures of seed 0,
+the default of ``make synth``, are listed below.
 
 ==================================  ==============================================================
 Figure                              Value
 ==================================  ==============================================================
-Cells                               1,598,998
-Registers                           383,031
-Cell area                           237,816 um2
-Worst setup slack, ``clk_i``        57.2 ps, hw_rtr of tile (0,0), an input's lookahead register
-                                    (``u_input.la_q``) to a credit counter of an output
-                                    (``u_credit.count_q``)
+Cells                               1,602,885
+Registers                           383,967
+Cell area                           238,410 um2
+Worst setup slack, ``clk_i``        12.7 ps, hw_pdma, into a refill need register of the staging
+                                    slots (``u_slots.need_q``)
 Endpoints with negative slack       0
-Worst setup slack, ``tck_i``        2,573 ps, answer data into the TAP's status (maximum delay)
-Slack, layout estimate              333 ps (wires, clock tree and port buffers estimated)
-Run time                            93 s of wall time, 1.5 GB of memory at the peak
+Worst setup slack, ``tck_i``        2,545 ps, answer data into the TAP's status (maximum delay)
+Slack, layout estimate              325 ps (wires, clock tree and port buffers estimated)
+Peak memory                         1.5 GB
 ==================================  ==============================================================
 
 The slacks of synthesis are taken with ideal clocks and wires by fan-out,
 before any repair, and ``make synth`` judges these. The layout estimate adds
-wires, the clock tree and the repair of the netlist. It gives 333 ps, on a
-router path of hw_tile, and with seed 1 it gives 269 ps, also on a router
-path of hw_tile. The estimate is not a timing check, so it decides neither
-run.
+wires, the clock tree and the repair of the netlist, and gives 325 ps with
+seed 0 and 189 ps with seed 1. The estimate is not a timing check, so it
+decides neither run.
 
 The cells and worst setup slack of each unit are listed below. Cells are
 summed over the instances of a unit, and its slack is the worst of them. A
@@ -177,71 +172,49 @@ dash marks a unit without endpoints in that clock.
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,661      1,427        2,573
-hw_sched        1          56,760     91.2         \-
-hw_pdma         1          48,859     477.2        \-
-hw_alloc        1          35,763     130          \-
-hw_ni           18         273,753    904          \-
-hw_rtr          16         772,752    57.2         \-
-hw_scanhost     16         73,952     884          \-
-hw_mbist        16         82,032     1,050        \-
-hw_bira         16         117,184    462          \-
-hw_lrc          16         124,480    790          \-
-hw_hub          1          0          \-           \-
-hw_tile         16         11,664     \-           \-
-hw_top          1          138        1,175        7,900
-Total                      1,598,998
+hw_access       1          1,657      1,271        2,545      
+hw_sched        1          62,087     89.1         \-         
+hw_pdma         1          48,883     12.7         \-         
+hw_alloc        1          36,507     166.7        \-         
+hw_ni           18         274,395    892.2        \-         
+hw_rtr          16         773,664    161.8        \-         
+hw_scanhost     16         74,000     853.5        \-         
+hw_mbist        16         82,336     979.7        \-         
+hw_bira         16         117,808    385.8        \-         
+hw_lrc          16         124,496    745.5        \-         
+hw_hub          1          2          \-           \-         
+hw_tile         16         6,912      \-           \-         
+hw_top          1          138        1,185        7,900      
+Total                      1,602,885
 ==============  =========  =========  ===========  ===========
 
-The rows of hw_hub and hw_tile count the wrappers' own glue only. The endpoint
-of hw_top in ``clk_i`` is a cluster output (``scan_req_o``), and in ``tck_i``
-it is ``tdo_o``.
+The rows of hw_hub and hw_tile count the wrappers' own glue only.
 
 The slack of a unit moves between runs whose sources differ, also where the
-unit's own sources do not. Synthesis meets the gates in an order that any
-change of the sources draws anew, and the result depends on that order.
-hw_rtr, whose RTL has not changed since release 1.0, gave 115 ps on the
-release RTL, 67 ps in the run on the registered host offer, 37.3 ps in the
-runs on the registered take and on held slots within their lead, and
-57.2 ps above. Earlier runs that differed only in
-hw_pdma gave hw_sched 58 ps and -6 ps, and hw_alloc 180 ps and 495 ps. A
-margin before placement therefore holds only where it exceeds this spread,
-which reached 443 ps. Two runs on unchanged sources wrote the same netlist,
-byte for byte, in the run on the registered take, so they cannot show the
-spread.
-
-A seed of synthesis draws another gate order for the same sources, so it
-shows the spread without a change of RTL. ``SYNTH_SEED=1 make synth``, run
-once on the same RTL at the same time as seed 0, failed. It gave the unit
-slacks below beside those of seed 0, in 90 s of wall time and 1.5 GB of
-memory.
+unit's own sources do not, and between seeds of synthesis on the same
+sources, because each draws another order of the gates. Earlier runs moved
+a unit's slack by up to 443 ps in this way. A margin before placement
+therefore holds only where it exceeds this spread, which the 12.7 ps of
+hw_pdma with seed 0 does not. The unit slacks of the two seeds are listed
+below. With seed 1 the design has 1,607,914 cells and a worst slack of
+111.5 ps, in hw_rtr.
 
 ==============  ===========  ===========
 Unit            Seed 0       Seed 1
                 (ps)         (ps)
 ==============  ===========  ===========
-hw_access       1,427        1,215
-hw_sched        91.2         -4.2
-hw_pdma         477.2        132.0
-hw_alloc        130          556
-hw_ni           904          1,090
-hw_rtr          57.2         91.8
-hw_scanhost     884          747
-hw_mbist        1,050        1,203
-hw_bira         462          499
-hw_lrc          790          699
-hw_top          1,175        1,161
+hw_access       1,271        1,298      
+hw_sched        89.1         140.7      
+hw_pdma         12.7         367.2      
+hw_alloc        166.7        149.9      
+hw_ni           892.2        743.1      
+hw_rtr          161.8        111.5      
+hw_scanhost     853.5        622.9      
+hw_mbist        979.7        865.9      
+hw_bira         385.8        495.6      
+hw_lrc          745.5        816.7      
+hw_top          1,185        925.2      
 ==============  ===========  ===========
-
-With seed 1 the design has 1,599,559 cells and a worst slack of -4.2 ps, in
-hw_sched on the path from a cluster's window of uncredited SCAN packets into
-the job event queue (section 5). Three endpoints are below zero (-4.2 ps to
--2.5 ps), all of them bits of one entry of that queue. The same path has
-91.2 ps with seed 0, and it had 221.0 ps and 240.7 ps in the two draws on the
-RTL before this change, so the miss lies within the spread of gate orders.
-The slack of a unit moved by up to 426 ps between the two draws (hw_alloc).
-The figures of the other sections are those of seed 0, the default of
-``make synth``.
 
 5. Paths
 ========
@@ -265,56 +238,30 @@ descriptor to the deficit counters of the weighted round robin
 (``u_drr.deficit_q``), 58 ps in an earlier run, was cut by registering the
 host class's offer. The path from the DMA's offer through the take to a
 ring's count of packets left (``u_ring.takes_left_q``), 114 ps in the same
-run, was cut by registering the take (section 8.3). On the netlist of
-section 4 and on that of seed 1, as on that of the registered take, a timing
-query found no path from ``u_host.pending_desc_q`` to ``u_drr.deficit_q``,
-constrained or not.
+run, was cut by registering the take (section 8.3). On the netlists
+of both seeds on the RTL before the answer room claims, as on that of the
+registered take, a timing query found no path from
+``u_host.pending_desc_q`` to ``u_drr.deficit_q``, constrained or not. The
+query was not repeated on the current netlists.
 
-The paths of hw_sched and hw_pdma with less than 300 ps in the run of
-section 4 are listed below, with the worst path of each other unit under
-300 ps. Each endpoint is counted by the start of its own worst path. hw_pdma
-has no endpoint under 300 ps in this run.
+The claims on the job event queue's answer room first ran from the
+queue's free count through the room decision, the round robin's choice and
+the take into the room unit's standing total. That path missed the clock
+by 100.4 ps in whole-design synthesis, and the path from the DMA's offer
+into the claim queue missed it by 151.8 ps in the large build's hw_sched
+alone. A claim now waits in a register before it joins the queue, and a
+used grant is booked in the cycle after its take (Scheduler, section 6.7).
+hw_sched then has 89.1 ps with seed 0 and 140.7 ps with seed 1, both on the
+room unit's given-up claim counts (``u_room.stale_q``).
 
-==========================================================  =========  =========  =========
-Path                                                        Unit of    Endpoints  Slack
-                                                            endpoint   under      (ps)
-                                                                       300 ps
-==========================================================  =========  =========  =========
-An input's lookahead register (``u_input.la_q``) to a       hw_rtr     \-         57.2
-credit counter of an output (``u_credit.count_q``)
-A cluster's window of uncredited SCAN packets               hw_sched   116        91.2
-(``u_cluster.scan_head_q``) through the answer charge into
-an entry of the job event queue (``u_jq.mem_q``)
-The fuse store's record state (``u_store.state_q``) to      hw_alloc   151        130.3
-itself
-A ring's count of packets left in hw_pdma                   hw_sched   3          294.5
-(``u_ring.takes_left_q``) through ``pkt_valid`` and a
-cluster's eligible and held flags into the deficit
-counters (``u_drr.deficit_q``)
-==========================================================  =========  =========  =========
+The path from a cluster's window of uncredited SCAN packets into the job
+event queue, which missed the clock by 4.2 ps with seed 1 on the RTL before
+the claims, is not the worst path of hw_sched in either run on the current
+RTL. It was not changed, so its margin rests on the gate order.
 
-The path into the deficit counters had 99.6 ps in the run on the registered
-take, and -81.1 ps with 108 endpoints under 300 ps once held slots were placed
-within their lead (-49.1 ps with seed 1), because the slot-near compare
-lengthened a held decision that one shared signal carried to the counter of
-every class. Each class of the round robin now forms its own serve and held
-charge from its own flags and uses it for its own deficit counter, and the
-round robin's serve and held outputs are the OR of these charges, which
-leaves the behaviour in every cycle as it was. The path then has 294.5 ps
-with 3 endpoints under 300 ps, and 288.9 ps with 1 endpoint with seed 1.
-
-With seed 1 the path into the job event queue had -4.2 ps and 578 endpoints
-under 300 ps. The queue's write address for an end event depends on whether
-an answer is matched in the same cycle, so the match drives the write
-enables of every entry. Writing each entry from its own decode of the write
-pointer and of the next pointer, with the match selecting between them, was
-tried on this RTL. It gave -15.8 ps on the same path with seed 0 and
-191.1 ps for hw_sched with seed 1, so it only moved the miss to the other
-draw, and it was not kept. This path must be shortened in the RTL before ``SYNTH_SEED=1 make
-synth`` can pass. Seed 1 also gave hw_pdma 132.0 ps, from a ring's state
-(``u_ring.state_q``) to the AR register of the read side (``u_read.ar_q``),
-and 278.2 ps from the budget register (``u_regs.budget_q``) to the job sum
-of hw_sched (``u_job.sum_q``).
+The worst path of hw_pdma with seed 0, 12.7 ps, ends in a refill need
+register of the staging slots (``u_slots.need_q``), which the weighted
+refill added. The same unit has 367.2 ps with seed 1.
 
 The path from the DMA's offer still crosses the boundary within one cycle,
 because the round robin reads ``pkt_valid`` and ``pkt_info`` directly, and
@@ -892,7 +839,7 @@ hw_pdma       small   955.4      64.1       1,653.8    38.6
 hw_pdma       large   749.9      67.4       1,552.0    39.1
 ============  ======  =========  =========  =========  =========
 
-Before placement, in the whole design of section 4, 418 endpoints have their worst
+Before placement, in a whole-design run before the answer room claims, 418 endpoints had their worst
 path from the take registers, and the least of them is a slot list head with
 1,047.0 ps.
 
