@@ -922,26 +922,26 @@ hw_lrc         ``LrcPowerUp_C``                     Power returns to the cluster
 6.5 Results
 -----------
 
-``make coverage`` ran in the CI script on 2 cores (section 6.6), over the 141
+``make coverage`` ran in the CI script on 2 cores (section 6.6), over the 150
 Verilator runs of ``make test`` on a clean clone. The figures after the
 exclusions of section 6.3 are listed below.
 
 =============  ==================  ==================
 Unit           Line points         Branch points
 =============  ==================  ==================
-hw_access      100.0% (88/88)      100.0% (100/100)
-hw_sched       98.2% (215/219)     95.8% (272/284)
-hw_pdma        99.2% (121/122)     99.2% (264/266)
+hw_access      100.0% (86/86)      100.0% (104/104)
+hw_sched       98.4% (248/252)     96.0% (313/326)
+hw_pdma        99.2% (131/132)     99.3% (286/288)
 hw_alloc       100.0% (98/98)      99.5% (181/182)
 hw_ni          98.6% (71/72)       98.1% (151/154)
 hw_rtr         100.0% (53/53)      100.0% (86/86)
-hw_scanhost    95.5% (42/44)       98.2% (110/112)
+hw_scanhost    95.5% (42/44)       99.1% (111/112)
 hw_mbist       94.0% (63/67)       97.4% (113/116)
 hw_bira        100.0% (84/84)      100.0% (90/90)
 hw_lrc         100.0% (131/131)    98.9% (174/176)
-Common pieces  100.0% (15/15)      94.4% (34/36)
+Common pieces  100.0% (15/15)      97.2% (35/36)
 Top glue       100.0% (4/4)        100.0% (16/16)
-Total          98.8% (985/997)     98.3% (1591/1618)
+Total          98.8% (1026/1038)   98.5% (1660/1686)
 =============  ==================  ==================
 
 The total and every unit are above the target of 90% in both kinds, and all
@@ -979,35 +979,32 @@ Stage                      Work
 =========================  ======================================================
 
 The script was run on a clean clone of the present tree with an empty HOME,
-restricted to 2 cores (``taskset -c 0,1``) with no other work running on
-the machine. It passed every stage in 2,381 s (39.7 minutes), within CI's
-limit of 120 minutes on 2 cores. Its stages are listed below. The total also
-holds the package installation at its start.
+restricted to 2 cores (``taskset -c 0,1``). A second run on the other 6
+cores shared the machine for its first two minutes and was then stopped. It
+passed every stage in 2,893 s (48.2 minutes), within CI's limit of 120
+minutes on 2 cores. Its stages are listed below. The total also holds the
+package installation at its start.
 
 =========================  ============  ==============
 Stage                      Wall time     Processor time
 =========================  ============  ==============
-``make lint``              23 s          23 s
-``make test``              1,937 s       3,867 s
+``make lint``              31 s          31 s
+``make test``              2,428 s       4,846 s
 ``make coverage``          3 s           3 s
 ``make elab``              1 s           1 s
-``make openocd``           62 s          105 s
-``make mutants``           122 s         240 s
-``make formal``            234 s         455 s
-Total                      2,381 s       4,694 s
+``make openocd``           64 s          108 s
+``make mutants``           120 s         238 s
+``make formal``            247 s         482 s
+Total                      2,893 s
 =========================  ============  ==============
 
-``make test`` passed 267 of 267 tests. Its 122 runs of the team's simulator
-took 2,848 s of processor time, compiles included, and Verilator's 5 builds
-466 s and its 145 runs 545 s. The longest runs were ``share_polled``
-(173 s), ``share_isolation`` (149 s), ``repair_boot_large`` (147 s),
-``share_slow`` (132 s) and ``share_isolation_held`` (131 s), and the small
-tb_top build took 290 s. ``make mutants`` killed all 39 rows, and every task
-of ``make formal`` passed. The tree of release 1.0, with 257 tests, took
-3,514 s (58.6 minutes) on 2 cores in the same way, its runs of the team's
-simulator 4,005 s of processor time. The same rows ran shorter on this tree
-(``share_isolation`` 149 s against 425 s), and the cause was not looked
-into, so the 2-core time can be longer on another machine.
+``make test`` passed 282 tests, and ``share_room_l2``, the one test listed
+in Known Issues, failed as listed. ``make mutants`` killed all 39 rows, and
+every task of ``make formal`` passed. ``make coverage`` counted 150
+Verilator runs and gave 98.8% of lines (1,026 of 1,038) and 98.5% of
+branches (1,660 of 1,686), with all 36 cover points hit. The tree before
+the repairs of the sharing tests, the malformed commands and the TAP
+crossing, with 267 tests, took 2,381 s on 2 cores in the same way.
 
 The script was also run on all 8 cores, on a clean clone of the tree of
 release 1.0 that also held the hierarchical tile block of section 2.1.1 for the large

@@ -225,19 +225,20 @@ alone, which the design adds.
 | Credit conservation and no interleaving within a VC | proved | proved by k-induction for one router with 2 VCs and for a router-to-router link. Undecided for 8 VCs and the NI link (stopped at 3,000 s outside make), NI link checked to 8 cycles | `make formal`, `make formal-full` |
 | Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota unless a record was relocated since reset, an answer only for a request sent and every repeat identical, with caches that send at most three copies of a request, proved by k-induction | `make formal` |
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
-| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (1,002 of 1,014), 98.3% of branches (1,614 of 1,642), all 36 cover points hit, over the 145 Verilator runs of `make test` | `make coverage` |
+| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (1,026 of 1,038), 98.5% of branches (1,660 of 1,686), all 36 cover points hit, over the 150 Verilator runs of `make test` | `make coverage` |
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 39 rows of dv/mutants.tsv killed in the CI run on this tree, none waived | `make mutants` |
 | Large build at 360 MHz (2,777 ps) and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 12.7 ps worst (hw_pdma), hw_sched 89.1 ps, 2,545 ps on TCK, 1,602,885 cells. With synthesis seed 1 passes, 111.5 ps worst (hw_rtr), 1,607,914 cells | `make synth`, `SYNTH_SEED=1 make synth` |
 | hw_rtr alone, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells, in a run at 2,780 ps before the clock was set to 2,777 ps; not rerun | `make synth-rtr` |
 | Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass, in two runs on this RTL (hw_sched in the second), with inputs changing 20 ps and outputs held 50 ps after the clock; least setup slack 4.8 ps (hw_sched, small, WC), least hold slack 18.2 ps (hw_sched, small, WC), reset recovery at least 877.1 ps, removal at least 18.2 ps | `make pnr` |
 | Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 360,041 cells | `make gate` |
-| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 39.7 minutes (2,381 s) on 2 cores with nothing else running, every stage passed, 267 of 267 tests | CI script (.ci/run) under `taskset -c 0,1` |
+| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 48.2 minutes (2,893 s) on 2 cores, every stage passed, 282 tests passed and the 1 listed known failure failed as listed | CI script (.ci/run) under `taskset -c 0,1` |
 | CI script, all stages, 8 cores | half an hour (an aim) | 23.4 minutes (1,403 s) on the tree of release 1.0, with other work on the machine. Not measured on this tree | CI script (.ci/run) |
 
 `make test` runs each test once, in the simulator that its row of
 dv/tests.list names, and `make coverage` counts its Verilator runs. The CI
-script passed every stage on 2 cores in 39.7 minutes, with 267 of 267 tests
-passed (Verification Plan, section 6.6). `make test-full` runs every test in
+script passed every stage on 2 cores in 48.2 minutes on this tree, with 282
+tests passed and `share_room_l2` failing as listed (Verification Plan,
+section 6.6). `make test-full` runs every test in
 both simulators and was not run whole on this RTL. The unit documents and
 test plans give the other measured figures, such as the router's stream
 rates, the SCAN payload and the slot length sweep, and Synthesis and Timing
