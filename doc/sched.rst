@@ -695,8 +695,9 @@ a granted packet always finds its reservation.
 
 A claim is pushed for a held slot of a cluster that is short of room, or
 when a take with a grant is booked while its count exceeds the room beyond
-``standing_q``. A held slot and a booked take never fall in one cycle, so
-at most one claim is pushed a cycle. A claim waits one cycle in a register
+``standing_q``. One claim is pushed a cycle. When a held slot of one
+cluster meets the booked take of another, the cluster of higher index
+pushes, and the other claims at its next held slot. A claim waits one cycle in a register
 before it joins the queue, where it counts against its cluster's limit. The second kind keeps a cluster of
 weight 1, which uses its one slot a turn for the granted packet, from
 waiting a further round before it claims again. No claim is pushed for a

@@ -116,8 +116,10 @@ module hw_sched_room
   // ==========================================================================
 
   // A class that uses a grant while the room is short claims again at once,
-  // so that the wait for its next turn does not count against it. A held slot
-  // and a booked take never fall in one cycle, so at most one claim is made.
+  // so that the wait for its next turn does not count against it. One claim is
+  // pushed a cycle. When a held slot of one class meets the booked take of
+  // another, the class of higher index pushes, and the other claims at its
+  // next held slot.
   always_comb begin
     push_claim_d = '0;
     push_d       = 1'b0;
