@@ -402,6 +402,7 @@ Struct                      Bits     Field                Meaning
                             [18:13]  ``sram``             SRAM
 ``scan_result_fields_t``    [15:0]   ``pattern``          Pattern number
                             [27:16]  ``fail_bits``        Failing bits, saturating at 4,095
+                            [30]     ``credit``           SCAN credit of the packet (section 7)
                             [31]     ``fail``             Pattern failed
 ``compl_fields_t``          [15:0]   ``info``             Section 6.2
                             [18:16]  ``status``           ``status_e`` (section 6.3)
@@ -488,12 +489,21 @@ messages, which can carry several at once:
   its unit's one-deep command buffer.
 * A SCAN credit is returned when the scan host reports the packet as
   processed, which it does only after it has handed to the NI every
-  ``SCAN_RESULT`` that the packet's slices caused.
+  ``SCAN_RESULT`` that the packet's slices caused. When the packet's last
+  answer is a ``SCAN_RESULT``, that result carries the credit in its
+  ``credit`` field and no ``CREDIT`` message counts it. Otherwise the
+  credit goes in a ``CREDIT`` message.
 
 The NI places a ``CREDIT`` message in its outbound CTRL queue behind every
 message that its units handed over before the credit became due, and CTRL
 order from one source is kept (section 5.4). When the controller sees a SCAN
-credit, all answers of that packet have therefore arrived.
+credit, all answers of that packet have therefore arrived. The controller
+takes a ``SCAN_RESULT`` with ``credit`` set as the answer followed by a
+credit of one SCAN packet, and queues the answer with ``credit`` clear.
+Carrying the credit in the result saves one of the 5 one-flit messages that
+a data packet with chains of 2 cells sends to the controller, whose CTRL
+input carries at most 2 one-flit messages every 5 cycles (Scan Broadcast,
+section 9.3).
 
 The controller reserves room in its completion queue for every answer that a
 packet can cause (section 6.2) before it injects the packet. A reservation is

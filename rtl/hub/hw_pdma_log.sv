@@ -223,8 +223,8 @@ module hw_pdma_log
   end
 
   logic unused_event;
-  assign unused_event = ^{event_q.tag, compl.zero, compl.unit, compl.info, result.zero,
-                          queue_count};
+  assign unused_event = ^{event_q.tag, compl.zero, compl.unit, compl.info, result.credit,
+                          result.zero, queue_count};
 
   // ==========================================================================
   // Assertions

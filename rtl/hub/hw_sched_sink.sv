@@ -23,6 +23,10 @@ module hw_sched_sink
 
   logic ready_q;
   logic accept;
+  logic split;
+  logic split_q;
+  scan_result_fields_t result_fields;
+  scan_result_fields_t result_entry;
   pkt_flit_t flit;
   logic in_message_q;
   head_t head_q;
@@ -36,13 +40,14 @@ module hw_sched_sink
   // Link-rate acceptance
   // ==========================================================================
 
-  // Ready rises in the first cycle after reset and never falls, because every
-  // answer has room reserved in the completion queue.
+  // Ready rises in the first cycle after reset, because every answer has room
+  // reserved in the completion queue. It falls only for the cycle in which a
+  // result's credit is passed on, and the NI's inbound queue holds the next flit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q <= !split;
     end
   end
 
@@ -77,13 +82,21 @@ module hw_sched_sink
   // No traffic on other networks
   logic unused_fields;
   assign unused_fields = ^{rx_flit_i[NumVnets-1:1], head.dst, head.len, head.la_port,
-                           compl_fields.zero, compl_fields.status, compl_fields.info};
+                           result_fields.zero, compl_fields.zero, compl_fields.status,
+                           compl_fields.info};
 
   // ==========================================================================
   // Decode
   // ==========================================================================
 
   assign compl_fields = compl_fields_t'(head.fields);
+  assign result_fields = scan_result_fields_t'(head.fields);
+
+  // Result credit kept off the queues
+  always_comb begin
+    result_entry        = result_fields;
+    result_entry.credit = 1'b0;
+  end
   assign from_cluster = (ExtCoordWidth'(head.src.x) < ExtCoordWidth'(MeshX)) &&
                         (ExtCoordWidth'(head.src.y) < ExtCoordWidth'(MeshY)) &&
                         (head.src.port == EP_CLUSTER);
@@ -102,12 +115,15 @@ module hw_sched_sink
     msg_d.entry.data    = data;
 
     unique case (head.mtype)
-      MSG_CREDIT:      msg_d.kind = KIND_CREDIT;
+      MSG_CREDIT: msg_d.kind = KIND_CREDIT;
       MSG_HEARTBEAT: begin
         msg_d.kind = KIND_HEARTBEAT;
         msg_d.unit = unit_e'(head.fields[1:0]);
       end
-      MSG_SCAN_RESULT: msg_d.kind = KIND_SCAN;
+      MSG_SCAN_RESULT: begin
+        msg_d.kind         = KIND_SCAN;
+        msg_d.entry.fields = FieldsWidth'(result_entry);
+      end
       MSG_COMPL: begin
         if (compl_fields.unit == UNIT_SCAN) begin
           msg_d.kind = KIND_SCAN;
@@ -131,15 +147,38 @@ module hw_sched_sink
           msg_d.kind = KIND_REPORT;
         end
       end
-      default:         ;
+      default:    ;
     endcase
+  end
+
+  // ==========================================================================
+  // Credit carried by a result
+  // ==========================================================================
+
+  rx_msg_t        credit_msg;
+  credit_fields_t credit_fields;
+
+  assign split = msg_d.valid && (head.mtype == MSG_SCAN_RESULT) && result_fields.credit;
+
+  always_comb begin
+    credit_fields           = '0;
+    credit_fields.scan      = 1;
+    credit_msg              = msg_q;
+    credit_msg.kind         = KIND_CREDIT;
+    credit_msg.unit         = UNIT_REGS;
+    credit_msg.entry.mtype  = MSG_CREDIT;
+    credit_msg.entry.tag    = '0;
+    credit_msg.entry.fields = FieldsWidth'(credit_fields);
+    credit_msg.entry.data   = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      msg_q <= '0;
+      msg_q   <= '0;
+      split_q <= 1'b0;
     end else begin
-      msg_q <= msg_d;
+      msg_q   <= split_q ? credit_msg : msg_d;
+      split_q <= split;
     end
   end
 
@@ -154,6 +193,9 @@ module hw_sched_sink
   `HW_ASSERT(SinkCtrlOnly_A, rx_valid_i[NumVnets-1:1] == '0)
   `HW_ASSERT(SinkHeadFirst_A, accept && !in_message_q |-> flit.head)
   `HW_ASSERT(SinkNoHeadInside_A, accept && in_message_q |-> !flit.head)
-  `HW_ASSERT(SinkLinkRate_A, ready_q |=> rx_ready_o[VNET_CTRL])
+  `HW_ASSERT(SinkLinkRate_A, ready_q && !split |=> rx_ready_o[VNET_CTRL])
+  `HW_ASSERT(SinkSplitResult_A, split_q |-> msg_o.valid && (msg_o.kind == KIND_SCAN))
+  `HW_ASSERT(SinkSplitCredit_A, split_q |=> msg_o.valid && (msg_o.kind == KIND_CREDIT))
+  `HW_ASSERT(SinkNoAcceptInSplit_A, split_q |-> !accept)
 
 endmodule

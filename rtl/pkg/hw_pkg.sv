@@ -284,7 +284,8 @@ package hw_pkg;
 
   typedef struct packed {
     logic                      fail;
-    logic [2:0]                zero;
+    logic                      credit;
+    logic [1:0]                zero;
     logic [FailCountWidth-1:0] fail_bits;
     logic [PatternWidth-1:0]   pattern;
   } scan_result_fields_t;

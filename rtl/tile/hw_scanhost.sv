@@ -216,19 +216,23 @@ module hw_scanhost
   assign msg_free      = !msg_valid_q || msg_ready_i;
   assign event_has_msg = (event_head.kind != EVENT_NONE);
 
-  function automatic msg_t event_msg(scan_event_e kind, status_e status, logic [TagWidth-1:0] tag,
-                                     scan_result_fields_t result);
-    msg_t          message;
-    compl_fields_t compl;
-    message     = '0;
-    compl       = '0;
-    message.tag = tag;
-    if (kind == EVENT_RESULT) begin
+  // The result that ends a packet carries the packet's SCAN credit, and the
+  // release that would raise a CREDIT message is left out.
+  function automatic msg_t event_msg(scan_event_t scan_event);
+    msg_t                message;
+    compl_fields_t       compl;
+    scan_result_fields_t result;
+    message       = '0;
+    compl         = '0;
+    result        = scan_event.result;
+    result.credit = scan_event.packet_end;
+    message.tag   = scan_event.tag;
+    if (scan_event.kind == EVENT_RESULT) begin
       message.mtype  = MSG_SCAN_RESULT;
       message.fields = result;
     end else begin
       compl.unit     = UNIT_SCAN;
-      compl.status   = status;
+      compl.status   = scan_event.status;
       message.mtype  = MSG_COMPL;
       message.fields = compl;
     end
@@ -259,8 +263,8 @@ module hw_scanhost
       end else if (event_valid && event_has_msg) begin
         event_pop = 1'b1;
         msg_valid_d = 1'b1;
-        msg_d = event_msg(event_head.kind, event_head.status, event_head.tag, event_head.result);
-        msg_end_d = event_head.packet_end;
+        msg_d = event_msg(event_head);
+        msg_end_d = event_head.packet_end && (event_head.kind != EVENT_RESULT);
       end else if (event_valid && !msg_valid_q) begin
         // Release alone
         event_pop = 1'b1;
@@ -342,6 +346,16 @@ module hw_scanhost
   // Assertions
   // ==========================================================================
 
+  scan_result_fields_t msg_result;
+  logic                msg_credit;
+
+  assign msg_result = scan_result_fields_t'(msg_d.fields);
+  assign msg_credit = (msg_d.mtype == MSG_SCAN_RESULT) && msg_result.credit;
+
+  logic unused_msg_result;
+  assign unused_msg_result = ^{msg_result.fail, msg_result.zero, msg_result.fail_bits,
+                               msg_result.pattern};
+
   `HW_ASSERT_HANDSHAKE(ScanInHandshake_A, scan_valid_i, scan_ready_o, scan_flit_i)
   `HW_ASSERT_HANDSHAKE(ScanMsgHandshake_A, msg_valid_o, msg_ready_i, msg_o)
   `HW_ASSERT(ScanEventPushExclusive_A, !(result_valid && setup_valid))
@@ -354,6 +368,8 @@ module hw_scanhost
   `HW_ASSERT(ScanNoShiftAtStart_A, !(run_start && shifted))
   `HW_ASSERT(ScanBeatWhenFree_A, beat_pending_q && msg_free |-> beat_load)
   `HW_ASSERT(ScanBeatMessage_A, beat_load |-> msg_d.mtype == MSG_HEARTBEAT && !msg_end_d)
+  `HW_ASSERT(ScanCreditInResult_A,
+             event_pop && event_has_msg |-> (msg_end_d || msg_credit) == event_head.packet_end)
   `HW_ASSERT(ScanBeatFields_A,
              beat_load |-> (msg_d.tag == '0) && (msg_d.fields == FieldsWidth'(UNIT_SCAN)))
   `HW_ASSERT_KNOWN(ScanMsgValidKnown_A, msg_valid_o)
