@@ -28,7 +28,14 @@ class hw_scan_packet;
   int unsigned             first_slice;
   int unsigned             slices;
   int unsigned             results;
+  int                      last_pattern = -1;
   bit                      expect_error;
+
+  // The credit rides on the last answer when that answer is a SCAN_RESULT,
+  // and a COMPL is always the last answer of its packet
+  function bit credit_in_result();
+    return results != 0 && !expect_error;
+  endfunction
 endclass
 
 // Log entry as read from SCAN_LOG[i]
@@ -58,6 +65,7 @@ class hw_ref_scan;
 
   // Expected answers
   scan_result_fields_t results[];
+  hw_scan_packet       result_packet[];
   scan_log_t           log_entries[$];
   int unsigned         fail_patterns;
   int unsigned         next_result;
@@ -84,6 +92,7 @@ class hw_ref_scan;
     filler_mask     = new[length];
     filler_stimulus = new[length];
     results          = new[patterns];
+    result_packet    = new[patterns];
     next_result      = 0;
     expected_results = patterns;
   endfunction
@@ -196,6 +205,7 @@ class hw_ref_scan;
     return found;
   endfunction
 
+  // The latest packet built for a slice range owns the results that end in it
   function hw_scan_packet data_packet(int unsigned first, int unsigned count);
     hw_scan_packet packet;
     packet = new();
@@ -206,6 +216,14 @@ class hw_ref_scan;
     packet.first_slice = first;
     packet.slices      = count;
     packet.results     = results_between(first, count);
+    for (int unsigned window = 1; window <= patterns; window++) begin
+      int unsigned last;
+      last = (window + 1) * length - 1;
+      if (last >= first && last < first + count) begin
+        result_packet[window-1] = packet;
+        packet.last_pattern     = int'(window) - 1;
+      end
+    end
     return packet;
   endfunction
 
@@ -269,30 +287,57 @@ class hw_ref_scan;
     next_result = 0;
   endfunction
 
-  function msg_t expected_msg(int unsigned pattern);
-    msg_t msg;
-    msg          = '0;
-    msg.mtype    = MSG_SCAN_RESULT;
-    msg.tag      = tag;
-    msg.fields   = results[pattern];
-    msg.has_data = 1'b0;
+  // Set only on the result that is the last answer of its packet
+  function bit result_credit(int unsigned pattern);
+    hw_scan_packet packet;
+    packet = result_packet[pattern];
+    return packet != null && packet.credit_in_result() && packet.last_pattern == int'(pattern);
+  endfunction
+
+  function string packet_text(int unsigned pattern);
+    hw_scan_packet packet;
+    packet = result_packet[pattern];
+    if (packet == null) return "";
+    return $sformatf(" (its packet: slices %0d to %0d, last result pattern %0d, error %0b)",
+                     packet.first_slice, packet.first_slice + packet.slices - 1,
+                     packet.last_pattern, packet.expect_error);
+  endfunction
+
+  // A result as the scan host sends it (as_sent) carries its packet's credit,
+  // and as the controller queues it has the credit field clear
+  function msg_t expected_msg(int unsigned pattern, bit as_sent = 1'b0);
+    msg_t                msg;
+    scan_result_fields_t fields;
+    fields        = results[pattern];
+    fields.credit = as_sent && result_credit(pattern);
+    msg           = '0;
+    msg.mtype     = MSG_SCAN_RESULT;
+    msg.tag       = tag;
+    msg.fields    = fields;
+    msg.has_data  = 1'b0;
     return msg;
   endfunction
 
-  // Check the next SCAN_RESULT; an empty string means it matched
-  function string check_result(msg_t msg);
-    msg_t want;
+  // Check the next SCAN_RESULT; an empty string means it matched. Without
+  // check_credit the credit field is left to the caller.
+  function string check_result(msg_t msg, bit as_sent = 1'b0, bit check_credit = 1'b1);
+    msg_t                want;
+    scan_result_fields_t got_fields;
+    scan_result_fields_t want_fields;
     if (next_result >= expected_results) begin
       return $sformatf("unexpected SCAN_RESULT fields %08h beyond %0d patterns", msg.fields,
                        patterns);
     end
-    want = expected_msg(next_result);
+    want = expected_msg(next_result, as_sent);
     next_result++;
-    if (msg.mtype != want.mtype || msg.tag != want.tag || msg.fields != want.fields ||
+    got_fields  = msg.fields;
+    want_fields = want.fields;
+    if (!check_credit) got_fields.credit = want_fields.credit;
+    if (msg.mtype != want.mtype || msg.tag != want.tag || got_fields != want_fields ||
         msg.has_data != 1'b0) begin
-      return $sformatf("pattern %0d: got type %02h tag %02h fields %08h, want type %02h tag %02h fields %08h",
+      return $sformatf("pattern %0d: got type %02h tag %02h fields %08h, want type %02h tag %02h fields %08h%s",
                        next_result - 1, msg.mtype, msg.tag, msg.fields, want.mtype, want.tag,
-                       want.fields);
+                       want.fields, packet_text(next_result - 1));
     end
     return "";
   endfunction

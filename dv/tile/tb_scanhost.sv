@@ -139,16 +139,20 @@ module tb_scanhost;
   end
 
   // ==========================================================================
-  // Message and release checker
+  // Message and credit checker
   // ==========================================================================
 
+  // Every packet handed over is credited exactly once and in order, by the
+  // credit field of its last SCAN_RESULT or else by a release pulse.
   hw_ref_scan    runs[$];
   msg_t          error_tags[$];
   int unsigned   msg_ready_percent = 100;
   int unsigned   results_seen;
   int unsigned   errors_seen;
   int unsigned   heartbeats;
-  int unsigned   released;
+  int unsigned   credited;
+  int unsigned   credit_results;
+  int unsigned   credit_releases;
   int unsigned   results_due;
   int unsigned   errors_due;
   bit            lenient;
@@ -160,22 +164,55 @@ module tb_scanhost;
     tx_queue.delete();
     results_seen = 0;
     errors_seen  = 0;
-    released     = 0;
+    credited     = 0;
     results_due  = 0;
     errors_due   = 0;
   endtask
 
+  // Credit of the oldest packet not yet credited
+  function automatic void take_credit(bit in_result, msg_t m);
+    string how;
+    how = in_result ? $sformatf("credit in SCAN_RESULT %08h", m.fields) : "release pulse";
+    if (credited >= sent.size()) begin
+      fail($sformatf("%s with no packet fully handed over (%0d credited)", how, credited));
+      return;
+    end
+    results_due += sent[credited].results;
+    errors_due  += sent[credited].expect_error;
+    if (!lenient) begin
+      if (in_result && !sent[credited].credit_in_result()) begin
+        fail($sformatf("%s for packet %0d, whose credit is due by release", how, credited));
+      end
+      if (!in_result && sent[credited].credit_in_result()) begin
+        fail($sformatf("%s for packet %0d, whose credit is due in its last SCAN_RESULT", how,
+                       credited));
+      end
+      if (results_seen < results_due || errors_seen < errors_due) begin
+        fail($sformatf("%s for packet %0d after %0d of %0d results and %0d of %0d errors", how,
+                       credited, results_seen, results_due, errors_seen, errors_due));
+      end
+    end
+    if (in_result) credit_results++;
+    else credit_releases++;
+    credited++;
+  endfunction
+
+  // Under abort the model does not know which window ends were shifted, so
+  // the credit field is left unchecked there and only the count is kept.
   function automatic void check_message(msg_t m);
     if (m.mtype == MSG_SCAN_RESULT) begin
-      string why;
+      string               why;
+      scan_result_fields_t fields;
+      fields = m.fields;
       while (runs.size() != 0 && runs[0].all_results_seen()) void'(runs.pop_front());
       if (runs.size() == 0) begin
         if (!lenient) fail($sformatf("SCAN_RESULT %08h with no run", m.fields));
-        return;
+      end else begin
+        why = runs[0].check_result(m, 1'b1, !lenient);
+        if (why != "") fail(why);
+        results_seen++;
       end
-      why = runs[0].check_result(m);
-      if (why != "") fail(why);
-      results_seen++;
+      if (fields.credit) take_credit(1'b1, m);
     end else if (m.mtype == MSG_COMPL) begin
       compl_fields_t fields;
       fields = m.fields;
@@ -204,19 +241,7 @@ module tb_scanhost;
       msg_ready <= 1'b0;
     end else begin
       if (msg_valid && msg_ready) check_message(msg);
-      if (scan_release) begin
-        if (released >= sent.size()) begin
-          fail("release pulse with no packet fully handed over");
-        end else begin
-          results_due += sent[released].results;
-          errors_due  += sent[released].expect_error;
-          if (!lenient && (results_seen < results_due || errors_seen < errors_due)) begin
-            fail($sformatf("release of packet %0d after %0d of %0d results and %0d of %0d errors",
-                           released, results_seen, results_due, errors_seen, errors_due));
-          end
-          released++;
-        end
-      end
+      if (scan_release) take_credit(1'b0, '0);
       msg_ready <= ($urandom_range(99) < msg_ready_percent);
     end
   end
@@ -424,15 +449,15 @@ module tb_scanhost;
   task automatic wait_idle(int unsigned limit);
     int unsigned waited;
     waited = 0;
-    while ((tx_queue.size() != 0 || current != null || released != sent.size()) &&
+    while ((tx_queue.size() != 0 || current != null || credited != sent.size()) &&
            waited < limit) begin
       @(posedge clk_i);
       waited++;
     end
     repeat (20) @(posedge clk_i);
     if (waited >= limit) begin
-      fail($sformatf("not idle after %0d cycles: %0d queued, %0d of %0d released", limit,
-                     tx_queue.size(), released, sent.size()));
+      fail($sformatf("not idle after %0d cycles: %0d queued, %0d of %0d credited", limit,
+                     tx_queue.size(), credited, sent.size()));
     end
   endtask
 
@@ -970,6 +995,8 @@ module tb_scanhost;
     msg_ready  = 1'b0;
     lenient    = 1'b0;
     heartbeats = 0;
+    credit_results  = 0;
+    credit_releases = 0;
     clear_expectations();
     u_chains.set_ready(100);
 
@@ -978,6 +1005,11 @@ module tb_scanhost;
 
     if (test_name == "heartbeat") heartbeat_tests();
     else default_tests();
+
+    // Both ways of returning a credit must have been seen
+    $display("tb_scanhost: %0d credits in SCAN_RESULT, %0d by release pulse", credit_results,
+             credit_releases);
+    if (credit_results == 0 || credit_releases == 0) fail("a way of returning credits unused");
 
     if (failures == 0) $display("PASS tb_scanhost %s", test_name);
     $finish;
