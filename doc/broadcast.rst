@@ -547,10 +547,17 @@ a ``CREDIT`` in steady state. The NI holds the SCAN credit of a processed
 group packet without ``credit_req``. When a group packet with
 ``credit_req`` is released by the scan host, its credit and every held one
 become due together and leave in one ``CREDIT`` with their count in the
-``scan`` field. Credits of unicast packets become due as today, and take any
-held group credit with them. While the cluster is fenced every held credit
+``scan`` field. A unicast packet's credit is returned by the rules of the
+Interface Specification, section 7, and one that becomes due in the NI takes
+any held group credit with it. While the cluster is fenced every held credit
 is due at once, and a sunk packet's credit is due at its tail whatever its
 ``credit_req``.
+
+The scan host sets ``credit`` in the last ``SCAN_RESULT`` of a group packet
+as it does for any other packet, because it sees ordinary packets (section
+5.2). For a group packet the NI clears that field as it takes the message
+and counts the packet as released, so every group credit is held or made
+due by the rules above and leaves in a ``CREDIT``.
 
 One message per packet was not chosen, because the controller's inbound
 link cannot carry it for a large group (section 9.3). The controller's CTRL
@@ -917,9 +924,12 @@ Group                ``L``       Credits        Messages a launch   Messages a c
 A group of 16 at ``L = 8`` is held by the inbound link to one launch every
 61 cycles, slower than the answer-room bound. In the sharing target of
 section 9.4, the 8 unicast clusters (weights 1 to 4, 20 slots) and the group
-of 8 at weight 4 make a round of 24 slots, 312 cycles at ``S = 13``, with 20
-unicast credits and 16 group credits in pairs, 0.12 messages a cycle before
-results.
+of 8 at weight 4 make a round of 24 slots, 312 cycles at ``S = 13``. Its
+credits take 16 ``CREDIT`` messages for the group's 32 credits in pairs and
+at most 20 for the unicast packets, at most 0.12 messages a cycle before
+results. A unicast packet whose last slice ends a window sends no
+``CREDIT``, because its last result carries the credit (Interface
+Specification, section 7).
 
 9.4 Targets
 -----------

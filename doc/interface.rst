@@ -482,16 +482,18 @@ stayed busy, section 8.4).
 
 The controller sends a packet to a cluster only while it holds an end-to-end
 credit for that cluster's inbound queue: 4 credits for CTRL packets and 4 for
-SCAN packets, counted in packets. The NI returns credits in ``CREDIT``
-messages, which can carry several at once:
+SCAN packets, counted in packets. Credits return in ``CREDIT`` messages
+from the NI, each of which can carry several, and the credits of some SCAN
+packets return in a ``SCAN_RESULT``:
 
 * A CTRL credit is returned when the command leaves the NI's CTRL queue for
   its unit's one-deep command buffer.
 * A SCAN credit is returned when the scan host reports the packet as
   processed, which it does only after it has handed to the NI every
   ``SCAN_RESULT`` that the packet's slices caused. When the packet's last
-  answer is a ``SCAN_RESULT``, that result carries the credit in its
-  ``credit`` field and no ``CREDIT`` message counts it. Otherwise the
+  slice ends a window ``k >= 1`` (section 8.3), the ``SCAN_RESULT`` of that
+  window is the packet's last answer. It carries the credit in its
+  ``credit`` field, and no ``CREDIT`` message counts it. Otherwise the
   credit goes in a ``CREDIT`` message.
 
 The NI places a ``CREDIT`` message in its outbound CTRL queue behind every
@@ -500,10 +502,9 @@ order from one source is kept (section 5.4). When the controller sees a SCAN
 credit, all answers of that packet have therefore arrived. The controller
 takes a ``SCAN_RESULT`` with ``credit`` set as the answer followed by a
 credit of one SCAN packet, and queues the answer with ``credit`` clear.
-Carrying the credit in the result saves one of the 5 one-flit messages that
-a data packet with chains of 2 cells sends to the controller, whose CTRL
-input carries at most 2 one-flit messages every 5 cycles (Scan Broadcast,
-section 9.3).
+Carrying the credit in the result keeps a data packet with chains of 2 cells
+at 4 one-flit messages to the controller, whose CTRL input carries at most 2
+one-flit messages every 5 cycles (Scan Broadcast, section 9.3).
 
 The controller reserves room in its completion queue for every answer that a
 packet can cause (section 6.2) before it injects the packet. A reservation is
@@ -561,7 +562,8 @@ Signal                      Dir     Type                    Description
 ``tx_valid_i[v]``           NI in   logic [3:0]             Outbound stream of VNET ``v`` (REQ used)
 ``tx_ready_o[v]``           NI out  logic [3:0]
 ``tx_flit_i[v]``            NI in   ``pkt_flit_t`` [3:0]    Whole packets, head payload fully formed
-``scan_release_i``          NI in   logic                   Scan host finished one SCAN packet
+``scan_release_i``          NI in   logic                   Scan host finished one SCAN packet whose
+                                                            credit no ``SCAN_RESULT`` carries (section 7)
 ``reg_req_o``               NI out  ``reg_req_t``           Cluster register access, unit on addr[11:8]
 ``reg_rsp_i[u]``            NI in   ``reg_rsp_t`` [3:0]     Answer, the cycle after the request
 ``fence_i``                 NI in   logic                   Fence from the scheduler
@@ -636,9 +638,10 @@ for the bit that comes out of cell ``L-1-j``. Window 0 compares nothing and
 window ``N`` shifts in stimulus that is never captured. After each window
 ``k < N`` the scan host pulses capture once. After window ``k >= 1`` it sends
 a ``SCAN_RESULT`` for pattern ``k-1`` with its failing-bit count (saturating
-at 4,095) and logs the pattern if it failed and the log has room (first
-failing chain and cell). The tag of every ``SCAN_RESULT`` is the tag of the
-run's ``SCAN_SETUP``.
+at 4,095) and, when the window ends at the last slice of a ``SCAN_DATA``
+packet, with that packet's SCAN credit (section 7). It logs the pattern if
+it failed and the log has room (first failing chain and cell). The tag of
+every ``SCAN_RESULT`` is the tag of the run's ``SCAN_SETUP``.
 
 Shifting stalls while the next slice has not arrived or the cluster holds
 ``ready`` low. A ``SCAN_DATA`` packet outside a run, or slices beyond the
@@ -1284,7 +1287,8 @@ FENCED (section 8.5).
 The completion queue holds 32 answers for the hosts. Every answer from a
 cluster except ``CREDIT`` and ``HEARTBEAT``, and except the answers charged
 to a job's packets (section 10.3), enters it. The scheduler consumes every
-inbound CTRL message at link rate.
+inbound CTRL message. It takes one flit a cycle, except in the cycle after it
+takes a ``SCAN_RESULT`` that carries a credit.
 
 10.2 Jobs and admission
 -----------------------

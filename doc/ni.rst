@@ -81,7 +81,8 @@ Port                  Dir  Type                           Description
 ``msg_valid_i[u]``    in   logic [3:0]                    Message from unit ``u``
 ``msg_ready_o[u]``    out  logic [3:0]                    Message taken
 ``msg_i[u]``          in   ``msg_t`` [3:0]                Message, one flit or two with ``has_data``
-``scan_release_i``    in   logic                          Scan host finished one SCAN packet
+``scan_release_i``    in   logic                          Scan host finished one SCAN packet whose
+                                                          credit no ``SCAN_RESULT`` carries
 ``reg_req_o``         out  ``reg_req_t``                  Cluster register access, from flops
 ``reg_rsp_i[u]``      in   ``reg_rsp_t`` [3:0]            Unit answer, the cycle after the access
 ``fence_i``           in   logic                          Fence from the scheduler
@@ -141,7 +142,10 @@ RSP         2 flits                 2 flits            ``rx[RSP]`` (LRC)
 The CTRL and SCAN queues hold every packet that the controller may send
 under its end-to-end credits, so the drain never waits on them while the
 controller keeps to its credits. In hub mode the clients consume at link
-rate and two flits keep the stream at one flit a cycle.
+rate and two flits keep the stream at one flit a cycle. The one exception is
+the scheduler, which takes no CTRL flit in the cycle after a ``SCAN_RESULT``
+that carries a credit (Scheduler, section 8.1). The CTRL queue then holds
+the next flit.
 
 5. Outbound path
 ================
@@ -328,6 +332,9 @@ A CTRL credit becomes due when a command is taken by its unit
 includes malformed and fenced commands. A SCAN credit becomes due on each
 cycle with ``scan_release_i`` high, and when the SCAN sink drops the tail of
 a fenced packet. Up to two credits of each kind can become due in one cycle.
+The scan host carries the credit of a packet whose last slice ends a window
+in that window's ``SCAN_RESULT`` (Interface Specification, section 7). That
+credit passes through the NI inside the message and is not counted here.
 
 Due credits are counted in two 4-bit counters. While either is non-zero the
 credit source requests the message arbiter. When it wins, one ``CREDIT``
@@ -375,7 +382,8 @@ or during the fence                      when the fence ends before the tail arr
 SCAN head at the queue front while       Sunk to its tail, SCAN credit when the tail is
 fenced, not yet offered                  dropped
 SCAN head offered on ``rx[SCAN]``        Delivered whole to the scan host, which
-before the fence                         consumes it under ``abort_o`` and releases it
+before the fence                         consumes it under ``abort_o`` and reports it
+                                         processed
 Command held in the output register      Handed to its unit, which answers it (the
 when the fence starts                    MBIST ends ABORTED)
 =======================================  ==============================================
@@ -405,9 +413,9 @@ SCAN queue while fenced is sunk with the rest of its packet, including body
 flits that arrive after the fence ends, and the NI returns its credit when
 the tail is dropped. Packets already in the queue when the fence starts are
 sunk in turn as their heads reach the front. A packet whose head was offered
-to the scan host before the fence is delivered whole and credited by
-``scan_release_i``. Packets are never cut, and a head offered on
-``rx[SCAN]`` is never withdrawn.
+to the scan host before the fence is delivered whole and credited by the
+scan host, in its last ``SCAN_RESULT`` or by ``scan_release_i``. Packets are
+never cut, and a head offered on ``rx[SCAN]`` is never withdrawn.
 
 9.3 Units under abort
 ---------------------

@@ -9,8 +9,10 @@ hw_scanhost takes the SCAN packets of its cluster from the network interface,
 shifts their slices into the cluster's 16 scan chains, pulses capture between
 patterns and compares the unloaded responses with the expected values under
 mask. It answers with one ``SCAN_RESULT`` per pattern, keeps counts and a log
-of the first 8 failing patterns, and reports each packet as processed so that
-the network interface can return its end-to-end credit.
+of the first 8 failing patterns, and reports each packet as processed. The
+end-to-end credit of a packet whose last slice ends a window travels in that
+window's result. For any other packet the scan host pulses a release, and
+the network interface returns the credit.
 
 Flits enter a two-entry input queue, so ``scan_ready_o`` comes from a flop.
 The unpacker decodes the head of each packet and turns every slice of a
@@ -50,7 +52,8 @@ Port                Dir   Type              Description
 ``scan_valid_i``    in    logic             SCAN flit from the network interface
 ``scan_ready_o``    out   logic             Flit taken, from a flop
 ``scan_flit_i``     in    ``pkt_flit_t``    Whole packets in arrival order
-``scan_release_o``  out   logic             One-cycle pulse per SCAN packet processed
+``scan_release_o``  out   logic             One-cycle pulse per SCAN packet processed whose
+                                            credit no result carries (section 3.4)
 ``msg_valid_o``     out   logic             Message to the controller
 ``msg_ready_i``     in    logic             Message taken
 ``msg_o``           out   ``msg_t``         ``SCAN_RESULT``, ``COMPL`` or ``HEARTBEAT``
@@ -101,7 +104,7 @@ Result of a window ending at that shift        written to the queue at ``s + 3``
 ``msg_valid_o`` of that result (earliest)      from ``s + 4``
 ``HEARTBEAT`` on ``msg_o`` (earliest) for a    from ``s + 1``
 run's 512th shift, taken at ``s``
-Packet's last message taken                    ``a``
+Packet's last message, a ``COMPL``, taken      ``a``
 ``scan_release_o`` high                        from ``a``, one cycle
 =============================================  ================================
 
@@ -120,18 +123,34 @@ the first slice, in shift order, that has a failing bit, and its cell is
 
 After the last shift of window ``k >= 1`` the result for pattern ``k-1`` is
 sent as ``SCAN_RESULT`` with the tag of the run's ``SCAN_SETUP``, its fail
-flag, its failing-bit count and the pattern index. A failing pattern is
-written to the log while the log holds fewer than 8 entries.
+flag, its failing-bit count and the pattern index. Its ``credit`` field is
+set when that shift is the last slice of its packet and clear otherwise
+(section 3.4). A failing pattern is written to the log while the log holds
+fewer than 8 entries.
 
 3.4 Messages and packet release
 -------------------------------
 
 Every message a packet causes, and the end of the packet, pass through the
-event queue in order. ``scan_release_o`` pulses for a packet only after its
-last message has been taken on ``msg_o``, or, for a packet that caused none,
-after every earlier message has been taken. The queue is never overrun,
-because a slice is issued only while the queue has room for an event from
-every shift still in flight.
+event queue in order. How the end of a packet is reported depends on the
+packet's last event, as listed below.
+
+=================================================  ================================================
+Last event of the packet                           Report of its end
+=================================================  ================================================
+Result of a window that ends at the packet's last  ``credit`` set in that ``SCAN_RESULT``, no
+slice                                              pulse on ``scan_release_o``
+``COMPL``                                          ``scan_release_o`` pulse after the ``COMPL`` is
+                                                   taken on ``msg_o``
+No message (the last slice ends no window          ``scan_release_o`` pulse once every earlier
+``k >= 1``, or the packet causes no answer)        message has been taken
+=================================================  ================================================
+
+Every other ``SCAN_RESULT`` has ``credit`` clear, so each packet is reported
+exactly once. The network interface returns a released packet's credit in a
+``CREDIT`` message (Interface Specification, section 7). The queue is never
+overrun, because a slice is issued only while the queue has room for an
+event from every shift still in flight.
 
 3.5 Heartbeat
 -------------
@@ -144,9 +163,9 @@ heartbeats, and the scheduler's progress timer can fence it. Outside a run
 nothing is shifted, so no heartbeat falls due.
 
 A heartbeat that falls due takes the message register as soon as the
-register is free, ahead of the event queue. It never splits a result from
-the packet release that follows it, because a release waits for its
-packet's last message. At most one heartbeat waits. Should the register be
+register is free, ahead of the event queue. It does not move a packet's
+release ahead of the packet's last message, because a release waits for that
+message to be taken. At most one heartbeat waits. Should the register be
 held for another 512 shifts, the two are sent as one.
 
 3.6 Errors and abort
@@ -208,9 +227,10 @@ handshakes of the flit input and of ``msg_o``, that shift and capture are
 never high together and the port is idle during an abort, that an offered
 shift or capture is held until taken, that the window counters stay within
 the run, that a set-up is applied only to a drained pipeline, that the event
-queue is never pushed from two sources or while full, and that
+queue is never pushed from two sources or while full, that
 ``scan_release_o`` never precedes the acceptance of its packet's last
-message.
+message, and that the end of each packet is reported either by a result's
+``credit`` field or by a release, never both (``ScanCreditInResult_A``).
 
 The heartbeat assertions are listed below. ``ScanBeatPeriod_A`` compares the
 heartbeats due in the current run with shifts counted at the scan port by a

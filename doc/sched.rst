@@ -11,9 +11,9 @@ controller's injection link, admits test jobs under the shift-power budget,
 shares the link between the clusters and the hosts by weighted deficit round
 robin, and runs the fence, drain and timeout state machine of every cluster.
 It keeps the end-to-end credits, reservations and outstanding commands of
-every cluster, consumes every inbound CTRL message at link rate, and fills
-two queues with the answers: the completion queue that the hosts read and
-the job event queue that the DMA takes.
+every cluster, consumes every inbound CTRL message, and fills two queues
+with the answers: the completion queue that the hosts read and the job event
+queue that the DMA takes.
 
 Every cycle each class of the round robin (one per cluster and one for the
 hosts) shows from flops whether its next packet can be sent. The round robin
@@ -31,9 +31,11 @@ CTRL packets take no slot and pass on a lane of their own.
 
 Inbound messages are reassembled in one register stage and decoded into a
 message that reaches every cluster's state and both queues in the next
-cycle. Credits are added, reservations are charged or given back, progress
-timers are restarted, and every answer is queued in the queue of the packet
-that it is charged to.
+cycle. A ``SCAN_RESULT`` that carries a SCAN credit is passed on as its
+answer and, one cycle later, as the credit, and no inbound flit is taken in
+the cycle in which the answer is passed on (section 8.1). Credits are added,
+reservations are charged or given back, progress timers are restarted, and
+every answer is queued in the queue of the packet that it is charged to.
 
 The unit is split into the modules listed below.
 
@@ -79,7 +81,9 @@ Port                 Dir   Type                               Description
 ``tx_ready_i``       in    logic [3:0]                        NI takes the flit
 ``tx_flit_o``        out   ``pkt_flit_t`` [3:0]               Flit, from a flop
 ``rx_valid_i``       in    logic [3:0]                        Inbound stream from the controller NI
-``rx_ready_o``       out   logic [3:0]                        CTRL high from the first cycle after reset
+``rx_ready_o``       out   logic [3:0]                        CTRL high from the first cycle after reset,
+                                                              low for one cycle after a result that
+                                                              carries a credit (section 8.1)
 ``rx_flit_i``        in    ``pkt_flit_t`` [3:0]               Inbound flit
 ``pwr_ok_i``         in    logic [C-1:0]                      Synchronized cluster power good
 ``chain_loaded_i``   in    logic [C-1:0]                      Repair chain of each cluster loaded (from the LRCs)
@@ -298,8 +302,8 @@ so the DMA's next job is seen from the cycle after that take.
 
 An ADMITTED job enters ENDING when its packet with the last flag is taken or
 on ``job_stop_i``. An ENDING job of an ACTIVE cluster ends in the first cycle
-in which none of its packets is uncredited. Because the NI sends a packet's
-credit behind its answers, every answer has then arrived. A job of a
+in which none of its packets is uncredited. Because a packet's credit never
+arrives ahead of its answers, every answer has then arrived. A job of a
 cluster that is draining stays until the cluster becomes FENCED and then
 ends FENCED. A READY job ends FENCED in any cycle in which its cluster is
 not ACTIVE, and otherwise ends ERROR with cause OVER_BUDGET in any cycle in
@@ -817,10 +821,10 @@ and its tail behind the lookahead router's first hop.
 8.1 Decode
 ----------
 
-The sink takes one flit per cycle. A message is decoded when its tail
-arrives. The cluster is ``y * MeshX + x`` of the head's ``src``, which must
-be a cluster endpoint of the build. The effect of each message type is
-listed below.
+The sink takes one flit per cycle, except as described at the end of this
+section. A message is decoded when its tail arrives. The cluster is
+``y * MeshX + x`` of the head's ``src``, which must be a cluster endpoint of
+the build. The effect of each message type is listed below.
 
 =================  ================================================================
 Type               Effect
@@ -829,7 +833,8 @@ Type               Effect
                    for each SCAN credit. Not queued.
 ``HEARTBEAT``      Restarts the progress timer of the unit in fields [1:0]. Not
                    queued.
-``SCAN_RESULT``    Charged to the cluster's uncredited SCAN packets
+``SCAN_RESULT``    Charged to the cluster's uncredited SCAN packets. With
+                   ``credit`` set, also a SCAN credit in the next cycle (below).
 ``COMPL``          Unit SCAN is charged to the uncredited SCAN packets, every other
                    unit to that unit's command, as a final answer
 ``RD_DATA``        Charged to the REGS command as a final answer
@@ -842,6 +847,14 @@ An answer charged to an uncredited SCAN packet that is a job packet goes to
 the job event queue, and every other answer to the completion queue. A
 message from a source that is not a cluster of the build changes no cluster
 state. Its answer is queued without a reservation and with cluster field 0.
+
+A ``SCAN_RESULT`` with ``credit`` set is split in two. In the cycle after
+its flit is taken the sink passes it on as the answer, with ``credit``
+cleared, so the field is zero in both queues. In the next cycle it passes on
+a ``CREDIT`` of one SCAN packet (``credit_fields_t.scan = 1``, tag zero)
+from the same source, which takes effect as a ``CREDIT`` message would.
+``rx_ready_o[VNET_CTRL]`` is low in the cycle in which the answer is passed
+on, and the controller NI's inbound CTRL queue holds the next flit meanwhile.
 
 8.2 Reservation rules
 ---------------------
@@ -879,8 +892,8 @@ busy flag or comes from a source that is not a cluster included, is counted
 in ``SCHED_STATUS[15:8]``. It is queued in an answer entry only while more
 than 9 answer entries are free, so that a packet chosen in the same cycle,
 which may reserve 9, still finds its room. A message that is not queued is
-counted in ``SCHED_STATUS[23:16]``. Neither raises an interrupt, and the
-inbound stream is never held. The job event queue takes only answers with a
+counted in ``SCHED_STATUS[23:16]``. Neither raises an interrupt or holds the
+inbound stream. The job event queue takes only answers with a
 reservation.
 
 8.4 Completion queue
@@ -954,13 +967,16 @@ timer, and each cluster a 32-bit job timer. Both saturate. A progress timer
 counts while its unit has a command outstanding or, for the scan host,
 while a SCAN packet of the cluster is uncredited. It is zero while it does
 not count and restarts from zero on an answer charged to the unit, on a
-``HEARTBEAT`` naming the unit and, for the scan host, on a ``CREDIT`` with
-SCAN credits. It expires while it counts and its value is at or above
-``PROGRESS_TIMEOUT``. The job timer counts while the cluster's job is
-ADMITTED or ENDING and expires likewise against ``JOB_TIMEOUT``. With a
-timeout of ``T``, a unit that stops answering right after its last answer
-makes the cluster DRAINING ``T + 3`` cycles after the cycle in which the
-NI handed that answer's tail to the scheduler.
+``HEARTBEAT`` naming the unit and, for the scan host, on every SCAN credit,
+whether it comes in a ``CREDIT`` or in a ``SCAN_RESULT``. It expires while
+it counts and its value is at or above ``PROGRESS_TIMEOUT``. The job timer
+counts while the cluster's job is ADMITTED or ENDING and expires likewise
+against ``JOB_TIMEOUT``. With a timeout of ``T``, a unit that stops
+answering right after its last answer makes the cluster DRAINING ``T + 3``
+cycles after the cycle in which the NI handed that answer's tail to the
+scheduler. When that answer is a ``SCAN_RESULT`` that carries a credit, the
+credit restarts the timer once more a cycle later, which makes it
+``T + 4``.
 
 10. Assertions
 ==============
@@ -1019,7 +1035,9 @@ Module                         Properties
                                straight to the lane only from an empty buffer, whole packets on
                                each lane
 ``hw_sched_sink``              Handshake on CTRL, no traffic on other VNETs, heads and tails in
-                               order, ready held high
+                               order, ready high except in the cycle after a result with
+                               ``credit``, that result passed on as a SCAN answer and then as a
+                               credit, no flit taken while the answer is passed on
 ``hw_sched_cq``                Reservation at most 32, answers queued plus reserved at most 32, free
                                count consistent, a matched answer always has room, a reservation
                                fits, a report with a clear busy flag always has room, a report
