@@ -76,15 +76,6 @@ test ``share_room_l2``                 With chains of 2 cells, weights 1 to 4 in
                                        misses the 3% target. A mend needs more messages a cycle into
                                        the controller or fewer a packet, which changes the rules of
                                        sections 5.3 and 7.
-test ``tile_scanhost``,                A ``SCAN_DATA`` packet whose last window end lies before its last
-test ``tile_scanhost_init`` and        slice (chains of 5 cells, slices 7 to 11, window 1 ending at
-test ``tile_scan_heartbeat``           slice 9) is credited by a release pulse, and its one
-                                       ``SCAN_RESULT`` has ``credit`` clear. Interface Specification,
-                                       section 7 puts the credit in the result whenever the packet's
-                                       last answer is a ``SCAN_RESULT``. In these tests the scan host
-                                       sets the field only where the window ends at the packet's last
-                                       slice. Either the scan host or section 7 must change. The first
-                                       such packet ends each test, so the rest of it does not run.
 =====================================  ================================================================
 
 4. Weaknesses

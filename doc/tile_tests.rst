@@ -135,8 +135,14 @@ it.
 -------------
 
 The cases of ``tb_scanhost`` are listed below. Every ``SCAN_RESULT`` is
-checked against ``hw_ref_scan``, every release pulse against the packets
-handed over and their results, and the message handshake on every cycle.
+checked against ``hw_ref_scan`` with its ``credit`` field, and the message
+handshake on every cycle. Every packet handed over must be credited exactly
+once and in order, after all its answers. A packet whose last slice ends a
+window is credited by that window's result, and any other packet by a pulse
+on ``scan_release_o``. A credit of the wrong kind, a credit for a packet not
+yet taken whole, and a missing or extra credit fail the test. Under abort the
+``credit`` field is not checked and only the credits are counted. Each test
+must see credits of both kinds.
 
 A monitor counts the shifts and captures taken at the scan port. Heartbeat
 ``k`` of a run may be offered only once the run has had ``512 * k`` shifts,
@@ -162,8 +168,8 @@ Set-up with N = 0, foreign      ``COMPL`` ERROR, ERROR and ABORTED
 type, set-up under abort
 Two-flit set-up, head-only      Run completes with no extra answer
 data packet
-Abort in mid-run                Every packet released, idle status, a clean run after
-Abort with chains not ready     Every packet taken and released under abort with ``ready``
+Abort in mid-run                Every packet credited, idle status, a clean run after
+Abort with chains not ready     Every packet taken and credited under abort with ``ready``
                                 held low, no shift or capture
 Reset under traffic             Register read in the first cycle after reset, a clean run
 Packet offered in reset         Not taken in reset, the run completes after release

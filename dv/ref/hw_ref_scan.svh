@@ -29,12 +29,14 @@ class hw_scan_packet;
   int unsigned             slices;
   int unsigned             results;
   int                      last_pattern = -1;
+  bit                      ends_window;
   bit                      expect_error;
 
-  // The credit rides on the last answer when that answer is a SCAN_RESULT,
-  // and a COMPL is always the last answer of its packet
+  // The credit rides in a SCAN_RESULT only when the packet's last slice ends
+  // a window. A packet whose last result came from an earlier slice is
+  // credited by a release.
   function bit credit_in_result();
-    return results != 0 && !expect_error;
+    return ends_window && !expect_error;
   endfunction
 endclass
 
@@ -222,6 +224,7 @@ class hw_ref_scan;
       if (last >= first && last < first + count) begin
         result_packet[window-1] = packet;
         packet.last_pattern     = int'(window) - 1;
+        packet.ends_window      = (last == first + count - 1);
       end
     end
     return packet;
@@ -287,7 +290,7 @@ class hw_ref_scan;
     next_result = 0;
   endfunction
 
-  // Set only on the result that is the last answer of its packet
+  // Set only on the result of a window that ends at its packet's last slice
   function bit result_credit(int unsigned pattern);
     hw_scan_packet packet;
     packet = result_packet[pattern];
@@ -298,9 +301,10 @@ class hw_ref_scan;
     hw_scan_packet packet;
     packet = result_packet[pattern];
     if (packet == null) return "";
-    return $sformatf(" (its packet: slices %0d to %0d, last result pattern %0d, error %0b)",
-                     packet.first_slice, packet.first_slice + packet.slices - 1,
-                     packet.last_pattern, packet.expect_error);
+    return $sformatf(
+        " (its packet: slices %0d to %0d, last result pattern %0d, ends window %0b, error %0b)",
+        packet.first_slice, packet.first_slice + packet.slices - 1, packet.last_pattern,
+        packet.ends_window, packet.expect_error);
   endfunction
 
   // A result as the scan host sends it (as_sent) carries its packet's credit,

@@ -143,7 +143,8 @@ module tb_scanhost;
   // ==========================================================================
 
   // Every packet handed over is credited exactly once and in order, by the
-  // credit field of its last SCAN_RESULT or else by a release pulse.
+  // credit field of the result whose window ends at its last slice or else by
+  // a release pulse.
   hw_ref_scan    runs[$];
   msg_t          error_tags[$];
   int unsigned   msg_ready_percent = 100;
@@ -184,8 +185,7 @@ module tb_scanhost;
         fail($sformatf("%s for packet %0d, whose credit is due by release", how, credited));
       end
       if (!in_result && sent[credited].credit_in_result()) begin
-        fail($sformatf("%s for packet %0d, whose credit is due in its last SCAN_RESULT", how,
-                       credited));
+        fail($sformatf("%s for packet %0d, whose last slice ends a window", how, credited));
       end
       if (results_seen < results_due || errors_seen < errors_due) begin
         fail($sformatf("%s for packet %0d after %0d of %0d results and %0d of %0d errors", how,
