@@ -579,6 +579,8 @@ Test                          Stimulus and checks
                               window. Held slots are printed.
 ``share_room_l2``             ``share_room`` with chains of 2 cells and
                               ``N = 800 * w`` (``+CHAIN=2``).
+``share_room_l2_large``       ``share_room_l2`` in the large build with clusters
+                              0 to 7, over 12,220 cycles (47 rounds) or more.
 ``share_room_large``          ``share_room`` in the large build with clusters 0 to
                               7, over 12,220 cycles (47 rounds) or more.
 ``share_room_sixteen``        ``share_room_large`` with all 16 clusters at weight 1
@@ -1108,3 +1110,43 @@ Slips and held slots                0 and 882
 Wall time, team's simulator         42 s to 49 s, compile included
 Verilator                           17 s run after a build of 583 s
 ==================================  ==============================================
+
+The answer room tests ran again at the seeds of the test list on the design
+that carries a data packet's SCAN credit in its last ``SCAN_RESULT``
+(Interface Specification, section 7). They ran in the team's simulator with
+``make test-team JOBS=1 THREADS=1`` and ``ONLY`` naming the tests, and
+``share_room_l2`` and ``share_room_l2_large`` also in Verilator with ``make
+test-verilator JOBS=1 COVERAGE=0``. Verilator printed the same figures as
+the team's simulator. The verdicts are listed below, with the wall time of
+the team's simulator, compile included.
+
+=========================  ========  =========  ======  =====  ==================================================
+Test                       Team sim  Verilator  Cycles  Wall   Result
+=========================  ========  =========  ======  =====  ==================================================
+``share_room``             pass      not run    16,224  5 s    12,870 cycles, every share within 0.9%, 606 held
+                                                               slots
+``share_room_l2``          pass      pass       15,444  4 s    12,090 cycles, every share on its target, no held
+                                                               slot
+``share_room_l2_large``    pass      pass       16,752  15 s   13,000 cycles, every share on its target, 1,000
+                                                               ``SCAN_DATA`` packets, no held slot, every launch
+                                                               gap 13 cycles
+``share_room_large``       pass      not run    55,752  29 s   52,000 cycles, every share on its target, 3,163
+                                                               held slots
+=========================  ========  =========  ======  =====  ==================================================
+
+The Verilator runs of ``share_room_l2`` and ``share_room_l2_large`` took
+8 s and 16 s after builds of 384 s (small) and 545 s (large) of processor
+time on one core, the large verilation alone 156 s and 15 GB.
+
+``share_room_l2`` ran in the team's simulator on the design before that
+change too and gave the figures of the first design (shares 10.4%, 20.9%,
+31.3% and 37.4%, 47 held slots). ``share_room_l2_large`` passed on that
+design as well. Over 13,260 cycles its shares lay within 0.8% of their
+targets, the largest error being that of cluster 1 (9.92% for 10%), with
+998 ``SCAN_DATA`` packets, 22 held slots and launch gaps of up to 78 cycles.
+The test therefore does not show the loss of ``share_room_l2``. In its large
+build each weight-4 cluster takes 20% of the link, against 40% in the small
+build. A run of the same row with ``+CLUSTERS=4``, which measures clusters 0
+to 3 alone, gave shares of 11.1%, 22.3%, 33.3% and 33.3% on the design before
+the change, with 114 held slots, and every share on its target with no held
+slot on the current design.
