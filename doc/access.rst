@@ -144,15 +144,18 @@ answer time therefore launches its access again.
 -------------
 
 The TCK side holds a request register (write, address, write data) and the
-request level. A launch loads the register and raises the level in the same
-TCK edge, and the register does not change while the level is high. The
-clock side synchronizes the level with ``hw_sync``, copies the request
-register into ``clk_i`` flops once the synchronized level is high, and hands
-the access to the register file. When the answer returns, the clock side
-loads the answer (status and read data) into flops and raises the answer
-level. The TCK side synchronizes the answer level, takes the answer and
-drops the request level. The clock side then drops the answer level, and
-the TCK side accepts no new launch until it sees the answer level low.
+request level. The register is loaded from the FABRIC data register on every
+rising TCK edge that leaves Exit1-DR or Exit2-DR while the level is low, and
+a launch raises the level on the edge that leaves Update-DR, one edge later.
+The register therefore never changes on an edge that can raise the level,
+and it does not change while the level is high. The clock side synchronizes
+the level with ``hw_sync``, copies the request register into ``clk_i`` flops
+once the synchronized level is high, and hands the access to the register
+file. When the answer returns, the clock side loads the answer (status and
+read data) into flops and raises the answer level. The TCK side synchronizes
+the answer level, takes the answer and drops the request level. The clock
+side then drops the answer level, and the TCK side accepts no new launch
+until it sees the answer level low.
 
 4.2 Resets
 ----------
@@ -177,6 +180,17 @@ of the clock side have no reset, because the TCK side may be taking the
 answer as ``rst_ni`` falls. The bounds on the abort and on the first launch
 after a fabric reset are given in the Interface Specification, section 9.3.
 
+``trst_ni`` clears the TAP controller and the FABRIC data register at any
+point of the TCK period. At the launch edge the request level is the only
+flop outside the ``trst_ni`` domain that samples them, and the request
+register is not loaded on that edge, so a TAP reset that meets the launch
+either raises the level with the whole command or leaves it low. Update-DR
+clears ``start`` in the data register, so ``start`` is set only in the DR
+column, and the state register passing through Update-DR as it clears from
+an IR state launches nothing. A TAP reset that meets the load edge can leave
+mixed fields in the request register, but the TAP is then in
+Test-Logic-Reset, and the next launch loads the register again.
+
 The outcome of each reset in each phase of an access is given below.
 
 ===============================  =================================================================
@@ -193,6 +207,8 @@ or before the TAP has seen the
 fabric reset end
 Request level high when the      Stale. Answered ABORTED without execution, and the answer level
 clock side leaves reset          stays high until the request level falls.
+``trst_ni`` at the Update-DR     The access is launched with its whole command or not at all.
+edge                             Once launched, it is handled as in the next row.
 ``trst_ni`` while the request    The access is executed once with its original fields. The TCK
 level is high                    side drops the request level when the answer arrives and discards
                                  the answer. The status reads OK after the reset.
@@ -319,14 +335,16 @@ Every module carries concurrent assertions. Their subjects are listed below.
 Module                  Checked
 ======================  ==============================================================
 ``hw_access_tap``       Five TMS ones reach Test-Logic-Reset, IDCODE after reset,
-                        launches only in Update-DR
+                        launches only in Update-DR and after a load of the same
+                        command, ``start`` set only in the DR column
 ``hw_access_cdc_tck``   Request rises only with the answer low and falls only after
-                        it, fields stable while the request is high, no launch while
-                        busy, ABORTED after a seen fabric reset, result from the
-                        answer and held until the next launch
+                        it, fields loaded before the request rises and equal to the
+                        launched command, fields stable while the request is high,
+                        no launch while busy, ABORTED after a seen fabric reset,
+                        result from the answer and held until the next launch
 ``hw_access_cdc_clk``   Answer rises only with the request high and falls only after
-                        it, answer stable while high, request data stable, register
-                        file handshake
+                        it, answer stable while high, request data stable while the
+                        access is issued, register file handshake
 ``hw_access_apb``       APB4 setup and access order, transfer stable until PREADY,
                         PREADY only in the access phase, one transfer at a time
 ``hw_access_regs``      One access a cycle, owner always valid, JTAG never follows an
@@ -354,6 +372,7 @@ key, interrupts, a fabric reset during a JTAG access, a TAP reset during a
 JTAG write, ignored launches with ``clk_i`` slowed, and both hosts claiming
 the lock across a sweep of offsets that included one same-cycle claim. It
 also passed from a random two-state start. The unit is verified by the
-top-level tests. The TAP status through a fabric reset is also covered by a
-bounded proof (Verification Plan, section 5.6). Synthesis and timing of the
+top-level tests. The TAP status through a fabric reset and the request
+through a TAP reset at any edge are also covered by bounded proofs
+(Verification Plan, section 5.6). Synthesis and timing of the
 unit alone have not been run.

@@ -1238,6 +1238,9 @@ ignored with sticky status BUSY. Capture-DR loads
 
 The access crosses to ``clk_i`` by a four-phase handshake with two-flop
 synchronizers, and the request fields stay stable while the request is high.
+The fields are taken one TCK edge before Update-DR, so a ``trst_ni`` that
+meets the Update-DR edge launches the access with the fields shifted in or
+launches nothing.
 After a fabric reset the clock side treats a request that is already high as
 stale, answers it ABORTED without executing it and waits for the request to
 fall. The request register and request level are cleared by the handshake or

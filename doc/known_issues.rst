@@ -374,10 +374,6 @@ is not checked                         of two units, which the top's clock tree 
                                        not laid out, so no step checks it, and the outputs of the glue
                                        registers of hw_hub and hw_top (reset and power synchronizers)
                                        are not checked against the 50 ps hold of a source.
-TAP reset at Update-DR                 ``trst_ni`` asserted at the Update-DR edge clears the TAP's data
-                                       register, and so the command, asynchronously while the request
-                                       register loads from it, so an access with mixed fields could be
-                                       launched. No proof or test covers the case.
 Answer room claims cost throughput     A granted entry stays unused until its cluster's turn. With
                                        chains of 1 cell in the large build the link carries about half
                                        the payload that the 32 entries allow without claims. Weights

@@ -699,22 +699,22 @@ clears the read index, ``ScanBufReadIdle_P`` failed at step 4. Without the
 Both times were taken at a load average of about 30, and ``prove`` used
 3 s of processor time.
 
-5.6 TAP status crossing
------------------------
+5.6 TAP crossing
+----------------
 
-The harness (``formal/access``) holds hw_access_cdc_tck with its reset
-synchronizer. One proof step is one TCK cycle. ``rst_ni`` is free after the
-first cycle, so the fabric reset can fall and rise in any cycle, and it
-clears the TCK side's request level and answer synchronizer in the cycle it
-falls. The launches and command are free. The clock side is replaced by
-free inputs under four rules: the answer level rises only for a request seen
-high, falls only after the request fell or in fabric reset, the answer
-changes only as its level rises, and the answer is never BUSY. In place of
-hw_sync the harness reads a model whose first stage may take a changing
-input one cycle early or late but never goes back, so the abort and answer
-synchronizers resolve either way in their metastable cycle. A launch is
-called clean when the request and answer levels have been low for three
-cycles. The tasks are listed below.
+The status harness (``access_cdc.sby`` in ``formal/access``) holds
+hw_access_cdc_tck with its reset synchronizer. One proof step is one TCK
+cycle. ``rst_ni`` is free after the first cycle, so the fabric reset can
+fall and rise in any cycle, and it clears the TCK side's request level and
+answer synchronizer in the cycle it falls. The loads, launches and command
+are free. The clock side is replaced by free inputs under four rules: the
+answer level rises only for a request seen high, falls only after the
+request fell or in fabric reset, the answer changes only as its level rises,
+and the answer is never BUSY. In place of hw_sync the harness reads a model
+whose first stage may take a changing input one cycle early or late but
+never goes back, so the abort and answer synchronizers resolve either way in
+their metastable cycle. A launch is called clean when the request and answer
+levels have been low for three cycles. Its tasks are listed below.
 
 =========  =================================================  ==================  ==========
 Task       Properties                                         Result              Time
@@ -723,8 +723,8 @@ Task       Properties                                         Result            
            last answer of the clock side since the launch,    at 32 cycles
            BUSY and ABORTED carry zero data, a clean launch
            cut by the fabric reset reads other than BUSY
-           from the fourth cycle after the fall, and a result
-           holds until the next launch
+           from the fourth cycle after the fall, and a
+           result holds until the next launch
 ``cover``  A cut access reads ABORTED at that bound, and an   reached at steps    1 s
            answer is reported across a fabric reset           8 and 9
 =========  =================================================  ==================  ==========
@@ -736,6 +736,36 @@ show that only one flop of the ``trst_ni`` domain samples the cleared
 signals. That rests on the RTL (hw_access document, section 4.2), and the
 RTL of release 1.1, in which several flops sampled them, also passes the
 harness.
+
+The request harness (``access_tap.sby``) holds hw_access_tap and
+hw_access_cdc_tck with the same reset synchronizer, synchronizer model and
+clock side rules. The TAP is driven through ``tms_i`` and ``tdi_i``, so a
+launch carries the bits shifted in, and ``trst_ni`` is free after the first
+cycle. A free input marks a window cycle, in which ``trst_ni`` falls within
+the setup and hold time of the closing TCK edge. ``trst_ni`` is high in that
+cycle and low in the next, and at that edge the crossing takes the load, the
+launch and each command bit either as the TAP drives it or at its reset
+value (zero), each bit on its own. Its tasks are listed below.
+
+=========  =================================================  ==================  ==========
+Task       Properties                                         Result              Time
+=========  =================================================  ==================  ==========
+``bmc``    The request rises only in the cycle after a        passed, bounded     4 s
+           launch and with the fields of the command that     at 40 cycles
+           the TAP drove in it, and its fields hold while it
+           is high
+``cover``  A window meets a launch and the request rises      reached at steps    1 s
+           with a write or a nonzero address, and a window    15 and 14
+           meets a launch and no request rises
+=========  =================================================  ==================  ==========
+
+Run on the RTL in which the request register loaded on the launch edge, the
+bounded task failed at step 15, where a write launched in a window cycle
+lost its write bit and rose as a read of address 0. The model takes each
+TAP output bit as one value at the edge. Transients of the TAP's decoded
+outputs while its flops clear are not modeled. That they cannot raise a
+launch rests on ``start`` being clear outside the DR column
+(``TapStartInDrColumn_A``, hw_access document, section 4.2).
 
 5.7 Run times
 -------------

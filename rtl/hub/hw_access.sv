@@ -40,6 +40,7 @@ module hw_access
   `include "hw_assert.svh"
 
   // TAP to crossing
+  logic tap_load;
   logic tap_launch;
   fabric_cmd_t tap_cmd;
   fabric_capture_t tap_capture;
@@ -77,6 +78,7 @@ module hw_access
       .tdi_i    (tdi_i),
       .tdo_o    (tdo_o),
       .tdo_oe_o (tdo_oe_o),
+      .load_o   (tap_load),
       .launch_o (tap_launch),
       .cmd_o    (tap_cmd),
       .capture_i(tap_capture)
@@ -87,6 +89,7 @@ module hw_access
       .trst_ni    (trst_ni),
       .rst_ni     (rst_ni),
       .test_mode_i(test_mode_i),
+      .load_i     (tap_load),
       .launch_i   (tap_launch),
       .cmd_i      (tap_cmd),
       .capture_o  (tap_capture),

@@ -122,7 +122,7 @@ module hw_access_cdc_clk
   `HW_ASSERT(CdcAckFallAfterReqLow_A, $fell(ack_q) |-> !$past(req_sync))
   `HW_ASSERT(CdcReqHeldUntilAck_A, $fell(req_sync) |-> $past(ack_q))
   `HW_ASSERT(CdcAckDataStable_A, ack_q && $past(ack_q) |-> $stable(ack_data_q))
-  `HW_ASSERT(CdcReqDataStable_A, req_sync && $past(req_sync) && armed_q |-> $stable(req_data_i))
+  `HW_ASSERT(CdcReqDataStable_A, state_q inside {CDC_ISSUE, CDC_WAIT} |-> $stable(req_data_i))
   `HW_ASSERT_HANDSHAKE(CdcHostHandshake_A, host_valid_o, host_ready_i, host_req_o)
   `HW_ASSERT(CdcRspOnlyWhenIssued_A, host_rsp_valid_i |-> state_q inside {CDC_ISSUE, CDC_WAIT})
 

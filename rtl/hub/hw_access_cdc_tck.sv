@@ -10,6 +10,7 @@ module hw_access_cdc_tck
     input  logic            trst_ni,
     input  logic            rst_ni,
     input  logic            test_mode_i,
+    input  logic            load_i,
     input  logic            launch_i,
     input  fabric_cmd_t     cmd_i,
     output fabric_capture_t capture_o,
@@ -27,6 +28,7 @@ module hw_access_cdc_tck
   logic busy;
   logic accept;
   logic answer;
+  host_req_t cmd_fields;
 
   // Start implied by launch
   logic unused_start;
@@ -74,18 +76,23 @@ module hw_access_cdc_tck
   // ==========================================================================
 
   // Wait for four-phase end
-  assign busy   = req_q || ack_sync;
+  assign busy = req_q || ack_sync;
   assign accept = launch_i && !busy && !fabric_reset_seen;
   assign answer = req_q && ack_sync;
 
+  assign cmd_fields = '{write: cmd_i.write, addr: {cmd_i.word_addr, 2'b00}, wdata: cmd_i.wdata};
+
+  // The fields are loaded one edge ahead of the launch, so no edge that can
+  // raise the request also loads them. trst_ni clearing the command at the
+  // launch edge then leaves the request level as the only flop to decide.
   always_comb begin
     req_d      = req_q;
     req_data_d = req_data_q;
+    if (load_i && !req_q) begin
+      req_data_d = cmd_fields;
+    end
     if (accept) begin
-      req_d            = 1'b1;
-      req_data_d.write = cmd_i.write;
-      req_data_d.addr  = {cmd_i.word_addr, 2'b00};
-      req_data_d.wdata = cmd_i.wdata;
+      req_d = 1'b1;
     end else if (answer) begin
       req_d = 1'b0;
     end
@@ -174,6 +181,8 @@ module hw_access_cdc_tck
   `HW_ASSERT_CLK(CdcReqFallAfterAck_A, $fell(req_q) |-> $past(ack_sync), tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcReqFieldsStable_A, req_q && $past(req_q) |-> $stable(req_data_q), tck_i,
                  check_rst_n)
+  `HW_ASSERT_CLK(CdcReqFieldsBeforeRise_A, $rose(req_q) |-> $stable(req_data_q), tck_i, check_rst_n)
+  `HW_ASSERT_CLK(CdcLaunchFieldsLoaded_A, accept |-> req_data_q == cmd_fields, tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcAckRiseWithReq_A, $rose(ack_sync) |-> req_q, tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcAckFallWithoutReq_A, $fell(ack_sync) |-> !req_q, tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcLaunchNotWhileBusy_A, launch_i && busy |=> !$rose(req_q), tck_i, check_rst_n)

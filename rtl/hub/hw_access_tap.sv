@@ -11,6 +11,7 @@ module hw_access_tap
     input  logic            tdi_i,
     output logic            tdo_o,
     output logic            tdo_oe_o,
+    output logic            load_o,
     output logic            launch_o,
     output fabric_cmd_t     cmd_o,
     input  fabric_capture_t capture_i
@@ -79,7 +80,9 @@ module hw_access_tap
   // Data registers
   // ==========================================================================
 
-  // IDCODE shares the low bits of the FABRIC register.
+  // IDCODE shares the low bits of the FABRIC register. Update-DR clears start,
+  // so start is set only in the DR column and a trst_ni transient of the state
+  // register that passes through Update-DR from an IR state launches nothing.
   always_comb begin
     dr_d     = dr_q;
     bypass_d = bypass_q;
@@ -100,6 +103,7 @@ module hw_access_tap
           default:   ;
         endcase
       end
+      TAP_UPDATE_DR: dr_d[FabricDrWidth-1] = 1'b0;
       default: ;
     endcase
   end
@@ -124,7 +128,9 @@ module hw_access_tap
   // Fabric access launch
   // ==========================================================================
 
+  // Load in Exit1-DR and Exit2-DR, the states that precede Update-DR
   assign cmd_o    = dr_q;
+  assign load_o   = (state_q inside {TAP_EXIT1_DR, TAP_EXIT2_DR}) && (ir_q == IR_FABRIC);
   assign launch_o = (state_q == TAP_UPDATE_DR) && (ir_q == IR_FABRIC) && cmd_o.start;
 
   // ==========================================================================
@@ -166,5 +172,8 @@ module hw_access_tap
   `HW_ASSERT_CLK(TapResetSelectsIdcode_A, state_q == TAP_TEST_LOGIC_RESET |=> ir_q == IR_IDCODE,
                  tck_i, trst_ni)
   `HW_ASSERT_CLK(TapLaunchOnlyInUpdate_A, launch_o |-> state_q == TAP_UPDATE_DR, tck_i, trst_ni)
+  `HW_ASSERT_CLK(TapLaunchAfterLoad_A, launch_o |-> $past(load_o) && $stable(cmd_o), tck_i, trst_ni)
+  `HW_ASSERT_CLK(TapStartInDrColumn_A,
+                 cmd_o.start |-> state_q inside {[TAP_SHIFT_DR : TAP_UPDATE_DR]}, tck_i, trst_ni)
 
 endmodule

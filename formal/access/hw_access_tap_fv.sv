@@ -1,0 +1,185 @@
+// ============================================================================
+// hw_access_tap_fv.sv  Fabric request through a TAP reset at any edge
+// ============================================================================
+
+module hw_access_tap_fv
+  import hw_pkg::*;
+  import hw_access_pkg::*;
+(
+    input logic                          tck_i,
+    input logic                          trst_ni,
+    input logic                          rst_ni,
+    input logic                          tms_i,
+    input logic                          tdi_i,
+    input logic                          ack_i,
+    input host_rsp_t                     ack_data_i,
+    input logic                          window_i,
+    input logic                          pick_load_i,
+    input logic                          pick_launch_i,
+    input logic      [FabricDrWidth-1:0] pick_cmd_i
+);
+
+  logic tap_load;
+  logic tap_launch;
+  fabric_cmd_t tap_cmd;
+  logic seen_load;
+  logic seen_launch;
+  fabric_cmd_t seen_cmd;
+  fabric_capture_t capture;
+  logic req;
+  host_req_t req_data;
+  logic unused_tdo;
+  logic unused_tdo_oe;
+
+  hw_access_tap u_tap (
+      .tck_i    (tck_i),
+      .trst_ni  (trst_ni),
+      .tms_i    (tms_i),
+      .tdi_i    (tdi_i),
+      .tdo_o    (unused_tdo),
+      .tdo_oe_o (unused_tdo_oe),
+      .load_o   (tap_load),
+      .launch_o (tap_launch),
+      .cmd_o    (tap_cmd),
+      .capture_i(capture)
+  );
+
+  // ==========================================================================
+  // TAP reset meeting an edge
+  // ==========================================================================
+
+  // In a window cycle trst_ni falls within the setup and hold time of the
+  // closing edge. Each TAP output bit is then taken at that edge either as
+  // driven or at its reset value, which is zero for all of them.
+  assign seen_load   = tap_load && (!window_i || pick_load_i);
+  assign seen_launch = tap_launch && (!window_i || pick_launch_i);
+  assign seen_cmd    = window_i ? (tap_cmd & pick_cmd_i) : tap_cmd;
+
+  hw_access_cdc_tck u_cdc_tck (
+      .tck_i      (tck_i),
+      .trst_ni    (trst_ni),
+      .rst_ni     (rst_ni),
+      .test_mode_i(1'b0),
+      .load_i     (seen_load),
+      .launch_i   (seen_launch),
+      .cmd_i      (seen_cmd),
+      .capture_o  (capture),
+      .req_o      (req),
+      .req_data_o (req_data),
+      .ack_i      (ack_i),
+      .ack_data_i (ack_data_i)
+  );
+
+`ifdef FORMAL
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+
+  // Both resets are low in the first cycle and free afterwards. A window
+  // cycle has trst_ni high and is followed by a cycle with trst_ni low.
+  logic f_first = 1'b1;
+  logic f_window_q;
+
+  always_ff @(posedge tck_i) begin
+    f_first    <= 1'b0;
+    f_window_q <= window_i;
+  end
+
+  always_comb begin
+    if (f_first) begin
+      assume (!trst_ni);
+      assume (!rst_ni);
+      assume (!window_i);
+    end else begin
+      if (window_i) begin
+        assume (trst_ni);
+      end
+      if (f_window_q) begin
+        assume (!trst_ni);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Clock side
+  // ==========================================================================
+
+  // The answer level rises only for a request seen high and falls only after
+  // the request fell, or at once in fabric reset. The answer changes only as
+  // its level rises.
+  logic      f_req_q;
+  logic      f_ack_q;
+  host_rsp_t f_ack_data_q;
+
+  always_ff @(posedge tck_i) begin
+    f_req_q      <= req;
+    f_ack_q      <= ack_i;
+    f_ack_data_q <= ack_data_i;
+  end
+
+  always_comb begin
+    if (!rst_ni || f_first) begin
+      assume (!ack_i);
+    end
+    if (!f_first) begin
+      if (ack_i && !f_ack_q) begin
+        assume (f_req_q);
+      end
+      if (!ack_i && f_ack_q && rst_ni) begin
+        assume (!f_req_q);
+      end
+      if (ack_data_i != f_ack_data_q) begin
+        assume (ack_i && !f_ack_q);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Launched command
+  // ==========================================================================
+
+  // Fields of the command that the TAP drives in each launch cycle, before
+  // any window
+  host_req_t f_fields_q;
+  host_req_t f_req_data_q;
+  logic      f_launch_q;
+  logic      f_window_launch_q;
+
+  always_ff @(posedge tck_i) begin
+    f_launch_q        <= tap_launch;
+    f_window_launch_q <= tap_launch && window_i;
+    f_req_data_q      <= req_data;
+    if (tap_launch) begin
+      f_fields_q <= '{
+          write: tap_cmd.write,
+          addr: {tap_cmd.word_addr, 2'b00},
+          wdata: tap_cmd.wdata
+      };
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always_comb begin
+    if (!f_first) begin
+      // The request rises only after a launch and with its whole command
+      if (req && !f_req_q) begin
+        assert (f_launch_q);
+        assert (req_data == f_fields_q);
+      end
+
+      // The fields hold while the request is high
+      if (req && f_req_q) begin
+        assert (req_data == f_req_data_q);
+      end
+
+      // Reachability
+      cover (f_window_launch_q && req && !f_req_q && (f_fields_q.write || (f_fields_q.addr != '0)));
+      cover (f_window_launch_q && !req && !f_req_q);
+    end
+  end
+`endif
+
+endmodule
