@@ -723,10 +723,8 @@ a claim meeting a fence, a job end and a weight write, a cluster admitted
 while the staging buffer is full, the take of a job's last packet, a power
 fall, a full claim queue and a fabric reset in mid-job. The budgets of the
 staging slots, the claim queue and the answer entries were recomputed. W1
-was fixed in the RTL after the review. W2 needs a change of the RTL and is
-listed in Known Issues, section 4. W3 to W5 were faults of the documents,
-which are fixed. No test or
-simulation was run for this review.
+and W2 were fixed in the RTL after the review. W3 to W5 were faults of the
+documents, which are fixed. No test or simulation was run for this review.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
@@ -750,13 +748,13 @@ W1   Large build, 16 clusters admitted at weight 1 on    critical  Fixed in the 
      Every SCAN credit is home, so no scan timer runs,
      and ``JOB_TIMEOUT`` is 0 after reset. Every job
      stops until a host fences a cluster.
-W2   Cluster 1 runs chains of 1 cell, whose packets      major     Not fixed. A take from a grant must return the      None. ``job_answers_8`` runs chains of 1 cell
-     reserve 8 entries each, beside cluster 3 on chains            grant's own count, a packet of count 0 must use no  beside chains of 8, where the case can arise
-     of 8 cells. Room is short, and cluster 3's                    grant, and a claim made at once must take the       at each set-up, but does not show that it
-     ``SCAN_SETUP`` is sent from its one grant. In the             count of the next packet, which the DMA offers      arose.
-     cycle of that choice the DMA still offers the                 only from the second cycle after the choice. These
-     set-up, so the claim made at once has a count of              change the scheduler's room unit, so the fault is
-     1, while the next packet is data packet 0, whose              listed in Known Issues, section 4.
+W2   Cluster 1 runs chains of 1 cell, whose packets      major     Fixed in the RTL. A packet of count 0 uses no       Proof task ``room`` (Verification Plan,
+     reserve 8 entries each, beside cluster 3 on chains            grant, no claim is made at once after a             section 5.2) and ``RoomGrantCoversOffer_A`` in
+     of 8 cells. Room is short, and cluster 3's                    ``SCAN_SETUP``, and a claim counts from the cycle   every test.
+     ``SCAN_SETUP`` is sent from its one grant. In the             in which it is made, so the packet it was made for
+     cycle of that choice the DMA still offers the                 can leave only on a grant and every take with a
+     set-up, so the claim made at once has a count of              grant subtracts the grant's count (Interface
+     1, while the next packet is data packet 0, whose              Specification, section 10.3).
      count is 0. Cluster 3 now holds a claim not yet
      granted. Interface Specification, section 10.3
      lets it send packet 0 only from granted entries,

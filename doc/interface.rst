@@ -1360,29 +1360,39 @@ that the clusters share them by weight.
   (section 10.4) makes a claim of that packet's count, as long as the
   cluster has fewer claims than its limit. The limit is the cluster's
   weight, at most 4, and 1 while its next packet is a ``SCAN_SETUP``.
-* Claims are granted one at a time, in the order in which they were made.
-  The oldest claim is granted when the free entries, less the entries
-  already granted, cover its count. Those entries are then kept for its
-  cluster.
+* Claims are granted one at a time, in the order in which they join the
+  claim queue. The oldest claim is granted when the free entries, less
+  the entries already granted, cover its count. Those entries are then
+  kept for its cluster.
 * A cluster with a claim sends a job packet only from its granted
-  entries, and each packet sent in this way uses one grant. If its
-  packet's count is then above the free entries beyond all grants and
-  queued claims, the cluster makes a new claim of that count at once.
+  entries, and each packet sent in this way uses one grant. A packet of
+  count 0 needs no grant and uses none. If a data packet sent from a
+  grant has a count above the free entries beyond all grants and queued
+  claims, the cluster makes a new claim of that count at once.
 * A cluster with no claim sends a job packet only when the free entries
   beyond all grants and queued claims cover the packet's count.
 * A cluster gives up its claims and grants when it leaves ACTIVE or its
   job leaves the Admitted state.
 
-Claims wait in a queue of 4 entries for each cluster of the build. A
-cluster that gives up loses every claim and grant it holds, including a
-claim made or granted in that cycle. A claim that reaches the head of the
-queue while its cluster has no packet offered by the DMA (``pkt_valid``
-low) leaves without a grant, as does a claim made at the take of a job's
-last packet. Every grant is therefore kept for a cluster that has a packet
-to send. Claims given up while queued stay in the queue until they reach
-its head, where they leave without a grant. Until then their counts still stand among the queued
-claims above. No claim is made while the queue is full, and the cluster
-then claims at a later held slot.
+A cluster has a claim from the cycle in which it makes it, so every grant
+is used by a packet of the count that it was claimed for. A claim made at
+a held slot is for the packet that its cluster offers, which can then
+leave only on a grant. A claim made at once is for the job's next data
+packet, whose count is the same or 0 (section 14.3).
+
+Claims wait in a queue of 4 entries for each cluster of the build. A claim
+joins the queue in the cycle after it is made. When claims of several
+clusters wait to join, one joins a cycle, lowest cluster first, and every
+claim made is kept. A cluster makes no further claim while its last claim
+waits to join, other than in the cycle in which that claim joins. A cluster
+that gives up loses every claim and grant it holds, including a claim made
+or granted in that cycle. A claim that reaches the head of the queue while
+its cluster has no packet offered by the DMA (``pkt_valid`` low) leaves
+without a grant, as does a claim made at the take of a job's last packet.
+Every grant is therefore kept for a cluster that has a packet to send.
+Claims given up while queued stay in the queue until they reach its head,
+where they leave without a grant. Until then their counts still stand among
+the queued claims above. A claim waits to join while the queue is full.
 
 While answer room is short, each backlogged cluster therefore sends
 packets in proportion to its limit, which is its weight for weights of 1 to

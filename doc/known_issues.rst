@@ -362,13 +362,6 @@ completed packets                      test check every packet's count, but the 
 Take after a withdrawn offer proved    The ring's take, error and stop in adjacent cycles are checked
 by no proof                            by assertions and ``pdma_take_at_error`` only. No DMA proof
                                        includes the ring engine.
-Claims and packets of different        A claim made at once after a take has the count of the packet
-answer counts                          just taken, and a later take with a grant subtracts the count of
-                                       its own packet. When the two differ, as between a ``SCAN_SETUP``
-                                       and a data packet of another count, entries can stay kept with
-                                       no claim behind them until the cluster's job ends, and the
-                                       assertion that a cluster with no granted claim holds no entries
-                                       fails (design review, W2). No test shows that the case arose.
 Skew between the units' clock trees    The hold budget leaves 30 ps for skew between the clock trees
 is not checked                         of two units, which the top's clock tree must meet. hw_top is
                                        not laid out, so no step checks it, and the outputs of the glue

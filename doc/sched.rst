@@ -667,8 +667,10 @@ section 10.3). It keeps the following state.
 =================  ==========================================================
 State              Contents
 =================  ==========================================================
+``want_q[c]``      Claim of cluster ``c`` made and not yet in the queue, with
+                   its count
 Claim queue        One entry a claimed packet (cluster, count), ``4 Clusters``
-                   deep, in the order the claims were made
+                   deep, in the order the claims joined it
 ``pending_q[c]``   Claims of cluster ``c`` waiting in the queue
 ``ready_q[c]``     Claims of cluster ``c`` granted and not yet used
 ``grant_q[c]``     Entries kept for cluster ``c``
@@ -677,43 +679,51 @@ Claim queue        One entry a claimed packet (cluster, count), ``4 Clusters``
 ``standing_q``     ``granted_q`` plus the counts of all queued entries
 =================  ==========================================================
 
-A cluster with a claim (``pending_q`` or ``ready_q`` not zero) has answer
-room when ``grant_q`` covers its packet's count. Any other cluster has it
-when the free count less ``standing_q`` covers the count. The head of the
-queue is granted when its cluster has a packet offered by the DMA and the
-free count less ``granted_q`` covers its count, at most one a cycle, and
-moves its count from the queued claims to the cluster's grant, so
-``standing_q`` does not change. A head claim whose cluster has no packet
+A cluster with a claim (``want_q`` set, or ``pending_q`` or ``ready_q`` not
+zero) has answer room when ``grant_q`` covers its packet's count. Any other
+cluster has it when the free count less ``standing_q`` covers the count.
+The head of the queue is granted when its cluster has a packet offered by
+the DMA and the free count less ``granted_q`` covers its count, at most one
+a cycle, and moves its count from the queued claims to the cluster's grant,
+so ``standing_q`` does not change. A head claim whose cluster has no packet
 offered leaves without a grant. A take with a grant is booked in the cycle
-after it, when it subtracts the count from both totals and from
-``grant_q`` of the cluster. The take closes the round robin's path, which
-is too long to carry on into the totals. In that cycle the cluster shows no
-room, and the free count has already lost the packet's reservation, so the
-room of every other cluster and of the head claim only reads low.
-``granted_q`` never exceeds the free count plus the count being booked, so
-a granted packet always finds its reservation.
+after it, when it subtracts the count from both totals and from ``grant_q``
+of the cluster. The take closes the round robin's path, which is too long
+to carry on into the totals. In that cycle the cluster shows no room, and
+the free count has already lost the packet's reservation, so the room of
+every other cluster and of the head claim only reads low. ``granted_q``
+never exceeds the free count plus the count being booked, so a granted
+packet always finds its reservation.
 
-A claim is pushed for a held slot of a cluster that is short of room, or
+A claim is made for a held slot of a cluster that is short of room, or
 when a take with a grant is booked while its count exceeds the room beyond
-``standing_q``. One claim is pushed a cycle. When a held slot of one
-cluster meets the booked take of another, the cluster of higher index
-pushes, and the other claims at its next held slot. A claim waits one cycle in a register
-before it joins the queue, where it counts against its cluster's limit. The second kind keeps a cluster of
-weight 1, which uses its one slot a turn for the granted packet, from
-waiting a further round before it claims again. No claim is pushed for a
-``SCAN_SETUP`` once the set-up has one, because the data packets that
-follow need more entries than the set-up.
+``standing_q``. The second kind keeps a cluster of weight 1, which uses its
+one slot a turn for the granted packet, from waiting a further round before
+it claims again. No such claim is made for a ``SCAN_SETUP``, because the
+data packets that follow need more entries than the set-up. A claim is
+first held in ``want_q`` of its cluster and counts against the cluster's
+limit there. Each cycle the lowest cluster with ``want_q`` set writes its
+claim to the queue, so a held slot of one cluster and the booked take of
+another that claim in one cycle both keep their claims. The queue is
+written from these registers only, because the decision sits at the end of
+the packet offer's path from the DMA. A cluster whose ``want_q`` is set and
+does not leave in that cycle makes no new claim.
+
+A cluster with a claim in ``want_q`` is a claimant, so the packet that its
+held slot claimed for cannot leave on the room beyond ``standing_q`` while
+the claim waits. A take with a grant therefore subtracts the count of the
+grant it uses, and a cluster never keeps entries without a granted claim.
 
 A queue entry cannot be removed from the middle. When a cluster's job
 leaves the Admitted state or the cluster leaves ACTIVE, its grants are
 returned to the totals at once and its queued claims are counted in
 ``stale_q``. They leave without a grant when they reach the head. A claim
-pushed, granted or waiting in the register in the cycle of the give-up is
-given up with the others. A claim pushed at the take of a job's last packet
-finds no packet offered at the head and leaves without a grant, so no grant
-is kept for a cluster without an admitted job. A claim is not made
-while the queue is full, which can only happen while it holds given-up
-entries, and the cluster then claims at a later held slot.
+made, written to the queue, granted or waiting in ``want_q`` in the cycle
+of the give-up is given up with the others. A claim made at the take of a
+job's last packet finds no packet offered at the head and leaves without a
+grant, so no grant is kept for a cluster without an admitted job. A claim
+waits in ``want_q`` while the queue is full, which can only happen while
+the queue holds given-up entries.
 
 The room decision uses registers only: the free count, ``standing_q`` or
 ``grant_q``, and the DMA's count, in one 10-bit subtraction and a compare

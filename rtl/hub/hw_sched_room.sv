@@ -27,11 +27,17 @@ module hw_sched_room
   localparam int unsigned FifoCountWidth = $clog2(Depth + 1);
   localparam int unsigned StandingWidth = $clog2(Depth * MaxAnswers + JobAnswerEntries + 1);
 
+  // Claims waiting to join the queue
+  logic [Clusters-1:0] want_q;
+  logic [Clusters-1:0] want_d;
+  logic [NeedWidth-1:0] want_need_q[Clusters];
+  logic [NeedWidth-1:0] want_need_d[Clusters];
+  logic [Clusters-1:0] want_pick;
+  logic [Clusters-1:0] claim_new;
+
   // Claim queue
-  logic push_d;
-  claim_t push_claim_d;
-  logic push_q;
-  claim_t push_claim_q;
+  logic push;
+  claim_t push_claim;
   logic push_ready;
   logic head_valid;
   claim_t head;
@@ -56,7 +62,6 @@ module hw_sched_room
   logic [Clusters-1:0] used;
   logic [Clusters-1:0] renew;
   logic [Clusters-1:0] head_here;
-  logic [Clusters-1:0] in_flight;
   logic [Clusters-1:0] used_q;
   logic [Clusters-1:0] used_setup_q;
   logic [NeedWidth-1:0] used_need_q;
@@ -78,9 +83,12 @@ module hw_sched_room
   // Room beyond the grants and the claims still queued
   assign spare = (StandingWidth'(free_i) > standing_q) ? StandingWidth'(free_i) - standing_q : '0;
 
+  // A claim waiting to join the queue makes its cluster a claimant, so that
+  // the packet it was made for cannot leave on the spare room and leave the
+  // claim to a packet of another count.
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
-      claimant[c] = (pending_q[c] != '0) || (ready_q[c] != '0);
+      claimant[c] = want_q[c] || (pending_q[c] != '0) || (ready_q[c] != '0);
       room_o[c]   = !used_q[c] && (claimant[c] ? (grant_q[c] >= JqCountWidth'(need_i[c])) :
                                                  (StandingWidth'(need_i[c]) <= spare));
       used[c] = take_i[c] && claimant[c] && (need_i[c] != '0);
@@ -116,41 +124,63 @@ module hw_sched_room
   // ==========================================================================
 
   // A class that uses a grant while the room is short claims again at once,
-  // so that the wait for its next turn does not count against it. One claim is
-  // pushed a cycle. When a held slot of one class meets the booked take of
-  // another, the class of higher index pushes, and the other claims at its
-  // next held slot.
+  // so that the wait for its next turn does not count against it. Each class
+  // keeps its claim in a register of its own until the queue takes it, so
+  // claims made in one cycle are all kept. The decision sits at the end of
+  // the packet offer's path from the DMA, so the queue is written from these
+  // registers.
   always_comb begin
-    push_claim_d = '0;
-    push_d       = 1'b0;
     for (int unsigned c = 0; c < Clusters; c++) begin
-      in_flight[c] = push_q && (push_claim_q.cluster == ClusterWidth'(c));
       held[c] = (ClaimCountWidth + 1)'(pending_q[c]) + (ClaimCountWidth + 1)'(ready_q[c]) +
-                (ClaimCountWidth + 1)'(in_flight[c]);
+                (ClaimCountWidth + 1)'(want_q[c]);
+      claim_new[c] = claim_i[c] && (held[c] < (ClaimCountWidth + 1)'(limit[c]));
       renew[c] = used_q[c] && !used_setup_q[c] && (StandingWidth'(used_need_q) > spare) &&
                  (held[c] <= (ClaimCountWidth + 1)'(limit[c]));
-      if (claim_i[c] && (held[c] < (ClaimCountWidth + 1)'(limit[c]))) begin
-        push_d               = 1'b1;
-        push_claim_d.cluster = ClusterWidth'(c);
-        push_claim_d.need    = need_i[c];
-      end else if (renew[c]) begin
-        push_d               = 1'b1;
-        push_claim_d.cluster = ClusterWidth'(c);
-        push_claim_d.need    = used_need_q;
+    end
+  end
+
+  // Lowest waiting class joins first
+  always_comb begin
+    want_pick  = '0;
+    push       = 1'b0;
+    push_claim = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      if (want_q[c] && !push) begin
+        want_pick[c]       = 1'b1;
+        push               = 1'b1;
+        push_claim.cluster = ClusterWidth'(c);
+        push_claim.need    = want_need_q[c];
       end
     end
   end
 
-  // The claim is registered before it joins the queue, because the decision
-  // sits at the end of the packet offer's path from the DMA. A claim in this
-  // stage counts against its class's limit.
+  // Claim register of each class, cleared when its job ends
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      want_d[c]      = want_q[c] && !(want_pick[c] && push_ready);
+      want_need_d[c] = want_need_q[c];
+      if (!want_d[c] && claim_new[c]) begin
+        want_d[c]      = 1'b1;
+        want_need_d[c] = need_i[c];
+      end else if (!want_d[c] && renew[c]) begin
+        want_d[c]      = 1'b1;
+        want_need_d[c] = used_need_q;
+      end
+      if (!open_i[c]) begin
+        want_d[c] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      push_q       <= 1'b0;
-      push_claim_q <= '0;
+      want_q <= '0;
+      for (int unsigned c = 0; c < Clusters; c++) begin
+        want_need_q[c] <= '0;
+      end
     end else begin
-      push_q       <= push_d;
-      push_claim_q <= push_claim_d;
+      want_q      <= want_d;
+      want_need_q <= want_need_d;
     end
   end
 
@@ -161,9 +191,9 @@ module hw_sched_room
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
-      .in_valid_i (push_q),
+      .in_valid_i (push),
       .in_ready_o (push_ready),
-      .in_data_i  (push_claim_q),
+      .in_data_i  (push_claim),
       .out_valid_o(head_valid),
       .out_ready_i(pop),
       .out_data_o (head),
@@ -203,13 +233,13 @@ module hw_sched_room
   always_comb begin
     used_need = '0;
     cleared   = '0;
-    push_need = push_q && push_ready ? JqCountWidth'(push_claim_q.need) : '0;
+    push_need = push && push_ready ? JqCountWidth'(push_claim.need) : '0;
     for (int unsigned c = 0; c < Clusters; c++) begin
       logic push_here;
       logic pop_stale;
       logic pop_live;
       logic pop_grant;
-      push_here = push_q && push_ready && (push_claim_q.cluster == ClusterWidth'(c));
+      push_here = want_pick[c] && push_ready;
       pop_stale = pop && head_here[c] && (stale_q[c] != '0);
       pop_live = pop && head_here[c] && (stale_q[c] == '0);
       pop_grant = grant_pop && head_here[c];
@@ -285,7 +315,7 @@ module hw_sched_room
   `HW_ASSERT(RoomGrantSum_A, StandingWidth'(granted_q) == grant_sum)
   `HW_ASSERT(RoomStandingCovers_A, standing_q >= StandingWidth'(granted_q))
   `HW_ASSERT(RoomQueueCount_A, StandingWidth'(fifo_count) == queued_sum)
-  `HW_ASSERT(RoomClaimNeedsRoom_A, push_d |-> push_claim_d.need != '0)
+  `HW_ASSERT(RoomClaimNeedsRoom_A, push |-> push_claim.need != '0)
   `HW_ASSERT(RoomTakeCovered_A, (take_i & ~room_o) == '0)
 
   for (genvar c = 0; c < Clusters; c++) begin : gen_assert
@@ -294,6 +324,10 @@ module hw_sched_room
     `HW_ASSERT(RoomUsedReady_A, used[c] |-> ready_q[c] != '0)
     `HW_ASSERT(RoomBookedReady_A, used_q[c] |-> ready_q[c] != '0 || !$past(open_i[c]))
     `HW_ASSERT(RoomClosedEmpty_A, !open_i[c] |=> !claimant[c])
+    `HW_ASSERT(RoomClaimKept_A, (claim_new[c] || renew[c]) && open_i[c] |=> want_q[c])
+    `HW_ASSERT(
+        RoomGrantCoversOffer_A,
+        (ready_q[c] != '0) && open_i[c] && offer_i[c] |-> grant_q[c] >= JqCountWidth'(need_i[c]))
   end
 
 endmodule
