@@ -269,6 +269,20 @@ class hw_ref_scan;
     next_result = 0;
   endfunction
 
+  // Result of a pattern as it crosses the link, with packets of
+  // packet_slices slices from slice 0. The last answer of a SCAN_DATA packet
+  // carries its SCAN credit, and the controller clears the bit before it
+  // queues the result.
+  function scan_result_fields_t link_result(int unsigned pattern, int unsigned packet_slices);
+    scan_result_fields_t fields;
+    int unsigned         window_end;
+    fields        = results[pattern];
+    window_end    = (pattern + 2) * length - 1;
+    fields.credit = (pattern + 1 == patterns) ||
+                    ((window_end + length) / packet_slices != window_end / packet_slices);
+    return fields;
+  endfunction
+
   function msg_t expected_msg(int unsigned pattern);
     msg_t msg;
     msg          = '0;

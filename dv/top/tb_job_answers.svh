@@ -19,10 +19,17 @@ typedef struct {
 seen_result_t seen_results[MaxClusters][$];
 bit           answers_watch = 1'b0;
 
+// SCAN packets sent to each cluster and SCAN credits back from it, by
+// CREDIT message and by result
+int unsigned  scan_sent[MaxClusters];
+int unsigned  scan_credited[MaxClusters];
+int unsigned  result_credits[MaxClusters];
+
 always @(posedge clk) if (group == GROUP_JOB && answers_watch) begin : answer_monitor
-  head_t        head;
-  int unsigned  cluster;
-  seen_result_t result;
+  head_t          head;
+  int unsigned    cluster;
+  seen_result_t   result;
+  credit_fields_t credit;
 
   // Takes, with the offer the DMA showed for the cluster
   if (hw_harness_pkg::pdma_take_valid === 1'b1) begin
@@ -31,44 +38,83 @@ always @(posedge clk) if (group == GROUP_JOB && answers_watch) begin : answer_mo
     else taken_info[cluster].push_back(hw_harness_pkg::pdma_take_info);
   end
 
-  // SCAN_RESULT is a one-flit CTRL message
+  // SCAN packet heads leaving the controller
+  if (rst_n && ctrl_flit.valid === 1'b1 && ctrl_flit.flit.ctrl.ftype[0] === 1'b1 &&
+      ctrl_flit.flit.ctrl.vnet == VNET_SCAN) begin
+    head    = head_t'(ctrl_flit.flit.payload);
+    cluster = int'(head.dst.y) * MeshX + int'(head.dst.x);
+    if (cluster < MaxClusters) scan_sent[cluster]++;
+  end
+
+  // SCAN_RESULT and CREDIT are one-flit CTRL messages
   if (rst_n && ctrl_in_flit.valid === 1'b1 && ctrl_in_flit.flit.ctrl.ftype[0] === 1'b1 &&
       ctrl_in_flit.flit.ctrl.vnet == VNET_CTRL) begin
-    head = head_t'(ctrl_in_flit.flit.payload);
+    head    = head_t'(ctrl_in_flit.flit.payload);
+    cluster = int'(head.src.y) * MeshX + int'(head.src.x);
     if (head.mtype == MSG_SCAN_RESULT) begin
-      cluster       = int'(head.src.y) * MeshX + int'(head.src.x);
       result.tag    = head.tag;
       result.fields = scan_result_fields_t'(head.fields);
-      if (cluster < MaxClusters) seen_results[cluster].push_back(result);
+      if (cluster < MaxClusters) begin
+        seen_results[cluster].push_back(result);
+        if (result.fields.credit) result_credits[cluster]++;
+      end
+    end
+    if (head.mtype == MSG_CREDIT && cluster < MaxClusters) begin
+      credit = credit_fields_t'(head.fields);
+      scan_credited[cluster] += int'(credit.scan);
     end
   end
 end
+
+// Every SCAN packet sent to the cluster is credited exactly once, by a
+// CREDIT message or by the credit bit of its last SCAN_RESULT
+task automatic check_scan_credits(input int unsigned cluster);
+  longint unsigned start;
+  start = cycle;
+  while (scan_credited[cluster] + result_credits[cluster] < scan_sent[cluster] &&
+         cycle - start < 10_000) begin
+    @(posedge clk);
+  end
+  repeat (100) @(posedge clk);
+  $display("MEASURE answers credits: cluster %0d sent %0d SCAN packets, %0d credited by CREDIT, %0d by SCAN_RESULT",
+           cluster, scan_sent[cluster], scan_credited[cluster], result_credits[cluster]);
+  check(scan_credited[cluster] + result_credits[cluster] == scan_sent[cluster],
+        $sformatf("cluster %0d: %0d SCAN packets sent, %0d credited (%0d by CREDIT, %0d by SCAN_RESULT)",
+                  cluster, scan_sent[cluster], scan_credited[cluster] + result_credits[cluster],
+                  scan_credited[cluster], result_credits[cluster]));
+endtask
 
 // Packets taken and results sent for the cluster's jobs, in ring order,
 // against the job reference. A job that ended early took a prefix of its
 // packets, which ends before the next job's SCAN_SETUP (length 1).
 task automatic check_job_packets(input int unsigned cluster, input hw_ref_job jobs[$]);
-  pdma_pkt_t    want;
-  pdma_pkt_t    got;
-  seen_result_t result;
-  int unsigned  packets;
-  int unsigned  taken;
-  int unsigned  given;
-  int unsigned  caused;
-  int unsigned  wrong;
-  int unsigned  results_wrong;
-  bit           prefix;
-  string        first;
+  pdma_pkt_t           want;
+  pdma_pkt_t           got;
+  seen_result_t        result;
+  scan_result_fields_t expected;
+  scan_result_fields_t credit_bit;
+  int unsigned         credit_missing;
+  int unsigned         credit_extra;
+  int unsigned         packets;
+  int unsigned         taken;
+  int unsigned         given;
+  int unsigned         caused;
+  int unsigned         wrong;
+  int unsigned         results_wrong;
+  bit                  prefix;
+  string               first;
 
   foreach (jobs[j]) begin
-    prefix        = (jobs[j].want_end == JOB_END_PREFIX);
-    packets       = jobs[j].data_packets() + 1;
-    taken         = 0;
-    given         = 0;
-    caused        = 0;
-    wrong         = 0;
-    results_wrong = 0;
-    first         = "";
+    prefix         = (jobs[j].want_end == JOB_END_PREFIX);
+    packets        = jobs[j].data_packets() + 1;
+    taken          = 0;
+    given          = 0;
+    caused         = 0;
+    wrong          = 0;
+    results_wrong  = 0;
+    credit_missing = 0;
+    credit_extra   = 0;
+    first          = "";
     for (int unsigned packet = 0; packet < packets; packet++) begin
       want = jobs[j].packet_info(packet);
       if (prefix && packet != 0 &&
@@ -113,19 +159,28 @@ task automatic check_job_packets(input int unsigned cluster, input hw_ref_job jo
         results_wrong++;
         break;
       end
-      result = seen_results[cluster].pop_front();
-      if (result.tag != TagWidth'(jobs[j].index) ||
-          result.fields != jobs[j].run.results[pattern]) begin
+      result   = seen_results[cluster].pop_front();
+      expected = jobs[j].run.link_result(pattern, JobSlotSlices);
+      if (result.tag != TagWidth'(jobs[j].index) || result.fields != expected) begin
         if (results_wrong == 0) begin
           note($sformatf("%s: SCAN_RESULT %0d tag %02h fields %08h, want tag %02h fields %08h",
                          jobs[j].name, pattern, result.tag, result.fields, jobs[j].index,
-                         jobs[j].run.results[pattern]));
+                         expected));
         end
         results_wrong++;
       end
+
+      // Credit bit alone
+      credit_bit        = '0;
+      credit_bit.credit = 1'b1;
+      if (result.tag == TagWidth'(jobs[j].index) && (result.fields ^ expected) == credit_bit) begin
+        if (expected.credit) credit_missing++;
+        else credit_extra++;
+      end
     end
-    check(results_wrong == 0, $sformatf("%s: %0d of %0d SCAN_RESULT messages differ or missing",
-                                        jobs[j].name, results_wrong, jobs[j].patterns));
+    check(results_wrong == 0,
+          $sformatf("%s: %0d of %0d SCAN_RESULT messages differ or missing, of which %0d lack the packet's credit and %0d carry one that is not due",
+                    jobs[j].name, results_wrong, jobs[j].patterns, credit_missing, credit_extra));
 
     if (prefix) begin
       $display("MEASURE answers %s: L = %0d, N = %0d, ended early after %0d of %0d data packets, %0d given by the DMA, %0d results",
@@ -216,6 +271,11 @@ task automatic test_answers(input int unsigned length);
   job_setup(64, 8);
   foreach (taken_info[c]) taken_info[c].delete();
   foreach (seen_results[c]) seen_results[c].delete();
+  foreach (scan_sent[c]) begin
+    scan_sent[c]      = 0;
+    scan_credited[c]  = 0;
+    result_credits[c] = 0;
+  end
   taken_unoffered = 0;
   answers_watch   = 1'b1;
   set_chains(target, length, ready);
@@ -285,6 +345,8 @@ task automatic test_answers(input int unsigned length);
     check_chains(target);
     check_chains(other);
   end
+  check_scan_credits(target);
+  check_scan_credits(other);
   answers_watch = 1'b0;
 
   check_job_packets(target, target_jobs);
