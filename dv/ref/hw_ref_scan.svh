@@ -290,6 +290,19 @@ class hw_ref_scan;
     next_result = 0;
   endfunction
 
+  // Result of a pattern as it crosses the link, with packets of
+  // packet_slices slices from slice 0. A result whose window ends at the last
+  // slice of its packet, or of the run, carries the packet's SCAN credit, and
+  // the controller clears the bit before it queues the result.
+  function scan_result_fields_t link_result(int unsigned pattern, int unsigned packet_slices);
+    scan_result_fields_t fields;
+    int unsigned         window_end;
+    fields        = results[pattern];
+    window_end    = (pattern + 2) * length - 1;
+    fields.credit = (pattern + 1 == patterns) || ((window_end + 1) % packet_slices == 0);
+    return fields;
+  endfunction
+
   // Set only on the result of a window that ends at its packet's last slice
   function bit result_credit(int unsigned pattern);
     hw_scan_packet packet;
