@@ -298,302 +298,305 @@ the reset values.
 
 The tests are listed below.
 
-============================  ======================================================
-Test                          Stimulus and checks
-============================  ======================================================
-``share_fair``                Eight clusters (0, 5, 10, 15, 3, 6, 9, 12) with
-                              weights 1, 2, 3, 4, 1, 2, 3, 4 run jobs of 4, 9, 14
-                              and 19 patterns, so all of them end together. After
-                              the warm-up ``JOB_STATUS`` must show 8 jobs admitted
-                              at a cost of 800. Over 200,000 cycles each share must
-                              be within 3 percent of its target, and the SCAN
-                              payload must be 8 flits every ``S`` cycles. The slot
-                              sequence of the window must match the reference
-                              model (section 2.3). No launch
-                              may slip. The memory model and ``PDMA_STATUS`` must
-                              show 16 reads in flight. Every job must end with its
-                              expected status and the log must hold the one failing
-                              result. No cluster may be fenced.
-``share_isolation``           The same clusters and weights. After a window of
-                              100,000 cycles (shares checked) cluster 15 (weight 4)
-                              holds its chains not ready. It must be FENCED within
-                              2,048 cycles of the stop by its scan progress timer
-                              (``CL_CTRL`` causes and unit bits, ``FENCE_STATUS``,
-                              every credit home in ``CL_STATUS``). The rate of every
-                              other cluster over 100,000 cycles from the fence must
-                              differ from its rate before the stop by less than 2
-                              percent, and no flit may go to cluster 15. The slot
-                              sequences of the window before the stop and of the
-                              window after the fence must match the reference
-                              model, the second with an idle run of 4 slots in
-                              place of each turn of cluster 15. No launch
-                              may slip. Its job ends FENCED and the others OK or
-                              FAIL.
-``share_isolation_held``      ``share_isolation`` with the chains of cluster 15
-                              ready in 5% of the cycles at random from the start
-                              (``+SLOW=5``), so its credits cover only part of
-                              each turn of weight 4 and it fills the rest with
-                              held slots. Its share before the stop is printed
-                              and not judged, and the window before the stop is
-                              compared with the model in which cluster 15 is
-                              bound (section 2.3). The other clusters' rates must
-                              move by less than 2% after its fence, and the held
-                              slots of ``SLOT_IDLE`` are printed.
-``share_isolation_mid_turn``  ``share_isolation`` with windows of 50,000 cycles,
-                              in which the host fences cluster 15 by ``CL_CTRL``
-                              right after the second packet of one of its turns
-                              is taken (``+MID_TURN=2``). The write takes less
-                              than a slot, so the fence must rise after 1 to 3 of
-                              the 4 packets of that turn. Its chains stay ready. The
-                              slot sequence from the first window to the end of
-                              the second is compared with the model, in which the
-                              cluster becomes idle after its last packet launched.
-                              Its next turn must then be an idle run of 4 slots at
-                              its next arrival, and no run may come earlier. The
-                              cluster's last take must come before its fence rise
-                              at the tile. The fence must show the host cause
-                              alone. When the fence rises at the tile, at least
-                              one SCAN packet of cluster 15 must be open: handed
-                              to the controller NI and not yet on the link, on
-                              the link or in the mesh with its head not yet at
-                              the cluster's port, or with its head at the port
-                              and its tail not yet there.
-``share_weights``             The same clusters with weights 1, 2, 3, 4, 1, 2, 3, 4
-                              for 50,000 cycles (shares checked), then 4, 3, 2, 1,
-                              4, 3, 2, 1 written while the jobs run. After 2,000
-                              cycles the shares over 100,000 cycles must follow the
-                              new weights within 3 percent. No launch may slip.
-``share_slow``                The clusters and weights of ``share_fair``, with the
-                              chains of cluster 15 (weight 4) ready in the first
-                              cycle of every 16, and its job sized to outlast the
-                              window at that rate. Over 200,000 cycles in whole
-                              rounds, from the first launch of a turn of cluster 0
-                              to that of a later turn, the slot sequence must
-                              match the model with cluster 15 bound. Cluster 15
-                              must have exactly the model's slots, filled or held,
-                              and every cluster's slots must be within 3 percent
-                              of its weight share. ``SLOT_IDLE``, read at every
-                              turn start of cluster 0, must rise in each round by
-                              the held slots of that round in the sequence, and at
-                              least one slot must be held. The flit rate of
-                              every cluster is printed. No launch may slip, no job
-                              may send a ``SCAN_SETUP`` or end in the window, and
-                              every job must end with its expected status. Then
-                              ``SLOT_CTRL`` is written with its own value at a
-                              turn start of cluster 0. ``SLOT_IDLE`` must read 0
-                              after it and count the held slots of the sequence
-                              again, round by round, over the next 10,000 cycles.
-``share_slow_fence``          ``share_slow`` with a window of 100,000 cycles, then
-                              the chains of cluster 15 held not ready. It must be
-                              FENCED within 2,048 cycles of the stop by its scan
-                              progress timer, with every credit home. Over
-                              200,000 cycles from the first turn of cluster 0
-                              after the fence, the rate of every other cluster
-                              must differ from its rate before the stop by less
-                              than 2 percent, no flit may go to cluster 15, and
-                              the slot sequence must match the model with an idle
-                              run of 4 slots for each turn of cluster 15.
-                              ``SLOT_IDLE`` must not change over that window,
-                              because the runs of a fenced cluster are not
-                              counted. No launch may slip, and no other job may end
-                              in either window. The job of cluster 15 ends FENCED
-                              and the others OK or FAIL.
-``fence_power_vc``            Jobs on clusters 15, 0, 5 and 10. In the cycle after a
-                              ``SCAN_DATA`` head to cluster 15 leaves the
-                              controller, the power switch of cluster 15 is turned
-                              off, so the packet's body flits are in the mesh. The
-                              cluster must be FENCED within 2,048 cycles with cause
-                              power and every credit home. No head may go to it
-                              after it is FENCED. The other clusters must receive
-                              flits in the 5,000 cycles after the fence and their
-                              jobs must end OK. After power returns and a release,
-                              a new job on cluster 15 must end OK.
-``fence_hung_polled``         A job on cluster 9. ``REG_RD`` packets of ``NI_ID`` are
-                              injected every 500 cycles, and the chains hold ready
-                              low just after one of them. The cluster must be
-                              FENCED within 2,048 cycles of the stall by its scan
-                              timer alone. At least two reads committed during the
-                              stall must be answered with data, at least two later
-                              ones with ``COMPL`` FENCED from REGS, and no read
-                              after a FENCED answer with data. The job ends FENCED.
-``fence_slow_axi``            ``PROGRESS_TIMEOUT`` at its minimum of 1,024 and a
-                              memory read latency of 1,536 cycles. A job of 2
-                              patterns on cluster 2 must end OK with the cluster
-                              never fenced, while the longest wait between two of
-                              its ``SCAN_DATA`` packets exceeds the timeout.
-``fence_slow_axi_1100``       The same at a read latency of 1,100 cycles, where
-                              the wait from the job's ``SCAN_SETUP`` to its first
-                              ``SCAN_DATA`` must exceed the timeout.
-``fence_mbist_long``          ``PROGRESS_TIMEOUT`` at 1,024. March C- over 1,024 rows
-                              of 8 words on cluster 1 (81,920 operations) with a
-                              checkerboard run queued behind it. Meanwhile a job
-                              on cluster 4 whose chains are never ready must be
-                              FENCED within 2,048 cycles of its first
-                              ``SCAN_DATA`` by the scan timer. Both MBIST runs must
-                              be answered as the March model predicts, the second
-                              after the first left the bus, and cluster 1 never
-                              fenced.
-``fence_release``             A job on cluster 7. A release of the ACTIVE cluster
-                              and a write of both bits must be refused. Its power
-                              falls, it must be FENCED with cause power and its job
-                              end FENCED. A fence bit then changes nothing. A
-                              release while the power is off must be held pending
-                              with the cluster FENCED. When the power returns the
-                              cluster must turn ACTIVE only after its repair chain
-                              is loaded (at least 2,560 shifts), with no cause
-                              left. A host fence and release follow, then a job
-                              that must end OK.
-``fence_lrc``                 After the allocator's boot and a quota of 4 for every
-                              cluster, three failing bits in one word of SRAM 1 of
-                              cluster 15 make its cache request spare row 0. The
-                              host fences the cluster when the request leaves the
-                              tile. The fence must rise before the grant can reach
-                              the cluster, that is before the grant's head leaves
-                              the allocator plus 2 cycles for each of the 7 routers
-                              on its way. While FENCED the
-                              wrapper of SRAM 1 must receive the spare row through
-                              the repair chain. After the release ``LRC_STATUS``
-                              must show one entry and nothing outstanding,
-                              ``LRC_ENTRY[0]`` the soft row, ``LRC_ENTRY[1]``
-                              nothing, and ``ALLOC_ACTIVE`` one record owned. March
-                              C- must then pass on the repaired SRAM.
-``fence_lrc_load``            ``PROGRESS_TIMEOUT`` at 1,024. Two ``LRC_CMD`` RELOAD
-                              to cluster 11 back to back, each answered after a
-                              whole load of the 2,560-bit chain. Both must be
-                              answered OK more than two loads after the first
-                              commit, with the cluster never fenced. Then a
-                              RELOAD is outstanding when the host fences the
-                              cluster: it must be FENCED (cause host, every
-                              credit home) before the RELOAD's ``COMPL`` reaches
-                              the controller, and the ``COMPL`` must be OK. After
-                              the release a job must end OK (design review, R5).
-``share_deficit_cap``         Clusters 0, 5, 10 and 15 at weight 1 with jobs of 2
-                              patterns and ``PROGRESS_TIMEOUT`` at 65,535. Once all
-                              stream, the chains of cluster 0 are held for 6,000
-                              cycles, so its job stays backlogged without credits.
-                              In the 4,000 cycles after they run again, cluster 0
-                              must never take two ``SCAN_DATA`` packets with no
-                              packet to another cluster between them, because at
-                              most 8 flits of its deficit are kept when a quantum
-                              of 9 is added. No cluster may be fenced and every
-                              job must end OK (design review, R12).
-``fence_job_timer``           ``JOB_TIMEOUT`` of 20,000 and a job of 19 patterns on
-                              cluster 6. DRAINING must start 20,000 cycles after
-                              admission (checked against the ``SCAN_SETUP`` on the
-                              link, within 32 cycles before and 8 after), the
-                              cluster must be FENCED with cause job timer alone and
-                              every credit home, and the job end FENCED with job
-                              state none in ``CL_CTRL``. After the release a job
-                              must end OK.
-``share_polled``              ``share_isolation`` with a read every 200 cycles. The
-                              rate change and the slips are checked as without
-                              the reads, because CTRL flits take only cycles that
-                              no SCAN flit can use. Every read must be answered
-                              exactly once, matched by tag.
-``pace_fence_open``           Clusters 15, 0, 5 and 10 at weights 2, 1, 1, 1. The
-                              delay from the start of a ``CL_CTRL`` write to the
-                              fence is first measured on cluster 15 while it is
-                              idle. With the jobs running, the host fence of
-                              cluster 15 is then timed to rise just after the head
-                              that follows its last packet of a turn, so that the
-                              two SCAN VCs are held by a packet of cluster 15 and
-                              one of another cluster. A fence that misses this
-                              case is released and a new job started, at most 6
-                              times. Each fence must make the cluster FENCED
-                              within 2,048 cycles with cause host and every credit
-                              home, and end its job FENCED. No head may go to it
-                              after it is FENCED, the others must receive flits
-                              and end OK, and after a release a job must end OK.
-``pace_power_open``           The same clusters. The power of cluster 15 falls
-                              when its two packets hold both SCAN VCs with body
-                              flits still to be sent. It must be FENCED within
-                              2,048 cycles with cause power and every credit home,
-                              the others must go on and end OK, and after power
-                              returns and a release a job must end OK.
-``pace_same_cluster``         The same clusters with jobs of 2 patterns. At least
-                              one head of cluster 15 must be sent while its earlier
-                              packet holds the other SCAN VC, and every job must
-                              end OK. The order is checked by the monitor.
-``pace_slot_rewrite``         The same clusters. ``SLOT_CTRL`` is written to 15, 9,
-                              12 and back to its first value while the jobs run,
-                              3,000 cycles apart. The launches must keep the grid
-                              of each length with the slips counted, none may slip
-                              at 15, a write must clear the count, and
-                              ``SLOT_STATUS[19:16]`` must show the new length.
-                              Every job must end OK with all its results, and
-                              every packet arrive in order.
-``pace_slot_regs``            ``SLOT_CTRL`` and ``SLOT_STATUS`` read by both hosts at
-                              reset (13 and 0x000D0000), written and read back from
-                              the APB host and then from the JTAG host, each while
-                              it owns the lock. Lengths below 9 (8, 7, 0, and 0 in
-                              bits [3:0] with the upper bits set) are refused with
-                              an error and change nothing, a write from the host
-                              without the lock is refused, bits [31:4] are ignored
-                              and read zero, 9 and 15 are taken, and a write of
-                              ``SLOT_STATUS`` changes nothing.
-``pace_lone_cluster``         A job of 2 patterns on cluster 15 alone, whose
-                              packets are chosen at every phase of the slot by its
-                              credit loop. It must end OK and no launch may slip.
-``pace_ready_phase``          A job of 2 patterns on cluster 10 alone, with its
-                              chains ready in half of the cycles at random, so its
-                              credits, and with them its takes, come at any phase
-                              of the slot. The cluster holds its turn between its
-                              credits, and ``SLOT_IDLE`` must show held slots, so
-                              that the takes are judged beside them. Every phase
-                              must see a take that finds the lane idle. No launch
-                              may slip, every launch must
-                              fall on a slot start of the grid from reset, and
-                              every packet taken with the lane idle must be
-                              launched no later than the first slot that starts 4
-                              or more cycles after its take. The job must end OK.
-``share_refill``              Small build, ``SLOT_CTRL`` written to 11, chains of
-                              16 cells and ``N = 200 * w``. The jobs are posted
-                              lightest first, each once the cluster before it has
-                              sent its first ``SCAN_DATA`` packet, so the staging
-                              buffer fills while the clusters join. From 4,000
-                              cycles after the last job, over 14,080 cycles (128
-                              rounds), each share must be within 3 percent of its
-                              target and no set-up may fall in the window. Then
-                              cluster 3 (weight 4) holds its chains not ready. It
-                              must be FENCED within 2,048 cycles of the stop by its
-                              scan progress timer, with every credit home. From
-                              1,500 cycles after the fence, over an equal window,
-                              the rate of every other cluster must differ from its
-                              rate before the stop by less than 2 percent, and no
-                              flit may go to cluster 3. Slips and held slots are
-                              printed.
-``share_refill_large``        ``share_refill`` in the large build with clusters 0
-                              to 7, fencing cluster 7. A window is 64 rounds
-                              (14,080 cycles).
-``share_refill_large_four``   ``share_refill_large`` with clusters 0 to 3 alone
-                              (``+CLUSTERS=4``), fencing cluster 3.
-``share_room``                Small build at the reset ``S`` of 13, chains of 1
-                              cell and ``N = 1,600 * w``, every job posted at once.
-                              The window opens 3,000 cycles after the last job and
-                              lasts 12,090 cycles (93 rounds) or more, in whole
-                              rounds, until every cluster has sent 50
-                              ``SCAN_DATA`` packets in it, at most 200,000 cycles.
-                              Each share must then be within 3 percent of its
-                              target and every cluster must launch a
-                              ``SCAN_DATA`` packet. No set-up may fall in the
-                              window. Held slots are printed.
-``share_room_l2``             ``share_room`` with chains of 2 cells and
-                              ``N = 800 * w`` (``+CHAIN=2``).
-``share_room_l2_large``       ``share_room_l2`` in the large build with clusters
-                              0 to 7, over 12,220 cycles (47 rounds) or more.
-``share_room_large``          ``share_room`` in the large build with clusters 0 to
-                              7, over 12,220 cycles (47 rounds) or more.
-``share_room_sixteen``        ``share_room_large`` with all 16 clusters at weight 1
-                              (``+CLUSTERS=16``). No share is promised beyond 8
-                              admitted clusters, so the shares are printed and
-                              not judged. From 3,000 cycles after the jobs, every
-                              cluster must launch a ``SCAN_DATA`` packet in each
-                              of 4 spans of 3,120 cycles (15 rounds), and no job
-                              may end or start a set-up.
-``share_room_sixteen_staged`` ``share_room_sixteen`` with the jobs posted one by
-                              one, each once the cluster before it has sent its
-                              first ``SCAN_DATA`` packet (``+STAGGER``).
-============================  ======================================================
+==============================  ======================================================
+Test                            Stimulus and checks
+==============================  ======================================================
+``share_fair``                  Eight clusters (0, 5, 10, 15, 3, 6, 9, 12) with
+                                weights 1, 2, 3, 4, 1, 2, 3, 4 run jobs of 4, 9, 14
+                                and 19 patterns, so all of them end together. After
+                                the warm-up ``JOB_STATUS`` must show 8 jobs admitted
+                                at a cost of 800. Over 200,000 cycles each share must
+                                be within 3 percent of its target, and the SCAN
+                                payload must be 8 flits every ``S`` cycles. The slot
+                                sequence of the window must match the reference
+                                model (section 2.3). No launch
+                                may slip. The memory model and ``PDMA_STATUS`` must
+                                show 16 reads in flight. Every job must end with its
+                                expected status and the log must hold the one failing
+                                result. No cluster may be fenced.
+``share_isolation``             The same clusters and weights. After a window of
+                                100,000 cycles (shares checked) cluster 15 (weight 4)
+                                holds its chains not ready. It must be FENCED within
+                                2,048 cycles of the stop by its scan progress timer
+                                (``CL_CTRL`` causes and unit bits, ``FENCE_STATUS``,
+                                every credit home in ``CL_STATUS``). The rate of every
+                                other cluster over 100,000 cycles from the fence must
+                                differ from its rate before the stop by less than 2
+                                percent, and no flit may go to cluster 15. The slot
+                                sequences of the window before the stop and of the
+                                window after the fence must match the reference
+                                model, the second with an idle run of 4 slots in
+                                place of each turn of cluster 15. No launch
+                                may slip. Its job ends FENCED and the others OK or
+                                FAIL.
+``share_isolation_held``        ``share_isolation`` with the chains of cluster 15
+                                ready in 5% of the cycles at random from the start
+                                (``+SLOW=5``), so its credits cover only part of
+                                each turn of weight 4 and it fills the rest with
+                                held slots. Its share before the stop is printed
+                                and not judged, and the window before the stop is
+                                compared with the model in which cluster 15 is
+                                bound (section 2.3). The other clusters' rates must
+                                move by less than 2% after its fence, and the held
+                                slots of ``SLOT_IDLE`` are printed.
+``share_isolation_mid_turn``    ``share_isolation`` with windows of 50,000 cycles,
+                                in which the host fences cluster 15 by ``CL_CTRL``
+                                right after the second packet of one of its turns
+                                is taken (``+MID_TURN=2``). The write takes less
+                                than a slot, so the fence must rise after 1 to 3 of
+                                the 4 packets of that turn. Its chains stay ready. The
+                                slot sequence from the first window to the end of
+                                the second is compared with the model, in which the
+                                cluster becomes idle after its last packet launched.
+                                Its next turn must then be an idle run of 4 slots at
+                                its next arrival, and no run may come earlier. The
+                                cluster's last take must come before its fence rise
+                                at the tile. The fence must show the host cause
+                                alone. When the fence rises at the tile, at least
+                                one SCAN packet of cluster 15 must be open: handed
+                                to the controller NI and not yet on the link, on
+                                the link or in the mesh with its head not yet at
+                                the cluster's port, or with its head at the port
+                                and its tail not yet there.
+``share_weights``               The same clusters with weights 1, 2, 3, 4, 1, 2, 3, 4
+                                for 50,000 cycles (shares checked), then 4, 3, 2, 1,
+                                4, 3, 2, 1 written while the jobs run. After 2,000
+                                cycles the shares over 100,000 cycles must follow the
+                                new weights within 3 percent. No launch may slip.
+``share_slow``                  The clusters and weights of ``share_fair``, with the
+                                chains of cluster 15 (weight 4) ready in the first
+                                cycle of every 16, and its job sized to outlast the
+                                window at that rate. Over 200,000 cycles in whole
+                                rounds, from the first launch of a turn of cluster 0
+                                to that of a later turn, the slot sequence must
+                                match the model with cluster 15 bound. Cluster 15
+                                must have exactly the model's slots, filled or held,
+                                and every cluster's slots must be within 3 percent
+                                of its weight share. ``SLOT_IDLE``, read at every
+                                turn start of cluster 0, must rise in each round by
+                                the held slots of that round in the sequence, and at
+                                least one slot must be held. The flit rate of
+                                every cluster is printed. No launch may slip, no job
+                                may send a ``SCAN_SETUP`` or end in the window, and
+                                every job must end with its expected status. Then
+                                ``SLOT_CTRL`` is written with its own value at a
+                                turn start of cluster 0. ``SLOT_IDLE`` must read 0
+                                after it and count the held slots of the sequence
+                                again, round by round, over the next 10,000 cycles.
+``share_slow_fence``            ``share_slow`` with a window of 100,000 cycles, then
+                                the chains of cluster 15 held not ready. It must be
+                                FENCED within 2,048 cycles of the stop by its scan
+                                progress timer, with every credit home. Over
+                                200,000 cycles from the first turn of cluster 0
+                                after the fence, the rate of every other cluster
+                                must differ from its rate before the stop by less
+                                than 2 percent, no flit may go to cluster 15, and
+                                the slot sequence must match the model with an idle
+                                run of 4 slots for each turn of cluster 15.
+                                ``SLOT_IDLE`` must not change over that window,
+                                because the runs of a fenced cluster are not
+                                counted. No launch may slip, and no other job may end
+                                in either window. The job of cluster 15 ends FENCED
+                                and the others OK or FAIL.
+``fence_power_vc``              Jobs on clusters 15, 0, 5 and 10. In the cycle after a
+                                ``SCAN_DATA`` head to cluster 15 leaves the
+                                controller, the power switch of cluster 15 is turned
+                                off, so the packet's body flits are in the mesh. The
+                                cluster must be FENCED within 2,048 cycles with cause
+                                power and every credit home. No head may go to it
+                                after it is FENCED. The other clusters must receive
+                                flits in the 5,000 cycles after the fence and their
+                                jobs must end OK. After power returns and a release,
+                                a new job on cluster 15 must end OK.
+``fence_hung_polled``           A job on cluster 9. ``REG_RD`` packets of ``NI_ID`` are
+                                injected every 500 cycles, and the chains hold ready
+                                low just after one of them. The cluster must be
+                                FENCED within 2,048 cycles of the stall by its scan
+                                timer alone. At least two reads committed during the
+                                stall must be answered with data, at least two later
+                                ones with ``COMPL`` FENCED from REGS, and no read
+                                after a FENCED answer with data. The job ends FENCED.
+``fence_slow_axi``              ``PROGRESS_TIMEOUT`` at its minimum of 1,024 and a
+                                memory read latency of 1,536 cycles. A job of 2
+                                patterns on cluster 2 must end OK with the cluster
+                                never fenced, while the longest wait between two of
+                                its ``SCAN_DATA`` packets exceeds the timeout.
+``fence_slow_axi_1100``         The same at a read latency of 1,100 cycles, where
+                                the wait from the job's ``SCAN_SETUP`` to its first
+                                ``SCAN_DATA`` must exceed the timeout.
+``fence_mbist_long``            ``PROGRESS_TIMEOUT`` at 1,024. March C- over 1,024 rows
+                                of 8 words on cluster 1 (81,920 operations) with a
+                                checkerboard run queued behind it. Meanwhile a job
+                                on cluster 4 whose chains are never ready must be
+                                FENCED within 2,048 cycles of its first
+                                ``SCAN_DATA`` by the scan timer. Both MBIST runs must
+                                be answered as the March model predicts, the second
+                                after the first left the bus, and cluster 1 never
+                                fenced.
+``fence_release``               A job on cluster 7. A release of the ACTIVE cluster
+                                and a write of both bits must be refused. Its power
+                                falls, it must be FENCED with cause power and its job
+                                end FENCED. A fence bit then changes nothing. A
+                                release while the power is off must be held pending
+                                with the cluster FENCED. When the power returns the
+                                cluster must turn ACTIVE only after its repair chain
+                                is loaded (at least 2,560 shifts), with no cause
+                                left. A host fence and release follow, then a job
+                                that must end OK.
+``fence_lrc``                   After the allocator's boot and a quota of 4 for every
+                                cluster, three failing bits in one word of SRAM 1 of
+                                cluster 15 make its cache request spare row 0. The
+                                host fences the cluster when the request leaves the
+                                tile. The fence must rise before the grant can reach
+                                the cluster, that is before the grant's head leaves
+                                the allocator plus 2 cycles for each of the 7 routers
+                                on its way. While FENCED the
+                                wrapper of SRAM 1 must receive the spare row through
+                                the repair chain. After the release ``LRC_STATUS``
+                                must show one entry and nothing outstanding,
+                                ``LRC_ENTRY[0]`` the soft row, ``LRC_ENTRY[1]``
+                                nothing, and ``ALLOC_ACTIVE`` one record owned. March
+                                C- must then pass on the repaired SRAM.
+``fence_lrc_load``              ``PROGRESS_TIMEOUT`` at 1,024. Two ``LRC_CMD`` RELOAD
+                                to cluster 11 back to back, each answered after a
+                                whole load of the 2,560-bit chain. Both must be
+                                answered OK more than two loads after the first
+                                commit, with the cluster never fenced. Then a
+                                RELOAD is outstanding when the host fences the
+                                cluster: it must be FENCED (cause host, every
+                                credit home) before the RELOAD's ``COMPL`` reaches
+                                the controller, and the ``COMPL`` must be OK. After
+                                the release a job must end OK (design review, R5).
+``share_deficit_cap``           Clusters 0, 5, 10 and 15 at weight 1 with jobs of 2
+                                patterns and ``PROGRESS_TIMEOUT`` at 65,535. Once all
+                                stream, the chains of cluster 0 are held for 6,000
+                                cycles, so its job stays backlogged without credits.
+                                In the 4,000 cycles after they run again, cluster 0
+                                must never take two ``SCAN_DATA`` packets with no
+                                packet to another cluster between them, because at
+                                most 8 flits of its deficit are kept when a quantum
+                                of 9 is added. No cluster may be fenced and every
+                                job must end OK (design review, R12).
+``fence_job_timer``             ``JOB_TIMEOUT`` of 20,000 and a job of 19 patterns on
+                                cluster 6. DRAINING must start 20,000 cycles after
+                                admission (checked against the ``SCAN_SETUP`` on the
+                                link, within 32 cycles before and 8 after), the
+                                cluster must be FENCED with cause job timer alone and
+                                every credit home, and the job end FENCED with job
+                                state none in ``CL_CTRL``. After the release a job
+                                must end OK.
+``share_polled``                ``share_isolation`` with a read every 200 cycles. The
+                                rate change and the slips are checked as without
+                                the reads, because CTRL flits take only cycles that
+                                no SCAN flit can use. Every read must be answered
+                                exactly once, matched by tag.
+``pace_fence_open``             Clusters 15, 0, 5 and 10 at weights 2, 1, 1, 1. The
+                                delay from the start of a ``CL_CTRL`` write to the
+                                fence is first measured on cluster 15 while it is
+                                idle. With the jobs running, the host fence of
+                                cluster 15 is then timed to rise just after the head
+                                that follows its last packet of a turn, so that the
+                                two SCAN VCs are held by a packet of cluster 15 and
+                                one of another cluster. A fence that misses this
+                                case is released and a new job started, at most 6
+                                times. Each fence must make the cluster FENCED
+                                within 2,048 cycles with cause host and every credit
+                                home, and end its job FENCED. No head may go to it
+                                after it is FENCED, the others must receive flits
+                                and end OK, and after a release a job must end OK.
+``pace_power_open``             The same clusters. The power of cluster 15 falls
+                                when its two packets hold both SCAN VCs with body
+                                flits still to be sent. It must be FENCED within
+                                2,048 cycles with cause power and every credit home,
+                                the others must go on and end OK, and after power
+                                returns and a release a job must end OK.
+``pace_same_cluster``           The same clusters with jobs of 2 patterns. At least
+                                one head of cluster 15 must be sent while its earlier
+                                packet holds the other SCAN VC, and every job must
+                                end OK. The order is checked by the monitor.
+``pace_slot_rewrite``           The same clusters. ``SLOT_CTRL`` is written to 15, 9,
+                                12 and back to its first value while the jobs run,
+                                3,000 cycles apart. The launches must keep the grid
+                                of each length with the slips counted, none may slip
+                                at 15, a write must clear the count, and
+                                ``SLOT_STATUS[19:16]`` must show the new length.
+                                Every job must end OK with all its results, and
+                                every packet arrive in order.
+``pace_slot_regs``              ``SLOT_CTRL`` and ``SLOT_STATUS`` read by both hosts at
+                                reset (13 and 0x000D0000), written and read back from
+                                the APB host and then from the JTAG host, each while
+                                it owns the lock. Lengths below 9 (8, 7, 0, and 0 in
+                                bits [3:0] with the upper bits set) are refused with
+                                an error and change nothing, a write from the host
+                                without the lock is refused, bits [31:4] are ignored
+                                and read zero, 9 and 15 are taken, and a write of
+                                ``SLOT_STATUS`` changes nothing.
+``pace_lone_cluster``           A job of 2 patterns on cluster 15 alone, whose
+                                packets are chosen at every phase of the slot by its
+                                credit loop. It must end OK and no launch may slip.
+``pace_ready_phase``            A job of 2 patterns on cluster 10 alone, with its
+                                chains ready in half of the cycles at random, so its
+                                credits, and with them its takes, come at any phase
+                                of the slot. The cluster holds its turn between its
+                                credits, and ``SLOT_IDLE`` must show held slots, so
+                                that the takes are judged beside them. Every phase
+                                must see a take that finds the lane idle. No launch
+                                may slip, every launch must
+                                fall on a slot start of the grid from reset, and
+                                every packet taken with the lane idle must be
+                                launched no later than the first slot that starts 4
+                                or more cycles after its take. The job must end OK.
+``share_refill``                Small build, ``SLOT_CTRL`` written to 11, chains of
+                                16 cells and ``N = 200 * w``. The jobs are posted
+                                lightest first, each once the cluster before it has
+                                sent its first ``SCAN_DATA`` packet, so the staging
+                                buffer fills while the clusters join. From 4,000
+                                cycles after the last job, over 14,080 cycles (128
+                                rounds), each share must be within 3 percent of its
+                                target and no set-up may fall in the window. Then
+                                cluster 3 (weight 4) holds its chains not ready. It
+                                must be FENCED within 2,048 cycles of the stop by its
+                                scan progress timer, with every credit home. From
+                                1,500 cycles after the fence, over an equal window,
+                                the rate of every other cluster must differ from its
+                                rate before the stop by less than 2 percent, and no
+                                flit may go to cluster 3. Slips and held slots are
+                                printed.
+``share_refill_large``          ``share_refill`` in the large build with clusters 0
+                                to 7, fencing cluster 7. A window is 64 rounds
+                                (14,080 cycles).
+``share_refill_large_four``     ``share_refill_large`` with clusters 0 to 3 alone
+                                (``+CLUSTERS=4``), fencing cluster 3.
+``share_room``                  Small build at the reset ``S`` of 13, chains of 1
+                                cell and ``N = 1,600 * w``, every job posted at once.
+                                The window opens 3,000 cycles after the last job and
+                                lasts 12,090 cycles (93 rounds) or more, in whole
+                                rounds, until every cluster has sent 50
+                                ``SCAN_DATA`` packets in it, at most 200,000 cycles.
+                                Each share must then be within 3 percent of its
+                                target and every cluster must launch a
+                                ``SCAN_DATA`` packet. No set-up may fall in the
+                                window. Held slots are printed.
+``share_room_l2``               ``share_room`` with chains of 2 cells and
+                                ``N = 800 * w`` (``+CHAIN=2``).
+``share_room_l2_large``         ``share_room_l2`` in the large build with clusters
+                                0 to 7, over 12,220 cycles (47 rounds) or more.
+``share_room_l2_large_four``    ``share_room_l2_large`` with clusters 0 to 3 alone
+                                (``+CLUSTERS=4``), over 12,090 cycles (93 rounds) or
+                                more.
+``share_room_large``            ``share_room`` in the large build with clusters 0 to
+                                7, over 12,220 cycles (47 rounds) or more.
+``share_room_sixteen``          ``share_room_large`` with all 16 clusters at weight 1
+                                (``+CLUSTERS=16``). No share is promised beyond 8
+                                admitted clusters, so the shares are printed and
+                                not judged. From 3,000 cycles after the jobs, every
+                                cluster must launch a ``SCAN_DATA`` packet in each
+                                of 4 spans of 3,120 cycles (15 rounds), and no job
+                                may end or start a set-up.
+``share_room_sixteen_staged``   ``share_room_sixteen`` with the jobs posted one by
+                                one, each once the cluster before it has sent its
+                                first ``SCAN_DATA`` packet (``+STAGGER``).
+==============================  ======================================================
 
 In ``share_slow`` and ``share_slow_fence`` the scan host of cluster 15 takes
 8 slices in 128 cycles, where its 4 slots of a round of 20 at ``S = 13``
@@ -636,6 +639,9 @@ cluster then sends about one packet in 1,000 cycles, and a window of 12,000
 cycles holds so few of its packets that one packet is 8% of its share. The
 window grows until the lightest cluster has sent 50 packets, so one packet
 is at most 2% of its share.
+With eight clusters a weight-4 cluster takes 20% of the link, against 40%
+with four, so ``share_room_l2_large_four`` measures clusters 0 to 3 alone to
+give the large build the load of the small one.
 
 Every test ends with the whole-run checks: no SRAM bus error in the cluster
 models, no unexpected completion entry, no link rule broken, no AXI or fuse
@@ -1033,9 +1039,6 @@ Test                          Team sim  Verilator  Cycles  Result
 ``share_room``                fail      fail       15,462  Shares 4.8%, 18.1%, 32.0% and 45.2% against 10%,
                                                            20%, 30% and 40%, every cluster launching, 550
                                                            held slots
-``share_room_l2``             fail      fail       15,444  Shares 10.4%, 20.9%, 31.3% and 37.4%, every
-                                                           share 4.4% to 6.6% off its target, 47 held
-                                                           slots
 ``share_room_large``          fail      fail       15,760  Shares of 5.2%, 9.5%, 15.2%, 22.7%, 2.0%, 9.3%,
                                                            15.1% and 21.1% against 5%, 10%, 15% and 20%
                                                            twice, six of them missed, 544 held slots
@@ -1047,9 +1050,9 @@ cycles with shares of 6.8%, 16.7%, 32.7% and 43.8%, and
 ``share_room_large`` 54,080 cycles with cluster 4 at 2.3% against 5% and
 five shares missed.
 
-The verdicts on the second design are listed below, with the wall time of
-the team's simulator, compile included. Verilator
-printed the same figures. Its runs took 7 s to 48 s after builds of 396 s
+The verdicts of the refill tests on the second design are listed below,
+with the wall time of the team's simulator, compile included. Verilator
+printed the same figures. Its runs took at most 48 s after builds of 396 s
 (small) and 544 s (large) of processor time.
 
 ============================  ========  =========  ======  =====  ==================================================
@@ -1064,20 +1067,7 @@ Test                          Team sim  Verilator  Cycles  Wall   Result
 ``share_refill_large_four``   pass      pass       35,865  45 s   Every share within 0.1%, fenced after 1,091
                                                                   cycles, other rates moved by 0.12% at most, 2
                                                                   slips
-``share_room``                pass      pass       16,418  5 s    12,870 cycles, every share within 1.0%, 611
-                                                                  held slots
-``share_room_l2``             fail      fail       15,444  4 s    The figures of the first design: shares 10.4%,
-                                                                  20.9%, 31.3% and 37.4%, 47 held slots
-``share_room_large``          pass      pass       55,752  27 s   52,000 cycles, every share within 0.2%, 3,167
-                                                                  held slots
 ============================  ========  =========  ======  =====  ==================================================
-
-In ``share_room_l2`` the clusters of weights 1 to 3 sent 93, 186 and 279
-packets in 93 rounds, one a round for each unit of weight, and cluster 3
-sent 333 of the 372 that its weight gives. Only 47 held slots were placed
-in the whole run, so most of the 39 missing slots were not held. That fits
-a cluster that the round robin passes with no packet ready, which shortens
-the round for the others (section 10.4).
 
 ``share_refill`` passed with every share on its target and no rate change
 when the four jobs were posted at once, because the staging slots were then
@@ -1111,42 +1101,52 @@ Wall time, team's simulator         42 s to 49 s, compile included
 Verilator                           17 s run after a build of 583 s
 ==================================  ==============================================
 
-The answer room tests ran again at the seeds of the test list on the design
-that carries a data packet's SCAN credit in its last ``SCAN_RESULT``
-(Interface Specification, section 7). They ran in the team's simulator with
-``make test-team JOBS=1 THREADS=1`` and ``ONLY`` naming the tests, and
+The answer room tests ran at the seeds of the test list on the design that
+carries a data packet's SCAN credit in its last ``SCAN_RESULT`` when the
+packet's last slice ends a window (Interface Specification, section 7).
+``share_room_l2`` and ``share_room_l2_large_four`` ran on the current
+design, which also holds each answer room claim in a register of its
+cluster (section 10.3), in the team's simulator with ``make test`` and
+``ONLY`` naming the test. The other rows, and the Verilator runs, are from
+the design before the claims were held in registers. They ran in the
+team's simulator with ``make test-team JOBS=1 THREADS=1``, and
 ``share_room_l2`` and ``share_room_l2_large`` also in Verilator with ``make
-test-verilator JOBS=1 COVERAGE=0``. Verilator printed the same figures as
-the team's simulator. The verdicts are listed below, with the wall time of
-the team's simulator, compile included.
+test-verilator JOBS=1 COVERAGE=0``, which printed the same figures as the
+team's simulator. The verdicts are listed below, with the wall time of the
+team's simulator, compile included.
 
-=========================  ========  =========  ======  =====  ==================================================
-Test                       Team sim  Verilator  Cycles  Wall   Result
-=========================  ========  =========  ======  =====  ==================================================
-``share_room``             pass      not run    16,224  5 s    12,870 cycles, every share within 0.9%, 606 held
-                                                               slots
-``share_room_l2``          pass      pass       15,444  4 s    12,090 cycles, every share on its target, no held
-                                                               slot
-``share_room_l2_large``    pass      pass       16,752  15 s   13,000 cycles, every share on its target, 1,000
-                                                               ``SCAN_DATA`` packets, no held slot, every launch
-                                                               gap 13 cycles
-``share_room_large``       pass      not run    55,752  29 s   52,000 cycles, every share on its target, 3,163
-                                                               held slots
-=========================  ========  =========  ======  =====  ==================================================
+==============================  ========  =========  ======  =====  ==================================================
+Test                            Team sim  Verilator  Cycles  Wall   Result
+==============================  ========  =========  ======  =====  ==================================================
+``share_room``                  pass      not run    16,224  5 s    12,870 cycles, every share within 0.9%, 606 held
+                                                                    slots
+``share_room_l2``               pass      pass       15,444  4 s    12,090 cycles, shares 10.0%, 20.0%, 30.0% and
+                                                                    40.0% with 93, 186, 279 and 372 ``SCAN_DATA``
+                                                                    packets, no held slot, no slip, link
+                                                                    utilisation 0.6923
+``share_room_l2_large``         pass      pass       16,752  15 s   13,000 cycles, every share on its target, 1,000
+                                                                    ``SCAN_DATA`` packets, no held slot, every launch
+                                                                    gap 13 cycles
+``share_room_l2_large_four``    pass      not run    15,444  22 s   12,090 cycles, the figures of ``share_room_l2``
+``share_room_large``            pass      not run    55,752  29 s   52,000 cycles, every share on its target, 3,163
+                                                                    held slots
+==============================  ========  =========  ======  =====  ==================================================
 
 The Verilator runs of ``share_room_l2`` and ``share_room_l2_large`` took
 8 s and 16 s after builds of 384 s (small) and 545 s (large) of processor
 time on one core, the large verilation alone 156 s and 15 GB.
 
-``share_room_l2`` ran in the team's simulator on the design before that
-change too and gave the figures of the first design (shares 10.4%, 20.9%,
-31.3% and 37.4%, 47 held slots). ``share_room_l2_large`` passed on that
-design as well. Over 13,260 cycles its shares lay within 0.8% of their
-targets, the largest error being that of cluster 1 (9.92% for 10%), with
-998 ``SCAN_DATA`` packets, 22 held slots and launch gaps of up to 78 cycles.
-The test therefore does not show the loss of ``share_room_l2``. In its large
-build each weight-4 cluster takes 20% of the link, against 40% in the small
-build. A run of the same row with ``+CLUSTERS=4``, which measures clusters 0
-to 3 alone, gave shares of 11.1%, 22.3%, 33.3% and 33.3% on the design before
-the change, with 114 held slots, and every share on its target with no held
-slot on the current design.
+Before the SCAN credit was carried in a result, ``share_room_l2`` failed in
+both simulators on the first and second designs with shares of 10.4%,
+20.9%, 31.3% and 37.4% and 47 held slots. Clusters 0 to 2 sent 93, 186 and
+279 packets in 93 rounds, one a round for each unit of weight, and cluster
+3 sent 333 of the 372 that its weight gives. Most of the 39 missing slots
+were not held, which fits a cluster that the round robin passes with no
+packet ready, so the round is shortened for the others (section 10.4).
+Before the change ``share_room_l2_large_four`` failed in the team's
+simulator with shares of 11.1%, 22.3%, 33.3% and 33.3% (cluster 3 16.8% off
+its target), 93, 186, 278 and 278 packets and 114 held slots.
+``share_room_l2_large`` passed then too, over 13,260 cycles with every share
+within 0.8% of its target, 22 held slots and launch gaps of up to 78
+cycles, so it does not show the loss. ``share_room_l2_large_four`` is the
+large-build test that does.
