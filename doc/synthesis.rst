@@ -139,134 +139,146 @@ path between the clocks falls under one of these exceptions.
 4. Results
 ==========
 
-``make synth`` and ``SYNTH_SEED=1 make synth`` were each run once on the
-current RTL, with the clock at 2,777 ps, beside other work on the shared
-machine. Both passed with no negative setup slack. The figures of seed 0,
-the default of ``make synth``, are listed below.
+``make synth`` (seed 0, its default) and ``SYNTH_SEED=1 make synth
+BUILD=build/seed1`` were each run once on the current RTL, with the clock at
+2,777 ps, beside other work on the shared machine. Both passed with no
+negative setup slack. Their figures are listed below.
 
-==================================  ==============================================================
-Figure                              Value
-==================================  ==============================================================
-Cells                               1,602,885
-Registers                           383,967
-Cell area                           238,410 um2
-Worst setup slack, ``clk_i``        12.7 ps, hw_pdma, into a refill need register of the staging
-                                    slots (``u_slots.need_q``)
-Endpoints with negative slack       0
-Worst setup slack, ``tck_i``        2,545 ps, answer data into the TAP's status (maximum delay)
-Slack, layout estimate              325 ps (wires, clock tree and port buffers estimated)
-Peak memory                         1.5 GB
-==================================  ==============================================================
+==================================  ========================================  ========================================
+Figure                              Seed 0                                    Seed 1
+==================================  ========================================  ========================================
+Cells                               1,601,141                                 1,602,682
+Registers                           384,055                                   384,055
+Cell area                           238,512 um2                               238,675 um2
+Worst setup slack, ``clk_i``        78.0 ps, hw_sched                         71.8 ps, hw_sched
+Start of the worst path             Head of a cluster's window of             Read pointer of the answer room's claim
+                                    uncredited SCAN packets                   queue (``u_room.u_claims.rd_ptr_q``)
+                                    (``u_cluster.scan_head_q``)
+End of the worst path               Entry of the job event queue              Given-up claim count of a cluster
+                                    (``u_jq.mem_q``)                          (``u_room.stale_q``)
+Endpoints with negative slack       0                                         0
+Worst setup slack, ``tck_i``        2,546 ps, answer data into the TAP's      2,534 ps, the same path
+                                    status (maximum delay)
+Slack, layout estimate              214 ps                                    317 ps
+Peak memory                         1.5 GB                                    1.5 GB
+Run time                            84 s                                      91 s
+==================================  ========================================  ========================================
 
 The slacks of synthesis are taken with ideal clocks and wires by fan-out,
 before any repair, and ``make synth`` judges these. The layout estimate adds
-wires, the clock tree and the repair of the netlist, and gives 325 ps with
-seed 0 and 189 ps with seed 1. The estimate is not a timing check, so it
+wires, the clock tree and the buffers at the ports. In both runs its latest
+path runs from a ring's count of packets left in hw_pdma
+(``u_ring.takes_left_q``) through the DMA's offer into the deficit counters
+of hw_sched (``u_drr.deficit_q``). The estimate is not a timing check, so it
 decides neither run.
 
-The cells and worst setup slack of each unit are listed below. Cells are
-summed over the instances of a unit, and its slack is the worst of them. A
-dash marks a unit without endpoints in that clock.
+The cells and worst setup slack of each unit with seed 0 are listed below.
+Cells are summed over the instances of a unit, and its slack is the worst of
+them. A dash marks a unit without endpoints in that clock.
 
 ==============  =========  =========  ===========  ===========
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,657      1,271        2,545      
-hw_sched        1          62,087     89.1         \-         
-hw_pdma         1          48,883     12.7         \-         
-hw_alloc        1          36,507     166.7        \-         
-hw_ni           18         274,395    892.2        \-         
-hw_rtr          16         773,664    161.8        \-         
-hw_scanhost     16         74,000     853.5        \-         
-hw_mbist        16         82,336     979.7        \-         
-hw_bira         16         117,808    385.8        \-         
-hw_lrc          16         124,496    745.5        \-         
-hw_hub          1          2          \-           \-         
-hw_tile         16         6,912      \-           \-         
-hw_top          1          138        1,185        7,900      
-Total                      1,602,885
+hw_access       1          1,643      1,321        2,546
+hw_sched        1          62,358     78.0         \-
+hw_pdma         1          48,770     304.8        \-
+hw_alloc        1          36,153     119.6        \-
+hw_ni           18         269,614    778.4        \-
+hw_rtr          16         773,472    172.2        \-
+hw_scanhost     16         74,208     1,091        \-
+hw_mbist        16         82,480     734.4        \-
+hw_bira         16         117,088    622.2        \-
+hw_lrc          16         123,216    678.9        \-
+hw_hub          1          1          \-           \-
+hw_tile         16         12,000     \-           \-
+hw_top          1          138        1,250        7,900
+Total                      1,601,141
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only.
 
 The slack of a unit moves between runs whose sources differ, also where the
 unit's own sources do not, and between seeds of synthesis on the same
-sources, because each draws another order of the gates. Earlier runs moved
-a unit's slack by up to 443 ps in this way. A margin before placement
-therefore holds only where it exceeds this spread, which the 12.7 ps of
-hw_pdma with seed 0 does not. The unit slacks of the two seeds are listed
-below. With seed 1 the design has 1,607,914 cells and a worst slack of
-111.5 ps, in hw_rtr.
+sources, because each draws another order of the gates. The two seeds of the
+current RTL differ by up to 415 ps in one unit (hw_scanhost), and earlier
+runs differed by up to 443 ps. A margin before placement therefore holds only
+where it exceeds this spread, which the slacks of hw_sched, hw_pdma,
+hw_alloc and hw_rtr do not in either run. The unit slacks of the two seeds
+are listed below.
 
 ==============  ===========  ===========
 Unit            Seed 0       Seed 1
                 (ps)         (ps)
 ==============  ===========  ===========
-hw_access       1,271        1,298      
-hw_sched        89.1         140.7      
-hw_pdma         12.7         367.2      
-hw_alloc        166.7        149.9      
-hw_ni           892.2        743.1      
-hw_rtr          161.8        111.5      
-hw_scanhost     853.5        622.9      
-hw_mbist        979.7        865.9      
-hw_bira         385.8        495.6      
-hw_lrc          745.5        816.7      
-hw_top          1,185        925.2      
+hw_access       1,321        1,320
+hw_sched        78.0         71.8
+hw_pdma         304.8        103.7
+hw_alloc        119.6        158.5
+hw_ni           778.4        888.0
+hw_rtr          172.2        102.0
+hw_scanhost     1,091        675.3
+hw_mbist        734.4        498.0
+hw_bira         622.2        574.1
+hw_lrc          678.9        873.5
+hw_top          1,250        1,002
 ==============  ===========  ===========
 
 5. Paths
 ========
 
-One path missed the clock after the allocator was wired in: the record state
-of the fuse store through the find-first of the grant stage to the write
-enables of the 4,096-bit fuse shadow, 74 ps short. A relocated record now
-has its data written in the cycle after its take, and the shadow's write
-enables no longer wait for the take (allocator document, section 4). The
-clock was not relaxed.
+On the RTL that first wired in the allocator, one path missed the clock: the
+record state of the fuse store through the find-first of the grant stage to
+the write enables of the 4,096-bit fuse shadow, 74 ps short. A relocated
+record now has its data written in the cycle after its take, and the
+shadow's write enables no longer wait for the take (allocator document,
+section 4). The clock was not relaxed.
 
-In an earlier run, hw_pdma had 69 ps from a ring's state through the read
-choice and the tail pointer of the chosen cluster to the links of the
-staging slots' lists (``u_slots.next_q``). A slot now joins its list in the
-cycle after its allocation, from registers, and the descriptor check's
-multiply is split over its two stages (Pattern DMA document, sections 4.2
-and 5.3).
+On the RTL before the staging slots' join, hw_pdma had 69 ps of slack from a
+ring's state through the read choice and the tail pointer of the chosen
+cluster to the links of the staging slots' lists (``u_slots.next_q``). A slot
+now joins its list in the cycle after its allocation, from registers, and
+the descriptor check's multiply is split over its two stages (Pattern DMA
+document, sections 4.2 and 5.3). On the current RTL hw_pdma has 304.8 ps
+with seed 0, from the staging write queue's read pointer into the flag of a
+free slot (``u_slots.free_any_q``), and 103.7 ps with seed 1, from a ring's
+state into a refill need register (``u_slots.need_q``).
 
-Two paths of hw_sched were cut by registers. The path from a host's pending
-descriptor to the deficit counters of the weighted round robin
-(``u_drr.deficit_q``), 58 ps in an earlier run, was cut by registering the
-host class's offer. The path from the DMA's offer through the take to a
-ring's count of packets left (``u_ring.takes_left_q``), 114 ps in the same
-run, was cut by registering the take (section 8.3). On the netlists
-of both seeds on the RTL before the answer room claims, as on that of the
-registered take, a timing query found no path from
-``u_host.pending_desc_q`` to ``u_drr.deficit_q``, constrained or not. The
-query was not repeated on the current netlists.
+Two paths of hw_sched were cut by registers. On the RTL after the slots'
+join, before the registered take, the path from a host's pending descriptor
+to the deficit counters of the weighted round robin (``u_drr.deficit_q``)
+had 58 ps of slack, and the path from the DMA's offer through the take to a
+ring's count of packets left (``u_ring.takes_left_q``) had 114 ps. The first
+was cut by registering the host class's offer, the second by registering the
+take (section 8.3). On the netlists of both seeds on the RTL before the
+answer room claims, as on that of the registered take, a timing query found
+no path from ``u_host.pending_desc_q`` to ``u_drr.deficit_q``, constrained
+or not. The query was not repeated on the current netlists.
 
-The claims on the job event queue's answer room first ran from the
-queue's free count through the room decision, the round robin's choice and
-the take into the room unit's standing total. That path missed the clock
-by 100.4 ps in whole-design synthesis, and the path from the DMA's offer
-into the claim queue missed it by 151.8 ps in the large build's hw_sched
-alone. A claim now waits in a register before it joins the queue, and a
-used grant is booked in the cycle after its take (Scheduler, section 6.7).
-hw_sched then has 89.1 ps with seed 0 and 140.7 ps with seed 1, both on the
-room unit's given-up claim counts (``u_room.stale_q``).
+On the RTL that first added the claims on the job event queue's answer room,
+a claim ran from the queue's free count through the room decision, the
+round robin's choice and the take into the room unit's standing total. That
+path missed the clock by 100.4 ps in whole-design synthesis, and the path
+from the DMA's offer into the claim queue missed it by 151.8 ps in the large
+build's hw_sched alone. A claim now waits in a register of its cluster
+(``want_q``) until the claim queue takes it, and a used grant is booked in
+the cycle after its take (Scheduler, section 6.7). On the current RTL the
+path from the claim queue's read pointer into the given-up claim counts
+(``u_room.stale_q``) is the worst of hw_sched with seed 1, at 71.8 ps, and
+has 172.4 ps with seed 0.
 
 The path from a cluster's window of uncredited SCAN packets into the job
-event queue, which missed the clock by 4.2 ps with seed 1 on the RTL before
-the claims, is not the worst path of hw_sched in either run on the current
-RTL. It was not changed, so its margin rests on the gate order.
-
-The worst path of hw_pdma with seed 0, 12.7 ps, ends in a refill need
-register of the staging slots (``u_slots.need_q``), which the weighted
-refill added. The same unit has 367.2 ps with seed 1.
+event queue missed the clock by 4.2 ps with seed 1 on the RTL before the
+answer room claims. On the current RTL it is the worst path of hw_sched with
+seed 0, 78.0 ps from the window's head (``scan_head_q``) into an entry of the
+queue (``u_jq.mem_q``), and has 265.8 ps with seed 1. The window's logic was
+not changed, so its margin rests on the gate order.
 
 The path from the DMA's offer still crosses the boundary within one cycle,
 because the round robin reads ``pkt_valid`` and ``pkt_info`` directly, and
-section 8.2 gives its budget. Each end passes its own layout on that budget
-(section 6.4).
+section 8.2 gives its budget. It is the latest path of the layout estimate
+with both seeds (section 4). Each end passed its own layout on that budget
+on the RTL before the answer room claims (section 6.4).
 
 6. Layout
 =========
@@ -379,23 +391,42 @@ hw_pdma' PNR_JOBS=2 NUM_CORES=3`` lays out the 14 other units, and ``make pnr
 PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_rtr hw_scanhost hw_mbist
 hw_bira hw_lrc hw_tile'`` lays out hw_sched and hw_pdma of both builds.
 
+``make pnr`` takes each unit's build and name from the third and fourth
+parts of its folder (``build/pnr/small/hw_sched``), so ``BUILD`` must be a
+single folder name. With a deeper folder, such as ``build/final``, every
+unit stops before its synthesis and the check fails all of them.
+
 6.4 Results
 -----------
 
-The small build synthesizes to 359,343 cells whole (section 7), past the
+The small build synthesized to 359,343 cells whole on the RTL before the
+answer room claims (section 7), past the
 requirements' limit of 40,000 cells for a whole layout, so both builds are
-laid out unit by unit. Every unit was laid out on the port budgets of
-section 8 and the hold budget of section 8.4, in two runs on 2 cores a unit.
-The first, ``make pnr PNR_JOBS=2 NUM_CORES=2``, laid out all 18 units in
-781 s of wall time. hw_tile, hw_rtr and hw_sched had started before the hold
-check of paths from input to output ports was cut, and the job event's sink
-budget was then raised to 150 ps, so the second, ``make pnr PNR_JOBS=2
-NUM_CORES=2 PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_lrc hw_bira
-hw_mbist hw_scanhost'``, laid out hw_tile, hw_rtr, hw_sched and hw_pdma again
-in 807 s, while the machine carried other work. The rows of those four units
+laid out unit by unit.
+
+``make pnr BUILD=build/final PNR_JOBS=2 NUM_CORES=2`` was run on the current
+RTL and laid out no unit. Every unit stopped before its synthesis on the
+folder depth of section 6.3, and ``scripts/check_layout.py`` failed all 18
+for a missing corners report. The current RTL has therefore not been laid
+out.
+
+The last layouts were run on the RTL before the answer room claims. Since
+then the RTL of hw_access, hw_sched, hw_pdma and hw_scanhost, and so of
+hw_tile, has changed, and hw_sched and hw_pdma have gained the ``cl_weight``
+boundary (section 8.2). The other units' own sources have not changed, and
+they do not use the SCAN result fields of the package, which gained the
+credit bit. Every unit was then laid out on the port budgets of section 8
+and the hold budget of section 8.4, in two runs on 2 cores a unit. The
+first, ``make pnr PNR_JOBS=2 NUM_CORES=2``, laid out all 18 units in 781 s
+of wall time. hw_tile, hw_rtr and hw_sched had started before the hold check
+of paths from input to output ports was cut, and the job event's sink budget
+was then raised to 150 ps, so the second, ``make pnr PNR_JOBS=2 NUM_CORES=2
+PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_lrc hw_bira hw_mbist
+hw_scanhost'``, laid out hw_tile, hw_rtr, hw_sched and hw_pdma again in
+807 s, while the machine carried other work. The rows of those four units
 come from the second run and the others from the first.
-``scripts/check_layout.py`` passed every unit, and its figures are listed
-below. Cells count the standard cells of the logic (fill, tap and tie cells
+``scripts/check_layout.py`` passed every unit of those runs, and their
+figures are listed below. Cells count the standard cells of the logic (fill, tap and tie cells
 excluded). Slack is in picoseconds, and the recovery and removal slacks are
 the worst of both corners. Hold buffers are those that the hold repair
 inserted after the clock tree and after global routing. Time is the wall
@@ -428,7 +459,7 @@ hw_tile (large)     93,543  13,761.1  0    23.0     30.7   100.7    19.6   877.1
 
 Every net of every unit was routed, with no DRC violation of the router, and
 every slack is positive at both corners. Every routed netlist was proved
-equal to its RTL. The hold repair inserted buffers in every unit, most of
+equal to the RTL it was laid out from. The hold repair inserted buffers in every unit, most of
 them on registered outputs that would otherwise change before the source's
 50 ps, and the least hold slack is 18.0 ps (the large build's DMA at BC).
 The least setup slack is that of the large build's DMA at WC (3.4 ps). The
@@ -544,9 +575,10 @@ buffer's read bound, on the shared machine at a load average of 30 to 45 on
 beside other work, the third on the RTL with the registered take, beside two
 layouts and other work, the fourth on the RTL with held slots placed within
 their lead, beside ``SYNTH_SEED=1 make synth`` and other work, and the fifth
-on the RTL of this change, beside the layouts of section 6.4 and other work.
-Every figure of the simulation was the same in all five runs, and those that
-differ are given for each.
+on the RTL before the answer room claims, beside the layouts of section 6.4
+and other work. Every figure of the simulation was the same in all five
+runs, and those that differ are given for each. ``make gate`` has not been
+run on the current RTL.
 
 ==================================  ===============================================================
 Figure                              Value
@@ -555,17 +587,17 @@ Cells of the netlist                358,395 (88,142 registers) in the first run,
                                     flip-flops in the cell report) on release 1.0, 359,328
                                     (88,325 registers) on the registered take, 359,329 (88,325
                                     registers) on held slots within their lead, 359,343 (88,326
-                                    registers) on this change
+                                    registers) before the answer room claims
 Worst setup slack, ``clk_i``        74.7 ps in the first run, 384.7 ps on release 1.0, 413.4 ps on
                                     the registered take, 305.3 ps on held slots within their lead,
-                                    476.6 ps on this change, before placement
+                                    476.6 ps before the answer room claims, before placement
 Wall time of ``make gate``          First run 313 s (216 s of processor time): synthesis 262 s,
                                     simulation 51 s with its compile, on two threads. On release
                                     1.0 the synthesis step reported 158 s. On the registered take
                                     80 s (96 s of processor time), of which synthesis 66 s. On held
                                     slots within their lead 52 s (88 s of processor time, 1.2 GB of
-                                    memory at the peak), of which synthesis 45 s. On this change
-                                    60 s (98 s of processor time, 1.2 GB of memory at the peak), of
+                                    memory at the peak), of which synthesis 45 s. Before the
+                                    answer room claims 60 s (98 s of processor time, 1.2 GB of memory at the peak), of
                                     which synthesis 52 s
 Simulated cycles                    23,065
 Result                              PASS, 860 checks, every control output known in all 23,062
@@ -687,8 +719,9 @@ the cycle less 700 ps and the wire. The gates of the hub's glue (the OR of
 the interrupt events) fall within the hub's allowance.
 
 A budget is met where the layout of each end passes with the port delays
-that the budget gives it (section 6.3). Every unit of both builds has been
-laid out with the delays of the table below (section 6.4).
+that the budget gives it (section 6.3). Every unit of both builds was laid
+out with the delays of the table below on the RTL before the answer room
+claims (section 6.4), which had no ``cl_weight`` boundary.
 
 8.2 Budgets
 -----------
@@ -702,7 +735,8 @@ the head's destination feeds the route of the bypass. Units are named
 without their prefix, R(0,0) is the router of tile (0,0), and the hub's two
 NIs are named by their endpoints. The hub units that read ``lock_owner`` are
 hw_sched, hw_pdma and hw_alloc. Met is yes where every end passed its layout
-with these delays.
+with these delays on the RTL before the answer room claims, and not run where
+the signal is newer than those layouts.
 
 ============================  ==========  ==========  =======  =====  ======  ====  ======  =====  =========
 Signal                        From        To          Bits     Out    In      Wire  Source  Sink   Met
@@ -743,6 +777,7 @@ Signal                        From        To          Bits     Out    In      Wi
 ``event_valid``               sched       pdma        1        gated  gated   250   400     2,127  yes
 ``job_event``                 sched       pdma        61       no     yes     250   2,377   150    yes
 ``event_ready``               pdma        sched       1        yes    no      250   250     2,277  yes
+``cl_weight``                 sched       pdma        16 x 4   yes    yes     250   250     2,277  not run
 ``ctrl_to_mesh_la``           ctrl NI     R(0,0)      9        yes    yes     100   250     2,427  yes
 ``ctrl_to_mesh``              ctrl NI     R(0,0)      73       yes    no      100   250     2,427  yes
 ``mesh_to_ctrl_credit``       ctrl NI     R(0,0)      4        yes    no      100   250     2,427  yes
@@ -804,7 +839,8 @@ the tile. The power status also reaches ``chain_loaded`` through the LRC's
 gate. It arrives 350 ps into the cycle, 100 ps after a registered output, so
 ``chain_loaded`` is given 100 ps more than a gated output, and 150 ps are left
 for the path from the tile's ``pwr_ok_i`` to its ``chain_loaded_o``. In the
-large build's layout that path has 47.7 ps of slack at WC (section 6.4).
+large build's layout on the RTL before the answer room claims, that path had
+47.7 ps of slack at WC (section 6.4).
 
 8.3 The take
 ------------
@@ -822,13 +858,14 @@ The take is now registered at the source in hw_sched (``take_valid_q``,
 ``take_cluster_q``), and the DMA serves it in the cycle after the choice. The
 protocol rules that follow are given in Interface Specification, section
 14.8. The table's rows of the take, a registered output of 250 ps that
-leaves the DMA 2,277 ps, hold for this RTL and were not changed. The host
+leaves the DMA 2,277 ps, hold for the current RTL and were not changed. The host
 class's offer, also registered now, stays inside hw_sched and has no row.
 
-The layouts of section 6.4 time the take at both ends with the table's
-delays, as listed below in picoseconds. The source slack is that of the
-path from the take registers to ``take_valid_o`` and ``take_cluster_o``, and
-the sink slack that of the paths from ``take_valid_i`` and ``take_cluster_i``.
+The layouts of section 6.4, on the RTL before the answer room claims, timed
+the take at both ends with the table's delays, as listed below in
+picoseconds. The source slack is that of the path from the take registers to
+``take_valid_o`` and ``take_cluster_o``, and the sink slack that of the paths
+from ``take_valid_i`` and ``take_cluster_i``.
 
 ============  ======  =========  =========  =========  =========
 End           Build   WC setup   WC hold    BC setup   BC hold
@@ -839,8 +876,9 @@ hw_pdma       small   955.4      64.1       1,653.8    38.6
 hw_pdma       large   749.9      67.4       1,552.0    39.1
 ============  ======  =========  =========  =========  =========
 
-Before placement, in a whole-design run before the answer room claims, 418 endpoints had their worst
-path from the take registers, and the least of them is a slot list head with
+Before placement, in a whole-design run before the answer room claims, 418
+endpoints had their worst path from the take registers, and the least of
+them is a slot list head with
 1,047.0 ps.
 
 8.4 Hold between units
