@@ -227,58 +227,46 @@ hw_top          1,250        1,002
 5. Paths
 ========
 
-On the RTL that first wired in the allocator, one path missed the clock: the
-record state of the fuse store through the find-first of the grant stage to
-the write enables of the 4,096-bit fuse shadow, 74 ps short. A relocated
-record now has its data written in the cycle after its take, and the
-shadow's write enables no longer wait for the take (allocator document,
-section 4). The clock was not relaxed.
+The longest paths of the allocator, the DMA and the scheduler were cut in
+the RTL, and the clock was not relaxed. A relocated record of the allocator
+has its data written in the cycle after its take, so the write enables of
+the 4,096-bit fuse shadow do not wait for the find-first of the grant stage
+(allocator document, section 4). A staging slot of the DMA joins its list in
+the cycle after its allocation, from registers, and the descriptor check's
+multiply is split over its two stages (Pattern DMA document, sections 4.2
+and 5.3). In the scheduler the host class's offer and the take are
+registered (section 8.3). A claim on the job event queue's answer room waits
+in a register of its cluster (``want_q``) until the claim queue takes it,
+and a used grant is booked in the cycle after its take (Scheduler, section
+6.7).
 
-On the RTL before the staging slots' join, hw_pdma had 69 ps of slack from a
-ring's state through the read choice and the tail pointer of the chosen
-cluster to the links of the staging slots' lists (``u_slots.next_q``). A slot
-now joins its list in the cycle after its allocation, from registers, and
-the descriptor check's multiply is split over its two stages (Pattern DMA
-document, sections 4.2 and 5.3). On the current RTL hw_pdma has 304.8 ps
-with seed 0, from the staging write queue's read pointer into the flag of a
-free slot (``u_slots.free_any_q``), and 103.7 ps with seed 1, from a ring's
-state into a refill need register (``u_slots.need_q``).
+The worst paths of hw_sched and hw_pdma on the current RTL are listed below
+in picoseconds, with their slack in the two seeds of section 4.
 
-Two paths of hw_sched were cut by registers. On the RTL after the slots'
-join, before the registered take, the path from a host's pending descriptor
-to the deficit counters of the weighted round robin (``u_drr.deficit_q``)
-had 58 ps of slack, and the path from the DMA's offer through the take to a
-ring's count of packets left (``u_ring.takes_left_q``) had 114 ps. The first
-was cut by registering the host class's offer, the second by registering the
-take (section 8.3). On the netlists of both seeds on the RTL before the
-answer room claims, as on that of the registered take, a timing query found
-no path from ``u_host.pending_desc_q`` to ``u_drr.deficit_q``, constrained
-or not. The query was not repeated on the current netlists.
+================================================================  ======  ======
+Path                                                              Seed 0  Seed 1
+================================================================  ======  ======
+hw_sched, a cluster's window of uncredited SCAN packets           78.0    265.8
+(``scan_head_q``) to an entry of the job event queue
+(``u_jq.mem_q``)
+hw_sched, the claim queue's read pointer                          172.4   71.8
+(``u_room.u_claims.rd_ptr_q``) to the given-up claim counts
+(``u_room.stale_q``)
+hw_pdma, the staging write queue's read pointer to the flag of a  304.8   \-
+free slot (``u_slots.free_any_q``)
+hw_pdma, a ring's state to a refill need register                 \-      103.7
+(``u_slots.need_q``)
+================================================================  ======  ======
 
-On the RTL that first added the claims on the job event queue's answer room,
-a claim ran from the queue's free count through the room decision, the
-round robin's choice and the take into the room unit's standing total. That
-path missed the clock by 100.4 ps in whole-design synthesis, and the path
-from the DMA's offer into the claim queue missed it by 151.8 ps in the large
-build's hw_sched alone. A claim now waits in a register of its cluster
-(``want_q``) until the claim queue takes it, and a used grant is booked in
-the cycle after its take (Scheduler, section 6.7). On the current RTL the
-path from the claim queue's read pointer into the given-up claim counts
-(``u_room.stale_q``) is the worst of hw_sched with seed 1, at 71.8 ps, and
-has 172.4 ps with seed 0.
-
-The path from a cluster's window of uncredited SCAN packets into the job
-event queue missed the clock by 4.2 ps with seed 1 on the RTL before the
-answer room claims. On the current RTL it is the worst path of hw_sched with
-seed 0, 78.0 ps from the window's head (``scan_head_q``) into an entry of the
-queue (``u_jq.mem_q``), and has 265.8 ps with seed 1. The window's logic was
-not changed, so its margin rests on the gate order.
+A dash marks a path that is not the unit's worst in that seed, whose slack
+was not read. The SCAN window's path has no register cut into it, so its
+margin depends on the gate order of each run.
 
 The path from the DMA's offer still crosses the boundary within one cycle,
 because the round robin reads ``pkt_valid`` and ``pkt_info`` directly, and
 section 8.2 gives its budget. It is the latest path of the layout estimate
 with both seeds (section 4). Each end passed its own layout on that budget
-on the RTL before the answer room claims (section 6.4).
+(section 6.4).
 
 6. Layout
 =========
@@ -393,110 +381,90 @@ hw_bira hw_lrc hw_tile'`` lays out hw_sched and hw_pdma of both builds.
 
 ``make pnr`` takes each unit's build and name from the third and fourth
 parts of its folder (``build/pnr/small/hw_sched``), so ``BUILD`` must be a
-single folder name. With a deeper folder, such as ``build/final``, every
-unit stops before its synthesis and the check fails all of them.
+single folder name.
 
 6.4 Results
 -----------
 
-The small build synthesized to 359,343 cells whole on the RTL before the
-answer room claims (section 7), past the
+The small build synthesizes to 361,656 cells whole (section 7), past the
 requirements' limit of 40,000 cells for a whole layout, so both builds are
 laid out unit by unit.
 
-``make pnr BUILD=build/final PNR_JOBS=2 NUM_CORES=2`` was run on the current
-RTL and laid out no unit. Every unit stopped before its synthesis on the
-folder depth of section 6.3, and ``scripts/check_layout.py`` failed all 18
-for a missing corners report. The current RTL has therefore not been laid
-out.
-
-The last layouts were run on the RTL before the answer room claims. Since
-then the RTL of hw_access, hw_sched, hw_pdma and hw_scanhost, and so of
-hw_tile, has changed, and hw_sched and hw_pdma have gained the ``cl_weight``
-boundary (section 8.2). The other units' own sources have not changed, and
-they do not use the SCAN result fields of the package, which gained the
-credit bit. Every unit was then laid out on the port budgets of section 8
-and the hold budget of section 8.4, in two runs on 2 cores a unit. The
-first, ``make pnr PNR_JOBS=2 NUM_CORES=2``, laid out all 18 units in 781 s
-of wall time. hw_tile, hw_rtr and hw_sched had started before the hold check
-of paths from input to output ports was cut, and the job event's sink budget
-was then raised to 150 ps, so the second, ``make pnr PNR_JOBS=2 NUM_CORES=2
-PNR_SKIP='hw_access hw_alloc hw_ni hw_ni_hub hw_lrc hw_bira hw_mbist
-hw_scanhost'``, laid out hw_tile, hw_rtr, hw_sched and hw_pdma again in
-807 s, while the machine carried other work. The rows of those four units
-come from the second run and the others from the first.
-``scripts/check_layout.py`` passed every unit of those runs, and their
-figures are listed below. Cells count the standard cells of the logic (fill, tap and tie cells
+``make pnr BUILD=build_final PNR_JOBS=3 NUM_CORES=2`` laid out all 18 units
+of the current RTL in one run, on the port budgets of section 8 and the hold
+budget of section 8.4. It took about 666 s of wall time, with three units at
+a time on 2 cores each, while the machine carried other work.
+``scripts/check_layout.py`` passed every unit, and the figures are listed
+below. Cells count the standard cells of the logic (fill, tap and tie cells
 excluded). Slack is in picoseconds, and the recovery and removal slacks are
 the worst of both corners. Hold buffers are those that the hold repair
 inserted after the clock tree and after global routing. Time is the wall
-time of the unit's synthesis, layout and equivalence check, with two units
+time of the unit's synthesis, layout and equivalence check, with three units
 running at once.
 
 ==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  =====  ========  ====
 Unit (build)        Cells   Area um2  DRC  WC       WC     BC       BC     Recovery  Removal  Hold   Equal to  Time
                                            setup    hold   setup    hold                      bufs   RTL       (s)
 ==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  =====  ========  ====
-hw_access (small)    2,151     316.3  0    64.1     34.8   165.0    20.0   1,943.1   29.3     78     proved    36
-hw_access (large)    2,147     317.4  0    62.7     34.8   162.8    20.3   1,654.5   31.1     84     proved    36
-hw_sched (small)    36,993   5,369.6  0    32.9     31.3   146.3    19.5   1,728.5   25.0     485    proved    113
-hw_sched (large)    63,532   9,066.7  0    22.3     23.6   147.5    19.6   1,065.9   59.1     491    proved    130
-hw_pdma (small)     25,583   5,446.0  0    15.3     24.6   80.7     18.7   1,497.3   31.0     769    proved    76
-hw_pdma (large)     53,527   9,531.8  0    3.4      24.7   85.2     18.0   850.8     75.5     878    proved    122
-hw_alloc (small)    11,398   1,716.6  0    55.0     33.9   154.9    20.3   1,735.3   25.2     189    proved    52
-hw_alloc (large)    37,721   5,619.4  0    19.8     25.3   142.0    19.8   1,101.5   32.5     185    proved    133
-hw_lrc (small)       8,164   1,223.8  0    47.2     27.6   97.7     21.6   1,921.7   23.9     183    proved    48
-hw_lrc (large)       8,120   1,222.8  0    61.0     30.9   105.0    20.8   1,480.5   26.4     206    proved    67
-hw_ni               21,565   3,258.7  0    780.5    20.3   878.5    19.4   1,468.9   19.4     490    proved    60
-hw_ni (hub)         19,200   2,831.0  0    46.4     28.0   153.9    20.1   1,397.8   24.7     628    proved    58
-hw_rtr              57,856   8,351.5  0    38.3     24.1   146.5    18.7   1,322.3   35.1     891    proved    142
-hw_scanhost          5,023     760.3  0    1,114.4  33.0   1,192.1  20.8   1,590.0   26.5     154    proved    42
-hw_mbist             5,341     803.9  0    1,294.0  28.9   1,701.2  20.5   1,597.8   30.9     217    proved    42
-hw_bira              7,294   1,024.3  0    859.3    30.8   916.9    21.4   1,554.5   30.1     103    proved    63
-hw_tile (small)     93,315  13,745.3  0    16.4     21.4   94.6     20.0   1,180.8   90.2     924    proved    466
-hw_tile (large)     93,543  13,761.1  0    23.0     30.7   100.7    19.6   877.1     108.1    1,077  proved    473
+hw_access (small)    2,136     314.3  0    72.3     34.5   167.0    20.4   2,047.5   48.4     66     proved    30
+hw_access (large)    2,129     314.4  0    61.3     34.0   161.7    19.1   1,582.3   31.4     59     proved    32
+hw_sched (small)    38,358   5,564.0  0    38.5     30.1   150.5    19.4   1,462.6   36.4     474    proved    120
+hw_sched (large)    69,390   9,866.0  0    39.8     28.9   149.9    19.8   1,233.2   24.8     798    proved    164
+hw_pdma (small)     25,836   5,456.2  0    14.8     27.7   82.1     19.7   1,820.8   24.3     873    proved    85
+hw_pdma (large)     53,908   9,583.5  0    16.0     24.8   86.8     19.9   972.4     56.5     1,241  proved    158
+hw_alloc (small)    11,398   1,716.6  0    55.0     33.9   154.9    20.3   1,735.3   25.2     189    proved    62
+hw_alloc (large)    37,721   5,619.4  0    19.8     25.3   142.0    19.8   1,101.5   32.5     185    proved    136
+hw_lrc (small)       8,164   1,223.8  0    47.2     27.6   97.7     21.6   1,921.7   23.9     183    proved    53
+hw_lrc (large)       8,120   1,222.8  0    61.0     30.9   105.0    20.8   1,480.5   26.4     206    proved    48
+hw_ni               21,565   3,258.7  0    780.5    20.3   878.5    19.4   1,468.9   19.4     490    proved    78
+hw_ni (hub)         19,200   2,831.0  0    46.4     28.0   153.9    20.1   1,397.8   24.7     628    proved    69
+hw_rtr              57,856   8,351.5  0    38.3     24.1   146.5    18.7   1,322.3   35.1     891    proved    127
+hw_scanhost          5,045     759.9  0    1,105.6  33.5   1,188.1  21.9   1,617.2   29.1     172    proved    34
+hw_mbist             5,341     803.9  0    1,294.0  28.9   1,701.2  20.5   1,597.8   30.9     217    proved    37
+hw_bira              7,294   1,024.3  0    859.3    30.8   916.9    21.4   1,554.5   30.1     103    proved    42
+hw_tile (small)     93,164  13,745.0  0    23.5     26.0   96.7     18.6   1,139.5   90.2     864    proved    214
+hw_tile (large)     93,249  13,738.4  0    40.5     30.5   99.1     18.3   1,113.2   49.8     825    proved    215
 ==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  =====  ========  ====
 
 Every net of every unit was routed, with no DRC violation of the router, and
 every slack is positive at both corners. Every routed netlist was proved
-equal to the RTL it was laid out from. The hold repair inserted buffers in every unit, most of
-them on registered outputs that would otherwise change before the source's
-50 ps, and the least hold slack is 18.0 ps (the large build's DMA at BC).
-The least setup slack is that of the large build's DMA at WC (3.4 ps). The
-release of the fabric reset meets recovery with at least 850.8 ps, in the
-large build's DMA, and removal with at least 19.4 ps, in the tile's NI.
+equal to its RTL. The hold repair inserted buffers in every unit, and the
+least hold slack is 18.3 ps (the large build's tile at BC). The least setup
+slack is that of the small build's DMA at WC (14.8 ps). The release of the
+fabric reset meets recovery with at least 972.4 ps, in the large build's
+DMA, and removal with at least 19.4 ps, in the tile's NI.
 
-The worst setup path of every unit runs to or from a port, as listed below.
-On a registered output the hold buffers take part of the 250 ps at WC. The
-router's flit output in hw_tile, for example, leaves its flop 86 ps after the
-clock and then passes three hold buffers of about 108 ps in all.
+The worst setup path of every unit at WC, as the final timing report of its
+layout gives it, is listed below. Every one runs to or from a port. On a
+registered output the hold buffers take part of the 250 ps at WC. The
+router's flit output in the large build's tile, for example, leaves its
+flop 84 ps after the clock, passes the inverter and the port's buffer in
+46 ps, and then two hold buffers of about 65 ps in all.
 
-==================  ===============================================================  =========
-Unit (build)        Worst setup path at WC                                           Slack (ps)
-==================  ===============================================================  =========
-hw_access (large)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``          62.7
-hw_sched (small)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``     32.9
-hw_sched (large)    Admit register (``u_job.admit_q``) to ``job_admit_o``            22.3
-hw_pdma (small)     ``event_i`` to the log's event register (``u_log.event_q``)      15.3
-hw_pdma (large)     Take count of a ring (``takes_left_q``) to ``pkt_valid_o``       3.4
-hw_alloc (large)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``     19.8
-hw_alloc (small)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``     55.0
-hw_lrc (small)      ``pwr_ok_i`` to ``chain_loaded_o``                               47.2
-hw_lrc (large)      ``pwr_ok_i`` to ``chain_loaded_o``                               61.0
-hw_ni               ``fence_i`` to ``rx_valid_o``                                    780.5
-hw_ni (hub)         Outbound flit register (``u_outbound.out_q``) to ``link_out_o``  46.4
-hw_rtr              Output flit register (``out_flit_q``) to ``out_flit_o``          38.3
-hw_tile (small)     Router's output flit register to ``out_flit_o``                  16.4
-hw_tile (large)     Router's output flit register to ``out_flit_o``                  23.0
-==================  ===============================================================  =========
-
-In the run of release 1.0 the equivalence check of the large build's
-scheduler first ended undecided when its budget of 1,200 s ran out, on the
-register of the admitted job cost (``u_job.sum_q``), which adds the costs of
-16 clusters in one cycle, so the inner stages of synthesis are now given to
-the check as guidance. The check of the hub's NI ended without an answer,
-because its reference held an unknown value at a read of the SCAN packet
-buffer past its last entry. With the read index bounded, it is proved.
+==================  ===================================================================  =========
+Unit (build)        Worst setup path at WC                                               Slack (ps)
+==================  ===================================================================  =========
+hw_access (small)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``              72.3
+hw_access (large)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``              61.3
+hw_sched (small)    Report credit register (``u_cq.report_credit_q``) to                 38.5
+                    ``report_credit_o``
+hw_sched (large)    Control flit register (``u_stream.ctrl_out_flit_q``) to              39.8
+                    ``tx_flit_o``
+hw_pdma (small)     ``event_i`` to the log's event register (``u_log.event_q``)          14.8
+hw_pdma (large)     Stop register of a ring (``u_ring.job_stop_q``) to ``job_stop_o``    16.0
+hw_alloc (small)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``         55.0
+hw_alloc (large)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``         19.8
+hw_lrc (small)      ``pwr_ok_i`` to ``chain_loaded_o``                                   47.2
+hw_lrc (large)      ``pwr_ok_i`` to ``chain_loaded_o``                                   61.0
+hw_ni               ``fence_i`` to ``rx_valid_o``                                        780.5
+hw_ni (hub)         Outbound flit register (``u_outbound.out_q``) to ``link_out_o``      46.4
+hw_rtr              Output flit register (``out_flit_q``) to ``out_flit_o``              38.3
+hw_scanhost         ``abort_i`` to ``scan_req_o``                                        1,105.6
+hw_mbist            ``abort_i`` to the sequencer's row register (``u_seq.row_q``)        1,294.0
+hw_bira             ``fence_i`` to ``result_valid_o``                                    859.3
+hw_tile (small)     Router's output lookahead register (``out_la_q``) to ``out_la_o``    23.5
+hw_tile (large)     Router's output flit register (``out_flit_q``) to ``out_flit_o``     40.5
+==================  ===================================================================  =========
 
 The glue of hw_hub outside its units, and that of hw_top (reset and power
 synchronizers), are not laid out alone. The tile's glue is laid out in
@@ -568,37 +536,16 @@ End                 None                                         No bus, chain, 
                                                                  the models
 ==================  ===========================================  =============================================
 
-The figures of ``make gate`` are listed below. The first run was on the RTL
-before the allocator error flag, the DMA's slot join and the SCAN packet
-buffer's read bound, on the shared machine at a load average of 30 to 45 on
-8 cores. The second was on the RTL of release 1.0, on 6 of the 8 cores
-beside other work, the third on the RTL with the registered take, beside two
-layouts and other work, the fourth on the RTL with held slots placed within
-their lead, beside ``SYNTH_SEED=1 make synth`` and other work, and the fifth
-on the RTL before the answer room claims, beside the layouts of section 6.4
-and other work. Every figure of the simulation was the same in all five
-runs, and those that differ are given for each. ``make gate`` has not been
-run on the current RTL.
+``make gate`` was run once on the current RTL, beside other work on the
+shared machine, and passed. Its figures are listed below. The wall time of
+the run was not recorded.
 
 ==================================  ===============================================================
 Figure                              Value
 ==================================  ===============================================================
-Cells of the netlist                358,395 (88,142 registers) in the first run, 358,446 (88,180
-                                    flip-flops in the cell report) on release 1.0, 359,328
-                                    (88,325 registers) on the registered take, 359,329 (88,325
-                                    registers) on held slots within their lead, 359,343 (88,326
-                                    registers) before the answer room claims
-Worst setup slack, ``clk_i``        74.7 ps in the first run, 384.7 ps on release 1.0, 413.4 ps on
-                                    the registered take, 305.3 ps on held slots within their lead,
-                                    476.6 ps before the answer room claims, before placement
-Wall time of ``make gate``          First run 313 s (216 s of processor time): synthesis 262 s,
-                                    simulation 51 s with its compile, on two threads. On release
-                                    1.0 the synthesis step reported 158 s. On the registered take
-                                    80 s (96 s of processor time), of which synthesis 66 s. On held
-                                    slots within their lead 52 s (88 s of processor time, 1.2 GB of
-                                    memory at the peak), of which synthesis 45 s. Before the
-                                    answer room claims 60 s (98 s of processor time, 1.2 GB of memory at the peak), of
-                                    which synthesis 52 s
+Cells of the netlist                361,656 (88,567 registers)
+Worst setup slack, ``clk_i``        403.1 ps before placement
+Peak memory of the synthesis        1.2 GB
 Simulated cycles                    23,065
 Result                              PASS, 860 checks, every control output known in all 23,062
                                     sampled cycles
@@ -611,14 +558,11 @@ Reruns                              ``COMPL`` OK 418 cycles after staging over A
                                     JTAG
 ==================================  ===============================================================
 
-Three other runs of the simulation alone on the netlist of the first run
-took 33 s, 63 s and 77 s of wall time. The whole flow runs on the netlist in
-about a minute, so nothing was cut. Every cycle count that the test prints
-was the same in the RTL runs of ``top_gate_flow`` in both simulators, which
-passed as listed below. They ran through the test
-runner with two jobs, without coverage, at the same load as the first run.
-``top_gate_flow`` was not run again on the RTL with the registered take or
-on any later RTL.
+The same testbench passed on the RTL as ``top_gate_flow`` in both
+simulators, through the test runner with two jobs and without coverage, with
+every cycle count equal to those above. Those runs were made on an earlier
+RTL and have not been repeated on the current one. Their times are listed
+below.
 
 =================  ======  =============================================================
 Simulator          Result  Time
@@ -628,8 +572,8 @@ Verilator          PASS    9.5 s run, after a build of 35 s verilation and 195 s
                            on one core
 =================  ======  =============================================================
 
-Three copies of the netlist, each with one planted fault, were run with the
-same command. Each failed the test, as listed below.
+Three copies of a netlist of an earlier RTL, each with one planted fault,
+were run with the same command. Each failed the test, as listed below.
 
 =============================================  ==========================================================
 Fault in the copy                              First failure
@@ -720,8 +664,8 @@ the interrupt events) fall within the hub's allowance.
 
 A budget is met where the layout of each end passes with the port delays
 that the budget gives it (section 6.3). Every unit of both builds was laid
-out with the delays of the table below on the RTL before the answer room
-claims (section 6.4), which had no ``cl_weight`` boundary.
+out on the current RTL with the delays of the table below and passed
+(section 6.4).
 
 8.2 Budgets
 -----------
@@ -735,8 +679,7 @@ the head's destination feeds the route of the bypass. Units are named
 without their prefix, R(0,0) is the router of tile (0,0), and the hub's two
 NIs are named by their endpoints. The hub units that read ``lock_owner`` are
 hw_sched, hw_pdma and hw_alloc. Met is yes where every end passed its layout
-with these delays on the RTL before the answer room claims, and not run where
-the signal is newer than those layouts.
+with these delays.
 
 ============================  ==========  ==========  =======  =====  ======  ====  ======  =====  =========
 Signal                        From        To          Bits     Out    In      Wire  Source  Sink   Met
@@ -777,7 +720,7 @@ Signal                        From        To          Bits     Out    In      Wi
 ``event_valid``               sched       pdma        1        gated  gated   250   400     2,127  yes
 ``job_event``                 sched       pdma        61       no     yes     250   2,377   150    yes
 ``event_ready``               pdma        sched       1        yes    no      250   250     2,277  yes
-``cl_weight``                 sched       pdma        16 x 4   yes    yes     250   250     2,277  not run
+``cl_weight``                 sched       pdma        16 x 4   yes    yes     250   250     2,277  yes
 ``ctrl_to_mesh_la``           ctrl NI     R(0,0)      9        yes    yes     100   250     2,427  yes
 ``ctrl_to_mesh``              ctrl NI     R(0,0)      73       yes    no      100   250     2,427  yes
 ``mesh_to_ctrl_credit``       ctrl NI     R(0,0)      4        yes    no      100   250     2,427  yes
@@ -838,9 +781,13 @@ farthest tile, and the pin's 100 ps and 700 ps outside, 877 ps are left inside
 the tile. The power status also reaches ``chain_loaded`` through the LRC's
 gate. It arrives 350 ps into the cycle, 100 ps after a registered output, so
 ``chain_loaded`` is given 100 ps more than a gated output, and 150 ps are left
-for the path from the tile's ``pwr_ok_i`` to its ``chain_loaded_o``. In the
-large build's layout on the RTL before the answer room claims, that path had
-47.7 ps of slack at WC (section 6.4).
+for the path from the tile's ``pwr_ok_i`` to its ``chain_loaded_o``. The same
+path through the LRC alone, on the same port delays, is the worst of hw_lrc,
+with 47.2 ps of slack at WC in the small build and 61.0 ps in the large one
+(section 6.4). The reports of hw_tile give only the tile's worst path, so
+the tile's own figure for it is not listed. It is no less than the tile's
+least WC setup slack, 23.5 ps in the small build and 40.5 ps in the large
+one.
 
 8.3 The take
 ------------
@@ -861,25 +808,16 @@ protocol rules that follow are given in Interface Specification, section
 leaves the DMA 2,277 ps, hold for the current RTL and were not changed. The host
 class's offer, also registered now, stays inside hw_sched and has no row.
 
-The layouts of section 6.4, on the RTL before the answer room claims, timed
-the take at both ends with the table's delays, as listed below in
-picoseconds. The source slack is that of the path from the take registers to
-``take_valid_o`` and ``take_cluster_o``, and the sink slack that of the paths
-from ``take_valid_i`` and ``take_cluster_i``.
+The layouts of section 6.4 timed the take at both ends with the table's
+delays, and both ends passed at WC and BC in both builds. Their reports give
+only each unit's worst paths, and none of those is a path of the take, so
+the take's own slacks are not listed. They are no less than the least
+slacks of hw_sched and hw_pdma in section 6.4.
 
-============  ======  =========  =========  =========  =========
-End           Build   WC setup   WC hold    BC setup   BC hold
-============  ======  =========  =========  =========  =========
-hw_sched      small   40.1       126.8      151.2      32.4
-hw_sched      large   39.1       111.9      149.9      26.6
-hw_pdma       small   955.4      64.1       1,653.8    38.6
-hw_pdma       large   749.9      67.4       1,552.0    39.1
-============  ======  =========  =========  =========  =========
-
-Before placement, in a whole-design run before the answer room claims, 418
-endpoints had their worst path from the take registers, and the least of
-them is a slot list head with
-1,047.0 ps.
+The same holds for ``cl_weight``, the weights that hw_sched gives hw_pdma.
+In the small build's scheduler its output ``cl_weight_o`` holds the
+unit's worst hold path at BC, with 19.4 ps of slack. Its other figures at
+either end are not listed in the reports.
 
 8.4 Hold between units
 ----------------------
