@@ -40,43 +40,17 @@ release                                decompressor and response compactor in ea
 2. Missed targets
 =================
 
-The share target of the requirements is missed with chains of 2 cells in
-the small build at weights 1 to 4, where the weight-4 cluster gets 37.4%
-for 40% (section 3, ``share_room_l2``).
-
-``make synth`` passes on the current RTL with 12.7 ps of worst setup slack
-(hw_pdma), and ``SYNTH_SEED=1 make synth`` with 111.5 ps (hw_rtr), at
-2,777 ps. The margin before placement of hw_pdma with seed 0 is smaller
-than the spread between draws (Synthesis and Timing, sections 4 and 5).
-
-The CI script passed every stage in 39.7 minutes on 2 cores with nothing
-else running, on the current tree (Verification Plan, section 6.6). Its
-8-core time was last measured on the tree of release 1.0 (23.4 minutes).
+No target of the requirements is missed on the current RTL. ``make
+synth`` passes at 2,777 ps with 78.0 ps of worst setup slack before
+placement, and ``SYNTH_SEED=1 make synth`` with 71.8 ps, both in hw_sched.
+These margins are smaller than the spread seen between draws (Synthesis and
+Timing, sections 4 and 5).
 
 3. Failing tests
 ================
 
-Tests listed here run in ``make test`` but do not fail it. They are listed
-below.
-
-=====================================  ================================================================
-Test                                   Reason
-=====================================  ================================================================
-test ``share_room_l2``                 With chains of 2 cells, weights 1 to 4 in the small build and a
-                                       100-cycle memory, the shares are 10.4%, 20.9%, 31.3% and 37.4%
-                                       against 10%, 20%, 30% and 40%. The weight-4 cluster sends 333
-                                       packets where 372 are due and places 47 held slots, all for want
-                                       of a SCAN credit. Each data packet causes 5 one-flit messages to
-                                       the controller (4 results and a credit), so its CTRL input runs
-                                       at 0.37 messages a cycle, near the 0.4 that Scan Broadcast,
-                                       section 9.3 derives for its two CTRL VCs, and the
-                                       cluster's credits come back every 36.3 cycles where its turn
-                                       needs 32.5. Its credit loop is longer than its turn, as
-                                       Interface Specification, section 10.4 allows, but the share
-                                       misses the 3% target. A mend needs more messages a cycle into
-                                       the controller or fewer a packet, which changes the rules of
-                                       sections 5.3 and 7.
-=====================================  ================================================================
+Tests listed here run in ``make test`` but do not fail it. No test is
+listed at present.
 
 4. Weaknesses
 =============
@@ -367,11 +341,22 @@ is not checked                         of two units, which the top's clock tree 
                                        not laid out, so no step checks it, and the outputs of the glue
                                        registers of hw_hub and hw_top (reset and power synchronizers)
                                        are not checked against the 50 ps hold of a source.
+Short fabric reset pulse in test       In test mode the fabric reset reaches the TCK side of the JTAG
+mode                                   crossing without its synchronizer. A pulse of ``rst_ni`` that
+                                       falls and rises between the edge that loads the request fields
+                                       and the launch edge, with no TCK edge inside it, clears the
+                                       fields while the request can still rise, so an access to address
+                                       0 could be launched. In functional mode the TCK-side reset lasts
+                                       at least two TCK edges, so this cannot occur. No test or proof
+                                       covers the case.
 Answer room claims cost throughput     A granted entry stays unused until its cluster's turn. With
                                        chains of 1 cell in the large build the link carries about half
                                        the payload that the 32 entries allow without claims. Weights
-                                       above 4 count as 4 while room is short, and a claim is not made
-                                       while the claim queue is full of given-up entries.
+                                       above 4 count as 4 while room is short. A claim waits in its
+                                       cluster's register while the claim queue is full of given-up
+                                       entries, and claims that wait together join the queue lowest
+                                       cluster first, so a later claim of a lower cluster can pass an
+                                       earlier one.
 =====================================  ================================================================
 
 5. Held-back runs and waivers
