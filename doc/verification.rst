@@ -978,19 +978,19 @@ exclusions of section 6.3 are listed below.
 =============  ==================  ==================
 Unit           Line points         Branch points
 =============  ==================  ==================
-hw_access      100.0% (86/86)      100.0% (104/104)
-hw_sched       98.4% (248/252)     96.0% (313/326)
+hw_access      100.0% (87/87)      100.0% (106/106)
+hw_sched       98.5% (255/259)     96.1% (319/332)
 hw_pdma        99.2% (131/132)     99.3% (286/288)
 hw_alloc       100.0% (98/98)      99.5% (181/182)
 hw_ni          98.6% (71/72)       98.1% (151/154)
 hw_rtr         100.0% (53/53)      100.0% (86/86)
-hw_scanhost    95.5% (42/44)       99.1% (111/112)
+hw_scanhost    95.5% (42/44)       98.2% (110/112)
 hw_mbist       94.0% (63/67)       97.4% (113/116)
 hw_bira        100.0% (84/84)      100.0% (90/90)
 hw_lrc         100.0% (131/131)    98.9% (174/176)
 Common pieces  100.0% (15/15)      97.2% (35/36)
 Top glue       100.0% (4/4)        100.0% (16/16)
-Total          98.8% (1026/1038)   98.5% (1660/1686)
+Total          98.9% (1034/1046)   98.4% (1667/1694)
 =============  ==================  ==================
 
 The total and every unit are above the target of 90% in both kinds, and all
@@ -1017,8 +1017,8 @@ Stage                      Work
 =========================  ======================================================
 ``make lint``              Verilator and slang lint of both builds
 ``make test``              Every test but the 16 sweep rows, once, in the
-                           simulator of its row: 116 runs of the team's
-                           simulator, 5 Verilator builds with coverage and 141
+                           simulator of its row: 135 runs of the team's
+                           simulator, 5 Verilator builds with coverage and 150
                            Verilator runs, in one pool of cores
 ``make coverage``          Figures and cover points from the Verilator runs
 ``make elab``              Synthesis lint of both builds
@@ -1028,32 +1028,31 @@ Stage                      Work
 =========================  ======================================================
 
 The script was run on a clean clone of the present tree with an empty HOME,
-restricted to 2 cores (``taskset -c 0,1``). A second run on the other 6
-cores shared the machine for its first two minutes and was then stopped. It
-passed every stage in 2,893 s (48.2 minutes), within CI's limit of 120
-minutes on 2 cores. Its stages are listed below. The total also holds the
-package installation at its start.
+restricted to 2 cores (``taskset -c 0,1``), with no other simulation on
+those cores. It passed every stage in 3,062 s (51.0 minutes), within CI's
+limit of 120 minutes on 2 cores. Its stages are listed below. The total
+also holds the package installation at its start.
 
 =========================  ============  ==============
 Stage                      Wall time     Processor time
 =========================  ============  ==============
-``make lint``              31 s          31 s
-``make test``              2,428 s       4,846 s
+``make lint``              25 s          25 s
+``make test``              2,421 s       4,834 s
 ``make coverage``          3 s           3 s
 ``make elab``              1 s           1 s
-``make openocd``           64 s          108 s
-``make mutants``           120 s         238 s
-``make formal``            247 s         482 s
-Total                      2,893 s
+``make openocd``           72 s          121 s
+``make mutants``           131 s         257 s
+``make formal``            409 s         659 s
+Total                      3,062 s
 =========================  ============  ==============
 
-``make test`` passed 282 tests, and ``share_room_l2``, the one test listed
-in Known Issues, failed as listed. ``make mutants`` killed all 39 rows, and
-every task of ``make formal`` passed. ``make coverage`` counted 150
-Verilator runs and gave 98.8% of lines (1,026 of 1,038) and 98.5% of
-branches (1,660 of 1,686), with all 36 cover points hit. The tree before
-the repairs of the sharing tests, the malformed commands and the TAP
-crossing, with 267 tests, took 2,381 s on 2 cores in the same way.
+``make test`` passed all 285 tests. The clone still listed
+``share_room_l2`` in Known Issues, which the tree no longer does, so the
+script counted it apart, and it passed. ``make mutants`` killed all 39
+rows, and every task of ``make formal`` passed, the answer room task
+(``sched@room``) taking 162 s. ``make coverage`` counted 150 Verilator runs
+and gave 98.9% of lines (1,034 of 1,046) and 98.4% of branches (1,667 of
+1,694), with all 36 cover points hit.
 
 The script was also run on all 8 cores, on a clean clone of the tree of
 release 1.0 that also held the hierarchical tile block of section 2.1.1 for the large

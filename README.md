@@ -115,8 +115,11 @@ must-repair-only analysis of their first release.
   other clusters keep their rates. A class whose packet waits for a credit
   or answer room keeps its turn and fills it with idle slots, counted in
   `SLOT_IDLE`. While answer room is short, it is granted to claims in the
-  order of held slots, and each cluster claims up to its weight. Host CTRL packets pass on a lane of their own beside the
-  slots.
+  order of held slots, and each cluster claims up to its weight. Host CTRL
+  packets pass on a lane of their own beside the slots.
+- A data packet whose last slice ends a window returns its SCAN credit in
+  that window's `SCAN_RESULT`, so chains of 1 and 2 cells send the controller
+  no `CREDIT` message per packet.
 - Controller NI with two SCAN packets open at once, one on each SCAN VC,
   sent in the order of their launch and ahead of CTRL flits.
 - Per-cluster fence, drain and timeout state machine with a progress timer
@@ -157,17 +160,15 @@ checked to 8 cycles. The glue of hw_hub and hw_top is not laid out alone, so
 the wires between the hub's units are budgeted in the layouts and timed only
 before placement.
 
-`make synth` passes on the current RTL at 2,777 ps with 12.7 ps of worst
-setup slack before placement (hw_pdma), and with synthesis seed 1 with
-111.5 ps. The margin of hw_pdma is smaller than the spread seen between
-draws. One test is listed as failing: `share_room_l2`, where with chains
-of 2 cells the weight-4 cluster is short of SCAN credits and gets 37.4% of
-the link for 40% (Known Issues, sections 2 and 3). The layouts take their
+`make synth` passes on the current RTL at 2,777 ps with 78.0 ps of worst
+setup slack before placement, and with synthesis seed 1 with 71.8 ps, both
+in hw_sched. These margins are smaller than the spread seen between draws.
+No test is listed as failing. The layouts take their
 port delays from the timing budgets between units and hold 50 ps at every
 output for inputs that may change 20 ps after the clock (Synthesis and
 Timing, section 8), and every unit meets them. The 30 ps left for skew
 between the units' clock trees is not checked, because hw_top is not laid
-out. The least setup slack after layout is 4.8 ps (hw_sched, small build).
+out. The least setup slack after layout is 14.8 ps (hw_pdma, small build).
 The scheduler's answer queues and the DMA's staging slots are checked to
 10 and 11 cycles only. The CI time on this tree is given in section 3.
 
@@ -215,7 +216,7 @@ alone, which the design adds.
 | Other clusters' rates after the fence, also with a host reading a register every 200 cycles, and with the fenced cluster short of credits before its stop | move by less than 2% | 0.19% at most, no slip | `make test` (share_isolation, share_polled, share_isolation_held, in the team's simulator), `make test-full` |
 | Slots of a credit-bound cluster at weight 4 among 7 backlogged clusters, and the others' rates after its fence | each within 3% of its weighted share over 200,000 cycles, rates move by less than 2% | every slot share exact, 1,517 held slots counted, rates moved 0.00% | `make test` (share_slow, share_slow_fence, in the team's simulator) |
 | Shares and rates across a fence with a 100-cycle memory, jobs started one by one (small build, 4 clusters at weights 1 to 4, S = 11; large build, 4 and 8 clusters) | each within 3%, others' rates move by less than 2% | shares exact in the small build, 0.1% in the large; rates moved 0.00% (small), 0.13% and 0.12% (large) | `make test` (share_refill, share_refill_large, share_refill_large_four) |
-| Shares with chains of 1 cell (small build 4 clusters, large build 8 clusters at weights 1 to 4) and of 2 cells (small build) | each within 3% | 1 cell: within 1.0% (small) and 1.5% (large); 2 cells: missed, 37.4% for 40% (6.6%) (Known Issues, section 3) | `make test` (share_room, share_room_large, share_room_l2) |
+| Shares with chains of 1 cell (small build 4 clusters, large build 8 clusters at weights 1 to 4) and of 2 cells (small build, large build with 4 and 8 clusters) | each within 3% | 1 cell: within 1.0% (small) and 1.5% (large); 2 cells: every share on its target (0.0%) in the small build and in the large build with 4 and 8 clusters, no held slot | `make test` (share_room, share_room_large, share_room_l2, share_room_l2_large_four, share_room_l2_large) |
 | Spare requests of all 16 clusters back to back (request handshakes released together by the testbench), answer time | every request is answered within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in the team's simulator), `make test-full` |
 | Random repairable fault maps | at least 99.5% of 20,000 repaired, with misses printed | 20,000 of 20,000 (100.00 %) in each simulator, no miss | `make test` (bira_measure) |
 | DMA reads in flight | 16 reads of 64 bytes | 16 | `make test` (job_all, job_all_large) |
@@ -224,21 +225,21 @@ alone, which the design adds.
 | Mailbox retry protocol, 4 clusters | rumur finds no error | no error, 1,160,382 states, with clusters 2 and 3 making one request each without retry (Mailbox Protocol, section 10.3). The allocator pipeline model with 3 clusters found no error in 394,179 states | `make model` |
 | Credit conservation and no interleaving within a VC | proved | proved by k-induction for one router with 2 VCs and for a router-to-router link. Undecided for 8 VCs and the NI link (stopped at 3,000 s outside make), NI link checked to 8 cycles | `make formal`, `make formal-full` |
 | Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota unless a record was relocated since reset, an answer only for a request sent and every repeat identical, with caches that send at most three copies of a request, proved by k-induction | `make formal` |
-| Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles | `make formal` |
-| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (1,026 of 1,038), 98.5% of branches (1,660 of 1,686), all 36 cover points hit, over the 150 Verilator runs of `make test` | `make coverage` |
+| Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles, answer room claims (every claim kept, every grant covering the packet that uses it) to 20 cycles | `make formal` |
+| JTAG crossing under resets (TAP reset at the launch edge, fabric reset at any TCK edge) | proved | an access launches whole or not at all, and a request cleared by the fabric reset reads ABORTED, checked to 40 and 32 cycles | `make formal` |
+| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.9% of lines (1,034 of 1,046), 98.4% of branches (1,667 of 1,694), all 36 cover points hit, over the 150 Verilator runs of `make test` | `make coverage` |
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 39 rows of dv/mutants.tsv killed in the CI run on this tree, none waived | `make mutants` |
-| Large build at 360 MHz (2,777 ps) and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 12.7 ps worst (hw_pdma), hw_sched 89.1 ps, 2,545 ps on TCK, 1,602,885 cells. With synthesis seed 1 passes, 111.5 ps worst (hw_rtr), 1,607,914 cells | `make synth`, `SYNTH_SEED=1 make synth` |
+| Large build at 360 MHz (2,777 ps) and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 78.0 ps worst (hw_sched), 2,546 ps on TCK, 1,601,141 cells. With synthesis seed 1 passes, 71.8 ps worst (hw_sched), 1,602,682 cells | `make synth`, `SYNTH_SEED=1 make synth` |
 | hw_rtr alone, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells, in a run at 2,780 ps before the clock was set to 2,777 ps; not rerun | `make synth-rtr` |
-| Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass, in two runs on this RTL (hw_sched in the second), with inputs changing 20 ps and outputs held 50 ps after the clock; least setup slack 4.8 ps (hw_sched, small, WC), least hold slack 18.2 ps (hw_sched, small, WC), reset recovery at least 877.1 ps, removal at least 18.2 ps | `make pnr` |
-| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 360,041 cells | `make gate` |
-| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 48.2 minutes (2,893 s) on 2 cores, every stage passed, 282 tests passed and the 1 listed known failure failed as listed | CI script (.ci/run) under `taskset -c 0,1` |
+| Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass in one run on this RTL, with inputs changing 20 ps and outputs held 50 ps after the clock; least setup slack 14.8 ps (hw_pdma, small, WC), least hold slack 18.3 ps (hw_tile, large, BC), reset recovery at least 972.4 ps, removal at least 19.4 ps | `make pnr` |
+| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 361,656 cells | `make gate` |
+| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 51.0 minutes (3,062 s) on 2 cores, every stage passed, all 285 tests passed | CI script (.ci/run) under `taskset -c 0,1` |
 | CI script, all stages, 8 cores | half an hour (an aim) | 23.4 minutes (1,403 s) on the tree of release 1.0, with other work on the machine. Not measured on this tree | CI script (.ci/run) |
 
 `make test` runs each test once, in the simulator that its row of
 dv/tests.list names, and `make coverage` counts its Verilator runs. The CI
-script passed every stage on 2 cores in 48.2 minutes on this tree, with 282
-tests passed and `share_room_l2` failing as listed (Verification Plan,
-section 6.6). `make test-full` runs every test in
+script passed every stage on 2 cores in 51.0 minutes on this tree, with all
+285 tests passed (Verification Plan, section 6.6). `make test-full` runs every test in
 both simulators and was not run whole on this RTL. The unit documents and
 test plans give the other measured figures, such as the router's stream
 rates, the SCAN payload and the slot length sweep, and Synthesis and Timing
@@ -254,21 +255,18 @@ maximum delays come from the timing budgets between units. A unit's inputs
 may change 20 ps after its clock, and its outputs must hold for 50 ps, which
 leaves 30 ps for skew between the clock trees of two units. The release of
 the fabric reset is timed as recovery and removal (Synthesis and Timing,
-sections 6 and 8). Two runs on this RTL passed every unit of both builds.
-The first laid out all 18 units, of which the large build's hw_sched missed
-setup in synthesis. The answer room unit of hw_sched was then changed, and
-the second run laid out hw_sched in both builds. The other 16 units are
-unchanged since the first run. Every net was routed, with no DRC violation
-of the router, positive slack at both corners and every netlist proved
-equal. The glue of hw_hub and hw_top is not laid out alone (Known Issues,
+sections 6 and 8). One run on this RTL, `make pnr PNR_JOBS=3 NUM_CORES=2`,
+laid out every unit of both builds in about 11 minutes. Every net was
+routed, with no DRC violation of the router, positive slack at both corners
+and every netlist proved equal. The glue of hw_hub and hw_top is not laid out alone (Known Issues,
 section 1). The figures are listed below.
 
 | Unit (build) | Cells | Area | DRC | WC setup | WC hold | BC setup | BC hold | Reset recovery | Reset removal | Equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
-| hw_access (small) | 2,151 | 316 um2 | 0 | 54.9 ps | 34.0 ps | 157.2 ps | 20.0 ps | 1,993.1 ps | 40.1 ps | proved |
-| hw_access (large) | 2,167 | 317 um2 | 0 | 60.8 ps | 35.1 ps | 164.0 ps | 20.7 ps | 1,570.1 ps | 28.6 ps | proved |
-| hw_sched (small) | 38,154 | 5,558 um2 | 0 | 4.8 ps | 18.2 ps | 138.4 ps | 18.4 ps | 1,492.4 ps | 18.2 ps | proved |
-| hw_sched (large) | 68,760 | 9,799 um2 | 0 | 43.6 ps | 26.3 ps | 152.0 ps | 19.4 ps | 910.3 ps | 78.1 ps | proved |
+| hw_access (small) | 2,136 | 314 um2 | 0 | 72.3 ps | 34.5 ps | 167.0 ps | 20.4 ps | 2,047.5 ps | 48.4 ps | proved |
+| hw_access (large) | 2,129 | 314 um2 | 0 | 61.3 ps | 34.0 ps | 161.7 ps | 19.1 ps | 1,582.3 ps | 31.4 ps | proved |
+| hw_sched (small) | 38,358 | 5,564 um2 | 0 | 38.5 ps | 30.1 ps | 150.5 ps | 19.4 ps | 1,462.6 ps | 36.4 ps | proved |
+| hw_sched (large) | 69,390 | 9,866 um2 | 0 | 39.8 ps | 28.9 ps | 149.9 ps | 19.8 ps | 1,233.2 ps | 24.8 ps | proved |
 | hw_pdma (small) | 25,836 | 5,456 um2 | 0 | 14.8 ps | 27.7 ps | 82.1 ps | 19.7 ps | 1,820.8 ps | 24.3 ps | proved |
 | hw_pdma (large) | 53,908 | 9,584 um2 | 0 | 16.0 ps | 24.8 ps | 86.8 ps | 19.9 ps | 972.4 ps | 56.5 ps | proved |
 | hw_alloc (small) | 11,398 | 1,717 um2 | 0 | 55.0 ps | 33.9 ps | 154.9 ps | 20.3 ps | 1,735.3 ps | 25.2 ps | proved |
@@ -278,13 +276,13 @@ section 1). The figures are listed below.
 | hw_ni | 21,565 | 3,259 um2 | 0 | 780.5 ps | 20.3 ps | 878.5 ps | 19.4 ps | 1,468.9 ps | 19.4 ps | proved |
 | hw_ni (hub) | 19,200 | 2,831 um2 | 0 | 46.4 ps | 28.0 ps | 153.9 ps | 20.1 ps | 1,397.8 ps | 24.7 ps | proved |
 | hw_rtr | 57,856 | 8,352 um2 | 0 | 38.3 ps | 24.1 ps | 146.5 ps | 18.7 ps | 1,322.3 ps | 35.1 ps | proved |
-| hw_scanhost | 5,023 | 760 um2 | 0 | 1,114.4 ps | 33.0 ps | 1,192.1 ps | 20.8 ps | 1,590.0 ps | 26.5 ps | proved |
+| hw_scanhost | 5,045 | 760 um2 | 0 | 1,105.6 ps | 33.5 ps | 1,188.1 ps | 21.9 ps | 1,617.2 ps | 29.1 ps | proved |
 | hw_mbist | 5,341 | 804 um2 | 0 | 1,294.0 ps | 28.9 ps | 1,701.2 ps | 20.5 ps | 1,597.8 ps | 30.9 ps | proved |
 | hw_bira | 7,294 | 1,024 um2 | 0 | 859.3 ps | 30.8 ps | 916.9 ps | 21.4 ps | 1,554.5 ps | 30.1 ps | proved |
-| hw_tile (small) | 93,315 | 13,745 um2 | 0 | 16.4 ps | 21.4 ps | 94.6 ps | 20.0 ps | 1,180.8 ps | 90.2 ps | proved |
-| hw_tile (large) | 93,543 | 13,761 um2 | 0 | 23.0 ps | 30.7 ps | 100.7 ps | 19.6 ps | 877.1 ps | 108.1 ps | proved |
+| hw_tile (small) | 93,164 | 13,745 um2 | 0 | 23.5 ps | 26.0 ps | 96.7 ps | 18.6 ps | 1,139.5 ps | 90.2 ps | proved |
+| hw_tile (large) | 93,249 | 13,738 um2 | 0 | 40.5 ps | 30.5 ps | 99.1 ps | 18.3 ps | 1,113.2 ps | 49.8 ps | proved |
 
-`make gate` ran the small build's netlist (359,343 cells) from unknown state
+`make gate` ran the small build's netlist (361,656 cells) from unknown state
 through the boot, test, repair and reboot flow and passed, with every control
 output known from inside reset to the end, in 23,065 cycles, on the current
 RTL (Synthesis and Timing, section 7).
