@@ -1054,24 +1054,22 @@ rows, and every task of ``make formal`` passed, the answer room task
 and gave 98.9% of lines (1,034 of 1,046) and 98.4% of branches (1,667 of
 1,694), with all 36 cover points hit.
 
-The script was also run on all 8 cores, on a clean clone of the tree of
-release 1.0 that also held the hierarchical tile block of section 2.1.1 for the large
-Verilator build, which ``make test`` does not build. It took 1,403 s (23.4 minutes) with every stage passed, within the aim
-of half an hour. Other work shared the machine during that run, at a load
-average of about 10 to 18, so its figures are an upper bound. Its stages are
-listed below.
+The script was also run on all 8 cores, on a clean clone of the present
+tree with an empty HOME and nothing else running. It passed every stage in
+942 s (15.7 minutes), within the aim of half an hour, with all 285 tests
+passed. Its stages are listed below.
 
 =========================  ============  ==============
 Stage                      Wall time     Processor time
 =========================  ============  ==============
-``make lint``              36 s          36 s
-``make test``              922 s         5,184 s
-``make coverage``          4 s           4 s
-``make elab``              2 s           1 s
-``make openocd``           57 s          155 s
-``make mutants``           55 s          346 s
-``make formal``            328 s         973 s
-Total                      1,403 s       6,699 s
+``make lint``              23 s          23 s
+``make test``              619 s         4,894 s
+``make coverage``          3 s           3 s
+``make elab``              1 s           1 s
+``make openocd``           33 s          112 s
+``make mutants``           46 s          284 s
+``make formal``            218 s         728 s
+Total                      942 s         6,045 s
 =========================  ============  ==============
 
 Before this arrangement every test ran in both simulators except those that

@@ -234,7 +234,7 @@ alone, which the design adds.
 | Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass in one run on this RTL, with inputs changing 20 ps and outputs held 50 ps after the clock; least setup slack 14.8 ps (hw_pdma, small, WC), least hold slack 18.3 ps (hw_tile, large, BC), reset recovery at least 972.4 ps, removal at least 19.4 ps | `make pnr` |
 | Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 361,656 cells | `make gate` |
 | CI script, all stages, 2 cores | within CI's limit of 120 minutes | 51.0 minutes (3,062 s) on 2 cores, every stage passed, all 285 tests passed | CI script (.ci/run) under `taskset -c 0,1` |
-| CI script, all stages, 8 cores | half an hour (an aim) | 23.4 minutes (1,403 s) on the tree of release 1.0, with other work on the machine. Not measured on this tree | CI script (.ci/run) |
+| CI script, all stages, 8 cores | half an hour (an aim) | 15.7 minutes (942 s), every stage passed, all 285 tests passed, with nothing else running | CI script (.ci/run) |
 
 `make test` runs each test once, in the simulator that its row of
 dv/tests.list names, and `make coverage` counts its Verilator runs. The CI
