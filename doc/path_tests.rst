@@ -325,8 +325,9 @@ section 2.2).
 The malformed command and test mode tests were added later and run through
 the test runner in both simulators at the seeds of dv/tests.list, with the
 results below and the cycles of the team's simulator. The large-build test
-mode test was run in Verilator only against the design before its reset
-assertion excluded test mode, where it failed on that assertion alone.
+mode test ran in Verilator with ``make test-verilator`` on the current
+RTL. On the design before its reset assertion excluded test mode it failed
+on that assertion alone.
 
 ==========================  =====  =======  ==========  ==========
 Test                        Build  Cycles   Team sim    Verilator
@@ -337,7 +338,7 @@ Test                        Build  Cycles   Team sim    Verilator
 ``path_malformed_fenced``   small  7,072    pass        pass
 ``path_malformed_large``    large  18,306   pass        pass
 ``path_test_mode``          small  15,464   pass        pass
-``path_test_mode_large``    large  15,712   pass        not run
+``path_test_mode_large``    large  15,712   pass        pass
 ==========================  =====  =======  ==========  ==========
 
 The fuse macro never answers in this group, so the allocator's boot read

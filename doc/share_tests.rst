@@ -1127,14 +1127,18 @@ Test                            Team sim  Verilator  Cycles  Wall   Result
 ``share_room_l2_large``         pass      pass       16,752  15 s   13,000 cycles, every share on its target, 1,000
                                                                     ``SCAN_DATA`` packets, no held slot, every launch
                                                                     gap 13 cycles
-``share_room_l2_large_four``    pass      not run    15,444  22 s   12,090 cycles, the figures of ``share_room_l2``
+``share_room_l2_large_four``    pass      pass       15,444  22 s   12,090 cycles, the figures of ``share_room_l2``
 ``share_room_large``            pass      not run    55,752  29 s   52,000 cycles, every share on its target, 3,163
                                                                     held slots
 ==============================  ========  =========  ======  =====  ==================================================
 
 The Verilator runs of ``share_room_l2`` and ``share_room_l2_large`` took
 8 s and 16 s after builds of 384 s (small) and 545 s (large) of processor
-time on one core, the large verilation alone 156 s and 15 GB.
+time on one core, the large verilation alone 156 s and 15 GB. On the current
+RTL ``make test-verilator`` ran ``share_room_l2_large_four`` (13.7 s),
+``share_room_sixteen_staged`` (23.7 s) and ``path_test_mode_large``
+(13.2 s) from one large build of 541 s of processor time, and all three
+passed.
 
 Before the SCAN credit was carried in a result, ``share_room_l2`` failed in
 both simulators on the first and second designs with shares of 10.4%,
