@@ -14,8 +14,8 @@ smtbmc yices
 
 [script]
 read_slang -DFORMAL -DHW_NO_ASSERT --top hw_access_cdc_fv \
-  hw_pkg.sv hw_access_pkg.sv hw_rst_sync.sv hw_sync_fv.sv hw_access_cdc_tck.sv \
-  hw_access_cdc_fv.sv
+  hw_pkg.sv hw_access_pkg.sv hw_rst_sync.sv hw_sync_fv.sv hw_access_ack_fv.sv \
+  hw_access_cdc_tck.sv hw_access_cdc_fv.sv
 prep -top hw_access_cdc_fv
 flatten
 setundef -undriven -anyseq
@@ -28,5 +28,6 @@ rtl/pkg/hw_pkg.sv
 rtl/hub/hw_access_pkg.sv
 rtl/common/hw_rst_sync.sv
 formal/access/hw_sync_fv.sv
+formal/access/hw_access_ack_fv.sv
 rtl/hub/hw_access_cdc_tck.sv
 formal/access/hw_access_cdc_fv.sv

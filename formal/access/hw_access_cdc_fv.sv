@@ -66,38 +66,26 @@ module hw_access_cdc_fv
   // Clock side
   // ==========================================================================
 
-  // The answer level rises only for a request seen high and falls only after
-  // the request fell, or at once in fabric reset. The answer changes only as
-  // its level rises and is not reset. The register file never answers BUSY,
-  // and ABORTED carries no data.
-  logic      f_req_q;
-  logic      f_ack_q;
-  host_rsp_t f_ack_data_q;
+  // The register file never answers BUSY, and ABORTED carries no data. The
+  // handshake itself is modelled by hw_access_ack_fv.
+  logic f_req_q;
+  logic f_ack_q;
 
-  always_ff @(posedge tck_i) begin
-    f_req_q      <= req;
-    f_ack_q      <= ack_i;
-    f_ack_data_q <= ack_data_i;
-  end
+  hw_access_ack_fv u_ack (
+      .tck_i     (tck_i),
+      .rst_ni    (rst_ni),
+      .first_i   (f_first),
+      .req_i     (req),
+      .ack_i     (ack_i),
+      .ack_data_i(ack_data_i),
+      .req_q_o   (f_req_q),
+      .ack_q_o   (f_ack_q)
+  );
 
   always_comb begin
-    if (!rst_ni || f_first) begin
-      assume (!ack_i);
-    end
     assume (ack_data_i.status != FABRIC_BUSY);
     if (ack_data_i.status == FABRIC_ABORTED) begin
       assume (ack_data_i.rdata == '0);
-    end
-    if (!f_first) begin
-      if (ack_i && !f_ack_q) begin
-        assume (f_req_q);
-      end
-      if (!ack_i && f_ack_q && rst_ni) begin
-        assume (!f_req_q);
-      end
-      if (ack_data_i != f_ack_data_q) begin
-        assume (ack_i && !f_ack_q);
-      end
     end
   end
 
