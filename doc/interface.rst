@@ -969,7 +969,7 @@ after the last soft entry of a result is entered, on each rise of the
 synchronized ``pwr_ok_i``, and on an ``LRC_CMD`` RELOAD. Power that is good
 in the first cycle after reset counts as a rise, so a load also runs before
 the boot is finished. A request for a load that arrives during a load starts
-another load after it. No load shifts while ``pwr_ok_i`` is low.
+another load after it. No load shifts from the second edge after ``pwr_ok_i`` falls (section 3).
 
 No load starts while an MBIST run drives the SRAM test bus (section 8.4), in
 either soft-repair mode. A load requested meanwhile, by a grant, a soft

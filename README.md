@@ -52,8 +52,7 @@ through a synchronizer, so a JTAG access in flight reads ABORTED whatever
 the timing of the reset. Every unit of both builds, and the tile whole, is
 laid out at 2,777 ps with hold budgeted between units (section 3).
 `make gate` and `make synth` were run on this RTL (section 3). Two checks
-that the requirements ask for are not complete, and one sharing test
-misses its target (section 2.2).
+that the requirements ask for are not complete (section 2.2).
 
 The scan broadcast is specified and its specification reviewed (Scan
 Broadcast, and Design Review, sections 10 and 11), but it is not built. It
