@@ -1358,10 +1358,24 @@ otherwise. The answer entries that are neither queued nor reserved are the
 free entries. Each entry of a cluster's window of uncredited SCAN packets
 records whether it is a job's or a host's packet.
 
+Each cluster has an answer allowance, counted in quarter entries, which
+ties the entries that it may reserve to the slots placed for it. Every slot
+placed for the cluster, a job packet taken for it or a held slot (section
+10.4), adds ``S`` quarter entries, ``S`` being ``SLOT_CTRL[3:0]`` in the
+cycle in which the slot is placed, and the allowance saturates at 128. A
+job packet of count ``k`` is sent only while the allowance holds at least
+``4k`` quarter entries. Its take also subtracts ``4k``, so the allowance
+after a take is the lesser of 128 and its value plus ``S`` less ``4k``. A
+packet of count 0 needs no allowance. The allowance is cleared whenever
+the cluster gives up its claims (below), so a job starts with none and its
+first slot is a held slot. A job packet that is ready, whose cluster holds
+a SCAN credit and has no host SCAN packet uncredited, but whose count the
+allowance does not cover, is held and makes no claim.
+
 A job packet that is ready, whose cluster holds a SCAN credit and has no
-host SCAN packet uncredited, but that cannot be sent by the rules below is
-short of answer room. The free entries are then handed out by claims, so
-that the clusters share them by weight.
+host SCAN packet uncredited, and whose count the allowance covers, but that
+cannot be sent by the rules below is short of answer room. The free entries
+are then handed out by claims, so that the clusters share them by weight.
 
 * A held slot placed for a cluster whose packet is short of answer room
   (section 10.4) makes a claim of that packet's count, as long as the
@@ -1375,7 +1389,8 @@ that the clusters share them by weight.
   entries, and each packet sent in this way uses one grant. A packet of
   count 0 needs no grant and uses none. If a data packet sent from a
   grant has a count above the free entries beyond all grants and queued
-  claims, the cluster makes a new claim of that count at once.
+  claims, and the allowance left after its take still covers that count,
+  the cluster makes a new claim of that count at once.
 * A cluster with no claim sends a job packet only when the free entries
   beyond all grants and queued claims cover the packet's count.
 * A cluster gives up its claims and grants when it leaves ACTIVE or its
@@ -1404,8 +1419,22 @@ the queued claims above. A claim waits to join while the queue is full.
 While answer room is short, each backlogged cluster therefore sends
 packets in proportion to its limit, which is its weight for weights of 1 to
 4. Weights above 4 count as 4 there. A granted entry stays free until the
-cluster's turn comes, so a run with ``L`` of 1 carries fewer packets than
-the 32 entries would allow with no sharing.
+cluster's turn comes.
+
+The allowance lends a cluster a quarter entry for each cycle of the slots
+placed for it. While every cluster is held by its allowance, the entries
+reserved therefore average a quarter entry a cycle, and the entries held
+average a quarter of the cycles from a packet's choice to the DMA's take of
+its last answer. The room runs short, and claims come into play, when that
+time exceeds about 96 cycles (the 32 entries less one packet of 8, times
+4), and while a cluster that has stopped accepting keeps the entries of its
+uncredited packets until it is fenced. Claims that have started can go on
+after the cause has gone, because each cluster keeps up to its limit of
+claims and a granted entry stays free until its cluster's turn. A job
+whose data packets have count 8 (``L`` of 1) sends at most ``S / 32`` of a
+packet a slot, 13/32 at ``S = 13``, and one of count 4 (``L`` of 2) at most
+``S / 16``. Counts of 3 or less are held by the allowance only at the first
+slot of a job when ``S`` is 12 or more.
 
 An answer of unit SCAN is charged to the oldest uncredited SCAN packet of its
 cluster that still has an entry reserved, which need not be the packet that
@@ -1429,15 +1458,17 @@ of weight. Packets are served whole, and their length in flits is charged
 to the deficit of their class.
 
 * A cluster class is eligible when its cluster is active, it has an
-  admitted job whose next packet is ready in the DMA, it holds a SCAN credit
-  and the packet has answer room by the rules of section 10.3.
+  admitted job whose next packet is ready in the DMA, it holds a SCAN credit,
+  and the packet is within the cluster's answer allowance and has answer
+  room by the rules of section 10.3.
 * The host class is eligible when a pending host packet meets its target's
   end-to-end credit, completion reservation and unit rule (section 7).
 
 A class is held when it has a packet ready that it cannot send for want of a
-credit or of answer room. A cluster class is held when its cluster is
-active and its admitted job's next packet is ready in the DMA, but the
-cluster has no SCAN credit, the packet is short of answer room (section
+credit, of answer allowance or of answer room. A cluster class is held when
+its cluster is active and its admitted job's next packet is ready in the
+DMA, but the cluster has no SCAN credit, its answer allowance does not
+cover the packet's count or the packet is short of answer room (section
 10.3), or a host SCAN packet of the cluster is not yet credited. The host
 class is held when no host packet is eligible and a pending host SCAN packet
 lacks only its target's SCAN credit or its completion reservation. A host
@@ -1503,8 +1534,11 @@ shorten nor lengthen it. A backlogged cluster of weight ``w`` fills ``w``
 slots in each round with 9-flit packets or held slots, so after a fence
 the round keeps its length in cycles and the other clusters' rates do not
 change, as long as no launch slips. This holds also for a cluster that its
-credits or its answer room limit, because its held turn takes as many slots
-as its weight. Each held slot is counted in ``SLOT_IDLE``, and the idle
+credits or its answer allowance limit, because its held turn takes as many
+slots as its weight and its allowance grows only with its own slots
+(section 10.3). It does not hold while the answer room is short (section
+10.3), because the grants then set the rates and the fenced cluster's
+entries go to the claims of the others. Each held slot is counted in ``SLOT_IDLE``, and the idle
 slots of a draining or fenced cluster are not. While backlogged, the link
 carries 8 payload flits every ``S`` cycles. A SCAN packet shorter than 9 flits takes a whole slot but is
 charged only its flits. ``S = 9`` gives the full link rate for wafer sort,
@@ -1646,6 +1680,10 @@ Fence of a cluster whose held slot is queued  The held slot is completed, the fe
                                               comes at the next arrival
 Answer room claim made or granted in the      Given up with the cluster's other claims and
 cycle its cluster gives up its claims         grants, no entry kept (section 10.3)
+Slot placed for a cluster in the cycle it     Allowance cleared, the slot adds nothing
+gives up its claims                           (section 10.3)
+``SLOT_CTRL`` written in the cycle a slot is  The slot adds the old ``S`` to its cluster's
+placed                                        allowance
 MBIST wait at its 64th heartbeat with         The run starts, ABORTED under abort or low
 ``repair_ready``, abort or low power          power, and the command does not end BUSY
 Load requested at the last edge of an MBIST   Starts after the run and does not hold the

@@ -19,10 +19,10 @@ Every cycle each class of the round robin (one per cluster and one for the
 hosts) shows from flops whether its next packet can be sent. The round robin
 makes at most one decision a cycle. It either chooses a packet of the class
 it is visiting, places a run of idle slots for a fenced cluster, places one
-idle slot for a class whose packet waits for a credit or answer room, or
-moves to the next class that has something to do. A choice takes the credit
-and the reservation in the same cycle, so the next cycle's eligibility
-already sees them. The take of a job packet leaves for the DMA from a flop in
+idle slot for a class whose packet waits for a credit, answer allowance or
+answer room, or moves to the next class that has something to do. A choice
+takes the credit and the reservation in the same cycle, so the next cycle's
+eligibility already sees them. The take of a job packet leaves for the DMA from a flop in
 the next cycle, and the cluster's class waits for that cycle (section 7.1).
 Chosen SCAN packets and idle
 slot runs wait in a two-entry queue in front of the streamer, which launches
@@ -46,8 +46,8 @@ Module                   Contents
 ``hw_sched_regs``        Register decode, timeouts, budget and weights, with the answer
                          register and write permission in ``hw_reg_answer``
 ``hw_sched_host``        Staging, commit check and pending packet of one host
-``hw_sched_cluster``     Credits, outstanding commands, uncredited SCAN packets, host and
-                         job candidates of one cluster
+``hw_sched_cluster``     Credits, outstanding commands, uncredited SCAN packets, answer
+                         allowance, host and job candidates of one cluster
 ``hw_sched_fence``       Fence state, progress timers and job timer of one cluster
 ``hw_sched_job``         Job state of every cluster, admission, admitted cost, end events
 ``hw_sched_age``         Age matrix, used for the ready jobs and for the end events
@@ -355,12 +355,13 @@ all computed from flops of the scheduler or of the DMA.
 =============  ==========================================================================
 Signal         Cluster class / host class
 =============  ==========================================================================
-eligible       ACTIVE, job ADMITTED, ``pkt_valid``, a SCAN credit, answer room for the
-               packet (section 6.7), and no host SCAN packet of the cluster
-               uncredited / an eligible host candidate (section 4.4)
-held           ACTIVE, job ADMITTED and ``pkt_valid``, but no SCAN credit, no answer
-               room for the packet, or a host SCAN packet of the cluster uncredited /
-               a held host candidate (section 4.4)
+eligible       ACTIVE, job ADMITTED, ``pkt_valid``, a SCAN credit, the allowance for the
+               packet (section 6.8), answer room for it (section 6.7), and no host
+               SCAN packet of the cluster uncredited / an eligible host candidate
+               (section 4.4)
+held           ACTIVE, job ADMITTED and ``pkt_valid``, but no SCAN credit, too little
+               allowance or no answer room for the packet, or a host SCAN packet of
+               the cluster uncredited / a held host candidate (section 4.4)
 backlogged     Job ADMITTED, that is its last packet not yet taken / a host packet
                pending and not chosen
 idle           Cluster DRAINING or FENCED / never
@@ -618,14 +619,18 @@ weights 1, 2, 3, 4, 1, 2, 3, 4 make a round of 20 slots, which is 220 cycles
 at ``S = 11``. When a weight-4 cluster is fenced, its 4 packets are replaced
 by an idle run of 4 slots, 44 cycles, and the round stays at 220 cycles.
 
-The same holds for a class that its credits or its answer room limit. If a
-weight-4 cluster's credits cover only 2 packets a round, its turn holds 2
-packets and 2 held slots, still 4 slots, and its fence replaces them by a
-run of 4. A slot of a held turn carries a packet whenever the class is
-eligible by the first cycle of its held lead, so a credit-bound class loses
-only the slots for which its credit returns later than that. A class whose
-next packet has not landed in the DMA when the round robin reaches it is
-passed, and that round is shorter by its slots.
+The same holds for a class that its credits or its answer allowance limit.
+If a weight-4 cluster's credits cover only 2 packets a round, its turn
+holds 2 packets and 2 held slots, still 4 slots, and its fence replaces
+them by a run of 4. An allowance grows only with the slots of its own
+cluster (section 6.8), so the fence of another cluster does not change it.
+A slot of a held turn carries a packet whenever the class is eligible by
+the first cycle of its held lead, so a credit-bound class loses only the
+slots for which its credit returns later than that. A class whose next
+packet has not landed in the DMA when the round robin reaches it is
+passed, and that round is shorter by its slots. While the answer room is
+short, the grants set the rates, and a fence changes them (Interface
+Specification, section 10.4).
 
 A slip adds the cycles that its launch waited to the round. If the slips
 add ``D`` more cycles to each round after a fence than before it, the other
@@ -704,7 +709,12 @@ when a take with a grant is booked while its count exceeds the room beyond
 ``standing_q``. The second kind keeps a cluster of weight 1, which uses its
 one slot a turn for the granted packet, from waiting a further round before
 it claims again. No such claim is made for a ``SCAN_SETUP``, because the
-data packets that follow need more entries than the set-up. A claim is
+data packets that follow need more entries than the set-up, nor while the
+cluster's allowance left after the take no longer covers the count. In the
+cycle in which the take is booked the DMA's offer still shows the packet
+taken, so ``allowed_i`` from the cluster gives exactly that. A cluster whose
+allowance does not cover its packet is not short of room and makes no
+claim at a held slot either (section 6.8). A claim is
 first held in ``want_q`` of its cluster and counts against the cluster's
 limit there. Each cycle the lowest cluster with ``want_q`` set writes its
 claim to the queue, so a held slot of one cluster and the booked take of
@@ -732,6 +742,41 @@ the queue holds given-up entries.
 The room decision uses registers only: the free count, ``standing_q`` or
 ``grant_q``, and the DMA's count, in one 10-bit subtraction and a compare
 ahead of the round robin.
+
+6.8 Answer allowance
+--------------------
+
+Each ``hw_sched_cluster`` keeps its cluster's answer allowance (Interface
+Specification, section 10.3) in ``allowance_q``, 8 bits of quarter entries
+that hold 0 to 128. The signals that drive and use it are listed below.
+
+===================  ===============================================================
+Signal               Meaning
+===================  ===============================================================
+``held_slot_i``      Held slot placed for the cluster (``serve_held`` and its class)
+``job_grant_i``      Take of the cluster's job packet
+``slot_length_i``    ``SLOT_CTRL[3:0]``, the ``S`` that each slot adds
+``job_allowed_o``    The allowance covers the count of the packet that the DMA offers
+``job_short_o``      The packet is within its allowance but short of answer room
+===================  ===============================================================
+
+A held slot sets ``allowance_q`` to the lesser of 128 and ``allowance_q +
+S``, and a take to the lesser of 128 and ``allowance_q + S - 4k``. The
+allowance is cleared in every cycle in which the cluster is not ACTIVE or
+its job is not Admitted, which are the cycles in which ``hw_sched_room``
+gives up the cluster's claims, so a slot placed in such a cycle adds
+nothing. A packet beyond its allowance raises ``job_held_o`` and not
+``job_short_o``, so its held slot makes no claim.
+
+The allowance is part of the packet's eligibility, which lies on the long
+path from the DMA's offer through the round robin to the choice (Synthesis
+and Timing, section 5). ``allowance_q`` is therefore compared with ``4k``
+for each of the 16 values of a count in advance, from the register alone,
+and the DMA's count only selects one of the 16 results, beside the room
+compare of section 6.7. The two new values are likewise formed ahead of the
+choice, ``allowance_q + S`` from registers and ``allowance_q + S - 4k``
+from the offered count, and the held slot and the take only select one of
+them in front of the register.
 
 7. Injection
 ============
@@ -1015,7 +1060,9 @@ Module                         Properties
                                entry for the final one, entries left at most 9 and zero when idle,
                                credits close only uncredited packets, one grant a cycle, nothing
                                chosen for a DRAINING cluster, window never mixes host and job
-                               packets
+                               packets, allowance at most 128, a take within the allowance, no
+                               packet short of room beyond it, held slots only for a held
+                               packet, allowance cleared after a give-up
 ``hw_sched_fence``             Legal state, release only when FENCED, no causes while ACTIVE,
                                FENCED only when drained and never straight from ACTIVE, an
                                expired timer makes an ACTIVE cluster DRAINING and an ended drain
@@ -1026,6 +1073,12 @@ Module                         Properties
                                ACTIVE clusters, takes only of admitted jobs, cost stable while
                                READY, no job while an end event waits
 ``hw_sched_age``               Total order of the members, one oldest candidate
+``hw_sched_room``              One claim and one take a cycle, grants within the free count and
+                               equal to their clusters' sum, standing total covers the grants,
+                               queue count matches the queued claims, claims only with a count
+                               and within the allowance, takes only with room, claims within
+                               the limit, a grant exactly while a granted claim is held, a
+                               granted claim covers the packet offered, every claim kept
 ``hw_sched_drr``               One position, a served packet fits its deficit, eligible and with
                                room, an idle run only for a class idle since its arrival and as long
                                as its weight, a held slot only for a held class with 9 flits of
