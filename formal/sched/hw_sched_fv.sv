@@ -148,6 +148,20 @@ module hw_sched_fv
   DrrPosition_L :
   assert property (@(posedge clk_i) f_first || (u_sched.u_drr.current_q != '0
       && (u_sched.u_drr.current_q & (u_sched.u_drr.current_q - 1'b1)) == '0));
+
+  // Answer allowance: saturated, never overdrawn by a take, and no claim
+  // for a packet beyond it
+  for (genvar c = 0; c < Clusters; c++) begin : gen_allowance
+    AllowanceMax_P :
+    assert property (@(posedge clk_i) f_first
+        || u_sched.gen_cluster[c].u_cluster.allowance_q <= AllowanceWidth'(AllowanceMax));
+    AllowanceTake_P :
+    assert property (@(posedge clk_i) f_first || !u_sched.job_grant[c]
+        || u_sched.gen_cluster[c].u_cluster.allowance_q
+           >= AllowanceWidth'(AllowanceScale * u_sched.gen_cluster[c].u_cluster.job_need_now));
+    AllowanceClaim_P :
+    assert property (@(posedge clk_i) f_first || !u_sched.room_claim[c] || u_sched.job_allowed[c]);
+  end
 `endif
 
 `ifdef SCHED_FV_QUEUES

@@ -15,6 +15,7 @@ module hw_sched_room_fv
     input logic [    Clusters-1:0]                  offer_i,
     input logic [    Clusters-1:0][WeightWidth-1:0] weight_i,
     input logic [    Clusters-1:0][  NeedWidth-1:0] need_i,
+    input logic [    Clusters-1:0]                  allowed_i,
     input logic [    Clusters-1:0]                  claim_i,
     input logic [    Clusters-1:0]                  take_i,
     input logic [    Clusters-1:0]                  small_i,
@@ -43,17 +44,18 @@ module hw_sched_room_fv
   hw_sched_room #(
       .Clusters(Clusters)
   ) u_room (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .free_i  (free_q[JqCountWidth-1:0]),
-      .open_i  (open_i),
-      .offer_i (offer_i),
-      .weight_i(weight_i),
-      .need_i  (need_i),
-      .setup_i (setup_q),
-      .claim_i (claim_i),
-      .take_i  (take_i),
-      .room_o  (room)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .free_i   (free_q[JqCountWidth-1:0]),
+      .open_i   (open_i),
+      .offer_i  (offer_i),
+      .weight_i (weight_i),
+      .need_i   (need_i),
+      .allowed_i(allowed_i),
+      .setup_i  (setup_q),
+      .claim_i  (claim_i),
+      .take_i   (take_i),
+      .room_o   (room)
   );
 
   // ==========================================================================
@@ -103,7 +105,7 @@ module hw_sched_room_fv
           assume (room[c]);
         end
         if (claim_i[c]) begin
-          assume (!room[c]);
+          assume (!room[c] && allowed_i[c]);
         end
         if (took_q[c]) begin
           assume (!take_i[c] && !claim_i[c]);
@@ -203,6 +205,11 @@ module hw_sched_room_fv
 
         // Every claim decided joins the queue
         assert (owed_age_q[c] < 3'(Clusters + 1));
+
+        // No claim for a packet beyond its allowance
+        if (decided[c]) begin
+          assert (allowed_i[c]);
+        end
       end
     end
   end

@@ -116,6 +116,8 @@ module hw_sched
   logic [Clusters-1:0] job_eligible;
   logic [Clusters-1:0] job_held;
   logic [Clusters-1:0] job_short;
+  logic [Clusters-1:0] job_allowed;
+  logic [Clusters-1:0] held_slot;
   logic [Clusters-1:0] job_open;
   logic [Clusters-1:0] job_grant;
   pdma_pkt_t take_info;
@@ -334,6 +336,7 @@ module hw_sched
         .job_timeout_i     (job_timeout),
         .host_fence_i      (host_fence[c]),
         .host_release_i    (host_release[c]),
+        .slot_length_i     (slot_length),
         .host_desc_i       (host_desc),
         .room_ok_i         (room_ok),
         .host_ok_o         (host_ok[c]),
@@ -347,7 +350,9 @@ module hw_sched
         .job_eligible_o    (job_eligible[c]),
         .job_held_o        (job_held[c]),
         .job_short_o       (job_short[c]),
+        .job_allowed_o     (job_allowed[c]),
         .job_grant_i       (job_grant[c]),
+        .held_slot_i       (held_slot[c]),
         .job_open_o        (job_open[c]),
         .msg_i             (msg),
         .matched_cq_o      (cluster_matched[c]),
@@ -367,6 +372,7 @@ module hw_sched
     assign draining[c]      = (fence_state[c] == FENCE_DRAINING);
     assign cluster_grant[c] = grant && (grant_desc.cluster == ClusterWidth'(c));
     assign job_grant[c]     = job_take && (serve_index == ClassIndexWidth'(c));
+    assign held_slot[c]     = serve_held && serve_class[c];
   end
 
   // ==========================================================================
@@ -491,24 +497,25 @@ module hw_sched
       room_open[c]  = active[c] && job_admitted[c];
       room_need[c]  = job_need(pkt_info_i[c].len, pkt_info_i[c].answers);
       room_setup[c] = (pkt_info_i[c].len == LengthWidth'(1));
-      room_claim[c] = serve_held && serve_class[c] && job_short[c];
+      room_claim[c] = held_slot[c] && job_short[c];
     end
   end
 
   hw_sched_room #(
       .Clusters(Clusters)
   ) u_room (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .free_i  (jq_free),
-      .open_i  (room_open),
-      .offer_i (pkt_valid_i),
-      .weight_i(cl_weight),
-      .need_i  (room_need),
-      .setup_i (room_setup),
-      .claim_i (room_claim),
-      .take_i  (job_grant),
-      .room_o  (room)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .free_i   (jq_free),
+      .open_i   (room_open),
+      .offer_i  (pkt_valid_i),
+      .weight_i (cl_weight),
+      .need_i   (room_need),
+      .allowed_i(job_allowed),
+      .setup_i  (room_setup),
+      .claim_i  (room_claim),
+      .take_i   (job_grant),
+      .room_o   (room)
   );
 
   // ==========================================================================

@@ -16,6 +16,7 @@ module hw_sched_cluster
     input  logic         [JobTimeoutWidth-1:0] job_timeout_i,
     input  logic                               host_fence_i,
     input  logic                               host_release_i,
+    input  logic         [      SlotWidth-1:0] slot_length_i,
     // Host class
     input  pkt_desc_t    [       NumHosts-1:0] host_desc_i,
     input  logic         [       NumHosts-1:0] room_ok_i,
@@ -31,7 +32,9 @@ module hw_sched_cluster
     output logic                               job_eligible_o,
     output logic                               job_held_o,
     output logic                               job_short_o,
+    output logic                               job_allowed_o,
     input  logic                               job_grant_i,
+    input  logic                               held_slot_i,
     output logic                               job_open_o,
     // Inbound message
     input  rx_msg_t                            msg_i,
@@ -51,6 +54,11 @@ module hw_sched_cluster
 
   localparam int unsigned SumWidth = CreditWidth + 2;
 
+  function automatic logic [AllowanceWidth-1:0] saturate_allowance(logic [AllowanceWidth:0] value);
+    return (value > (AllowanceWidth + 1)'(AllowanceMax)) ? AllowanceWidth'(AllowanceMax) :
+                                                           value[AllowanceWidth-1:0];
+  endfunction
+
   // Packet candidates
   logic job_busy;
   logic job_ready;
@@ -59,6 +67,14 @@ module hw_sched_cluster
   logic [NeedWidth-1:0] job_need_now;
   logic host_scan_open;
   fence_state_e fence_state;
+
+  // Answer allowance
+  logic claims_open;
+  logic [AllowanceWidth-1:0] allowance_q, allowance_d;
+  logic [AllowanceWidth:0] allowance_gain;
+  logic [AllowanceWidth:0] allowance_spent;
+  logic [NeedValues-1:0] allowance_covers;
+  logic allowance_met;
 
   // Message for this cluster
   logic msg_here;
@@ -156,10 +172,51 @@ module hw_sched_cluster
   assign job_need_now = job_need(pkt_info_i.len, pkt_info_i.answers);
   assign job_ready = (fence_state == FENCE_ACTIVE) && (job_state_i == JOB_ADMITTED) && pkt_valid_i;
   assign job_path_free = (scan_credits_q != '0) && !host_scan_open;
-  assign job_sendable = job_path_free && room_i;
+  assign job_sendable = job_path_free && allowance_met && room_i;
   assign job_eligible_o = job_ready && job_sendable;
   assign job_held_o = job_ready && !job_sendable;
-  assign job_short_o = job_ready && job_path_free && !room_i;
+  assign job_short_o = job_ready && job_path_free && allowance_met && !room_i;
+  assign job_allowed_o = allowance_met;
+
+  // ==========================================================================
+  // Answer allowance
+  // ==========================================================================
+
+  // The compare with each possible count is made from the register, so the
+  // DMA's offer only selects a result, beside the room compare.
+  always_comb begin
+    for (int unsigned k = 0; k < NeedValues; k++) begin
+      allowance_covers[k] = (allowance_q >= AllowanceWidth'(AllowanceScale * k));
+    end
+  end
+
+  assign allowance_met = allowance_covers[job_need_now];
+  assign claims_open = (fence_state == FENCE_ACTIVE) && (job_state_i == JOB_ADMITTED);
+
+  // Both results are formed ahead of the choice, which only selects one.
+  assign allowance_gain = (AllowanceWidth + 1)'(allowance_q) + (AllowanceWidth + 1)'(slot_length_i);
+  assign allowance_spent = allowance_gain - (AllowanceWidth + 1)'(AllowanceScale * job_need_now);
+
+  always_comb begin
+    allowance_d = allowance_q;
+    if (held_slot_i) begin
+      allowance_d = saturate_allowance(allowance_gain);
+    end
+    if (job_grant_i) begin
+      allowance_d = saturate_allowance(allowance_spent);
+    end
+    if (!claims_open) begin
+      allowance_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allowance_q <= '0;
+    end else begin
+      allowance_q <= allowance_d;
+    end
+  end
 
   // ==========================================================================
   // Inbound message
@@ -439,6 +496,12 @@ module hw_sched_cluster
   `HW_ASSERT(ClusterFenceMatchesState_A, fence_o == (fence_state != FENCE_ACTIVE))
   `HW_ASSERT(ClusterNothingToDraining_A,
              fence_state == FENCE_DRAINING |-> !host_grant_i && !job_grant_i)
+  `HW_ASSERT(ClusterAllowanceMax_A, allowance_q <= AllowanceWidth'(AllowanceMax))
+  `HW_ASSERT(ClusterTakeAllowed_A,
+             job_grant_i |-> allowance_q >= AllowanceWidth'(AllowanceScale * job_need_now))
+  `HW_ASSERT(ClusterShortAllowed_A, job_short_o |-> allowance_met)
+  `HW_ASSERT(ClusterHeldSlotHeld_A, held_slot_i |-> job_held_o)
+  `HW_ASSERT(ClusterAllowanceClosed_A, !claims_open |=> allowance_q == '0)
 
   for (genvar u = 0; u < NumUnits; u++) begin : gen_unit_assert
     `HW_ASSERT(ClusterUnitLeftBound_A, unit_left_q[u] <= NeedWidth'(MaxAnswers))

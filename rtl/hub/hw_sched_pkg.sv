@@ -57,6 +57,13 @@ package hw_sched_pkg;
   localparam int unsigned ClaimLimit = ScanWindow;
   localparam int unsigned ClaimCountWidth = $clog2(ClaimLimit + 1);
 
+  // Answer allowance in quarter entries, capped at a full SCAN window of
+  // 8-answer packets
+  localparam int unsigned AllowanceScale = 4;
+  localparam int unsigned AllowanceMax = ScanWindow * ScanDataAnswers * AllowanceScale;
+  localparam int unsigned AllowanceWidth = $clog2(AllowanceMax + 1);
+  localparam int unsigned NeedValues = 1 << NeedWidth;
+
   // Lead of a held slot over its slot start. A job packet chosen 4 cycles
   // before a slot starts still takes it, and a host packet 2 cycles before.
   localparam int unsigned HeldLeadJob = 4;

@@ -16,6 +16,7 @@ module hw_sched_room
     input  logic [    Clusters-1:0]                  offer_i,
     input  logic [    Clusters-1:0][WeightWidth-1:0] weight_i,
     input  logic [    Clusters-1:0][  NeedWidth-1:0] need_i,
+    input  logic [    Clusters-1:0]                  allowed_i,
     input  logic [    Clusters-1:0]                  setup_i,
     input  logic [    Clusters-1:0]                  claim_i,
     input  logic [    Clusters-1:0]                  take_i,
@@ -124,17 +125,20 @@ module hw_sched_room
   // ==========================================================================
 
   // A class that uses a grant while the room is short claims again at once,
-  // so that the wait for its next turn does not count against it. Each class
-  // keeps its claim in a register of its own until the queue takes it, so
-  // claims made in one cycle are all kept. The decision sits at the end of
-  // the packet offer's path from the DMA, so the queue is written from these
+  // so that the wait for its next turn does not count against it. It does so
+  // only while its allowance still covers the count, which allowed_i shows
+  // because the DMA's offer still holds the packet taken. Each class keeps
+  // its claim in a register of its own until the queue takes it, so claims
+  // made in one cycle are all kept. The decision sits at the end of the
+  // packet offer's path from the DMA, so the queue is written from these
   // registers.
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
       held[c] = (ClaimCountWidth + 1)'(pending_q[c]) + (ClaimCountWidth + 1)'(ready_q[c]) +
                 (ClaimCountWidth + 1)'(want_q[c]);
       claim_new[c] = claim_i[c] && (held[c] < (ClaimCountWidth + 1)'(limit[c]));
-      renew[c] = used_q[c] && !used_setup_q[c] && (StandingWidth'(used_need_q) > spare) &&
+      renew[c] = used_q[c] && !used_setup_q[c] && allowed_i[c] &&
+                 (StandingWidth'(used_need_q) > spare) &&
                  (held[c] <= (ClaimCountWidth + 1)'(limit[c]));
     end
   end
@@ -317,6 +321,7 @@ module hw_sched_room
   `HW_ASSERT(RoomQueueCount_A, StandingWidth'(fifo_count) == queued_sum)
   `HW_ASSERT(RoomClaimNeedsRoom_A, push |-> push_claim.need != '0)
   `HW_ASSERT(RoomTakeCovered_A, (take_i & ~room_o) == '0)
+  `HW_ASSERT(RoomClaimAllowed_A, (claim_i & ~allowed_i) == '0)
 
   for (genvar c = 0; c < Clusters; c++) begin : gen_assert
     `HW_ASSERT(RoomClaimLimit_A, pending_q[c] + ready_q[c] <= ClaimCountWidth'(ClaimLimit))
