@@ -40,9 +40,14 @@ release                                decompressor and response compactor in ea
 2. Missed targets
 =================
 
-No target of the requirements is missed on the current RTL. ``make
-synth`` passes at 2,777 ps with 78.0 ps of worst setup slack before
-placement, and ``SYNTH_SEED=1 make synth`` with 71.8 ps, both in hw_sched.
+With chains of 1 cell in the large build, the fence of a cluster that has
+stopped accepting moves the other clusters' rates by 16% to 20%
+(``share_room_fence_large`` and ``share_room_fence_large_c4``), against the
+2% of the requirement, because the answer room claims that start during the
+drain go on after it (section 4). No other target of the requirements is
+missed on the current RTL. ``make synth`` passes at 2,777 ps with 78.0 ps
+of worst setup slack before placement, and ``SYNTH_SEED=1 make synth`` with
+71.8 ps, both in hw_sched.
 These margins are smaller than the spread seen between draws (Synthesis and
 Timing, sections 4 and 5).
 
@@ -316,12 +321,13 @@ Mutant draws record no seed            ``scripts/mutants.py draw`` takes a seed,
                                        can be drawn (row 41 is one).
 Held slots checked by ports and        The sharing tests see only the scheduler's ports and registers,
 assertions only                        so they do not check that each held slot came while its class
-                                       had no credit or answer room. ``DrrHeldClass_A`` and the slot
-                                       proof check it inside the scheduler. Held turns waiting for
-                                       answer room, a held host SCAN packet, a held turn that starts
-                                       with a ``SCAN_SETUP`` and the saturation of ``SLOT_IDLE`` are
-                                       not driven by a test (Weighted Sharing and Fencing Test Plan,
-                                       section 5.5).
+                                       had no credit, answer allowance or answer room.
+                                       ``DrrHeldClass_A`` and the slot proof check it inside the
+                                       scheduler. Held turns waiting for answer room, a held host SCAN
+                                       packet and the saturation of ``SLOT_IDLE`` are not driven by a
+                                       test, and the held slot with which every job starts is not
+                                       compared with the reference model (Weighted Sharing and Fencing
+                                       Test Plan, section 5.5).
 Lead of a held slot rests on the       A held slot is placed within 4 cycles of the next slot start for
 DMA's head timing                      a cluster class, because a packet chosen earlier takes that slot
                                        under the head timing of the Interface Specification, section
@@ -349,14 +355,36 @@ mode                                   crossing without its synchronizer. A puls
                                        0 could be launched. In functional mode the TCK-side reset lasts
                                        at least two TCK edges, so this cannot occur. No test or proof
                                        covers the case.
-Answer room claims cost throughput     A granted entry stays unused until its cluster's turn. With
-                                       chains of 1 cell in the large build the link carries about half
-                                       the payload that the 32 entries allow without claims. Weights
-                                       above 4 count as 4 while room is short. A claim waits in its
-                                       cluster's register while the claim queue is full of given-up
-                                       entries, and claims that wait together join the queue lowest
-                                       cluster first, so a later claim of a lower cluster can pass an
-                                       earlier one.
+Answer room claims cost throughput     While the answer room is short, a granted entry stays unused
+                                       until its cluster's turn, and weights above 4 count as 4. A
+                                       claim waits in its cluster's register while the claim queue is
+                                       full of given-up entries, and claims that wait together join the
+                                       queue lowest cluster first, so a later claim of a lower cluster
+                                       can pass an earlier one.
+Answer allowance costs throughput on   Each slot lends its cluster ``S / 4`` answer entries, so a
+short chains                           cluster whose job runs chains of 1 cell fills at most 13 of
+                                       every 32 of its slots with packets at ``S = 13``, and one on
+                                       chains of 2 cells 13 of every 16, also when the answer room
+                                       could hold more (Interface Specification, section 10.3). The
+                                       weight-4 cluster of ``share_room`` carries 0.0999 payload flits
+                                       a cycle and that of ``share_room_l2`` 0.2005, the allowance's
+                                       bound. Every job also starts with one held slot, because its
+                                       allowance starts at zero.
+Answer room claims go on once the      The allowance keeps the answer room from running short only
+room has run short                     while the DMA takes a packet's last answer on average within
+                                       about 96 cycles of the packet's choice (Interface
+                                       Specification, section 10.3). The room also runs short while a
+                                       cluster that has stopped accepting drains, because its
+                                       uncredited packets keep up to 32 entries reserved until it is
+                                       fenced. Claims that start then go on after the cause has gone,
+                                       because every cluster keeps up to its limit of claims and a
+                                       granted entry stays unused until its cluster's turn, so the room
+                                       beyond the claims stays short. The grants then set the rates,
+                                       and a fence changes them. With chains of 1 cell in the large
+                                       build the other clusters' rates fell by 16% to 20% after the
+                                       fence (section 2). In the small build ``share_room_fence``,
+                                       ``share_room_fence_c2``, ``share_room_fence_c0`` and
+                                       ``share_room_fence_l2`` keep them within 0.81%.
 =====================================  ================================================================
 
 5. Held-back runs and waivers
