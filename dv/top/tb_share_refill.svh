@@ -384,3 +384,225 @@ task automatic test_share_room();
   report_slips("answer room", 1'b0);
   refill_finish();
 endtask
+
+// ============================================================================
+// Answer room and a fence
+// ============================================================================
+
+// Jobs of N = n * w patterns outlast both spans in either build. The stop
+// comes at a fixed distance from the posts, and the windows before it end
+// at the stop, as many as fit after the warm-up. As many windows follow
+// from the settle time after the stop.
+localparam int unsigned     RoomFenceSmall      = 3_000;
+localparam int unsigned     RoomFenceLarge      = 960;
+localparam longint unsigned RoomFenceStop       = 24_000;
+localparam longint unsigned RoomFenceWindow     = 6_000;
+localparam longint unsigned RoomFenceWindowWide = 8_000;
+localparam longint unsigned RoomFenceSettle     = 2_500;
+
+// Payload rate of a cluster between the first and the last of its turn
+// starts in a span, a turn start being a launch of the cluster that follows
+// a launch of another one. The packets counted are those of the turns from
+// the first start to the last, the last turn left out. A weight-3 cluster
+// sends 3 packets in a row and then waits for the rest of the round, so
+// counting from the first packet of one turn to the last packet of another
+// can move its rate by about 1.4% in the large build, and a window edge
+// that cuts one of the sparse packets of a weight-1 cluster by up to 12%.
+function automatic real launch_rate(int unsigned cluster, longint unsigned from,
+                                    longint unsigned to, output int unsigned packets);
+  longint unsigned first_at;
+  longint unsigned last_at;
+  longint unsigned payload;
+  longint unsigned turn_payload;
+  int unsigned     turn_packets;
+  int unsigned     starts;
+  int              previous;
+  first_at     = 0;
+  last_at      = 0;
+  payload      = 0;
+  turn_payload = 0;
+  turn_packets = 0;
+  starts       = 0;
+  packets      = 0;
+  previous     = -1;
+  foreach (u_link.launch_cycle[i]) begin
+    if (u_link.launch_cycle[i] < from || u_link.launch_cycle[i] >= to) begin
+      previous = u_link.launch_cluster[i];
+      continue;
+    end
+    if (u_link.launch_cluster[i] == int'(cluster) && previous != int'(cluster)) begin
+      if (starts == 0) first_at = u_link.launch_cycle[i];
+      payload += turn_payload;
+      packets += turn_packets;
+      turn_payload = 0;
+      turn_packets = 0;
+      last_at      = u_link.launch_cycle[i];
+      starts++;
+    end
+    if (u_link.launch_cluster[i] == int'(cluster) && u_link.launch_data[i] && starts != 0) begin
+      turn_payload += u_link.launch_flits[i] - 1;
+      turn_packets++;
+    end
+    previous = u_link.launch_cluster[i];
+  end
+  return ratio(payload, last_at - first_at);
+endfunction
+
+// Consecutive windows from a given cycle, each with the payload rates of the
+// measured clusters and the held slots that SLOT_IDLE counted in it. The
+// register is read just after each sample, so a window's count can be off
+// by the held slots of one read at either end.
+task automatic room_windows(input string what, input longint unsigned start,
+                            input int unsigned count, input longint unsigned window,
+                            output link_sample_t first, output link_sample_t last);
+  link_sample_t samples[$];
+  link_sample_t sample;
+  logic [31:0]  idle[$];
+  logic [31:0]  value;
+  int unsigned  packets;
+  string        text;
+
+  for (int k = 0; k <= count; k++) begin
+    while (cycle < start + k * window) @(posedge clk);
+    sample_link(sample);
+    host_read(HOST_APB, SlotIdleAddr, value, "SLOT_IDLE");
+    samples.push_back(sample);
+    idle.push_back(value);
+  end
+
+  for (int k = 0; k < count; k++) begin
+    text = "";
+    for (int c = 0; c < refill_count; c++) begin
+      text = {text, $sformatf(" %.4f", launch_rate(c, samples[k].at, samples[k+1].at, packets))};
+    end
+    $display("MEASURE window %0d %s, cycles %0d to %0d: payload rates of clusters 0 to %0d%s, held slots = %0d (SLOT_IDLE)",
+             k, what, samples[k].at, samples[k+1].at, refill_count - 1, text,
+             idle[k+1][15:0] - idle[k][15:0]);
+  end
+  first = samples[0];
+  last  = samples[count];
+endtask
+
+task automatic test_share_room_fence();
+  int unsigned     cells;
+  int unsigned     per_weight;
+  int unsigned     stopped;
+  int unsigned     windows;
+  int unsigned     rises;
+  int unsigned     before_packets;
+  int unsigned     after_packets;
+  longint unsigned stop_after;
+  longint unsigned window;
+  longint unsigned posted_at;
+  longint unsigned stop_at;
+  longint unsigned resume_at;
+  longint unsigned fence_time;
+  link_sample_t    first;
+  link_sample_t    middle;
+  link_sample_t    after;
+  link_sample_t    last;
+  real             before_rate;
+  real             after_rate;
+  real             change;
+  real             worst;
+  bit              seen;
+  bit              judged;
+
+  // +CHAIN=<cells>, +STOP_CLUSTER=<index>, +STOP_AT=<cycles after the posts>
+  // and +CLUSTERS=<count> choose the case
+  if (!$value$plusargs("CHAIN=%d", cells) || cells == 0) cells = 1;
+  per_weight = (Clusters >= RefillMax) ? RoomFenceLarge : RoomFenceSmall;
+  refill_start(cells, per_weight, RoomSlot, 1'b0);
+  posted_at = cycle - 200;
+  stopped   = refill_count - 1;
+  void'($value$plusargs("STOP_CLUSTER=%d", stopped));
+  if (!$value$plusargs("STOP_AT=%d", stop_after)) stop_after = RoomFenceStop;
+  window  = whole_rounds((Clusters >= RefillMax) ? RoomFenceWindowWide : RoomFenceWindow,
+                         RoomSlot);
+  windows = (stop_after > RoomWarm) ? int'((stop_after - RoomWarm) / window) : 0;
+  check(refill_count <= RefillMax,
+        $sformatf("+CLUSTERS=%0d, the shares hold for at most %0d clusters", refill_count,
+                  RefillMax));
+  check(stopped < refill_count, $sformatf("+STOP_CLUSTER=%0d, %0d clusters measured", stopped,
+                                          refill_count));
+  check(windows >= 1, $sformatf("+STOP_AT=%0d leaves no window of %0d cycles after the warm-up",
+                                stop_after, window));
+  if (refill_count > RefillMax || stopped >= refill_count || windows == 0) begin
+    refill_finish();
+    return;
+  end
+  note($sformatf("cluster %0d stops %0d cycles after the posts, %0d windows of %0d cycles",
+                 stopped, stop_after, windows, window));
+  u_link.log_start();
+
+  // Shares are judged, as in share_room, once the lightest cluster has
+  // enough packets in the span that one of them is at most 2% of its share
+  room_windows("before the stop", posted_at + stop_after - windows * window, windows, window,
+               first, middle);
+  judged = 1'b1;
+  for (int c = 0; c < refill_count; c++) begin
+    if (middle.packets[c] - first.packets[c] < RoomPackets) judged = 1'b0;
+  end
+  if (!judged) note($sformatf("shares before the stop not judged, a cluster has fewer than %0d SCAN_DATA packets",
+                              RoomPackets));
+  refill_shares("before the stop", first, middle, judged);
+  report_link("before the stop", first, middle);
+  refill_backlogged("before the stop", first, middle);
+
+  // The hold's cycle is read once the harness has applied it
+  rises   = irq_rises;
+  stop_at = u_harness.hold_cycle[stopped];
+  cluster_op(stopped, CL_OP_SCAN_HOLD, 1);
+  do @(negedge clk);
+  while (u_harness.hold_cycle[stopped] == stop_at);
+  stop_at = u_harness.hold_cycle[stopped];
+  note($sformatf("cluster %0d stops accepting at cycle %0d, %0d cycles after the posts", stopped,
+                 stop_at, stop_at - posted_at));
+  wait_fence_irq(rises, 20_000, seen);
+  check(seen, $sformatf("cluster %0d not fenced 20,000 cycles after it stopped", stopped));
+  fence_time = irq_rise - stop_at;
+  $display("MEASURE fence time cluster %0d = %0d cycles target %0d (stop to interrupt bit 1), drain started after %0d",
+           stopped, fence_time, FenceLimit, fence_rise[stopped] - stop_at);
+  check(fence_time <= FenceLimit, $sformatf("cluster %0d fenced %0d cycles after it stopped",
+                                            stopped, fence_time));
+
+  // From the settle time after the stop, or from the fence if that is later
+  resume_at = stop_at + RoomFenceSettle;
+  if (resume_at < irq_rise) resume_at = irq_rise;
+  room_windows("after the fence", resume_at, windows, window, after, last);
+  u_link.log_on = 1'b0;
+  refill_shares("after the fence", after, last, 1'b0);
+  report_link("after the fence", after, last);
+  refill_backlogged("after the fence", after, last, stopped);
+
+  worst = 0.0;
+  for (int c = 0; c < refill_count; c++) begin
+    before_rate = launch_rate(c, first.at, middle.at, before_packets);
+    if (c == stopped) begin
+      $display("MEASURE rate cluster %0d = %.4f before, stopped, weight %0d, %0d SCAN_DATA packets",
+               c, before_rate, refill_weights[c], before_packets);
+      continue;
+    end
+    after_rate  = launch_rate(c, after.at, last.at, after_packets);
+    change      = relative(after_rate, before_rate);
+    $display("MEASURE rate cluster %0d = %.4f before, %.4f after, change %s%.2f%% (limit %.0f%%), weight %0d, %0d and %0d SCAN_DATA packets",
+             c, before_rate, after_rate, (after_rate < before_rate) ? "-" : "+", 100.0 * change,
+             100.0 * RateLimit, refill_weights[c], before_packets, after_packets);
+    if (change > worst) worst = change;
+    check(before_packets >= 2 && after_packets >= 2,
+          $sformatf("cluster %0d launched %0d SCAN_DATA packets before the stop and %0d after the fence",
+                    c, before_packets, after_packets));
+    check(change < RateLimit, $sformatf("cluster %0d payload rate %.4f before the stop of cluster %0d and %.4f after its fence",
+                                        c, before_rate, stopped, after_rate));
+  end
+  $display("MEASURE worst rate change = %.2f%% at S = %0d (limit %.0f%%), chains of %0d cells, cluster %0d stopped",
+           100.0 * worst, slot_length, 100.0 * RateLimit, cells, stopped);
+  check(last.flits[stopped] == after.flits[stopped],
+        $sformatf("%0d flits sent to fenced cluster %0d", last.flits[stopped] - after.flits[stopped],
+                  stopped));
+  report_slips("answer room fence", 1'b0);
+
+  check_fenced(stopped, CauseProgress, 4'(1 << UNIT_SCAN), "stopped cluster");
+  check_credits_home(stopped, 1'b1, "stopped cluster");
+  refill_finish(stopped);
+endtask

@@ -966,6 +966,7 @@ module tb_top
           if (selected("share_slow_fence")) test_share_slow_fence();
           if (selected("share_refill")) test_share_refill();
           if (selected("share_room")) test_share_room();
+          if (selected("share_room_fence")) test_share_room_fence();
         join
       endtask
 
