@@ -61,7 +61,8 @@ File                          Contents
 ``tb_share_slow.svh``         Credit-bound cluster among backlogged clusters, its
                               held slots and its fence
 ``tb_share_refill.svh``       Shares behind a 100-cycle memory and with chains of
-                              1 or 2 cells, in both builds
+                              1 or 2 cells, in both builds, and a fence while the
+                              answer room binds
 ``hw_sched_probe.sv``         Scheduler's SCAN stream, reset and takes of DMA
                               packets, bound to hw_sched
 ============================  =====================================================
@@ -104,7 +105,9 @@ ready high, and the chains are always ready. No chain flips a bit, so every
 job that ends OK has ``N`` results and no failing pattern. These jobs last
 far longer than the measurement. When it is over the host fences every
 cluster that is still active, and each job must end FENCED, or OK with ``N``
-results where it ended earlier.
+results where it ended earlier. The fence tests of the answer room
+(``share_room_fence`` and its variants) use the same jobs with ``n`` of 3,000
+in the small build and 960 in the large one.
 
 2. Measurements
 ===============
@@ -188,6 +191,10 @@ Held slots             ``SLOT_IDLE[15:0]`` at the end of the measurement, the id
                        slots placed for classes short of a SCAN credit or answer
                        room (Scheduler, section 6.4). It is printed, not judged.
 Rate of a cluster      SCAN flits to the cluster over the window's cycles
+Launch rate            Payload flits of a cluster's ``SCAN_DATA`` packets over the
+                       cycles from its first to its last turn start in a span, the
+                       packets of its last turn left out. A turn start is a launch
+                       of the cluster that follows a launch of another cluster.
 Fence time             Cycles from the stop (the first cycle of the chains' hold,
                        the power switch turned off, or the first ``SCAN_DATA`` of a
                        job whose chains are never ready) to the rise of ``irq_o``
@@ -273,6 +280,11 @@ monitor's counts at that period, ``+WINDOW=<cycles>`` sets the window of
 With ``+MID_TURN=<packets>`` ``share_isolation`` fences cluster 15 from the
 host right after that many packets of one of its turns are taken, in place
 of the chains' hold.
+``share_room_fence`` takes the chain length from ``+CHAIN=<cells>``, the
+stopped cluster from ``+STOP_CLUSTER=<index>`` (the last measured one by
+default), the stop from ``+STOP_AT=<cycles>`` after the jobs are posted
+(24,000 by default) and the number of measured clusters from
+``+CLUSTERS=<count>``, at most 8.
 With ``+POLL=<cycles>`` ``share_isolation`` also reads ``NI_ID`` of cluster 0
 from the APB host at that period through the completion queue, from the
 warm-up to the end of the measurement, so CTRL packets share the link with
@@ -596,6 +608,44 @@ Test                            Stimulus and checks
 ``share_room_sixteen_staged``   ``share_room_sixteen`` with the jobs posted one by
                                 one, each once the cluster before it has sent its
                                 first ``SCAN_DATA`` packet (``+STAGGER``).
+``share_room_fence``            Small build at the reset ``S`` of 13, chains of 1
+                                cell and ``N = 3,000 * w``, every job posted at
+                                once, so the answer room limits every cluster.
+                                Cluster 3 (weight 4) holds its chains not ready
+                                24,000 cycles after the posts. The 3 windows of
+                                6,110 cycles (47 rounds) that end at the stop are
+                                measured, and 3 more from 2,500 cycles after the
+                                stop. Before the stop each share must be within 3
+                                percent of its target, where every cluster has
+                                sent 50 ``SCAN_DATA`` packets in the span, and is
+                                printed otherwise. The stopped cluster must be
+                                FENCED within 2,048 cycles of the stop by its scan
+                                progress timer, with every credit home, and its
+                                job must end FENCED. The launch rate of every other
+                                cluster after the fence must differ from its rate
+                                before the stop by less than 2 percent, because a
+                                held turn keeps its slots (Interface
+                                Specification, section 10.4). No flit may go to the
+                                fenced cluster, and no set-up or other job end may
+                                fall in either span. The rates and held slots of
+                                each window, the slips and the fence time are
+                                printed.
+``share_room_fence_c2``         ``share_room_fence`` with cluster 2 (weight 3)
+                                stopping (``+STOP_CLUSTER=2``).
+``share_room_fence_c0``         ``share_room_fence`` with cluster 0 (weight 1)
+                                stopping.
+``share_room_fence_l2``         ``share_room_fence`` with chains of 2 cells
+                                (``+CHAIN=2``), where the answer room does not bind.
+``share_room_fence_large``      ``share_room_fence`` in the large build with
+                                clusters 0 to 7 and ``N = 960 * w``, cluster 7
+                                (weight 4) stopping 24,000 cycles after the posts.
+                                The windows last 8,060 cycles (31 rounds), 2 on
+                                each side. A weight-1 cluster sends about 16
+                                packets in the span, so the shares are printed and
+                                not judged.
+``share_room_fence_large_c4``   ``share_room_fence_large`` with cluster 4 (weight 1)
+                                stopping 12,000 cycles after the posts, with one
+                                window on each side.
 ==============================  ======================================================
 
 In ``share_slow`` and ``share_slow_fence`` the scan host of cluster 15 takes
@@ -642,6 +692,17 @@ is at most 2% of its share.
 With eight clusters a weight-4 cluster takes 20% of the link, against 40%
 with four, so ``share_room_l2_large_four`` measures clusters 0 to 3 alone to
 give the large build the load of the small one.
+
+The fence tests of the answer room compare launch rates. A weight-1
+cluster of the large build sends one packet in about 1,000 cycles, so a
+window edge that cuts one of its packets would move its rate in a window by
+up to 12%. A weight-3 cluster sends its packets 3 in a row, and counting from
+the first packet of one turn to the last packet of another moves its rate
+by about 1.4% in the large build. Turn starts come once a round, or once in
+a whole number of rounds, so the launch rate of a steady slot sequence does
+not depend on where the span starts.
+``share_room_fence_c0`` and ``share_room_fence_l2`` pass on the current
+design and must keep passing.
 
 Every test ends with the whole-run checks: no SRAM bus error in the cluster
 models, no unexpected completion entry, no link rule broken, no AXI or fuse
@@ -1154,3 +1215,75 @@ its target), 93, 186, 278 and 278 packets and 114 held slots.
 within 0.8% of its target, 22 held slots and launch gaps of up to 78
 cycles, so it does not show the loss. ``share_room_l2_large_four`` is the
 large-build test that does.
+
+5.9 Fence while the answer room binds
+-------------------------------------
+
+The fence tests of the answer room ran at the seeds of the test list on the
+current design, in the team's simulator with ``make test
+ONLY='share_room_fence' JOBS=2 COVERAGE=0``. ``share_room_fence`` also ran
+in Verilator with ``make test-verilator ONLY='share_room_fence\b'
+COVERAGE=0`` and printed the same figures, in 22.5 s after a build of
+415 s of processor time. The large-build rows were not run in
+Verilator. The verdicts are listed below, with the wall time of a run in the
+team's simulator from its compiled image.
+
+==============================  ========  ======  =====  ==================================================
+Test                            Team sim  Cycles  Wall   Result
+==============================  ========  ======  =====  ==================================================
+``share_room_fence``            fail      45,209  7 s    Shares within 0.4% before the stop, fenced 1,086
+                                                         cycles after it, other rates up by 34% to 100%
+``share_room_fence_c2``         fail      45,433  7 s    Fenced after 1,045 cycles, cluster 3 up by 25%,
+                                                         clusters 0 and 1 unchanged
+``share_room_fence_c0``         pass      45,409  6 s    Fenced after 1,132 cycles, other rates moved by
+                                                         0.17% at most
+``share_room_fence_l2``         pass      45,209  6 s    No held slot in any window, fenced after 1,087
+                                                         cycles, no rate moved
+``share_room_fence_large``      fail      43,191  31 s   Fenced after 1,590 cycles, every other rate up by
+                                                         33%
+``share_room_fence_large_c4``   fail      23,343  25 s   Fenced after 2,032 cycles, other rates up by 29%
+                                                         to 34%
+==============================  ========  ======  =====  ==================================================
+
+Every failing row fails on its rate check alone. No launch slipped, no job
+ended in a span and every stopped job ended FENCED. The launch rates of the
+failing rows are given in the table below, in payload flits per cycle and
+by cluster from cluster 0, with the held slots of ``SLOT_IDLE`` in a window
+before the stop and in one after the fence.
+
+==============================  ==============================  ==============================  ================
+Test                            Before the stop                 After the fence                 Held slots
+==============================  ==============================  ==============================  ================
+``share_room_fence``            0.0308, 0.0615, 0.0922, 0.1231  0.0615, 0.1231, 0.1231, fenced  234 to 236, 47
+``share_room_fence_c2``         0.0308, 0.0615, 0.0922, 0.1231  0.0308, 0.0615, fenced, 0.1538  234 to 236, 141
+``share_room_fence_large``      0.0077, 0.0154, 0.0231, 0.0308  0.0103, 0.0205, 0.0308, 0.0410  466 to 467,
+                                0.0077, 0.0154, 0.0231, 0.0308  0.0103, 0.0205, 0.0308, fenced  329 to 331
+``share_room_fence_large_c4``   0.0077, 0.0159, 0.0234, 0.0308  0.0103, 0.0205, 0.0308, 0.0412  463, 391
+                                0.0077, 0.0154, 0.0231, 0.0308  fenced, 0.0205, 0.0297, 0.0410
+==============================  ==============================  ==============================  ================
+
+In the large build a cluster of weight ``w`` launches ``w`` packets every 4
+rounds before the fence and every 3 rounds after it. After the fence of
+cluster 3 in the small build, clusters 1 and 2 run at the same rate although
+their weights are 2 and 3.
+
+The same test was also run with other parameters, outside the test list.
+With chains of 2 cells in the large build (cluster 7 stopping) and chains of
+4 cells in the small one (cluster 3 stopping), no rate moved. In the large
+build with chains of 1 cell, the stop of cluster 3 at 24,000 cycles moved
+every other rate by 33%, and that of cluster 7 at 12,000 cycles by 29% to
+33%.
+
+The fence time of a weight-1 cluster of the large build depends on where
+its stop falls between its launches, because its scan timer runs only while
+one of its packets is uncredited, and it launches one packet in about 1,040
+cycles. ``share_room_fence`` with the parameters of
+``share_room_fence_large_c4`` was run with ``+STOP_AT`` from 11,300 to
+12,900 cycles. The fence time fell by about one cycle for each cycle of
+later stop, and rose by about 1,000 cycles where the stop came just after
+the credit of the cluster's last packet, so that the timer waited for its
+next launch. It was 1,692 cycles at a stop 11,300 cycles after the posts,
+1,081 at 11,981, 2,045 at 11,982, 2,049 at 11,983 and 1,132 at 12,900. At
+11,983 the fence missed the target of 2,048 cycles by one cycle. That run is
+not a row of the test list, because the phase that it needs moves with any
+change of the scheduler.
