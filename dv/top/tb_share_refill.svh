@@ -325,6 +325,7 @@ task automatic room_progress(input int unsigned cells);
   link_sample_t    last;
 
   span = whole_rounds(RoomSpanSize, RoomSlot);
+  allowance_window_open();
   sample_link(first);
   last = first;
   for (int k = 0; k < RoomSpans; k++) begin
@@ -338,10 +339,12 @@ task automatic room_progress(input int unsigned cells);
             $sformatf("span %0d: cluster %0d launched no SCAN_DATA packet in %0d cycles", k, c, span));
     end
   end
+  allowance_window_close();
   $display("MEASURE answer room progress = %0d spans of %0d cycles, %0d clusters at weight 1, at least %0d SCAN_DATA packets of each cluster",
            RoomSpans, span, refill_count, fewest_packets(first));
   refill_shares($sformatf("%0d clusters on chains of %0d cells", refill_count, cells), first, last,
                 1'b0);
+  check_allowance(cells, first, last);
   report_link("answer room", first, last);
   refill_backlogged("answer room", first, last);
   report_slips("answer room", 1'b0);
@@ -366,15 +369,18 @@ task automatic test_share_room();
     return;
   end
 
+  allowance_window_open();
   sample_link(first);
   repeat (window) @(posedge clk);
   while (fewest_packets(first) < RoomPackets && cycle - first.at < RoomWindowMax) begin
     repeat (whole_rounds(1, RoomSlot)) @(posedge clk);
   end
   sample_link(last);
+  allowance_window_close();
   $display("MEASURE answer room window = %0d cycles, at least %0d SCAN_DATA packets of each cluster",
            last.at - first.at, fewest_packets(first));
   refill_shares($sformatf("chains of %0d cells", cells), first, last);
+  check_allowance(cells, first, last);
   for (int c = 0; c < refill_count; c++) begin
     check(last.packets[c] > first.packets[c],
           $sformatf("cluster %0d launched no SCAN_DATA packet in the window", c));

@@ -928,6 +928,7 @@ module tb_top
       `include "tb_share_slots.svh"
       `include "tb_share_slow.svh"
       `include "tb_share_refill.svh"
+      `include "tb_share_allowance.svh"
 
       task automatic run();
         models_init();
