@@ -190,6 +190,7 @@ Slips                  ``SLOT_STATUS[15:0]`` at the end of the measurement, besi
 Held slots             ``SLOT_IDLE[15:0]`` at the end of the measurement, the idle
                        slots placed for classes short of a SCAN credit or answer
                        room (Scheduler, section 6.4). It is printed, not judged.
+                       The answer room tests judge it over the window (section 2.4).
 Rate of a cluster      SCAN flits to the cluster over the window's cycles
 Launch rate            Payload flits of a cluster's ``SCAN_DATA`` packets over the
                        cycles from its first to its last turn start in a span, the
@@ -269,6 +270,49 @@ charges every launch to its cluster and every slot without a launch to the
 class that the model gives it, where the model allows a slot without a
 launch. The slots of each class, its slots without a launch and, of these,
 its held slots (the open slots of the model) are counted.
+
+2.4 Answer allowance
+--------------------
+
+The answer room tests hold the ``SCAN_DATA`` packets of every measured
+cluster against its answer allowance (Interface Specification, section
+10.3). With chains of ``L`` cells, ``L`` below 8, every packet of a job
+reserves ``k = 1 + floor(7 / L)`` answer entries. Each slot placed for a
+cluster adds ``S`` quarter entries to its allowance and each packet takes
+``4k``, so over a window of whole rounds a backlogged cluster of weight
+``w`` sends ``rounds * w * S / 4k`` packets, or one a slot where ``4k`` is
+at most ``S``. The allowance lies between 0 and 128 quarter entries at
+either end of the window, which bounds the difference from that count by
+``128 / 4k`` packets. One more packet is allowed because a packet can be
+taken on one side of an edge and reach the link on the other, and one more
+for each launch off the grid in the window, because a slip can take a slot
+out of it. The count holds only while the answer room is not short, since
+the claims of section 10.3 then lower it.
+
+The figures of the two chain lengths at ``S = 13`` are listed below.
+
+=======  ===  ================  =====================
+Chain    k    Packets per slot  Tolerance per cluster
+=======  ===  ================  =====================
+1 cell   8    13/32             5 packets
+2 cells  4    13/16             9 packets
+=======  ===  ================  =====================
+
+``SLOT_IDLE`` is read just before the window opens and just after it
+closes. The difference of the two reads is held against the slots of the
+window less the clusters' expected packets, within the sum of their
+tolerances. It is also held against the slots less the ``SCAN_DATA``
+packets seen on the link, within the 2 packets that the controller NI can
+hold, one slot for each launch off the grid and the slots that start during
+the two reads, rounded up, plus one. The slots of the window are the sum of
+the weights times its rounds. Each cluster's count and the held slots are
+printed on ``MEASURE`` lines.
+
+With more than 8 admitted clusters the staging slots limit the clusters
+before the allowance does (Interface Specification, section 10.4), so the
+rule gives no figure. ``share_room_sixteen`` and
+``share_room_sixteen_staged`` print the allowance's count as a bound beside
+the packets seen, and the held slots, and judge neither.
 
 3. Tests
 ========
@@ -588,7 +632,8 @@ Test                            Stimulus and checks
                                 Each share must then be within 3 percent of its
                                 target and every cluster must launch a
                                 ``SCAN_DATA`` packet. No set-up may fall in the
-                                window. Held slots are printed.
+                                window. The packets and held slots of the window
+                                must follow the answer allowance (section 2.4).
 ``share_room_l2``               ``share_room`` with chains of 2 cells and
                                 ``N = 800 * w`` (``+CHAIN=2``).
 ``share_room_l2_large``         ``share_room_l2`` in the large build with clusters
@@ -604,7 +649,8 @@ Test                            Stimulus and checks
                                 not judged. From 3,000 cycles after the jobs, every
                                 cluster must launch a ``SCAN_DATA`` packet in each
                                 of 4 spans of 3,120 cycles (15 rounds), and no job
-                                may end or start a set-up.
+                                may end or start a set-up. The allowance figures
+                                are printed.
 ``share_room_sixteen_staged``   ``share_room_sixteen`` with the jobs posted one by
                                 one, each once the cluster before it has sent its
                                 first ``SCAN_DATA`` packet (``+STAGGER``).
