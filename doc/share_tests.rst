@@ -1333,3 +1333,53 @@ next launch. It was 1,692 cycles at a stop 11,300 cycles after the posts,
 11,983 the fence missed the target of 2,048 cycles by one cycle. That run is
 not a row of the test list, because the phase that it needs moves with any
 change of the scheduler.
+
+5.10 Answer allowance
+---------------------
+
+The answer room rows ran with the allowance check of section 2.4 in the
+team's simulator, with ``make test JOBS=2 COVERAGE=0`` and ``ONLY`` naming
+the rows, at the seeds of the test list. They ran on two designs. The first
+shares the answer room by claims alone. The second adds the answer
+allowance of the Interface Specification, section 10.3. The verdicts are
+listed below, with the window of the second design.
+
+==============================  ===========  =========  ======  ==============================================
+Test                            Claims only  Allowance  Window  Result on the design with the allowance
+==============================  ===========  =========  ======  ==============================================
+``share_room``                  fail         pass       122     50, 99, 149 and 198 packets against 49.6,
+                                                                99.1, 148.7 and 198.2. 724 held slots
+                                                                against 724.4
+``share_room_l2``               fail         pass       93      76, 151, 227 and 303 packets against 75.6,
+                                                                151.1, 226.7 and 302.2. 173 held slots
+                                                                against 174.4
+``share_room_l2_large``         fail         pass       61      50, 99, 149 and 198 packets twice over
+                                                                against 49.6, 99.1, 148.7 and 198.2. 228
+                                                                held slots against 228.8
+``share_room_l2_large_four``    fail         pass       93      The figures of ``share_room_l2``
+``share_room_large``            fail         pass       123     50, 100, 150 and 200 packets twice over
+                                                                against 50.0, 99.9, 149.9 and 199.9. 1,461
+                                                                held slots against 1,460.6
+``share_room_sixteen``          pass         pass       60      19 to 21 packets a cluster against the bound
+                                                                of 24.4, 635 held slots, not judged
+``share_room_sixteen_staged``   pass         pass       60      20 or 21 packets a cluster, 635 held slots,
+                                                                not judged
+==============================  ===========  =========  ======  ==============================================
+
+The window is given in rounds. No launch slipped in any row, and on both
+designs the held slots matched the slots less the packets seen on the link
+within 2. On the design with claims alone the packets followed the answer
+room instead of the allowance. ``share_room`` sent 50, 99, 148 and 198
+packets in 99 rounds against 40.2, 80.4, 120.7 and 160.9, and held 497
+slots against 587.8. ``share_room_l2`` and ``share_room_l2_large_four`` sent
+a packet in every slot, 93 a round for each unit of weight against 75.6,
+with no held slot against 174.4, and ``share_room_l2_large`` likewise in 50
+rounds. ``share_room_large`` fell short of the allowance, with 50, 100, 150
+and 200 packets in 200 rounds against 81.2, 162.5, 243.8 and 325.0, and
+3,000 held slots against 2,375.
+
+A small-build row took 2 s to 7 s of wall time and a large-build row 16 s
+to 21 s, the compile of the large build included. ``share_room`` also ran
+in Verilator on the design with the allowance, with ``make test-verilator
+COVERAGE=0``, and passed with the figures of the team's simulator after a
+build of 444 s of processor time.
