@@ -1362,79 +1362,44 @@ Each cluster has an answer allowance, counted in quarter entries, which
 ties the entries that it may reserve to the slots placed for it. Every slot
 placed for the cluster, a job packet taken for it or a held slot (section
 10.4), adds ``S`` quarter entries, ``S`` being ``SLOT_CTRL[3:0]`` in the
-cycle in which the slot is placed, and the allowance saturates at 128. A
-job packet of count ``k`` is sent only while the allowance holds at least
-``4k`` quarter entries. Its take also subtracts ``4k``, so the allowance
-after a take is the lesser of 128 and its value plus ``S`` less ``4k``. A
-packet of count 0 needs no allowance. The allowance is cleared whenever
-the cluster gives up its claims (below), so a job starts with none and its
-first slot is a held slot. A job packet that is ready, whose cluster holds
-a SCAN credit and has no host SCAN packet uncredited, but whose count the
-allowance does not cover, is held and makes no claim.
+cycle in which the slot is placed. A job packet of count ``k`` is within
+its allowance when the allowance plus that ``S`` is at least ``4k``, so the
+slot counts towards its own packet. A take leaves the lesser of 128 and the
+allowance plus ``S`` less ``4k``, and a held slot leaves the lesser of 128
+and the allowance plus ``S``. A packet of count 0 is always within its
+allowance. The allowance is cleared in every cycle in which the cluster is
+not ACTIVE or its job is not Admitted, so a job starts with none and a slot
+placed in such a cycle adds nothing.
 
 A job packet that is ready, whose cluster holds a SCAN credit and has no
-host SCAN packet uncredited, and whose count the allowance covers, but that
-cannot be sent by the rules below is short of answer room. The free entries
-are then handed out by claims, so that the clusters share them by weight.
-
-* A held slot placed for a cluster whose packet is short of answer room
-  (section 10.4) makes a claim of that packet's count, as long as the
-  cluster has fewer claims than its limit. The limit is the cluster's
-  weight, at most 4, and 1 while its next packet is a ``SCAN_SETUP``.
-* Claims are granted one at a time, in the order in which they join the
-  claim queue. The oldest claim is granted when the free entries, less
-  the entries already granted, cover its count. Those entries are then
-  kept for its cluster.
-* A cluster with a claim sends a job packet only from its granted
-  entries, and each packet sent in this way uses one grant. A packet of
-  count 0 needs no grant and uses none. If a data packet sent from a
-  grant has a count above the free entries beyond all grants and queued
-  claims, and the allowance left after its take still covers that count,
-  the cluster makes a new claim of that count at once.
-* A cluster with no claim sends a job packet only when the free entries
-  beyond all grants and queued claims cover the packet's count.
-* A cluster gives up its claims and grants when it leaves ACTIVE or its
-  job leaves the Admitted state.
-
-A cluster has a claim from the cycle in which it makes it, so every grant
-is used by a packet of the count that it was claimed for. A claim made at
-a held slot is for the packet that its cluster offers, which can then
-leave only on a grant. A claim made at once is for the job's next data
-packet, whose count is the same or 0 (section 14.3).
-
-Claims wait in a queue of 4 entries for each cluster of the build. A claim
-joins the queue in the cycle after it is made. When claims of several
-clusters wait to join, one joins a cycle, lowest cluster first, and every
-claim made is kept. A cluster makes no further claim while its last claim
-waits to join, other than in the cycle in which that claim joins. A cluster
-that gives up loses every claim and grant it holds, including a claim made
-or granted in that cycle. A claim that reaches the head of the queue while
-its cluster has no packet offered by the DMA (``pkt_valid`` low) leaves
-without a grant, as does a claim made at the take of a job's last packet.
-Every grant is therefore kept for a cluster that has a packet to send.
-Claims given up while queued stay in the queue until they reach its head,
-where they leave without a grant. Until then their counts still stand among
-the queued claims above. A claim waits to join while the queue is full.
-
-While answer room is short, each backlogged cluster therefore sends
-packets in proportion to its limit, which is its weight for weights of 1 to
-4. Weights above 4 count as 4 there. A granted entry stays free until the
-cluster's turn comes.
+host SCAN packet uncredited, and that is within its allowance is sent when
+the free entries cover its count. Otherwise it is held, and a packet within
+its allowance that the free entries do not cover is short of answer room.
+The free entries that a choice sees already exclude the packets chosen in
+earlier cycles, so packets chosen in consecutive cycles never reserve more
+than the free entries. Entries given back at a credit become free one cycle
+later than the credit takes effect. A packet short of answer room is held
+until the free entries cover its count. Its held slots still add to its
+allowance, so once the room is back it makes up the packets that it
+missed, up to the ceiling of 128.
 
 The allowance lends a cluster a quarter entry for each cycle of the slots
 placed for it. While every cluster is held by its allowance, the entries
 reserved therefore average a quarter entry a cycle, and the entries held
 average a quarter of the cycles from a packet's choice to the DMA's take of
-its last answer. The room runs short, and claims come into play, when that
-time exceeds about 96 cycles (the 32 entries less one packet of 8, times
-4), and while a cluster that has stopped accepting keeps the entries of its
-uncredited packets until it is fenced. Claims that have started can go on
-after the cause has gone, because each cluster keeps up to its limit of
-claims and a granted entry stays free until its cluster's turn. A job
-whose data packets have count 8 (``L`` of 1) sends at most ``S / 32`` of a
-packet a slot, 13/32 at ``S = 13``, and one of count 4 (``L`` of 2) at most
-``S / 16``. Counts of 3 or less are held by the allowance only at the first
-slot of a job when ``S`` is 12 or more.
+its last answer. The answer room can run short only while that time
+exceeds about 96 cycles (the 32 entries less one packet of 8, times 4), or
+while a cluster that has stopped accepting keeps the entries of its
+uncredited packets until it is fenced. While it is short, neither the
+shares of section 10.4 nor the rates of the other clusters across a fence
+are guaranteed. The entries then go to the packets that they cover when the
+round robin reaches them, and a packet of a larger count can wait while
+packets of smaller counts take the entries as they free.
+
+A job whose data packets have count 8 (``L`` of 1) sends at most ``S / 32``
+of a packet a slot, 13/32 at ``S = 13``, and one of count 4 (``L`` of 2) at
+most ``S / 16``. A count of 3 is held by the allowance only while ``S`` is
+below 12, and counts of 2 or less never are.
 
 An answer of unit SCAN is charged to the oldest uncredited SCAN packet of its
 cluster that still has an entry reserved, which need not be the packet that
@@ -1467,8 +1432,8 @@ to the deficit of their class.
 A class is held when it has a packet ready that it cannot send for want of a
 credit, of answer allowance or of answer room. A cluster class is held when
 its cluster is active and its admitted job's next packet is ready in the
-DMA, but the cluster has no SCAN credit, its answer allowance does not
-cover the packet's count or the packet is short of answer room (section
+DMA, but the cluster has no SCAN credit, the packet is not within its
+answer allowance or the packet is short of answer room (section
 10.3), or a host SCAN packet of the cluster is not yet credited. The host
 class is held when no host packet is eligible and a pending host SCAN packet
 lacks only its target's SCAN credit or its completion reservation. A host
@@ -1537,8 +1502,7 @@ change, as long as no launch slips. This holds also for a cluster that its
 credits or its answer allowance limit, because its held turn takes as many
 slots as its weight and its allowance grows only with its own slots
 (section 10.3). It does not hold while the answer room is short (section
-10.3), because the grants then set the rates and the fenced cluster's
-entries go to the claims of the others. Each held slot is counted in ``SLOT_IDLE``, and the idle
+10.3). Each held slot is counted in ``SLOT_IDLE``, and the idle
 slots of a draining or fenced cluster are not. While backlogged, the link
 carries 8 payload flits every ``S`` cycles. A SCAN packet shorter than 9 flits takes a whole slot but is
 charged only its flits. ``S = 9`` gives the full link rate for wafer sort,
@@ -1678,12 +1642,12 @@ Credit back in the cycle a held slot is       The slot stays idle, the credit se
 placed                                        decision
 Fence of a cluster whose held slot is queued  The held slot is completed, the fence's idle run
                                               comes at the next arrival
-Answer room claim made or granted in the      Given up with the cluster's other claims and
-cycle its cluster gives up its claims         grants, no entry kept (section 10.3)
 Slot placed for a cluster in the cycle it     Allowance cleared, the slot adds nothing
-gives up its claims                           (section 10.3)
-``SLOT_CTRL`` written in the cycle a slot is  The slot adds the old ``S`` to its cluster's
-placed                                        allowance
+leaves ACTIVE or its job leaves Admitted      (section 10.3)
+Job packets of two clusters that the free     Chosen in the order of the round robin, the
+entries cover one at a time                   later one held until entries are given back
+``SLOT_CTRL`` written in the cycle a slot is  The slot is judged with the old ``S`` and adds
+placed                                        it to its cluster's allowance
 MBIST wait at its 64th heartbeat with         The run starts, ABORTED under abort or low
 ``repair_ready``, abort or low power          power, and the command does not end BUSY
 Load requested at the last edge of an MBIST   Starts after the run and does not hold the
