@@ -148,20 +148,6 @@ module hw_sched_fv
   DrrPosition_L :
   assert property (@(posedge clk_i) f_first || (u_sched.u_drr.current_q != '0
       && (u_sched.u_drr.current_q & (u_sched.u_drr.current_q - 1'b1)) == '0));
-
-  // Answer allowance: saturated, never overdrawn by a take, and no claim
-  // for a packet beyond it
-  for (genvar c = 0; c < Clusters; c++) begin : gen_allowance
-    AllowanceMax_P :
-    assert property (@(posedge clk_i) f_first
-        || u_sched.gen_cluster[c].u_cluster.allowance_q <= AllowanceWidth'(AllowanceMax));
-    AllowanceTake_P :
-    assert property (@(posedge clk_i) f_first || !u_sched.job_grant[c]
-        || u_sched.gen_cluster[c].u_cluster.allowance_q
-           >= AllowanceWidth'(AllowanceScale * u_sched.gen_cluster[c].u_cluster.job_need_now));
-    AllowanceClaim_P :
-    assert property (@(posedge clk_i) f_first || !u_sched.room_claim[c] || u_sched.job_allowed[c]);
-  end
 `endif
 
 `ifdef SCHED_FV_QUEUES
@@ -184,25 +170,83 @@ module hw_sched_fv
   JqNoOverbook_P :
   assert property (@(posedge clk_i) f_first
       || u_sched.u_jq.answers_sum + u_sched.u_jq.reserved_sum <= 7'(JobAnswerEntries));
+`endif
 
-  // Answer room claims: the grants are their clusters' sum and never exceed
-  // the free entries, with a grant used in the cycle before counted as free,
-  // so a granted packet always finds its reservation
-  RoomGrantsFit_P :
-  assert property (@(posedge clk_i) f_first
-      || 7'(u_sched.u_room.granted_q)
-         <= 7'(u_sched.u_jq.free_q) + 7'(u_sched.u_room.used_need_q));
-  RoomGrantSum_P :
-  assert property (@(posedge clk_i) f_first || 7'(u_sched.u_room.granted_q)
-      == 7'(u_sched.u_room.grant_q[0]) + 7'(u_sched.u_room.grant_q[1]));
-  RoomStanding_P :
-  assert property (@(posedge clk_i) f_first
-      || u_sched.u_room.standing_q >= 10'(u_sched.u_room.granted_q));
-  for (genvar c = 0; c < Clusters; c++) begin : gen_room
-    RoomReadyGrant_P :
-    assert property (@(posedge clk_i) f_first || ((u_sched.u_room.ready_q[c] == '0)
-        == (u_sched.u_room.grant_q[c] == '0)));
+`ifdef SCHED_FV_ROOM
+  // ==========================================================================
+  // Answer room and allowance
+  // ==========================================================================
+
+  // Allowance of each cluster by the rule: a slot placed for the cluster
+  // adds S, a take of count k subtracts 4k, the value saturates at the
+  // ceiling, and it is cleared while the cluster is not ACTIVE or its job
+  // not Admitted
+  logic [Clusters-1:0][AllowanceWidth-1:0] f_allowance_q;
+  logic [Clusters-1:0][NeedWidth-1:0] f_count;
+  logic [Clusters-1:0][AllowanceWidth+1:0] f_budget;
+  logic [Clusters-1:0][AllowanceWidth+1:0] f_after_take;
+  logic [Clusters-1:0] f_open;
+  logic [Clusters-1:0] f_within;
+  logic [Clusters-1:0] f_room;
+  logic [Clusters-1:0] f_path;
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_room_rule
+    assign f_count[c] = (pkt_info_i[c].len == LengthWidth'(1)) ? NeedWidth'(1)
+                                                              : pkt_info_i[c].answers;
+    assign f_budget[c] = (AllowanceWidth + 2)'(f_allowance_q[c])
+        + (AllowanceWidth + 2)'(u_sched.slot_length);
+    assign f_after_take[c] = f_budget[c] - (AllowanceWidth + 2)'(4 * f_count[c]);
+    assign f_open[c] = u_sched.fence_state[c] == FENCE_ACTIVE
+        && u_sched.job_state[c] == JOB_ADMITTED;
+    assign f_within[c] = f_budget[c] >= (AllowanceWidth + 2)'(4 * f_count[c]);
+    assign f_room[c] = 7'(f_count[c]) <= 7'(u_sched.u_jq.free_q);
+    assign f_path[c] = u_sched.gen_cluster[c].u_cluster.scan_credits_q != '0
+        && (u_sched.gen_cluster[c].u_cluster.scan_live
+            & ~u_sched.gen_cluster[c].u_cluster.scan_job_q) == '0;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !f_open[c]) begin
+        f_allowance_q[c] <= '0;
+      end else if (u_sched.held_slot[c]) begin
+        f_allowance_q[c] <= (f_budget[c] > (AllowanceWidth + 2)'(128)) ? AllowanceWidth'(128)
+                                                                       : AllowanceWidth'(f_budget[c]);
+      end else if (u_sched.job_grant[c]) begin
+        f_allowance_q[c] <= (f_after_take[c] > (AllowanceWidth + 2)'(128)) ? AllowanceWidth'(128)
+                                                                           : AllowanceWidth'(f_after_take[c]);
+      end
+    end
+
+    AllowanceRule_P :
+    assert property (@(posedge clk_i) f_first
+        || u_sched.gen_cluster[c].u_cluster.allowance_q == f_allowance_q[c]);
+    AllowanceMax_P :
+    assert property (@(posedge clk_i) f_first
+        || u_sched.gen_cluster[c].u_cluster.allowance_q <= AllowanceWidth'(128));
+
+    // A take is within its allowance and the free entries
+    TakeWithin_P :
+    assert property (@(posedge clk_i) f_first || !u_sched.job_grant[c]
+        || (f_within[c] && f_room[c]));
+
+    // A packet ready, with a credit, within its allowance and the free
+    // entries is eligible and never held
+    NeverHeldForRoom_P :
+    assert property (@(posedge clk_i) f_first
+        || !(f_open[c] && pkt_valid_i[c] && f_path[c] && f_within[c] && f_room[c])
+        || (u_sched.job_eligible[c] && !u_sched.class_held[c]));
   end
+
+  // Consecutive takes never reserve beyond the free entries
+  TakeFits_P :
+  assert property (@(posedge clk_i) f_first
+      || 7'(u_sched.u_jq.reserve_i) <= 7'(u_sched.u_jq.free_q));
+  JqFree_L :
+  assert property (@(posedge clk_i) f_first
+      || u_sched.u_jq.free_q == 6'(JobAnswerEntries) - u_sched.u_jq.answers_q
+         - u_sched.u_jq.reserved_q);
+  RoomPosition_L :
+  assert property (@(posedge clk_i) f_first || (u_sched.u_drr.current_q != '0
+      && (u_sched.u_drr.current_q & (u_sched.u_drr.current_q - 1'b1)) == '0));
 `endif
 
 `ifdef SCHED_FV_RESERVE

@@ -115,8 +115,6 @@ module hw_sched
   logic [Clusters-1:0] job_admitted;
   logic [Clusters-1:0] job_eligible;
   logic [Clusters-1:0] job_held;
-  logic [Clusters-1:0] job_short;
-  logic [Clusters-1:0] job_allowed;
   logic [Clusters-1:0] held_slot;
   logic [Clusters-1:0] job_open;
   logic [Clusters-1:0] job_grant;
@@ -127,13 +125,7 @@ module hw_sched
   logic [Clusters-1:0] end_taken;
   job_status_t job_status;
   logic [JqCountWidth-1:0] jq_free;
-
-  // Answer room claims
-  logic [Clusters-1:0] room;
-  logic [Clusters-1:0] room_open;
-  logic [Clusters-1:0][NeedWidth-1:0] room_need;
-  logic [Clusters-1:0] room_setup;
-  logic [Clusters-1:0] room_claim;
+  logic [NeedWidth-1:0] take_need;
 
   // Cluster fences
   fence_state_e [Clusters-1:0] fence_state;
@@ -346,11 +338,9 @@ module hw_sched
         .job_state_i       (job_state[c]),
         .pkt_valid_i       (pkt_valid_i[c]),
         .pkt_info_i        (pkt_info_i[c]),
-        .room_i            (room[c]),
+        .free_i            (jq_free),
         .job_eligible_o    (job_eligible[c]),
         .job_held_o        (job_held[c]),
-        .job_short_o       (job_short[c]),
-        .job_allowed_o     (job_allowed[c]),
         .job_grant_i       (job_grant[c]),
         .held_slot_i       (held_slot[c]),
         .job_open_o        (job_open[c]),
@@ -387,6 +377,8 @@ module hw_sched
       end
     end
   end
+
+  assign take_need = job_need(take_info.len, take_info.answers);
 
   hw_sched_job #(
       .Clusters(Clusters)
@@ -485,38 +477,6 @@ module hw_sched
 
   assign take_valid_o   = take_valid_q;
   assign take_cluster_o = take_cluster_q;
-
-  // ==========================================================================
-  // Answer room claims
-  // ==========================================================================
-
-  // A held slot placed for a job packet that lacks only answer room claims
-  // that room for the cluster.
-  always_comb begin
-    for (int unsigned c = 0; c < Clusters; c++) begin
-      room_open[c]  = active[c] && job_admitted[c];
-      room_need[c]  = job_need(pkt_info_i[c].len, pkt_info_i[c].answers);
-      room_setup[c] = (pkt_info_i[c].len == LengthWidth'(1));
-      room_claim[c] = held_slot[c] && job_short[c];
-    end
-  end
-
-  hw_sched_room #(
-      .Clusters(Clusters)
-  ) u_room (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .free_i   (jq_free),
-      .open_i   (room_open),
-      .offer_i  (pkt_valid_i),
-      .weight_i (cl_weight),
-      .need_i   (room_need),
-      .allowed_i(job_allowed),
-      .setup_i  (room_setup),
-      .claim_i  (room_claim),
-      .take_i   (job_grant),
-      .room_o   (room)
-  );
 
   // ==========================================================================
   // Injection
@@ -634,7 +594,7 @@ module hw_sched
       .msg_i        (msg),
       .matched_i    (msg_job_matched),
       .release_i    (msg_job_release),
-      .reserve_i    (job_take ? job_need(take_info.len, take_info.answers) : '0),
+      .reserve_i    (job_take ? take_need : '0),
       .end_valid_i  (end_valid),
       .end_ready_o  (end_ready),
       .end_event_i  (end_event),
@@ -706,6 +666,7 @@ module hw_sched
   `HW_ASSERT(SchedNoIdleForActive_A, serve_idle |-> (serve_class & {1'b0, ~active}) != '0)
   `HW_ASSERT(SchedFenceMatchesState_A, fence_o == ~active)
   `HW_ASSERT(SchedJobEventReserved_A, jq_free <= JqCountWidth'(JobAnswerEntries))
+  `HW_ASSERT(SchedTakeFits_A, job_take |-> JqCountWidth'(take_need) <= jq_free)
 
   for (genvar c = 0; c < Clusters; c++) begin : gen_assert
     `HW_ASSERT(SchedHostOkOwnCluster_A,

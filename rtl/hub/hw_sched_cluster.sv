@@ -28,11 +28,9 @@ module hw_sched_cluster
     input  job_state_e                         job_state_i,
     input  logic                               pkt_valid_i,
     input  pdma_pkt_t                          pkt_info_i,
-    input  logic                               room_i,
+    input  logic         [   JqCountWidth-1:0] free_i,
     output logic                               job_eligible_o,
     output logic                               job_held_o,
-    output logic                               job_short_o,
-    output logic                               job_allowed_o,
     input  logic                               job_grant_i,
     input  logic                               held_slot_i,
     output logic                               job_open_o,
@@ -64,15 +62,19 @@ module hw_sched_cluster
   logic job_ready;
   logic job_sendable;
   logic job_path_free;
+  logic job_room;
   logic [NeedWidth-1:0] job_need_now;
+  logic [NeedValues-1:0] room_covers;
   logic host_scan_open;
   fence_state_e fence_state;
 
   // Answer allowance
-  logic claims_open;
+  logic allowance_open;
   logic [AllowanceWidth-1:0] allowance_q, allowance_d;
   logic [AllowanceWidth:0] allowance_gain;
   logic [AllowanceWidth:0] allowance_spent;
+  logic [AllowanceWidth-1:0] allowance_held;
+  logic [AllowanceWidth-1:0] allowance_taken;
   logic [NeedValues-1:0] allowance_covers;
   logic allowance_met;
 
@@ -172,40 +174,44 @@ module hw_sched_cluster
   assign job_need_now = job_need(pkt_info_i.len, pkt_info_i.answers);
   assign job_ready = (fence_state == FENCE_ACTIVE) && (job_state_i == JOB_ADMITTED) && pkt_valid_i;
   assign job_path_free = (scan_credits_q != '0) && !host_scan_open;
-  assign job_sendable = job_path_free && allowance_met && room_i;
+  assign job_sendable = job_path_free && allowance_met && job_room;
   assign job_eligible_o = job_ready && job_sendable;
   assign job_held_o = job_ready && !job_sendable;
-  assign job_short_o = job_ready && job_path_free && allowance_met && !room_i;
-  assign job_allowed_o = allowance_met;
 
   // ==========================================================================
-  // Answer allowance
+  // Answer room and allowance
   // ==========================================================================
 
-  // The compare with each possible count is made from the register, so the
-  // DMA's offer only selects a result, beside the room compare.
+  // Both compares are made for every possible count from registers, so the
+  // DMA's offer only selects a result. The slot's own S counts towards its
+  // packet.
+  assign allowance_gain = (AllowanceWidth + 1)'(allowance_q) + (AllowanceWidth + 1)'(slot_length_i);
+
   always_comb begin
     for (int unsigned k = 0; k < NeedValues; k++) begin
-      allowance_covers[k] = (allowance_q >= AllowanceWidth'(AllowanceScale * k));
+      allowance_covers[k] = (allowance_gain >= (AllowanceWidth + 1)'(AllowanceScale * k));
+      room_covers[k]      = (free_i >= JqCountWidth'(k));
     end
   end
 
   assign allowance_met = allowance_covers[job_need_now];
-  assign claims_open = (fence_state == FENCE_ACTIVE) && (job_state_i == JOB_ADMITTED);
+  assign job_room = room_covers[job_need_now];
+  assign allowance_open = (fence_state == FENCE_ACTIVE) && (job_state_i == JOB_ADMITTED);
 
-  // Both results are formed ahead of the choice, which only selects one.
-  assign allowance_gain = (AllowanceWidth + 1)'(allowance_q) + (AllowanceWidth + 1)'(slot_length_i);
+  // Both new values are formed ahead of the choice, which only selects one.
   assign allowance_spent = allowance_gain - (AllowanceWidth + 1)'(AllowanceScale * job_need_now);
+  assign allowance_held = saturate_allowance(allowance_gain);
+  assign allowance_taken = saturate_allowance(allowance_spent);
 
   always_comb begin
     allowance_d = allowance_q;
     if (held_slot_i) begin
-      allowance_d = saturate_allowance(allowance_gain);
+      allowance_d = allowance_held;
     end
     if (job_grant_i) begin
-      allowance_d = saturate_allowance(allowance_spent);
+      allowance_d = allowance_taken;
     end
-    if (!claims_open) begin
+    if (!allowance_open) begin
       allowance_d = '0;
     end
   end
@@ -498,10 +504,15 @@ module hw_sched_cluster
              fence_state == FENCE_DRAINING |-> !host_grant_i && !job_grant_i)
   `HW_ASSERT(ClusterAllowanceMax_A, allowance_q <= AllowanceWidth'(AllowanceMax))
   `HW_ASSERT(ClusterTakeAllowed_A,
-             job_grant_i |-> allowance_q >= AllowanceWidth'(AllowanceScale * job_need_now))
-  `HW_ASSERT(ClusterShortAllowed_A, job_short_o |-> allowance_met)
+             job_grant_i |-> allowance_gain >= (AllowanceWidth + 1)'(AllowanceScale * job_need_now))
+  `HW_ASSERT(ClusterTakeRoom_A, job_grant_i |-> JqCountWidth'(job_need_now) <= free_i)
+  `HW_ASSERT(
+      ClusterHeldForCause_A,
+      job_held_o |-> !job_path_free || !allowance_met || (JqCountWidth'(job_need_now) > free_i))
   `HW_ASSERT(ClusterHeldSlotHeld_A, held_slot_i |-> job_held_o)
-  `HW_ASSERT(ClusterAllowanceClosed_A, !claims_open |=> allowance_q == '0)
+  `HW_ASSERT(ClusterSlotAdds_A, held_slot_i && allowance_open |-> allowance_d == allowance_held)
+  `HW_ASSERT(ClusterTakeSpends_A, job_grant_i && allowance_open |-> allowance_d == allowance_taken)
+  `HW_ASSERT(ClusterAllowanceClosed_A, !allowance_open |=> allowance_q == '0)
 
   for (genvar u = 0; u < NumUnits; u++) begin : gen_unit_assert
     `HW_ASSERT(ClusterUnitLeftBound_A, unit_left_q[u] <= NeedWidth'(MaxAnswers))

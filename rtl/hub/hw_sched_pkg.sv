@@ -52,11 +52,6 @@ package hw_sched_pkg;
   // takes w slots also when the packet waiting is a one-flit SCAN_SETUP.
   localparam int unsigned HeldSlotFlits = MaxPacketFlits;
 
-  // Answer room claims. A class claims at most one packet for each SCAN
-  // credit, and at most one for a SCAN_SETUP.
-  localparam int unsigned ClaimLimit = ScanWindow;
-  localparam int unsigned ClaimCountWidth = $clog2(ClaimLimit + 1);
-
   // Answer allowance in quarter entries, capped at a full SCAN window of
   // 8-answer packets
   localparam int unsigned AllowanceScale = 4;
@@ -100,11 +95,6 @@ package hw_sched_pkg;
     logic [LengthWidth-1:0]  length;
     logic [NeedWidth-1:0]    need;
   } pkt_desc_t;
-
-  typedef struct packed {
-    logic [ClusterWidth-1:0] cluster;
-    logic [NeedWidth-1:0]    need;
-  } claim_t;
 
   typedef struct packed {
     logic [15:0]              zero_high;

@@ -5,7 +5,6 @@ ${HW_ROOT}/rtl/hub/hw_sched_cluster.sv
 ${HW_ROOT}/rtl/hub/hw_sched_age.sv
 ${HW_ROOT}/rtl/hub/hw_sched_job.sv
 ${HW_ROOT}/rtl/hub/hw_sched_jq.sv
-${HW_ROOT}/rtl/hub/hw_sched_room.sv
 ${HW_ROOT}/rtl/hub/hw_sched_drr.sv
 ${HW_ROOT}/rtl/hub/hw_sched_pace.sv
 ${HW_ROOT}/rtl/hub/hw_sched_stream.sv
