@@ -58,7 +58,6 @@ Module                   Contents
 ``hw_sched_cq``          Completion queue (``hw_fifo``), its reservation count and the
                          clusters' report entries and credits
 ``hw_sched_jq``          Job event queue and its reservation count
-``hw_sched_room``        Claims on the job event queue's answer room (section 6.7)
 ``hw_sched_pkg``         Sizes, choice, status and register formats
 =======================  ===================================================================
 
@@ -629,8 +628,8 @@ the first cycle of its held lead, so a credit-bound class loses only the
 slots for which its credit returns later than that. A class whose next
 packet has not landed in the DMA when the round robin reaches it is
 passed, and that round is shorter by its slots. While the answer room is
-short, the grants set the rates, and a fence changes them (Interface
-Specification, section 10.4).
+short, the rates are not held, and a fence can change them (Interface
+Specification, section 10.3).
 
 A slip adds the cycles that its launch waited to the round. If the slips
 add ``D`` more cycles to each round after a fence than before it, the other
@@ -666,82 +665,24 @@ earlier turns included, pays for a last data packet of 8 flits or fewer.
 whenever a packet waits a cycle in the mesh, so the other clusters' rates
 are not held.
 
-6.7 Answer room claims
-----------------------
+6.7 Answer room
+---------------
 
-``hw_sched_room`` hands out the free answer entries of the job event queue
-(section 8.5) by claims when they run short (Interface Specification,
-section 10.3). It keeps the following state.
+A job packet has answer room when the free count of the job event queue
+(section 8.5) covers its count (Interface Specification, section 10.3).
+The free count is a register computed from the next state, so it already
+holds the reservation of a packet chosen in the cycle before, and a choice
+in the next cycle never finds entries that are already reserved. The
+cluster whose packet was chosen waits for that cycle anyway (section 7.1),
+so a take needs no booking of its own. Entries given back at a credit
+reach the free count a cycle late, which can only hold a packet for a
+cycle longer.
 
-=================  ==========================================================
-State              Contents
-=================  ==========================================================
-``want_q[c]``      Claim of cluster ``c`` made and not yet in the queue, with
-                   its count
-Claim queue        One entry a claimed packet (cluster, count), ``4 Clusters``
-                   deep, in the order the claims joined it
-``pending_q[c]``   Claims of cluster ``c`` waiting in the queue
-``ready_q[c]``     Claims of cluster ``c`` granted and not yet used
-``grant_q[c]``     Entries kept for cluster ``c``
-``stale_q[c]``     Queue entries of cluster ``c`` given up and not yet removed
-``granted_q``      Sum of ``grant_q``
-``standing_q``     ``granted_q`` plus the counts of all queued entries
-=================  ==========================================================
-
-A cluster with a claim (``want_q`` set, or ``pending_q`` or ``ready_q`` not
-zero) has answer room when ``grant_q`` covers its packet's count. Any other
-cluster has it when the free count less ``standing_q`` covers the count.
-The head of the queue is granted when its cluster has a packet offered by
-the DMA and the free count less ``granted_q`` covers its count, at most one
-a cycle, and moves its count from the queued claims to the cluster's grant,
-so ``standing_q`` does not change. A head claim whose cluster has no packet
-offered leaves without a grant. A take with a grant is booked in the cycle
-after it, when it subtracts the count from both totals and from ``grant_q``
-of the cluster. The take closes the round robin's path, which is too long
-to carry on into the totals. In that cycle the cluster shows no room, and
-the free count has already lost the packet's reservation, so the room of
-every other cluster and of the head claim only reads low. ``granted_q``
-never exceeds the free count plus the count being booked, so a granted
-packet always finds its reservation.
-
-A claim is made for a held slot of a cluster that is short of room, or
-when a take with a grant is booked while its count exceeds the room beyond
-``standing_q``. The second kind keeps a cluster of weight 1, which uses its
-one slot a turn for the granted packet, from waiting a further round before
-it claims again. No such claim is made for a ``SCAN_SETUP``, because the
-data packets that follow need more entries than the set-up, nor while the
-cluster's allowance left after the take no longer covers the count. In the
-cycle in which the take is booked the DMA's offer still shows the packet
-taken, so ``allowed_i`` from the cluster gives exactly that. A cluster whose
-allowance does not cover its packet is not short of room and makes no
-claim at a held slot either (section 6.8). A claim is
-first held in ``want_q`` of its cluster and counts against the cluster's
-limit there. Each cycle the lowest cluster with ``want_q`` set writes its
-claim to the queue, so a held slot of one cluster and the booked take of
-another that claim in one cycle both keep their claims. The queue is
-written from these registers only, because the decision sits at the end of
-the packet offer's path from the DMA. A cluster whose ``want_q`` is set and
-does not leave in that cycle makes no new claim.
-
-A cluster with a claim in ``want_q`` is a claimant, so the packet that its
-held slot claimed for cannot leave on the room beyond ``standing_q`` while
-the claim waits. A take with a grant therefore subtracts the count of the
-grant it uses, and a cluster never keeps entries without a granted claim.
-
-A queue entry cannot be removed from the middle. When a cluster's job
-leaves the Admitted state or the cluster leaves ACTIVE, its grants are
-returned to the totals at once and its queued claims are counted in
-``stale_q``. They leave without a grant when they reach the head. A claim
-made, written to the queue, granted or waiting in ``want_q`` in the cycle
-of the give-up is given up with the others. A claim made at the take of a
-job's last packet finds no packet offered at the head and leaves without a
-grant, so no grant is kept for a cluster without an admitted job. A claim
-waits in ``want_q`` while the queue is full, which can only happen while
-the queue holds given-up entries.
-
-The room decision uses registers only: the free count, ``standing_q`` or
-``grant_q``, and the DMA's count, in one 10-bit subtraction and a compare
-ahead of the round robin.
+Each ``hw_sched_cluster`` compares the free count (``free_i``) with each of
+the 16 values of a count, from the register alone, and the DMA's count only
+selects one of the results, beside the allowance compare of section 6.8. A
+packet within its allowance whose count the free count does not cover is
+held. Its held slots add to its allowance like any other slot.
 
 6.8 Answer allowance
 --------------------
@@ -756,27 +697,25 @@ Signal               Meaning
 ``held_slot_i``      Held slot placed for the cluster (``serve_held`` and its class)
 ``job_grant_i``      Take of the cluster's job packet
 ``slot_length_i``    ``SLOT_CTRL[3:0]``, the ``S`` that each slot adds
-``job_allowed_o``    The allowance covers the count of the packet that the DMA offers
-``job_short_o``      The packet is within its allowance but short of answer room
+``job_held_o``       The packet offered lacks a credit, its allowance or answer room
 ===================  ===============================================================
 
-A held slot sets ``allowance_q`` to the lesser of 128 and ``allowance_q +
-S``, and a take to the lesser of 128 and ``allowance_q + S - 4k``. The
-allowance is cleared in every cycle in which the cluster is not ACTIVE or
-its job is not Admitted, which are the cycles in which ``hw_sched_room``
-gives up the cluster's claims, so a slot placed in such a cycle adds
-nothing. A packet beyond its allowance raises ``job_held_o`` and not
-``job_short_o``, so its held slot makes no claim.
+A packet of count ``k`` is within its allowance when ``allowance_q + S``
+is at least ``4k``. A held slot sets ``allowance_q`` to the lesser of 128
+and ``allowance_q + S``, and a take to the lesser of 128 and
+``allowance_q + S - 4k``. The allowance is cleared in every cycle in which
+the cluster is not ACTIVE or its job is not Admitted, so a slot placed in
+such a cycle adds nothing.
 
 The allowance is part of the packet's eligibility, which lies on the long
 path from the DMA's offer through the round robin to the choice (Synthesis
-and Timing, section 5). ``allowance_q`` is therefore compared with ``4k``
-for each of the 16 values of a count in advance, from the register alone,
-and the DMA's count only selects one of the 16 results, beside the room
-compare of section 6.7. The two new values are likewise formed ahead of the
-choice, ``allowance_q + S`` from registers and ``allowance_q + S - 4k``
-from the offered count, and the held slot and the take only select one of
-them in front of the register.
+and Timing, section 5). ``allowance_q + S`` is therefore formed from
+registers and compared with ``4k`` for each of the 16 values of a count in
+advance, and the DMA's count only selects one of the 16 results, beside the
+room compare of section 6.7. The two new values are likewise formed ahead
+of the choice, ``allowance_q + S`` from registers and ``allowance_q + S -
+4k`` from the offered count, and the held slot and the take only select one
+of them in front of the register.
 
 7. Injection
 ============
@@ -1044,8 +983,9 @@ Module                         Properties
 =============================  ====================================================================
 ``hw_sched``                   Host choice eligible and fits, one cluster matches an answer, one
                                take per choice, takes only of offered packets of ACTIVE clusters
-                               with an admitted job, no choice of the cluster taken in the cycle
-                               before, idle slots only for non-ACTIVE clusters,
+                               with an admitted job, a take's count within the free count, no
+                               choice of the cluster taken in the cycle before, idle slots only
+                               for non-ACTIVE clusters,
                                ``fence_o`` matches the state, queue level on interrupt bit 0
 ``hw_sched_regs``              One register selected, writes by the owner, one commit at a time,
                                legal timeout, weight and slot length, one control a write,
@@ -1060,9 +1000,11 @@ Module                         Properties
                                entry for the final one, entries left at most 9 and zero when idle,
                                credits close only uncredited packets, one grant a cycle, nothing
                                chosen for a DRAINING cluster, window never mixes host and job
-                               packets, allowance at most 128, a take within the allowance, no
-                               packet short of room beyond it, held slots only for a held
-                               packet, allowance cleared after a give-up
+                               packets, allowance at most 128, a take within the allowance and
+                               the free count, a held packet short of a credit, its allowance or
+                               its room, held slots only for a held packet, the allowance left
+                               by a held slot and by a take, allowance cleared outside ACTIVE
+                               and Admitted
 ``hw_sched_fence``             Legal state, release only when FENCED, no causes while ACTIVE,
                                FENCED only when drained and never straight from ACTIVE, an
                                expired timer makes an ACTIVE cluster DRAINING and an ended drain
@@ -1073,12 +1015,6 @@ Module                         Properties
                                ACTIVE clusters, takes only of admitted jobs, cost stable while
                                READY, no job while an end event waits
 ``hw_sched_age``               Total order of the members, one oldest candidate
-``hw_sched_room``              One claim and one take a cycle, grants within the free count and
-                               equal to their clusters' sum, standing total covers the grants,
-                               queue count matches the queued claims, claims only with a count
-                               and within the allowance, takes only with room, claims within
-                               the limit, a grant exactly while a granted claim is held, a
-                               granted claim covers the packet offered, every claim kept
 ``hw_sched_drr``               One position, a served packet fits its deficit, eligible and with
                                room, an idle run only for a class idle since its arrival and as long
                                as its weight, a held slot only for a held class with 9 flits of
@@ -1501,6 +1437,30 @@ judges. It now requires held slots, so that the takes are judged beside
 them. Phase 10 of the slot saw only one take with the lane idle, so this
 check has little margin at the test's seed. Synthesis was not run on this
 RTL.
+
+11.10 Answer room without claims
+--------------------------------
+
+The runs on the RTL without the answer room claims, whose allowance counts
+a slot's own ``S`` towards its packet (sections 6.7 and 6.8), are listed
+below, at the reset ``S`` of 13 and the seeds of the test list. Synthesis
+was not run on this RTL.
+
+===================================================  ==========================================
+Run                                                  Result
+===================================================  ==========================================
+``make lint``                                        No warning in either build
+The 97 ``share_``, ``job_``, ``path_``, ``pace_``    96 passed, 45 in Verilator and 52 in the
+and ``fence_`` rows that ``make test`` runs          team's simulator. ``share_room_fence_large_c4``
+                                                     failed on its rate check (Weighted Sharing
+                                                     and Fencing Test Plan, section 5.11)
+Formal tasks ``serve``, ``room``, ``slot``,          Proved by k-induction
+``fence`` and ``budget`` of
+``formal/sched/sched.sby``
+Formal task ``answers_bmc``                          No failure to its bound of 10 cycles
+Formal task ``answers`` (k-induction)                Not run, as in CI
+``make mutants MUTANTS_ONLY='^sched$' JOBS=3``       All 6 rows of hw_sched killed
+===================================================  ==========================================
 
 12. Known limits
 ================

@@ -28,6 +28,12 @@ and wire loads estimated from fan-out, before any repair. Nets of high fan-out
 are left to layout for buffering, which makes paths from them look slower
 than they will be. Hold is not timed before clock tree synthesis.
 
+The runs of this document were made before the scheduler's answer allowance
+was added and its answer room claims were removed (Scheduler, sections 6.7
+and 6.8). Synthesis, layout and the gate-level run were not repeated after
+those changes, so where a section below speaks of the current RTL, it means
+the RTL of those runs.
+
 2. Clocks and port delays
 =========================
 
@@ -235,10 +241,9 @@ the 4,096-bit fuse shadow do not wait for the find-first of the grant stage
 the cycle after its allocation, from registers, and the descriptor check's
 multiply is split over its two stages (Pattern DMA document, sections 4.2
 and 5.3). In the scheduler the host class's offer and the take are
-registered (section 8.3). A claim on the job event queue's answer room waits
-in a register of its cluster (``want_q``) until the claim queue takes it,
-and a used grant is booked in the cycle after its take (Scheduler, section
-6.7).
+registered (section 8.3). The answer room and allowance of a job packet are
+compared from registers for every count, so the DMA's count only selects a
+result (Scheduler, sections 6.7 and 6.8).
 
 The worst paths of hw_sched and hw_pdma on the current RTL are listed below
 in picoseconds, with their slack in the two seeds of section 4.
@@ -259,8 +264,9 @@ hw_pdma, a ring's state to a refill need register                 \-      103.7
 ================================================================  ======  ======
 
 A dash marks a path that is not the unit's worst in that seed, whose slack
-was not read. The SCAN window's path has no register cut into it, so its
-margin depends on the gate order of each run.
+was not read. The path through the claim queue has gone with the claims.
+The SCAN window's path has no register cut into it, so its margin depends
+on the gate order of each run.
 
 The path from the DMA's offer still crosses the boundary within one cycle,
 because the round robin reads ``pkt_valid`` and ``pkt_info`` directly, and

@@ -546,26 +546,18 @@ Task             Properties                                 Result              
                  entry is held by a command or an
                  uncredited SCAN packet, end events one
                  a cluster.
-``room``         A cluster with a granted claim has         bounded, 20 cycles  2 min 17 s
-                 grants that cover the packet it offers,
-                 and keeps entries exactly while it
-                 holds a granted claim. A claim made at a
-                 held slot below the limit, or at once
-                 after a take, is written to the claim
-                 queue within 3 cycles in which the
-                 queue has room.
+``room``         Each cluster's answer allowance equals a   proved, induction   14 s
+                 count kept by the rule of Interface        over 2 steps
+                 Specification, section 10.3, and is at
+                 most 128. A take is within its
+                 allowance and the free entries, and the
+                 count that the job event queue reserves
+                 never exceeds its free count. A packet
+                 that is ready, with a SCAN credit and
+                 no host SCAN packet uncredited, within
+                 its allowance and the free entries, is
+                 eligible and not held.
 ===============  =========================================  ==================  ==========
-
-Task ``room`` has a harness of its own, which holds ``hw_sched_room`` of 2
-clusters. Its inputs follow the scheduler and the DMA. A take or a held
-slot's claim is at most one a cycle, never three cycles in a row, never in
-the cycle after a take of the same cluster, and only for an open cluster
-with a packet offered, a take with room and a claim without it. An offer
-holds its packet until the cycle after its take. Each job opens with a
-``SCAN_SETUP`` of count 1, and its data packets give 0 or 1 each or one
-count of 2 to 8 each (Interface Specification, section 14.3). The free
-count loses each take's count in the next cycle and gains any amount up to
-the 32 entries.
 
 The constant of the fence property is 0. The quiet count is zero in the
 cycle after a sign of progress (an answer, a heartbeat or a SCAN credit of
