@@ -725,16 +725,18 @@ fall, a full claim queue and a fabric reset in mid-job. The budgets of the
 staging slots, the claim queue and the answer entries were recomputed. W1
 and W2 were fixed in the RTL after the review. W3 to W5 were faults of the
 documents, which are fixed. No test or simulation was run for this review.
+The claims have since been removed from the design, and the last two
+columns of W1 to W4 say how each finding stands without them.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
 ===  ==================================================  ========  ==================================================  ==============================================
-W1   Large build, 16 clusters admitted at weight 1 on    critical  Fixed in the RTL. A claim that reaches the head   ``share_room_sixteen_staged``
-     chains of 1 cell, so every data packet reserves 8             of the claim queue while its cluster has no packet
-     entries and the 32 staging slots give each list               offered leaves without a grant, so every grant is
-     about 2. Room is short. Clusters 0 to 3 each send             kept for a cluster that has a packet to send
-     their one landed packet from a grant and claim                (Interface Specification, section 10.3).
-     again at once, ahead of the other clusters' claims
+W1   Large build, 16 clusters admitted at weight 1 on    critical  The claims have since been removed. A packet short  ``share_room_sixteen`` and
+     chains of 1 cell, so every data packet reserves 8             of answer room is held until the free entries       ``share_room_sixteen_staged`` (every cluster
+     entries and the 32 staging slots give each list               cover its count, and no entry is kept for a         launches in each span), and proof task
+     about 2. Room is short. Clusters 0 to 3 each send             cluster, so the free entries always go to a packet  ``room`` (a ready packet within its allowance
+     their one landed packet from a grant and claim                that the DMA offers (Interface Specification,       and the free entries is never held).
+     again at once, ahead of the other clusters' claims            section 10.3).
      of that round. The slots freed by those takes go
      by round robin to clusters 4 to 7. The four new
      claims are granted as the credits come home, so
@@ -748,13 +750,13 @@ W1   Large build, 16 clusters admitted at weight 1 on    critical  Fixed in the 
      Every SCAN credit is home, so no scan timer runs,
      and ``JOB_TIMEOUT`` is 0 after reset. Every job
      stops until a host fences a cluster.
-W2   Cluster 1 runs chains of 1 cell, whose packets      major     Fixed in the RTL. A packet of count 0 uses no       Proof task ``room`` (Verification Plan,
-     reserve 8 entries each, beside cluster 3 on chains            grant, no claim is made at once after a             section 5.2) and ``RoomGrantCoversOffer_A`` in
-     of 8 cells. Room is short, and cluster 3's                    ``SCAN_SETUP``, and a claim counts from the cycle   every test.
-     ``SCAN_SETUP`` is sent from its one grant. In the             in which it is made, so the packet it was made for
-     cycle of that choice the DMA still offers the                 can leave only on a grant and every take with a
-     set-up, so the claim made at once has a count of              grant subtracts the grant's count (Interface
-     1, while the next packet is data packet 0, whose              Specification, section 10.3).
+W2   Cluster 1 runs chains of 1 cell, whose packets      major     The claims have since been removed. A packet of     Proof task ``room`` (a take is within its
+     reserve 8 entries each, beside cluster 3 on chains            count 0 needs neither allowance nor room and        allowance and the free entries) and
+     of 8 cells. Room is short, and cluster 3's                    reserves nothing, and no entry is kept beyond a     ``ClusterTakeRoom_A`` and ``SchedTakeFits_A``
+     ``SCAN_SETUP`` is sent from its one grant. In the             packet's own reservation.                           in every test.
+     cycle of that choice the DMA still offers the
+     set-up, so the claim made at once has a count of
+     1, while the next packet is data packet 0, whose
      count is 0. Cluster 3 now holds a claim not yet
      granted. Interface Specification, section 10.3
      lets it send packet 0 only from granted entries,
@@ -767,15 +769,15 @@ W2   Cluster 1 runs chains of 1 cell, whose packets      major     Fixed in the 
      behind it. On chains of 16 cells every other
      packet has count 0, so the case recurs through the
      job.
-W3   Cluster 2 runs chains of 1 cell at weight 1 while   major     Document fixed. Interface Specification, section    None.
-     room is short, and its last data packet is sent               10.3 and the Scheduler, section 6.7 now give up
-     from its grant. The count of 8 is above the room              every claim and grant held at the give-up,
-     beyond the standing claims, so Interface                      including one made or granted in that cycle, and
-     Specification, section 10.3 makes a new claim at              make no claim at the take of a packet with the
-     once, in the cycle in which the take ends the                 last flag. A row of Interface Specification,
-     Admitted state and the cluster gives up its                   section 11 gives the outcome. The RTL was not read
-     claims. Neither document said which comes first.              in this review, so whether it follows the rule is
-     If the claim survives, it is granted later and its            not known.
+W3   Cluster 2 runs chains of 1 cell at weight 1 while   major     The claims have since been removed, so no entry     Proof task ``room`` (the allowance follows its
+     room is short, and its last data packet is sent               can be kept for a cluster without a job. The        rule, cleared included) and the
+     from its grant. The count of 8 is above the room              allowance is cleared in every cycle in which the    ``share_room_fence`` rows.
+     beyond the standing claims, so Interface                      cluster is not ACTIVE or its job not Admitted, and
+     Specification, section 10.3 makes a new claim at              a row of Interface Specification, section 11 gives
+     once, in the cycle in which the take ends the                 the slot placed in that cycle.
+     Admitted state and the cluster gives up its
+     claims. Neither document said which comes first.
+     If the claim survives, it is granted later and its
      8 entries are kept for a cluster with no job. They
      come back only when a later job of cluster 2
      leaves the Admitted state, and never if its ring
@@ -784,12 +786,12 @@ W3   Cluster 2 runs chains of 1 cell at weight 1 while   major     Document fixe
      the cycle of the give-up in the same way. Four
      such ends keep all 32 entries, and every job
      packet with a count above 0 then waits for good.
-W4   Small build, a claim queue of 16 entries. Clusters  minor     Document fixed. Interface Specification, section    None.
-     1 to 3 at weight 4 on chains of 1 cell hold 4                 10.3 now gives the queue of 4 entries a cluster,
-     queued claims each, and the job of cluster 0, with            the given-up claims that stay in it and count
-     4 queued claims, is stopped by a data read error.             among the queued claims, and the full queue. The
-     Its claims stay in the queue as given up, and the             Scheduler, section 6.7 says that the queue fills
-     queue is full. The next job of cluster 0 is                   only while it holds given-up entries.
+W4   Small build, a claim queue of 16 entries. Clusters  minor     The claim queue has been removed with the claims.   None needed.
+     1 to 3 at weight 4 on chains of 1 cell hold 4
+     queued claims each, and the job of cluster 0, with
+     4 queued claims, is stopped by a data read error.
+     Its claims stay in the queue as given up, and the
+     queue is full. The next job of cluster 0 is
      admitted and its ``SCAN_SETUP`` is short of room.
      Interface Specification, section 10.3 makes a
      claim at its next held slot, because the cluster

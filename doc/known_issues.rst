@@ -40,22 +40,37 @@ release                                decompressor and response compactor in ea
 2. Missed targets
 =================
 
-With chains of 1 cell in the large build, the fence of a cluster that has
-stopped accepting moves the other clusters' rates by 16% to 20%
-(``share_room_fence_large`` and ``share_room_fence_large_c4``), against the
-2% of the requirement, because the answer room claims that start during the
-drain go on after it (section 4). No other target of the requirements is
-missed on the current RTL. ``make synth`` passes at 2,777 ps with 78.0 ps
-of worst setup slack before placement, and ``SYNTH_SEED=1 make synth`` with
-71.8 ps, both in hw_sched.
-These margins are smaller than the spread seen between draws (Synthesis and
-Timing, sections 4 and 5).
+With chains of 1 cell in the large build, ``share_room_fence_large_c4``
+measures a change of 5.33% in the rate of a weight-1 cluster across the
+fence of a weight-1 cluster, against the 2% of the requirement (section 3).
+No other target of the requirements is missed on the current RTL. ``make
+synth`` passed at 2,777 ps with 78.0 ps of worst setup slack before
+placement, and ``SYNTH_SEED=1 make synth`` with 71.8 ps, both in hw_sched,
+on the RTL before the answer allowance was added and the answer room claims
+were removed. Neither was run again since. These margins are smaller than
+the spread seen between draws (Synthesis and Timing, sections 1, 4 and 5).
 
 3. Failing tests
 ================
 
-Tests listed here run in ``make test`` but do not fail it. No test is
-listed at present.
+Tests listed here run in ``make test`` but do not fail it.
+
+==================================  ============================================================
+Test                                Reason
+==================================  ============================================================
+test ``share_room_fence_large_c4``  Clusters 0, 1 and 5 change their launch rate across the fence
+                                    by 5.33%, 3.10% and 3.82%, with 11 and 12, 24 and 24, and 24
+                                    and 25 ``SCAN_DATA`` packets in the window of 31 rounds on
+                                    each side. A cluster on chains of 1 cell sends 13 packets in
+                                    every 32 of its slots at ``S = 13``, so a window of 28 or 29
+                                    turns of a weight-1 cluster holds 11 or 12 of them, and one
+                                    packet is 8% of its rate. The held slots of both windows
+                                    match the allowance (371 against 368 before the stop, 349
+                                    against 349.7 after the fence), and runs outside the test list
+                                    that stop cluster 4 one and two rounds later measured +3.10%
+                                    and -3.17%. The change is therefore taken to be the window's
+                                    resolution and not a loss, but no run shows that.
+==================================  ============================================================
 
 4. Weaknesses
 =============
@@ -355,12 +370,6 @@ mode                                   crossing without its synchronizer. A puls
                                        0 could be launched. In functional mode the TCK-side reset lasts
                                        at least two TCK edges, so this cannot occur. No test or proof
                                        covers the case.
-Answer room claims cost throughput     While the answer room is short, a granted entry stays unused
-                                       until its cluster's turn, and weights above 4 count as 4. A
-                                       claim waits in its cluster's register while the claim queue is
-                                       full of given-up entries, and claims that wait together join the
-                                       queue lowest cluster first, so a later claim of a lower cluster
-                                       can pass an earlier one.
 Answer allowance costs throughput on   Each slot lends its cluster ``S / 4`` answer entries, so a
 short chains                           cluster whose job runs chains of 1 cell fills at most 13 of
                                        every 32 of its slots with packets at ``S = 13``, and one on
@@ -368,23 +377,21 @@ short chains                           cluster whose job runs chains of 1 cell f
                                        could hold more (Interface Specification, section 10.3). The
                                        weight-4 cluster of ``share_room`` carries 0.0999 payload flits
                                        a cycle and that of ``share_room_l2`` 0.2005, the allowance's
-                                       bound. Every job also starts with one held slot, because its
-                                       allowance starts at zero.
-Answer room claims go on once the      The allowance keeps the answer room from running short only
-room has run short                     while the DMA takes a packet's last answer on average within
+                                       bound.
+Answer room can still run short        The allowance keeps the answer room from running short only
+                                       while the DMA takes a packet's last answer on average within
                                        about 96 cycles of the packet's choice (Interface
                                        Specification, section 10.3). The room also runs short while a
                                        cluster that has stopped accepting drains, because its
                                        uncredited packets keep up to 32 entries reserved until it is
-                                       fenced. Claims that start then go on after the cause has gone,
-                                       because every cluster keeps up to its limit of claims and a
-                                       granted entry stays unused until its cluster's turn, so the room
-                                       beyond the claims stays short. The grants then set the rates,
-                                       and a fence changes them. With chains of 1 cell in the large
-                                       build the other clusters' rates fell by 16% to 20% after the
-                                       fence (section 2). In the small build ``share_room_fence``,
-                                       ``share_room_fence_c2``, ``share_room_fence_c0`` and
-                                       ``share_room_fence_l2`` keep them within 0.81%.
+                                       fenced. A packet short of room is then held until the free
+                                       entries cover its count, so neither the shares nor the other
+                                       rates across a fence are held, and a packet of a larger count
+                                       can wait while packets of smaller counts take the entries as
+                                       they free. Its allowance grows meanwhile, up to 128 quarter
+                                       entries, and lets it make up the packets it missed once the
+                                       room is back. No test runs answers slower than 96 cycles, and
+                                       none measures how long such a packet waits.
 =====================================  ================================================================
 
 5. Held-back runs and waivers

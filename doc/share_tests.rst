@@ -287,7 +287,8 @@ either end of the window, which bounds the difference from that count by
 taken on one side of an edge and reach the link on the other, and one more
 for each launch off the grid in the window, because a slip can take a slot
 out of it. The count holds only while the answer room is not short, since
-the claims of section 10.3 then lower it.
+a packet short of room is then held (Interface Specification, section
+10.3).
 
 The figures of the two chain lengths at ``S = 13`` are listed below.
 
@@ -1184,13 +1185,13 @@ by one. ``share_refill_large`` passes on both designs, because its round of
 of the same cluster.
 
 ``share_room_sixteen`` ran in the team's simulator at seed 197 on the
-current design, which drops a head claim whose cluster has no packet
+design with claims that dropped a head claim whose cluster had no packet
 offered, and on the design before that rule. Both runs passed with the same
-figures, and Verilator printed them too on the current design. The test
+figures, and Verilator printed them too on the first of them. The test
 therefore does not show the stop of all jobs with 16 clusters at weight 1
 (design review, W1). A run of 16 spans (49,920 cycles) on the design before
 the rule did not stop either. ``share_room_sixteen_staged``, which posts the
-jobs one by one, passed on the current design in the team's simulator, and
+jobs one by one, passed on the design with that rule in the team's simulator, and
 on the design before the rule every cluster stopped launching once the job
 of cluster 13 was posted, so it shows the stop.
 
@@ -1211,9 +1212,9 @@ Verilator                           17 s run after a build of 583 s
 The answer room tests ran at the seeds of the test list on the design that
 carries a data packet's SCAN credit in its last ``SCAN_RESULT`` when the
 packet's last slice ends a window (Interface Specification, section 7).
-``share_room_l2`` and ``share_room_l2_large_four`` ran on the current
-design, which also holds each answer room claim in a register of its
-cluster (section 10.3), in the team's simulator with ``make test`` and
+``share_room_l2`` and ``share_room_l2_large_four`` ran on the design that
+also held each answer room claim in a register of its cluster, in the
+team's simulator with ``make test`` and
 ``ONLY`` naming the test. The other rows, and the Verilator runs, are from
 the design before the claims were held in registers. They ran in the
 team's simulator with ``make test-team JOBS=1 THREADS=1``, and
@@ -1241,8 +1242,8 @@ Test                            Team sim  Verilator  Cycles  Wall   Result
 
 The Verilator runs of ``share_room_l2`` and ``share_room_l2_large`` took
 8 s and 16 s after builds of 384 s (small) and 545 s (large) of processor
-time on one core, the large verilation alone 156 s and 15 GB. On the current
-RTL ``make test-verilator`` ran ``share_room_l2_large_four`` (13.7 s),
+time on one core, the large verilation alone 156 s and 15 GB. On the RTL with
+the claims held in registers ``make test-verilator`` ran ``share_room_l2_large_four`` (13.7 s),
 ``share_room_sixteen_staged`` (23.7 s) and ``path_test_mode_large``
 (13.2 s) from one large build of 541 s of processor time, and all three
 passed.
@@ -1266,7 +1267,7 @@ large-build test that does.
 -------------------------------------
 
 The fence tests of the answer room ran at the seeds of the test list on the
-current design, in the team's simulator with ``make test
+design that shared the answer room by claims alone, in the team's simulator with ``make test
 ONLY='share_room_fence' JOBS=2 COVERAGE=0``. ``share_room_fence`` also ran
 in Verilator with ``make test-verilator ONLY='share_room_fence\b'
 COVERAGE=0`` and printed the same figures, in 22.5 s after a build of
@@ -1341,7 +1342,7 @@ The answer room rows ran with the allowance check of section 2.4 in the
 team's simulator, with ``make test JOBS=2 COVERAGE=0`` and ``ONLY`` naming
 the rows, at the seeds of the test list. They ran on two designs. The first
 shares the answer room by claims alone. The second adds the answer
-allowance of the Interface Specification, section 10.3. The verdicts are
+allowance of the Interface Specification, section 10.3, to the claims. The verdicts are
 listed below, with the window of the second design.
 
 ==============================  ===========  =========  ======  ==============================================
@@ -1383,3 +1384,68 @@ to 21 s, the compile of the large build included. ``share_room`` also ran
 in Verilator on the design with the allowance, with ``make test-verilator
 COVERAGE=0``, and passed with the figures of the team's simulator after a
 build of 444 s of processor time.
+
+5.11 Answer room without claims
+-------------------------------
+
+The claims were then removed, so that a packet within its allowance is sent
+when the free entries cover its count and is held otherwise, and a slot's
+own ``S`` now counts towards its packet (Interface Specification, section
+10.3). The answer room rows, their fence rows included, ran on that design
+at the seeds of the test list in the team's simulator, with ``make test
+ONLY='(share_|job_|path_|pace_|fence_).*' JOBS=4 COVERAGE=0``. Every row of
+that run passed except ``share_room_fence_large_c4``. The verdicts of the
+answer room rows are listed below, with the allowance check of section 2.4.
+
+==============================  ======  ======  ==================================================
+Test                            Result  Window  Figures
+==============================  ======  ======  ==================================================
+``share_room``                  pass    122     Shares within 0.8%. 50, 99, 149 and 198 packets
+                                                against 49.6, 99.1, 148.7 and 198.2, 724 held
+                                                slots against 724.4
+``share_room_l2``               pass    93      Shares within 0.4%. 76, 151, 227 and 303 packets
+                                                against 75.6, 151.1, 226.7 and 302.2, 173 held
+                                                slots against 174.4
+``share_room_l2_large``         pass    61      Shares within 0.8%. Packets within one of 49.6,
+                                                99.1, 148.7 and 198.2 twice over, 229 held slots
+                                                against 228.8
+``share_room_l2_large_four``    pass    93      The figures of ``share_room_l2``
+``share_room_large``            pass    122     Shares within 0.9%. Packets within one of 49.6,
+                                                99.1, 148.7 and 198.2 twice over, 1,449 held
+                                                slots against 1,448.8
+``share_room_sixteen``          pass    60      At least 6 packets of every cluster in each span,
+                                                24 or 25 a cluster against the bound of 24.4, 570
+                                                held slots, not judged
+``share_room_sixteen_staged``   pass    60      At least 5 packets of every cluster in each span,
+                                                24 or 25 a cluster, 571 held slots, not judged
+==============================  ======  ======  ==================================================
+
+The window is given in rounds. No launch slipped in any row. The 16-cluster
+rows now reach the allowance's count, where the design with claims sent 19
+to 21 packets a cluster. The fence rows are listed below.
+
+==============================  ======  =========  ===========  ==============================
+Test                            Result  Fenced     Worst rate   Largest share error before the
+                                        after      change       stop
+==============================  ======  =========  ===========  ==============================
+``share_room_fence``            pass    1,059      0.81%        0.3%
+``share_room_fence_c2``         pass    1,135      0.74%        0.3%
+``share_room_fence_c0``         pass    1,073      0.09%        0.3%
+``share_room_fence_l2``         pass    1,061      0.00%        0.3%
+``share_room_fence_large``      pass    1,075      1.17%        not judged
+``share_room_fence_large_c4``   fail    1,250      5.33%        not judged
+==============================  ======  =========  ===========  ==============================
+
+No launch slipped in any fence row, and every stopped job ended FENCED. In
+``share_room_fence_large_c4`` cluster 0 (weight 1) sent 11 packets between
+its turn starts in the window before the stop and 12 in the window after
+the fence, cluster 1 24 and 24 with a change of 3.10%, and cluster 5 24 and
+25 with 3.82%. A cluster on chains of 1 cell fills 13 of every 32 of its
+slots at ``S = 13``, so the one window of 31 rounds on each side holds
+about 12.6 packets of a weight-1 cluster, and one packet is 8% of its rate.
+The held slots of the windows were 371 before the stop against the 368 that
+the allowance gives, and 349 after the fence against 349.7. The same test
+was run outside the test list with the stop of cluster 4 at 12,260 and
+12,520 cycles, one and two rounds later. It failed in both, with worst
+changes of +3.10% (cluster 5) and -3.17% (cluster 5), so the change takes
+either sign with the phase of the stop.

@@ -44,8 +44,9 @@ credit-bound cluster does not change the other clusters' rates when it is
 fenced. The DMA gives the exact number of results of each SCAN packet of a
 long chain. It shares its staging slots by the clusters' weights, so a
 heavy cluster behind a 100-cycle memory has its packets landed when its
-turn comes. The job event queue's answer room is handed out by claims in
-the order of held slots, so clusters on short chains share it by weight. A
+turn comes. An answer allowance ties each cluster's reservations in the job
+event queue to its own slots, so clusters on short chains share it by
+weight. A
 CTRL packet whose length does not match its type is charged to the
 cluster's register unit, which answers it. The TAP takes the fabric reset
 through a synchronizer, so a JTAG access in flight reads ABORTED whatever
@@ -113,8 +114,8 @@ must-repair-only analysis of their first release.
   slot, and a fenced cluster's turn becomes a run of idle slots, so the
   other clusters keep their rates. A class whose packet waits for a credit
   or answer room keeps its turn and fills it with idle slots, counted in
-  `SLOT_IDLE`. While answer room is short, it is granted to claims in the
-  order of held slots, and each cluster claims up to its weight. Host CTRL
+  `SLOT_IDLE`. Each slot adds to its cluster's answer allowance, which
+  bounds the job event entries that the cluster's packets reserve. Host CTRL
   packets pass on a lane of their own beside the slots.
 - A data packet whose last slice ends a window returns its SCAN credit in
   that window's `SCAN_RESULT`, so chains of 1 and 2 cells send the controller
@@ -159,10 +160,14 @@ checked to 8 cycles. The glue of hw_hub and hw_top is not laid out alone, so
 the wires between the hub's units are budgeted in the layouts and timed only
 before placement.
 
-`make synth` passes on the current RTL at 2,777 ps with 78.0 ps of worst
-setup slack before placement, and with synthesis seed 1 with 71.8 ps, both
-in hw_sched. These margins are smaller than the spread seen between draws.
-No test is listed as failing. The layouts take their
+`make synth` passed at 2,777 ps with 78.0 ps of worst setup slack before
+placement, and with synthesis seed 1 with 71.8 ps, both in hw_sched, on the
+RTL before the scheduler's answer allowance was added and its answer room
+claims were removed. Synthesis, layout and the gate-level run were not
+repeated since. These margins are smaller than the spread seen between
+draws. One test is listed as failing: `share_room_fence_large_c4` measures
+a rate change of 5.33% across a fence, which the Known Issues document
+puts down to the resolution of its windows. The layouts take their
 port delays from the timing budgets between units and hold 50 ps at every
 output for inputs that may change 20 ps after the clock (Synthesis and
 Timing, section 8), and every unit meets them. The 30 ps left for skew
@@ -215,7 +220,8 @@ alone, which the design adds.
 | Other clusters' rates after the fence, also with a host reading a register every 200 cycles, and with the fenced cluster short of credits before its stop | move by less than 2% | 0.19% at most, no slip | `make test` (share_isolation, share_polled, share_isolation_held, in the team's simulator), `make test-full` |
 | Slots of a credit-bound cluster at weight 4 among 7 backlogged clusters, and the others' rates after its fence | each within 3% of its weighted share over 200,000 cycles, rates move by less than 2% | every slot share exact, 1,517 held slots counted, rates moved 0.00% | `make test` (share_slow, share_slow_fence, in the team's simulator) |
 | Shares and rates across a fence with a 100-cycle memory, jobs started one by one (small build, 4 clusters at weights 1 to 4, S = 11; large build, 4 and 8 clusters) | each within 3%, others' rates move by less than 2% | shares exact in the small build, 0.1% in the large; rates moved 0.00% (small), 0.13% and 0.12% (large) | `make test` (share_refill, share_refill_large, share_refill_large_four) |
-| Shares with chains of 1 cell (small build 4 clusters, large build 8 clusters at weights 1 to 4) and of 2 cells (small build, large build with 4 and 8 clusters) | each within 3% | 1 cell: within 1.0% (small) and 1.5% (large); 2 cells: every share on its target (0.0%) in the small build and in the large build with 4 and 8 clusters, no held slot | `make test` (share_room, share_room_large, share_room_l2, share_room_l2_large_four, share_room_l2_large) |
+| Shares with chains of 1 cell (small build 4 clusters, large build 8 clusters at weights 1 to 4) and of 2 cells (small build, large build with 4 and 8 clusters) | each within 3% | 1 cell: within 0.8% (small) and 0.9% (large); 2 cells: within 0.4% in the small build and the large build with 4 clusters, 0.8% with 8; packets and held slots as the answer allowance gives | `make test` (share_room, share_room_large, share_room_l2, share_room_l2_large_four, share_room_l2_large) |
+| Other clusters' rates across a fence while the answer allowance limits every cluster (chains of 1 and 2 cells, small build 4 clusters, large build 8) | move by less than 2% | 0.81% at most in the small build, 1.17% in share_room_fence_large, 5.33% in share_room_fence_large_c4 (listed as failing, Known Issues) | `make test` (share_room_fence, _c2, _c0, _l2, _large, _large_c4) |
 | Spare requests of all 16 clusters back to back (request handshakes released together by the testbench), answer time | every request is answered within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in the team's simulator), `make test-full` |
 | Random repairable fault maps | at least 99.5% of 20,000 repaired, with misses printed | 20,000 of 20,000 (100.00 %) in each simulator, no miss | `make test` (bira_measure) |
 | DMA reads in flight | 16 reads of 64 bytes | 16 | `make test` (job_all, job_all_large) |
@@ -224,7 +230,7 @@ alone, which the design adds.
 | Mailbox retry protocol, 4 clusters | rumur finds no error | no error, 1,160,382 states, with clusters 2 and 3 making one request each without retry (Mailbox Protocol, section 10.3). The allocator pipeline model with 3 clusters found no error in 394,179 states | `make model` |
 | Credit conservation and no interleaving within a VC | proved | proved by k-induction for one router with 2 VCs and for a router-to-router link. Undecided for 8 VCs and the NI link (stopped at 3,000 s outside make), NI link checked to 8 cycles | `make formal`, `make formal-full` |
 | Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota unless a record was relocated since reset, an answer only for a request sent and every repeat identical, with caches that send at most three copies of a request, proved by k-induction | `make formal` |
-| Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles, answer room claims (every claim kept, every grant covering the packet that uses it) to 20 cycles | `make formal` |
+| Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles. Answer allowance and room (a take within both, a ready packet within both never held) proved by k-induction | `make formal` |
 | JTAG crossing under resets (TAP reset at the launch edge, fabric reset at any TCK edge) | proved | an access launches whole or not at all, and a request cleared by the fabric reset reads ABORTED, checked to 40 and 32 cycles | `make formal` |
 | Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.9% of lines (1,034 of 1,046), 98.4% of branches (1,667 of 1,694), all 36 cover points hit, over the 150 Verilator runs of `make test` | `make coverage` |
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 39 rows of dv/mutants.tsv killed in the CI run on this tree, none waived | `make mutants` |
