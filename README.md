@@ -52,7 +52,9 @@ cluster's register unit, which answers it. The TAP takes the fabric reset
 through a synchronizer, so a JTAG access in flight reads ABORTED whatever
 the timing of the reset. Every unit of both builds, and the tile whole, is
 laid out at 2,777 ps with hold budgeted between units (section 3).
-`make gate` and `make synth` were run on this RTL (section 3). Two checks
+`make gate` and `make synth` were run on the RTL before the scheduler's
+answer allowance was added and its answer room claims were removed, and
+not since (section 3). Two checks
 that the requirements ask for are not complete (section 2.2).
 
 The scan broadcast is specified and its specification reviewed (Scan
@@ -208,7 +210,10 @@ have been seen.
 Each figure below is given with the make target that measured it. The
 document that records it names the RTL it was measured on. The targets are
 those of the requirements, except those of the weight change and of hw_rtr
-alone, which the design adds.
+alone, which the design adds. The figures of synthesis, layout, the
+gate-level run, the mutants and the CI script were measured before the
+scheduler's answer allowance was added and its answer room claims were
+removed, and were not measured again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -243,7 +248,8 @@ alone, which the design adds.
 
 `make test` runs each test once, in the simulator that its row of
 dv/tests.list names, and `make coverage` counts its Verilator runs. The CI
-script passed every stage on 2 cores in 51.0 minutes on this tree, with all
+script passed every stage on 2 cores in 51.0 minutes on the tree before
+those changes, with all
 285 tests passed (Verification Plan, section 6.6). `make test-full` runs every test in
 both simulators and was not run whole on this RTL. The unit documents and
 test plans give the other measured figures, such as the router's stream
@@ -260,7 +266,8 @@ maximum delays come from the timing budgets between units. A unit's inputs
 may change 20 ps after its clock, and its outputs must hold for 50 ps, which
 leaves 30 ps for skew between the clock trees of two units. The release of
 the fabric reset is timed as recovery and removal (Synthesis and Timing,
-sections 6 and 8). One run on this RTL, `make pnr PNR_JOBS=3 NUM_CORES=2`,
+sections 6 and 8). One run on the RTL before those changes, `make pnr
+PNR_JOBS=3 NUM_CORES=2`,
 laid out every unit of both builds in about 11 minutes. Every net was
 routed, with no DRC violation of the router, positive slack at both corners
 and every netlist proved equal. The glue of hw_hub and hw_top is not laid out alone (Known Issues,
