@@ -207,7 +207,7 @@ module hw_sched_fv
     always_ff @(posedge clk_i) begin
       if (!rst_ni || !f_open[c]) begin
         f_allowance_q[c] <= '0;
-      end else if (u_sched.held_slot[c]) begin
+      end else if (u_sched.held_slot[c] && !f_within[c]) begin
         f_allowance_q[c] <= (f_budget[c] > (AllowanceWidth + 2)'(128)) ? AllowanceWidth'(128)
                                                                        : AllowanceWidth'(f_budget[c]);
       end else if (u_sched.job_grant[c]) begin

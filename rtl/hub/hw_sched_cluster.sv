@@ -203,9 +203,11 @@ module hw_sched_cluster
   assign allowance_held = saturate_allowance(allowance_gain);
   assign allowance_taken = saturate_allowance(allowance_spent);
 
+  // A slot held for a credit or for room adds nothing, so that a wait never
+  // builds up a burst of reservations for when it ends.
   always_comb begin
     allowance_d = allowance_q;
-    if (held_slot_i) begin
+    if (held_slot_i && !allowance_met) begin
       allowance_d = allowance_held;
     end
     if (job_grant_i) begin
@@ -510,7 +512,10 @@ module hw_sched_cluster
       ClusterHeldForCause_A,
       job_held_o |-> !job_path_free || !allowance_met || (JqCountWidth'(job_need_now) > free_i))
   `HW_ASSERT(ClusterHeldSlotHeld_A, held_slot_i |-> job_held_o)
-  `HW_ASSERT(ClusterSlotAdds_A, held_slot_i && allowance_open |-> allowance_d == allowance_held)
+  `HW_ASSERT(ClusterSlotAdds_A,
+             held_slot_i && !allowance_met && allowance_open |-> allowance_d == allowance_held)
+  `HW_ASSERT(ClusterSlotKeeps_A,
+             held_slot_i && allowance_met && allowance_open |-> allowance_d == allowance_q)
   `HW_ASSERT(ClusterTakeSpends_A, job_grant_i && allowance_open |-> allowance_d == allowance_taken)
   `HW_ASSERT(ClusterAllowanceClosed_A, !allowance_open |=> allowance_q == '0)
 
