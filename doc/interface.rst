@@ -1359,17 +1359,18 @@ free entries. Each entry of a cluster's window of uncredited SCAN packets
 records whether it is a job's or a host's packet.
 
 Each cluster has an answer allowance, counted in quarter entries, which
-ties the entries that it may reserve to the slots placed for it. Every slot
-placed for the cluster, a job packet taken for it or a held slot (section
-10.4), adds ``S`` quarter entries, ``S`` being ``SLOT_CTRL[3:0]`` in the
-cycle in which the slot is placed. A job packet of count ``k`` is within
-its allowance when the allowance plus that ``S`` is at least ``4k``, so the
-slot counts towards its own packet. A take leaves the lesser of 128 and the
-allowance plus ``S`` less ``4k``, and a held slot leaves the lesser of 128
-and the allowance plus ``S``. A packet of count 0 is always within its
-allowance. The allowance is cleared in every cycle in which the cluster is
-not ACTIVE or its job is not Admitted, so a job starts with none and a slot
-placed in such a cycle adds nothing.
+ties the entries that it may reserve to the slots placed for it. A job
+packet of count ``k`` is within its allowance when the allowance plus ``S``
+is at least ``4k``, ``S`` being ``SLOT_CTRL[3:0]`` in the cycle of the
+choice or of the held slot (section 10.4), so the slot counts towards its
+own packet. A packet of count 0 is always within its allowance. A job
+packet chosen for the cluster leaves the lesser of 128 and the allowance
+plus ``S`` less ``4k``. A held slot placed while the cluster's packet is
+not within its allowance leaves the allowance plus ``S``, and one placed
+for a packet within it, held for a credit, a host packet or answer room,
+leaves the allowance as it was. The allowance is cleared in every cycle in
+which the cluster is not ACTIVE or its job is not Admitted, so a job starts
+with none.
 
 A job packet that is ready, whose cluster holds a SCAN credit and has no
 host SCAN packet uncredited, and that is within its allowance is sent when
@@ -1379,27 +1380,30 @@ The free entries that a choice sees already exclude the packets chosen in
 earlier cycles, so packets chosen in consecutive cycles never reserve more
 than the free entries. Entries given back at a credit become free one cycle
 later than the credit takes effect. A packet short of answer room is held
-until the free entries cover its count. Its held slots still add to its
-allowance, so once the room is back it makes up the packets that it
-missed, up to the ceiling of 128.
+until the free entries cover its count, and the packets that it misses
+meanwhile are not made up.
 
 The allowance lends a cluster a quarter entry for each cycle of the slots
-placed for it. While every cluster is held by its allowance, the entries
-reserved therefore average a quarter entry a cycle, and the entries held
-average a quarter of the cycles from a packet's choice to the DMA's take of
-its last answer. The answer room can run short only while that time
-exceeds about 96 cycles (the 32 entries less one packet of 8, times 4), or
-while a cluster that has stopped accepting keeps the entries of its
-uncredited packets until it is fenced. While it is short, neither the
-shares of section 10.4 nor the rates of the other clusters across a fence
-are guaranteed. The entries then go to the packets that they cover when the
-round robin reaches them, and a packet of a larger count can wait while
-packets of smaller counts take the entries as they free.
+placed for it. The entries that a cluster reserves therefore average at
+most a quarter entry a cycle, and all clusters together hold on average at
+most a quarter of the cycles from a packet's choice to its credit or the
+DMA's take of its last answer, whichever comes later. The answer room can run short only while that time exceeds about 96 cycles
+(the 32 entries less one packet of 8, times 4), or while a cluster whose
+answers have stopped or slowed keeps the entries of its uncredited packets,
+up to 4 packets' counts. While it is short, neither the shares of section
+10.4 nor the rates of the other clusters are guaranteed. The entries then
+go to the packets that they cover when the round robin reaches them, and a
+packet of a larger count can wait while packets of smaller counts take the
+entries as they free. Which slots are held for room, like those held for a
+credit, is free. The slots held by the allowance follow from the rules
+above.
 
-A job whose data packets have count 8 (``L`` of 1) sends at most ``S / 32``
-of a packet a slot, 13/32 at ``S = 13``, and one of count 4 (``L`` of 2) at
-most ``S / 16``. A count of 3 is held by the allowance only while ``S`` is
-below 12, and counts of 2 or less never are.
+While the allowance alone holds a cluster whose packets have count ``k``,
+its packets and held slots repeat every ``4k`` of its slots, of which ``S``
+carry a packet. A job whose data packets have count 8 (``L`` of 1)
+sends ``S / 32`` of a packet a slot, 13/32 at ``S = 13``, and one of count
+4 (``L`` of 2) ``S / 16``. A count of 3 is held by the allowance only while
+``S`` is below 12, and counts of 2 or less never are.
 
 An answer of unit SCAN is charged to the oldest uncredited SCAN packet of its
 cluster that still has an entry reserved, which need not be the packet that
@@ -1503,8 +1507,9 @@ credits or its answer allowance limit, because its held turn takes as many
 slots as its weight and its allowance grows only with its own slots
 (section 10.3). It does not hold while the answer room is short (section
 10.3). Each held slot is counted in ``SLOT_IDLE``, and the idle
-slots of a draining or fenced cluster are not. While backlogged, the link
-carries 8 payload flits every ``S`` cycles. A SCAN packet shorter than 9 flits takes a whole slot but is
+slots of a draining or fenced cluster are not. While the classes are backlogged
+and no credit or allowance holds them, the link carries 8 payload flits
+every ``S`` cycles. A SCAN packet shorter than 9 flits takes a whole slot but is
 charged only its flits. ``S = 9`` gives the full link rate for wafer sort,
 with no bound on the change of the other rates when a cluster is fenced.
 
