@@ -402,56 +402,33 @@ endtask
 localparam int unsigned     RoomFenceSmall      = 3_000;
 localparam int unsigned     RoomFenceLarge      = 960;
 localparam longint unsigned RoomFenceStop       = 24_000;
-localparam longint unsigned RoomFenceWindow     = 6_000;
-localparam longint unsigned RoomFenceWindowWide = 8_000;
+localparam longint unsigned RoomFenceWindow     = 8_000;
 localparam longint unsigned RoomFenceSettle     = 2_500;
 
-// Payload rate of a cluster between the first and the last of its turn
-// starts in a span, a turn start being a launch of the cluster that follows
-// a launch of another one. The packets counted are those of the turns from
-// the first start to the last, the last turn left out. A weight-3 cluster
-// sends 3 packets in a row and then waits for the rest of the round, so
-// counting from the first packet of one turn to the last packet of another
-// can move its rate by about 1.4% in the large build, and a window edge
-// that cuts one of the sparse packets of a weight-1 cluster by up to 12%.
+// Payload rate of a cluster from the SCAN_DATA packets launched in a span.
+// A span is a whole number of allowance periods of 32 rounds, in which a
+// cluster of weight w on chains of 1 cell sends exactly 13w packets while
+// its allowance alone holds it (Interface Specification, section 10.3), so
+// the count needs no correction at the edges.
 function automatic real launch_rate(int unsigned cluster, longint unsigned from,
                                     longint unsigned to, output int unsigned packets);
-  longint unsigned first_at;
-  longint unsigned last_at;
   longint unsigned payload;
-  longint unsigned turn_payload;
-  int unsigned     turn_packets;
-  int unsigned     starts;
-  int              previous;
-  first_at     = 0;
-  last_at      = 0;
-  payload      = 0;
-  turn_payload = 0;
-  turn_packets = 0;
-  starts       = 0;
-  packets      = 0;
-  previous     = -1;
+  payload = 0;
+  packets = 0;
   foreach (u_link.launch_cycle[i]) begin
-    if (u_link.launch_cycle[i] < from || u_link.launch_cycle[i] >= to) begin
-      previous = u_link.launch_cluster[i];
-      continue;
-    end
-    if (u_link.launch_cluster[i] == int'(cluster) && previous != int'(cluster)) begin
-      if (starts == 0) first_at = u_link.launch_cycle[i];
-      payload += turn_payload;
-      packets += turn_packets;
-      turn_payload = 0;
-      turn_packets = 0;
-      last_at      = u_link.launch_cycle[i];
-      starts++;
-    end
-    if (u_link.launch_cluster[i] == int'(cluster) && u_link.launch_data[i] && starts != 0) begin
-      turn_payload += u_link.launch_flits[i] - 1;
-      turn_packets++;
-    end
-    previous = u_link.launch_cluster[i];
+    if (u_link.launch_cycle[i] < from || u_link.launch_cycle[i] >= to) continue;
+    if (u_link.launch_cluster[i] != int'(cluster) || !u_link.launch_data[i]) continue;
+    payload += u_link.launch_flits[i] - 1;
+    packets++;
   end
-  return ratio(payload, last_at - first_at);
+  return ratio(payload, to - from);
+endfunction
+
+// Whole allowance periods of at least the given cycles
+function automatic longint unsigned whole_periods(longint unsigned cycles);
+  longint unsigned period;
+  period = 32 * longint'(refill_weight_sum) * RoomSlot;
+  return ((cycles + period - 1) / period) * period;
 endfunction
 
 // Consecutive windows from a given cycle, each with the payload rates of the
@@ -523,8 +500,7 @@ task automatic test_share_room_fence();
   stopped   = refill_count - 1;
   void'($value$plusargs("STOP_CLUSTER=%d", stopped));
   if (!$value$plusargs("STOP_AT=%d", stop_after)) stop_after = RoomFenceStop;
-  window  = whole_rounds((Clusters >= RefillMax) ? RoomFenceWindowWide : RoomFenceWindow,
-                         RoomSlot);
+  window  = whole_periods(RoomFenceWindow);
   windows = (stop_after > RoomWarm) ? int'((stop_after - RoomWarm) / window) : 0;
   check(refill_count <= RefillMax,
         $sformatf("+CLUSTERS=%0d, the shares hold for at most %0d clusters", refill_count,
