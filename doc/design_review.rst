@@ -833,3 +833,80 @@ admitted clusters the lists together fall short of 4 a cluster by no more
 than the two slots being streamed, so at most two grants of 8 entries can
 wait for a packet and the head claim still finds 16 entries. W1 therefore needs more than 8 admitted
 clusters.
+
+13. Review of the answer allowance
+==================================
+
+The answer allowance, which replaced the claims on the job event queue's
+answer room, was reviewed after its specification was written, by a
+reviewer who had the requirements and the Interface Specification, the
+Scheduler, Pattern DMA and Network Interface documents only, and no RTL or
+testbench. The cases were worked through sections 7, 10.2 to 10.5, 14.3 and
+14.8 of the Interface Specification. They were a fence and a power fall in
+mid-turn, a job end and a new job on the same cluster, weight and
+``SLOT_CTRL`` writes under traffic, credits that bind until the allowance
+saturates, answers slower than the allowance assumes with mixed counts and
+16 clusters, host SCAN packets beside a job, a set-up and a job's last
+packet, and a fabric reset in mid-job. The quarter-entry arithmetic at
+``S`` of 9 to 15 and counts of 0 to 8, the allowance's range and width and
+the average of the reserved entries were recomputed, and found sound. A3,
+A4, A6 and A7 were fixed after the review. A1, A2 and A5 are not.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+A1   Large build, weights 1 to 4 twice, S = 13, every    critical  None. The allowance bounds the rate at which a      None. No test runs a slow cluster on short
+     job on chains of 1 cell (count 8). Cluster 3's                cluster reserves entries, not the entries it        chains.
+     chains are ready in 4% of the cycles, so 8 shifts             holds. The reviewer proposed that job packets
+     take 200 cycles and a SCAN_RESULT arrives every 25            reserve no answer entries and that the job event
+     cycles, which keeps its scan timer from expiring,             queue serve answers before end events, which
+     and JOB_TIMEOUT is 0. Its allowance admits a                  changes the queue and the DMA interface and is not
+     packet every 160 cycles, so its uncredited packets            done. Listed in Known Issues, section 4.
+     reach the 4 credits and keep 25 to 32 entries.
+     With at most 7 entries free no other cluster's
+     packet fits, and the other clusters lose 13% to
+     73% of their packets for the whole job. A stopped
+     cluster does the same until its fence.
+A2   A ring restarts after a job that ended ERROR with   major     None. Not caused by the allowance. Listed in Known  None.
+     its scan run open. The scan host ends the old run             Issues, section 4.
+     and offers its COMPL in the cycle in which it
+     releases the new job's SCAN_SETUP, and the NI can
+     send the CREDIT first (Interface Specification,
+     section 7 orders only SCAN_RESULT messages before
+     a release). The set-up's entry is released, the
+     COMPL is charged to a later packet with an entry
+     reserved, and that packet's SCAN_RESULT finds no
+     reservation. The DMA counts no result and the job
+     ends ERROR with cause RESULTS.
+A3   A cluster held for a SCAN credit or behind a host   minor     Fixed in the RTL and the Interface Specification,   ``share_room_fence`` rows (no rate moves
+     SCAN packet placed held slots that each added S,              section 10.3. A held slot adds S only while its     across the fence), proof task ``room`` (the
+     so its allowance reached 128. When the wait ended             packet is beyond its allowance, and packets missed  allowance follows the rule).
+     it reserved up to 4 packets of 8 entries in one               for a credit or for room are not made up.
+     turn. After a fence the other clusters, held for
+     room while the stopped cluster drained, made up
+     their missed packets in a burst.
+A4   SLOT_CTRL written in the cycle of a choice. If S    minor     Document fixed. Interface Specification, section    Proof task ``room``, whose model of the
+     were taken at the take, a cycle later, a count-3              10.3 takes S in the cycle of the choice or of the   allowance takes S in the choice cycle.
+     packet within its allowance at S = 12 would leave             held slot, as the RTL does.
+     an allowance of -3 at S = 9.
+A5   S = 10. A cluster held for a credit becomes         minor     None. Not caused by the allowance. Listed in Known  None. The isolation tests run at S = 13.
+     eligible 3 cycles before a slot, after the last               Issues, section 4.
+     cycle in which its held slot could be placed, and
+     is chosen too late for the slot. The slot carries
+     neither, so the held turn takes one slot more than
+     its weight and the round's length changes across a
+     fence. The same happens at S = 11 in one cycle.
+A6   A verifier cannot predict which slots are held for  minor     Document fixed. Interface Specification, section    Allowance check of the ``share_room`` rows
+     answer room, because the Interface Specification              10.3 leaves the slots held for room free, like      (Weighted Sharing and Fencing Test Plan,
+     does not give the depth of the chosen-packet                  those held for a credit, and gives those held by    section 2.4).
+     queue, the cycle from which an entry freed by the             the allowance by rule.
+     DMA counts, or when a credit takes effect.
+A7   Four statements of sections 10.3 and 10.4 were no   minor     Document fixed in sections 10.3 and 10.4.           None needed.
+     longer exact: the entries are held until the later
+     of the credit and the last answer, the bound of a
+     quarter entry a cycle holds for every cluster, a
+     held turn could start a job with an allowance
+     above 0, and the link carries 8 payload flits a
+     slot only where no credit or allowance holds the
+     classes.
+===  ==================================================  ========  ==================================================  ==============================================

@@ -380,18 +380,52 @@ short chains                           cluster whose job runs chains of 1 cell f
                                        bound.
 Answer room can still run short        The allowance keeps the answer room from running short only
                                        while the DMA takes a packet's last answer on average within
-                                       about 96 cycles of the packet's choice (Interface
-                                       Specification, section 10.3). The room also runs short while a
-                                       cluster that has stopped accepting drains, because its
-                                       uncredited packets keep up to 32 entries reserved until it is
-                                       fenced. A packet short of room is then held until the free
-                                       entries cover its count, so neither the shares nor the other
-                                       rates across a fence are held, and a packet of a larger count
-                                       can wait while packets of smaller counts take the entries as
-                                       they free. Its allowance grows meanwhile, up to 128 quarter
-                                       entries, and lets it make up the packets it missed once the
-                                       room is back. No test runs answers slower than 96 cycles, and
-                                       none measures how long such a packet waits.
+                                       about 96 cycles of the packet's choice (Interface Specification,
+                                       section 10.3). The room also runs short while a cluster whose
+                                       answers have stopped or slowed keeps the entries of its
+                                       uncredited packets, up to 4 packets' counts (32 entries on
+                                       chains of 1 cell). A packet short of room is held until the free
+                                       entries cover its count and the packets it misses are not made
+                                       up, so neither the shares nor the other rates are held
+                                       meanwhile, and a packet of a larger count can wait while packets
+                                       of smaller counts take the entries as they free. A stopped
+                                       cluster holds the room only until its fence. A cluster whose
+                                       chains are ready in a few percent of the cycles answers often
+                                       enough never to be fenced, so on chains of 1 or 2 cells it can
+                                       hold most of the room for its whole job, and the design review
+                                       worked a case in which the other clusters lose 13% to 73% of
+                                       their packets (Design Review, section 13, finding A1). This
+                                       breaks the requirement that one cluster's test never stalls
+                                       another's, and it is not mended. No test runs such a cluster,
+                                       answers slower than 96 cycles or measures how long a packet
+                                       waits for room.
+A set-up's completion can follow its   The design review found that the scan host's COMPL that ends an
+credit                                 earlier run, offered in the cycle of a SCAN_SETUP's credit, can
+                                       reach the controller after the credit, because section 7 of the
+                                       Interface Specification orders only SCAN_RESULT messages before
+                                       a release. The COMPL is then charged to a later packet of the
+                                       job with an entry reserved, the first answer the DMA sees is
+                                       taken as the set-up's answer, and that packet's own result finds
+                                       no reservation, so the job can end ERROR with cause RESULTS
+                                       (Design Review, section 13, finding A2). No test or run covers
+                                       the case and it is not mended.
+A held turn can lose a slot at S of    The design review worked a case in which a cluster held for a
+10 or 11                               credit at S = 10 or 11 is chosen fewer than 4 cycles before a
+                                       slot, after the cycle in which its held slot could have been
+                                       placed, so the slot carries neither (Design Review, section 13,
+                                       finding A5). Its turn then takes one slot more than its weight,
+                                       and the round's length changes across a fence. The isolation
+                                       tests run at S = 13 and the S sweep rows at 9 to 12 measure the
+                                       rates only. Not mended.
+Fence time depends on the phase of     A cluster's scan timer runs only while one of its packets is
+the stop                               uncredited, so a cluster that stops just after the credit of its
+                                       last packet is fenced only after its next launch plus the
+                                       timeout. On the RTL before the answer allowance, a sweep of the
+                                       stop time of share_room_fence_large_c4 measured 2,049 cycles
+                                       once, against the 2,048 of the requirement. On the current RTL a
+                                       weight-1 cluster on chains of 1 cell launches at least once in
+                                       every 3 of its turns (780 cycles in the large build), and the
+                                       listed rows measure 1,059 to 1,250 cycles, but no sweep was run.
 =====================================  ================================================================
 
 5. Held-back runs and waivers
