@@ -180,6 +180,18 @@ of the clock side have no reset, because the TCK side may be taking the
 answer as ``rst_ni`` falls. The bounds on the abort and on the first launch
 after a fabric reset are given in the Interface Specification, section 9.3.
 
+In test mode ``rst_ni`` reaches the request register and request level
+without ``hw_rst_sync``, so a pulse can clear them between two TCK edges
+without any edge sampling it. A mark flop (``reset_mark_q``) in the fabric
+reset domain is set with the reset and feeds the abort synchronizer together
+with the reset level. It is cleared on the first edge that finds the abort
+seen, but not within two edges of the release, because the abort seen there
+may still be that of an earlier reset. No launch raises the request while
+the mark is set. Such a launch sets the flag, and the abort then reads it
+back ABORTED. In functional mode the mark clears on the first edge after the
+release, where the synchronized reset has already been seen, and it does not
+change the timing.
+
 ``trst_ni`` clears the TAP controller and the FABRIC data register at any
 point of the TCK period. At the launch edge the request level is the only
 flop outside the ``trst_ni`` domain that samples them, and the request
@@ -205,6 +217,9 @@ answer                           value.
 Launch while ``rst_ni`` is low,  Not accepted, reads back ABORTED.
 or before the TAP has seen the
 fabric reset end
+``rst_ni`` pulse in test mode    The request does not rise, and the access reads back ABORTED.
+between the load edge and the
+launch edge
 Request level high when the      Stale. Answered ABORTED without execution, and the answer level
 clock side leaves reset          stays high until the request level falls.
 ``trst_ni`` at the Update-DR     The access is launched with its whole command or not at all.
@@ -341,7 +356,8 @@ Module                  Checked
                         it, fields loaded before the request rises and equal to the
                         launched command, fields stable while the request is high,
                         no launch while busy, ABORTED after a seen fabric reset,
-                        result from the answer and held until the next launch
+                        no abort seen while the request is high, result from
+                        the answer and held until the next launch
 ``hw_access_cdc_clk``   Answer rises only with the request high and falls only after
                         it, answer stable while high, request data stable while the
                         access is issued, register file handshake

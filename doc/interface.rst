@@ -211,7 +211,9 @@ Reset         Effect
 block works as in functional mode, except that ``rst_ni`` reaches the flops
 of ``clk_i`` and the fabric-reset flops of the TCK side without
 synchronizers. The release of ``rst_ni`` must then meet the recovery and
-removal times of those flops in both clock domains.
+removal times of those flops in both clock domains. A pulse of ``rst_ni``
+that contains no rising TCK edge is a fabric reset like any other. Its
+effect on a JTAG access is given in section 9.3.
 
 Clock gates use the wrapper hw_clk_gate, which no unit instantiates in this
 release. Its output is ``clk_i AND (en_i OR test_en_i)``, with the enable
@@ -1253,9 +1255,12 @@ reset level through a two-flop synchronizer, so the status may read BUSY
 until the fourth rising TCK edge after ``rst_ni`` falls, and a Capture-DR on
 the fifth or any later edge loads ABORTED. A launch is refused with ABORTED
 until the TAP has seen the fabric reset end, which takes four rising TCK
-edges after ``rst_ni`` rises (five when it rises close to an edge). After a TAP reset the TAP side drops the
-request once the answer is seen, discards that answer and reports BUSY to any
-new access until the answer level is low again.
+edges after ``rst_ni`` rises (five when it rises close to an edge, and five
+in test mode). In test mode the TCK side keeps every fabric reset, including
+a pulse that contains no rising TCK edge, until the TAP has seen it. A launch
+in that time raises no request and reads back ABORTED. After a TAP reset the
+TAP side drops the request once the answer is seen, discards that answer and
+reports BUSY to any new access until the answer level is low again.
 
 9.4 APB
 -------

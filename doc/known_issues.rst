@@ -362,7 +362,6 @@ is not checked                         of two units, which the top's clock tree 
                                        not laid out, so no step checks it, and the outputs of the glue
                                        registers of hw_hub and hw_top (reset and power synchronizers)
                                        are not checked against the 50 ps hold of a source.
-Short fabric reset pulse in test       In test mode the fabric reset reaches the TCK side of the JTAG
 mode                                   crossing without its synchronizer. A pulse of ``rst_ni`` that
                                        falls and rises between the edge that loads the request fields
                                        and the launch edge, with no TCK edge inside it, clears the

@@ -23,6 +23,7 @@ module hw_access_cdc_tck
   `include "hw_assert.svh"
 
   logic fabric_rst_n;
+  logic fabric_reset_level;
   logic fabric_reset_seen;
   logic ack_sync;
   logic busy;
@@ -34,6 +35,8 @@ module hw_access_cdc_tck
   logic unused_start;
   assign unused_start = cmd_i.start;
 
+  logic reset_mark_q;
+  logic [1:0] reset_fresh_q;
   logic req_q, req_d;
   host_req_t req_data_q, req_data_d;
   logic launched_q, launched_d;
@@ -61,13 +64,31 @@ module hw_access_cdc_tck
       .q_o   (ack_sync)
   );
 
+  // In test mode the fabric reset comes straight from rst_ni and can fall and
+  // rise between two TCK edges. The mark holds such a pulse until the status
+  // side has seen it, and blocks the request meanwhile. The abort level seen
+  // in the first two edges after a reset may still be that of an earlier one,
+  // so the mark stays for at least those two. In functional mode it clears on
+  // the first edge after the release, which the synchronized reset covers.
+  always_ff @(posedge tck_i or negedge fabric_rst_n) begin
+    if (!fabric_rst_n) begin
+      reset_fresh_q <= 2'b11;
+      reset_mark_q  <= 1'b1;
+    end else begin
+      reset_fresh_q <= {reset_fresh_q[0], 1'b0};
+      reset_mark_q  <= test_mode_i && reset_mark_q && (reset_fresh_q[1] || !fabric_reset_seen);
+    end
+  end
+
+  assign fabric_reset_level = !fabric_rst_n || (test_mode_i && reset_mark_q);
+
   // Fabric reset level for the status
   hw_sync #(
       .Width(1)
   ) u_abort_sync (
       .clk_i (tck_i),
       .rst_ni(trst_ni),
-      .d_i   (!fabric_rst_n),
+      .d_i   (fabric_reset_level),
       .q_o   (fabric_reset_seen)
   );
 
@@ -77,7 +98,7 @@ module hw_access_cdc_tck
 
   // Wait for four-phase end
   assign busy = req_q || ack_sync;
-  assign accept = launch_i && !busy && !fabric_reset_seen;
+  assign accept = launch_i && !busy && !fabric_reset_seen && !reset_mark_q;
   assign answer = req_q && ack_sync;
 
   assign cmd_fields = '{write: cmd_i.write, addr: {cmd_i.word_addr, 2'b00}, wdata: cmd_i.wdata};
@@ -186,6 +207,7 @@ module hw_access_cdc_tck
   `HW_ASSERT_CLK(CdcAckRiseWithReq_A, $rose(ack_sync) |-> req_q, tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcAckFallWithoutReq_A, $fell(ack_sync) |-> !req_q, tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcLaunchNotWhileBusy_A, launch_i && busy |=> !$rose(req_q), tck_i, check_rst_n)
+  `HW_ASSERT_CLK(CdcReqNotAborted_A, req_q |-> !fabric_reset_seen, tck_i, check_rst_n)
 
   // Status of the TAP, checked through the fabric reset
   `HW_ASSERT_CLK(
