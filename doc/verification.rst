@@ -714,8 +714,8 @@ Both times were taken at a load average of about 30, and ``prove`` used
 ----------------
 
 The status harness (``access_cdc.sby`` in ``formal/access``) holds
-hw_access_cdc_tck with its reset synchronizer. One proof step is one TCK
-cycle. ``rst_ni`` is free after the first cycle, so the fabric reset can
+hw_access_cdc_tck with its reset synchronizer. In ``bmc`` and ``cover`` one
+proof step is one TCK cycle. ``rst_ni`` is free after the first cycle, so the fabric reset can
 fall and rise in any cycle, and it clears the TCK side's request level and
 answer synchronizer in the cycle it falls. The loads, launches and command
 are free. The clock side is replaced by free inputs under four rules: the
@@ -725,28 +725,56 @@ and the answer is never BUSY. In place of hw_sync the harness reads a model
 whose first stage may take a changing input one cycle early or late but
 never goes back, so the abort and answer synchronizers resolve either way in
 their metastable cycle. A launch is called clean when the request and answer
-levels have been low for three cycles. Its tasks are listed below.
+levels have been low for three cycles. A cycle counts as one of fabric reset
+when ``rst_ni`` was low at any point of it, up to the first TCK edge after
+its release. Its tasks are listed below.
 
-=========  =================================================  ==================  ==========
-Task       Properties                                         Result              Time
-=========  =================================================  ==================  ==========
-``bmc``    A status other than BUSY or ABORTED equals the     passed, bounded     3 s
-           last answer of the clock side since the launch,    at 32 cycles
-           BUSY and ABORTED carry zero data, a clean launch
-           cut by the fabric reset reads other than BUSY
-           from the fourth cycle after the fall, and a
-           result holds until the next launch
-``cover``  A cut access reads ABORTED at that bound, and an   reached at steps    1 s
-           answer is reported across a fabric reset           8 and 9
-=========  =================================================  ==================  ==========
+==============  =================================================  ==================  ==========
+Task            Properties                                         Result              Time
+==============  =================================================  ==================  ==========
+``bmc``         A status other than BUSY or ABORTED equals the     passed, bounded     3 s
+                last answer of the clock side since the launch,    at 32 cycles
+                BUSY and ABORTED carry zero data, a clean launch
+                cut by the fabric reset reads other than BUSY
+                from the fourth cycle after the fall, a result
+                holds until the next launch, the TAP reads
+                ABORTED for a raised request only when a fabric
+                reset came after the launch, and a clean launch
+                from the sixth TCK edge after ``rst_ni`` rises
+                raises its request
+``cover``       A cut access reads ABORTED at that bound, and an   reached at steps    1 s
+                answer is reported across a fabric reset           8 and 9
+``scan_bmc``    The properties of ``bmc`` in scan test mode        passed, bounded     5 s
+                                                                   at 32 cycles
+``scan_cover``  The covers of ``cover`` in scan test mode, and a   reached at steps    1 s
+                launch and a raised request, each cut by a         7 to 19
+                reset pulse that holds no TCK edge, read ABORTED
+==============  =================================================  ==================  ==========
 
-With the bound lowered to three cycles the bounded run failed at step 7. The
-induction of the same properties did not close, so the task is bounded. The
-model takes the sampling of each flop in a cycle as one value, so it does not
-show that only one flop of the ``trst_ni`` domain samples the cleared
-signals. That rests on the RTL (hw_access document, section 4.2), and the
+The induction of the properties of ``bmc`` did not close, so the tasks are
+bounded. The model takes the sampling of each flop in a cycle as one value,
+so it does not show that only one flop of the ``trst_ni`` domain samples the
+cleared signals. That rests on the RTL (hw_access document, section 4.2), and the
 RTL of release 1.1, in which several flops sampled them, also passes the
 harness.
+
+The scan tasks set ``test_mode_i``, so ``rst_ni`` reaches the fabric-reset
+flops of the TCK side directly. They run multi-clock with two proof steps
+for each TCK cycle, one in each phase, and ``rst_ni`` is free in each step,
+so a reset pulse can fall and rise between two TCK edges. Their synchronizer
+model lets a bit resolve either way only when it changes in the low phase
+before the sampling edge or in the high phase after it, and the clock
+side's rules compare with the last edge of either polarity. The bounded
+scan task runs on ABC's ``bmc3``, which decides it in seconds where the SMT
+solvers took minutes.
+
+With the abort bound lowered to three cycles, ``bmc`` failed at step 7 and
+``scan_bmc`` at step 15, and with the launch bound lowered to three edges
+both failed as well, so both bounds are tight. On the RTL in which the TCK
+side took a fabric reset only through the abort synchronizer, ``bmc``
+passed and ``scan_bmc`` failed at step 7. There ``rst_ni`` was released
+close to a TCK edge, the synchronizer took the release late, and a launch
+accepted at the next edge read ABORTED while its request was high.
 
 The request harness (``access_tap.sby``) holds hw_access_tap and
 hw_access_cdc_tck with the same reset synchronizer, synchronizer model and
@@ -758,21 +786,32 @@ cycle and low in the next, and at that edge the crossing takes the load, the
 launch and each command bit either as the TAP drives it or at its reset
 value (zero), each bit on its own. Its tasks are listed below.
 
-=========  =================================================  ==================  ==========
-Task       Properties                                         Result              Time
-=========  =================================================  ==================  ==========
-``bmc``    The request rises only in the cycle after a        passed, bounded     4 s
-           launch and with the fields of the command that     at 40 cycles
-           the TAP drove in it, and its fields hold while it
-           is high
-``cover``  A window meets a launch and the request rises      reached at steps    1 s
-           with a write or a nonzero address, and a window    15 and 14
-           meets a launch and no request rises
-=========  =================================================  ==================  ==========
+==============  =================================================  ==================  ==========
+Task            Properties                                         Result              Time
+==============  =================================================  ==================  ==========
+``bmc``         The request rises only in the cycle after a        passed, bounded     5 s
+                launch and with the fields of the command that     at 40 cycles
+                the TAP drove in it, and its fields hold while it
+                is high
+``cover``       A window meets a launch and the request rises      reached at steps    1 s
+                with a write or a nonzero address, and a window    15 and 14
+                meets a launch and no request rises
+``scan_bmc``    The properties of ``bmc`` in scan test mode, with  passed, bounded     6 s
+                ``rst_ni`` and ``trst_ni`` free in each phase      at 40 cycles
+``scan_cover``  The covers of ``cover`` in scan test mode, and a   reached at steps    2 s
+                reset pulse that holds no TCK edge between the     27 to 29
+                load and the launch leaves the request low
+==============  =================================================  ==================  ==========
 
 Run on the RTL in which the request register loaded on the launch edge, the
 bounded task failed at step 15, where a write launched in a window cycle
-lost its write bit and rose as a read of address 0. The model takes each
+lost its write bit and rose as a read of address 0. On the RTL in which the
+TCK side took a fabric reset only through the abort synchronizer,
+``scan_bmc`` failed at step 29: a fabric reset cleared the fields at the
+load edge and the request rose at the launch edge as a read of address 0.
+With ``rst_ni`` held high at every TCK edge, so that only pulses without an
+edge remained, it failed at the same step with the pulse between the load
+and launch edges. The model takes each
 TAP output bit as one value at the edge. Transients of the TAP's decoded
 outputs while its flops clear are not modeled. That they cannot raise a
 launch rests on ``start`` being clear outside the DR column

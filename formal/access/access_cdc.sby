@@ -2,24 +2,34 @@
 [tasks]
 bmc
 cover
+scan_bmc scan
+scan_cover scan
 
 [options]
 bmc: mode bmc
 bmc: depth 32
 cover: mode cover
 cover: depth 24
+scan_bmc: mode bmc
+scan_bmc: depth 64
+scan_cover: mode cover
+scan_cover: depth 48
+scan: multiclock on
 
 [engines]
-smtbmc yices
+~scan_bmc: smtbmc yices
+scan_bmc: abc bmc3
 
 [script]
-read_slang -DFORMAL -DHW_NO_ASSERT --top hw_access_cdc_fv \
+~scan: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_access_cdc_fv \
+scan: read_slang -DFORMAL -DFORMAL_MULTICLOCK -DHW_NO_ASSERT -G TestMode=1 --top hw_access_cdc_fv \
   hw_pkg.sv hw_access_pkg.sv hw_rst_sync.sv hw_sync_fv.sv hw_access_ack_fv.sv \
   hw_access_cdc_tck.sv hw_access_cdc_fv.sv
 prep -top hw_access_cdc_fv
+scan: formalff -clk2ff w:f_step_tck_q %ci1 t:$dff %i
 flatten
 setundef -undriven -anyseq
-async2sync
+~scan: async2sync
 opt -full
 
 [files]

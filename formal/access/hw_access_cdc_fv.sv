@@ -6,7 +6,9 @@ module hw_access_cdc_fv
   import hw_pkg::*;
   import hw_access_pkg::*;
 #(
-    parameter int unsigned AbortEdges = 4
+    parameter int unsigned AbortEdges  = 4,
+    parameter int unsigned AcceptEdges = 4,
+    parameter bit          TestMode    = 1'b0
 ) (
     input logic        tck_i,
     input logic        trst_ni,
@@ -15,7 +17,8 @@ module hw_access_cdc_fv
     input logic        launch_i,
     input fabric_cmd_t cmd_i,
     input logic        ack_i,
-    input host_rsp_t   ack_data_i
+    input host_rsp_t   ack_data_i,
+    input logic        step_i
 );
 
   fabric_capture_t capture;
@@ -26,7 +29,7 @@ module hw_access_cdc_fv
       .tck_i      (tck_i),
       .trst_ni    (trst_ni),
       .rst_ni     (rst_ni),
-      .test_mode_i(1'b0),
+      .test_mode_i(TestMode),
       .load_i     (load_i),
       .launch_i   (launch_i),
       .cmd_i      (cmd_i),
@@ -42,15 +45,45 @@ module hw_access_cdc_fv
 
 `ifdef FORMAL
   // ==========================================================================
+  // Proof steps
+  // ==========================================================================
+
+`ifdef FORMAL_MULTICLOCK
+  // The scan tasks take two proof steps for each TCK cycle, one in each phase.
+  // The script turns the register below into one clocked by the proof step.
+  logic f_step_tck_q;
+
+  always_ff @(posedge step_i) begin
+    f_step_tck_q <= tck_i;
+  end
+
+  always_comb begin
+    assume (tck_i != f_step_tck_q);
+  end
+`endif
+
+  // ==========================================================================
   // Resets
   // ==========================================================================
 
   // Both resets are low in the first cycle. rst_ni is free afterwards, so the
-  // fabric reset can fall and rise in any cycle.
+  // fabric reset can fall and rise in any cycle. In the scan tasks it can
+  // also fall and rise between two TCK edges.
   logic f_first = 1'b1;
+  logic f_reset_q;
 
   always_ff @(posedge tck_i) begin
     f_first <= 1'b0;
+  end
+
+  // Set by rst_ni and cleared by the first TCK edge after it rises, so each
+  // cycle in which the fabric reset was low reads it
+  always_ff @(posedge tck_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_reset_q <= 1'b1;
+    end else begin
+      f_reset_q <= 1'b0;
+    end
   end
 
   always_comb begin
@@ -95,7 +128,11 @@ module hw_access_cdc_fv
 
   // A launch is clean when no handshake can be in progress, so it is taken or
   // refused as launched in reset. The cut age counts cycles from the first
-  // cycle of fabric reset after a clean launch.
+  // cycle of fabric reset after a clean launch. Each launch also records
+  // whether its request rose, whether a fabric reset came after it, and
+  // whether rst_ni was low at one of the edges since. The quiet count holds
+  // the TCK edges since the last one that found the fabric reset, and a clean
+  // launch after AcceptEdges of them is expected to raise its request.
   logic                  f_launched_q;
   logic                  f_answered_q;
   host_rsp_t             f_answer_q;
@@ -105,26 +142,43 @@ module hw_access_cdc_fv
   logic            [2:0] f_cut_age_q;
   fabric_capture_t       f_capture_q;
   logic                  f_launch_q;
+  logic                  f_rose_q;
+  logic                  f_cut_q;
+  logic                  f_cut_at_edge_q;
+  logic            [2:0] f_quiet_q;
+  logic                  f_take_q;
 
   assign f_clean = launch_i && !req && !ack_i && (f_ack_low_q == 2'd3);
 
   always_ff @(posedge tck_i) begin
     f_capture_q <= capture;
     f_launch_q  <= launch_i;
+    f_take_q    <= f_clean && !f_reset_q && (f_quiet_q >= 3'(AcceptEdges));
+    if (f_first || f_reset_q) begin
+      f_quiet_q <= '0;
+    end else if (f_quiet_q != 3'd7) begin
+      f_quiet_q <= f_quiet_q + 3'd1;
+    end
     if (f_first) begin
-      f_launched_q <= 1'b0;
-      f_answered_q <= 1'b0;
-      f_answer_q   <= '0;
-      f_ack_low_q  <= '0;
-      f_open_q     <= 1'b0;
-      f_cut_age_q  <= '0;
+      f_launched_q    <= 1'b0;
+      f_answered_q    <= 1'b0;
+      f_answer_q      <= '0;
+      f_ack_low_q     <= '0;
+      f_open_q        <= 1'b0;
+      f_cut_age_q     <= '0;
+      f_rose_q        <= 1'b0;
+      f_cut_q         <= 1'b0;
+      f_cut_at_edge_q <= 1'b0;
     end else begin
       f_ack_low_q <= ack_i ? 2'd0 : ((f_ack_low_q == 2'd3) ? 2'd3 : f_ack_low_q + 2'd1);
       if (launch_i) begin
-        f_launched_q <= 1'b1;
-        f_answered_q <= 1'b0;
-        f_open_q     <= f_clean;
-        f_cut_age_q  <= (f_clean && !rst_ni) ? 3'd1 : 3'd0;
+        f_launched_q    <= 1'b1;
+        f_answered_q    <= 1'b0;
+        f_open_q        <= f_clean;
+        f_cut_age_q     <= (f_clean && f_reset_q) ? 3'd1 : 3'd0;
+        f_rose_q        <= 1'b0;
+        f_cut_q         <= f_reset_q;
+        f_cut_at_edge_q <= !rst_ni;
       end else begin
         if (ack_i && !f_ack_q) begin
           f_answered_q <= 1'b1;
@@ -132,8 +186,17 @@ module hw_access_cdc_fv
         end
         if (f_open_q && (f_cut_age_q != 3'd0) && (f_cut_age_q != 3'd7)) begin
           f_cut_age_q <= f_cut_age_q + 3'd1;
-        end else if (f_open_q && (f_cut_age_q == 3'd0) && !rst_ni) begin
+        end else if (f_open_q && (f_cut_age_q == 3'd0) && f_reset_q) begin
           f_cut_age_q <= 3'd1;
+        end
+        if (req && !f_req_q) begin
+          f_rose_q <= 1'b1;
+        end
+        if (f_reset_q) begin
+          f_cut_q <= 1'b1;
+        end
+        if (!rst_ni) begin
+          f_cut_at_edge_q <= 1'b1;
         end
       end
     end
@@ -169,11 +232,35 @@ module hw_access_cdc_fv
         assert (capture == f_capture_q);
       end
 
+      // The TAP's own ABORTED only for an access whose request never rose or
+      // was cut
+      if (f_launched_q && f_rose_q && (capture.status == FABRIC_ABORTED) &&
+          !(f_answered_q && (f_answer_q.status == FABRIC_ABORTED))) begin
+        assert (f_cut_q);
+      end
+
+      // A clean launch long after the fabric reset is taken
+      if (f_take_q && !f_reset_q) begin
+        assert (req);
+      end
+
       // Reachability
       cover (f_open_q && !f_answered_q && (f_cut_age_q == 3'(AbortEdges)) &&
              (capture.status == FABRIC_ABORTED));
       cover (f_open_q && f_answered_q && (f_cut_age_q != 3'd0) &&
              (capture.status == FABRIC_DENIED));
+    end
+  end
+
+  // Reset pulses that hold no TCK edge, before and after the request rose
+  if (TestMode) begin : g_scan_cover
+    always_comb begin
+      if (!f_first) begin
+        cover (f_launched_q && !f_rose_q && f_cut_q && !f_cut_at_edge_q &&
+               (capture.status == FABRIC_ABORTED));
+        cover (f_launched_q && f_rose_q && f_cut_q && !f_cut_at_edge_q &&
+               (capture.status == FABRIC_ABORTED));
+      end
     end
   end
 `endif

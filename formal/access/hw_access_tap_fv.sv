@@ -5,7 +5,9 @@
 module hw_access_tap_fv
   import hw_pkg::*;
   import hw_access_pkg::*;
-(
+#(
+    parameter bit TestMode = 1'b0
+) (
     input logic                          tck_i,
     input logic                          trst_ni,
     input logic                          rst_ni,
@@ -16,7 +18,8 @@ module hw_access_tap_fv
     input logic                          window_i,
     input logic                          pick_load_i,
     input logic                          pick_launch_i,
-    input logic      [FabricDrWidth-1:0] pick_cmd_i
+    input logic      [FabricDrWidth-1:0] pick_cmd_i,
+    input logic                          step_i
 );
 
   logic tap_load;
@@ -59,7 +62,7 @@ module hw_access_tap_fv
       .tck_i      (tck_i),
       .trst_ni    (trst_ni),
       .rst_ni     (rst_ni),
-      .test_mode_i(1'b0),
+      .test_mode_i(TestMode),
       .load_i     (seen_load),
       .launch_i   (seen_launch),
       .cmd_i      (seen_cmd),
@@ -72,17 +75,48 @@ module hw_access_tap_fv
 
 `ifdef FORMAL
   // ==========================================================================
+  // Proof steps
+  // ==========================================================================
+
+`ifdef FORMAL_MULTICLOCK
+  // The scan tasks take two proof steps for each TCK cycle, one in each phase.
+  // The script turns the register below into one clocked by the proof step.
+  logic f_step_tck_q;
+
+  always_ff @(posedge step_i) begin
+    f_step_tck_q <= tck_i;
+  end
+
+  always_comb begin
+    assume (tck_i != f_step_tck_q);
+  end
+`endif
+
+  // ==========================================================================
   // Resets
   // ==========================================================================
 
   // Both resets are low in the first cycle and free afterwards. A window
-  // cycle has trst_ni high and is followed by a cycle with trst_ni low.
+  // cycle has trst_ni high and is followed by a cycle with trst_ni low. In the
+  // scan tasks both can also fall and rise between two TCK edges.
   logic f_first = 1'b1;
   logic f_window_q;
+  logic f_rst_q;
+  logic f_reset_q;
 
   always_ff @(posedge tck_i) begin
     f_first    <= 1'b0;
     f_window_q <= window_i;
+    f_rst_q    <= rst_ni;
+  end
+
+  // Set by rst_ni and cleared by the first TCK edge after it rises
+  always_ff @(posedge tck_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_reset_q <= 1'b1;
+    end else begin
+      f_reset_q <= 1'b0;
+    end
   end
 
   always_comb begin
@@ -129,10 +163,14 @@ module hw_access_tap_fv
   host_req_t f_req_data_q;
   logic      f_launch_q;
   logic      f_window_launch_q;
+  logic      f_pulse_launch_q;
 
+  // A pulse launch has a fabric reset pulse that holds no TCK edge between
+  // its load edge and its launch edge
   always_ff @(posedge tck_i) begin
     f_launch_q        <= tap_launch;
     f_window_launch_q <= tap_launch && window_i;
+    f_pulse_launch_q  <= tap_launch && f_reset_q && rst_ni && f_rst_q;
     f_req_data_q      <= req_data;
     if (tap_launch) begin
       f_fields_q <= '{
@@ -163,6 +201,15 @@ module hw_access_tap_fv
       // Reachability
       cover (f_window_launch_q && req && !f_req_q && (f_fields_q.write || (f_fields_q.addr != '0)));
       cover (f_window_launch_q && !req && !f_req_q);
+    end
+  end
+
+  // A fabric reset pulse between the load and the launch
+  if (TestMode) begin : g_scan_cover
+    always_comb begin
+      if (!f_first) begin
+        cover (f_pulse_launch_q && !req && !f_req_q);
+      end
     end
   end
 `endif
