@@ -269,6 +269,26 @@ Test                     Stimulus and checks
                          by a packet, and APB writes and reads its
                          ``NI_SCRATCH`` and runs March C- on it. Every
                          assertion of the design stays enabled.
+``test_mode_tap_pulse``  Run with ``+TEST_MODE`` and TCK at 50 MHz. A short
+                         fabric reset meets a JTAG access. ``rst_ni`` falls
+                         0.7 ns after the first ``clk_i`` edge that follows
+                         the Update-DR edge and rises one or two ``clk_i``
+                         periods later, 0.7 ns or 2.1 ns after an edge, so no
+                         rising TCK edge lies inside the pulse. A ``LOCK``
+                         claim (pulses of one and two periods, and one period
+                         with the later release) and a ``BUILD`` read (one
+                         and two periods) must each end ABORTED with the lock
+                         free, or run as shifted, that is a granted claim or
+                         the ``BUILD`` value. A claim hit by a pulse of one
+                         period after its launch edge, at the first and at
+                         the fourth ``clk_i`` edge, must end ABORTED with the
+                         lock free. The status is taken by one FABRIC scan
+                         after 12 TCK cycles in Run-Test/Idle and must not
+                         be BUSY, and APB reads ``LOCK``. After each case
+                         JTAG claims the lock, writes ``SCRATCH`` for APB to
+                         read back, reads ``BUILD`` and releases the lock.
+                         The test ends with a JTAG write and read of the
+                         last cluster's ``NI_SCRATCH``.
 =======================  ======================================================
 
 The test list runs ``malformed_cmd`` and ``test_mode`` in the large build
@@ -329,17 +349,25 @@ mode test ran in Verilator with ``make test-verilator`` on the current
 RTL. On the design before its reset assertion excluded test mode it failed
 on that assertion alone.
 
-==========================  =====  =======  ==========  ==========
-Test                        Build  Cycles   Team sim    Verilator
-==========================  =====  =======  ==========  ==========
-``path_malformed_mbist``    small  5,200    pass        pass
-``path_malformed_lrc``      small  4,518    pass        pass
-``path_malformed_jtag``     small  45,450   pass        pass
-``path_malformed_fenced``   small  7,072    pass        pass
-``path_malformed_large``    large  18,306   pass        pass
-``path_test_mode``          small  15,464   pass        pass
-``path_test_mode_large``    large  15,712   pass        pass
-==========================  =====  =======  ==========  ==========
+============================  =====  =======  ==========  ==========
+Test                          Build  Cycles   Team sim    Verilator
+============================  =====  =======  ==========  ==========
+``path_malformed_mbist``      small  5,200    pass        pass
+``path_malformed_lrc``        small  4,518    pass        pass
+``path_malformed_jtag``       small  45,450   pass        pass
+``path_malformed_fenced``     small  7,072    pass        pass
+``path_malformed_large``      large  18,306   pass        pass
+``path_test_mode``            small  15,464   pass        pass
+``path_test_mode_large``      large  15,712   pass        pass
+``path_test_mode_tap_pulse``  small  114,248  fail        fail
+============================  =====  =======  ==========  ==========
+
+``path_test_mode_tap_pulse`` fails on the current RTL. Every access
+launched across the pulse ends OK with read data 0x48500100, the value of
+``ID``, and leaves the lock free, and the design assertion
+``CdcLaunchFieldsLoaded_A`` fails at each launch edge. Both claims hit after
+their launch read BUSY at the first status scan and after 64 more. The same
+stimulus with ``test_mode_i`` low ends ABORTED in every case.
 
 The fuse macro never answers in this group, so the allocator's boot read
 does not end, no LRC finishes its boot and no spare request is made. The

@@ -259,3 +259,170 @@ task automatic test_test_mode();
   check_quiet(HOST_APB, "in scan test mode");
   release_lock(HOST_APB);
 endtask
+
+// ============================================================================
+// Fabric reset pulse across a JTAG launch in scan test mode
+// ============================================================================
+
+realtime     pulse_edge;
+realtime     pulse_fall;
+realtime     pulse_rise;
+int unsigned pulse_cases;
+
+// Distance from t to the nearest TCK edge, on the grid of pulse_edge
+function automatic real tck_distance(realtime t);
+  real half_ns;
+  real offset;
+  half_ns = real'(u_harness.u_jtag.half_ps) / 1000.0;
+  offset  = t - pulse_edge;
+  offset  = offset - half_ns * $floor(offset / half_ns + 0.5);
+  return (offset < 0.0) ? -offset : offset;
+endfunction
+
+function automatic logic [31:0] expected_build();
+  return {8'b0, 8'(FuseRecords), 8'(Srams), 4'(MeshY), 4'(MeshX)};
+endfunction
+
+// rst_ni falls 0.7 ns after a clk_i edge: the first edge after the
+// Update-DR edge of the next FABRIC scan, or with in_flight the first after
+// the launch edge, plus extra_edges. It rises release_ns after the clk_i
+// edge that ends the pulse of cycles periods.
+task automatic tap_pulse(input bit in_flight, input int unsigned extra_edges,
+                         input int unsigned cycles, input real release_ns);
+  longint unsigned updates;
+  updates = u_harness.u_jtag.update_count;
+  wait (u_harness.u_jtag.update_count != updates);
+  pulse_edge = $realtime;
+  if (in_flight) begin
+    @(posedge u_harness.tck);
+    pulse_edge = $realtime;
+  end
+  repeat (extra_edges + 1) @(posedge clk);
+  #0.7;
+  rst_n      = 1'b0;
+  pulse_fall = $realtime;
+  hub.reset();
+  path.reset();
+  foreach (inj_error[host]) inj_error[host] = 0;
+  repeat (cycles) @(posedge clk);
+  #(release_ns);
+  rst_n      = 1'b1;
+  pulse_rise = $realtime;
+endtask
+
+// One JTAG access across a pulse. Without in_flight the pulse lies between
+// Update-DR and the launch edge, and the access must either run as shifted
+// or end ABORTED. With in_flight it lies between the launch and the answer,
+// and the access must end ABORTED.
+task automatic tap_pulse_case(input string what, input bit write, input logic [11:0] addr,
+                              input logic [31:0] wdata, input logic [31:0] expected,
+                              input bit in_flight, input int unsigned extra_edges,
+                              input int unsigned cycles, input real release_ns);
+  jtag_status_e status;
+  logic [31:0]  rdata;
+  logic [31:0]  lock_value;
+  logic [31:0]  value;
+  int unsigned  saved_polls;
+  real          period_ns;
+  bit           ran;
+  bit           aborted;
+
+  period_ns = 2.0 * real'(u_harness.u_jtag.half_ps) / 1000.0;
+  fork
+    jtag_fabric_start(write, addr, wdata);
+    tap_pulse(in_flight, extra_edges, cycles, release_ns);
+  join
+  accesses[HOST_JTAG]++;
+  note($sformatf("%s: TCK edge at %.2f ns, rst_ni low from %.2f to %.2f ns", what, pulse_edge,
+                 pulse_fall, pulse_rise));
+
+  // Stimulus bounds: no rising TCK edge in the pulse, release clear of TCK
+  check(pulse_rise < pulse_edge + period_ns - 0.5 && tck_distance(pulse_rise) >= 0.5,
+        $sformatf("%s: rst_ni rises %.2f ns after the TCK edge", what, pulse_rise - pulse_edge));
+  if (!in_flight)
+    check(pulse_rise - pulse_edge <= 11.0,
+          $sformatf("%s: rst_ni rises %.2f ns after Update-DR", what, pulse_rise - pulse_edge));
+
+  // One status scan after 12 TCK cycles in Run-Test/Idle
+  repeat (12) @(posedge u_harness.tck);
+  saved_polls = u_harness.u_jtag.max_polls;
+  u_harness.u_jtag.max_polls = 1;
+  jtag_fabric_wait(status, rdata);
+  u_harness.u_jtag.max_polls = saved_polls;
+  if (status == JTAG_BUSY) begin
+    fail($sformatf("%s: status BUSY 12 TCK cycles after the launch", what));
+    jtag_fabric_wait(status, rdata);
+  end
+  host_read(HOST_APB, REG_LOCK, lock_value, "LOCK");
+  note($sformatf("%s: status %s, read data %08h, LOCK %08h", what, status.name(), rdata,
+                 lock_value));
+
+  // Either the access as shifted, or ABORTED with nothing executed
+  aborted = status == JTAG_ABORTED && rdata == 32'h0 && lock_value[1:0] == HOST_NONE;
+  if (write) begin
+    ran = status == JTAG_OK && rdata == 32'h0 && lock_value[1:0] == HOST_JTAG;
+  end else begin
+    ran = status == JTAG_OK && rdata == expected && lock_value[1:0] == HOST_NONE;
+  end
+  if (in_flight) begin
+    check(aborted, $sformatf("%s: status %s, read data %08h, LOCK %08h, expected %s", what,
+                             status.name(), rdata, lock_value, "ABORTED with a free lock"));
+  end else begin
+    check(aborted || ran, $sformatf("%s: status %s, read data %08h, LOCK %08h, expected %s%s", what,
+                                    status.name(), rdata, lock_value,
+                                    "ABORTED with a free lock or the access as shifted",
+                                    write ? "" : $sformatf(" (%08h)", expected)));
+  end
+  if (lock_value[1:0] == HOST_JTAG)
+    void'(hub.access(HOST_JTAG, 1'b1, REG_LOCK, lock_word(LOCK_OP_CLAIM)));
+
+  // Plain accesses from both hosts
+  pulse_cases++;
+  if (lock_value[1:0] != HOST_JTAG) claim(HOST_JTAG);
+  host_write(HOST_JTAG, REG_SCRATCH, 32'h7A90_0000 + pulse_cases, "SCRATCH");
+  host_read(HOST_APB, REG_SCRATCH, value, "SCRATCH");
+  check(value == 32'h7A90_0000 + pulse_cases,
+        $sformatf("%s: APB reads SCRATCH %08h after the JTAG write", what, value));
+  host_read(HOST_JTAG, REG_BUILD, value, "BUILD");
+  check(value == expected_build(), $sformatf("%s: JTAG reads BUILD %08h afterwards", what, value));
+  release_lock(HOST_JTAG);
+endtask
+
+task automatic test_test_mode_tap_pulse();
+  logic [31:0]   claim_word;
+  logic [31:0]   value;
+  hw_path_packet packets[$];
+  int unsigned   cluster;
+
+  cluster     = Clusters - 1;
+  claim_word  = lock_word(LOCK_OP_CLAIM);
+  pulse_cases = 0;
+  check(test_mode === 1'b1, "test_mode_i low, the row must give +TEST_MODE");
+  host_read(HOST_JTAG, REG_BUILD, value, "BUILD");
+  check(value == expected_build(), $sformatf("JTAG BUILD %08h before the pulses", value));
+
+  // Claim across pulses of one and two cycles
+  tap_pulse_case("claim, pulse of 1 cycle", 1'b1, REG_LOCK, claim_word, '0, 1'b0, 0, 1, 0.7);
+  tap_pulse_case("claim, pulse of 2 cycles", 1'b1, REG_LOCK, claim_word, '0, 1'b0, 0, 2, 0.7);
+  tap_pulse_case("claim, pulse of 1 cycle, late release", 1'b1, REG_LOCK, claim_word, '0, 1'b0,
+                 0, 1, 2.1);
+
+  // BUILD read across the same pulses
+  tap_pulse_case("BUILD read, pulse of 1 cycle", 1'b0, REG_BUILD, '0, expected_build(), 1'b0, 0,
+                 1, 0.7);
+  tap_pulse_case("BUILD read, pulse of 2 cycles", 1'b0, REG_BUILD, '0, expected_build(), 1'b0, 0,
+                 2, 0.7);
+
+  // Claim already launched, early and four edges into the crossing
+  tap_pulse_case("claim in flight, first edge", 1'b1, REG_LOCK, claim_word, '0, 1'b1, 0, 1, 0.7);
+  tap_pulse_case("claim in flight, fourth edge", 1'b1, REG_LOCK, claim_word, '0, 1'b1, 3, 1,
+                 0.7);
+
+  // The path to a cluster still works from JTAG
+  claim(HOST_JTAG);
+  packets.push_back(write_reg(cluster, cluster_reg(UNIT_REGS, CREG_NI_SCRATCH), 32'h7A90_5C4A));
+  packets.push_back(read_reg(cluster, cluster_reg(UNIT_REGS, CREG_NI_SCRATCH), 32'h7A90_5C4A));
+  run_packets(HOST_JTAG, packets);
+  check_quiet(HOST_JTAG, "after the pulses");
+  release_lock(HOST_JTAG);
+endtask

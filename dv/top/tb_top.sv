@@ -640,6 +640,7 @@ module tb_top
           if (selected("malformed_jtag")) test_malformed_cmd(HOST_JTAG, 1'b1, 1'b0);
           if (selected("malformed_fenced")) test_malformed_fenced();
           if (selected("test_mode")) test_test_mode();
+          if (selected("test_mode_tap_pulse")) test_test_mode_tap_pulse();
         join
       endtask
 
