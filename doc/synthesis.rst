@@ -28,12 +28,6 @@ and wire loads estimated from fan-out, before any repair. Nets of high fan-out
 are left to layout for buffering, which makes paths from them look slower
 than they will be. Hold is not timed before clock tree synthesis.
 
-The runs of this document were made before the scheduler's answer allowance
-was added and its answer room claims were removed (Scheduler, sections 6.7
-and 6.8). Synthesis, layout and the gate-level run were not repeated after
-those changes, so where a section below speaks of the current RTL, it means
-the RTL of those runs.
-
 2. Clocks and port delays
 =========================
 
@@ -145,29 +139,28 @@ path between the clocks falls under one of these exceptions.
 4. Results
 ==========
 
-``make synth`` (seed 0, its default) and ``SYNTH_SEED=1 make synth
-BUILD=build/seed1`` were each run once on the current RTL, with the clock at
-2,777 ps, beside other work on the shared machine. Both passed with no
-negative setup slack. Their figures are listed below.
+``make synth`` (seed 0, its default) and ``SYNTH_SEED=1 make synth`` were
+each run once on the current RTL, with the clock at 2,777 ps, beside other
+work on the shared machine. Both passed with no negative setup slack. Their
+figures are listed below.
 
 ==================================  ========================================  ========================================
 Figure                              Seed 0                                    Seed 1
 ==================================  ========================================  ========================================
-Cells                               1,601,141                                 1,602,682
-Registers                           384,055                                   384,055
-Cell area                           238,512 um2                               238,675 um2
-Worst setup slack, ``clk_i``        78.0 ps, hw_sched                         71.8 ps, hw_sched
-Start of the worst path             Head of a cluster's window of             Read pointer of the answer room's claim
-                                    uncredited SCAN packets                   queue (``u_room.u_claims.rd_ptr_q``)
-                                    (``u_cluster.scan_head_q``)
-End of the worst path               Entry of the job event queue              Given-up claim count of a cluster
-                                    (``u_jq.mem_q``)                          (``u_room.stale_q``)
+Cells                               1,597,035                                 1,598,895
+Registers                           383,219                                   383,219
+Cell area                           237,904 um2                               238,098 um2
+Worst setup slack, ``clk_i``        46.5 ps, hw_pdma                          41.8 ps, hw_sched
+Start of the worst path             State of ring 0 (``u_ring.state_q``)      Slot length register
+                                                                              (``u_regs.slot_length_q``)
+End of the worst path               Answer count of a staging slot            Deficit counter of the host class
+                                    (``u_slots.need_q``)                      (``u_drr.deficit_q``)
 Endpoints with negative slack       0                                         0
-Worst setup slack, ``tck_i``        2,546 ps, answer data into the TAP's      2,534 ps, the same path
+Worst setup slack, ``tck_i``        2,550 ps, answer data into the TAP's      2,549 ps, the same path
                                     status (maximum delay)
-Slack, layout estimate              214 ps                                    317 ps
-Peak memory                         1.5 GB                                    1.5 GB
-Run time                            84 s                                      91 s
+Slack, layout estimate              317 ps                                    286 ps
+Peak memory                         1.5 GB                                    1.6 GB
+Run time                            89 s                                      148 s
 ==================================  ========================================  ========================================
 
 The slacks of synthesis are taken with ideal clocks and wires by fan-out,
@@ -186,48 +179,49 @@ them. A dash marks a unit without endpoints in that clock.
 Unit            Instances  Cells      Slack clk    Slack tck
                                       (ps)         (ps)
 ==============  =========  =========  ===========  ===========
-hw_access       1          1,643      1,321        2,546
-hw_sched        1          62,358     78.0         \-
-hw_pdma         1          48,770     304.8        \-
-hw_alloc        1          36,153     119.6        \-
-hw_ni           18         269,614    778.4        \-
+hw_access       1          1,677      1,304        2,550
+hw_sched        1          58,687     78.8         \-
+hw_pdma         1          48,907     46.5         \-
+hw_alloc        1          35,585     130.6        \-
+hw_ni           18         269,574    904.3        \-
 hw_rtr          16         773,472    172.2        \-
 hw_scanhost     16         74,208     1,091        \-
-hw_mbist        16         82,480     734.4        \-
+hw_mbist        16         82,480     714.7        \-
 hw_bira         16         117,088    622.2        \-
 hw_lrc          16         123,216    678.9        \-
-hw_hub          1          1          \-           \-
+hw_hub          1          3          \-           \-
 hw_tile         16         12,000     \-           \-
-hw_top          1          138        1,250        7,900
-Total                      1,601,141
+hw_top          1          138        1,245        7,900
+Total                      1,597,035
 ==============  =========  =========  ===========  ===========
 
 The rows of hw_hub and hw_tile count the wrappers' own glue only.
 
 The slack of a unit moves between runs whose sources differ, also where the
 unit's own sources do not, and between seeds of synthesis on the same
-sources, because each draws another order of the gates. The two seeds of the
-current RTL differ by up to 415 ps in one unit (hw_scanhost), and earlier
-runs differed by up to 443 ps. A margin before placement therefore holds only
-where it exceeds this spread, which the slacks of hw_sched, hw_pdma,
-hw_alloc and hw_rtr do not in either run. The unit slacks of the two seeds
-are listed below.
+sources, because each draws another order of the gates. hw_pdma, whose
+sources did not change, gave 304.8 ps before the scheduler's answer
+allowance and 46.5 ps with it. The two seeds of the current RTL differ by
+up to 220 ps in one unit (hw_pdma), and earlier runs differed by up to
+443 ps. A margin before placement therefore holds only where it exceeds this
+spread, which the slacks of hw_sched, hw_pdma, hw_alloc and hw_rtr do not in
+either run. The unit slacks of the two seeds are listed below.
 
 ==============  ===========  ===========
 Unit            Seed 0       Seed 1
                 (ps)         (ps)
 ==============  ===========  ===========
-hw_access       1,321        1,320
-hw_sched        78.0         71.8
-hw_pdma         304.8        103.7
-hw_alloc        119.6        158.5
-hw_ni           778.4        888.0
-hw_rtr          172.2        102.0
-hw_scanhost     1,091        675.3
-hw_mbist        734.4        498.0
-hw_bira         622.2        574.1
+hw_access       1,304        1,316
+hw_sched        78.8         41.8
+hw_pdma         46.5         266.9
+hw_alloc        130.6        246.2
+hw_ni           904.3        1,112
+hw_rtr          172.2        85.0
+hw_scanhost     1,091        916.4
+hw_mbist        714.7        793.7
+hw_bira         622.2        591.2
 hw_lrc          678.9        873.5
-hw_top          1,250        1,002
+hw_top          1,245        1,292
 ==============  ===========  ===========
 
 5. Paths
@@ -251,22 +245,19 @@ in picoseconds, with their slack in the two seeds of section 4.
 ================================================================  ======  ======
 Path                                                              Seed 0  Seed 1
 ================================================================  ======  ======
-hw_sched, a cluster's window of uncredited SCAN packets           78.0    265.8
+hw_sched, a cluster's window of uncredited SCAN packets           78.8    \-
 (``scan_head_q``) to an entry of the job event queue
 (``u_jq.mem_q``)
-hw_sched, the claim queue's read pointer                          172.4   71.8
-(``u_room.u_claims.rd_ptr_q``) to the given-up claim counts
-(``u_room.stale_q``)
-hw_pdma, the staging write queue's read pointer to the flag of a  304.8   \-
-free slot (``u_slots.free_any_q``)
-hw_pdma, a ring's state to a refill need register                 \-      103.7
+hw_sched, the slot length register (``u_regs.slot_length_q``)     \-      41.8
+to a deficit counter of the round robin (``u_drr.deficit_q``)
+hw_pdma, a ring's state to a refill need register                 46.5    266.9
 (``u_slots.need_q``)
 ================================================================  ======  ======
 
 A dash marks a path that is not the unit's worst in that seed, whose slack
-was not read. The path through the claim queue has gone with the claims.
-The SCAN window's path has no register cut into it, so its margin depends
-on the gate order of each run.
+was not read. Neither hw_sched path has a register cut into it, so their
+margins depend on the gate order of each run. The netlist's names do not
+show which of the scheduler's operators the seed 1 path passes.
 
 The path from the DMA's offer still crosses the boundary within one cycle,
 because the round robin reads ``pkt_valid`` and ``pkt_info`` directly, and
@@ -392,13 +383,13 @@ single folder name.
 6.4 Results
 -----------
 
-The small build synthesizes to 361,656 cells whole (section 7), past the
+The small build synthesizes to 359,310 cells whole (section 7), past the
 requirements' limit of 40,000 cells for a whole layout, so both builds are
 laid out unit by unit.
 
 ``make pnr BUILD=build_final PNR_JOBS=3 NUM_CORES=2`` laid out all 18 units
 of the current RTL in one run, on the port budgets of section 8 and the hold
-budget of section 8.4. It took about 666 s of wall time, with three units at
+budget of section 8.4. It took about 504 s of wall time, with three units at
 a time on 2 cores each, while the machine carried other work.
 ``scripts/check_layout.py`` passed every unit, and the figures are listed
 below. Cells count the standard cells of the logic (fill, tap and tie cells
@@ -412,30 +403,30 @@ running at once.
 Unit (build)        Cells   Area um2  DRC  WC       WC     BC       BC     Recovery  Removal  Hold   Equal to  Time
                                            setup    hold   setup    hold                      bufs   RTL       (s)
 ==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  =====  ========  ====
-hw_access (small)    2,136     314.3  0    72.3     34.5   167.0    20.4   2,047.5   48.4     66     proved    30
-hw_access (large)    2,129     314.4  0    61.3     34.0   161.7    19.1   1,582.3   31.4     59     proved    32
-hw_sched (small)    38,358   5,564.0  0    38.5     30.1   150.5    19.4   1,462.6   36.4     474    proved    120
-hw_sched (large)    69,390   9,866.0  0    39.8     28.9   149.9    19.8   1,233.2   24.8     798    proved    164
-hw_pdma (small)     25,836   5,456.2  0    14.8     27.7   82.1     19.7   1,820.8   24.3     873    proved    85
-hw_pdma (large)     53,908   9,583.5  0    16.0     24.8   86.8     19.9   972.4     56.5     1,241  proved    158
-hw_alloc (small)    11,398   1,716.6  0    55.0     33.9   154.9    20.3   1,735.3   25.2     189    proved    62
-hw_alloc (large)    37,721   5,619.4  0    19.8     25.3   142.0    19.8   1,101.5   32.5     185    proved    136
-hw_lrc (small)       8,164   1,223.8  0    47.2     27.6   97.7     21.6   1,921.7   23.9     183    proved    53
-hw_lrc (large)       8,120   1,222.8  0    61.0     30.9   105.0    20.8   1,480.5   26.4     206    proved    48
-hw_ni               21,565   3,258.7  0    780.5    20.3   878.5    19.4   1,468.9   19.4     490    proved    78
-hw_ni (hub)         19,200   2,831.0  0    46.4     28.0   153.9    20.1   1,397.8   24.7     628    proved    69
-hw_rtr              57,856   8,351.5  0    38.3     24.1   146.5    18.7   1,322.3   35.1     891    proved    127
-hw_scanhost          5,045     759.9  0    1,105.6  33.5   1,188.1  21.9   1,617.2   29.1     172    proved    34
-hw_mbist             5,341     803.9  0    1,294.0  28.9   1,701.2  20.5   1,597.8   30.9     217    proved    37
-hw_bira              7,294   1,024.3  0    859.3    30.8   916.9    21.4   1,554.5   30.1     103    proved    42
-hw_tile (small)     93,164  13,745.0  0    23.5     26.0   96.7     18.6   1,139.5   90.2     864    proved    214
-hw_tile (large)     93,249  13,738.4  0    40.5     30.5   99.1     18.3   1,113.2   49.8     825    proved    215
+hw_access (small)    2,172     318.4  0    61.5     35.0   163.4    20.9   1,945.4   61.6     91     proved    36
+hw_access (large)    2,132     316.5  0    62.8     26.3   163.1    19.9   1,596.4   25.4     76     proved    37
+hw_sched (small)    37,449   5,426.3  0    39.3     33.1   146.6    19.5   1,613.3   30.5     440    proved    92
+hw_sched (large)    65,796   9,305.0  0    18.1     17.4   143.9    18.1   1,048.4   66.6     603    proved    130
+hw_pdma (small)     25,836   5,456.2  0    14.8     27.7   82.1     19.7   1,820.8   24.3     873    proved    69
+hw_pdma (large)     53,908   9,583.5  0    16.0     24.8   86.8     19.9   972.4     56.5     1,241  proved    123
+hw_alloc (small)    11,398   1,716.6  0    55.0     33.9   154.9    20.3   1,735.3   25.2     189    proved    53
+hw_alloc (large)    37,721   5,619.4  0    19.8     25.3   142.0    19.8   1,101.5   32.5     185    proved    112
+hw_lrc (small)       8,164   1,223.8  0    47.2     27.6   97.7     21.6   1,921.7   23.9     183    proved    49
+hw_lrc (large)       8,120   1,222.8  0    61.0     30.9   105.0    20.8   1,480.5   26.4     206    proved    50
+hw_ni               21,565   3,258.7  0    780.5    20.3   878.5    19.4   1,468.9   19.4     490    proved    62
+hw_ni (hub)         19,200   2,831.0  0    46.4     28.0   153.9    20.1   1,397.8   24.7     628    proved    57
+hw_rtr              57,856   8,351.5  0    38.3     24.1   146.5    18.7   1,322.3   35.1     891    proved    126
+hw_scanhost          5,045     759.9  0    1,105.6  33.5   1,188.1  21.9   1,617.2   29.1     172    proved    39
+hw_mbist             5,341     803.9  0    1,294.0  28.9   1,701.2  20.5   1,597.8   30.9     217    proved    38
+hw_bira              7,294   1,024.3  0    859.3    30.8   916.9    21.4   1,554.5   30.1     103    proved    43
+hw_tile (small)     93,164  13,745.0  0    23.5     26.0   96.7     18.6   1,139.5   90.2     864    proved    189
+hw_tile (large)     93,249  13,738.4  0    40.5     30.5   99.1     18.3   1,113.2   49.8     825    proved    186
 ==================  ======  ========  ===  =======  =====  =======  =====  ========  =======  =====  ========  ====
 
 Every net of every unit was routed, with no DRC violation of the router, and
 every slack is positive at both corners. Every routed netlist was proved
 equal to its RTL. The hold repair inserted buffers in every unit, and the
-least hold slack is 18.3 ps (the large build's tile at BC). The least setup
+least hold slack is 17.4 ps (the large build's scheduler at WC). The least setup
 slack is that of the small build's DMA at WC (14.8 ps). The release of the
 fabric reset meets recovery with at least 972.4 ps, in the large build's
 DMA, and removal with at least 19.4 ps, in the tile's NI.
@@ -450,12 +441,11 @@ flop 84 ps after the clock, passes the inverter and the port's buffer in
 ==================  ===================================================================  =========
 Unit (build)        Worst setup path at WC                                               Slack (ps)
 ==================  ===================================================================  =========
-hw_access (small)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``              72.3
-hw_access (large)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``              61.3
-hw_sched (small)    Report credit register (``u_cq.report_credit_q``) to                 38.5
-                    ``report_credit_o``
-hw_sched (large)    Control flit register (``u_stream.ctrl_out_flit_q``) to              39.8
+hw_access (small)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``              61.5
+hw_access (large)   Owner register (``u_regs.owner_q``) to ``lock_owner_o``              62.8
+hw_sched (small)    Control flit register (``u_stream.ctrl_out_flit_q``) to              39.3
                     ``tx_flit_o``
+hw_sched (large)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``         18.1
 hw_pdma (small)     ``event_i`` to the log's event register (``u_log.event_q``)          14.8
 hw_pdma (large)     Stop register of a ring (``u_ring.job_stop_q``) to ``job_stop_o``    16.0
 hw_alloc (small)    Register answer (``u_regs.u_answer.rsp_q``) to ``reg_rsp_o``         55.0
@@ -543,15 +533,15 @@ End                 None                                         No bus, chain, 
 ==================  ===========================================  =============================================
 
 ``make gate`` was run once on the current RTL, beside other work on the
-shared machine, and passed. Its figures are listed below. The wall time of
-the run was not recorded.
+shared machine, and passed in 109 s of wall time. Its figures are listed
+below.
 
 ==================================  ===============================================================
 Figure                              Value
 ==================================  ===============================================================
-Cells of the netlist                361,656 (88,567 registers)
-Worst setup slack, ``clk_i``        403.1 ps before placement
-Peak memory of the synthesis        1.2 GB
+Cells of the netlist                359,310 (88,379 registers)
+Worst setup slack, ``clk_i``        454.0 ps before placement
+Peak memory of the synthesis        1.1 GB
 Simulated cycles                    23,065
 Result                              PASS, 860 checks, every control output known in all 23,062
                                     sampled cycles
@@ -820,10 +810,8 @@ only each unit's worst paths, and none of those is a path of the take, so
 the take's own slacks are not listed. They are no less than the least
 slacks of hw_sched and hw_pdma in section 6.4.
 
-The same holds for ``cl_weight``, the weights that hw_sched gives hw_pdma.
-In the small build's scheduler its output ``cl_weight_o`` holds the
-unit's worst hold path at BC, with 19.4 ps of slack. Its other figures at
-either end are not listed in the reports.
+The same holds for ``cl_weight``, the weights that hw_sched gives hw_pdma,
+whose figures at either end are not listed in the reports.
 
 8.4 Hold between units
 ----------------------
