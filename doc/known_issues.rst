@@ -40,37 +40,17 @@ release                                decompressor and response compactor in ea
 2. Missed targets
 =================
 
-With chains of 1 cell in the large build, ``share_room_fence_large_c4``
-measures a change of 5.33% in the rate of a weight-1 cluster across the
-fence of a weight-1 cluster, against the 2% of the requirement (section 3).
-No other target of the requirements is missed on the current RTL. ``make
-synth`` passed at 2,777 ps with 78.0 ps of worst setup slack before
-placement, and ``SYNTH_SEED=1 make synth`` with 71.8 ps, both in hw_sched,
-on the RTL before the answer allowance was added and the answer room claims
-were removed. Neither was run again since. These margins are smaller than
-the spread seen between draws (Synthesis and Timing, sections 1, 4 and 5).
+No target of the requirements is missed on the current RTL. ``make synth``
+passed at 2,777 ps with 46.5 ps of worst setup slack before placement
+(hw_pdma), and ``SYNTH_SEED=1 make synth`` with 41.8 ps (hw_sched). These
+margins are smaller than the spread seen between draws (Synthesis and
+Timing, sections 4 and 5).
 
 3. Failing tests
 ================
 
-Tests listed here run in ``make test`` but do not fail it.
-
-==================================  ============================================================
-Test                                Reason
-==================================  ============================================================
-test ``share_room_fence_large_c4``  Clusters 0, 1 and 5 change their launch rate across the fence
-                                    by 5.33%, 3.10% and 3.82%, with 11 and 12, 24 and 24, and 24
-                                    and 25 ``SCAN_DATA`` packets in the window of 31 rounds on
-                                    each side. A cluster on chains of 1 cell sends 13 packets in
-                                    every 32 of its slots at ``S = 13``, so a window of 28 or 29
-                                    turns of a weight-1 cluster holds 11 or 12 of them, and one
-                                    packet is 8% of its rate. The held slots of both windows
-                                    match the allowance (371 against 368 before the stop, 349
-                                    against 349.7 after the fence), and runs outside the test list
-                                    that stop cluster 4 one and two rounds later measured +3.10%
-                                    and -3.17%. The change is therefore taken to be the window's
-                                    resolution and not a loss, but no run shows that.
-==================================  ============================================================
+Tests listed here run in ``make test`` but do not fail it. No test is
+listed at present.
 
 4. Weaknesses
 =============
@@ -229,25 +209,27 @@ Timing before placement only           ``make synth`` times data pins with ideal
                                        wires, and does not time hold. The synthesis tool warns that a
                                        change of ``test_mode_i`` reaches reset pins by two paths, which
                                        is harmless while test mode is held static.
-Thin margins in hw_pdma                ``make synth`` gave hw_pdma 477.2 ps of setup slack before
-                                       placement on the current RTL, and synthesis seed 1 gave it
-                                       132.0 ps. In layout the DMA's job event input (``event_i``), a
-                                       registered input of 100 ps, has 11.4 ps of setup slack at WC in
-                                       the large build and 13.9 ps in the small one (Synthesis and
-                                       Timing, sections 5 and 6.4). The take is registered and meets
-                                       its budget at both ends with 95.7 ps or more (section 8.3).
+Thin margins in hw_pdma                ``make synth`` gave hw_pdma 46.5 ps of setup slack before
+                                       placement on the current RTL, the least of any unit, and
+                                       synthesis seed 1 gave it 266.9 ps. In layout its least setup
+                                       slack at WC is 14.8 ps in the small build, on the job event
+                                       input (``event_i``, a registered input of 100 ps), and 16.0 ps
+                                       in the large build, on a ring's stop output (``job_stop_o``)
+                                       (Synthesis and Timing, sections 4, 5 and 6.4). The take is
+                                       registered, and both ends pass their layouts on its budget
+                                       (section 8.3).
 Synthesis slack moves between runs     The slack of a unit in ``make synth`` moves between runs whose
-                                       sources differ only in another unit: hw_sched gave 58 ps and
-                                       -6 ps, and hw_alloc 180 ps and 495 ps, on two versions of
-                                       hw_pdma, and hw_rtr, unchanged since release 1.0, gave 115 ps,
-                                       67 ps, 37.3 ps and 37.3 ps in four runs, and 57.2 ps on the
-                                       current RTL. Two runs on the same sources give the same
-                                       netlist. A second draw with synthesis seed 1 on the current RTL
-                                       moved the slack of a unit by up to 426 ps (hw_alloc), and that
-                                       of hw_rtr from 57.2 ps to 91.8 ps (Synthesis and Timing,
-                                       section 4). hw_sched, hw_pdma, hw_alloc and hw_rtr therefore
-                                       have no margin before placement that a change elsewhere keeps,
-                                       and hw_sched misses the clock with seed 1.
+                                       sources differ only in another unit: hw_pdma, whose sources did
+                                       not change, gave 304.8 ps before the scheduler's answer
+                                       allowance and 46.5 ps on the current RTL, and hw_rtr, unchanged
+                                       since release 1.0, has given from 37.3 ps to 172.2 ps. Two runs
+                                       on the same sources give the same netlist. A second draw with
+                                       synthesis seed 1 on the current RTL moved the slack of a unit by
+                                       up to 220 ps (hw_pdma), that of hw_sched from 78.8 ps to 41.8 ps
+                                       and that of hw_rtr from 172.2 ps to 85.0 ps (Synthesis and
+                                       Timing, section 4). Both seeds pass, but hw_sched, hw_pdma,
+                                       hw_alloc and hw_rtr have no margin before placement that a
+                                       change elsewhere keeps.
 A soft request stuck at its retry      Soft queued entries are requested one at a time behind the
 limit holds the later soft requests    outstanding request. They stay applied, but no record is asked
                                        for them until a RESTART or an answer ends the stuck request.
