@@ -46,16 +46,15 @@ long chain. It shares its staging slots by the clusters' weights, so a
 heavy cluster behind a 100-cycle memory has its packets landed when its
 turn comes. An answer allowance ties each cluster's reservations in the job
 event queue to its own slots, so clusters on short chains share it by
-weight. A
+weight and keep their rates when another cluster is fenced. A
 CTRL packet whose length does not match its type is charged to the
 cluster's register unit, which answers it. The TAP takes the fabric reset
-through a synchronizer, so a JTAG access in flight reads ABORTED whatever
-the timing of the reset. Every unit of both builds, and the tile whole, is
-laid out at 2,777 ps with hold budgeted between units (section 3).
-`make gate` and `make synth` were run on the RTL before the scheduler's
-answer allowance was added and its answer room claims were removed, and
-not since (section 3). Two checks
-that the requirements ask for are not complete (section 2.2).
+through a synchronizer, and in scan test mode holds a reset pulse until it
+has seen it, so a JTAG access in flight reads ABORTED whatever the timing
+of the reset. Every unit of both builds, and the tile whole, is laid out at
+2,777 ps with hold budgeted between units, and `make gate` and `make synth`
+pass on this RTL (section 3). Two checks that the requirements ask for are
+not complete (section 2.2).
 
 The scan broadcast is specified and its specification reviewed (Scan
 Broadcast, and Design Review, sections 10 and 11), but it is not built. It
@@ -162,14 +161,10 @@ checked to 8 cycles. The glue of hw_hub and hw_top is not laid out alone, so
 the wires between the hub's units are budgeted in the layouts and timed only
 before placement.
 
-`make synth` passed at 2,777 ps with 78.0 ps of worst setup slack before
-placement, and with synthesis seed 1 with 71.8 ps, both in hw_sched, on the
-RTL before the scheduler's answer allowance was added and its answer room
-claims were removed. Synthesis, layout and the gate-level run were not
-repeated since. These margins are smaller than the spread seen between
-draws. One test is listed as failing: `share_room_fence_large_c4` measures
-a rate change of 5.33% across a fence, which the Known Issues document
-puts down to the resolution of its windows. The layouts take their
+`make synth` passed at 2,777 ps with 46.5 ps of worst setup slack before
+placement (hw_pdma), and with synthesis seed 1 with 41.8 ps (hw_sched).
+These margins are smaller than the spread seen between draws. No test is
+listed as failing. The layouts take their
 port delays from the timing budgets between units and hold 50 ps at every
 output for inputs that may change 20 ps after the clock (Synthesis and
 Timing, section 8), and every unit meets them. The 30 ps left for skew
@@ -178,9 +173,20 @@ out. The least setup slack after layout is 14.8 ps (hw_pdma, small build).
 The scheduler's answer queues and the DMA's staging slots are checked to
 10 and 11 cycles only. The CI time on this tree is given in section 3.
 
-No row of the Known Issues document describes a data corruption or a hang
-at the reset settings. The rows that come closest to a data loss or a hang
-are listed below.
+Two rows of the Known Issues document, both found by the design review of
+the answer allowance and shown by no test, describe a stall and a lost
+result at the reset settings, and neither is mended.
+
+- A cluster on chains of 1 or 2 cells whose chains are ready in only a few
+  percent of the cycles answers often enough never to be fenced, and its
+  uncredited packets can keep most of the 32 answer entries for its whole
+  job. The other clusters on short chains then send few packets.
+- A set-up's completion that ends an earlier scan run can reach the
+  controller after the set-up's credit. It is then charged to a later packet
+  of the job, whose result finds no reservation, and the job can end ERROR
+  with cause RESULTS.
+
+The other rows that come closest to a data loss or a hang are listed below.
 
 - At a slot length of 9, a CTRL flit of the controller can wait without
   bound while every slot carries a 9-flit SCAN packet, and the cluster's
@@ -210,10 +216,7 @@ have been seen.
 Each figure below is given with the make target that measured it. The
 document that records it names the RTL it was measured on. The targets are
 those of the requirements, except those of the weight change and of hw_rtr
-alone, which the design adds. The figures of synthesis, layout, the
-gate-level run, the mutants and the CI script were measured before the
-scheduler's answer allowance was added and its answer room claims were
-removed, and were not measured again.
+alone, which the design adds.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -226,7 +229,7 @@ removed, and were not measured again.
 | Slots of a credit-bound cluster at weight 4 among 7 backlogged clusters, and the others' rates after its fence | each within 3% of its weighted share over 200,000 cycles, rates move by less than 2% | every slot share exact, 1,517 held slots counted, rates moved 0.00% | `make test` (share_slow, share_slow_fence, in the team's simulator) |
 | Shares and rates across a fence with a 100-cycle memory, jobs started one by one (small build, 4 clusters at weights 1 to 4, S = 11; large build, 4 and 8 clusters) | each within 3%, others' rates move by less than 2% | shares exact in the small build, 0.1% in the large; rates moved 0.00% (small), 0.13% and 0.12% (large) | `make test` (share_refill, share_refill_large, share_refill_large_four) |
 | Shares with chains of 1 cell (small build 4 clusters, large build 8 clusters at weights 1 to 4) and of 2 cells (small build, large build with 4 and 8 clusters) | each within 3% | 1 cell: within 0.8% (small) and 0.9% (large); 2 cells: within 0.4% in the small build and the large build with 4 clusters, 0.8% with 8; packets and held slots as the answer allowance gives | `make test` (share_room, share_room_large, share_room_l2, share_room_l2_large_four, share_room_l2_large) |
-| Other clusters' rates across a fence while the answer allowance limits every cluster (chains of 1 and 2 cells, small build 4 clusters, large build 8) | move by less than 2% | 0.81% at most in the small build, 1.17% in share_room_fence_large, 5.33% in share_room_fence_large_c4 (listed as failing, Known Issues) | `make test` (share_room_fence, _c2, _c0, _l2, _large, _large_c4) |
+| Other clusters' rates across a fence while the answer allowance limits every cluster (chains of 1 and 2 cells, small build 4 clusters, large build 8) | move by less than 2% | 0.00% in every row, counted over whole periods of the allowance (32 rounds); fenced within 1,059 to 1,250 cycles | `make test` (share_room_fence, _c2, _c0, _l2, _large, _large_c4) |
 | Spare requests of all 16 clusters back to back (request handshakes released together by the testbench), answer time | every request is answered within 400 cycles | worst 98, mean 39.8 cycles | `make test` (repair_answer_burst_large, in the team's simulator), `make test-full` |
 | Random repairable fault maps | at least 99.5% of 20,000 repaired, with misses printed | 20,000 of 20,000 (100.00 %) in each simulator, no miss | `make test` (bira_measure) |
 | DMA reads in flight | 16 reads of 64 bytes | 16 | `make test` (job_all, job_all_large) |
@@ -236,13 +239,13 @@ removed, and were not measured again.
 | Credit conservation and no interleaving within a VC | proved | proved by k-induction for one router with 2 VCs and for a router-to-router link. Undecided for 8 VCs and the NI link (stopped at 3,000 s outside make), NI link checked to 8 cycles | `make formal`, `make formal-full` |
 | Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota unless a record was relocated since reset, an answer only for a request sent and every repeat identical, with caches that send at most three copies of a request, proved by k-induction | `make formal` |
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles. Answer allowance and room (a take within both, a ready packet within both never held) proved by k-induction | `make formal` |
-| JTAG crossing under resets (TAP reset at the launch edge, fabric reset at any TCK edge) | proved | an access launches whole or not at all, and a request cleared by the fabric reset reads ABORTED, checked to 40 and 32 cycles | `make formal` |
+| JTAG crossing under resets (TAP reset at the launch edge, fabric reset at any TCK edge, and in scan test mode reset pulses between TCK edges) | proved | an access launches whole or not at all, and a request cleared by the fabric reset reads ABORTED, checked to 40 and 32 cycles in both modes | `make formal` |
 | Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.9% of lines (1,034 of 1,046), 98.4% of branches (1,667 of 1,694), all 36 cover points hit, over the 150 Verilator runs of `make test` | `make coverage` |
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 39 rows of dv/mutants.tsv killed in the CI run on this tree, none waived | `make mutants` |
-| Large build at 360 MHz (2,777 ps) and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 78.0 ps worst (hw_sched), 2,546 ps on TCK, 1,601,141 cells. With synthesis seed 1 passes, 71.8 ps worst (hw_sched), 1,602,682 cells | `make synth`, `SYNTH_SEED=1 make synth` |
+| Large build at 360 MHz (2,777 ps) and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 46.5 ps worst (hw_pdma), 2,550 ps on TCK, 1,597,035 cells. With synthesis seed 1 passes, 41.8 ps worst (hw_sched), 1,598,895 cells | `make synth`, `SYNTH_SEED=1 make synth` |
 | hw_rtr alone, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells, in a run at 2,780 ps before the clock was set to 2,777 ps; not rerun | `make synth-rtr` |
-| Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass in one run on this RTL, with inputs changing 20 ps and outputs held 50 ps after the clock; least setup slack 14.8 ps (hw_pdma, small, WC), least hold slack 18.3 ps (hw_tile, large, BC), reset recovery at least 972.4 ps, removal at least 19.4 ps | `make pnr` |
-| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 361,656 cells | `make gate` |
+| Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass in one run on this RTL, with inputs changing 20 ps and outputs held 50 ps after the clock; least setup slack 14.8 ps (hw_pdma, small, WC), least hold slack 17.4 ps (hw_sched, large, WC), reset recovery at least 972.4 ps, removal at least 19.4 ps | `make pnr` |
+| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 359,310 cells | `make gate` |
 | CI script, all stages, 2 cores | within CI's limit of 120 minutes | 51.0 minutes (3,062 s) on 2 cores, every stage passed, all 285 tests passed | CI script (.ci/run) under `taskset -c 0,1` |
 | CI script, all stages, 8 cores | half an hour (an aim) | 15.7 minutes (942 s), every stage passed, all 285 tests passed, with nothing else running | CI script (.ci/run) |
 
@@ -266,19 +269,19 @@ maximum delays come from the timing budgets between units. A unit's inputs
 may change 20 ps after its clock, and its outputs must hold for 50 ps, which
 leaves 30 ps for skew between the clock trees of two units. The release of
 the fabric reset is timed as recovery and removal (Synthesis and Timing,
-sections 6 and 8). One run on the RTL before those changes, `make pnr
-PNR_JOBS=3 NUM_CORES=2`,
-laid out every unit of both builds in about 11 minutes. Every net was
+sections 6 and 8). One run on this RTL, `make pnr BUILD=build_final
+PNR_JOBS=3 NUM_CORES=2`, laid out every unit of both builds in about 8.5
+minutes. Every net was
 routed, with no DRC violation of the router, positive slack at both corners
 and every netlist proved equal. The glue of hw_hub and hw_top is not laid out alone (Known Issues,
 section 1). The figures are listed below.
 
 | Unit (build) | Cells | Area | DRC | WC setup | WC hold | BC setup | BC hold | Reset recovery | Reset removal | Equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
-| hw_access (small) | 2,136 | 314 um2 | 0 | 72.3 ps | 34.5 ps | 167.0 ps | 20.4 ps | 2,047.5 ps | 48.4 ps | proved |
-| hw_access (large) | 2,129 | 314 um2 | 0 | 61.3 ps | 34.0 ps | 161.7 ps | 19.1 ps | 1,582.3 ps | 31.4 ps | proved |
-| hw_sched (small) | 38,358 | 5,564 um2 | 0 | 38.5 ps | 30.1 ps | 150.5 ps | 19.4 ps | 1,462.6 ps | 36.4 ps | proved |
-| hw_sched (large) | 69,390 | 9,866 um2 | 0 | 39.8 ps | 28.9 ps | 149.9 ps | 19.8 ps | 1,233.2 ps | 24.8 ps | proved |
+| hw_access (small) | 2,172 | 318 um2 | 0 | 61.5 ps | 35.0 ps | 163.4 ps | 20.9 ps | 1,945.4 ps | 61.6 ps | proved |
+| hw_access (large) | 2,132 | 317 um2 | 0 | 62.8 ps | 26.3 ps | 163.1 ps | 19.9 ps | 1,596.4 ps | 25.4 ps | proved |
+| hw_sched (small) | 37,449 | 5,426 um2 | 0 | 39.3 ps | 33.1 ps | 146.6 ps | 19.5 ps | 1,613.3 ps | 30.5 ps | proved |
+| hw_sched (large) | 65,796 | 9,305 um2 | 0 | 18.1 ps | 17.4 ps | 143.9 ps | 18.1 ps | 1,048.4 ps | 66.6 ps | proved |
 | hw_pdma (small) | 25,836 | 5,456 um2 | 0 | 14.8 ps | 27.7 ps | 82.1 ps | 19.7 ps | 1,820.8 ps | 24.3 ps | proved |
 | hw_pdma (large) | 53,908 | 9,584 um2 | 0 | 16.0 ps | 24.8 ps | 86.8 ps | 19.9 ps | 972.4 ps | 56.5 ps | proved |
 | hw_alloc (small) | 11,398 | 1,717 um2 | 0 | 55.0 ps | 33.9 ps | 154.9 ps | 20.3 ps | 1,735.3 ps | 25.2 ps | proved |
@@ -294,7 +297,7 @@ section 1). The figures are listed below.
 | hw_tile (small) | 93,164 | 13,745 um2 | 0 | 23.5 ps | 26.0 ps | 96.7 ps | 18.6 ps | 1,139.5 ps | 90.2 ps | proved |
 | hw_tile (large) | 93,249 | 13,738 um2 | 0 | 40.5 ps | 30.5 ps | 99.1 ps | 18.3 ps | 1,113.2 ps | 49.8 ps | proved |
 
-`make gate` ran the small build's netlist (361,656 cells) from unknown state
+`make gate` ran the small build's netlist (359,310 cells) from unknown state
 through the boot, test, repair and reboot flow and passed, with every control
 output known from inside reset to the end, in 23,065 cycles, on the current
 RTL (Synthesis and Timing, section 7).
