@@ -17,5 +17,6 @@ package hw_ref_pkg;
   `include "hw_ref_job.svh"
   `include "hw_ref_pdma.svh"
   `include "hw_ref_slot.svh"
+  `include "hw_ref_allowance.svh"
 
 endpackage
