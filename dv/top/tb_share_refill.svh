@@ -345,6 +345,7 @@ task automatic room_progress(input int unsigned cells);
   refill_shares($sformatf("%0d clusters on chains of %0d cells", refill_count, cells), first, last,
                 1'b0);
   check_allowance(cells, first, last);
+  room_exact("answer room", cells, first.at, last.at);
   report_link("answer room", first, last);
   refill_backlogged("answer room", first, last);
   report_slips("answer room", 1'b0);
@@ -369,6 +370,7 @@ task automatic test_share_room();
     return;
   end
 
+  u_link.log_start();
   allowance_window_open();
   sample_link(first);
   repeat (window) @(posedge clk);
@@ -381,6 +383,7 @@ task automatic test_share_room();
            last.at - first.at, fewest_packets(first));
   refill_shares($sformatf("chains of %0d cells", cells), first, last);
   check_allowance(cells, first, last);
+  room_exact("answer room", cells, first.at, last.at);
   for (int c = 0; c < refill_count; c++) begin
     check(last.packets[c] > first.packets[c],
           $sformatf("cluster %0d launched no SCAN_DATA packet in the window", c));
@@ -528,6 +531,7 @@ task automatic test_share_room_fence();
   if (!judged) note($sformatf("shares before the stop not judged, a cluster has fewer than %0d SCAN_DATA packets",
                               RoomPackets));
   refill_shares("before the stop", first, middle, judged);
+  room_exact("before the stop", cells, first.at, middle.at);
   report_link("before the stop", first, middle);
   refill_backlogged("before the stop", first, middle);
 
@@ -554,6 +558,7 @@ task automatic test_share_room_fence();
   room_windows("after the fence", resume_at, windows, window, after, last);
   u_link.log_on = 1'b0;
   refill_shares("after the fence", after, last, 1'b0);
+  room_exact("after the fence", cells, after.at, last.at, stopped);
   report_link("after the fence", after, last);
   refill_backlogged("after the fence", after, last, stopped);
 

@@ -930,6 +930,7 @@ module tb_top
       `include "tb_share_slow.svh"
       `include "tb_share_refill.svh"
       `include "tb_share_allowance.svh"
+      `include "tb_share_exact.svh"
 
       task automatic run();
         models_init();
