@@ -931,6 +931,7 @@ module tb_top
       `include "tb_share_refill.svh"
       `include "tb_share_allowance.svh"
       `include "tb_share_exact.svh"
+      `include "tb_share_corner.svh"
 
       task automatic run();
         models_init();
@@ -970,6 +971,10 @@ module tb_top
           if (selected("share_refill")) test_share_refill();
           if (selected("share_room")) test_share_room();
           if (selected("share_room_fence")) test_share_room_fence();
+          if (selected("share_allow_slot")) test_share_allow_slot();
+          if (selected("share_allow_mix")) test_share_allow_mix();
+          if (selected("share_allow_ceiling")) test_share_allow_ceiling();
+          if (selected("share_allow_new_job")) test_share_allow_new_job();
         join
       endtask
 
