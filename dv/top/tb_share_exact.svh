@@ -32,9 +32,13 @@ initial begin
   takes_on     = 1'b0;
 end
 
+// PREADY is sampled between edges, where the design's outputs are settled
+always @(negedge clk) begin
+  if (group == GROUP_SHARE && pready === 1'b1) apb_ready_at = cycle;
+end
+
 always @(posedge clk) begin
   if (group == GROUP_SHARE) begin
-    if (pready === 1'b1) apb_ready_at = cycle;
     if (takes_on && hw_harness_pkg::sched_take_valid === 1'b1 &&
         int'(hw_harness_pkg::sched_take_cluster) < int'(Clusters)) begin
       take_at[hw_harness_pkg::sched_take_cluster].push_back(cycle - 1);
@@ -71,8 +75,11 @@ task automatic exact_write_slot(input int unsigned length);
            (cycle - u_link.last_launch) % slot_length == 0) && cycle - start < 1_000) begin
     @(posedge clk);
   end
-  next = u_link.last_launch;
+  next  = u_link.last_launch;
+  start = cycle;
   host_write(HOST_APB, SlotCtrlAddr, 32'(length), "SLOT_CTRL");
+  check(apb_ready_at >= start, $sformatf("no APB access phase seen for the SLOT_CTRL write at cycle %0d",
+                                         start));
   length_write_at.push_back(apb_ready_at);
   length_written.push_back(length);
   u_link.slot_change(length);
