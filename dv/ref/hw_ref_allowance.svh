@@ -45,20 +45,9 @@ class hw_ref_allowance;
   int          packet;
   bit          candidate[AllowanceLimit+1];
 
-  // Slots seen, of them packets and held slots, and the slots at which the
-  // allowance was exactly the ceiling
-  int unsigned slots;
-  int unsigned packets;
-  int unsigned held;
-  int unsigned at_ceiling;
-
   function new(int unsigned cells, int unsigned patterns);
     this.cells    = cells;
     this.patterns = patterns;
-    slots         = 0;
-    packets       = 0;
-    held          = 0;
-    at_ceiling    = 0;
     lose();
   endfunction
 
@@ -137,10 +126,11 @@ class hw_ref_allowance;
     return -1;
   endfunction
 
-  // One slot as seen: a packet sent, or a held slot. With judged low a held
-  // slot may also be for want of a credit or answer room. Returns 0 when no
-  // value left explains the slot, and the tracker then starts again from
-  // every value.
+  // One slot as seen: a packet sent, or a held slot. A held slot adds S only
+  // while the packet is beyond the allowance. With judged low a slot may
+  // also be held for want of a credit or answer room, with the allowance
+  // left as it was. Returns 0 when no value left explains the slot, and the
+  // tracker then starts again from every value.
   function bit observe(int unsigned first_s, int unsigned second_s, bit sent, bit judged);
     bit          next[AllowanceLimit+1];
     int unsigned low;
@@ -159,7 +149,8 @@ class hw_ref_allowance;
         for (int unsigned q = low; q <= high; q++) begin
           covered = (q == 0 || v + s >= AllowanceQuarters * q);
           if (sent && covered) after = v + s - AllowanceQuarters * q;
-          else if (!sent && (!covered || !judged)) after = v + s;
+          else if (!sent && !covered) after = v + s;
+          else if (!sent && !judged) after = v;
           else continue;
           if (after > AllowanceLimit) after = AllowanceLimit;
           next[after] = 1'b1;
@@ -168,21 +159,14 @@ class hw_ref_allowance;
       end
     end
 
-    // Counts and the packet that comes next
-    slots++;
-    if (sent) begin
-      packets++;
-      if (packet == AllowanceSetup) packet = 0;
-      else if (packet >= 0) packet++;
-    end else begin
-      held++;
-    end
+    // The packet that comes next
+    if (sent && packet == AllowanceSetup) packet = 0;
+    else if (sent && packet >= 0) packet++;
     if (!any) begin
       foreach (candidate[v]) candidate[v] = 1'b1;
       return 1'b0;
     end
     candidate = next;
-    if (pinned() && value() == AllowanceLimit) at_ceiling++;
     return 1'b1;
   endfunction
 
