@@ -273,22 +273,22 @@ task automatic test_share_allow_mix();
 endtask
 
 // ============================================================================
-// Allowance at its ceiling while credits bind
+// Credits bound for a while
 // ============================================================================
 
 // Cluster 0 on chains of 1 cell among clusters on chains of 16. Its chains
-// are ready one cycle in 100 for a while, so its credits come back about one
-// packet in 800 cycles, most of its slots are held and its allowance climbs
-// to the ceiling. The others may be held for answer room meanwhile, because
-// its uncredited packets reserve up to 32 entries. At weight 1 its slots
-// are a round apart, which leaves time for a credit between them once its
-// chains are ready again.
-localparam int unsigned     CeilingCluster  = 0;
-localparam int unsigned     CeilingPeriod   = 100;
-localparam longint unsigned CeilingHold     = 4_000;
-localparam int unsigned     CeilingTimeout  = 16_384;
+// are ready one cycle in 100 for a while, so its credits come back about
+// one packet in 800 cycles and many of its slots are held with a packet
+// within its allowance, which leaves the allowance as it was. The others
+// may be held for answer room meanwhile, because its uncredited packets
+// reserve up to 32 entries. At weight 1 its slots are a round apart, which
+// leaves time for a credit between them once its chains are ready again.
+localparam int unsigned     WaitCluster = 0;
+localparam int unsigned     WaitPeriod  = 100;
+localparam longint unsigned WaitHold    = 4_000;
+localparam int unsigned     WaitTimeout = 16_384;
 
-task automatic test_share_allow_ceiling();
+task automatic test_share_allow_wait();
   int unsigned     cells[MaxClusters];
   int unsigned     weights[MaxClusters];
   longint unsigned posted_at;
@@ -300,34 +300,34 @@ task automatic test_share_allow_ceiling();
   int unsigned     run;
   int unsigned     expected;
   int unsigned     value;
-  int              start;
   int unsigned     cost;
-  int unsigned     limit;
+  int unsigned     highest;
+  int              start;
 
   foreach (cells[c]) begin
     cells[c]   = 16;
     weights[c] = c + 1;
   end
-  cells[CeilingCluster] = 1;
+  cells[WaitCluster] = 1;
   corner_start(cells, weights, SlotReset, 4'hF, posted_at);
-  host_write(HOST_APB, REG_PROGRESS_TIMEOUT, CeilingTimeout, "PROGRESS_TIMEOUT");
+  host_write(HOST_APB, REG_PROGRESS_TIMEOUT, WaitTimeout, "PROGRESS_TIMEOUT");
   while (cycle - posted_at < CornerWarm) @(posedge clk);
   from = cycle;
   wait_rounds(CornerRounds / 2);
 
   low_at = cycle;
-  cluster_op(CeilingCluster, CL_OP_SCAN_PATTERN, 1, CeilingPeriod);
-  repeat (CeilingHold) @(posedge clk);
+  cluster_op(WaitCluster, CL_OP_SCAN_PATTERN, 1, WaitPeriod);
+  repeat (WaitHold) @(posedge clk);
   high_at = cycle;
-  cluster_op(CeilingCluster, CL_OP_SCAN_PATTERN, 0, 0);
+  cluster_op(WaitCluster, CL_OP_SCAN_PATTERN, 0, 0);
   wait_rounds(CornerRounds);
   to = cycle;
 
-  // Held slots are judged again from the cluster's first launch after
-  // its chains are ready in every cycle
+  // Slots held within the allowance are allowed from the lowered ready to
+  // the cluster's first launch after it is raised again
   resumed_at = to;
   foreach (u_link.launch_cycle[i]) begin
-    if (u_link.launch_cycle[i] > high_at && u_link.launch_cluster[i] == int'(CeilingCluster)) begin
+    if (u_link.launch_cycle[i] > high_at && u_link.launch_cluster[i] == int'(WaitCluster)) begin
       resumed_at = u_link.launch_cycle[i];
       break;
     end
@@ -339,24 +339,25 @@ task automatic test_share_allow_ceiling();
   end
   compare_window("credits bound for a while", from, to);
 
-  // The first run of packets after the chains are ready again, against the
-  // rule from the allowance ahead of it
-  start = -1;
+  // The highest allowance of the cluster, and its first run of packets
+  // once its chains are ready again against the run that the allowance
+  // ahead of it gives
+  cost    = AllowanceQuarters * allowance_entries(cells[WaitCluster], 1, 0);
+  highest = 0;
+  start   = -1;
   foreach (slot_owner[s]) begin
-    if (exact_slots[s].at >= resumed_at && slot_owner[s] == int'(CeilingCluster)) begin
-      start = s;
-      break;
-    end
+    if (slot_owner[s] != int'(WaitCluster)) continue;
+    if (slot_value[s] > int'(highest)) highest = slot_value[s];
+    if (start < 0 && exact_slots[s].at >= resumed_at) start = s;
   end
   check(start >= 0 && slot_value[start] >= 0,
         $sformatf("no slot of cluster %0d with its allowance known after cycle %0d",
-                  CeilingCluster, resumed_at));
+                  WaitCluster, resumed_at));
   if (!(start >= 0 && slot_value[start] >= 0)) begin
     refill_finish();
     return;
   end
-  cost  = AllowanceQuarters * allowance_entries(cells[CeilingCluster], 1, 0);
-  value = slot_value[start];
+  value    = slot_value[start];
   expected = 0;
   while (value + slot_length >= cost) begin
     value = value + slot_length - cost;
@@ -364,20 +365,20 @@ task automatic test_share_allow_ceiling();
   end
   run = 0;
   for (int s = start; s < slot_owner.size(); s++) begin
-    if (slot_owner[s] != int'(CeilingCluster)) continue;
+    if (slot_owner[s] != int'(WaitCluster)) continue;
     if (!slot_sent[s]) break;
     run++;
   end
-  limit = (AllowanceLimit + slot_length - cost) / (cost - slot_length) + 1;
-  $display("MEASURE allowance at the ceiling: %0d slots of cluster %0d at 128, first run after the chains are ready %0d packets from allowance %0d, the rule gives %0d, %0d at most from 128 at S = %0d and 4k = %0d",
-           exact_tracker[CeilingCluster].at_ceiling, CeilingCluster, run, slot_value[start],
-           expected, limit, slot_length, cost);
-  check(exact_tracker[CeilingCluster].at_ceiling != 0,
-        $sformatf("the allowance of cluster %0d never reached %0d", CeilingCluster, AllowanceLimit));
-  check(run == expected && run <= limit,
-        $sformatf("cluster %0d sent %0d packets in a row from allowance %0d, the rule gives %0d",
-                  CeilingCluster, run, slot_value[start], expected));
-  report_slips("allowance at the ceiling", 1'b0);
+  $display("MEASURE credit wait: cluster %0d held %0d slots with its packet within the allowance, highest allowance %0d, first run after the chains are ready %0d packets from allowance %0d, the rule gives %0d, S = %0d, 4k = %0d",
+           WaitCluster, owned_waits[WaitCluster], highest, run, slot_value[start], expected,
+           slot_length, cost);
+  check(owned_waits[WaitCluster] != 0,
+        $sformatf("cluster %0d held no slot for want of a credit", WaitCluster));
+  check(highest < cost, $sformatf("the allowance of cluster %0d reached %0d, 4k is %0d", WaitCluster,
+                                  highest, cost));
+  check(run == expected, $sformatf("cluster %0d sent %0d packets in a row from allowance %0d, the rule gives %0d",
+                                   WaitCluster, run, slot_value[start], expected));
+  report_slips("credits bound for a while", 1'b0);
   refill_finish();
 endtask
 

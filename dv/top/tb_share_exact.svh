@@ -209,6 +209,7 @@ int unsigned     exact_differences;
 int unsigned     owned_slots[MaxClusters];
 int unsigned     owned_held[MaxClusters];
 int unsigned     owned_exact[MaxClusters];
+int unsigned     owned_waits[MaxClusters];
 int              synced_at[MaxClusters];
 
 function automatic void exact_clusters(int unsigned count, int unsigned weights[MaxClusters],
@@ -279,6 +280,7 @@ task automatic exact_track(input string what, input int unsigned index, input ex
   owned_slots[cluster]++;
   if (!sent) owned_held[cluster]++;
   if (prediction >= 0 && judged) owned_exact[cluster]++;
+  if (!sent && prediction == 1) owned_waits[cluster]++;
   if (synced_at[cluster] < 0 && tracker.pinned()) synced_at[cluster] = int'(index);
 endtask
 
@@ -324,6 +326,7 @@ task automatic compare_exact(input string what, input int unsigned first, input 
     owned_slots[c] = 0;
     owned_held[c]  = 0;
     owned_exact[c] = 0;
+    owned_waits[c] = 0;
     synced_at[c]   = (exact_tracker[c] != null && exact_tracker[c].pinned()) ? 0 : -1;
   end
   foreach (exact_slots[s]) begin
@@ -452,6 +455,7 @@ task automatic follow_jobs(input string what, input int unsigned cluster, input 
   owned_slots[cluster] = 0;
   owned_held[cluster]  = 0;
   owned_exact[cluster] = 0;
+  owned_waits[cluster] = 0;
   synced_at[cluster]   = 0;
   job    = -1;
   in_job = 1'b0;

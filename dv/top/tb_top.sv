@@ -973,7 +973,7 @@ module tb_top
           if (selected("share_room_fence")) test_share_room_fence();
           if (selected("share_allow_slot")) test_share_allow_slot();
           if (selected("share_allow_mix")) test_share_allow_mix();
-          if (selected("share_allow_ceiling")) test_share_allow_ceiling();
+          if (selected("share_allow_wait")) test_share_allow_wait();
           if (selected("share_allow_new_job")) test_share_allow_new_job();
         join
       endtask
