@@ -63,6 +63,12 @@ File                          Contents
 ``tb_share_refill.svh``       Shares behind a 100-cycle memory and with chains of
                               1 or 2 cells, in both builds, and a fence while the
                               answer room binds
+``tb_share_allowance.svh``    Packets and held slots of a window against the
+                              answer allowance
+``tb_share_exact.svh``        Slot by slot comparison with the exact allowance,
+                              take log and slot length history
+``tb_share_corner.svh``       Allowance corners: slot length rewritten, mixed
+                              chains, a credit wait and a new job
 ``hw_sched_probe.sv``         Scheduler's SCAN stream, reset and takes of DMA
                               packets, bound to hw_sched
 ============================  =====================================================
@@ -314,6 +320,76 @@ before the allowance does (Interface Specification, section 10.4), so the
 rule gives no figure. ``share_room_sixteen`` and
 ``share_room_sixteen_staged`` print the allowance's count as a bound beside
 the packets seen, and the held slots, and judge neither.
+
+2.5 Exact allowance
+-------------------
+
+The answer room rows and the allowance tests also judge every slot of each
+measured cluster against the answer allowance of the Interface
+Specification, section 10.3. The model (``hw_ref_allowance`` in the
+reference model) holds a cluster's allowance in quarter entries. A slot
+placed for the cluster carries its next packet of count ``k`` when the
+allowance plus the slot's ``S`` is at least ``4k``, and then leaves the
+lesser of 128 and the allowance plus ``S`` less ``4k``. Otherwise it is a
+held slot and leaves the allowance plus ``S``. A packet of count 0 always
+goes. A ``SCAN_SETUP`` counts 1, and a ``SCAN_DATA`` packet the count of
+section 14.3, which is the bound ``1 + floor(7 / L)`` for chains below 8
+cells. From 8 cells on, packet
+``p`` of a job of ``N`` patterns counts 1 when ``j = floor(8p / L)`` lies
+between 1 and ``N`` and window ``j`` ends within the packet's slices, and 0
+otherwise. Where the packet's number is not known, both counts are
+followed.
+
+The owner of each slot comes from the slot model of section 2.3, with
+every measured cluster backlogged and bound, so each fills ``w`` slots of
+a round with packets or held slots. A slot without a launch is its owner's
+held slot. A launch in another cluster's slot, or in an idle slot of a
+fenced cluster, is a difference.
+
+The model keeps the allowance as the set of values that the slots seen so
+far allow. A comparison that starts in mid-job, as in the answer room
+rows, gives every cluster all 129 values, and each slot removes the values
+that would have given the other outcome. The model is pinned down once one
+value is left. A slot on whose outcome all values left agree is judged
+exactly, and a slot that no value left explains is a difference, after
+which the model starts again from every value. Where ``S`` and ``4k`` have
+a common factor, as 12 and 32 have, values that differ by less than the
+factor give the same slots, so the set keeps that size and every slot is
+still judged exactly. Note that in steady state the slots fix the
+allowance only up to an offset. A design that tests the allowance before
+it adds the slot's ``S`` therefore gives the same steady slots, one slot
+later, and differs only at a job's start and at a change of ``S``, which
+the allowance tests reach.
+
+The ``S`` that a slot adds is the slot length in the cycle of its
+placement. A packet is placed at its choice, one cycle before the take
+that the scheduler probe shows, and a held slot within the 5 cycles before
+its slot starts. A ``SLOT_CTRL`` write is dated by the cycle of its APB
+access phase, and the new length holds from the next cycle. Where a
+placement window holds the write, both lengths are followed. A slot's own
+length is that of its first cycle, and the slots without a launch between
+two launches are rebuilt from those lengths. Within a window that a test
+sets, a slot whose packet is within the allowance may also be held, for
+want of a credit or answer room, and it leaves the allowance as it was.
+The model then follows the allowance exactly through the window, and only
+whether such a slot may be held is not judged.
+
+For every cluster the comparison prints its slots, its held slots, the
+slots judged exactly and the slot at which its model was pinned down. The
+first 12 differences are printed with the slot's index, cycle and cluster,
+the outcome expected with the allowance and ``S`` behind it, and the slot
+seen. Any difference fails the test.
+
+``share_allow_new_job`` follows one cluster from admission instead. Its job's
+first data packets are read after admission and its turns can then be
+passed, which the slot model does not follow. The other clusters run chains
+of 16 cells, which the allowance never holds, and neither their credits nor
+the answer room bind, so every slot without a launch is the tested
+cluster's held slot and no slot model is needed. At each ``SCAN_SETUP`` the
+model starts from 0 with the ``SCAN_SETUP`` next, so the job's first slot
+must carry it. After the job's last data packet the cluster has no slot
+until the next ``SCAN_SETUP``, and a slot without a launch there is a
+difference.
 
 3. Tests
 ========
@@ -693,7 +769,67 @@ Test                            Stimulus and checks
 ``share_room_fence_large_c4``   ``share_room_fence_large`` with cluster 4 (weight 1)
                                 stopping 12,000 cycles after the posts, with one
                                 window on each side.
+``share_allow_slot``            Small build, clusters 0 to 3 at weights 1 to 4 on
+                                chains of 1 cell with ``N = 1,600 * w``, every job
+                                posted at once at ``S = 13``. From 3,000 cycles
+                                after the posts the link runs 40 rounds at 13,
+                                then ``SLOT_CTRL`` is written to 15 at a slot
+                                start, and 40 rounds later back to 13 for 40 more.
+                                Every slot must follow the exact allowance with
+                                the ``S`` of its placement (section 2.5). In each
+                                of the three spans every cluster must send the
+                                packets that the ``S`` of its slots gives,
+                                ``w * S / 32`` a round, within one packet.
+``share_allow_mix``             Small build, chains of 1, 2, 3 and 16 cells on
+                                clusters 0 to 3 at weights 1 to 4, with ``N`` of
+                                1,600, 800, 540 and 200 times ``w``, at
+                                ``S = 12``. Over 120 rounds from 3,000 cycles
+                                after the posts every slot must follow the exact
+                                allowance, each cluster must have its weight's
+                                share of the slots within one turn, and its
+                                packets within one of ``w * S / 4k`` a round, or
+                                one a slot where ``4k`` is at most ``S``. Clusters
+                                2 and 3 (counts 3, and 0 or 1) must hold no slot.
+                                The flit shares are printed.
+``share_allow_wait``            Small build, clusters 0 to 3 at weights 1 to 4,
+                                cluster 0 on chains of 1 cell and the others on
+                                16 cells, with ``PROGRESS_TIMEOUT`` at 16,384.
+                                After 20 rounds from 3,000 cycles after the
+                                posts, the chains of cluster 0 are ready one
+                                cycle in 100 for 4,000 cycles and then in every
+                                cycle for 40 rounds. From the cycle in which its
+                                ready is lowered to its first launch after it is
+                                raised again, a slot whose packet is within the
+                                allowance may be held, because its credits bind
+                                and its uncredited packets keep the others short
+                                of answer room. Every slot must follow the exact
+                                allowance. Cluster 0 must hold slots with its
+                                packet within the allowance, its allowance must
+                                stay below ``4k``, and its first run of packets
+                                once its chains are ready again must be the run
+                                that the allowance ahead of it gives, one packet
+                                at ``S = 13``.
+``share_allow_new_job``         Small build, clusters 0 to 2 at weights 1 to 3 on
+                                chains of 16 cells, and cluster 3 at weight 2 on
+                                chains of 1 cell. From 3,000 cycles after the
+                                first three jobs, cluster 3 gets a job of 71
+                                patterns (9 data packets) and a long one behind
+                                it in its ring, so the second is admitted as soon
+                                as the first has ended. The first job must end
+                                OK. Cluster 3 is followed from each admission
+                                (section 2.5), so each job's first slot must carry
+                                its ``SCAN_SETUP`` and its allowance must start
+                                from 0. The rule leaves the first job an
+                                allowance of 7, and a second job that kept it
+                                would differ from its fifth slot on.
 ==============================  ======================================================
+
+The ``share_room`` and ``share_room_fence`` rows of up to 8 clusters also
+compare each window with the exact allowance, each cluster's model pinned
+down by the slots of the window (section 2.5). In ``share_room_fence`` the
+stopped cluster has idle slots in the window after its fence. The rows of 16
+clusters print that they are not compared, because a cluster whose packet
+has not landed is passed there.
 
 In ``share_slow`` and ``share_slow_fence`` the scan host of cluster 15 takes
 8 slices in 128 cycles, where its 4 slots of a round of 20 at ``S = 13``
@@ -769,8 +905,9 @@ the team's simulator only in ``make test-full``, and the rows of the slot
 length sweep (names ending in ``_s9`` to ``_s12``) only in ``make
 test-full`` in both simulators.
 ``share_slow`` and ``share_slow_fence`` run in the team's simulator in
-``make test``. The refill and answer room tests run in the team's simulator
-in ``make test``, those without ``large`` in their names in the small build.
+``make test``. The refill, answer room and allowance tests run in the
+team's simulator in ``make test``, those without ``large`` in their names in
+the small build.
 
 5. Results
 ==========
@@ -1449,3 +1586,82 @@ was run outside the test list with the stop of cluster 4 at 12,260 and
 12,520 cycles, one and two rounds later. It failed in both, with worst
 changes of +3.10% (cluster 5) and -3.17% (cluster 5), so the change takes
 either sign with the phase of the stop.
+
+5.12 Exact allowance
+--------------------
+
+The answer room rows and the allowance tests ran with the comparison of
+section 2.5 in the team's simulator, with ``make test JOBS=2 COVERAGE=0``
+and ``ONLY='^share_(room|allow)'``, at the seeds of the test list, on three
+designs. The first tests the allowance before it adds the slot's ``S`` and
+shares a short answer room by claims. The second has no claims and counts
+a slot's own ``S`` towards its packet, but adds ``S`` at every held slot.
+The third is the current design, where a held slot adds ``S`` only while
+its packet is beyond the allowance (Interface Specification, section
+10.3). The verdicts of the allowance tests are listed below, with the
+number of differing slots in brackets.
+
+=========================  ==========  ==========  ==========  ======  ===========================================
+Test                       First       Second      Current     Cycles  Result on the current design
+=========================  ==========  ==========  ==========  ======  ===========================================
+``share_allow_slot``       fail (8)    pass        pass        19,965  1,182 slots, 1,154 judged exactly. 15, 19
+                                                                       and 16 packets of cluster 0 against 15.4,
+                                                                       18.8 and 16.3 at ``S`` of 13, 15 and 13,
+                                                                       every other cluster within 0.5
+``share_allow_mix``        pass        pass        pass        17,730  1,198 slots, 1,192 judged exactly. Slot
+                                                                       shares of 0.1002, 0.2003, 0.2988 and
+                                                                       0.4007, no held slot on chains of 3 or 16
+                                                                       cells, 45 and 180 packets on chains of 1
+                                                                       and 2 cells against 45.0 and 180.0
+``share_allow_wait``       fail (1)    fail (1)    pass        15,142  16 slots of cluster 0 held with its packet
+                                                                       within the allowance, highest allowance
+                                                                       31, one packet after the wait from an
+                                                                       allowance of 21
+``share_allow_new_job``    fail (2)    pass        pass        9,072   Both jobs of cluster 3 start with their
+                                                                       ``SCAN_SETUP``. The first job of 9 data
+                                                                       packets takes 23 slots, 13 of them held,
+                                                                       and leaves an allowance of 7
+=========================  ==========  ==========  ==========  ======  ===========================================
+
+Each difference on the earlier designs is the one that their rule
+predicts. In ``share_allow_slot`` the first design differs once for each
+cluster after each write. At its first slot of 15 cycles it held a packet
+that the allowance of 18 and the new ``S`` cover, and after the return to
+13 it sent a packet with an allowance of 17 that the new ``S`` does not
+cover. In ``share_allow_new_job`` the first design placed a held slot
+before each ``SCAN_SETUP`` (slots 15 and 123). In ``share_allow_wait`` the
+slots held for credits raised the allowance on both earlier designs, and
+cluster 0 sent 6 packets in a row once its chains were ready again, where
+the rule gives one. The first of them beyond the allowance (slot 527, cycle
+10,072, allowance 2) is the difference counted, and the run check fails
+as well.
+
+Every answer room row of up to 8 clusters had no differing slot on the
+current design. The slots compared are listed below, with the slots judged
+exactly and the held slots. The slots of a fenced cluster are idle and are
+not judged.
+
+==============================  ==================  ===============  ===============  =========
+Test                            Window              Slots            Judged exactly   Held
+==============================  ==================  ===============  ===============  =========
+``share_room``                  Answer room         1,201            1,173            713
+``share_room_l2``               Answer room         926              902              172
+``share_room_l2_large``         Answer room         1,218            1,179            228
+``share_room_l2_large_four``    Answer room         926              902              172
+``share_room_large``            Answer room         2,429            2,377            1,443
+``share_room_fence``            Before, after       1,274, 1,261     1,246, 734       757, 449
+``share_room_fence_c2``         Before, after       1,274, 1,279     1,246, 878       757, 532
+``share_room_fence_c0``         Before, after       1,274, 1,265     1,246, 1,119     757, 677
+``share_room_fence_l2``         Before, after       1,275, 1,274     1,256, 751       239, 144
+``share_room_fence_large``      Before, after       1,268, 1,272     1,203, 988       751, 606
+``share_room_fence_large_c4``   Before, after       631, 623         574, 544         375, 353
+==============================  ==================  ===============  ===============  =========
+
+On the second design these rows had no differing slot either. On the
+first design they had none apart from the windows after the fence of
+``share_room_fence_large`` (189 slots) and ``share_room_fence_large_c4``
+(116), where the claims set the rates. ``share_room_sixteen`` and
+``share_room_sixteen_staged`` print that they are not compared. Every row
+passed on the current design, ``share_room_fence_large_c4`` included. A
+small-build row took 2 s to 8 s of wall time and a large-build row 9 s to
+18 s, with other runs sharing the machine.
