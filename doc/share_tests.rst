@@ -1665,3 +1665,9 @@ first design they had none apart from the windows after the fence of
 passed on the current design, ``share_room_fence_large_c4`` included. A
 small-build row took 2 s to 8 s of wall time and a large-build row 9 s to
 18 s, with other runs sharing the machine.
+
+The four allowance tests also ran in Verilator on the current design, with
+``make test-verilator ONLY='share_allow_' COVERAGE=0``. They passed with
+the figures of the team's simulator, in 5 s to 10 s each after a build of
+423 s of processor time, whose verilation alone allocated 17.6 GB. The
+answer room rows were not run in Verilator with the comparison.
