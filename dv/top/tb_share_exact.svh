@@ -424,6 +424,7 @@ task automatic room_exact(input string what, input int unsigned cells, input lon
     patterns[c] = refill_jobs[c].patterns;
   end
   exact_clusters(refill_count, weights, lengths, patterns);
+  if (length_write_at.size() == 0) length_base = slot_length;
   compare_window(what, from, to, fenced);
 endtask
 
