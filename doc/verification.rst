@@ -1133,8 +1133,11 @@ other ``job_`` and ``pdma_`` test in the team's simulator.
 The simulator that runs each test in ``make test`` and its processor time
 there, in seconds, are listed below. The time is that of the runs of section
 2.3, rounded, and the runner starts the longest work first by it. Rows marked
-``make test-full only`` are the slot length sweep. The table is printed from
-dv/tests.list by ``python3 scripts/run_tests.py --table``.
+``make test-full only`` are the slot length sweep. The rows of
+``path_test_mode_tap_pulse``, the ``share_room_fence`` rows and the
+``share_allow`` rows were added after those runs, and their times are
+estimates. The table is printed from dv/tests.list by ``python3
+scripts/run_tests.py --table``.
 
 ===============================  ====================  ==========
 Test                             make test             Time (s)
@@ -1337,6 +1340,7 @@ Test                             make test             Time (s)
 ``pdma_end_causes``              team's simulator      1
 ``pdma_axi_desc_error``          team's simulator      1
 ``pdma_axi_data_error``          team's simulator      1
+``pdma_take_at_error``           team's simulator      1
 ``pdma_axi_log_error``           team's simulator      1
 ``pdma_axi_status_error``        team's simulator      1
 ``pdma_log_wrap``                team's simulator      1
@@ -1346,12 +1350,14 @@ Test                             make test             Time (s)
 ``pdma_fabric_reset``            team's simulator      1
 ``pdma_regs``                    team's simulator      1
 ``pdma_random``                  team's simulator      1
+``pdma_answers``                 team's simulator      1
 ``pdma_all_clusters_large``      team's simulator      1
 ``pdma_reads_in_flight_large``   team's simulator      2
 ``pdma_staging_large``           team's simulator      1
 ``pdma_fence_large``             team's simulator      1
 ``pdma_regs_large``              team's simulator      1
 ``pdma_random_large``            team's simulator      1
+``pdma_answers_large``           team's simulator      1
 ``job_regs``                     Verilator             5
 ``job_one``                      Verilator             7
 ``job_one_test_mode``            Verilator             5
@@ -1411,6 +1417,27 @@ Test                             make test             Time (s)
 ``share_isolation_mid_turn``     team's simulator      272
 ``share_slow``                   team's simulator      327
 ``share_slow_fence``             team's simulator      214
+``share_isolation_held``         team's simulator      272
+``share_refill``                 team's simulator      15
+``share_refill_large``           team's simulator      40
+``share_refill_large_four``      team's simulator      45
+``share_room``                   team's simulator      10
+``share_room_l2``                team's simulator      10
+``share_room_l2_large``          team's simulator      50
+``share_room_l2_large_four``     team's simulator      50
+``share_room_large``             team's simulator      50
+``share_room_sixteen``           team's simulator      50
+``share_room_sixteen_staged``    team's simulator      50
+``share_room_fence``             team's simulator      10
+``share_room_fence_c2``          team's simulator      10
+``share_room_fence_c0``          team's simulator      10
+``share_room_fence_l2``          team's simulator      10
+``share_room_fence_large``       team's simulator      40
+``share_room_fence_large_c4``    team's simulator      30
+``share_allow_slot``             team's simulator      10
+``share_allow_mix``              team's simulator      10
+``share_allow_wait``             team's simulator      10
+``share_allow_new_job``          team's simulator      10
 ``share_fair_s9``                make test-full only   243
 ``share_isolation_s9``           make test-full only   291
 ``share_weights_s9``             make test-full only   246
