@@ -701,9 +701,10 @@ Signal               Meaning
 ===================  ===============================================================
 
 A packet of count ``k`` is within its allowance when ``allowance_q + S``
-is at least ``4k``. A held slot sets ``allowance_q`` to the lesser of 128
-and ``allowance_q + S``, and a take to the lesser of 128 and
-``allowance_q + S - 4k``. The allowance is cleared in every cycle in which
+is at least ``4k``. A held slot placed while the packet is not within its
+allowance sets ``allowance_q`` to the lesser of 128 and ``allowance_q + S``,
+one placed for a packet within it leaves ``allowance_q`` unchanged, and a
+take sets it to the lesser of 128 and ``allowance_q + S - 4k``. The allowance is cleared in every cycle in which
 the cluster is not ACTIVE or its job is not Admitted, so a slot placed in
 such a cycle adds nothing.
 
@@ -1460,6 +1461,27 @@ Formal tasks ``serve``, ``room``, ``slot``,          Proved by k-induction
 Formal task ``answers_bmc``                          No failure to its bound of 10 cycles
 Formal task ``answers`` (k-induction)                Not run, as in CI
 ``make mutants MUTANTS_ONLY='^sched$' JOBS=3``       All 6 rows of hw_sched killed
+===================================================  ==========================================
+
+11.11 Allowance held-slot rule
+------------------------------
+
+The runs on the current RTL, in which a held slot adds ``S`` only while its
+packet is beyond its allowance (section 6.8), are listed below. The fence
+rows count their rates over whole allowance periods of 32 rounds.
+
+===================================================  ==========================================
+Run                                                  Result
+===================================================  ==========================================
+``make lint``                                        No warning in either build
+``make test-team`` over the ``share_``, ``job_``,    141 passed, 0 failed, the six
+``path_``, ``pace_``, ``fence_``, ``top_`` and       ``share_room_fence`` rows at 0.00% change
+``repair_`` rows
+Formal task ``room`` of ``formal/sched/sched.sby``   Proved by k-induction in 10 s
+``make synth``, ``SYNTH_SEED=1 make synth``          Pass, 78.8 ps and 41.8 ps for hw_sched
+                                                     (Synthesis and Timing, section 4)
+``make pnr``                                         Both builds pass, 39.3 ps (small) and
+                                                     18.1 ps (large) of setup slack at WC
 ===================================================  ==========================================
 
 12. Known limits
