@@ -1009,8 +1009,8 @@ exclusions of section 6.3 are listed below.
 =============  ==================  ==================
 Unit           Line points         Branch points
 =============  ==================  ==================
-hw_access      100.0% (87/87)      100.0% (106/106)
-hw_sched       98.5% (255/259)     96.1% (319/332)
+hw_access      100.0% (88/88)      100.0% (108/108)
+hw_sched       98.3% (237/241)     95.8% (299/312)
 hw_pdma        99.2% (131/132)     99.3% (286/288)
 hw_alloc       100.0% (98/98)      99.5% (181/182)
 hw_ni          98.6% (71/72)       98.1% (151/154)
@@ -1021,7 +1021,7 @@ hw_bira        100.0% (84/84)      100.0% (90/90)
 hw_lrc         100.0% (131/131)    98.9% (174/176)
 Common pieces  100.0% (15/15)      97.2% (35/36)
 Top glue       100.0% (4/4)        100.0% (16/16)
-Total          98.9% (1034/1046)   98.4% (1667/1694)
+Total          98.8% (1017/1029)   98.4% (1649/1676)
 =============  ==================  ==================
 
 The total and every unit are above the target of 90% in both kinds, and all
@@ -1048,7 +1048,7 @@ Stage                      Work
 =========================  ======================================================
 ``make lint``              Verilator and slang lint of both builds
 ``make test``              Every test but the 16 sweep rows, once, in the
-                           simulator of its row: 135 runs of the team's
+                           simulator of its row: 146 runs of the team's
                            simulator, 5 Verilator builds with coverage and 150
                            Verilator runs, in one pool of cores
 ``make coverage``          Figures and cover points from the Verilator runs
@@ -1060,35 +1060,35 @@ Stage                      Work
 
 The script was run on a clean clone of the present tree with an empty HOME,
 restricted to 2 cores (``taskset -c 0,1``), with no other simulation on
-those cores. It passed every stage in 3,062 s (51.0 minutes), within CI's
+those cores. The commits after that clone change documents only. It passed
+every stage in 3,046 s (50.8 minutes), within CI's
 limit of 120 minutes on 2 cores. Its stages are listed below. The total
 also holds the package installation at its start.
 
 =========================  ============  ==============
 Stage                      Wall time     Processor time
 =========================  ============  ==============
-``make lint``              25 s          25 s
-``make test``              2,421 s       4,834 s
+``make lint``              27 s          26 s
+``make test``              2,546 s       5,003 s
 ``make coverage``          3 s           3 s
 ``make elab``              1 s           1 s
-``make openocd``           72 s          121 s
-``make mutants``           131 s         257 s
-``make formal``            409 s         659 s
-Total                      3,062 s
+``make openocd``           64 s          111 s
+``make mutants``           122 s         238 s
+``make formal``            283 s         556 s
+Total                      3,046 s
 =========================  ============  ==============
 
-``make test`` passed all 285 tests. The clone still listed
-``share_room_l2`` in Known Issues, which the tree no longer does, so the
-script counted it apart, and it passed. ``make mutants`` killed all 39
-rows, and every task of ``make formal`` passed, the answer room task
-(``sched@room``) taking 162 s. ``make coverage`` counted 150 Verilator runs
-and gave 98.9% of lines (1,034 of 1,046) and 98.4% of branches (1,667 of
-1,694), with all 36 cover points hit.
+``make test`` passed all 296 tests. ``make mutants`` killed all 39 rows, and
+every task of ``make formal`` passed, the three of ``make formal-full``
+named as not run. ``make coverage`` counted 150 Verilator runs and gave
+98.8% of lines (1,017 of 1,029) and 98.4% of branches (1,649 of 1,676),
+with all 36 cover points hit.
 
-The script was also run on all 8 cores, on a clean clone of the present
-tree with an empty HOME and nothing else running. It passed every stage in
-942 s (15.7 minutes), within the aim of half an hour, with all 285 tests
-passed. Its stages are listed below.
+The script was last run on all 8 cores on an earlier tree, which had 285
+tests and the answer room claims, on a clean clone with an empty HOME and
+nothing else running. It passed every stage in 942 s (15.7 minutes),
+within the aim of half an hour. It was not run on 8 cores on the present
+tree. Its stages are listed below.
 
 =========================  ============  ==============
 Stage                      Wall time     Processor time

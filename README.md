@@ -240,20 +240,19 @@ alone, which the design adds.
 | Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota unless a record was relocated since reset, an answer only for a request sent and every repeat identical, with caches that send at most three copies of a request, proved by k-induction | `make formal` |
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles. Answer allowance and room (a take within both, a ready packet within both never held) proved by k-induction | `make formal` |
 | JTAG crossing under resets (TAP reset at the launch edge, fabric reset at any TCK edge, and in scan test mode reset pulses between TCK edges) | proved | an access launches whole or not at all, and a request cleared by the fabric reset reads ABORTED, checked to 40 and 32 cycles in both modes | `make formal` |
-| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.9% of lines (1,034 of 1,046), 98.4% of branches (1,667 of 1,694), all 36 cover points hit, over the 150 Verilator runs of `make test` | `make coverage` |
+| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (1,017 of 1,029), 98.4% of branches (1,649 of 1,676), all 36 cover points hit, over the 150 Verilator runs of `make test` | `make coverage` |
 | One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 39 rows of dv/mutants.tsv killed in the CI run on this tree, none waived | `make mutants` |
 | Large build at 360 MHz (2,777 ps) and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 46.5 ps worst (hw_pdma), 2,550 ps on TCK, 1,597,035 cells. With synthesis seed 1 passes, 41.8 ps worst (hw_sched), 1,598,895 cells | `make synth`, `SYNTH_SEED=1 make synth` |
 | hw_rtr alone, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells, in a run at 2,780 ps before the clock was set to 2,777 ps; not rerun | `make synth-rtr` |
 | Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass in one run on this RTL, with inputs changing 20 ps and outputs held 50 ps after the clock; least setup slack 14.8 ps (hw_pdma, small, WC), least hold slack 17.4 ps (hw_sched, large, WC), reset recovery at least 972.4 ps, removal at least 19.4 ps | `make pnr` |
 | Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 359,310 cells | `make gate` |
-| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 51.0 minutes (3,062 s) on 2 cores, every stage passed, all 285 tests passed | CI script (.ci/run) under `taskset -c 0,1` |
-| CI script, all stages, 8 cores | half an hour (an aim) | 15.7 minutes (942 s), every stage passed, all 285 tests passed, with nothing else running | CI script (.ci/run) |
+| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 50.8 minutes (3,046 s) on 2 cores, every stage passed, all 296 tests passed | CI script (.ci/run) under `taskset -c 0,1` |
+| CI script, all stages, 8 cores | half an hour (an aim) | 15.7 minutes (942 s), every stage passed, all 285 tests passed, with nothing else running, on an earlier tree (with the answer room claims); not run on 8 cores on this tree | CI script (.ci/run) |
 
 `make test` runs each test once, in the simulator that its row of
 dv/tests.list names, and `make coverage` counts its Verilator runs. The CI
-script passed every stage on 2 cores in 51.0 minutes on the tree before
-those changes, with all
-285 tests passed (Verification Plan, section 6.6). `make test-full` runs every test in
+script passed every stage on 2 cores in 50.8 minutes on this tree, with all
+296 tests passed (Verification Plan, section 6.6). `make test-full` runs every test in
 both simulators and was not run whole on this RTL. The unit documents and
 test plans give the other measured figures, such as the router's stream
 rates, the SCAN payload and the slot length sweep, and Synthesis and Timing
