@@ -1352,15 +1352,18 @@ Answers charged to a job's packets (``SCAN_RESULT`` and ``COMPL`` of unit
 SCAN) do not enter the completion queue. They enter the job event queue, in
 arrival order, and the DMA takes them from there (section 14.5). When a job
 ends, the scheduler places an end event with the job's status behind the
-job's last answer. The job event queue holds 48 entries: 32 for answers and
-one end event for each cluster.
+job's last answer. The job event queue holds 8 answer entries and one end
+event for each cluster of the build (36 entries in the small build, 144 in the
+large). A cluster's 8 answer entries are its own, so they hold a packet of
+the largest count (section 14.3) and no other cluster's answers use them.
 
-Answer entries are reserved as for the completion queue (section 7). A
-``SCAN_SETUP`` of a job reserves 1 entry and a ``SCAN_DATA`` packet of a job
-reserves the count that the DMA gives with the packet (section 14.3). That
-count is 0 or 1 when ``L`` is at least 8 and the bound ``1 + floor(7 / L)``
-otherwise. The answer entries that are neither queued nor reserved are the
-free entries. Each entry of a cluster's window of uncredited SCAN packets
+Answer entries are reserved as for the completion queue (section 7), each
+packet in its own cluster's entries. A ``SCAN_SETUP`` of a job reserves 1
+entry and a ``SCAN_DATA`` packet of a job reserves the count that the DMA
+gives with the packet (section 14.3). That count is 0 or 1 when ``L`` is at
+least 8 and the bound ``1 + floor(7 / L)`` otherwise. A cluster's answer
+entries that hold none of its queued answers and none of its packets'
+reservations are its free entries. Each entry of a cluster's window of uncredited SCAN packets
 records whether it is a job's or a host's packet.
 
 Each cluster has an answer allowance, counted in quarter entries, which
@@ -1379,29 +1382,23 @@ with none.
 
 A job packet that is ready, whose cluster holds a SCAN credit and has no
 host SCAN packet uncredited, and that is within its allowance is sent when
-the free entries cover its count. Otherwise it is held, and a packet within
-its allowance that the free entries do not cover is short of answer room.
-The free entries that a choice sees already exclude the packets chosen in
-earlier cycles, so packets chosen in consecutive cycles never reserve more
-than the free entries. Entries given back at a credit become free one cycle
-later than the credit takes effect. A packet short of answer room is held
-until the free entries cover its count, and the packets that it misses
-meanwhile are not made up.
+its cluster's free entries cover its count. Otherwise it is held, and a
+packet within its allowance that its cluster's free entries do not cover is
+short of answer room. The free entries that a choice sees already exclude
+the packets chosen in earlier cycles. Entries given back at a credit become
+free one cycle later than the credit takes effect. A packet short of answer
+room is held until its cluster's free entries cover its count, and the
+packets that it misses meanwhile are not made up.
 
 The allowance lends a cluster a quarter entry for each cycle of the slots
-placed for it. The entries that a cluster reserves therefore average at
-most a quarter entry a cycle, and all clusters together hold on average at
-most a quarter of the cycles from a packet's choice to its credit or the
-DMA's take of its last answer, whichever comes later. The answer room can run short only while that time exceeds about 96 cycles
-(the 32 entries less one packet of 8, times 4), or while a cluster whose
-answers have stopped or slowed keeps the entries of its uncredited packets,
-up to 4 packets' counts. While it is short, neither the shares of section
-10.4 nor the rates of the other clusters are guaranteed. The entries then
-go to the packets that they cover when the round robin reaches them, and a
-packet of a larger count can wait while packets of smaller counts take the
-entries as they free. Which slots are held for room, like those held for a
-credit, is free. The slots held by the allowance follow from the rules
-above.
+placed for it, so the entries that its packets reserve average at most a
+quarter entry for each such cycle. A cluster runs short of answer room only
+through its own packets, when its
+answers or credits are slow or the DMA is slow to take its answers. Its
+held turns keep its share of slots (section 10.4), and the answers, credits
+and slots of the other clusters do not change. Which slots are held for
+room, like those held for a credit, is free. The slots held by the
+allowance follow from the rules above.
 
 While the allowance alone holds a cluster whose packets have count ``k``,
 its packets and held slots repeat every ``4k`` of its slots, of which ``S``
@@ -1508,10 +1505,9 @@ shorten nor lengthen it. A backlogged cluster of weight ``w`` fills ``w``
 slots in each round with 9-flit packets or held slots, so after a fence
 the round keeps its length in cycles and the other clusters' rates do not
 change, as long as no launch slips. This holds also for a cluster that its
-credits or its answer allowance limit, because its held turn takes as many
-slots as its weight and its allowance grows only with its own slots
-(section 10.3). It does not hold while the answer room is short (section
-10.3). Each held slot is counted in ``SLOT_IDLE``, and the idle
+credits, its answer allowance or its answer room limit, because its held
+turn takes as many slots as its weight, its allowance grows only with its
+own slots and its answer entries are its own (section 10.3). Each held slot is counted in ``SLOT_IDLE``, and the idle
 slots of a draining or fenced cluster are not. While the classes are backlogged
 and no credit or allowance holds them, the link carries 8 payload flits
 every ``S`` cycles. A SCAN packet shorter than 9 flits takes a whole slot but is
@@ -2083,8 +2079,8 @@ Count of each packet  8    4    3    2
 ====================  ===  ===  ===  =======
 
 A packet's reservation lasts until its credit, so jobs with ``L`` below 8 are
-limited by the 32 answer entries, not by the link, and share them as
-section 10.3 describes. A packet with a count of
+limited by their cluster's 8 answer entries (section 10.3), not by the link.
+A packet with a count of
 0 is sent without waiting for room in the job event queue.
 
 A packet that is given 0 can still cause one answer. When an abort of the
