@@ -850,7 +850,8 @@ saturates, answers slower than the allowance assumes with mixed counts and
 packet, and a fabric reset in mid-job. The quarter-entry arithmetic at
 ``S`` of 9 to 15 and counts of 0 to 8, the allowance's range and width and
 the average of the reserved entries were recomputed, and found sound. A3,
-A4, A6 and A7 were fixed after the review. A1, A2 and A5 are not.
+A4, A6 and A7 were fixed after the review, and A2 needs no fix. A1 and A5 are
+not fixed.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
@@ -867,13 +868,13 @@ A1   Large build, weights 1 to 4 twice, S = 13, every    critical  None. The all
      packet fits, and the other clusters lose 13% to
      73% of their packets for the whole job. A stopped
      cluster does the same until its fence.
-A2   A ring restarts after a job that ended ERROR with   major     None. Not caused by the allowance. Listed in Known  None.
-     its scan run open. The scan host ends the old run             Issues, section 4.
-     and offers its COMPL in the cycle in which it
-     releases the new job's SCAN_SETUP, and the NI can
-     send the CREDIT first (Interface Specification,
-     section 7 orders only SCAN_RESULT messages before
-     a release). The set-up's entry is released, the
+A2   A ring restarts after a job that ended ERROR with   major     None needed. The scan host raises a packet's        None.
+     its scan run open. The scan host ends the old run             release only in the cycle after the NI has taken
+     and offers its COMPL in the cycle in which it                 the packet's last message, and a set-up's COMPL
+     releases the new job's SCAN_SETUP, and the NI can             is such a message, so the NI counts the credit
+     send the CREDIT first (Interface Specification,               after the COMPL has entered its outbound queue
+     section 7 orders only SCAN_RESULT messages before             and CTRL order from one source is kept (Interface
+     a release). The set-up's entry is released, the               Specification, section 7).
      COMPL is charged to a later packet with an entry
      reserved, and that packet's SCAN_RESULT finds no
      reservation. The DMA counts no result and the job

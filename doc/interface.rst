@@ -492,7 +492,7 @@ packets return in a ``SCAN_RESULT``:
   its unit's one-deep command buffer.
 * A SCAN credit is returned when the scan host reports the packet as
   processed, which it does only after it has handed to the NI every
-  ``SCAN_RESULT`` that the packet's slices caused. When the packet's last
+  ``SCAN_RESULT`` and ``COMPL`` that the packet caused. When the packet's last
   slice ends a window ``k >= 1`` (section 8.3), the ``SCAN_RESULT`` of that
   window is the packet's last answer. It carries the credit in its
   ``credit`` field, and no ``CREDIT`` message counts it. Otherwise the
@@ -1528,8 +1528,9 @@ The shares above hold for up to 8 admitted clusters at weights 1 to 4 and a
 read latency of 100 cycles. With more admitted clusters the 32 staging slots
 cannot give every cluster its 4 packets (section 14.3), a cluster whose next
 packet has not landed is passed, and the shares move towards an even split.
-With 16 admitted clusters every cluster gets about 6.25% of the link,
-whatever its weight.
+With 16 admitted clusters on chains of 3 cells or more, every cluster gets
+about 6.25% of the link, whatever its weight. On shorter chains the split is
+not specified.
 
 10.5 Fencing
 ------------

@@ -344,13 +344,6 @@ is not checked                         of two units, which the top's clock tree 
                                        not laid out, so no step checks it, and the outputs of the glue
                                        registers of hw_hub and hw_top (reset and power synchronizers)
                                        are not checked against the 50 ps hold of a source.
-mode                                   crossing without its synchronizer. A pulse of ``rst_ni`` that
-                                       falls and rises between the edge that loads the request fields
-                                       and the launch edge, with no TCK edge inside it, clears the
-                                       fields while the request can still rise, so an access to address
-                                       0 could be launched. In functional mode the TCK-side reset lasts
-                                       at least two TCK edges, so this cannot occur. No test or proof
-                                       covers the case.
 Answer allowance costs throughput on   Each slot lends its cluster ``S / 4`` answer entries, so a
 short chains                           cluster whose job runs chains of 1 cell fills at most 13 of
                                        every 32 of its slots with packets at ``S = 13``, and one on
@@ -380,16 +373,6 @@ Answer room can still run short        The allowance keeps the answer room from 
                                        another's, and it is not mended. No test runs such a cluster,
                                        answers slower than 96 cycles or measures how long a packet
                                        waits for room.
-A set-up's completion can follow its   The design review found that the scan host's COMPL that ends an
-credit                                 earlier run, offered in the cycle of a SCAN_SETUP's credit, can
-                                       reach the controller after the credit, because section 7 of the
-                                       Interface Specification orders only SCAN_RESULT messages before
-                                       a release. The COMPL is then charged to a later packet of the
-                                       job with an entry reserved, the first answer the DMA sees is
-                                       taken as the set-up's answer, and that packet's own result finds
-                                       no reservation, so the job can end ERROR with cause RESULTS
-                                       (Design Review, section 13, finding A2). No test or run covers
-                                       the case and it is not mended.
 A held turn can lose a slot at S of    The design review worked a case in which a cluster held for a
 10 or 11                               credit at S = 10 or 11 is chosen fewer than 4 cycles before a
                                        slot, after the cycle in which its held slot could have been

@@ -682,7 +682,7 @@ Each ``hw_sched_cluster`` compares the free count (``free_i``) with each of
 the 16 values of a count, from the register alone, and the DMA's count only
 selects one of the results, beside the allowance compare of section 6.8. A
 packet within its allowance whose count the free count does not cover is
-held. Its held slots add to its allowance like any other slot.
+held. Its held slots leave its allowance unchanged (section 6.8).
 
 6.8 Answer allowance
 --------------------

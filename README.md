@@ -173,18 +173,14 @@ out. The least setup slack after layout is 14.8 ps (hw_pdma, small build).
 The scheduler's answer queues and the DMA's staging slots are checked to
 10 and 11 cycles only. The CI time on this tree is given in section 3.
 
-Two rows of the Known Issues document, both found by the design review of
-the answer allowance and shown by no test, describe a stall and a lost
-result at the reset settings, and neither is mended.
+One row of the Known Issues document, found by the design review of the
+answer allowance and shown by no test, describes a stall at the reset
+settings, and it is not mended.
 
 - A cluster on chains of 1 or 2 cells whose chains are ready in only a few
   percent of the cycles answers often enough never to be fenced, and its
   uncredited packets can keep most of the 32 answer entries for its whole
   job. The other clusters on short chains then send few packets.
-- A set-up's completion that ends an earlier scan run can reach the
-  controller after the set-up's credit. It is then charged to a later packet
-  of the job, whose result finds no reservation, and the job can end ERROR
-  with cause RESULTS.
 
 The other rows that come closest to a data loss or a hang are listed below.
 
