@@ -1352,10 +1352,12 @@ Answers charged to a job's packets (``SCAN_RESULT`` and ``COMPL`` of unit
 SCAN) do not enter the completion queue. They enter the job event queue, in
 arrival order, and the DMA takes them from there (section 14.5). When a job
 ends, the scheduler places an end event with the job's status behind the
-job's last answer. The job event queue holds 8 answer entries and one end
-event for each cluster of the build (36 entries in the small build, 144 in the
-large). A cluster's 8 answer entries are its own, so they hold a packet of
-the largest count (section 14.3) and no other cluster's answers use them.
+job's last answer. The job event queue holds 16 answer entries and one end
+event for each cluster of the build (68 entries in the small build, 272 in
+the large). The queue is one queue in arrival order, and a cluster's answer
+entries are a count that no other cluster's packets reserve. 16 entries
+hold two packets of the largest count (section 14.3), or four of a count of
+4 or less.
 
 Answer entries are reserved as for the completion queue (section 7), each
 packet in its own cluster's entries. A ``SCAN_SETUP`` of a job reserves 1
@@ -1393,11 +1395,11 @@ packets that it misses meanwhile are not made up.
 The allowance lends a cluster a quarter entry for each cycle of the slots
 placed for it, so the entries that its packets reserve average at most a
 quarter entry for each such cycle. A cluster runs short of answer room only
-through its own packets, when its
-answers or credits are slow or the DMA is slow to take its answers. Its
-held turns keep its share of slots (section 10.4), and the answers, credits
-and slots of the other clusters do not change. Which slots are held for
-room, like those held for a credit, is free. The slots held by the
+through its own packets, when its answers or credits are slow. Its held
+turns keep its number of slots in a round (section 10.4), so the slots of
+the other clusters, and the packets that they send in them, do not change.
+Which slots are held for room, like those held for a credit, is free. The
+slots held by the
 allowance follow from the rules above.
 
 While the allowance alone holds a cluster whose packets have count ``k``,
@@ -1651,8 +1653,6 @@ Fence of a cluster whose held slot is queued  The held slot is completed, the fe
                                               comes at the next arrival
 Slot placed for a cluster in the cycle it     Allowance cleared, the slot adds nothing
 leaves ACTIVE or its job leaves Admitted      (section 10.3)
-Job packets of two clusters that the free     Chosen in the order of the round robin, the
-entries cover one at a time                   later one held until entries are given back
 ``SLOT_CTRL`` written in the cycle a slot is  The slot is judged with the old ``S`` and adds
 placed                                        it to its cluster's allowance
 MBIST wait at its 64th heartbeat with         The run starts, ABORTED under abort or low
@@ -2079,8 +2079,8 @@ included, gives the bound ``1 + floor(7 / L)`` listed below.
 Count of each packet  8    4    3    2
 ====================  ===  ===  ===  =======
 
-A packet's reservation lasts until its credit, so jobs with ``L`` below 8 are
-limited by their cluster's 8 answer entries (section 10.3), not by the link.
+A packet's reservation lasts until its credit, so a job with ``L`` below 8
+can be limited by its cluster's 16 answer entries (section 10.3).
 A packet with a count of
 0 is sent without waiting for room in the job event queue.
 
