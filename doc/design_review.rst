@@ -910,3 +910,169 @@ A7   Four statements of sections 10.3 and 10.4 were no   minor     Document fixe
      slot only where no credit or allowance holds the
      classes.
 ===  ==================================================  ========  ==================================================  ==============================================
+
+14. Review of the per-cluster answer entries
+============================================
+
+The job event queue's answer entries, which became 8 for each cluster in
+place of 32 shared by all clusters, were reviewed after the change to the
+Interface Specification was written, from the requirements, the plan and the
+specification documents only, with no RTL or testbench. The cases were
+worked through sections 7, 10.1 to 10.5, 11, 14.3, 14.5 and 14.8 of the
+Interface Specification. They were a credit, an answer and a choice of one
+cluster in one cycle, a job that ends while its answers are queued, a fence
+in the cycle of a choice, a host SCAN packet beside a job, a slow or stopped
+cluster among fast ones with 1 to 16 clusters admitted, chains of 1, 2, 3
+and 8 or more cells, and a fabric reset in mid-job. The completion queue,
+the staging slots, the SCAN queue of chosen packets and the AXI reads were
+checked for the fault that the change mends. The findings are listed below.
+No test, proof or synthesis was run for this review, and the fix and test of
+every finding are open.
+
+===  ==================================================  ========  ==================================================  ==============================================
+#    Failing case                                        Severity  Fix                                                 Test or run
+===  ==================================================  ========  ==================================================  ==============================================
+B1   Small build at ``S = 13``, clusters 0 to 3 at       major     Open.                                               ``share_allow_slot``, ``share_allow_mix``,
+     weights 1 to 4 on chains of 1 cell (count 8), as                                                                  ``share_room``, ``share_room_l2``,
+     in ``share_room`` and ``share_allow_slot``.                                                                       ``share_room_large``, ``share_room_l2_large``
+     Cluster 3 has 4 slots in a row, 13 cycles apart,                                                                  and ``share_room_l2_large_four`` expect the
+     and its allowance gives it 1.625 packets a turn. A                                                                allowance's packet counts, which the case
+     second packet in a turn needs all 8 entries of the                                                                above does not reach. Not run for this review.
+     first back and must be chosen by cycle 35 after
+     the first launch. The controller NI sends the
+     first head in cycle 9, after its tail, and once
+     the slices have crossed three hops the scan host
+     needs 15 port cycles (8 shifts and 7 captures), so
+     the last result leaves the scan host no earlier
+     than cycle 35, with three hops, the sink and the
+     DMA's take still ahead of it. Clusters 2 and 3
+     each send one packet a turn, against 1.22 and
+     1.625, so weights 3 and 4 give the same payload.
+     On chains of 2 cells (count 4) turns of weight 3
+     and 4 send 2 packets, against 2.44 and 3.25. At
+     ``S = 12`` on chains of 3 cells (count 3,
+     ``share_allow_mix``) the third packet of a
+     weight-3 turn needs an entry back by cycle 20 and
+     is held for room in every turn, where the
+     allowance holds none.
+B2   Large build. The APB host sends ``MBIST_RUN`` for   major     Open.                                               Open.
+     a 1,024-row SRAM of 8 words a row under March C-
+     (81,920 operations) to clusters 0, 1 and 2. Each
+     reserves 9 of the completion queue's 32 answer
+     entries until its ``COMPL``, which leaves 5. The
+     ``MBIST_RUN`` for cluster 3 stays pending for
+     about 80,000 cycles, and while it is pending every
+     commit of that host is refused, so none of its
+     packets reaches any other cluster. A command that
+     waits for ``repair_ready`` holds its 9 entries for
+     up to 32,768 cycles in the same way, and four host
+     ``SCAN_DATA`` packets to a cluster whose chains
+     accept slowly hold all 32 for as long as its
+     results keep it from the fence.
+B3   The APB host commits a ``SCAN_SETUP`` for cluster   minor     Open.                                               Open.
+     1 in the cycle after the DMA's job of cluster 1 is
+     admitted. Section 10.1 holds the packet until that
+     job has ended, no write withdraws it, and every
+     further commit of the host is refused meanwhile.
+     Its commands to every other cluster then wait for
+     the whole of cluster 1's job, which on chains of
+     2,048 cells with 65,535 patterns has about 16.8
+     million packets.
+B4   Interface Specification, section 11 still lists     minor     Open.                                               Open.
+     job packets of two clusters that the free entries
+     cover one at a time, the later one held until
+     entries are given back. Under section 10.3 the two
+     clusters' entries are separate, so a reference
+     model that follows the row holds a packet that
+     section 10.3 sends.
+B5   Section 10.3 says that a cluster runs short of      minor     Open.                                               Open.
+     room when the DMA is slow to take its answers, and
+     that the answers, credits and slots of the other
+     clusters do not change. The DMA takes one event
+     every cycle from one queue in arrival order
+     (section 14.5), so it is never slow for one
+     cluster, and a cluster's entries free only once
+     the events queued ahead of its answers are taken,
+     other clusters' answers and end events among them.
+     In the small build the results of clusters 2 and 3
+     share the link from router (0,1) to (0,0) and the
+     controller's CTRL input, so cluster 2's answers
+     and credits come later while cluster 3 answers
+     fast, and which of cluster 2's slots carry packets
+     moves. Only the number of slots a round holds. The
+     words "its own" can also be read as a queue per
+     cluster, which would lose the arrival order that
+     the miscompare log keeps (section 14.4).
+B6   Section 14.3 says that jobs with ``L`` below 8 are  minor     Open.                                               Open.
+     limited by their cluster's 8 answer entries, not
+     by the link. In the small build at weights 1 to 4
+     and ``S = 13``, cluster 0 on chains of 4 cells
+     (count 2) has one slot in each round of 130 cycles
+     and fills every one with a packet. On chains of 1
+     cell the allowance, not the entries, holds it to
+     13 of every 32 slots.
+B7   The Scheduler document still gives every cluster    minor     Open.                                               Open.
+     one free count of 32 less the answers queued and
+     reserved (sections 6.7 and 8.5) and says that the
+     rates are not held while the room is short
+     (section 6.6). The Verification Plan, section 5.2,
+     proves a job event queue of 34 entries with
+     answers and reservations at most 32. The scheduler
+     model of the Pattern DMA unit testbench (section
+     2.2) chooses packets while 32 shared entries hold
+     room, ``slots_full`` of the Job Test Plan rests on
+     four packets reserving all 32 entries, and Known
+     Issues, section 4, still gives the shared entries
+     as the limit of short chains and lists A1. A
+     model, proof or test built from them checks the
+     shared pool.
+B8   The Scan Broadcast, sections 2.3 and 2.5, keeps 32  minor     Open.                                               Open.
+     answer entries shared by the group and makes a
+     group malformed when its members times its count
+     exceed 16, so that two launches fit. With entries
+     per cluster it does not say whose entries a group
+     packet reserves. If it is each live member's own
+     8, a group of 2 members on chains of 1 cell passes
+     the bound and fits one launch, not two, and the
+     bound of 2 uncredited packets for 16 members at
+     ``L = 8`` (section 9.2) no longer follows.
+===  ==================================================  ========  ==================================================  ==============================================
+
+The cycle counts of B1 are lower bounds taken from the controller NI's
+store-and-forward injection (Scheduler, section 7.3), 2 cycles a hop and the
+scan port timing of the Scan Host document, section 3.2. The return of the
+results, the sink and the DMA's take add to them, so the margins are wider
+than the rows give.
+
+The other cases held. A cluster holds at most 8 answers queued or reserved
+and one end event, so the queue of 36 entries in the small build and 144 in
+the large never overflows, and a packet of count 8 fits once the cluster's
+earlier packets are credited and their answers taken. A cluster is never
+chosen in two consecutive cycles and its free entries come from the next
+state, so an answer, a credit and a take in the cycle of a choice never
+reserve more than the free entries. A job's end event follows all its
+answers in the one queue, and the next job is considered only after that
+event is taken, so its ``SCAN_SETUP`` finds all 8 entries free. A packet
+chosen in the cycle in which a fence starts keeps its reservation in its own
+cluster's entries until the credit that the fenced NI returns, and a
+fabric reset clears the queue and every cluster's count with the rest of
+the scheduler. The case of
+W1, 16 clusters on chains of 1 cell, no longer stops, because each
+cluster's room frees with its own credits, and in the case of A1 the slow
+cluster holds only its own 8 entries. With up to 8 admitted clusters the
+first refill level gives every cluster 4 staging slots, and a cluster whose
+packets wait for room holds only its own list. A data read needs a reserved
+slot, the SCAN queue holds only chosen packets and held slots, and the
+controller NI's SCAN buffers hold packets that the cluster's credits cover,
+so none of them waits on a slow cluster. The controller's inbound load is
+bounded by the allowance and the slots, which the change leaves as they
+were.
+
+Three points were not settled. Beyond 8 admitted clusters the staging slots
+that a slow cluster keeps were not counted against the other clusters'
+rates, which section 10.4 does not promise there. Finding A5 applies to a
+turn held for room as it does to one held for a credit, and section 10.4
+now counts both. The large build's queue grows from 48 entries to 144, the
+small build's stays at 36, and the scheduler's worst path before layout
+ends at an entry of this queue (Synthesis and Timing, section 5), so the
+large build must be timed again.
