@@ -124,8 +124,9 @@ module hw_sched
   job_event_t end_event;
   logic [Clusters-1:0] end_taken;
   job_status_t job_status;
-  logic [JqCountWidth-1:0] jq_free;
-  logic [NeedWidth-1:0] take_need;
+  logic [Clusters-1:0][JqCountWidth-1:0] jq_free;
+  logic [Clusters-1:0][NeedWidth-1:0] cluster_need;
+  logic [Clusters-1:0][NeedWidth-1:0] jq_reserve;
 
   // Cluster fences
   fence_state_e [Clusters-1:0] fence_state;
@@ -179,7 +180,6 @@ module hw_sched
   logic msg_matched;
   logic msg_job_matched;
   logic [ReleaseWidth-1:0] msg_release;
-  logic [ReleaseWidth-1:0] msg_job_release;
   cq_entry_t cq_head;
   logic [CqCountWidth-1:0] cq_count;
   logic [CqCountWidth-1:0] cq_free;
@@ -338,7 +338,7 @@ module hw_sched
         .job_state_i       (job_state[c]),
         .pkt_valid_i       (pkt_valid_i[c]),
         .pkt_info_i        (pkt_info_i[c]),
-        .free_i            (jq_free),
+        .free_i            (jq_free[c]),
         .job_eligible_o    (job_eligible[c]),
         .job_held_o        (job_held[c]),
         .job_grant_i       (job_grant[c]),
@@ -363,6 +363,8 @@ module hw_sched
     assign cluster_grant[c] = grant && (grant_desc.cluster == ClusterWidth'(c));
     assign job_grant[c]     = job_take && (serve_index == ClassIndexWidth'(c));
     assign held_slot[c]     = serve_held && serve_class[c];
+    assign cluster_need[c]  = job_need(pkt_info_i[c].len, pkt_info_i[c].answers);
+    assign jq_reserve[c]    = job_grant[c] ? cluster_need[c] : '0;
   end
 
   // ==========================================================================
@@ -377,8 +379,6 @@ module hw_sched
       end
     end
   end
-
-  assign take_need = job_need(take_info.len, take_info.answers);
 
   hw_sched_job #(
       .Clusters(Clusters)
@@ -559,12 +559,10 @@ module hw_sched
     msg_matched     = 1'b0;
     msg_job_matched = 1'b0;
     msg_release     = '0;
-    msg_job_release = '0;
     for (int unsigned c = 0; c < Clusters; c++) begin
       msg_matched = msg_matched | cluster_matched[c];
       msg_job_matched = msg_job_matched | cluster_job_matched[c];
       msg_release = msg_release | cluster_release[c];
-      msg_job_release = msg_job_release | cluster_job_release[c];
     end
   end
 
@@ -592,9 +590,9 @@ module hw_sched
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .msg_i        (msg),
-      .matched_i    (msg_job_matched),
-      .release_i    (msg_job_release),
-      .reserve_i    (job_take ? take_need : '0),
+      .matched_i    (cluster_job_matched),
+      .release_i    (cluster_job_release),
+      .reserve_i    (jq_reserve),
       .end_valid_i  (end_valid),
       .end_ready_o  (end_ready),
       .end_event_i  (end_event),
@@ -628,7 +626,7 @@ module hw_sched
   assign cl_weight_o = cl_weight;
 
   logic unused_desc;
-  assign unused_desc = ^{grant_desc.unit, grant_desc.valid};
+  assign unused_desc = ^{grant_desc.unit, grant_desc.valid, take_info.answers};
 
   // ==========================================================================
   // Assertions
@@ -665,10 +663,10 @@ module hw_sched
   `HW_ASSERT(SchedTakeCluster_A, take_valid_o |-> 32'(take_cluster_o) < Clusters)
   `HW_ASSERT(SchedNoIdleForActive_A, serve_idle |-> (serve_class & {1'b0, ~active}) != '0)
   `HW_ASSERT(SchedFenceMatchesState_A, fence_o == ~active)
-  `HW_ASSERT(SchedJobEventReserved_A, jq_free <= JqCountWidth'(JobAnswerEntries))
-  `HW_ASSERT(SchedTakeFits_A, job_take |-> JqCountWidth'(take_need) <= jq_free)
 
   for (genvar c = 0; c < Clusters; c++) begin : gen_assert
+    `HW_ASSERT(SchedJobEventReserved_A, jq_free[c] <= JqCountWidth'(ClusterAnswerEntries))
+    `HW_ASSERT(SchedTakeFits_A, job_grant[c] |-> JqCountWidth'(jq_reserve[c]) <= jq_free[c])
     `HW_ASSERT(SchedHostOkOwnCluster_A,
                (host_ok[c] & ~{host_desc[1].cluster == ClusterWidth'(c),
                                host_desc[0].cluster == ClusterWidth'(c)}) == '0)

@@ -479,6 +479,19 @@ module hw_sched_cluster
   // Assertions
   // ==========================================================================
 
+  // Entries still reserved by the cluster's uncredited job packets
+  function automatic int unsigned held_left(logic [ScanWindow-1:0] held,
+                                            logic [NeedWidth-1:0] left[ScanWindow]);
+    int unsigned total;
+    total = 0;
+    for (int unsigned i = 0; i < ScanWindow; i++) begin
+      if (held[i]) begin
+        total += 32'(left[i]);
+      end
+    end
+    return total;
+  endfunction
+
   `HW_ASSERT(ClusterCtrlCreditRange_A, ctrl_credit_sum <= SumWidth'(CtrlQueuePackets))
   `HW_ASSERT(ClusterScanCreditRange_A, scan_credit_sum <= SumWidth'(ScanQueuePackets))
   `HW_ASSERT(ClusterCtrlSpendWithCredit_A, ctrl_spend |-> ctrl_credits_q != '0)
@@ -508,6 +521,9 @@ module hw_sched_cluster
   `HW_ASSERT(ClusterTakeAllowed_A,
              job_grant_i |-> allowance_gain >= (AllowanceWidth + 1)'(AllowanceScale * job_need_now))
   `HW_ASSERT(ClusterTakeRoom_A, job_grant_i |-> JqCountWidth'(job_need_now) <= free_i)
+  `HW_ASSERT(ClusterRoomBound_A, free_i <= JqCountWidth'(ClusterAnswerEntries))
+  `HW_ASSERT(ClusterRoomOwnPackets_A, ClusterAnswerEntries >= 32'(free_i) + held_left(
+             scan_job_q & scan_live, scan_left_q))
   `HW_ASSERT(
       ClusterHeldForCause_A,
       job_held_o |-> !job_path_free || !allowance_met || (JqCountWidth'(job_need_now) > free_i))

@@ -7,26 +7,26 @@ module hw_sched_jq
   import hw_sched_pkg::*;
 #(
     parameter int unsigned Clusters = 4,
-    parameter int unsigned Depth    = JobAnswerEntries + Clusters
+    parameter int unsigned Depth    = Clusters * (ClusterAnswerEntries + 1)
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Answer for a job packet
-    input  rx_msg_t                       msg_i,
-    input  logic                          matched_i,
-    input  logic       [ReleaseWidth-1:0] release_i,
+    input  rx_msg_t                                     msg_i,
+    input  logic       [Clusters-1:0]                   matched_i,
+    input  logic       [Clusters-1:0][ReleaseWidth-1:0] release_i,
     // Job packet taken
-    input  logic       [   NeedWidth-1:0] reserve_i,
+    input  logic       [Clusters-1:0][   NeedWidth-1:0] reserve_i,
     // End event
-    input  logic                          end_valid_i,
-    output logic                          end_ready_o,
-    input  job_event_t                    end_event_i,
+    input  logic                                        end_valid_i,
+    output logic                                        end_ready_o,
+    input  job_event_t                                  end_event_i,
     // DMA side
-    output logic                          event_valid_o,
-    input  logic                          event_ready_i,
-    output job_event_t                    event_o,
-    output logic       [    Clusters-1:0] end_taken_o,
-    output logic       [JqCountWidth-1:0] free_o
+    output logic                                        event_valid_o,
+    input  logic                                        event_ready_i,
+    output job_event_t                                  event_o,
+    output logic       [Clusters-1:0]                   end_taken_o,
+    output logic       [Clusters-1:0][JqCountWidth-1:0] free_o
 );
 
   `include "hw_assert.svh"
@@ -34,6 +34,7 @@ module hw_sched_jq
   localparam int unsigned PtrWidth = $clog2(Depth);
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned SumWidth = JqCountWidth + 1;
+  localparam int unsigned TotalWidth = $clog2(Clusters * ClusterAnswerEntries + 1);
 
   // Queue storage
   jq_entry_t mem_q[Depth];
@@ -50,15 +51,16 @@ module hw_sched_jq
   jq_end_fields_t end_fields;
   jq_end_fields_t head_end_fields;
 
-  // Reservation counts
-  logic [JqCountWidth-1:0] answers_q;
-  logic [ReleaseWidth-1:0] release_q;
-  logic [JqCountWidth-1:0] reserved_q;
-  logic [JqCountWidth-1:0] free_q;
-  logic [SumWidth-1:0] reserved_sum;
-  logic [SumWidth-1:0] answers_sum;
-  logic [SumWidth-1:0] free_sum;
-  logic pop_answer;
+  // Reservation counts by cluster
+  logic [Clusters-1:0][JqCountWidth-1:0] answers_q;
+  logic [Clusters-1:0][JqCountWidth-1:0] release_q;
+  logic [Clusters-1:0][JqCountWidth-1:0] reserved_q;
+  logic [Clusters-1:0][JqCountWidth-1:0] free_q;
+  logic [Clusters-1:0][SumWidth-1:0] reserved_sum;
+  logic [Clusters-1:0][SumWidth-1:0] answers_sum;
+  logic [Clusters-1:0][SumWidth-1:0] free_sum;
+  logic [Clusters-1:0] pop_answer;
+  logic [Clusters-1:0] free_carry;
 
   // ==========================================================================
   // Queue
@@ -70,7 +72,7 @@ module hw_sched_jq
 
   // Every matched answer has an entry reserved, and each cluster has one end
   // entry of its own, so neither push ever waits.
-  assign answer_push = msg_i.valid && matched_i;
+  assign answer_push = msg_i.valid && (matched_i != '0);
   assign end_ready_o = 1'b1;
   assign end_push    = end_valid_i;
   assign pop         = event_valid_o && event_ready_i;
@@ -150,8 +152,10 @@ module hw_sched_jq
 
   always_comb begin
     end_taken_o = '0;
+    pop_answer  = '0;
     for (int unsigned c = 0; c < Clusters; c++) begin
       end_taken_o[c] = pop && (head.kind == JOB_EVENT_END) && (head.cluster == ClusterWidth'(c));
+      pop_answer[c]  = pop && (head.kind == JOB_EVENT_ANSWER) && (head.cluster == ClusterWidth'(c));
     end
   end
 
@@ -159,32 +163,38 @@ module hw_sched_jq
   // Reservations
   // ==========================================================================
 
-  // A matched answer moves one entry from reserved to queued at once.
-  // Remainders given back by credits are applied a cycle late.
-  assign pop_answer = pop && (head.kind == JOB_EVENT_ANSWER);
-  assign reserved_sum = SumWidth'(reserved_q) + SumWidth'(reserve_i) -
-                        SumWidth'(answer_push) - SumWidth'(release_q);
-  assign answers_sum = SumWidth'(answers_q) + SumWidth'(answer_push) - SumWidth'(pop_answer);
-  assign free_sum = SumWidth'(JobAnswerEntries) - answers_sum - reserved_sum;
+  // A matched answer moves one entry of its cluster from reserved to queued
+  // at once. Remainders given back by credits are applied a cycle late. The
+  // free count moves only by takes, pops and remainders, so its next value is
+  // formed without the two sums.
+  for (genvar c = 0; c < Clusters; c++) begin : gen_room
+    assign reserved_sum[c] = SumWidth'(reserved_q[c]) + SumWidth'(reserve_i[c]) -
+                             SumWidth'(matched_i[c]) - SumWidth'(release_q[c]);
+    assign answers_sum[c] = SumWidth'(answers_q[c]) + SumWidth'(matched_i[c]) -
+                            SumWidth'(pop_answer[c]);
+    assign free_sum[c] = SumWidth'(free_q[c]) + SumWidth'(pop_answer[c]) +
+                         SumWidth'(release_q[c]) - SumWidth'(reserve_i[c]);
+    assign free_carry[c] = free_sum[c][SumWidth-1];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_q  <= '0;
-      reserved_q <= '0;
-      answers_q  <= '0;
-      free_q     <= JqCountWidth'(JobAnswerEntries);
-    end else begin
-      release_q  <= release_i;
-      reserved_q <= reserved_sum[JqCountWidth-1:0];
-      answers_q  <= answers_sum[JqCountWidth-1:0];
-      free_q     <= free_sum[JqCountWidth-1:0];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        release_q[c]  <= '0;
+        reserved_q[c] <= '0;
+        answers_q[c]  <= '0;
+        free_q[c]     <= JqCountWidth'(ClusterAnswerEntries);
+      end else begin
+        release_q[c]  <= JqCountWidth'(release_i[c]);
+        reserved_q[c] <= reserved_sum[c][JqCountWidth-1:0];
+        answers_q[c]  <= answers_sum[c][JqCountWidth-1:0];
+        free_q[c]     <= free_sum[c][JqCountWidth-1:0];
+      end
     end
   end
 
   assign free_o = free_q;
 
   logic unused_msg;
-  assign unused_msg = ^{free_sum[SumWidth-1], msg_i.from_cluster, msg_i.kind, msg_i.unit,
+  assign unused_msg = ^{free_carry, msg_i.from_cluster, msg_i.kind, msg_i.unit,
                         msg_i.final_answer, msg_i.entry.data, end_event_i.mtype, end_event_i.tag,
                         end_event_i.fields, head_end_fields.zero_high, head_end_fields.zero_low};
 
@@ -192,16 +202,35 @@ module hw_sched_jq
   // Assertions
   // ==========================================================================
 
+  function automatic logic [TotalWidth-1:0] total_answers(
+      logic [Clusters-1:0][JqCountWidth-1:0] counts);
+    logic [TotalWidth-1:0] total;
+    total = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      total = total + TotalWidth'(counts[c]);
+    end
+    return total;
+  endfunction
+
   `HW_ASSERT_HANDSHAKE(JqEventHandshake_A, event_valid_o, event_ready_i, event_o)
   `HW_ASSERT(
       JqNoOverflow_A,
       count_q + CountWidth'(answer_push) + CountWidth'(end_push) <= CountWidth'(Depth) + CountWidth'(pop))
-  `HW_ASSERT(JqReservedBound_A, reserved_sum <= SumWidth'(JobAnswerEntries))
-  `HW_ASSERT(JqNoOverbook_A, answers_sum + reserved_sum <= SumWidth'(JobAnswerEntries))
-  `HW_ASSERT(JqFreeTracks_A, free_q == JqCountWidth'(JobAnswerEntries) - answers_q - reserved_q)
-  `HW_ASSERT(JqReserveFits_A, JqCountWidth'(reserve_i) <= free_q)
-  `HW_ASSERT(JqMatchedReserved_A, answer_push |-> reserved_q != '0 || reserve_i != '0)
-  `HW_ASSERT(JqEndsWithinClusters_A, count_q - CountWidth'(answers_q) <= CountWidth'(Clusters))
+  `HW_ASSERT(JqOneCluster_A, $onehot0(matched_i))
+  `HW_ASSERT(JqAnswerOwnCluster_A,
+             answer_push |-> matched_i == (Clusters'(1) << msg_i.entry.cluster))
+  `HW_ASSERT(JqEndsWithinClusters_A, 32'(count_q) <= 32'(total_answers(answers_q)) + Clusters)
+
+  for (genvar c = 0; c < Clusters; c++) begin : gen_room_assert
+    `HW_ASSERT(JqReservedBound_A, reserved_sum[c] <= SumWidth'(ClusterAnswerEntries))
+    `HW_ASSERT(JqNoOverbook_A, answers_sum[c] + reserved_sum[c] <= SumWidth'(ClusterAnswerEntries))
+    `HW_ASSERT(JqFreeTracks_A,
+               free_q[c] == JqCountWidth'(ClusterAnswerEntries) - answers_q[c] - reserved_q[c])
+    `HW_ASSERT(JqReserveFits_A, JqCountWidth'(reserve_i[c]) <= free_q[c])
+    `HW_ASSERT(JqMatchedReserved_A, matched_i[c] |-> reserved_q[c] != '0 || reserve_i[c] != '0)
+    `HW_ASSERT(JqReleaseBound_A, release_i[c] <= ReleaseWidth'(ClusterAnswerEntries))
+  end
+
   `HW_ASSERT(JqEndIsEnd_A, end_valid_i |-> end_event_i.kind == JOB_EVENT_END)
   `HW_ASSERT(JqEndPlain_A, end_valid_i |-> end_event_i.fields == '0)
 

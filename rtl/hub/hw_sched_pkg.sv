@@ -38,7 +38,7 @@ package hw_sched_pkg;
   localparam int unsigned ReleaseWidth = $clog2(ScanWindow * ScanDataAnswers + 1);
 
   // Job event queue
-  localparam int unsigned JqCountWidth = $clog2(JobAnswerEntries + 1);
+  localparam int unsigned JqCountWidth = $clog2(ClusterAnswerEntries + 1);
 
   // Weighted sharing
   localparam int unsigned QuantumWidth = 8;
@@ -135,9 +135,9 @@ package hw_sched_pkg;
   } sched_status_t;
 
   typedef struct packed {
-    logic [11:0]            zero;
-    logic [SlotWidth-1:0]   length;
-    logic [SlipWidth-1:0]   slips;
+    logic [11:0]          zero;
+    logic [SlotWidth-1:0] length;
+    logic [SlipWidth-1:0] slips;
   } slot_status_t;
 
   typedef struct packed {
