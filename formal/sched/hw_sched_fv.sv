@@ -162,14 +162,21 @@ module hw_sched_fv
 `endif
 
 `ifdef SCHED_FV_EVENTS
-  // Job event queue: never overflows, and answers plus reservations fit
+  // Job event queue: never overflows, and each cluster's answers plus
+  // reservations fit its own entries
   JqNoOverflow_P :
-  assert property (@(posedge clk_i) f_first || u_sched.u_jq.count_q
+  assert property (@(posedge clk_i) f_first || 6'(u_sched.u_jq.count_q)
       + 6'(u_sched.u_jq.answer_push) + 6'(u_sched.u_jq.end_push)
       <= 6'(u_sched.u_jq.Depth) + 6'(u_sched.u_jq.pop));
-  JqNoOverbook_P :
-  assert property (@(posedge clk_i) f_first
-      || u_sched.u_jq.answers_sum + u_sched.u_jq.reserved_sum <= 7'(JobAnswerEntries));
+  for (genvar c = 0; c < Clusters; c++) begin : gen_jq_room
+    JqNoOverbook_P :
+    assert property (@(posedge clk_i) f_first || 7'(u_sched.u_jq.answers_sum[c])
+        + 7'(u_sched.u_jq.reserved_sum[c]) <= 7'(ClusterAnswerEntries));
+    JqFreeEvents_L :
+    assert property (@(posedge clk_i) f_first
+        || u_sched.u_jq.free_q[c] == JqCountWidth'(ClusterAnswerEntries)
+           - u_sched.u_jq.answers_q[c] - u_sched.u_jq.reserved_q[c]);
+  end
 `endif
 
 `ifdef SCHED_FV_ROOM
@@ -199,7 +206,7 @@ module hw_sched_fv
     assign f_open[c] = u_sched.fence_state[c] == FENCE_ACTIVE
         && u_sched.job_state[c] == JOB_ADMITTED;
     assign f_within[c] = f_budget[c] >= (AllowanceWidth + 2)'(4 * f_count[c]);
-    assign f_room[c] = 7'(f_count[c]) <= 7'(u_sched.u_jq.free_q);
+    assign f_room[c] = 7'(f_count[c]) <= 7'(u_sched.u_jq.free_q[c]);
     assign f_path[c] = u_sched.gen_cluster[c].u_cluster.scan_credits_q != '0
         && (u_sched.gen_cluster[c].u_cluster.scan_live
             & ~u_sched.gen_cluster[c].u_cluster.scan_job_q) == '0;
@@ -223,27 +230,28 @@ module hw_sched_fv
     assert property (@(posedge clk_i) f_first
         || u_sched.gen_cluster[c].u_cluster.allowance_q <= AllowanceWidth'(128));
 
-    // A take is within its allowance and the free entries
+    // A take is within its allowance and its cluster's free entries
     TakeWithin_P :
     assert property (@(posedge clk_i) f_first || !u_sched.job_grant[c]
         || (f_within[c] && f_room[c]));
 
-    // A packet ready, with a credit, within its allowance and the free
-    // entries is eligible and never held
+    // A packet ready, with a credit, within its allowance and its cluster's
+    // free entries is eligible and never held
     NeverHeldForRoom_P :
     assert property (@(posedge clk_i) f_first
         || !(f_open[c] && pkt_valid_i[c] && f_path[c] && f_within[c] && f_room[c])
         || (u_sched.job_eligible[c] && !u_sched.class_held[c]));
+
+    // Consecutive takes never reserve beyond the cluster's free entries
+    TakeFits_P :
+    assert property (@(posedge clk_i) f_first
+        || 7'(u_sched.u_jq.reserve_i[c]) <= 7'(u_sched.u_jq.free_q[c]));
+    JqFree_L :
+    assert property (@(posedge clk_i) f_first
+        || u_sched.u_jq.free_q[c] == JqCountWidth'(ClusterAnswerEntries)
+           - u_sched.u_jq.answers_q[c] - u_sched.u_jq.reserved_q[c]);
   end
 
-  // Consecutive takes never reserve beyond the free entries
-  TakeFits_P :
-  assert property (@(posedge clk_i) f_first
-      || 7'(u_sched.u_jq.reserve_i) <= 7'(u_sched.u_jq.free_q));
-  JqFree_L :
-  assert property (@(posedge clk_i) f_first
-      || u_sched.u_jq.free_q == 6'(JobAnswerEntries) - u_sched.u_jq.answers_q
-         - u_sched.u_jq.reserved_q);
   RoomPosition_L :
   assert property (@(posedge clk_i) f_first || (u_sched.u_drr.current_q != '0
       && (u_sched.u_drr.current_q & (u_sched.u_drr.current_q - 1'b1)) == '0));
@@ -347,15 +355,17 @@ module hw_sched_fv
     hw_sched_fv_sum #(
         .Width(HeldWidth)
     ) u_sum (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .check_i(!f_first),
-        .leaf_i (f_leaf),
-        .add_i  (f_add),
-        .sub_i  (f_sub),
-        .rel_i  (f_rel),
-        .sum_o  (f_sum),
-        .rel_o  (f_given)
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .check_i   (!f_first),
+        .leaf_i    (f_leaf),
+        .add_i     (f_add),
+        .sub_i     (f_sub),
+        .rel_i     (f_rel),
+        .sum_o     (f_sum),
+        .rel_o     (f_given),
+        .half_o    (),
+        .half_rel_o()
     );
 
     CqClusterHeld_L :
@@ -559,8 +569,8 @@ module hw_sched_fv
   logic [7:0][HeldWidth-1:0] f_job_add;
   logic [7:0][HeldWidth-1:0] f_job_sub;
   logic [7:0][HeldWidth-1:0] f_job_rel;
-  logic [HeldWidth-1:0] f_held_jq;
-  logic [HeldWidth-1:0] f_given_jq;
+  logic [1:0][HeldWidth-1:0] f_held_jq;
+  logic [1:0][HeldWidth-1:0] f_given_jq;
 
   for (genvar c = 0; c < Clusters; c++) begin : gen_job_share
     for (genvar i = 0; i < ScanWindow; i++) begin : gen_slot
@@ -598,24 +608,30 @@ module hw_sched_fv
   hw_sched_fv_sum #(
       .Width(HeldWidth)
   ) u_job_sum (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .check_i(!f_first),
-      .leaf_i (f_job_leaf),
-      .add_i  (f_job_add),
-      .sub_i  (f_job_sub),
-      .rel_i  (f_job_rel),
-      .sum_o  (f_held_jq),
-      .rel_o  (f_given_jq)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .check_i   (!f_first),
+      .leaf_i    (f_job_leaf),
+      .add_i     (f_job_add),
+      .sub_i     (f_job_sub),
+      .rel_i     (f_job_rel),
+      .sum_o     (),
+      .rel_o     (),
+      .half_o    (f_held_jq),
+      .half_rel_o(f_given_jq)
   );
 
-  JqHeld_L :
-  assert property (@(posedge clk_i) f_first || (HeldWidth'(u_sched.u_jq.reserved_q) == f_held_jq
-      && HeldWidth'(u_sched.u_jq.release_q) == f_given_jq));
+  // The leaves of each half of the tree are one cluster's window slots
+  for (genvar c = 0; c < Clusters; c++) begin : gen_jq_held
+    JqHeld_L :
+    assert property (@(posedge clk_i) f_first
+        || (HeldWidth'(u_sched.u_jq.reserved_q[c]) == f_held_jq[c]
+            && HeldWidth'(u_sched.u_jq.release_q[c]) == f_given_jq[c]));
+  end
 
   // Job event queue contents: each cluster's end event is pending in the job
   // unit or queued, exactly while the unit waits for the DMA to take it
-  localparam int unsigned JqDepth = JobAnswerEntries + Clusters;
+  localparam int unsigned JqDepth = Clusters * (ClusterAnswerEntries + 1);
 
   logic [JqDepth-1:0] f_jq_live;
   logic [JqDepth-1:0] f_jq_end;
@@ -671,7 +687,8 @@ module hw_sched_fv
          : 7'(u_sched.u_jq.rd_ptr_q) + 7'(u_sched.u_jq.count_q))));
   JqCount_L :
   assert property (@(posedge clk_i) f_first || u_sched.u_jq.count_q
-      == 6'(u_sched.u_jq.answers_q) + 6'(f_end_queued[0]) + 6'(f_end_queued[1]));
+      == 6'(u_sched.u_jq.answers_q[0]) + 6'(u_sched.u_jq.answers_q[1])
+         + 6'(f_end_queued[0]) + 6'(f_end_queued[1]));
   for (genvar c = 0; c < Clusters; c++) begin : gen_end_lemma
     JqEndPending_L :
     assert property (@(posedge clk_i) f_first

@@ -16,7 +16,9 @@ module hw_sched_fv_sum #(
     input  logic [      7:0][Width-1:0] sub_i,
     input  logic [      7:0][Width-1:0] rel_i,
     output logic [Width-1:0]            sum_o,
-    output logic [Width-1:0]            rel_o
+    output logic [Width-1:0]            rel_o,
+    output logic [      1:0][Width-1:0] half_o,
+    output logic [      1:0][Width-1:0] half_rel_o
 );
 
   logic [3:0][Width-1:0] add_pair, sub_pair, rel_pair;
@@ -55,6 +57,8 @@ module hw_sched_fv_sum #(
   end
 
   assign sum_o = half_q[0] + half_q[1];
+  assign half_o = half_q;
+  assign half_rel_o = rel_half;
 
   for (genvar j = 0; j < 4; j++) begin : gen_pair_lemma
     SumPair_L :
