@@ -632,7 +632,7 @@ package hw_pkg;
   localparam int unsigned MaxWritesOutstanding = 4;
   localparam int unsigned LogRecordBytes = 16;
   localparam int unsigned LogIndexWidth = 16;
-  localparam int unsigned ClusterAnswerEntries = 8;
+  localparam int unsigned ClusterAnswerEntries = 16;
   localparam int unsigned JobEventDepth = MaxClusters * (ClusterAnswerEntries + 1);
   localparam int unsigned WeightWidth = 4;
   localparam int unsigned QuantumFlits = MaxPacketFlits;
