@@ -618,18 +618,18 @@ weights 1, 2, 3, 4, 1, 2, 3, 4 make a round of 20 slots, which is 220 cycles
 at ``S = 11``. When a weight-4 cluster is fenced, its 4 packets are replaced
 by an idle run of 4 slots, 44 cycles, and the round stays at 220 cycles.
 
-The same holds for a class that its credits or its answer allowance limit.
+The same holds for a class that its credits, its answer allowance or its
+own answer room limit.
 If a weight-4 cluster's credits cover only 2 packets a round, its turn
 holds 2 packets and 2 held slots, still 4 slots, and its fence replaces
 them by a run of 4. An allowance grows only with the slots of its own
-cluster (section 6.8), so the fence of another cluster does not change it.
+cluster (section 6.8) and its answer entries are its own (section 6.7), so
+the fence of another cluster changes neither.
 A slot of a held turn carries a packet whenever the class is eligible by
 the first cycle of its held lead, so a credit-bound class loses only the
 slots for which its credit returns later than that. A class whose next
 packet has not landed in the DMA when the round robin reaches it is
-passed, and that round is shorter by its slots. While the answer room is
-short, the rates are not held, and a fence can change them (Interface
-Specification, section 10.3).
+passed, and that round is shorter by its slots.
 
 A slip adds the cycles that its launch waited to the round. If the slips
 add ``D`` more cycles to each round after a fence than before it, the other
@@ -668,8 +668,9 @@ are not held.
 6.7 Answer room
 ---------------
 
-A job packet has answer room when the free count of the job event queue
-(section 8.5) covers its count (Interface Specification, section 10.3).
+A job packet has answer room when its own cluster's free count in the job
+event queue (section 8.5) covers its count (Interface Specification,
+section 10.3). No other cluster's answers or reservations change that count.
 The free count is a register computed from the next state, so it already
 holds the reservation of a packet chosen in the cycle before, and a choice
 in the next cycle never finds entries that are already reserved. The
@@ -678,9 +679,10 @@ so a take needs no booking of its own. Entries given back at a credit
 reach the free count a cycle late, which can only hold a packet for a
 cycle longer.
 
-Each ``hw_sched_cluster`` compares the free count (``free_i``) with each of
-the 16 values of a count, from the register alone, and the DMA's count only
-selects one of the results, beside the allowance compare of section 6.8. A
+Each ``hw_sched_cluster`` compares its cluster's free count (``free_i``, 0
+to 16) with each of the 16 values of a count, from the register alone, and
+the DMA's count only selects one of the results, beside the allowance
+compare of section 6.8. A
 packet within its allowance whose count the free count does not cover is
 held. Its held slots leave its allowance unchanged (section 6.8).
 
@@ -740,9 +742,9 @@ sees the DMA's offer of the packet after it. A cluster that becomes
 DRAINING in that cycle is left as usual. The choice of a job packet spends
 the cluster's SCAN credit, pushes an entry
 marked as a job packet into the cluster's window of uncredited SCAN
-packets, and reserves ``pkt_info.answers`` entries of the job event queue,
-or 1 entry for a one-flit ``SCAN_SETUP``. A packet leaves its queue when
-its tail is loaded into the lane's output register, and a run in the first
+packets, and reserves ``pkt_info.answers`` of the cluster's entries in the
+job event queue, or 1 entry for a one-flit ``SCAN_SETUP``. A packet leaves
+its queue when its tail is loaded into the lane's output register, and a run in the first
 cycle of its last slot.
 
 7.2 Streamer
@@ -909,15 +911,21 @@ cycle the free count is smaller than it could be, which is safe.
 8.5 Job event queue
 -------------------
 
-The job event queue holds 32 answer entries and one end entry for each
-cluster, in one queue of ``32 + Clusters`` entries that takes an answer and
-an end event in the same cycle, the answer first. An entry holds the kind,
-cluster, type, tag and fields. An end event keeps its status and cause in
-the field bits, and ``event_o`` shows them in its own fields. The answer
-entries follow the rules of the completion queue: the free count is 32
-less the answers queued and the entries reserved, it is a register computed
-from the next state, and remainders given back by credits are applied one
-cycle late.
+The job event queue holds 16 answer entries and one end entry for each
+cluster, in one queue of ``17 * Clusters`` entries (68 in the small build,
+272 in the large) that takes an answer and an end event in the same cycle,
+the answer first. The entries are kept in arrival order, and only the counts
+are kept by cluster. An entry holds the kind, cluster, type, tag and fields.
+An end event keeps its status and cause in the field bits, and ``event_o``
+shows them in its own fields. The queue is written and read in one cycle,
+so it is built from flops like the completion queue.
+
+Each cluster's answer entries follow the rules of the completion queue. Its
+free count is 16 less its answers queued and its entries reserved, and
+remainders given back by its credits are applied one cycle late. The free
+count is a register whose next value is the free count less the take's
+count, plus an answer popped and the remainder, so it does not wait for the
+queued and reserved sums.
 
 9. Fencing
 ==========
@@ -984,7 +992,8 @@ Module                         Properties
 =============================  ====================================================================
 ``hw_sched``                   Host choice eligible and fits, one cluster matches an answer, one
                                take per choice, takes only of offered packets of ACTIVE clusters
-                               with an admitted job, a take's count within the free count, no
+                               with an admitted job, a take's count within its cluster's free
+                               count, no
                                choice of the cluster taken in the cycle before, idle slots only
                                for non-ACTIVE clusters,
                                ``fence_o`` matches the state, queue level on interrupt bit 0
@@ -1002,8 +1011,10 @@ Module                         Properties
                                credits close only uncredited packets, one grant a cycle, nothing
                                chosen for a DRAINING cluster, window never mixes host and job
                                packets, allowance at most 128, a take within the allowance and
-                               the free count, a held packet short of a credit, its allowance or
-                               its room, held slots only for a held packet, the allowance left
+                               the free count, free count at most 16 and never above 16 less the
+                               entries that the uncredited job packets hold, a held packet short
+                               of a credit, its allowance or its room, held slots only for a
+                               held packet, the allowance left
                                by a held slot and by a take, allowance cleared outside ACTIVE
                                and Admitted
 ``hw_sched_fence``             Legal state, release only when FENCED, no causes while ACTIVE,
@@ -1043,8 +1054,10 @@ Module                         Properties
                                fits, a report with a clear busy flag always has room, a report
                                never meets its cluster's busy flag, marked entries equal the busy
                                flags, a credit only after a pop and never for a busy entry
-``hw_sched_jq``                Event handshake, no overflow, answer reservations at most 32, free
-                               count consistent, a reservation fits, at most one end entry per
+``hw_sched_jq``                Event handshake, no overflow, for each cluster answers queued plus
+                               reserved at most 16, free count consistent, a reservation fits
+                               and a remainder at most 16, a matched answer only of the entry's
+                               own cluster and with an entry reserved, at most one end entry per
                                cluster
 =============================  ====================================================================
 
@@ -1466,8 +1479,9 @@ Formal task ``answers`` (k-induction)                Not run, as in CI
 11.11 Allowance held-slot rule
 ------------------------------
 
-The runs on the current RTL, in which a held slot adds ``S`` only while its
-packet is beyond its allowance (section 6.8), are listed below. The fence
+The runs on the RTL in which a held slot adds ``S`` only while its packet is
+beyond its allowance (section 6.8), and whose 32 answer entries were shared
+by the clusters, are listed below. The fence
 rows count their rates over whole allowance periods of 32 rounds.
 
 ===================================================  ==========================================
@@ -1482,6 +1496,31 @@ Formal task ``room`` of ``formal/sched/sched.sby``   Proved by k-induction in 10
                                                      (Synthesis and Timing, section 4)
 ``make pnr``                                         Both builds pass, 39.3 ps (small) and
                                                      18.1 ps (large) of setup slack at WC
+===================================================  ==========================================
+
+11.12 Answer entries by cluster
+-------------------------------
+
+The runs on the current RTL, in which each cluster has 16 answer entries of
+its own (section 8.5), are listed below.
+
+===================================================  ==========================================
+Run                                                  Result
+===================================================  ==========================================
+``make lint``, ``make elab``                         No warning in either build
+The 17 ``share_room`` and ``share_allow`` rows and   18 passed. ``share_allow_wait`` failed: the
+the 2 ``pdma_answers`` rows, in the team's           allowance of cluster 0 is known at no slot
+simulator                                            after its chains are ready again
+The 4 ``job_answers`` rows and                       5 passed
+``path_all_clusters``, in Verilator
+Formal tasks ``room``, ``serve``, ``budget``,        Proved by k-induction
+``fence`` and ``slot`` of ``formal/sched/sched.sby``
+Formal task ``answers_bmc``                          No failure to its bound of 10 cycles
+Formal task ``answers`` (k-induction)                Induction fails at depth 2 on a completion
+                                                     queue lemma (``CqClusterHeld_L``)
+Synthesis of hw_sched alone, large build             Stopped: the job event queue's storage,
+                                                     272 entries of 50 bits, is over the
+                                                     4,096-bit limit of an inferred memory
 ===================================================  ==========================================
 
 12. Known limits
