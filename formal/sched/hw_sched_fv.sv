@@ -639,12 +639,25 @@ module hw_sched_fv
   logic [Clusters-1:0] f_end_queued;
   logic [Clusters-1:0][5:0] f_end_slot_q;
 
+  localparam int unsigned JqBanks = 2;
+  localparam int unsigned JqRows = JqDepth / JqBanks;
+
+  logic [JqDepth-1:0] f_jq_end_kind;
+
+  // Entry i of the queue lies in bank i mod 2, row i / 2
+  for (genvar r = 0; r < JqRows; r++) begin : gen_jq_row
+    for (genvar b = 0; b < JqBanks; b++) begin : gen_jq_bank
+      assign f_jq_end_kind[r * JqBanks + b] =
+          u_sched.u_jq.gen_bank[b].mem_q[r].kind == JOB_EVENT_END;
+      assign f_jq_cluster[r * JqBanks + b] = u_sched.u_jq.gen_bank[b].mem_q[r].cluster;
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < JqDepth; i++) begin
       f_jq_live[i] = f_live(6'(i), u_sched.u_jq.rd_ptr_q, u_sched.u_jq.wr_ptr_q,
                             u_sched.u_jq.count_q != '0);
-      f_jq_end[i]  = f_jq_live[i] && u_sched.u_jq.mem_q[i].kind == JOB_EVENT_END;
-      f_jq_cluster[i] = u_sched.u_jq.mem_q[i].cluster;
+      f_jq_end[i]  = f_jq_live[i] && f_jq_end_kind[i];
     end
   end
 

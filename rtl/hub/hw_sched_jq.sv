@@ -36,8 +36,17 @@ module hw_sched_jq
   localparam int unsigned SumWidth = JqCountWidth + 1;
   localparam int unsigned TotalWidth = $clog2(Clusters * ClusterAnswerEntries + 1);
 
+  // The storage is split into banks by the low bits of the pointer, so that
+  // no array of the large build passes the 4,096 bits that synthesis maps to
+  // one memory. The two pushes of a cycle go to consecutive entries, which
+  // lie in different banks.
+  localparam int unsigned Banks = (Clusters % 4 == 0) ? 4 : 2;
+  localparam int unsigned BankWidth = $clog2(Banks);
+  localparam int unsigned BankRows = Depth / Banks;
+  localparam int unsigned BankRowWidth = PtrWidth - BankWidth;
+
   // Queue storage
-  jq_entry_t mem_q[Depth];
+  jq_entry_t [Banks-1:0] bank_head;
   logic [PtrWidth-1:0] rd_ptr_q;
   logic [PtrWidth-1:0] wr_ptr_q;
   logic [PtrWidth-1:0] end_ptr;
@@ -97,13 +106,30 @@ module hw_sched_jq
     end_entry.fields     = FieldsWidth'(end_fields);
   end
 
-  always_ff @(posedge clk_i) begin
-    if (answer_push) begin
-      mem_q[wr_ptr_q] <= answer_entry;
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank
+    jq_entry_t mem_q[BankRows];
+
+    always_ff @(posedge clk_i) begin
+      if (answer_push && (wr_ptr_q[BankWidth-1:0] == BankWidth'(b))) begin
+        mem_q[wr_ptr_q[PtrWidth-1:BankWidth]] <= answer_entry;
+      end
+      if (end_push && (end_ptr[BankWidth-1:0] == BankWidth'(b))) begin
+        mem_q[end_ptr[PtrWidth-1:BankWidth]] <= end_entry;
+      end
     end
-    if (end_push) begin
-      mem_q[end_ptr] <= end_entry;
+
+    // The guard matters only for row counts that are not a power of two,
+    // where some row codes never occur.
+    if (BankRows == (1 << BankRowWidth)) begin : gen_read_pow2
+      assign bank_head[b] = mem_q[rd_ptr_q[PtrWidth-1:BankWidth]];
+    end else begin : gen_read_guarded
+      assign bank_head[b] = (rd_ptr_q[PtrWidth-1:BankWidth] < BankRowWidth'(BankRows)) ?
+                            mem_q[rd_ptr_q[PtrWidth-1:BankWidth]] : '0;
     end
+  end
+
+  if (Depth != Banks * BankRows) begin : gen_depth_check
+    $error("job event queue depth %0d is not a whole number of banks", Depth);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,13 +151,7 @@ module hw_sched_jq
   end
 
   assign event_valid_o = (count_q != '0);
-  // The guard matters only for depths that are not a power of two, where some
-  // pointer codes never occur.
-  if (Depth == (1 << PtrWidth)) begin : gen_read_pow2
-    assign head = mem_q[rd_ptr_q];
-  end else begin : gen_read_guarded
-    assign head = (rd_ptr_q < PtrWidth'(Depth)) ? mem_q[rd_ptr_q] : '0;
-  end
+  assign head = bank_head[rd_ptr_q[BankWidth-1:0]];
   assign head_end_fields = jq_end_fields_t'(head.fields);
 
   always_comb begin
