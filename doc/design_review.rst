@@ -979,19 +979,19 @@ B3   The APB host commits a ``SCAN_SETUP`` for cluster   minor     Open.        
      the whole of cluster 1's job, which on chains of
      2,048 cells with 65,535 patterns has about 16.8
      million packets.
-B4   Interface Specification, section 11 still lists     minor     Open.                                               Open.
-     job packets of two clusters that the free entries
+B4   Interface Specification, section 11 still lists     minor     Fixed. The row is removed from the Interface        None needed (document).
+     job packets of two clusters that the free entries             Specification, section 11.
      cover one at a time, the later one held until
      entries are given back. Under section 10.3 the two
      clusters' entries are separate, so a reference
      model that follows the row holds a packet that
      section 10.3 sends.
-B5   Section 10.3 says that a cluster runs short of      minor     Open.                                               Open.
-     room when the DMA is slow to take its answers, and
-     that the answers, credits and slots of the other
-     clusters do not change. The DMA takes one event
-     every cycle from one queue in arrival order
-     (section 14.5), so it is never slow for one
+B5   Section 10.3 says that a cluster runs short of      minor     Fixed. Section 10.3 no longer names the DMA,        None needed (document).
+     room when the DMA is slow to take its answers, and            states that a cluster's held turns keep its number
+     that the answers, credits and slots of the other              of slots in a round, so the other clusters' slots
+     clusters do not change. The DMA takes one event               and the packets sent in them do not change, and
+     every cycle from one queue in arrival order                   that the queue is one queue in arrival order whose
+     (section 14.5), so it is never slow for one                   entries are counted per cluster.
      cluster, and a cluster's entries free only once
      the events queued ahead of its answers are taken,
      other clusters' answers and end events among them.
@@ -1004,8 +1004,8 @@ B5   Section 10.3 says that a cluster runs short of      minor     Open.        
      words "its own" can also be read as a queue per
      cluster, which would lose the arrival order that
      the miscompare log keeps (section 14.4).
-B6   Section 14.3 says that jobs with ``L`` below 8 are  minor     Open.                                               Open.
-     limited by their cluster's 8 answer entries, not
+B6   Section 14.3 says that jobs with ``L`` below 8 are  minor     Fixed. Section 14.3 says that such a job can be     None needed (document).
+     limited by their cluster's 8 answer entries, not              limited by its cluster's answer entries.
      by the link. In the small build at weights 1 to 4
      and ``S = 13``, cluster 0 on chains of 4 cells
      (count 2) has one slot in each round of 130 cycles
@@ -1027,10 +1027,10 @@ B7   The Scheduler document still gives every cluster    minor     Open.        
      as the limit of short chains and lists A1. A
      model, proof or test built from them checks the
      shared pool.
-B8   The Scan Broadcast, sections 2.3 and 2.5, keeps 32  minor     Open.                                               Open.
-     answer entries shared by the group and makes a
-     group malformed when its members times its count
-     exceed 16, so that two launches fit. With entries
+B8   The Scan Broadcast, sections 2.3 and 2.5, keeps 32  minor     None. The scan broadcast is not built. Its          None.
+     answer entries shared by the group and makes a                document is to be revised and reviewed again for
+     group malformed when its members times its count              per-cluster entries before it is built. Listed in
+     exceed 16, so that two launches fit. With entries             Known Issues, section 4.
      per cluster it does not say whose entries a group
      packet reserves. If it is each live member's own
      8, a group of 2 members on chains of 1 cell passes
