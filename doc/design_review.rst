@@ -850,19 +850,19 @@ saturates, answers slower than the allowance assumes with mixed counts and
 packet, and a fabric reset in mid-job. The quarter-entry arithmetic at
 ``S`` of 9 to 15 and counts of 0 to 8, the allowance's range and width and
 the average of the reserved entries were recomputed, and found sound. A3,
-A4, A6 and A7 were fixed after the review, and A2 needs no fix. A1 and A5 are
-not fixed.
+A4, A6 and A7 were fixed after the review, A1 by the change reviewed in
+section 14, and A2 needs no fix. A5 is not fixed.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
 ===  ==================================================  ========  ==================================================  ==============================================
-A1   Large build, weights 1 to 4 twice, S = 13, every    critical  None. The allowance bounds the rate at which a      None. No test runs a slow cluster on short
-     job on chains of 1 cell (count 8). Cluster 3's                cluster reserves entries, not the entries it        chains.
-     chains are ready in 4% of the cycles, so 8 shifts             holds. The reviewer proposed that job packets
-     take 200 cycles and a SCAN_RESULT arrives every 25            reserve no answer entries and that the job event
-     cycles, which keeps its scan timer from expiring,             queue serve answers before end events, which
-     and JOB_TIMEOUT is 0. Its allowance admits a                  changes the queue and the DMA interface and is not
-     packet every 160 cycles, so its uncredited packets            done. Listed in Known Issues, section 4.
+A1   Large build, weights 1 to 4 twice, S = 13, every    critical  Fixed in the Interface Specification, section       share_room_slow rows: a cluster whose chains
+     job on chains of 1 cell (count 8). Cluster 3's                10.3, and the RTL: each cluster has 16 answer       are ready in 2% to 7% of the cycles, on chains
+     chains are ready in 4% of the cycles, so 8 shifts             entries of its own in the job event queue, so a     of 1 and 2 cells, in both builds. The other
+     take 200 cycles and a SCAN_RESULT arrives every 25            slow cluster holds only its own room (section 14).  rates move by less than 2%.
+     cycles, which keeps its scan timer from expiring,
+     and JOB_TIMEOUT is 0. Its allowance admits a
+     packet every 160 cycles, so its uncredited packets
      reach the 4 credits and keep 25 to 32 entries.
      With at most 7 entries free no other cluster's
      packet fits, and the other clusters lose 13% to
@@ -926,19 +926,20 @@ in the cycle of a choice, a host SCAN packet beside a job, a slow or stopped
 cluster among fast ones with 1 to 16 clusters admitted, chains of 1, 2, 3
 and 8 or more cells, and a fabric reset in mid-job. The completion queue,
 the staging slots, the SCAN queue of chosen packets and the AXI reads were
-checked for the fault that the change mends. The findings are listed below.
-No test, proof or synthesis was run for this review, and the fix and test of
-every finding are open.
+checked for the fault that the change mends. No test, proof or synthesis
+was run for the review itself. The findings are listed below with their
+fixes. After B1 the entries became 16 for each cluster, and the cases that
+held with 8 were not worked again at 16.
 
 ===  ==================================================  ========  ==================================================  ==============================================
 #    Failing case                                        Severity  Fix                                                 Test or run
 ===  ==================================================  ========  ==================================================  ==============================================
-B1   Small build at ``S = 13``, clusters 0 to 3 at       major     Open.                                               ``share_allow_slot``, ``share_allow_mix``,
-     weights 1 to 4 on chains of 1 cell (count 8), as                                                                  ``share_room``, ``share_room_l2``,
-     in ``share_room`` and ``share_allow_slot``.                                                                       ``share_room_large``, ``share_room_l2_large``
-     Cluster 3 has 4 slots in a row, 13 cycles apart,                                                                  and ``share_room_l2_large_four`` expect the
-     and its allowance gives it 1.625 packets a turn. A                                                                allowance's packet counts, which the case
-     second packet in a turn needs all 8 entries of the                                                                above does not reach. Not run for this review.
+B1   Small build at ``S = 13``, clusters 0 to 3 at       major     Fixed in the Interface Specification, section       share_allow_slot, share_allow_mix and the
+     weights 1 to 4 on chains of 1 cell (count 8), as              10.3, and the RTL: 16 answer entries a cluster,     share_room rows named in the case pass on the
+     in ``share_room`` and ``share_allow_slot``.                   which hold two packets of count 8 or four of a      RTL with 16 entries.
+     Cluster 3 has 4 slots in a row, 13 cycles apart,              count of 4 or less.
+     and its allowance gives it 1.625 packets a turn. A
+     second packet in a turn needs all 8 entries of the
      first back and must be chosen by cycle 35 after
      the first launch. The controller NI sends the
      first head in cycle 9, after its tail, and once
@@ -956,10 +957,10 @@ B1   Small build at ``S = 13``, clusters 0 to 3 at       major     Open.        
      weight-3 turn needs an entry back by cycle 20 and
      is held for room in every turn, where the
      allowance holds none.
-B2   Large build. The APB host sends ``MBIST_RUN`` for   major     Open.                                               Open.
-     a 1,024-row SRAM of 8 words a row under March C-
-     (81,920 operations) to clusters 0, 1 and 2. Each
-     reserves 9 of the completion queue's 32 answer
+B2   Large build. The APB host sends ``MBIST_RUN`` for   major     None. The completion queue is drained by the        None.
+     a 1,024-row SRAM of 8 words a row under March C-              hosts, and each host has one pending packet, so
+     (81,920 operations) to clusters 0, 1 and 2. Each              its packets to different clusters already wait on
+     reserves 9 of the completion queue's 32 answer                each other. Listed in Known Issues, section 4.
      entries until its ``COMPL``, which leaves 5. The
      ``MBIST_RUN`` for cluster 3 stays pending for
      about 80,000 cycles, and while it is pending every
@@ -970,7 +971,7 @@ B2   Large build. The APB host sends ``MBIST_RUN`` for   major     Open.        
      ``SCAN_DATA`` packets to a cluster whose chains
      accept slowly hold all 32 for as long as its
      results keep it from the fence.
-B3   The APB host commits a ``SCAN_SETUP`` for cluster   minor     Open.                                               Open.
+B3   The APB host commits a ``SCAN_SETUP`` for cluster   minor     None. Listed in Known Issues, section 4.            None.
      1 in the cycle after the DMA's job of cluster 1 is
      admitted. Section 10.1 holds the packet until that
      job has ended, no write withdraws it, and every
@@ -1012,12 +1013,12 @@ B6   Section 14.3 says that jobs with ``L`` below 8 are  minor     Fixed. Sectio
      and fills every one with a packet. On chains of 1
      cell the allowance, not the entries, holds it to
      13 of every 32 slots.
-B7   The Scheduler document still gives every cluster    minor     Open.                                               Open.
-     one free count of 32 less the answers queued and
-     reserved (sections 6.7 and 8.5) and says that the
-     rates are not held while the room is short
-     (section 6.6). The Verification Plan, section 5.2,
-     proves a job event queue of 34 entries with
+B7   The Scheduler document still gives every cluster    minor     Fixed. Scheduler, sections 6.6, 6.7 and 8.5,        Proof tasks room, serve, budget, answers_bmc;
+     one free count of 32 less the answers queued and              Verification Plan, section 5.2, the Pattern DMA     pdma_answers; share_allow and share_room rows.
+     reserved (sections 6.7 and 8.5) and says that the             unit testbench document, the Job Test Plan and
+     rates are not held while the room is short                    Known Issues follow section 10.3, and the proof
+     (section 6.6). The Verification Plan, section 5.2,            harness, the DMA unit testbench and the share
+     proves a job event queue of 34 entries with                   tests' models use 16 entries a cluster.
      answers and reservations at most 32. The scheduler
      model of the Pattern DMA unit testbench (section
      2.2) chooses packets while 32 shared entries hold

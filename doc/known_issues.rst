@@ -68,10 +68,12 @@ is a window                            it counts a head that leaves on a VC with
                                        credit that freed it, not the reselecting cycle itself.
 An outbound NI packet longer than its  Only an assertion catches it. The scheduler refuses CTRL packets
 queue would stall injection            over 2 flits, so it cannot occur through the hosts.
-Completion queue in flops              32 answer entries and one report entry a cluster (36 in the
-                                       small build, 48 in the large), of 82 bits each. The single-port
-                                       RAM wrapper does not suit a queue that is written and read in
-                                       one cycle.
+Answer queues in flops                 The completion queue holds 32 answer entries and one report
+                                       entry a cluster (36 in the small build, 48 in the large) of 82
+                                       bits, and the job event queue 16 answer entries and one end
+                                       entry a cluster (68 and 272) of 50 bits, the large build's in
+                                       four banks. The single-port RAM wrapper does not suit a queue
+                                       that is written and read in one cycle.
 Mailbox models are reduced             The Mailbox Protocol document (section 10.3) lists what the
                                        reduced models leave out. The models give every cluster one cap.
 A lookahead loses whenever its input   The bypass rule refuses a lookahead while any buffered flit of
@@ -352,27 +354,6 @@ short chains                           cluster whose job runs chains of 1 cell f
                                        weight-4 cluster of ``share_room`` carries 0.0999 payload flits
                                        a cycle and that of ``share_room_l2`` 0.2005, the allowance's
                                        bound.
-Answer room can still run short        The allowance keeps the answer room from running short only
-                                       while the DMA takes a packet's last answer on average within
-                                       about 96 cycles of the packet's choice (Interface Specification,
-                                       section 10.3). The room also runs short while a cluster whose
-                                       answers have stopped or slowed keeps the entries of its
-                                       uncredited packets, up to 4 packets' counts (32 entries on
-                                       chains of 1 cell). A packet short of room is held until the free
-                                       entries cover its count and the packets it misses are not made
-                                       up, so neither the shares nor the other rates are held
-                                       meanwhile, and a packet of a larger count can wait while packets
-                                       of smaller counts take the entries as they free. A stopped
-                                       cluster holds the room only until its fence. A cluster whose
-                                       chains are ready in a few percent of the cycles answers often
-                                       enough never to be fenced, so on chains of 1 or 2 cells it can
-                                       hold most of the room for its whole job, and the design review
-                                       worked a case in which the other clusters lose 13% to 73% of
-                                       their packets (Design Review, section 13, finding A1). This
-                                       breaks the requirement that one cluster's test never stalls
-                                       another's, and it is not mended. No test runs such a cluster,
-                                       answers slower than 96 cycles or measures how long a packet
-                                       waits for room.
 A held turn can lose a slot at S of    The design review worked a case in which a cluster held for a
 10 or 11                               credit at S = 10 or 11 is chosen fewer than 4 cycles before a
                                        slot, after the cycle in which its held slot could have been
@@ -390,6 +371,25 @@ the stop                               uncredited, so a cluster that stops just 
                                        weight-1 cluster on chains of 1 cell launches at least once in
                                        every 3 of its turns (780 cycles in the large build), and the
                                        listed rows measure 1,059 to 1,250 cycles, but no sweep was run.
+Completion queue shared by the hosts'  The completion queue's 32 answer entries are reserved by host
+commands                               packets of every cluster. Three MBIST_RUN commands to different
+                                       clusters reserve 27 of them until their COMPL, for up to about
+                                       80,000 cycles, and a fourth cluster's MBIST_RUN stays pending
+                                       meanwhile. The host's later commits are then refused, because
+                                       each host has one pending packet (Interface Specification,
+                                       section 10.1). Four host SCAN packets to a cluster whose chains
+                                       accept slowly can likewise hold all 32 (Design Review, section
+                                       14, finding B2). Not mended, and no test runs the case.
+A host packet pending for a job's      A host SCAN packet for a cluster with an admitted job waits
+cluster holds the host                 until the job has ended, and no write withdraws it, so every
+                                       further commit of that host is refused for the whole job (Design
+                                       Review, section 14, finding B3). Not mended, and no test runs
+                                       the case.
+Scan Broadcast document assumes        The Scan Broadcast document (sections 2.3, 2.5 and 9.2) still
+shared answer entries                  gives the group 32 answer entries shared by all clusters and
+                                       bounds a group's members by them. It does not say in which
+                                       cluster's entries a group packet reserves (Design Review,
+                                       section 14, finding B8). The broadcast is not built.
 =====================================  ================================================================
 
 5. Held-back runs and waivers

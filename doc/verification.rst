@@ -494,7 +494,8 @@ by a link, and a router with a cluster NI on its local port.
 
 The harness (``formal/sched``) holds the whole hw_sched of the 2x1 mesh
 (2 clusters), with the completion queue of 32 answer entries and 2 report
-entries and the job event queue of 34 entries of the package. The RTL has
+entries and the job event queue of 34 entries (16 answer entries and one
+end entry for each cluster, in two banks). The RTL has
 no parameter for these depths. Hosts, cluster messages, the DMA and the
 power inputs are free. Two rules hold at the inbound port. A ``CREDIT`` of
 a cluster returns no more SCAN credits than the cluster has uncredited SCAN
@@ -541,8 +542,9 @@ Task             Properties                                 Result              
                  cluster's report entry, and each
                  cluster's credit is at the LRC, in a
                  queued report or on its way back. Job
-                 event queue: no overflow, answers plus
-                 reservations at most 32. Every reserved
+                 event queue: no overflow, each
+                 cluster's answers plus reservations at
+                 most 16. Every reserved
                  entry is held by a command or an
                  uncredited SCAN packet, end events one
                  a cluster.
@@ -550,13 +552,14 @@ Task             Properties                                 Result              
                  count kept by the rule of Interface        over 2 steps
                  Specification, section 10.3, and is at
                  most 128. A take is within its
-                 allowance and the free entries, and the
-                 count that the job event queue reserves
-                 never exceeds its free count. A packet
-                 that is ready, with a SCAN credit and
-                 no host SCAN packet uncredited, within
-                 its allowance and the free entries, is
-                 eligible and not held.
+                 allowance and its cluster's free
+                 entries, and the count that the job
+                 event queue reserves never exceeds that
+                 cluster's free count. A packet that is
+                 ready, with a SCAN credit and no host
+                 SCAN packet uncredited, within its
+                 allowance and its cluster's free
+                 entries, is eligible and not held.
 ===============  =========================================  ==================  ==========
 
 The constant of the fence property is 0. The quiet count is zero in the
