@@ -45,8 +45,9 @@ fenced. The DMA gives the exact number of results of each SCAN packet of a
 long chain. It shares its staging slots by the clusters' weights, so a
 heavy cluster behind a 100-cycle memory has its packets landed when its
 turn comes. An answer allowance ties each cluster's reservations in the job
-event queue to its own slots, so clusters on short chains share it by
-weight and keep their rates when another cluster is fenced. A
+event queue to its own slots, and each cluster has 16 answer entries of its
+own, so clusters on short chains keep their rates when another cluster is
+fenced or its chains slow down. A
 CTRL packet whose length does not match its type is charged to the
 cluster's register unit, which answers it. The TAP takes the fabric reset
 through a synchronizer, and in scan test mode holds a reset pulse until it
@@ -173,16 +174,8 @@ out. The least setup slack after layout is 14.8 ps (hw_pdma, small build).
 The scheduler's answer queues and the DMA's staging slots are checked to
 10 and 11 cycles only. The CI time on this tree is given in section 3.
 
-One row of the Known Issues document, found by the design review of the
-answer allowance and shown by no test, describes a stall at the reset
-settings, and it is not mended.
-
-- A cluster on chains of 1 or 2 cells whose chains are ready in only a few
-  percent of the cycles answers often enough never to be fenced, and its
-  uncredited packets can keep most of the 32 answer entries for its whole
-  job. The other clusters on short chains then send few packets.
-
-The other rows that come closest to a data loss or a hang are listed below.
+The rows of the Known Issues document that come closest to a data loss or a
+hang are listed below.
 
 - At a slot length of 9, a CTRL flit of the controller can wait without
   bound while every slot carries a 9-flit SCAN packet, and the cluster's
@@ -196,6 +189,10 @@ The other rows that come closest to a data loss or a hang are listed below.
   requests until a RESTART or an answer. The limit is reported to the host.
 - A cluster whose reports are not read holds its own results and requests.
   Other clusters are not held.
+- The completion queue's 32 answer entries are shared by host packets of
+  every cluster, so long host commands to some clusters (three MBIST runs,
+  for example) can keep a host's command to another cluster pending, and
+  the host's further commits are refused meanwhile. No test runs the case.
 - Log records are dropped when the DMA's log writes are slow. Each drop is
   counted and takes a sequence number, so the loss can be seen.
 - A weight above 4 is not served in proportion, because a cluster holds at
