@@ -292,9 +292,9 @@ either end of the window, which bounds the difference from that count by
 ``128 / 4k`` packets. One more packet is allowed because a packet can be
 taken on one side of an edge and reach the link on the other, and one more
 for each launch off the grid in the window, because a slip can take a slot
-out of it. The count holds only while the answer room is not short, since
-a packet short of room is then held (Interface Specification, section
-10.3).
+out of it. A cluster whose own answer room can run short (section 2.5)
+may send fewer packets, because a packet short of room is held (Interface
+Specification, section 10.3), so for it the count is only a ceiling.
 
 The figures of the two chain lengths at ``S = 13`` are listed below.
 
@@ -311,8 +311,9 @@ window less the clusters' expected packets, within the sum of their
 tolerances. It is also held against the slots less the ``SCAN_DATA``
 packets seen on the link, within the 2 packets that the controller NI can
 hold, one slot for each launch off the grid and the slots that start during
-the two reads, rounded up, plus one. The slots of the window are the sum of
-the weights times its rounds. Each cluster's count and the held slots are
+the two reads, rounded up, plus one. Where a cluster's own answer room can
+run short, the first comparison gives only a floor on the held slots. The
+slots of the window are the sum of the weights times its rounds. Each cluster's count and the held slots are
 printed on ``MEASURE`` lines.
 
 With more than 8 admitted clusters the staging slots limit the clusters
@@ -374,6 +375,28 @@ want of a credit or answer room, and it leaves the allowance as it was.
 The model then follows the allowance exactly through the window, and only
 whether such a slot may be held is not judged.
 
+A cluster whose own answer room can run short is treated so in every slot,
+because its held slots for room depend on the time to its credits and
+answers, which is not specified. A cluster's 8 answer entries hold
+``n = floor(8 / k)`` packets of count ``k``. The allowance leaves at most
+``S - 1`` quarter entries after a packet, so consecutive packets of the
+cluster lie at least ``m`` of its slots apart, ``m`` being ``floor(4k /
+S)`` or 1. Where ``n * m`` is at least the cluster's weight, the packet
+``n`` places before any packet lies a whole round or more back, and the
+tests take that round as time enough for that packet's credit and the
+DMA's take of its answers. Such a cluster, and every cluster on chains of
+8 cells or more, is judged exactly. The clusters of the tests are listed
+below. Every measured cluster of weight 3 or 4 on chains below 8 cells can
+run short of its own room.
+
+=======  ===  ==============  ===  ===  =====================
+Chain    k    ``S``           n    m    Judged exactly
+=======  ===  ==============  ===  ===  =====================
+1 cell   8    12, 13 or 15    1    2    Weights 1 and 2
+2 cells  4    12 or 13        2    1    Weights 1 and 2
+3 cells  3    12              2    1    Weights 1 and 2
+=======  ===  ==============  ===  ===  =====================
+
 For every cluster the comparison prints its slots, its held slots, the
 slots judged exactly and the slot at which its model was pinned down. The
 first 12 differences are printed with the slot's index, cycle and cluster,
@@ -384,7 +407,7 @@ seen. Any difference fails the test.
 first data packets are read after admission and its turns can then be
 passed, which the slot model does not follow. The other clusters run chains
 of 16 cells, which the allowance never holds, and neither their credits nor
-the answer room bind, so every slot without a launch is the tested
+their own answer room bind, so every slot without a launch is the tested
 cluster's held slot and no slot model is needed. At each ``SCAN_SETUP`` the
 model starts from 0 with the ``SCAN_SETUP`` next, so the job's first slot
 must carry it. After the job's last data packet the cluster has no slot
@@ -706,11 +729,16 @@ Test                            Stimulus and checks
                                 lasts 12,090 cycles (93 rounds) or more, in whole
                                 rounds, until every cluster has sent 50
                                 ``SCAN_DATA`` packets in it, at most 200,000 cycles.
-                                Each share must then be within 3 percent of its
-                                target and every cluster must launch a
-                                ``SCAN_DATA`` packet. No set-up may fall in the
-                                window. The packets and held slots of the window
-                                must follow the answer allowance (section 2.4).
+                                Each cluster's share of the compared slots must be
+                                within one turn of its weight's share, and every
+                                cluster must launch a ``SCAN_DATA`` packet. The
+                                flit shares are printed and judged, within 3
+                                percent, only where no cluster's own answer room
+                                can run short (section 2.5), since its held slots
+                                keep its share of slots but not of flits. No
+                                set-up may fall in the window. The packets and
+                                held slots of the window must follow the answer
+                                allowance (section 2.4).
 ``share_room_l2``               ``share_room`` with chains of 2 cells and
                                 ``N = 800 * w`` (``+CHAIN=2``).
 ``share_room_l2_large``         ``share_room_l2`` in the large build with clusters
@@ -738,16 +766,19 @@ Test                            Stimulus and checks
                                 24,000 cycles after the posts. The 3 windows of
                                 6,110 cycles (47 rounds) that end at the stop are
                                 measured, and 3 more from 2,500 cycles after the
-                                stop. Before the stop each share must be within 3
-                                percent of its target, where every cluster has
-                                sent 50 ``SCAN_DATA`` packets in the span, and is
+                                stop. Before the stop each cluster's share of the
+                                compared slots must be within one turn of its
+                                weight's share. The flit shares are judged as in
+                                ``share_room``, where also every cluster has sent
+                                50 ``SCAN_DATA`` packets in the span, and are
                                 printed otherwise. The stopped cluster must be
                                 FENCED within 2,048 cycles of the stop by its scan
                                 progress timer, with every credit home, and its
                                 job must end FENCED. The launch rate of every other
                                 cluster after the fence must differ from its rate
                                 before the stop by less than 2 percent, because a
-                                held turn keeps its slots (Interface
+                                held turn keeps its slots and each cluster's
+                                answer entries are its own (Interface
                                 Specification, section 10.4). No flit may go to the
                                 fenced cluster, and no set-up or other job end may
                                 fall in either span. The rates and held slots of
@@ -758,7 +789,8 @@ Test                            Stimulus and checks
 ``share_room_fence_c0``         ``share_room_fence`` with cluster 0 (weight 1)
                                 stopping.
 ``share_room_fence_l2``         ``share_room_fence`` with chains of 2 cells
-                                (``+CHAIN=2``), where the answer room does not bind.
+                                (``+CHAIN=2``), where two packets fit a cluster's
+                                own answer room.
 ``share_room_fence_large``      ``share_room_fence`` in the large build with
                                 clusters 0 to 7 and ``N = 960 * w``, cluster 7
                                 (weight 4) stopping 24,000 cycles after the posts.
@@ -780,6 +812,9 @@ Test                            Stimulus and checks
                                 of the three spans every cluster must send the
                                 packets that the ``S`` of its slots gives,
                                 ``w * S / 32`` a round, within one packet.
+                                Clusters 2 and 3 may also hold slots for their own
+                                answer room (section 2.5), so for them that count
+                                is only a ceiling.
 ``share_allow_mix``             Small build, chains of 1, 2, 3 and 16 cells on
                                 clusters 0 to 3 at weights 1 to 4, with ``N`` of
                                 1,600, 800, 540 and 200 times ``w``, at
@@ -788,9 +823,11 @@ Test                            Stimulus and checks
                                 allowance, each cluster must have its weight's
                                 share of the slots within one turn, and its
                                 packets within one of ``w * S / 4k`` a round, or
-                                one a slot where ``4k`` is at most ``S``. Clusters
-                                2 and 3 (counts 3, and 0 or 1) must hold no slot.
-                                The flit shares are printed.
+                                one a slot where ``4k`` is at most ``S``. Cluster
+                                3 (count 0 or 1) must hold no slot. Cluster 2
+                                (count 3) may hold slots for its own answer room
+                                (section 2.5), so its packet count is only a
+                                ceiling. The flit shares are printed.
 ``share_allow_wait``            Small build, clusters 0 to 3 at weights 1 to 4,
                                 cluster 0 on chains of 1 cell and the others on
                                 16 cells, with ``PROGRESS_TIMEOUT`` at 16,384.
@@ -799,10 +836,11 @@ Test                            Stimulus and checks
                                 cycle in 100 for 4,000 cycles and then in every
                                 cycle for 40 rounds. From the cycle in which its
                                 ready is lowered to its first launch after it is
-                                raised again, a slot whose packet is within the
-                                allowance may be held, because its credits bind
-                                and its uncredited packets keep the others short
-                                of answer room. Every slot must follow the exact
+                                raised again, a slot of cluster 0 whose packet is
+                                within the allowance may be held, because its
+                                credits and its own answer room bind. The other
+                                clusters keep their own answer entries, so every
+                                slot, theirs throughout, must follow the exact
                                 allowance. Cluster 0 must hold slots with its
                                 packet within the allowance, its allowance must
                                 stay below ``4k``, and its first run of packets
@@ -866,8 +904,9 @@ have landed 66 cycles after the turn ends (Interface Specification, section
 14.3). The same weights twice over make a round of 220 cycles, which covers
 the read, so ``share_refill_large_four`` measures four clusters in the
 large build. With chains of 1 or 2 cells each ``SCAN_DATA`` packet reserves 8
-or 4 of the 32 job event entries until its credit (section 10.3), so the
-answer room binds before the link does. In the large build a weight-1
+or 4 of its cluster's own 8 answer entries until its credit (Interface
+Specification, section 10.3), and the answer allowance binds before the
+link does. In the large build a weight-1
 cluster then sends about one packet in 1,000 cycles, and a window of 12,000
 cycles holds so few of its packets that one packet is 8% of its share. The
 window grows until the lightest cluster has sent 50 packets, so one packet

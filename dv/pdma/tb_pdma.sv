@@ -20,7 +20,7 @@ module tb_pdma #(
   localparam logic [31:0] DataRegion = 32'h1000_0000;
   localparam logic [31:0] DataStride = 32'h0100_0000;
   localparam logic [31:0] LogRegion = 32'h0080_0000;
-  localparam int unsigned EventAnswers = JobAnswerEntries;
+  localparam int unsigned EventAnswers = 8;
 
   // ==========================================================================
   // Clock, reset and the unit
@@ -228,9 +228,9 @@ module tb_pdma #(
   taken_t          taken_q            [          $];
   longint unsigned last_tail_edge;
   job_event_t      event_q            [          $];
-  int unsigned     answers_queued;
-  int unsigned     answers_reserved;
-  int unsigned     answers_pending;
+  int unsigned     answers_queued     [MaxClusters];
+  int unsigned     answers_reserved   [MaxClusters];
+  int unsigned     answers_pending    [MaxClusters];
   int unsigned     take_rr;
   bit              chosen;
   int unsigned     chosen_cluster;
@@ -254,15 +254,15 @@ module tb_pdma #(
       ready_probe[c] = 1'b0;
       last_due[c]    = 0;
       pending[c].delete();
+      answers_queued[c]   = 0;
+      answers_reserved[c] = 0;
+      answers_pending[c]  = 0;
     end
     ready_q.delete();
     taken_q.delete();
     event_q.delete();
     admitted_cost    = 0;
     last_tail_edge   = 0;
-    answers_queued   = 0;
-    answers_reserved = 0;
-    answers_pending  = 0;
     take_rr          = 0;
     chosen           = 1'b0;
     chosen_cluster   = 0;
@@ -281,9 +281,10 @@ module tb_pdma #(
     return (random_state % 100) < percent;
   endfunction
 
-  function automatic int unsigned answer_room();
+  // Each cluster's own answer entries of the job event queue
+  function automatic int unsigned answer_room(int unsigned cluster);
     int unsigned used;
-    used = answers_queued + answers_reserved + answers_pending;
+    used = answers_queued[cluster] + answers_reserved[cluster] + answers_pending[cluster];
     return (used >= EventAnswers) ? 0 : EventAnswers - used;
   endfunction
 
@@ -374,7 +375,7 @@ module tb_pdma #(
     int unsigned    count;
     job   = done.job;
     count = expected_info(job, done.packet).answers;
-    answers_reserved -= int'(count);
+    answers_reserved[done.cluster] -= int'(count);
     error_fields        = '0;
     error_fields.unit   = UNIT_SCAN;
     error_fields.status = STATUS_ERROR;
@@ -419,7 +420,7 @@ module tb_pdma #(
       last_due[done.cluster] = entry.due;
       entry.answer           = answers[i];
       pending[done.cluster].push_back(entry);
-      answers_pending++;
+      answers_pending[done.cluster]++;
     end
   endfunction
 
@@ -466,7 +467,8 @@ module tb_pdma #(
               !(take_valid && chosen_cluster == cluster) &&
               (error_take_cluster != int'(cluster) || sched_next[cluster] < 2 || error_beat) &&
               sched_next[cluster] < sched_job[cluster].packets() &&
-              answer_room() >= pkt_info[cluster].answers + (take_valid ? chosen_answers : 0)) begin
+              answer_room(cluster) >= pkt_info[cluster].answers +
+                                      ((take_valid && chosen_cluster == cluster) ? chosen_answers : 0)) begin
             found          = 1'b1;
             chosen_cluster = cluster;
             chosen_answers = pkt_info[cluster].answers;
@@ -826,7 +828,7 @@ module tb_pdma #(
       end_taken[cluster]   = 2;
       return;
     end
-    answers_queued--;
+    answers_queued[cluster]--;
     if (!job.take_answer(taken, result)) return;
 
     // Near a full record buffer the unit may write or drop the record, so
@@ -1057,7 +1059,7 @@ module tb_pdma #(
       entry.deadline = ((edges > last_tail_edge) ? edges : last_tail_edge) + 2;
       entry.flits    = 0;
       taken_q.push_back(entry);
-      answers_reserved += want.answers;
+      answers_reserved[c] += want.answers;
       inflight[c]++;
       if (sched_next[c] >= 1 && sched_next[c] < job.data_packets()) ready_probe[c] = 1'b1;
       sched_next[c]++;
@@ -1070,15 +1072,15 @@ module tb_pdma #(
     for (int unsigned c = 0; c < Clusters; c++) begin
       while (pending[c].size() != 0 && pending[c][0].due <= edges) begin
         event_q.push_back(pending[c].pop_front().answer);
-        answers_pending--;
-        answers_queued++;
+        answers_pending[c]--;
+        answers_queued[c]++;
       end
     end
     for (int unsigned c = 0; c < Clusters; c++) begin
       if (sched_state[c] != JOB_ENDING || end_queued[c] || inflight[c] != 0) continue;
       if (chosen && chosen_cluster == c) continue;
       if (fenced[c]) begin
-        answers_pending -= pending[c].size();
+        answers_pending[c] -= pending[c].size();
         pending[c].delete();
       end
       if (pending[c].size() != 0) continue;

@@ -60,7 +60,10 @@ endtask
 // lies between 0 and the ceiling, which bounds the difference by
 // 128 / 4k packets, and one more covers a packet taken on one side of an
 // edge and counted on the link on the other. A slip can take one slot out
-// of the window, so every launch off the grid widens the bound by one.
+// of the window, so every launch off the grid widens the bound by one. A
+// cluster whose own answer room can bind (room_can_bind) may send fewer,
+// so its count is held only against the ceiling, and the held slots then
+// only against their floor.
 task automatic check_allowance(input int unsigned cells, input link_sample_t first,
                                input link_sample_t last);
   int unsigned     entries;
@@ -87,6 +90,8 @@ task automatic check_allowance(input int unsigned cells, input link_sample_t fir
   real             link_tolerance;
   real             error;
   bit              judged;
+  bit              bound;
+  bit              any_bound;
   string           what;
 
   entries  = packet_entries(cells);
@@ -113,13 +118,16 @@ task automatic check_allowance(input int unsigned cells, input link_sample_t fir
   expected_sum  = 0.0;
   tolerance_sum = 0.0;
   sent          = 0;
+  any_bound     = 1'b0;
   for (int c = 0; c < refill_count; c++) begin
     weight    = refill_weights[c];
     seen      = last.packets[c] - first.packets[c];
     expected  = real'(rounds * weight) * per_slot;
     tolerance = real'(AllowanceCeiling) / real'(quarters) + 1.0 + real'(slips);
+    bound     = room_can_bind(cells, weight, slot_length);
+    any_bound |= bound;
     error     = real'(seen) - expected;
-    if (error < 0.0) error = -error;
+    if (error < 0.0 && !bound) error = -error;
     expected_sum  += expected;
     tolerance_sum += tolerance;
     sent          += seen;
@@ -128,11 +136,12 @@ task automatic check_allowance(input int unsigned cells, input link_sample_t fir
                c, seen, expected, weight, rounds, entries, slot_length, what);
       continue;
     end
-    $display("MEASURE answer allowance cluster %0d = %0d SCAN_DATA packets, expected %.1f within %.1f, weight %0d, %0d rounds, count %0d, S = %0d, %s",
-             c, seen, expected, tolerance, weight, rounds, entries, slot_length, what);
+    $display("MEASURE answer allowance cluster %0d = %0d SCAN_DATA packets, expected %.1f within %.1f%s, weight %0d, %0d rounds, count %0d, S = %0d, %s",
+             c, seen, expected, tolerance, bound ? " as a ceiling, own answer room can bind" : "",
+             weight, rounds, entries, slot_length, what);
     check(error <= tolerance,
-          $sformatf("allowance: cluster %0d sent %0d SCAN_DATA packets in %0d rounds, expected %.1f within %.1f",
-                    c, seen, rounds, expected, tolerance));
+          $sformatf("allowance: cluster %0d sent %0d SCAN_DATA packets in %0d rounds, expected %.1f within %.1f%s",
+                    c, seen, rounds, expected, tolerance, bound ? " as a ceiling" : ""));
   end
 
   // Held slots of the window. The reads of SLOT_IDLE lie outside it, and
@@ -149,11 +158,12 @@ task automatic check_allowance(input int unsigned cells, input link_sample_t fir
              held, idle_open, idle_close, slots, sent, what);
     return;
   end
-  $display("MEASURE allowance held slots = %0d (SLOT_IDLE %0d to %0d), expected %.1f within %.1f by the allowance, %0d slots less %0d SCAN_DATA packets %.0f within %.0f, %0d launches off the grid, %s",
-           held, idle_open, idle_close, held_expected, held_tolerance, slots, sent, link_held,
+  $display("MEASURE allowance held slots = %0d (SLOT_IDLE %0d to %0d), expected %.1f within %.1f by the allowance%s, %0d slots less %0d SCAN_DATA packets %.0f within %.0f, %0d launches off the grid, %s",
+           held, idle_open, idle_close, held_expected, held_tolerance,
+           any_bound ? " as a floor, own answer room can bind" : "", slots, sent, link_held,
            link_tolerance, slips, what);
-  error = real'(held) - held_expected;
-  if (error < 0.0) error = -error;
+  error = held_expected - real'(held);
+  if (error < 0.0 && !any_bound) error = -error;
   check(error <= held_tolerance,
         $sformatf("allowance: %0d held slots in %0d rounds, expected %.1f within %.1f", held,
                   rounds, held_expected, held_tolerance));

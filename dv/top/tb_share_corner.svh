@@ -136,7 +136,8 @@ endtask
 // Packets of one cluster in the compared slots from cycle from to cycle
 // to, against the S that its slots added: each packet takes 4k and the
 // allowance ahead of a slot stays below 4k, so the two differ by less than
-// one packet
+// one packet. A cluster whose own answer room can run short may send fewer,
+// so for it the figure is only a ceiling.
 task automatic check_rate(input string what, input int unsigned cluster, input int unsigned cells,
                           input longint unsigned from, input longint unsigned to);
   int unsigned slots;
@@ -161,10 +162,11 @@ task automatic check_rate(input string what, input int unsigned cluster, input i
   expected = real'(added) / real'(AllowanceQuarters * entries);
   if (expected > real'(slots)) expected = real'(slots);
   error = real'(packets) - expected;
-  if (error < 0.0) error = -error;
-  $display("MEASURE allowance rate cluster %0d, %s: %0d packets in %0d slots (%.2f rounds), expected %.2f from w * S / 4k = %0d * %0d / %0d a round, within 1",
+  if (error < 0.0 && !room_bound[cluster]) error = -error;
+  $display("MEASURE allowance rate cluster %0d, %s: %0d packets in %0d slots (%.2f rounds), expected %.2f from w * S / 4k = %0d * %0d / %0d a round, %s",
            cluster, what, packets, slots, real'(slots) / real'(refill_weights[cluster]), expected,
-           refill_weights[cluster], length, AllowanceQuarters * entries);
+           refill_weights[cluster], length, AllowanceQuarters * entries,
+           room_bound[cluster] ? "at most 1 above, own answer room can bind" : "within 1");
   check(slots != 0, $sformatf("%s: no slot of cluster %0d compared", what, cluster));
   check(error < 1.0, $sformatf("%s: cluster %0d sent %0d packets in %0d slots, the allowance gives %.2f",
                                what, cluster, packets, slots, expected));
@@ -248,7 +250,8 @@ task automatic test_share_allow_mix();
   corner_clusters(cells);
   compare_window("chains of 1, 2, 3 and 16 cells", from, to);
 
-  // Slots by weight, whole turns apart, and no held slot where k is 3 or less
+  // Slots by weight, whole turns apart, and no held slot where the
+  // allowance never holds and the cluster's own answer room cannot bind
   total = 0;
   for (int unsigned c = 0; c < CornerCount; c++) total += owned_slots[c];
   for (int unsigned c = 0; c < CornerCount; c++) begin
@@ -261,7 +264,7 @@ task automatic test_share_allow_mix();
           $sformatf("cluster %0d had %0d of %0d slots at weight %0d", c, owned_slots[c], total,
                     weights[c]));
     check_rate($sformatf("chains of %0d cells", cells[c]), c, cells[c], from, to);
-    if (allowance_entries(cells[c], 1, 0) <= 3) begin
+    if (allowance_entries(cells[c], 1, 0) <= 3 && !room_bound[c]) begin
       check(owned_held[c] == 0,
             $sformatf("cluster %0d on chains of %0d cells held %0d slots at S = %0d", c, cells[c],
                       owned_held[c], slot_length));
@@ -279,10 +282,11 @@ endtask
 // Cluster 0 on chains of 1 cell among clusters on chains of 16. Its chains
 // are ready one cycle in 100 for a while, so its credits come back about
 // one packet in 800 cycles and many of its slots are held with a packet
-// within its allowance, which leaves the allowance as it was. The others
-// may be held for answer room meanwhile, because its uncredited packets
-// reserve up to 32 entries. At weight 1 its slots are a round apart, which
-// leaves time for a credit between them once its chains are ready again.
+// within its allowance, which leaves the allowance as it was. Its
+// uncredited packet holds all 8 of its own answer entries meanwhile, and
+// the others keep theirs, so they are judged exactly throughout. At weight
+// 1 its slots are a round apart, which leaves time for a credit and the
+// DMA's take of its answers between them once its chains are ready again.
 localparam int unsigned     WaitCluster = 0;
 localparam int unsigned     WaitPeriod  = 100;
 localparam longint unsigned WaitHold    = 4_000;
@@ -333,10 +337,8 @@ task automatic test_share_allow_wait();
     end
   end
   corner_clusters(cells);
-  for (int unsigned c = 0; c < CornerCount; c++) begin
-    relax_from[c] = low_at;
-    relax_to[c]   = resumed_at;
-  end
+  relax_from[WaitCluster] = low_at;
+  relax_to[WaitCluster]   = resumed_at;
   compare_window("credits bound for a while", from, to);
 
   // The highest allowance of the cluster, and its first run of packets

@@ -191,11 +191,14 @@ endfunction
 // Clusters 0 to exact_count - 1, each with its weight and, where the
 // allowance is modelled, its tracker. Held slots of a cluster between
 // relax_from and relax_to may also be for want of a credit or answer room.
+// A cluster that is room_bound may also be held for want of its own answer
+// room in any slot (see room_can_bind).
 int unsigned     exact_count;
 int unsigned     exact_weight[MaxClusters];
 hw_ref_allowance exact_tracker[MaxClusters];
 longint unsigned relax_from[MaxClusters];
 longint unsigned relax_to[MaxClusters];
+bit              room_bound[MaxClusters];
 
 // Results of the last comparison, slot by slot: the owner, whether it
 // carried a packet, and the owner's allowance ahead of it where it was
@@ -212,6 +215,32 @@ int unsigned     owned_exact[MaxClusters];
 int unsigned     owned_waits[MaxClusters];
 int              synced_at[MaxClusters];
 
+// Answer entries of each cluster (Interface Specification, section 10.3)
+localparam int unsigned OwnAnswerEntries = 8;
+
+// Whether a cluster on chains of the given length can run short of its own
+// answer room. Its entries hold n = floor(8 / k) packets of count k, so a
+// packet is short only while the n packets before it are uncredited or
+// their answers untaken. The allowance leaves at most S - 1 quarters after
+// a packet, so consecutive packets are at least m own slots apart, m being
+// floor(4k / S) or 1. Where n * m is at least the weight, the
+// first of those n packets lies a whole round or more back, which leaves
+// time for its credit and the DMA's take of its answers, and the cluster is
+// judged exactly. Counts of 0 or 1 are taken never to run short, as four
+// uncredited packets then reserve at most 4 entries.
+function automatic bit room_can_bind(int unsigned cells, int unsigned weight,
+                                     int unsigned slot);
+  int unsigned count;
+  int unsigned held;
+  int unsigned spacing;
+  count = allowance_entries(cells, 1, 0);
+  if (cells >= 8 || count <= 1) return 1'b0;
+  held    = OwnAnswerEntries / count;
+  spacing = AllowanceQuarters * count / slot;
+  if (spacing == 0) spacing = 1;
+  return held * spacing < weight;
+endfunction
+
 function automatic void exact_clusters(int unsigned count, int unsigned weights[MaxClusters],
                                        int unsigned cells[MaxClusters],
                                        int unsigned patterns[MaxClusters]);
@@ -220,10 +249,12 @@ function automatic void exact_clusters(int unsigned count, int unsigned weights[
     exact_tracker[c] = null;
     relax_from[c]    = 0;
     relax_to[c]      = 0;
+    room_bound[c]    = 1'b0;
   end
   for (int unsigned c = 0; c < count; c++) begin
     exact_weight[c]  = weights[c];
     exact_tracker[c] = new(cells[c], patterns[c]);
+    room_bound[c]    = room_can_bind(cells[c], weights[c], slot_length);
   end
 endfunction
 
@@ -265,7 +296,8 @@ task automatic exact_track(input string what, input int unsigned index, input ex
   string           earlier;
   tracker    = exact_tracker[cluster];
   sent       = slot.cluster >= 0;
-  judged     = !(slot.at >= relax_from[cluster] && slot.at < relax_to[cluster]);
+  judged     = !room_bound[cluster] &&
+               !(slot.at >= relax_from[cluster] && slot.at < relax_to[cluster]);
   prediction = tracker.predict(slot.first_s, slot.second_s);
   earlier    = tracker.text();
   if (sent && slot.setup != (tracker.packet == AllowanceSetup) && tracker.packet != AllowanceNumber) begin
@@ -366,7 +398,8 @@ task automatic compare_exact(input string what, input int unsigned first, input 
     if (exact_tracker[c] == null || owned_slots[c] == 0) continue;
     text = {text, $sformatf(" %0d:%s", c, (synced_at[c] < 0) ? "never" :
                             $sformatf("slot %0d", synced_at[c]))};
-    text = {text, $sformatf(" (allowance %s)", exact_tracker[c].text())};
+    text = {text, $sformatf(" (allowance %s%s)", exact_tracker[c].text(),
+                            room_bound[c] ? ", own answer room may bind" : "")};
   end
   $display("MEASURE exact allowance, %s: pinned down from%s", what, text);
   check(exact_differences == 0,

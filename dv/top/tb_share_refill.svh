@@ -30,8 +30,8 @@ localparam longint unsigned RoomWindow = 12_000;
 
 // The window grows by rounds until the lightest cluster has this many
 // packets in it, so one packet is at most 2% of its share. The link is
-// bound by the answer room, and in the large build a weight-1 cluster can
-// send fewer than 20 packets in 12,000 cycles.
+// bound by the answer allowance, and in the large build a weight-1 cluster
+// can send fewer than 20 packets in 12,000 cycles.
 localparam int unsigned     RoomPackets   = 50;
 localparam longint unsigned RoomWindowMax = 200_000;
 
@@ -305,6 +305,37 @@ endtask
 // Answer room with chains of 1 or 2 cells
 // ============================================================================
 
+// Whether a measured cluster can run short of its own answer room. Its held
+// turns then keep its share of slots but not of flits (Interface
+// Specification, section 10.3), so the slots are judged instead.
+function automatic bit room_binds(input int unsigned cells);
+  for (int c = 0; c < refill_count; c++) begin
+    if (room_can_bind(cells, refill_weights[c], slot_length)) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Slots of each measured cluster in the last exact comparison against its
+// weight's share, within one turn
+task automatic room_slot_shares(input string what);
+  int unsigned total;
+  real         share;
+  real         target;
+  total = 0;
+  for (int c = 0; c < refill_count; c++) total += owned_slots[c];
+  for (int c = 0; c < refill_count; c++) begin
+    share  = ratio(owned_slots[c], total);
+    target = real'(refill_weights[c]) / real'(refill_weight_sum);
+    $display("MEASURE slot share cluster %0d = %.4f target %.4f, %0d of %0d slots, %0d held, weight %0d%s, %s",
+             c, share, target, owned_slots[c], total, owned_held[c], refill_weights[c],
+             room_bound[c] ? ", own answer room may bind" : "", what);
+    check(total != 0 && real'(owned_slots[c] + refill_weights[c]) >= target * real'(total) &&
+          real'(owned_slots[c]) <= target * real'(total) + real'(refill_weights[c]),
+          $sformatf("%s: cluster %0d had %0d of %0d slots at weight %0d", what, c, owned_slots[c],
+                    total, refill_weights[c]));
+  end
+endtask
+
 function automatic longint unsigned fewest_packets(link_sample_t first);
   longint unsigned fewest;
   fewest = '1;
@@ -381,9 +412,10 @@ task automatic test_share_room();
   allowance_window_close();
   $display("MEASURE answer room window = %0d cycles, at least %0d SCAN_DATA packets of each cluster",
            last.at - first.at, fewest_packets(first));
-  refill_shares($sformatf("chains of %0d cells", cells), first, last);
+  refill_shares($sformatf("chains of %0d cells", cells), first, last, !room_binds(cells));
   check_allowance(cells, first, last);
   room_exact("answer room", cells, first.at, last.at);
+  room_slot_shares("answer room");
   for (int c = 0; c < refill_count; c++) begin
     check(last.packets[c] > first.packets[c],
           $sformatf("cluster %0d launched no SCAN_DATA packet in the window", c));
@@ -412,7 +444,9 @@ localparam longint unsigned RoomFenceSettle     = 2_500;
 // A span is a whole number of allowance periods of 32 rounds, in which a
 // cluster of weight w on chains of 1 cell sends exactly 13w packets while
 // its allowance alone holds it (Interface Specification, section 10.3), so
-// the count needs no correction at the edges.
+// the count needs no correction at the edges. A cluster held also for its
+// own answer room keeps its slots, and a fence elsewhere changes neither its
+// answers nor its credits, so its rate must not move either.
 function automatic real launch_rate(int unsigned cluster, longint unsigned from,
                                     longint unsigned to, output int unsigned packets);
   longint unsigned payload;
@@ -520,8 +554,9 @@ task automatic test_share_room_fence();
                  stopped, stop_after, windows, window));
   u_link.log_start();
 
-  // Shares are judged, as in share_room, once the lightest cluster has
+  // Flit shares are judged, as in share_room, once the lightest cluster has
   // enough packets in the span that one of them is at most 2% of its share
+  // and no cluster's own answer room can bind. Slot shares are judged always.
   room_windows("before the stop", posted_at + stop_after - windows * window, windows, window,
                first, middle);
   judged = 1'b1;
@@ -530,8 +565,13 @@ task automatic test_share_room_fence();
   end
   if (!judged) note($sformatf("shares before the stop not judged, a cluster has fewer than %0d SCAN_DATA packets",
                               RoomPackets));
+  if (room_binds(cells)) begin
+    note("flit shares before the stop not judged, a cluster's own answer room can bind");
+    judged = 1'b0;
+  end
   refill_shares("before the stop", first, middle, judged);
   room_exact("before the stop", cells, first.at, middle.at);
+  room_slot_shares("before the stop");
   report_link("before the stop", first, middle);
   refill_backlogged("before the stop", first, middle);
 
