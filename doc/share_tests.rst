@@ -847,6 +847,11 @@ Test                            Stimulus and checks
                                 once its chains are ready again must be the run
                                 that the allowance ahead of it gives, one packet
                                 at ``S = 13``.
+``share_allow_wait_l1``         ``share_allow_wait`` with the other clusters on
+                                chains of 1 cell (``+OTHER_CHAIN=1``), so their
+                                own answer room is tight too. Cluster 1 is judged
+                                exactly throughout, clusters 2 and 3 as section
+                                2.5 gives.
 ``share_allow_new_job``         Small build, clusters 0 to 2 at weights 1 to 3 on
                                 chains of 16 cells, and cluster 3 at weight 2 on
                                 chains of 1 cell. From 3,000 cycles after the

@@ -1437,6 +1437,7 @@ Test                             make test             Time (s)
 ``share_allow_slot``             team's simulator      10
 ``share_allow_mix``              team's simulator      10
 ``share_allow_wait``             team's simulator      10
+``share_allow_wait_l1``          team's simulator      10
 ``share_allow_new_job``          team's simulator      10
 ``share_fair_s9``                make test-full only   243
 ``share_isolation_s9``           make test-full only   291

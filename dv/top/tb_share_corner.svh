@@ -284,9 +284,12 @@ endtask
 // one packet in 800 cycles and many of its slots are held with a packet
 // within its allowance, which leaves the allowance as it was. Its
 // uncredited packet holds all 8 of its own answer entries meanwhile, and
-// the others keep theirs, so they are judged exactly throughout. At weight
-// 1 its slots are a round apart, which leaves time for a credit and the
-// DMA's take of its answers between them once its chains are ready again.
+// the others keep theirs, so none of their slots is excused for the wait.
+// At weight 1 its slots are a round apart, which leaves time for a credit
+// and the DMA's take of its answers between them once its chains are ready
+// again.
+// +OTHER_CHAIN=<cells> puts the other clusters on chains of that length,
+// where chains of 1 cell make their own answer room tight as well.
 localparam int unsigned     WaitCluster = 0;
 localparam int unsigned     WaitPeriod  = 100;
 localparam longint unsigned WaitHold    = 4_000;
@@ -307,9 +310,11 @@ task automatic test_share_allow_wait();
   int unsigned     cost;
   int unsigned     highest;
   int              start;
+  int unsigned     others;
 
+  if (!$value$plusargs("OTHER_CHAIN=%d", others) || others == 0) others = 16;
   foreach (cells[c]) begin
-    cells[c]   = 16;
+    cells[c]   = others;
     weights[c] = c + 1;
   end
   cells[WaitCluster] = 1;
