@@ -20,7 +20,7 @@ module tb_pdma #(
   localparam logic [31:0] DataRegion = 32'h1000_0000;
   localparam logic [31:0] DataStride = 32'h0100_0000;
   localparam logic [31:0] LogRegion = 32'h0080_0000;
-  localparam int unsigned EventAnswers = 8;
+  localparam int unsigned EventAnswers = ClusterAnswerEntries;
 
   // ==========================================================================
   // Clock, reset and the unit
@@ -234,7 +234,6 @@ module tb_pdma #(
   int unsigned     take_rr;
   bit              chosen;
   int unsigned     chosen_cluster;
-  int unsigned     chosen_answers;
   bit              offer_valid_q      [MaxClusters];
   pdma_pkt_t       offer_info_q       [MaxClusters];
   int unsigned     random_state;
@@ -266,7 +265,6 @@ module tb_pdma #(
     take_rr          = 0;
     chosen           = 1'b0;
     chosen_cluster   = 0;
-    chosen_answers   = 0;
     for (int c = 0; c < MaxClusters; c++) begin
       offer_valid_q[c] = 1'b0;
       offer_info_q[c]  = '0;
@@ -281,7 +279,6 @@ module tb_pdma #(
     return (random_state % 100) < percent;
   endfunction
 
-  // Each cluster's own answer entries of the job event queue
   function automatic int unsigned answer_room(int unsigned cluster);
     int unsigned used;
     used = answers_queued[cluster] + answers_reserved[cluster] + answers_pending[cluster];
@@ -467,11 +464,9 @@ module tb_pdma #(
               !(take_valid && chosen_cluster == cluster) &&
               (error_take_cluster != int'(cluster) || sched_next[cluster] < 2 || error_beat) &&
               sched_next[cluster] < sched_job[cluster].packets() &&
-              answer_room(cluster) >= pkt_info[cluster].answers +
-                                      ((take_valid && chosen_cluster == cluster) ? chosen_answers : 0)) begin
+              answer_room(cluster) >= pkt_info[cluster].answers) begin
             found          = 1'b1;
             chosen_cluster = cluster;
-            chosen_answers = pkt_info[cluster].answers;
             take_rr        = (cluster + 1) % Clusters;
           end
         end
