@@ -267,9 +267,9 @@ Test                    Stimulus and checks
                         take place before the rings are programmed again. Then one job a
                         cluster runs to its end, its log records numbered from 0.
 ``slots_full``          Chains of 1 cell, ready 10 percent of the cycles, on every
-                        cluster. Each data packet can cause 8 results, so one packet in
-                        flight reserves all 8 of its cluster's own answer entries in the
-                        job event queue, and the staging buffer fills. Clusters 1 to 3 run one job of 800
+                        cluster. Each data packet can cause 8 results, so two packets in
+                        flight reserve all 16 of their cluster's own answer entries in
+                        the job event queue, and the staging buffer fills. Clusters 1 to 3 run one job of 800
                         patterns, cluster 0 four jobs of 16, so its next descriptors are
                         read behind the data reads of the others. ``PDMA_STATUS`` is read
                         back to back. At least one sample must show all 32 slots in use,

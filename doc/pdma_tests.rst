@@ -108,7 +108,7 @@ shows in that cycle, and observes every handshake at the rising edge.
   FENCED.
 * Packets are chosen round robin over the admitted clusters whose
   ``pkt_valid`` is high, with at most two taken packets not fully streamed,
-  and only while the cluster's own 8 answer entries of the job event queue
+  and only while the cluster's own 16 answer entries of the job event queue
   hold room for the packet's ``answers``. A choice is taken in the next cycle, and the
   cluster of that take is not chosen in the same cycle. A test can hold
   back one cluster's takes.

@@ -377,25 +377,25 @@ whether such a slot may be held is not judged.
 
 A cluster whose own answer room can run short is treated so in every slot,
 because its held slots for room depend on the time to its credits and
-answers, which is not specified. A cluster's 8 answer entries hold
-``n = floor(8 / k)`` packets of count ``k``. The allowance leaves at most
+answers, which is not specified. A cluster's 16 answer entries hold
+``n = floor(16 / k)`` packets of count ``k``. The allowance leaves at most
 ``S - 1`` quarter entries after a packet, so consecutive packets of the
 cluster lie at least ``m`` of its slots apart, ``m`` being ``floor(4k /
 S)`` or 1. Where ``n * m`` is at least the cluster's weight, the packet
 ``n`` places before any packet lies a whole round or more back, and the
 tests take that round as time enough for that packet's credit and the
 DMA's take of its answers. Such a cluster, and every cluster on chains of
-8 cells or more, is judged exactly. The clusters of the tests are listed
-below. Every measured cluster of weight 3 or 4 on chains below 8 cells can
-run short of its own room.
+8 cells or more, is judged exactly. The chains of the tests are listed
+below. ``n * m`` is at least 4 on each, so every measured cluster, at
+weights 1 to 4, is judged exactly.
 
-=======  ===  ==============  ===  ===  =====================
-Chain    k    ``S``           n    m    Judged exactly
-=======  ===  ==============  ===  ===  =====================
-1 cell   8    12, 13 or 15    1    2    Weights 1 and 2
-2 cells  4    12 or 13        2    1    Weights 1 and 2
-3 cells  3    12              2    1    Weights 1 and 2
-=======  ===  ==============  ===  ===  =====================
+=======  ===  ==============  ===  ===  ========
+Chain    k    ``S``           n    m    ``n * m``
+=======  ===  ==============  ===  ===  ========
+1 cell   8    12, 13 or 15    2    2    4
+2 cells  4    12 or 13        4    1    4
+3 cells  3    12              5    1    5
+=======  ===  ==============  ===  ===  ========
 
 For every cluster the comparison prints its slots, its held slots, the
 slots judged exactly and the slot at which its model was pinned down. The
@@ -729,14 +729,15 @@ Test                            Stimulus and checks
                                 lasts 12,090 cycles (93 rounds) or more, in whole
                                 rounds, until every cluster has sent 50
                                 ``SCAN_DATA`` packets in it, at most 200,000 cycles.
-                                Each cluster's share of the compared slots must be
+                                Each share must then be within 3 percent of its
+                                target, each cluster's share of the compared slots
                                 within one turn of its weight's share, and every
-                                cluster must launch a ``SCAN_DATA`` packet. The
-                                flit shares are printed and judged, within 3
-                                percent, only where no cluster's own answer room
-                                can run short (section 2.5), since its held slots
-                                keep its share of slots but not of flits. No
-                                set-up may fall in the window. The packets and
+                                cluster must launch a ``SCAN_DATA`` packet. A
+                                cluster whose own answer room can run short
+                                (section 2.5) would keep its slots but not its
+                                flits, so the flit shares would then be printed
+                                only. No cluster of these rows can. No set-up may
+                                fall in the window. The packets and
                                 held slots of the window must follow the answer
                                 allowance (section 2.4).
 ``share_room_l2``               ``share_room`` with chains of 2 cells and
@@ -789,7 +790,7 @@ Test                            Stimulus and checks
 ``share_room_fence_c0``         ``share_room_fence`` with cluster 0 (weight 1)
                                 stopping.
 ``share_room_fence_l2``         ``share_room_fence`` with chains of 2 cells
-                                (``+CHAIN=2``), where two packets fit a cluster's
+                                (``+CHAIN=2``), where four packets fit a cluster's
                                 own answer room.
 ``share_room_fence_large``      ``share_room_fence`` in the large build with
                                 clusters 0 to 7 and ``N = 960 * w``, cluster 7
@@ -812,9 +813,6 @@ Test                            Stimulus and checks
                                 of the three spans every cluster must send the
                                 packets that the ``S`` of its slots gives,
                                 ``w * S / 32`` a round, within one packet.
-                                Clusters 2 and 3 may also hold slots for their own
-                                answer room (section 2.5), so for them that count
-                                is only a ceiling.
 ``share_allow_mix``             Small build, chains of 1, 2, 3 and 16 cells on
                                 clusters 0 to 3 at weights 1 to 4, with ``N`` of
                                 1,600, 800, 540 and 200 times ``w``, at
@@ -823,11 +821,9 @@ Test                            Stimulus and checks
                                 allowance, each cluster must have its weight's
                                 share of the slots within one turn, and its
                                 packets within one of ``w * S / 4k`` a round, or
-                                one a slot where ``4k`` is at most ``S``. Cluster
-                                3 (count 0 or 1) must hold no slot. Cluster 2
-                                (count 3) may hold slots for its own answer room
-                                (section 2.5), so its packet count is only a
-                                ceiling. The flit shares are printed.
+                                one a slot where ``4k`` is at most ``S``. Clusters
+                                2 and 3 (counts 3, and 0 or 1) must hold no slot.
+                                The flit shares are printed.
 ``share_allow_wait``            Small build, clusters 0 to 3 at weights 1 to 4,
                                 cluster 0 on chains of 1 cell and the others on
                                 16 cells, with ``PROGRESS_TIMEOUT`` at 16,384.
@@ -848,10 +844,10 @@ Test                            Stimulus and checks
                                 that the allowance ahead of it gives, one packet
                                 at ``S = 13``.
 ``share_allow_wait_l1``         ``share_allow_wait`` with the other clusters on
-                                chains of 1 cell (``+OTHER_CHAIN=1``), so their
-                                own answer room is tight too. Cluster 1 is judged
-                                exactly throughout, clusters 2 and 3 as section
-                                2.5 gives.
+                                chains of 1 cell (``+OTHER_CHAIN=1``), so each of
+                                them holds up to two packets of count 8 in its own
+                                answer entries too. They are judged exactly
+                                throughout.
 ``share_allow_new_job``         Small build, clusters 0 to 2 at weights 1 to 3 on
                                 chains of 16 cells, and cluster 3 at weight 2 on
                                 chains of 1 cell. From 3,000 cycles after the
@@ -909,7 +905,7 @@ have landed 66 cycles after the turn ends (Interface Specification, section
 14.3). The same weights twice over make a round of 220 cycles, which covers
 the read, so ``share_refill_large_four`` measures four clusters in the
 large build. With chains of 1 or 2 cells each ``SCAN_DATA`` packet reserves 8
-or 4 of its cluster's own 8 answer entries until its credit (Interface
+or 4 of its cluster's own 16 answer entries until its credit (Interface
 Specification, section 10.3), and the answer allowance binds before the
 link does. In the large build a weight-1
 cluster then sends about one packet in 1,000 cycles, and a window of 12,000

@@ -33,9 +33,9 @@ task automatic test_slots_full();
   mem_setting(MEM_READY_CHANCE, 100);
   mem_setting(MEM_READ_LATENCY, 100);
 
-  // Chains of one cell: each data packet reserves 8 answer entries, so one
-  // packet holds all of its cluster's own. Slow chains keep the reservations
-  // for long, and
+  // Chains of one cell: each data packet reserves 8 answer entries, so two
+  // packets hold all 16 of their cluster's own. Slow chains keep the
+  // reservations for long, and
   // the long jobs of clusters 1 to 3 fill the staging buffer. Cluster 0 runs
   // short jobs, so its ring reads each next descriptor behind that traffic.
   for (int c = 0; c < Clusters; c++) set_chains(c, 1, 10);

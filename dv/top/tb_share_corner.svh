@@ -282,8 +282,8 @@ endtask
 // Cluster 0 on chains of 1 cell among clusters on chains of 16. Its chains
 // are ready one cycle in 100 for a while, so its credits come back about
 // one packet in 800 cycles and many of its slots are held with a packet
-// within its allowance, which leaves the allowance as it was. Its
-// uncredited packet holds all 8 of its own answer entries meanwhile, and
+// within its allowance, which leaves the allowance as it was. Its two
+// uncredited packets hold all 16 of its own answer entries meanwhile, and
 // the others keep theirs, so none of their slots is excused for the wait.
 // At weight 1 its slots are a round apart, which leaves time for a credit
 // and the DMA's take of its answers between them once its chains are ready

@@ -216,10 +216,10 @@ int unsigned     owned_waits[MaxClusters];
 int              synced_at[MaxClusters];
 
 // Answer entries of each cluster (Interface Specification, section 10.3)
-localparam int unsigned OwnAnswerEntries = 8;
+localparam int unsigned OwnAnswerEntries = 16;
 
 // Whether a cluster on chains of the given length can run short of its own
-// answer room. Its entries hold n = floor(8 / k) packets of count k, so a
+// answer room. Its entries hold n = floor(16 / k) packets of count k, so a
 // packet is short only while the n packets before it are uncredited or
 // their answers untaken. The allowance leaves at most S - 1 quarters after
 // a packet, so consecutive packets are at least m own slots apart, m being
