@@ -842,7 +842,10 @@ Test                            Stimulus and checks
                                 stay below ``4k``, and its first run of packets
                                 once its chains are ready again must be the run
                                 that the allowance ahead of it gives, one packet
-                                at ``S = 13``.
+                                at ``S = 13``. Where the slots before have not
+                                pinned that allowance down, the run must lie
+                                between the runs of the lowest and highest values
+                                left.
 ``share_allow_wait_l1``         ``share_allow_wait`` with the other clusters on
                                 chains of 1 cell (``+OTHER_CHAIN=1``), so each of
                                 them holds up to two packets of count 8 in its own

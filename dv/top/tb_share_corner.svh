@@ -306,6 +306,7 @@ task automatic test_share_allow_wait();
   longint unsigned resumed_at;
   int unsigned     run;
   int unsigned     expected;
+  int unsigned     longest;
   int unsigned     value;
   int unsigned     cost;
   int unsigned     highest;
@@ -348,7 +349,10 @@ task automatic test_share_allow_wait();
 
   // The highest allowance of the cluster, and its first run of packets
   // once its chains are ready again against the run that the allowance
-  // ahead of it gives
+  // ahead of it gives. Where the slots before have not yet pinned the
+  // allowance down, the run must lie between those of its lowest and
+  // highest values left, because a higher allowance never gives a shorter
+  // run.
   cost    = AllowanceQuarters * allowance_entries(cells[WaitCluster], 1, 0);
   highest = 0;
   start   = -1;
@@ -357,18 +361,24 @@ task automatic test_share_allow_wait();
     if (slot_value[s] > int'(highest)) highest = slot_value[s];
     if (start < 0 && exact_slots[s].at >= resumed_at) start = s;
   end
-  check(start >= 0 && slot_value[start] >= 0,
-        $sformatf("no slot of cluster %0d with its allowance known after cycle %0d",
+  check(start >= 0 && slot_lowest[start] >= 0,
+        $sformatf("no slot of cluster %0d with its allowance followed after cycle %0d",
                   WaitCluster, resumed_at));
-  if (!(start >= 0 && slot_value[start] >= 0)) begin
+  if (!(start >= 0 && slot_lowest[start] >= 0)) begin
     refill_finish();
     return;
   end
-  value    = slot_value[start];
+  value    = slot_lowest[start];
   expected = 0;
   while (value + slot_length >= cost) begin
     value = value + slot_length - cost;
     expected++;
+  end
+  value   = slot_highest[start];
+  longest = 0;
+  while (value + slot_length >= cost) begin
+    value = value + slot_length - cost;
+    longest++;
   end
   run = 0;
   for (int s = start; s < slot_owner.size(); s++) begin
@@ -376,15 +386,16 @@ task automatic test_share_allow_wait();
     if (!slot_sent[s]) break;
     run++;
   end
-  $display("MEASURE credit wait: cluster %0d held %0d slots with its packet within the allowance, highest allowance %0d, first run after the chains are ready %0d packets from allowance %0d, the rule gives %0d, S = %0d, 4k = %0d",
-           WaitCluster, owned_waits[WaitCluster], highest, run, slot_value[start], expected,
-           slot_length, cost);
+  $display("MEASURE credit wait: cluster %0d held %0d slots with its packet within the allowance, highest allowance %0d, first run after the chains are ready %0d packets from allowance %0d to %0d, the rule gives %0d to %0d, S = %0d, 4k = %0d",
+           WaitCluster, owned_waits[WaitCluster], highest, run, slot_lowest[start],
+           slot_highest[start], expected, longest, slot_length, cost);
   check(owned_waits[WaitCluster] != 0,
         $sformatf("cluster %0d held no slot for want of a credit", WaitCluster));
   check(highest < cost, $sformatf("the allowance of cluster %0d reached %0d, 4k is %0d", WaitCluster,
                                   highest, cost));
-  check(run == expected, $sformatf("cluster %0d sent %0d packets in a row from allowance %0d, the rule gives %0d",
-                                   WaitCluster, run, slot_value[start], expected));
+  check(run >= expected && run <= longest,
+        $sformatf("cluster %0d sent %0d packets in a row from allowance %0d to %0d, the rule gives %0d to %0d",
+                  WaitCluster, run, slot_lowest[start], slot_highest[start], expected, longest));
   report_slips("credits bound for a while", 1'b0);
   refill_finish();
 endtask

@@ -201,11 +201,14 @@ longint unsigned relax_to[MaxClusters];
 bit              room_bound[MaxClusters];
 
 // Results of the last comparison, slot by slot: the owner, whether it
-// carried a packet, and the owner's allowance ahead of it where it was
-// pinned down (-1 elsewhere)
+// carried a packet, the owner's allowance ahead of it where it was pinned
+// down (-1 elsewhere), and the lowest and highest values left ahead of it
+// (-1 without a tracker)
 int              slot_owner[$];
 bit              slot_sent[$];
 int              slot_value[$];
+int              slot_lowest[$];
+int              slot_highest[$];
 
 // Counts of the last comparison
 int unsigned     exact_differences;
@@ -354,6 +357,8 @@ task automatic compare_exact(input string what, input int unsigned first, input 
   slot_owner.delete();
   slot_sent.delete();
   slot_value.delete();
+  slot_lowest.delete();
+  slot_highest.delete();
   foreach (owned_slots[c]) begin
     owned_slots[c] = 0;
     owned_held[c]  = 0;
@@ -371,6 +376,14 @@ task automatic compare_exact(input string what, input int unsigned first, input 
                           exact_tracker[want.owner] != null &&
                           exact_tracker[want.owner].pinned()) ?
                          int'(exact_tracker[want.owner].value()) : -1);
+    slot_lowest.push_back(-1);
+    slot_highest.push_back(-1);
+    if (want.owner >= 0 && want.owner < int'(MaxClusters) && exact_tracker[want.owner] != null) begin
+      slot_lowest[$] = int'(exact_tracker[want.owner].value());
+      foreach (exact_tracker[want.owner].candidate[v]) begin
+        if (exact_tracker[want.owner].candidate[v]) slot_highest[$] = v;
+      end
+    end
 
     // Idle or empty slots of the model carry nothing, and an open slot
     // carries nothing or a packet of its owner
