@@ -136,7 +136,8 @@ endtask
 // Packets of one cluster in the compared slots from cycle from to cycle
 // to, against the S that its slots added: each packet takes 4k and the
 // allowance ahead of a slot stays below 4k, so the two differ by less than
-// one packet
+// one packet. A cluster whose own answer room can run short may send fewer,
+// so for it the figure is only a ceiling.
 task automatic check_rate(input string what, input int unsigned cluster, input int unsigned cells,
                           input longint unsigned from, input longint unsigned to);
   int unsigned slots;
@@ -161,10 +162,11 @@ task automatic check_rate(input string what, input int unsigned cluster, input i
   expected = real'(added) / real'(AllowanceQuarters * entries);
   if (expected > real'(slots)) expected = real'(slots);
   error = real'(packets) - expected;
-  if (error < 0.0) error = -error;
-  $display("MEASURE allowance rate cluster %0d, %s: %0d packets in %0d slots (%.2f rounds), expected %.2f from w * S / 4k = %0d * %0d / %0d a round, within 1",
+  if (error < 0.0 && !room_bound[cluster]) error = -error;
+  $display("MEASURE allowance rate cluster %0d, %s: %0d packets in %0d slots (%.2f rounds), expected %.2f from w * S / 4k = %0d * %0d / %0d a round, %s",
            cluster, what, packets, slots, real'(slots) / real'(refill_weights[cluster]), expected,
-           refill_weights[cluster], length, AllowanceQuarters * entries);
+           refill_weights[cluster], length, AllowanceQuarters * entries,
+           room_bound[cluster] ? "at most 1 above, own answer room can bind" : "within 1");
   check(slots != 0, $sformatf("%s: no slot of cluster %0d compared", what, cluster));
   check(error < 1.0, $sformatf("%s: cluster %0d sent %0d packets in %0d slots, the allowance gives %.2f",
                                what, cluster, packets, slots, expected));
@@ -248,7 +250,8 @@ task automatic test_share_allow_mix();
   corner_clusters(cells);
   compare_window("chains of 1, 2, 3 and 16 cells", from, to);
 
-  // Slots by weight, whole turns apart, and no held slot where k is 3 or less
+  // Slots by weight, whole turns apart, and no held slot where the
+  // allowance never holds and the cluster's own answer room cannot bind
   total = 0;
   for (int unsigned c = 0; c < CornerCount; c++) total += owned_slots[c];
   for (int unsigned c = 0; c < CornerCount; c++) begin
@@ -261,7 +264,7 @@ task automatic test_share_allow_mix();
           $sformatf("cluster %0d had %0d of %0d slots at weight %0d", c, owned_slots[c], total,
                     weights[c]));
     check_rate($sformatf("chains of %0d cells", cells[c]), c, cells[c], from, to);
-    if (allowance_entries(cells[c], 1, 0) <= 3) begin
+    if (allowance_entries(cells[c], 1, 0) <= 3 && !room_bound[c]) begin
       check(owned_held[c] == 0,
             $sformatf("cluster %0d on chains of %0d cells held %0d slots at S = %0d", c, cells[c],
                       owned_held[c], slot_length));
@@ -279,10 +282,14 @@ endtask
 // Cluster 0 on chains of 1 cell among clusters on chains of 16. Its chains
 // are ready one cycle in 100 for a while, so its credits come back about
 // one packet in 800 cycles and many of its slots are held with a packet
-// within its allowance, which leaves the allowance as it was. The others
-// may be held for answer room meanwhile, because its uncredited packets
-// reserve up to 32 entries. At weight 1 its slots are a round apart, which
-// leaves time for a credit between them once its chains are ready again.
+// within its allowance, which leaves the allowance as it was. Its two
+// uncredited packets hold all 16 of its own answer entries meanwhile, and
+// the others keep theirs, so none of their slots is excused for the wait.
+// At weight 1 its slots are a round apart, which leaves time for a credit
+// and the DMA's take of its answers between them once its chains are ready
+// again.
+// +OTHER_CHAIN=<cells> puts the other clusters on chains of that length,
+// where chains of 1 cell make their own answer room tight as well.
 localparam int unsigned     WaitCluster = 0;
 localparam int unsigned     WaitPeriod  = 100;
 localparam longint unsigned WaitHold    = 4_000;
@@ -299,13 +306,16 @@ task automatic test_share_allow_wait();
   longint unsigned resumed_at;
   int unsigned     run;
   int unsigned     expected;
+  int unsigned     longest;
   int unsigned     value;
   int unsigned     cost;
   int unsigned     highest;
   int              start;
+  int unsigned     others;
 
+  if (!$value$plusargs("OTHER_CHAIN=%d", others) || others == 0) others = 16;
   foreach (cells[c]) begin
-    cells[c]   = 16;
+    cells[c]   = others;
     weights[c] = c + 1;
   end
   cells[WaitCluster] = 1;
@@ -333,15 +343,16 @@ task automatic test_share_allow_wait();
     end
   end
   corner_clusters(cells);
-  for (int unsigned c = 0; c < CornerCount; c++) begin
-    relax_from[c] = low_at;
-    relax_to[c]   = resumed_at;
-  end
+  relax_from[WaitCluster] = low_at;
+  relax_to[WaitCluster]   = resumed_at;
   compare_window("credits bound for a while", from, to);
 
   // The highest allowance of the cluster, and its first run of packets
   // once its chains are ready again against the run that the allowance
-  // ahead of it gives
+  // ahead of it gives. Where the slots before have not yet pinned the
+  // allowance down, the run must lie between those of its lowest and
+  // highest values left, because a higher allowance never gives a shorter
+  // run.
   cost    = AllowanceQuarters * allowance_entries(cells[WaitCluster], 1, 0);
   highest = 0;
   start   = -1;
@@ -350,18 +361,24 @@ task automatic test_share_allow_wait();
     if (slot_value[s] > int'(highest)) highest = slot_value[s];
     if (start < 0 && exact_slots[s].at >= resumed_at) start = s;
   end
-  check(start >= 0 && slot_value[start] >= 0,
-        $sformatf("no slot of cluster %0d with its allowance known after cycle %0d",
+  check(start >= 0 && slot_lowest[start] >= 0,
+        $sformatf("no slot of cluster %0d with its allowance followed after cycle %0d",
                   WaitCluster, resumed_at));
-  if (!(start >= 0 && slot_value[start] >= 0)) begin
+  if (!(start >= 0 && slot_lowest[start] >= 0)) begin
     refill_finish();
     return;
   end
-  value    = slot_value[start];
+  value    = slot_lowest[start];
   expected = 0;
   while (value + slot_length >= cost) begin
     value = value + slot_length - cost;
     expected++;
+  end
+  value   = slot_highest[start];
+  longest = 0;
+  while (value + slot_length >= cost) begin
+    value = value + slot_length - cost;
+    longest++;
   end
   run = 0;
   for (int s = start; s < slot_owner.size(); s++) begin
@@ -369,15 +386,16 @@ task automatic test_share_allow_wait();
     if (!slot_sent[s]) break;
     run++;
   end
-  $display("MEASURE credit wait: cluster %0d held %0d slots with its packet within the allowance, highest allowance %0d, first run after the chains are ready %0d packets from allowance %0d, the rule gives %0d, S = %0d, 4k = %0d",
-           WaitCluster, owned_waits[WaitCluster], highest, run, slot_value[start], expected,
-           slot_length, cost);
+  $display("MEASURE credit wait: cluster %0d held %0d slots with its packet within the allowance, highest allowance %0d, first run after the chains are ready %0d packets from allowance %0d to %0d, the rule gives %0d to %0d, S = %0d, 4k = %0d",
+           WaitCluster, owned_waits[WaitCluster], highest, run, slot_lowest[start],
+           slot_highest[start], expected, longest, slot_length, cost);
   check(owned_waits[WaitCluster] != 0,
         $sformatf("cluster %0d held no slot for want of a credit", WaitCluster));
   check(highest < cost, $sformatf("the allowance of cluster %0d reached %0d, 4k is %0d", WaitCluster,
                                   highest, cost));
-  check(run == expected, $sformatf("cluster %0d sent %0d packets in a row from allowance %0d, the rule gives %0d",
-                                   WaitCluster, run, slot_value[start], expected));
+  check(run >= expected && run <= longest,
+        $sformatf("cluster %0d sent %0d packets in a row from allowance %0d to %0d, the rule gives %0d to %0d",
+                  WaitCluster, run, slot_lowest[start], slot_highest[start], expected, longest));
   report_slips("credits bound for a while", 1'b0);
   refill_finish();
 endtask
