@@ -124,9 +124,9 @@ Weights above 4 are not served in      A cluster holds at most 4 SCAN packets in
 proportion                             whose quantum is more than 4 packets waits for credits within
                                        its visit and moves on. Only weights 1 to 4 are measured.
 Jobs with chains under 8 cells are     A data packet of such a job reserves up to 8 job event entries
-limited by answer reservations         until its credit, and 32 entries are shared by all clusters.
-Review tests observe from outside      ``job_slots_full`` infers the full job event queue from the
-                                       answer reservations of chains of one cell, and reads the staging
+limited by answer reservations         until its credit, and each cluster has 16 entries.
+Review tests observe from outside      ``job_slots_full`` infers each cluster's full answer entries
+                                       from the reservations of chains of one cell, and reads the staging
                                        slots by polling ``PDMA_STATUS``, so a descriptor read counts as
                                        behind full staging only between two samples that both show 32
                                        slots. ``share_deficit_cap`` takes the other three clusters to
