@@ -353,11 +353,12 @@ Module                  Checked
                         launches only in Update-DR and after a load of the same
                         command, ``start`` set only in the DR column
 ``hw_access_cdc_tck``   Request rises only with the answer low and falls only after
-                        it, fields loaded before the request rises and equal to the
-                        launched command, fields stable while the request is high,
-                        no launch while busy, ABORTED after a seen fabric reset,
-                        no abort seen while the request is high, result from
-                        the answer and held until the next launch
+                        it or where the reset mark rises, request low while the
+                        mark is set, fields loaded before the request rises and
+                        equal to the launched command, fields stable while the
+                        request is high, no launch while busy, ABORTED after a seen
+                        fabric reset, no abort seen while the request is high,
+                        result from the answer and held until the next launch
 ``hw_access_cdc_clk``   Answer rises only with the request high and falls only after
                         it, answer stable while high, request data stable while the
                         access is issued, register file handshake
@@ -376,6 +377,14 @@ only while ``trst_ni`` is low. A two-state start with ``rst_ni`` low from
 time zero has no falling edge, so the synchronizer keeps its random start
 until the first TCK edge, and the fabric reset alone could read released
 inside the power-up reset.
+
+In test mode a fabric reset pulse can fall and rise between two TCK edges
+(section 4.2). No edge finds the handshake assertions disabled, and the
+first edge after the pulse compares with values sampled before it. A
+request cleared by such a pulse therefore falls without its answer, and the
+fall is accepted only at the edge where ``reset_mark_q`` rises. The other
+assertions that look back hold across the pulse, because the pulse also
+clears the answer synchronizer and the mark holds the request low.
 
 8. Verification status
 ======================

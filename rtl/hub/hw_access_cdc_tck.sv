@@ -198,8 +198,14 @@ module hw_access_cdc_tck
   logic take_answer;
   assign take_answer = launched_q && answered_q && !fabric_reset_seen && !launch_i;
 
+  // In test mode a fabric reset can fall and rise between two TCK edges, so
+  // the next edge compares with values from before it. A request cleared by
+  // such a pulse falls without its answer exactly where the mark rises, and
+  // the mark holds the request low after that.
   `HW_ASSERT_CLK(CdcReqRiseAfterAckLow_A, $rose(req_q) |-> !$past(ack_sync), tck_i, check_rst_n)
-  `HW_ASSERT_CLK(CdcReqFallAfterAck_A, $fell(req_q) |-> $past(ack_sync), tck_i, check_rst_n)
+  `HW_ASSERT_CLK(CdcReqFallAfterAck_A, $fell(req_q) |-> $past(ack_sync) || $rose(reset_mark_q),
+                 tck_i, check_rst_n)
+  `HW_ASSERT_CLK(CdcMarkHoldsReqLow_A, reset_mark_q |-> !req_q, tck_i, check_rst_n)
   `HW_ASSERT_CLK(CdcReqFieldsStable_A, req_q && $past(req_q) |-> $stable(req_data_q), tck_i,
                  check_rst_n)
   `HW_ASSERT_CLK(CdcReqFieldsBeforeRise_A, $rose(req_q) |-> $stable(req_data_q), tck_i, check_rst_n)
