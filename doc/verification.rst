@@ -732,23 +732,26 @@ its release. Its tasks are listed below.
 ==============  =================================================  ==================  ==========
 Task            Properties                                         Result              Time
 ==============  =================================================  ==================  ==========
-``bmc``         A status other than BUSY or ABORTED equals the     passed, bounded     3 s
+``bmc``         A status other than BUSY or ABORTED equals the     passed, bounded     7 s
                 last answer of the clock side since the launch,    at 32 cycles
                 BUSY and ABORTED carry zero data, a clean launch
                 cut by the fabric reset reads other than BUSY
                 from the fourth cycle after the fall, a result
                 holds until the next launch, the TAP reads
                 ABORTED for a raised request only when a fabric
-                reset came after the launch, and a clean launch
+                reset came after the launch, a clean launch
                 from the sixth TCK edge after ``rst_ni`` rises
-                raises its request
-``cover``       A cut access reads ABORTED at that bound, and an   reached at steps    1 s
+                raises its request, and the handshake
+                assertions of hw_access_cdc_tck hold
+``cover``       A cut access reads ABORTED at that bound, and an   reached at steps    2 s
                 answer is reported across a fabric reset           8 and 9
-``scan_bmc``    The properties of ``bmc`` in scan test mode        passed, bounded     5 s
+``scan_bmc``    The properties of ``bmc`` in scan test mode        passed, bounded     19 s
                                                                    at 32 cycles
-``scan_cover``  The covers of ``cover`` in scan test mode, and a   reached at steps    1 s
+``scan_cover``  The covers of ``cover`` in scan test mode, a       reached at steps    6 s
                 launch and a raised request, each cut by a         7 to 19
-                reset pulse that holds no TCK edge, read ABORTED
+                reset pulse that holds no TCK edge, read
+                ABORTED, and a request falls without its answer
+                after such a pulse
 ==============  =================================================  ==================  ==========
 
 The induction of the properties of ``bmc`` did not close, so the tasks are
@@ -776,6 +779,20 @@ passed and ``scan_bmc`` failed at step 7. There ``rst_ni`` was released
 close to a TCK edge, the synchronizer took the release late, and a launch
 accepted at the next edge read ABORTED while its request was high.
 
+Both harnesses state the handshake and field assertions of
+hw_access_cdc_tck in immediate form, in one checker
+(``hw_access_tck_check_fv``). It keeps each value as sampled at the last two
+TCK edges and takes the check reset at the edge itself, as the disable
+condition is. A rule that spans two edges is checked even when a reset pulse
+falls between them. The field rules rest on the TAP loading the command one
+edge ahead of the launch, so only the request harness checks them, and not at
+a window edge, where the command bits are taken one by one. With the request
+fall rule written without the reset mark, ``scan_bmc`` failed at step 15 of
+the status harness and at step 31 of the request harness, and ``bmc``
+passed. In both traces ``rst_ni`` fell after the TCK edge that sampled the
+request high and rose before the next edge. The eight tasks ran two at a
+time at a load average of about 12.
+
 The request harness (``access_tap.sby``) holds hw_access_tap and
 hw_access_cdc_tck with the same reset synchronizer, synchronizer model and
 clock side rules. The TAP is driven through ``tms_i`` and ``tdi_i``, so a
@@ -789,16 +806,17 @@ value (zero), each bit on its own. Its tasks are listed below.
 ==============  =================================================  ==================  ==========
 Task            Properties                                         Result              Time
 ==============  =================================================  ==================  ==========
-``bmc``         The request rises only in the cycle after a        passed, bounded     5 s
+``bmc``         The request rises only in the cycle after a        passed, bounded     18 s
                 launch and with the fields of the command that     at 40 cycles
-                the TAP drove in it, and its fields hold while it
-                is high
-``cover``       A window meets a launch and the request rises      reached at steps    1 s
+                the TAP drove in it, its fields hold while it
+                is high, and the handshake and field assertions
+                of hw_access_cdc_tck hold
+``cover``       A window meets a launch and the request rises      reached at steps    3 s
                 with a write or a nonzero address, and a window    15 and 14
                 meets a launch and no request rises
-``scan_bmc``    The properties of ``bmc`` in scan test mode, with  passed, bounded     6 s
+``scan_bmc``    The properties of ``bmc`` in scan test mode, with  passed, bounded     24 s
                 ``rst_ni`` and ``trst_ni`` free in each phase      at 40 cycles
-``scan_cover``  The covers of ``cover`` in scan test mode, and a   reached at steps    2 s
+``scan_cover``  The covers of ``cover`` in scan test mode, and a   reached at steps    8 s
                 reset pulse that holds no TCK edge between the     27 to 29
                 load and the launch leaves the request low
 ==============  =================================================  ==================  ==========

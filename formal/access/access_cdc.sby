@@ -23,7 +23,7 @@ scan_bmc: abc bmc3
 [script]
 ~scan: read_slang -DFORMAL -DHW_NO_ASSERT --top hw_access_cdc_fv \
 scan: read_slang -DFORMAL -DFORMAL_MULTICLOCK -DHW_NO_ASSERT -G TestMode=1 --top hw_access_cdc_fv \
-  hw_pkg.sv hw_access_pkg.sv hw_rst_sync.sv hw_sync_fv.sv hw_access_ack_fv.sv \
+  hw_pkg.sv hw_access_pkg.sv hw_rst_sync.sv hw_sync_fv.sv hw_access_ack_fv.sv hw_access_tck_check_fv.sv \
   hw_access_cdc_tck.sv hw_access_cdc_fv.sv
 prep -top hw_access_cdc_fv
 scan: formalff -clk2ff w:f_step_tck_q %ci1 t:$dff %i
@@ -39,5 +39,6 @@ rtl/hub/hw_access_pkg.sv
 rtl/common/hw_rst_sync.sv
 formal/access/hw_sync_fv.sv
 formal/access/hw_access_ack_fv.sv
+formal/access/hw_access_tck_check_fv.sv
 rtl/hub/hw_access_cdc_tck.sv
 formal/access/hw_access_cdc_fv.sv

@@ -252,6 +252,30 @@ module hw_access_cdc_fv
     end
   end
 
+  // ==========================================================================
+  // Crossing assertions
+  // ==========================================================================
+
+  // Loads and launches are free here, so the field rules are left to the
+  // request harness
+  hw_access_tck_check_fv #(
+      .Fields  (1'b0),
+      .CoverCut(TestMode)
+  ) u_check (
+      .tck_i         (tck_i),
+      .first_i       (f_first),
+      .check_rst_ni  (u_cdc_tck.check_rst_n),
+      .req_i         (u_cdc_tck.req_q),
+      .ack_i         (u_cdc_tck.ack_sync),
+      .mark_i        (u_cdc_tck.reset_mark_q),
+      .req_data_i    (u_cdc_tck.req_data_q),
+      .accept_i      (u_cdc_tck.accept),
+      .cmd_fields_i  (u_cdc_tck.cmd_fields),
+      .abort_seen_i  (u_cdc_tck.fabric_reset_seen),
+      .launch_busy_i (launch_i && u_cdc_tck.busy),
+      .fields_valid_i(1'b0)
+  );
+
   // Reset pulses that hold no TCK edge, before and after the request rose
   if (TestMode) begin : g_scan_cover
     always_comb begin

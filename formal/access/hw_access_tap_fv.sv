@@ -204,6 +204,30 @@ module hw_access_tap_fv
     end
   end
 
+  // ==========================================================================
+  // Crossing assertions
+  // ==========================================================================
+
+  // A window edge takes each command bit on its own, which the launched
+  // fields cannot follow, so the launch rule is not checked there
+  hw_access_tck_check_fv #(
+      .Fields  (1'b1),
+      .CoverCut(1'b0)
+  ) u_check (
+      .tck_i         (tck_i),
+      .first_i       (f_first),
+      .check_rst_ni  (u_cdc_tck.check_rst_n),
+      .req_i         (u_cdc_tck.req_q),
+      .ack_i         (u_cdc_tck.ack_sync),
+      .mark_i        (u_cdc_tck.reset_mark_q),
+      .req_data_i    (u_cdc_tck.req_data_q),
+      .accept_i      (u_cdc_tck.accept),
+      .cmd_fields_i  (u_cdc_tck.cmd_fields),
+      .abort_seen_i  (u_cdc_tck.fabric_reset_seen),
+      .launch_busy_i (seen_launch && u_cdc_tck.busy),
+      .fields_valid_i(!window_i)
+  );
+
   // A fabric reset pulse between the load and the launch
   if (TestMode) begin : g_scan_cover
     always_comb begin
