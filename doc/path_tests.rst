@@ -289,6 +289,28 @@ Test                     Stimulus and checks
                          read back, reads ``BUILD`` and releases the lock.
                          The test ends with a JTAG write and read of the
                          last cluster's ``NI_SCRATCH``.
+``test_mode_tap_cut``    Run with ``+TEST_MODE`` and TCK at 50 MHz. A
+                         ``LOCK`` claim and a ``BUILD`` read are each met by
+                         a fabric reset pulse of one and of two ``clk_i``
+                         periods, which falls 0.7 ns after each ``clk_i``
+                         edge of the 62 ns that follow the Update-DR edge
+                         (92 cases). The pulse rises 0.7 ns to 2.1 ns after a
+                         ``clk_i`` edge, at a random offset that is moved
+                         where needed to lie at least 1 ns from every rising
+                         TCK edge. A placement past the 62 ns, or with no
+                         such offset, gets no pulse. The phase of ``clk_i``
+                         to TCK changes from case to case. An access whose
+                         pulse falls before the second rising TCK edge after
+                         the launch edge must end ABORTED with the lock free.
+                         A later pulse may find the answer already taken, so
+                         OK with a free lock is also accepted there, and an
+                         access without a pulse must run as shifted. The
+                         status is taken by one FABRIC scan after 12 TCK
+                         cycles in Run-Test/Idle and must not be BUSY, APB
+                         reads ``LOCK``, and JTAG then claims and releases
+                         the lock or reads ``BUILD``. The log gives every
+                         placement and the number of pulses in each region.
+                         The test ends as ``test_mode_tap_pulse`` does.
 =======================  ======================================================
 
 The test list runs ``malformed_cmd`` and ``test_mode`` in the large build

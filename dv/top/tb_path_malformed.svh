@@ -426,3 +426,227 @@ task automatic test_test_mode_tap_pulse();
   check_quiet(HOST_JTAG, "after the pulses");
   release_lock(HOST_JTAG);
 endtask
+
+// ============================================================================
+// Fabric reset pulse walked across a JTAG access in scan test mode
+// ============================================================================
+
+// Falls lie within CutWindowNs of the Update-DR edge. The TCK side can hold
+// the answer no earlier than the second rising edge after the launch edge,
+// CutAnswerNs after Update-DR.
+localparam real         CutWindowNs = 62.0;
+localparam real         CutAnswerNs = 60.0;
+localparam real         CutLaunchNs = 20.0;
+localparam int unsigned CutEdges    = 23;
+
+realtime     cut_update;
+bit          cut_placed;
+string       cut_missing;
+int unsigned cut_counts[string];
+
+// Distance from t to the nearest rising TCK edge
+function automatic real rising_tck_distance(realtime t);
+  real period_ns;
+  real offset;
+  period_ns = 2.0 * real'(u_harness.u_jtag.half_ps) / 1000.0;
+  offset    = t - cut_update;
+  offset    = offset - period_ns * $floor(offset / period_ns + 0.5);
+  return (offset < 0.0) ? -offset : offset;
+endfunction
+
+// Rising TCK edges strictly between two times
+function automatic int unsigned rising_tck_between(realtime from, realtime to);
+  real period_ns;
+  period_ns = 2.0 * real'(u_harness.u_jtag.half_ps) / 1000.0;
+  return int'($floor((to - cut_update) / period_ns) - $floor((from - cut_update) / period_ns));
+endfunction
+
+// rst_ni falls 0.7 ns after clk_i edge edge_index (0 the first) after the
+// Update-DR edge and rises 0.7 ns to 2.1 ns after the edge that ends a pulse
+// of cycles periods, at least 1 ns from every rising TCK edge. The release
+// offset is drawn at random and moved to the first legal one when it is too
+// close. Nothing is placed past the window or without a legal release.
+task automatic tap_cut_pulse(input int unsigned edge_index, input int unsigned cycles);
+  longint unsigned updates;
+  realtime         fall_at;
+  realtime         end_edge;
+  real             clk_ns;
+  real             release_ns;
+  bit              found;
+
+  cut_placed  = 1'b0;
+  cut_missing = "past the window";
+  updates     = u_harness.u_jtag.update_count;
+  wait (u_harness.u_jtag.update_count != updates);
+  cut_update = $realtime;
+  repeat (edge_index + 1) @(posedge clk);
+  fall_at = $realtime + 0.7;
+  if (fall_at - cut_update > CutWindowNs) return;
+
+  // Release offset
+  clk_ns     = 2.0 * real'(clk_half_ps) / 1000.0;
+  end_edge   = $realtime + real'(cycles) * clk_ns;
+  release_ns = 0.7 + 0.1 * real'($urandom_range(14));
+  found      = rising_tck_distance(end_edge + release_ns) >= 1.0;
+  for (int step = 0; step <= 14 && !found; step++) begin
+    release_ns = 0.7 + 0.1 * real'(step);
+    found      = rising_tck_distance(end_edge + release_ns) >= 1.0;
+  end
+  if (!found) begin
+    cut_missing = "no legal release";
+    return;
+  end
+
+  #0.7;
+  rst_n      = 1'b0;
+  pulse_fall = $realtime;
+  hub.reset();
+  path.reset();
+  foreach (inj_error[host]) inj_error[host] = 0;
+  repeat (cycles) @(posedge clk);
+  #(release_ns);
+  rst_n      = 1'b1;
+  pulse_rise = $realtime;
+  cut_placed = 1'b1;
+endtask
+
+// One LOCK claim or BUILD read with a pulse at one placement. Interface
+// Specification, sections 4 and 9.3, gives the outcome: a pulse that falls
+// before the launch edge refuses the launch, and one that falls while the
+// request is high clears it, so both end ABORTED with nothing executed. A
+// pulse that falls after the second rising TCK edge past the launch may
+// find the answer already taken, and the specification leaves open whether
+// the access then ends OK or ABORTED, so both are accepted there. The fabric
+// reset frees the lock in every case. Without a pulse the access runs as
+// shifted.
+task automatic tap_cut_case(input bit write, input int unsigned edge_index,
+                            input int unsigned cycles);
+  jtag_status_e status;
+  logic [31:0]  rdata;
+  logic [31:0]  lock_value;
+  logic [31:0]  value;
+  logic [11:0]  addr;
+  logic [31:0]  wdata;
+  int unsigned  saved_polls;
+  int unsigned  edges_inside;
+  real          fall_offset;
+  string        what;
+  string        region;
+  bit           ran;
+  bit           aborted;
+
+  addr  = write ? REG_LOCK : REG_BUILD;
+  wdata = write ? lock_word(LOCK_OP_CLAIM) : '0;
+  what  = $sformatf("%s, clk_i edge %0d, pulse of %0d", write ? "claim" : "BUILD read",
+                    edge_index, cycles);
+  fork
+    jtag_fabric_start(write, addr, wdata);
+    tap_cut_pulse(edge_index, cycles);
+  join
+  accesses[HOST_JTAG]++;
+
+  // Placement and stimulus bounds
+  if (cut_placed) begin
+    fall_offset  = pulse_fall - cut_update;
+    edges_inside = rising_tck_between(pulse_fall, pulse_rise);
+    region       = (fall_offset < CutLaunchNs) ? "before launch" :
+                   (fall_offset < CutAnswerNs) ? "request high" : "answer open";
+    cut_counts[region]++;
+    if (edges_inside == 0) cut_counts[{region, ", no TCK edge"}]++;
+    note($sformatf("%s: rst_ni low from %.2f to %.2f ns after Update-DR, %0d rising TCK edges inside (%s)",
+                   what, fall_offset, pulse_rise - cut_update, edges_inside, region));
+    check(rising_tck_distance(pulse_rise) >= 0.999 && fall_offset <= CutWindowNs,
+          $sformatf("%s: rst_ni rises %.2f ns from a rising TCK edge", what,
+                    rising_tck_distance(pulse_rise)));
+  end else begin
+    region = {"no pulse, ", cut_missing};
+    cut_counts[region]++;
+    note($sformatf("%s: no pulse, %s", what, cut_missing));
+  end
+
+  // One status scan after 12 TCK cycles in Run-Test/Idle
+  repeat (12) @(posedge u_harness.tck);
+  saved_polls = u_harness.u_jtag.max_polls;
+  u_harness.u_jtag.max_polls = 1;
+  jtag_fabric_wait(status, rdata);
+  u_harness.u_jtag.max_polls = saved_polls;
+  if (status == JTAG_BUSY) begin
+    fail($sformatf("%s: status BUSY 12 TCK cycles after the launch", what));
+    jtag_fabric_wait(status, rdata);
+  end
+  host_read(HOST_APB, REG_LOCK, lock_value, "LOCK");
+  note($sformatf("%s: status %s, read data %08h, LOCK %08h", what, status.name(), rdata,
+                 lock_value));
+
+  // Outcome
+  aborted = status == JTAG_ABORTED && rdata == 32'h0 && lock_value[1:0] == HOST_NONE;
+  if (write) begin
+    ran = status == JTAG_OK && rdata == 32'h0 &&
+          lock_value[1:0] == (cut_placed ? HOST_NONE : HOST_JTAG);
+  end else begin
+    ran = status == JTAG_OK && rdata == expected_build() && lock_value[1:0] == HOST_NONE;
+  end
+  if (!cut_placed) begin
+    check(ran, $sformatf("%s: status %s, read data %08h, LOCK %08h, expected the access as shifted",
+                         what, status.name(), rdata, lock_value));
+  end else if (region == "answer open") begin
+    check(aborted || ran, $sformatf("%s: status %s, read data %08h, LOCK %08h, expected %s", what,
+                                    status.name(), rdata, lock_value,
+                                    "ABORTED or OK, with a free lock"));
+  end else begin
+    check(aborted, $sformatf("%s: status %s, read data %08h, LOCK %08h, expected %s", what,
+                             status.name(), rdata, lock_value, "ABORTED with a free lock"));
+  end
+  if (cut_placed) cut_counts[aborted ? "ended ABORTED" : "ended OK"]++;
+  if (lock_value[1:0] == HOST_JTAG)
+    void'(hub.access(HOST_JTAG, 1'b1, REG_LOCK, lock_word(LOCK_OP_CLAIM)));
+
+  // A following plain access
+  if (write) begin
+    if (lock_value[1:0] != HOST_JTAG) claim(HOST_JTAG);
+    release_lock(HOST_JTAG);
+  end else begin
+    host_read(HOST_JTAG, REG_BUILD, value, "BUILD");
+    check(value == expected_build(), $sformatf("%s: JTAG reads BUILD %08h afterwards", what,
+                                               value));
+  end
+endtask
+
+task automatic test_test_mode_tap_cut();
+  logic [31:0]   value;
+  hw_path_packet packets[$];
+  int unsigned   cluster;
+  string         name;
+
+  cluster = Clusters - 1;
+  cut_counts.delete();
+  check(test_mode === 1'b1, "test_mode_i low, the row must give +TEST_MODE");
+  check(u_harness.u_jtag.half_ps == 10_000,
+        $sformatf("TCK half period %0d ps, expected 50 MHz", u_harness.u_jtag.half_ps));
+  host_read(HOST_JTAG, REG_BUILD, value, "BUILD");
+  check(value == expected_build(), $sformatf("JTAG BUILD %08h before the pulses", value));
+
+  // Every clk_i edge of the window, both accesses and both pulse lengths
+  for (int kind = 0; kind < 2; kind++) begin
+    for (int unsigned cycles = 1; cycles <= 2; cycles++) begin
+      for (int unsigned index = 0; index < CutEdges; index++) begin
+        tap_cut_case(kind == 0, index, cycles);
+      end
+    end
+  end
+
+  // Placements reached
+  name = "";
+  foreach (cut_counts[region]) name = {name, $sformatf(" %s %0d,", region, cut_counts[region])};
+  note($sformatf("placements:%s", name));
+  check(cut_counts.exists("before launch") && cut_counts.exists("request high, no TCK edge"),
+        "no pulse before the launch or inside a TCK period with the request high");
+
+  // The path to a cluster still works from JTAG
+  claim(HOST_JTAG);
+  packets.push_back(write_reg(cluster, cluster_reg(UNIT_REGS, CREG_NI_SCRATCH), 32'h7A90_C07A));
+  packets.push_back(read_reg(cluster, cluster_reg(UNIT_REGS, CREG_NI_SCRATCH), 32'h7A90_C07A));
+  run_packets(HOST_JTAG, packets);
+  check_quiet(HOST_JTAG, "after the pulses");
+  release_lock(HOST_JTAG);
+endtask

@@ -59,6 +59,7 @@ module tb_top
         "mbist_jtag":         return 1_500_000;
         "reset_tap":          return 1_000_000;
         "lock_break_staging": return 600_000;
+        "test_mode_tap_cut":  return 800_000;
         "large_smoke":        return 400_000;
         default:              return 400_000;
       endcase
@@ -641,6 +642,7 @@ module tb_top
           if (selected("malformed_fenced")) test_malformed_fenced();
           if (selected("test_mode")) test_test_mode();
           if (selected("test_mode_tap_pulse")) test_test_mode_tap_pulse();
+          if (selected("test_mode_tap_cut")) test_test_mode_tap_cut();
         join
       endtask
 
