@@ -289,6 +289,28 @@ Test                     Stimulus and checks
                          read back, reads ``BUILD`` and releases the lock.
                          The test ends with a JTAG write and read of the
                          last cluster's ``NI_SCRATCH``.
+``test_mode_tap_cut``    Run with ``+TEST_MODE`` and TCK at 50 MHz. A
+                         ``LOCK`` claim and a ``BUILD`` read are each met by
+                         a fabric reset pulse of one and of two ``clk_i``
+                         periods, which falls 0.7 ns after each ``clk_i``
+                         edge of the 62 ns that follow the Update-DR edge
+                         (92 cases). The pulse rises 0.7 ns to 2.1 ns after a
+                         ``clk_i`` edge, at a random offset that is moved
+                         where needed to lie at least 1 ns from every rising
+                         TCK edge. A placement past the 62 ns, or with no
+                         such offset, gets no pulse. The phase of ``clk_i``
+                         to TCK changes from case to case. An access whose
+                         pulse falls before the second rising TCK edge after
+                         the launch edge must end ABORTED with the lock free.
+                         A later pulse may find the answer already taken, so
+                         OK with a free lock is also accepted there, and an
+                         access without a pulse must run as shifted. The
+                         status is taken by one FABRIC scan after 12 TCK
+                         cycles in Run-Test/Idle and must not be BUSY, APB
+                         reads ``LOCK``, and JTAG then claims and releases
+                         the lock or reads ``BUILD``. The log gives every
+                         placement and the number of pulses in each region.
+                         The test ends as ``test_mode_tap_pulse`` does.
 =======================  ======================================================
 
 The test list runs ``malformed_cmd`` and ``test_mode`` in the large build
@@ -360,6 +382,7 @@ Test                          Build  Cycles   Team sim    Verilator
 ``path_test_mode``            small  15,464   pass        pass
 ``path_test_mode_large``      large  15,712   pass        pass
 ``path_test_mode_tap_pulse``  small  114,248  fail        fail
+``path_test_mode_tap_cut``    small  251,256  fail        not run
 ============================  =====  =======  ==========  ==========
 
 ``path_test_mode_tap_pulse`` fails on the current RTL. Every access
@@ -368,6 +391,14 @@ launched across the pulse ends OK with read data 0x48500100, the value of
 ``CdcLaunchFieldsLoaded_A`` fails at each launch edge. Both claims hit after
 their launch read BUSY at the first status scan and after 64 more. The same
 stimulus with ``test_mode_i`` low ends ABORTED in every case.
+
+``path_test_mode_tap_cut`` fails on the current RTL on the design assertion
+``CdcReqFallAfterAck_A`` alone, which fails 23 times, at the first rising
+TCK edge after each pulse that falls 40.8 ns to 61.9 ns after Update-DR and
+holds no rising TCK edge. Its own checks pass. Of its 92 cases, 87 place a
+pulse and all of these end ABORTED with the lock free. Three placements lie
+past the window and two have no legal release. It was not run in Verilator
+on this RTL, because the build was stopped for want of memory.
 
 The fuse macro never answers in this group, so the allocator's boot read
 does not end, no LRC finishes its boot and no spare request is made. The
