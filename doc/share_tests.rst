@@ -61,8 +61,8 @@ File                          Contents
 ``tb_share_slow.svh``         Credit-bound cluster among backlogged clusters, its
                               held slots and its fence
 ``tb_share_refill.svh``       Shares behind a 100-cycle memory and with chains of
-                              1 or 2 cells, in both builds, and a fence while the
-                              answer room binds
+                              1 or 2 cells, in both builds, and a fence or a
+                              slowed cluster while the answer room binds
 ``tb_share_allowance.svh``    Packets and held slots of a window against the
                               answer allowance
 ``tb_share_exact.svh``        Slot by slot comparison with the exact allowance,
@@ -198,6 +198,8 @@ Held slots             ``SLOT_IDLE[15:0]`` at the end of the measurement, the id
                        room (Scheduler, section 6.4). It is printed, not judged.
                        The answer room tests judge it over the window (section 2.4).
 Rate of a cluster      SCAN flits to the cluster over the window's cycles
+Scan rate              Slices shifted by the cluster's chains over the window's
+                       cycles
 Launch rate            Payload flits of a cluster's ``SCAN_DATA`` packets over the
                        cycles from its first to its last turn start in a span, the
                        packets of its last turn left out. A turn start is a launch
@@ -406,6 +408,10 @@ stopped cluster from ``+STOP_CLUSTER=<index>`` (the last measured one by
 default), the stop from ``+STOP_AT=<cycles>`` after the jobs are posted
 (24,000 by default) and the number of measured clusters from
 ``+CLUSTERS=<count>``, at most 8.
+``share_room_slow`` takes ``+CHAIN`` in the same way, the slowed cluster from
+``+SLOW_CLUSTER=<index>`` (the last measured one by default) and the share
+of cycles in which its chains are ready from ``+SLOW_PERCENT=<percent>``
+(2 by default).
 With ``+POLL=<cycles>`` ``share_isolation`` also reads ``NI_ID`` of cluster 0
 from the APB host at that period through the completion queue, from the
 warm-up to the end of the measurement, so CTRL packets share the link with
@@ -769,6 +775,42 @@ Test                            Stimulus and checks
 ``share_room_fence_large_c4``   ``share_room_fence_large`` with cluster 4 (weight 1)
                                 stopping 12,000 cycles after the posts, with one
                                 window on each side.
+``share_room_slow``             Small build at the reset ``S`` of 13, chains of 1
+                                cell and ``N = 1,600 * w``, every job posted at
+                                once. From 4,000 cycles after the posts the scan
+                                rate of every cluster is measured over 8,320
+                                cycles (2 allowance periods). The chains of
+                                cluster 3 (weight 4) are then ready in 2% of the
+                                cycles, drawn anew in each cycle. From 4,160
+                                cycles (1 period) after the slow-down the scan
+                                rate of every other cluster over an equal window
+                                must differ from its rate before by less than 2
+                                percent, because a cluster runs short of answer
+                                room only through its own packets (Interface
+                                Specification, section 10.3). The slowed cluster
+                                must still shift and must not be fenced. Both
+                                windows must follow the exact allowance (section
+                                2.5), where the slowed cluster may hold a slot for
+                                a credit or answer room from the slow-down on. No
+                                set-up or job end may fall in either window. The
+                                launch rates, slips and held slots are printed.
+``share_room_slow_c1``          ``share_room_slow`` with cluster 1 (weight 2)
+                                ready in 7% of the cycles.
+``share_room_slow_c0``          ``share_room_slow`` with cluster 0 (weight 1)
+                                ready in 5% of the cycles.
+``share_room_slow_l2``          ``share_room_slow`` with chains of 2 cells,
+                                ``N = 800 * w`` and cluster 2 (weight 3) ready in
+                                2% of the cycles.
+``share_room_slow_large``       ``share_room_slow`` in the large build with
+                                clusters 0 to 7 and ``N = 960 * w``, cluster 3
+                                (weight 4) ready in 3% of the cycles. The windows
+                                last 16,640 cycles and the wait after the
+                                slow-down 8,320 cycles, 2 periods and 1.
+``share_room_slow_large_c7``    ``share_room_slow_large`` with cluster 7 (weight
+                                4) ready in 6% of the cycles.
+``share_room_slow_large_l2``    ``share_room_slow_large`` with chains of 2 cells
+                                and cluster 2 (weight 3) ready in 7% of the
+                                cycles.
 ``share_allow_slot``            Small build, clusters 0 to 3 at weights 1 to 4 on
                                 chains of 1 cell with ``N = 1,600 * w``, every job
                                 posted at once at ``S = 13``. From 3,000 cycles
@@ -886,6 +928,14 @@ a whole number of rounds, so the launch rate of a steady slot sequence does
 not depend on where the span starts.
 ``share_room_fence_c0`` and ``share_room_fence_l2`` pass on the current
 design and must keep passing.
+
+The slow-down rows count the slices shifted at each cluster's chains. An
+allowance period is 32 rounds (4,160 cycles in the small build and 8,320 in
+the large one at ``S = 13``). While the allowance alone holds every
+cluster, the slot sequence and the shifts repeat every period, so a window
+of whole periods gives the same count at any phase and a change of a rate
+is a change of the sequence. The ready draw of the slowed cluster is random,
+so its own figures can differ between the simulators.
 
 Every test ends with the whole-run checks: no SRAM bus error in the cluster
 models, no unexpected completion entry, no link rule broken, no AXI or fuse

@@ -1136,8 +1136,9 @@ there, in seconds, are listed below. The time is that of the runs of section
 ``make test-full only`` are the slot length sweep. The rows of
 ``path_test_mode_tap_pulse``, the ``share_room_fence`` rows and the
 ``share_allow`` rows were added after those runs, and their times are
-estimates. The table is printed from dv/tests.list by ``python3
-scripts/run_tests.py --table``.
+estimates. The times of the ``share_room_slow`` rows are those of their
+first runs in the team's simulator. The table is printed from dv/tests.list
+by ``python3 scripts/run_tests.py --table``.
 
 ===============================  ====================  ==========
 Test                             make test             Time (s)
@@ -1434,6 +1435,13 @@ Test                             make test             Time (s)
 ``share_room_fence_l2``          team's simulator      10
 ``share_room_fence_large``       team's simulator      40
 ``share_room_fence_large_c4``    team's simulator      30
+``share_room_slow``              team's simulator      30
+``share_room_slow_c1``           team's simulator      30
+``share_room_slow_c0``           team's simulator      30
+``share_room_slow_l2``           team's simulator      30
+``share_room_slow_large``        team's simulator      160
+``share_room_slow_large_c7``     team's simulator      190
+``share_room_slow_large_l2``     team's simulator      140
 ``share_allow_slot``             team's simulator      10
 ``share_allow_mix``              team's simulator      10
 ``share_allow_wait``             team's simulator      10

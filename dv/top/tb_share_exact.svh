@@ -407,9 +407,11 @@ endtask
 
 // The measured clusters of the refill and answer room tests, all on chains
 // of one length. Beyond 8 clusters a cluster whose packet has not landed is
-// passed, which the slot model does not follow.
+// passed, which the slot model does not follow. A slowed cluster may hold
+// slots for a credit or answer room from the cycle given on.
 task automatic room_exact(input string what, input int unsigned cells, input longint unsigned from,
-                          input longint unsigned to, input int fenced = -1);
+                          input longint unsigned to, input int fenced = -1,
+                          input int slowed = -1, input longint unsigned slowed_at = 0);
   int unsigned weights[MaxClusters];
   int unsigned lengths[MaxClusters];
   int unsigned patterns[MaxClusters];
@@ -424,6 +426,10 @@ task automatic room_exact(input string what, input int unsigned cells, input lon
     patterns[c] = refill_jobs[c].patterns;
   end
   exact_clusters(refill_count, weights, lengths, patterns);
+  if (slowed >= 0) begin
+    relax_from[slowed] = slowed_at;
+    relax_to[slowed]   = '1;
+  end
   if (length_write_at.size() == 0) length_base = slot_length;
   compare_window(what, from, to, fenced);
 endtask

@@ -593,3 +593,127 @@ task automatic test_share_room_fence();
   check_credits_home(stopped, 1'b1, "stopped cluster");
   refill_finish(stopped);
 endtask
+
+// ============================================================================
+// Answer room and a slowed cluster
+// ============================================================================
+
+// The windows span two allowance periods and the settle time after the
+// slow-down one whole period or more, so every window holds the same slots
+// of a steady sequence at any phase
+localparam longint unsigned RoomSlowWarm    = 4_000;
+localparam int unsigned     RoomSlowPeriods = 2;
+localparam longint unsigned RoomSlowSettle  = 3_000;
+localparam int unsigned     RoomSlowPercent = 2;
+
+typedef longint unsigned slow_counts_t[RefillAll];
+
+// The cycle count is stable at the falling edge, where the wait is made, so
+// the sample is taken at the given cycle in every simulator. The harness
+// copies the shift counts at the falling edge, so they are read at the
+// rising edge after the link sample.
+task automatic slow_sample(input longint unsigned at, output link_sample_t sample,
+                           output slow_counts_t shifts);
+  do @(negedge clk);
+  while (cycle + 1 < at);
+  sample_link(sample);
+  @(posedge clk);
+  foreach (shifts[c]) shifts[c] = (c < refill_count) ? u_harness.scan_shifts[c] : 0;
+endtask
+
+task automatic test_share_room_slow();
+  int unsigned     cells;
+  int unsigned     per_weight;
+  int unsigned     slowed;
+  int unsigned     percent;
+  int unsigned     before_packets;
+  int unsigned     after_packets;
+  longint unsigned window;
+  longint unsigned posted_at;
+  longint unsigned slow_at;
+  link_sample_t    first;
+  link_sample_t    middle;
+  link_sample_t    after;
+  link_sample_t    last;
+  slow_counts_t    first_shifts;
+  slow_counts_t    middle_shifts;
+  slow_counts_t    after_shifts;
+  slow_counts_t    last_shifts;
+  cl_ctrl_read_t   ctrl;
+  real             before_rate;
+  real             after_rate;
+  real             change;
+  real             worst;
+
+  // +CHAIN=<cells>, +SLOW_CLUSTER=<index>, +SLOW_PERCENT=<ready percent>
+  if (!$value$plusargs("CHAIN=%d", cells) || cells == 0) cells = 1;
+  per_weight = (Clusters >= RefillMax) ? RoomFenceLarge : RoomCells / cells;
+  refill_start(cells, per_weight, RoomSlot, 1'b0);
+  posted_at = cycle - 200;
+  slowed    = refill_count - 1;
+  void'($value$plusargs("SLOW_CLUSTER=%d", slowed));
+  if (!$value$plusargs("SLOW_PERCENT=%d", percent)) percent = RoomSlowPercent;
+  window = RoomSlowPeriods * whole_periods(1);
+  check(slowed < refill_count && percent > 0 && percent < 100,
+        $sformatf("+SLOW_CLUSTER=%0d of %0d clusters, +SLOW_PERCENT=%0d", slowed, refill_count,
+                  percent));
+  if (slowed >= refill_count || percent == 0 || percent >= 100) begin
+    refill_finish();
+    return;
+  end
+  u_link.log_start();
+
+  // Every chain ready
+  slow_sample(posted_at + RoomSlowWarm, first, first_shifts);
+  slow_sample(first.at + window, middle, middle_shifts);
+  refill_shares("before the slow-down", first, middle, 1'b0);
+  room_exact("before the slow-down", cells, first.at, middle.at);
+  report_link("before the slow-down", first, middle);
+  refill_backlogged("before the slow-down", first, middle);
+
+  // The slowed chains still answer well within the progress timeout
+  cluster_op(slowed, CL_OP_SCAN_READY, percent);
+  cluster_settle();
+  slow_at = cycle;
+  note($sformatf("cluster %0d chains ready in %0d%% of the cycles from cycle %0d, windows of %0d cycles",
+                 slowed, percent, slow_at, window));
+  slow_sample(slow_at + whole_periods(RoomSlowSettle), after, after_shifts);
+  slow_sample(after.at + window, last, last_shifts);
+  u_link.log_on = 1'b0;
+  refill_shares("after the slow-down", after, last, 1'b0);
+  room_exact("after the slow-down", cells, after.at, last.at, -1, slowed, slow_at);
+  report_link("after the slow-down", after, last);
+  refill_backlogged("after the slow-down", after, last);
+
+  // Slices shifted a cycle at each cluster, beside the launch rate
+  worst = 0.0;
+  for (int c = 0; c < refill_count; c++) begin
+    before_rate = ratio(middle_shifts[c] - first_shifts[c], middle.at - first.at);
+    after_rate  = ratio(last_shifts[c] - after_shifts[c], last.at - after.at);
+    change      = relative(after_rate, before_rate);
+    $display("MEASURE scan rate cluster %0d = %.5f before, %.5f after, change %s%.2f%%%s, weight %0d, launch rates %.4f and %.4f, %0d and %0d SCAN_DATA packets",
+             c, before_rate, after_rate, (after_rate < before_rate) ? "-" : "+", 100.0 * change,
+             (c == int'(slowed)) ? $sformatf(", slowed to %0d%% ready", percent) :
+                                   $sformatf(" (limit %.0f%%)", 100.0 * RateLimit),
+             refill_weights[c], launch_rate(c, first.at, middle.at, before_packets),
+             launch_rate(c, after.at, last.at, after_packets), before_packets, after_packets);
+    if (c == int'(slowed)) begin
+      check(after_rate > 0.0, $sformatf("slowed cluster %0d shifted nothing after the slow-down",
+                                        c));
+      continue;
+    end
+    if (change > worst) worst = change;
+    check(change < RateLimit, $sformatf("cluster %0d shifted %.5f slices a cycle before cluster %0d slowed and %.5f after",
+                                        c, before_rate, slowed, after_rate));
+  end
+  $display("MEASURE worst scan rate change = %.2f%% at S = %0d (limit %.0f%%), chains of %0d cells, cluster %0d ready in %0d%% of the cycles",
+           100.0 * worst, slot_length, 100.0 * RateLimit, cells, slowed, percent);
+  report_slips("slowed cluster", 1'b0);
+
+  // A slow cluster is not a hung one
+  read_cl_ctrl(slowed, ctrl);
+  check(fence_rises[slowed] == 0 && ctrl.state == FENCE_ACTIVE && ctrl.causes == '0,
+        $sformatf("slowed cluster %0d fenced %0d times, CL_CTRL %08h", slowed, fence_rises[slowed],
+                  ctrl));
+  refill_finish();
+endtask

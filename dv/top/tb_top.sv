@@ -971,6 +971,7 @@ module tb_top
           if (selected("share_refill")) test_share_refill();
           if (selected("share_room")) test_share_room();
           if (selected("share_room_fence")) test_share_room_fence();
+          if (selected("share_room_slow")) test_share_room_slow();
           if (selected("share_allow_slot")) test_share_allow_slot();
           if (selected("share_allow_mix")) test_share_allow_mix();
           if (selected("share_allow_wait")) test_share_allow_wait();
