@@ -492,7 +492,7 @@ packets return in a ``SCAN_RESULT``:
   its unit's one-deep command buffer.
 * A SCAN credit is returned when the scan host reports the packet as
   processed, which it does only after it has handed to the NI every
-  ``SCAN_RESULT`` that the packet's slices caused. When the packet's last
+  ``SCAN_RESULT`` and ``COMPL`` that the packet caused. When the packet's last
   slice ends a window ``k >= 1`` (section 8.3), the ``SCAN_RESULT`` of that
   window is the packet's last answer. It carries the credit in its
   ``credit`` field, and no ``CREDIT`` message counts it. Otherwise the
@@ -1352,10 +1352,12 @@ Answers charged to a job's packets (``SCAN_RESULT`` and ``COMPL`` of unit
 SCAN) do not enter the completion queue. They enter the job event queue, in
 arrival order, and the DMA takes them from there (section 14.5). When a job
 ends, the scheduler places an end event with the job's status behind the
-job's last answer. The job event queue holds 8 answer entries and one end
-event for each cluster of the build (36 entries in the small build, 144 in the
-large). A cluster's 8 answer entries are its own, so they hold a packet of
-the largest count (section 14.3) and no other cluster's answers use them.
+job's last answer. The job event queue holds 16 answer entries and one end
+event for each cluster of the build (68 entries in the small build, 272 in
+the large). The queue is one queue in arrival order, and a cluster's answer
+entries are a count that no other cluster's packets reserve. 16 entries
+hold two packets of the largest count (section 14.3), or four of a count of
+4 or less.
 
 Answer entries are reserved as for the completion queue (section 7), each
 packet in its own cluster's entries. A ``SCAN_SETUP`` of a job reserves 1
@@ -1393,11 +1395,11 @@ packets that it misses meanwhile are not made up.
 The allowance lends a cluster a quarter entry for each cycle of the slots
 placed for it, so the entries that its packets reserve average at most a
 quarter entry for each such cycle. A cluster runs short of answer room only
-through its own packets, when its
-answers or credits are slow or the DMA is slow to take its answers. Its
-held turns keep its share of slots (section 10.4), and the answers, credits
-and slots of the other clusters do not change. Which slots are held for
-room, like those held for a credit, is free. The slots held by the
+through its own packets, when its answers or credits are slow. Its held
+turns keep its number of slots in a round (section 10.4), so the slots of
+the other clusters, and the packets that they send in them, do not change.
+Which slots are held for room, like those held for a credit, is free. The
+slots held by the
 allowance follow from the rules above.
 
 While the allowance alone holds a cluster whose packets have count ``k``,
@@ -1528,8 +1530,9 @@ The shares above hold for up to 8 admitted clusters at weights 1 to 4 and a
 read latency of 100 cycles. With more admitted clusters the 32 staging slots
 cannot give every cluster its 4 packets (section 14.3), a cluster whose next
 packet has not landed is passed, and the shares move towards an even split.
-With 16 admitted clusters every cluster gets about 6.25% of the link,
-whatever its weight.
+With 16 admitted clusters on chains of 3 cells or more, every cluster gets
+about 6.25% of the link, whatever its weight. On shorter chains the split is
+not specified.
 
 10.5 Fencing
 ------------
@@ -1650,8 +1653,6 @@ Fence of a cluster whose held slot is queued  The held slot is completed, the fe
                                               comes at the next arrival
 Slot placed for a cluster in the cycle it     Allowance cleared, the slot adds nothing
 leaves ACTIVE or its job leaves Admitted      (section 10.3)
-Job packets of two clusters that the free     Chosen in the order of the round robin, the
-entries cover one at a time                   later one held until entries are given back
 ``SLOT_CTRL`` written in the cycle a slot is  The slot is judged with the old ``S`` and adds
 placed                                        it to its cluster's allowance
 MBIST wait at its 64th heartbeat with         The run starts, ABORTED under abort or low
@@ -2078,8 +2079,8 @@ included, gives the bound ``1 + floor(7 / L)`` listed below.
 Count of each packet  8    4    3    2
 ====================  ===  ===  ===  =======
 
-A packet's reservation lasts until its credit, so jobs with ``L`` below 8 are
-limited by their cluster's 8 answer entries (section 10.3), not by the link.
+A packet's reservation lasts until its credit, so a job with ``L`` below 8
+can be limited by its cluster's 16 answer entries (section 10.3).
 A packet with a count of
 0 is sent without waiting for room in the job event queue.
 
