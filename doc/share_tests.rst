@@ -1721,3 +1721,36 @@ The four allowance tests also ran in Verilator on the current design, with
 the figures of the team's simulator, in 5 s to 10 s each after a build of
 423 s of processor time, whose verilation alone allocated 17.6 GB. The
 answer room rows were not run in Verilator with the comparison.
+
+5.13 Slowed cluster
+-------------------
+
+The slow-down rows ran at the seeds of the test list on the current design,
+where each cluster has 16 answer entries of its own (Interface
+Specification, section 10.3), in the team's simulator with ``make test-team
+ONLY='^share_room_slow' JOBS=2``. Every row passed. The scan rates in
+slices a cycle before and after the slow-down are listed below, by cluster
+from cluster 0, with the slowed cluster's rate marked (s). The wall times
+include the compile, with other runs sharing the machine.
+
+=============================  ======  =====  ===============================  ======================================
+Test                           Cycles  Wall   Before                           After
+=============================  ======  =====  ===============================  ======================================
+``share_room_slow``            25,338  38 s   0.0250, 0.0500, 0.0750, 0.1000   0.0250, 0.0500, 0.0750, 0.0087 (s)
+``share_room_slow_c1``         25,362  41 s   0.0250, 0.0500, 0.0750, 0.1000   0.0250, 0.0375 (s), 0.0750, 0.1000
+``share_room_slow_c0``         25,362  8 s    0.0250, 0.0500, 0.0750, 0.1000   0.0250 (s), 0.0500, 0.0750, 0.1000
+``share_room_slow_l2``         25,362  15 s   0.0500, 0.1000, 0.1500, 0.2000   0.0500, 0.1000, 0.0132 (s), 0.2000
+``share_room_slow_large``      46,354  186 s  0.0125, 0.0250, 0.0375, 0.0500,  0.0125, 0.0250, 0.0375, 0.0136 (s),
+                                              0.0125, 0.0250, 0.0375, 0.0500   0.0125, 0.0250, 0.0375, 0.0500
+``share_room_slow_large_c7``   46,354  190 s  0.0125, 0.0250, 0.0375, 0.0500,  0.0125, 0.0250, 0.0375, 0.0500,
+                                              0.0125, 0.0250, 0.0375, 0.0500   0.0125, 0.0250, 0.0375, 0.0303 (s)
+``share_room_slow_large_l2``   46,366  252 s  0.0250, 0.0500, 0.0750, 0.1000,  0.0250, 0.0500, 0.0454 (s), 0.1000,
+                                              0.0250, 0.0500, 0.0750, 0.1000   0.0250, 0.0500, 0.0750, 0.1000
+=============================  ======  =====  ===============================  ======================================
+
+No other cluster's rate moved, and each launched the same number of
+``SCAN_DATA`` packets in both windows. Every window followed the exact
+allowance with no differing slot, so the slowed cluster kept its weight's
+slots of every round, filled or held. No launch slipped and no slowed
+cluster was fenced. In ``share_room_slow_c0`` the ready cycles of cluster 0
+still cover its allowance, so its own rate did not fall either.
