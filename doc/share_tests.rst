@@ -1754,3 +1754,11 @@ allowance with no differing slot, so the slowed cluster kept its weight's
 slots of every round, filled or held. No launch slipped and no slowed
 cluster was fenced. In ``share_room_slow_c0`` the ready cycles of cluster 0
 still cover its allowance, so its own rate did not fall either.
+
+The four small-build rows also ran in Verilator with ``make test-verilator
+ONLY='^share_room_slow(_c1|_c0|_l2)?$' JOBS=1 COVERAGE=0``, in 20 s to 22 s
+each after a build of 998 s of processor time. They passed, and every
+figure of the other clusters was that of the team's simulator. The slowed
+clusters shifted 0.0096, 0.0350, 0.0254 and 0.0145 slices a cycle after the
+slow-down, because their ready cycles are drawn differently. The
+large-build rows were not run in Verilator.
