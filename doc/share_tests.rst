@@ -61,8 +61,8 @@ File                          Contents
 ``tb_share_slow.svh``         Credit-bound cluster among backlogged clusters, its
                               held slots and its fence
 ``tb_share_refill.svh``       Shares behind a 100-cycle memory and with chains of
-                              1 or 2 cells, in both builds, and a fence while the
-                              answer room binds
+                              1 or 2 cells, in both builds, and a fence or a
+                              slowed cluster while the answer room binds
 ``tb_share_allowance.svh``    Packets and held slots of a window against the
                               answer allowance
 ``tb_share_exact.svh``        Slot by slot comparison with the exact allowance,
@@ -198,6 +198,8 @@ Held slots             ``SLOT_IDLE[15:0]`` at the end of the measurement, the id
                        room (Scheduler, section 6.4). It is printed, not judged.
                        The answer room tests judge it over the window (section 2.4).
 Rate of a cluster      SCAN flits to the cluster over the window's cycles
+Scan rate              Slices shifted by the cluster's chains over the window's
+                       cycles
 Launch rate            Payload flits of a cluster's ``SCAN_DATA`` packets over the
                        cycles from its first to its last turn start in a span, the
                        packets of its last turn left out. A turn start is a launch
@@ -429,6 +431,10 @@ stopped cluster from ``+STOP_CLUSTER=<index>`` (the last measured one by
 default), the stop from ``+STOP_AT=<cycles>`` after the jobs are posted
 (24,000 by default) and the number of measured clusters from
 ``+CLUSTERS=<count>``, at most 8.
+``share_room_slow`` takes ``+CHAIN`` in the same way, the slowed cluster from
+``+SLOW_CLUSTER=<index>`` (the last measured one by default) and the share
+of cycles in which its chains are ready from ``+SLOW_PERCENT=<percent>``
+(2 by default).
 With ``+POLL=<cycles>`` ``share_isolation`` also reads ``NI_ID`` of cluster 0
 from the APB host at that period through the completion queue, from the
 warm-up to the end of the measurement, so CTRL packets share the link with
@@ -802,6 +808,42 @@ Test                            Stimulus and checks
 ``share_room_fence_large_c4``   ``share_room_fence_large`` with cluster 4 (weight 1)
                                 stopping 12,000 cycles after the posts, with one
                                 window on each side.
+``share_room_slow``             Small build at the reset ``S`` of 13, chains of 1
+                                cell and ``N = 1,600 * w``, every job posted at
+                                once. From 4,000 cycles after the posts the scan
+                                rate of every cluster is measured over 8,320
+                                cycles (2 allowance periods). The chains of
+                                cluster 3 (weight 4) are then ready in 2% of the
+                                cycles, drawn anew in each cycle. From 4,160
+                                cycles (1 period) after the slow-down the scan
+                                rate of every other cluster over an equal window
+                                must differ from its rate before by less than 2
+                                percent, because a cluster runs short of answer
+                                room only through its own packets (Interface
+                                Specification, section 10.3). The slowed cluster
+                                must still shift and must not be fenced. Both
+                                windows must follow the exact allowance (section
+                                2.5), where the slowed cluster may hold a slot for
+                                a credit or answer room from the slow-down on. No
+                                set-up or job end may fall in either window. The
+                                launch rates, slips and held slots are printed.
+``share_room_slow_c1``          ``share_room_slow`` with cluster 1 (weight 2)
+                                ready in 7% of the cycles.
+``share_room_slow_c0``          ``share_room_slow`` with cluster 0 (weight 1)
+                                ready in 5% of the cycles.
+``share_room_slow_l2``          ``share_room_slow`` with chains of 2 cells,
+                                ``N = 800 * w`` and cluster 2 (weight 3) ready in
+                                2% of the cycles.
+``share_room_slow_large``       ``share_room_slow`` in the large build with
+                                clusters 0 to 7 and ``N = 960 * w``, cluster 3
+                                (weight 4) ready in 3% of the cycles. The windows
+                                last 16,640 cycles and the wait after the
+                                slow-down 8,320 cycles, 2 periods and 1.
+``share_room_slow_large_c7``    ``share_room_slow_large`` with cluster 7 (weight
+                                4) ready in 6% of the cycles.
+``share_room_slow_large_l2``    ``share_room_slow_large`` with chains of 2 cells
+                                and cluster 2 (weight 3) ready in 7% of the
+                                cycles.
 ``share_allow_slot``            Small build, clusters 0 to 3 at weights 1 to 4 on
                                 chains of 1 cell with ``N = 1,600 * w``, every job
                                 posted at once at ``S = 13``. From 3,000 cycles
@@ -929,6 +971,14 @@ a whole number of rounds, so the launch rate of a steady slot sequence does
 not depend on where the span starts.
 ``share_room_fence_c0`` and ``share_room_fence_l2`` pass on the current
 design and must keep passing.
+
+The slow-down rows count the slices shifted at each cluster's chains. An
+allowance period is 32 rounds (4,160 cycles in the small build and 8,320 in
+the large one at ``S = 13``). While the allowance alone holds every
+cluster, the slot sequence and the shifts repeat every period, so a window
+of whole periods gives the same count at any phase and a change of a rate
+is a change of the sequence. The ready draw of the slowed cluster is random,
+so its own figures can differ between the simulators.
 
 Every test ends with the whole-run checks: no SRAM bus error in the cluster
 models, no unexpected completion entry, no link rule broken, no AXI or fuse
@@ -1714,3 +1764,44 @@ The four allowance tests also ran in Verilator on the current design, with
 the figures of the team's simulator, in 5 s to 10 s each after a build of
 423 s of processor time, whose verilation alone allocated 17.6 GB. The
 answer room rows were not run in Verilator with the comparison.
+
+5.13 Slowed cluster
+-------------------
+
+The slow-down rows ran at the seeds of the test list on the current design,
+where each cluster has 16 answer entries of its own (Interface
+Specification, section 10.3), in the team's simulator with ``make test-team
+ONLY='^share_room_slow' JOBS=2``. Every row passed. The scan rates in
+slices a cycle before and after the slow-down are listed below, by cluster
+from cluster 0, with the slowed cluster's rate marked (s). The wall times
+include the compile, with other runs sharing the machine.
+
+=============================  ======  =====  ===============================  ======================================
+Test                           Cycles  Wall   Before                           After
+=============================  ======  =====  ===============================  ======================================
+``share_room_slow``            25,338  38 s   0.0250, 0.0500, 0.0750, 0.1000   0.0250, 0.0500, 0.0750, 0.0087 (s)
+``share_room_slow_c1``         25,362  41 s   0.0250, 0.0500, 0.0750, 0.1000   0.0250, 0.0375 (s), 0.0750, 0.1000
+``share_room_slow_c0``         25,362  8 s    0.0250, 0.0500, 0.0750, 0.1000   0.0250 (s), 0.0500, 0.0750, 0.1000
+``share_room_slow_l2``         25,362  15 s   0.0500, 0.1000, 0.1500, 0.2000   0.0500, 0.1000, 0.0132 (s), 0.2000
+``share_room_slow_large``      46,354  186 s  0.0125, 0.0250, 0.0375, 0.0500,  0.0125, 0.0250, 0.0375, 0.0136 (s),
+                                              0.0125, 0.0250, 0.0375, 0.0500   0.0125, 0.0250, 0.0375, 0.0500
+``share_room_slow_large_c7``   46,354  190 s  0.0125, 0.0250, 0.0375, 0.0500,  0.0125, 0.0250, 0.0375, 0.0500,
+                                              0.0125, 0.0250, 0.0375, 0.0500   0.0125, 0.0250, 0.0375, 0.0303 (s)
+``share_room_slow_large_l2``   46,366  252 s  0.0250, 0.0500, 0.0750, 0.1000,  0.0250, 0.0500, 0.0454 (s), 0.1000,
+                                              0.0250, 0.0500, 0.0750, 0.1000   0.0250, 0.0500, 0.0750, 0.1000
+=============================  ======  =====  ===============================  ======================================
+
+No other cluster's rate moved, and each launched the same number of
+``SCAN_DATA`` packets in both windows. Every window followed the exact
+allowance with no differing slot, so the slowed cluster kept its weight's
+slots of every round, filled or held. No launch slipped and no slowed
+cluster was fenced. In ``share_room_slow_c0`` the ready cycles of cluster 0
+still cover its allowance, so its own rate did not fall either.
+
+The four small-build rows also ran in Verilator with ``make test-verilator
+ONLY='^share_room_slow(_c1|_c0|_l2)?$' JOBS=1 COVERAGE=0``, in 20 s to 22 s
+each after a build of 998 s of processor time. They passed, and every
+figure of the other clusters was that of the team's simulator. The slowed
+clusters shifted 0.0096, 0.0350, 0.0254 and 0.0145 slices a cycle after the
+slow-down, because their ready cycles are drawn differently. The
+large-build rows were not run in Verilator.
