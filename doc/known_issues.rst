@@ -49,18 +49,8 @@ Timing, sections 4 and 5).
 3. Failing tests
 ================
 
-Tests listed here run in ``make test`` but do not fail it. They are listed
-below.
-
-=====================================  ================================================================
-Test                                   Reason
-=====================================  ================================================================
-test ``path_test_mode_tap_cut``        In scan test mode the design assertion ``CdcReqFallAfterAck_A``
-                                       fails at the first rising TCK edge after an ``rst_ni`` pulse
-                                       that falls while the JTAG request is high and holds no rising
-                                       TCK edge. Every access still ends ABORTED with nothing executed,
-                                       as the Interface Specification, section 9.3, requires.
-=====================================  ================================================================
+Tests listed here run in ``make test`` but do not fail it. No test is
+listed at present.
 
 4. Weaknesses
 =============

@@ -381,24 +381,13 @@ Test                          Build  Cycles   Team sim    Verilator
 ``path_malformed_large``      large  18,306   pass        pass
 ``path_test_mode``            small  15,464   pass        pass
 ``path_test_mode_large``      large  15,712   pass        pass
-``path_test_mode_tap_pulse``  small  114,248  fail        fail
-``path_test_mode_tap_cut``    small  251,256  fail        not run
+``path_test_mode_tap_pulse``  small  114,248  pass        pass
+``path_test_mode_tap_cut``    small  251,256  pass        pass
 ============================  =====  =======  ==========  ==========
 
-``path_test_mode_tap_pulse`` fails on the current RTL. Every access
-launched across the pulse ends OK with read data 0x48500100, the value of
-``ID``, and leaves the lock free, and the design assertion
-``CdcLaunchFieldsLoaded_A`` fails at each launch edge. Both claims hit after
-their launch read BUSY at the first status scan and after 64 more. The same
-stimulus with ``test_mode_i`` low ends ABORTED in every case.
-
-``path_test_mode_tap_cut`` fails on the current RTL on the design assertion
-``CdcReqFallAfterAck_A`` alone, which fails 23 times, at the first rising
-TCK edge after each pulse that falls 40.8 ns to 61.9 ns after Update-DR and
-holds no rising TCK edge. Its own checks pass. Of its 92 cases, 87 place a
-pulse and all of these end ABORTED with the lock free. Three placements lie
-past the window and two have no legal release. It was not run in Verilator
-on this RTL, because the build was stopped for want of memory.
+``path_test_mode_tap_cut`` places 87 pulses in its 92 cases, and every one
+ends ABORTED with the lock free and no assertion failing. Three placements
+lie past the window and two have no legal release.
 
 The fuse macro never answers in this group, so the allocator's boot read
 does not end, no LRC finishes its boot and no spare request is made. The
