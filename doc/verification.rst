@@ -1069,9 +1069,8 @@ Stage                      Work
 =========================  ======================================================
 ``make lint``              Verilator and slang lint of both builds
 ``make test``              Every test but the 16 sweep rows, once, in the
-                           simulator of its row: 146 runs of the team's
-                           simulator, 5 Verilator builds with coverage and 150
-                           Verilator runs, in one pool of cores
+                           simulator of its row, the Verilator builds with
+                           coverage, in one pool of cores
 ``make coverage``          Figures and cover points from the Verilator runs
 ``make elab``              Synthesis lint of both builds
 ``make openocd``           The JTAG client against the TAP testbench
@@ -1079,9 +1078,12 @@ Stage                      Work
 ``make formal``            Every proof task but the three of ``make formal-full``
 =========================  ======================================================
 
-The script was run on a clean clone of the present tree with an empty HOME,
-restricted to 2 cores (``taskset -c 0,1``), with no other simulation on
-those cores. The commits after that clone change documents only. It passed
+The script was run on a clean clone of the tree before the scheduler's
+per-cluster answer entries, with an empty HOME, restricted to 2 cores
+(``taskset -c 0,1``), with no other simulation on those cores. The present
+tree adds 9 tests (the ``share_room_slow`` rows, ``share_allow_wait_l1`` and
+``path_test_mode_tap_cut``, about 12 minutes of processor time in their
+first runs), and the script has not been run on it. On that earlier tree it passed
 every stage in 3,046 s (50.8 minutes), within CI's
 limit of 120 minutes on 2 cores. Its stages are listed below. The total
 also holds the package installation at its start.

@@ -162,9 +162,10 @@ checked to 8 cycles. The glue of hw_hub and hw_top is not laid out alone, so
 the wires between the hub's units are budgeted in the layouts and timed only
 before placement.
 
-`make synth` passed at 2,777 ps with 46.5 ps of worst setup slack before
-placement (hw_pdma), and with synthesis seed 1 with 41.8 ps (hw_sched).
-These margins are smaller than the spread seen between draws. No test is
+`make synth` passed at 2,777 ps with 46.4 ps of worst setup slack before
+placement (hw_rtr) on this RTL. Synthesis seed 1 was not run on it; on the
+RTL before the scheduler's per-cluster answer entries it passed with 41.8 ps
+(hw_sched). These margins are smaller than the spread seen between draws. No test is
 listed as failing. The layouts take their
 port delays from the timing budgets between units and hold 50 ps at every
 output for inputs that may change 20 ps after the clock (Synthesis and
@@ -172,7 +173,7 @@ Timing, section 8), and every unit meets them. The 30 ps left for skew
 between the units' clock trees is not checked, because hw_top is not laid
 out. The least setup slack after layout is 14.8 ps (hw_pdma, small build).
 The scheduler's answer queues and the DMA's staging slots are checked to
-10 and 11 cycles only. The CI time on this tree is given in section 3.
+10 and 11 cycles only. The CI time on this tree is not measured (section 3).
 
 The rows of the Known Issues document that come closest to a data loss or a
 hang are listed below.
@@ -233,19 +234,21 @@ alone, which the design adds.
 | Record ownership and quota (2 clusters, 4 records, 8 for the quota) | proved | one owner a record, no refusal inside a quota unless a record was relocated since reset, an answer only for a request sent and every repeat identical, with caches that send at most three copies of a request, proved by k-induction | `make formal` |
 | Scheduler, DMA and controller NI properties (2 clusters) | proved | admitted cost within the budget (after a write that lowered the budget, once the sum is back within it), fence of a unit without progress, DMA reads at most 16, log order and the NI's SCAN buffer index proved by k-induction. Answer queues checked to 10 cycles, staging slots to 11 cycles. Answer allowance and room (a take within both, a ready packet within both never held) proved by k-induction | `make formal` |
 | JTAG crossing under resets (TAP reset at the launch edge, fabric reset at any TCK edge, and in scan test mode reset pulses between TCK edges) | proved | an access launches whole or not at all, and a request cleared by the fabric reset reads ABORTED, checked to 40 and 32 cycles in both modes | `make formal` |
-| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (1,017 of 1,029), 98.4% of branches (1,649 of 1,676), all 36 cover points hit, over the 150 Verilator runs of `make test` | `make coverage` |
-| One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 39 rows of dv/mutants.tsv killed in the CI run on this tree, none waived | `make mutants` |
-| Large build at 360 MHz (2,777 ps) and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes, 46.5 ps worst (hw_pdma), 2,550 ps on TCK, 1,597,035 cells. With synthesis seed 1 passes, 41.8 ps worst (hw_sched), 1,598,895 cells | `make synth`, `SYNTH_SEED=1 make synth` |
+| Line and branch coverage of rtl/, test plan cover points | 90% each, every cover point hit | 98.8% of lines (1,017 of 1,029), 98.4% of branches (1,649 of 1,676), all 36 cover points hit, over the 150 Verilator runs of `make test`, on the tree before the per-cluster answer entries; not measured on this tree | `make coverage` |
+| One-line RTL mutants | 30 faults, each killed or proved equivalent, at most 2 waived | all 39 rows of dv/mutants.tsv killed in the CI run on the tree before the per-cluster answer entries, none waived; not run on this tree | `make mutants` |
+| Large build at 360 MHz (2,777 ps) and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes on this RTL, 46.4 ps worst (hw_rtr), 1,629,397 cells, hw_sched's worst endpoint 56.8 ps (a job event queue entry). With synthesis seed 1 passed, 41.8 ps worst (hw_sched), 1,598,895 cells, on the RTL before the per-cluster answer entries; not rerun | `make synth`, `SYNTH_SEED=1 make synth` |
 | hw_rtr alone, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells, in a run at 2,780 ps before the clock was set to 2,777 ps; not rerun | `make synth-rtr` |
-| Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass in one run on this RTL, with inputs changing 20 ps and outputs held 50 ps after the clock; least setup slack 14.8 ps (hw_pdma, small, WC), least hold slack 17.4 ps (hw_sched, large, WC), reset recovery at least 972.4 ps, removal at least 19.4 ps | `make pnr` |
+| Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass, with inputs changing 20 ps and outputs held 50 ps after the clock: hw_sched of both builds laid out again on this RTL, the other 16 from the run on the RTL before it, whose netlists this change leaves as they were; least setup slack 14.8 ps (hw_pdma, small, WC), least hold slack 18.3 ps (hw_tile, large, BC), reset recovery at least 972.4 ps, removal at least 19.4 ps | `make pnr` |
 | Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 359,310 cells | `make gate` |
-| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 50.8 minutes (3,046 s) on 2 cores, every stage passed, all 296 tests passed | CI script (.ci/run) under `taskset -c 0,1` |
+| CI script, all stages, 2 cores | within CI's limit of 120 minutes | 50.8 minutes (3,046 s) on 2 cores, every stage passed, all 296 tests passed, on the tree before the per-cluster answer entries; not measured on this tree, which adds 9 tests | CI script (.ci/run) under `taskset -c 0,1` |
 | CI script, all stages, 8 cores | half an hour (an aim) | 15.7 minutes (942 s), every stage passed, all 285 tests passed, with nothing else running, on an earlier tree (with the answer room claims); not run on 8 cores on this tree | CI script (.ci/run) |
 
 `make test` runs each test once, in the simulator that its row of
 dv/tests.list names, and `make coverage` counts its Verilator runs. The CI
-script passed every stage on 2 cores in 50.8 minutes on this tree, with all
-296 tests passed (Verification Plan, section 6.6). `make test-full` runs every test in
+script passed every stage on 2 cores in 50.8 minutes, with all 296 tests
+passed, on the tree before the per-cluster answer entries (Verification
+Plan, section 6.6). This tree adds 9 tests, and its CI time is not
+measured. `make test-full` runs every test in
 both simulators and was not run whole on this RTL. The unit documents and
 test plans give the other measured figures, such as the router's stream
 rates, the SCAN payload and the slot length sweep, and Synthesis and Timing
@@ -261,9 +264,12 @@ maximum delays come from the timing budgets between units. A unit's inputs
 may change 20 ps after its clock, and its outputs must hold for 50 ps, which
 leaves 30 ps for skew between the clock trees of two units. The release of
 the fabric reset is timed as recovery and removal (Synthesis and Timing,
-sections 6 and 8). One run on this RTL, `make pnr BUILD=build_final
-PNR_JOBS=3 NUM_CORES=2`, laid out every unit of both builds in about 8.5
-minutes. Every net was
+sections 6 and 8). One run, `make pnr BUILD=build_final PNR_JOBS=3
+NUM_CORES=2`, laid out every unit of both builds in about 8.5 minutes on the
+RTL before the scheduler's per-cluster answer entries. Of the units, only
+hw_sched's synthesized logic changed since (hw_access gained assertions
+alone), and `make pnr` with every other unit in `PNR_SKIP` laid out hw_sched
+of both builds again on this RTL, in 621 s. Every net was
 routed, with no DRC violation of the router, positive slack at both corners
 and every netlist proved equal. The glue of hw_hub and hw_top is not laid out alone (Known Issues,
 section 1). The figures are listed below.
@@ -272,8 +278,8 @@ section 1). The figures are listed below.
 |---|---|---|---|---|---|---|---|---|---|---|
 | hw_access (small) | 2,172 | 318 um2 | 0 | 61.5 ps | 35.0 ps | 163.4 ps | 20.9 ps | 1,945.4 ps | 61.6 ps | proved |
 | hw_access (large) | 2,132 | 317 um2 | 0 | 62.8 ps | 26.3 ps | 163.1 ps | 19.9 ps | 1,596.4 ps | 25.4 ps | proved |
-| hw_sched (small) | 37,449 | 5,426 um2 | 0 | 39.3 ps | 33.1 ps | 146.6 ps | 19.5 ps | 1,613.3 ps | 30.5 ps | proved |
-| hw_sched (large) | 65,796 | 9,305 um2 | 0 | 18.1 ps | 17.4 ps | 143.9 ps | 18.1 ps | 1,048.4 ps | 66.6 ps | proved |
+| hw_sched (small) | 43,491 | 6,324 um2 | 0 | 29.5 ps | 25.3 ps | 147.7 ps | 20.9 ps | 1,839.3 ps | 32.3 ps | proved |
+| hw_sched (large) | 109,583 | 15,706 um2 | 0 | 37.2 ps | 25.3 ps | 149.5 ps | 19.1 ps | 1,235.6 ps | 57.6 ps | proved |
 | hw_pdma (small) | 25,836 | 5,456 um2 | 0 | 14.8 ps | 27.7 ps | 82.1 ps | 19.7 ps | 1,820.8 ps | 24.3 ps | proved |
 | hw_pdma (large) | 53,908 | 9,584 um2 | 0 | 16.0 ps | 24.8 ps | 86.8 ps | 19.9 ps | 972.4 ps | 56.5 ps | proved |
 | hw_alloc (small) | 11,398 | 1,717 um2 | 0 | 55.0 ps | 33.9 ps | 154.9 ps | 20.3 ps | 1,735.3 ps | 25.2 ps | proved |
