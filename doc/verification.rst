@@ -1235,6 +1235,7 @@ Test                             make test             Time (s)
 ``path_test_mode``               Verilator             6
 ``path_test_mode_large``         team's simulator      17
 ``path_test_mode_tap_pulse``     team's simulator      20
+``path_test_mode_tap_cut``       team's simulator      20
 ``alloc_regs``                   Verilator             1
 ``alloc_first_cycle``            Verilator             1
 ``alloc_boot_classes``           Verilator             1
