@@ -239,7 +239,7 @@ alone, which the design adds.
 | Large build at 360 MHz (2,777 ps) and TCK at 50 MHz, slow corner, before placement | synthesized and timed, failing paths fixed in the RTL | passes on this RTL, 46.4 ps worst (hw_rtr), 1,629,397 cells, hw_sched's worst endpoint 56.8 ps (a job event queue entry). With synthesis seed 1 passed, 41.8 ps worst (hw_sched), 1,598,895 cells, on the RTL before the per-cluster answer entries; not rerun | `make synth`, `SYNTH_SEED=1 make synth` |
 | hw_rtr alone, slow corner, before placement | no negative setup slack | 370 ps, 53,375 cells, in a run at 2,780 ps before the clock was set to 2,777 ps; not rerun | `make synth-rtr` |
 | Layout of both builds, unit by unit, WC and BC corners, 2,777 ps | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist proved equal to its RTL | all 18 layouts pass, with inputs changing 20 ps and outputs held 50 ps after the clock: hw_sched of both builds laid out again on this RTL, the other 16 from the run on the RTL before it, whose netlists this change leaves as they were; least setup slack 14.8 ps (hw_pdma, small, WC), least hold slack 18.3 ps (hw_tile, large, BC), reset recovery at least 972.4 ps, removal at least 19.4 ps | `make pnr` |
-| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 359,310 cells | `make gate` |
+| Small build's netlist from unknown state | passes one top-level test and leaves reset with every control output known | boot, test, repair and reboot passed on this RTL, 860 checks in 23,065 cycles, every control output known in all 23,062 sampled cycles, 364,970 cells | `make gate` |
 | CI script, all stages, 2 cores | within CI's limit of 120 minutes | 50.8 minutes (3,046 s) on 2 cores, every stage passed, all 296 tests passed, on the tree before the per-cluster answer entries; not measured on this tree, which adds 9 tests | CI script (.ci/run) under `taskset -c 0,1` |
 | CI script, all stages, 8 cores | half an hour (an aim) | 15.7 minutes (942 s), every stage passed, all 285 tests passed, with nothing else running, on an earlier tree (with the answer room claims); not run on 8 cores on this tree | CI script (.ci/run) |
 
@@ -295,7 +295,7 @@ section 1). The figures are listed below.
 | hw_tile (small) | 93,164 | 13,745 um2 | 0 | 23.5 ps | 26.0 ps | 96.7 ps | 18.6 ps | 1,139.5 ps | 90.2 ps | proved |
 | hw_tile (large) | 93,249 | 13,738 um2 | 0 | 40.5 ps | 30.5 ps | 99.1 ps | 18.3 ps | 1,113.2 ps | 49.8 ps | proved |
 
-`make gate` ran the small build's netlist (359,310 cells) from unknown state
+`make gate` ran the small build's netlist (364,970 cells) from unknown state
 through the boot, test, repair and reboot flow and passed, with every control
 output known from inside reset to the end, in 23,065 cycles, on the current
 RTL (Synthesis and Timing, section 7).
