@@ -140,9 +140,14 @@ path between the clocks falls under one of these exceptions.
 ==========
 
 ``make synth`` (seed 0, its default) and ``SYNTH_SEED=1 make synth`` were
-each run once on the current RTL, with the clock at 2,777 ps, beside other
-work on the shared machine. Both passed with no negative setup slack. Their
-figures are listed below.
+each run once on the RTL before the scheduler's per-cluster answer entries,
+with the clock at 2,777 ps, beside other work on the shared machine. Both
+passed with no negative setup slack. Their figures are listed below. On the
+current RTL ``make synth`` (seed 0) passed once, with 1,629,397 cells and
+46.4 ps of worst setup slack in hw_rtr, and the worst endpoint of hw_sched
+at 56.8 ps, an entry of the job event queue written from a cluster's window
+of uncredited SCAN packets. The tables below were not taken again on it, and
+seed 1 was not run on it.
 
 ==================================  ========================================  ========================================
 Figure                              Seed 0                                    Seed 1
