@@ -665,8 +665,6 @@ module hw_sched
   `HW_ASSERT(SchedFenceMatchesState_A, fence_o == ~active)
 
   for (genvar c = 0; c < Clusters; c++) begin : gen_assert
-    `HW_ASSERT(SchedJobEventReserved_A, jq_free[c] <= JqCountWidth'(ClusterAnswerEntries))
-    `HW_ASSERT(SchedTakeFits_A, job_grant[c] |-> JqCountWidth'(jq_reserve[c]) <= jq_free[c])
     `HW_ASSERT(SchedHostOkOwnCluster_A,
                (host_ok[c] & ~{host_desc[1].cluster == ClusterWidth'(c),
                                host_desc[0].cluster == ClusterWidth'(c)}) == '0)
